@@ -1,0 +1,264 @@
+Design
+======
+
+Trnava-UWB is one receive chain of an impulse-radio UWB ranging receiver. It runs on one clock, ``clk`` at 332.8 MHz, and takes three complex samples per cycle. Everything from the ADC pins to the CIR RAM is a fixed-latency stream that never stalls. The sequencer arms the chain, collects the results of the units and sends one report per receive attempt.
+
+.. code-block:: text
+
+    adc --> trn_fe --derotated lanes--> trn_acq --matched filter--> trn_pac --> CIR RAM (8 banks)
+    rf_gain <--  ^ NCO load, tracking     |  detection, carrier estimate   |  SFD, CIR done
+                 +------------------------+--------------------------------+
+                                                                           v
+                                 APB <--> trn_seq <-- trn_fpt <-- CIR read port
+                                            |
+                                            +--> AXI4-Stream, irq
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Specification
+   * - Front end
+     - ``trn_fe``
+     - :doc:`fe`
+   * - Acquisition
+     - ``trn_acq``
+     - :doc:`acq`
+   * - Preamble accumulator and SFD
+     - ``trn_pac``
+     - :doc:`pac`
+   * - First path and timestamp
+     - ``trn_fpt``
+     - :doc:`fpt`
+   * - Sequencer, registers and ports
+     - ``trn_seq``
+     - :doc:`seq`
+   * - Common cells
+     - ``trn_rst_sync``, ``trn_clk_gate``, RAM wrappers, SEC-DED
+     - :doc:`common`
+
+Sample index
+------------
+
+Every sample has a 32-bit sample index ``n``. The samples presented on the ADC pins in the first cycle after the synchronized reset get indices 0, 1 and 2 (lanes 0 to 2), and every later cycle adds 3. The index wraps, and every comparison of two indices uses their difference as a signed 32-bit number. Each stream between units carries the index of its lane 0, and lane ``k`` has that index plus ``k``.
+
+Every decision that shapes the CIR is tied to a sample index, never to a cycle. A rule that takes effect "from sample ``n``" applies to every sample whose index is ``n`` or later, wherever ``n`` falls within a cycle. This is what makes a one-sample delay of the input move every timestamp by exactly 64.
+
+The matched filter output with index ``n`` is the output whose newest input sample has index ``n``. A pulse that arrives centred on sample ``m`` at the last code chip of a symbol therefore gives a matched filter peak at index ``m``. Because timestamps are computed from the time base captured beside a sample, the pipeline latency of the block does not enter them.
+
+Attempt
+-------
+
+An attempt starts with ``seq_start``, which carries ``seq_arm_index``, the index of the first sample of the attempt (see Commands in :doc:`interface`). Every unit clears its attempt state on ``seq_start`` and acts only on samples from ``seq_arm_index`` on. ``seq_stop`` ends the attempt in every unit, which then returns to idle within 8 cycles and ignores its inputs until the next ``seq_start``. The configuration fields are held stable by the sequencer from ``seq_start`` to ``seq_stop``.
+
+The attempt goes through these steps. The unit specifications give each exact rule.
+
+1. Search. The front end runs the AGC and derotates with ``NCO_FREQ``. The accumulator keeps leaky sums of the matched filter magnitude in one RAM set, passes of ``P`` outputs starting at matched filter index ``seq_arm_index + P``. The acquisition unit tests them and declares a detection with a peak index.
+2. Carrier estimate. The acquisition unit estimates the carrier offset over ``CFO_SYMBOLS`` symbols at the peak, loads the NCO with phase zero at a sample index derived from the peak, and starts coherent accumulation at an origin ``P/4`` before a later repetition of the peak.
+3. Accumulation. The accumulator adds passes coherently, commits or discards each one, feeds the tracking loop and the AGC freeze, and detects the SFD. It checks that the pass after the SFD is not preamble, applies any pending gain scale, and then declares the CIR done.
+4. First path. The first-path unit reads the CIR, finds the first path and forms the preamble timestamp.
+5. Report. The sequencer writes the report.
+
+Unit interfaces
+---------------
+
+The tables list the signals between units. Streams are valid every cycle once the block is out of reset. Events are one-cycle pulses with their data valid in the same cycle.
+
+Front end outputs
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - To
+     - Meaning
+   * - ``fe_i``, ``fe_q``
+     - 24 each
+     - acq
+     - Derotated samples, lane ``k`` in bits ``[8k+7:8k]``, signed
+   * - ``fe_index``
+     - 32
+     - acq
+     - Sample index of lane 0 of ``fe_i``
+   * - ``fe_pin_index``
+     - 32
+     - seq
+     - Sample index of lane 0 of the samples on the ADC pins in this cycle
+   * - ``fe_tag_valid``, ``fe_tag_index``, ``fe_tag_ratio``
+     - 1, 32, 16
+     - pac
+     - Gain step event: first sample with the new gain and the ratio of new to old amplitude gain, unsigned with 14 fraction bits
+   * - ``fe_slip_valid``, ``fe_slip_late``, ``fe_slip_index``
+     - 1, 1, 32
+     - pac
+     - Drift slip event: the signal has moved one sample later (``fe_slip_late`` high) or earlier, decided at the given sample
+   * - ``fe_freq``
+     - 24
+     - seq
+     - Current NCO frequency word
+   * - ``fe_gain_step``, ``fe_sat_window``
+     - 1 each
+     - seq
+     - Counter events
+
+Front end inputs
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - From
+     - Meaning
+   * - ``acq_nco_load``, ``acq_nco_freq``, ``acq_nco_index``
+     - 1, 24, 32
+     - acq
+     - From sample ``acq_nco_index`` on, derotate with frequency ``acq_nco_freq`` and phase zero at that sample. The event arrives at least 64 cycles before that sample reaches the front end input register.
+   * - ``pac_trk_valid``, ``pac_trk_re``, ``pac_trk_im``, ``pac_trk_index``
+     - 1, 32, 32, 32
+     - pac
+     - Carrier tracking error vector, applied from sample ``pac_trk_index``, which is at least 64 cycles ahead
+   * - ``sts_trk_*``, ``pld_trk_*``
+     - as above
+     - sts, pld
+     - The same for the sequence unit and the payload, tied off until those units exist
+   * - ``pac_freeze``, ``pac_freeze_index``
+     - 1, 32
+     - pac
+     - AGC freeze: no AGC window that ends at or after this sample makes a step, until the attempt ends
+
+Acquisition outputs
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - To
+     - Meaning
+   * - ``acq_mf_i``, ``acq_mf_q``
+     - 48 each
+     - pac
+     - Matched filter outputs, lane ``k`` in bits ``[16k+15:16k]``, signed
+   * - ``acq_mag``
+     - 60
+     - pac
+     - Search magnitudes, lane ``k`` in bits ``[20k+19:20k]``, unsigned
+   * - ``acq_mf_index``
+     - 32
+     - pac
+     - Index of lane 0 of the matched filter outputs
+   * - ``acq_detect``, ``acq_peak_index``
+     - 1, 32
+     - seq
+     - Detection event and the matched filter index of the peak
+   * - ``acq_cfo_done``, ``acq_cfo_freq``
+     - 1, 24
+     - seq
+     - Carrier estimate ready, and the frequency word loaded
+   * - ``acq_coh_start``, ``acq_coh_origin``
+     - 1, 32
+     - pac
+     - Start coherent accumulation with tap 0 of pass 0 at matched filter index ``acq_coh_origin``, which is at least 32 cycles ahead
+
+Accumulator outputs
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - To
+     - Meaning
+   * - ``pac_srch_valid``
+     - 3
+     - acq
+     - Per lane, an updated search sum is present
+   * - ``pac_srch_sum``
+     - 84
+     - acq
+     - Updated leaky sums, lane ``k`` in bits ``[28k+27:28k]``
+   * - ``pac_srch_pos``
+     - 30
+     - acq
+     - Search position of each lane, 10 bits per lane
+   * - ``pac_srch_index``
+     - 32
+     - acq
+     - Matched filter index of lane 0
+   * - ``pac_sfd``, ``pac_sfd_index``, ``pac_sfd_time``
+     - 1, 32, 40
+     - seq, fpt
+     - SFD declared. The index and time base of tap 0 of the pass that holds the last SFD symbol
+   * - ``pac_done``
+     - 1
+     - seq, fpt
+     - The CIR is final and may be read
+   * - ``pac_error``, ``pac_error_code``
+     - 1, 4
+     - seq
+     - The attempt ends with SFD timeout, false SFD or RAM error
+   * - ``pac_peak_tap``, ``pac_symbols``, ``pac_slip_pending``
+     - 10, 16, 2
+     - seq, fpt
+     - Peak tap of the CIR, committed passes, and the signed slip not yet applied to the committed set
+   * - ``pac_saturated``, ``pac_slips``
+     - 1, 8
+     - seq
+     - Sticky saturation flag and net applied slips of the attempt
+   * - ``pac_corrected``, ``pac_reject``
+     - 1 each
+     - seq
+     - Counter events for a corrected RAM word and a rejected SFD candidate
+   * - ``pac_freeze``, ``pac_freeze_index``, ``pac_trk_*``
+     - as above
+     - fe
+     - AGC freeze and tracking error
+   * - ``pac_rd_valid``, ``pac_rd_data``, ``pac_rd_error``
+     - 1, 448, 1
+     - fpt
+     - Read data for ``fpt_rd_req``: 8 corrected taps, tap ``t + k`` in bits ``[56k+55:56k]`` (in-phase in the low 28 bits), and an uncorrectable-error flag
+   * - ``pac_win_valid``, ``pac_win_data``, ``pac_win_error``
+     - 1, 56, 1
+     - seq
+     - Read data for ``seq_win_req``
+
+Other inputs of the accumulator are ``fpt_rd_req`` and ``fpt_rd_tap`` (10 bits, a multiple of 8), and ``seq_win_req``, ``seq_win_tap`` (10 bits) and ``seq_cir_hold``. A read request is held until its valid pulse. The first-path reads and the window reads both read the committed set, and the accumulator serves at most one read per cycle, the first-path read first.
+
+First path outputs
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - To
+     - Meaning
+   * - ``fpt_done``
+     - 1
+     - seq
+     - Results valid
+   * - ``fpt_ts``, ``fpt_fp``, ``fpt_pnr``
+     - 40, 16, 16
+     - seq
+     - Preamble timestamp, first path (tap times 64 plus fraction), peak-to-noise ratio
+   * - ``fpt_tap_i``, ``fpt_tap_q``, ``fpt_amp``
+     - 28, 28, 16
+     - seq
+     - First-path tap and amplitude
+   * - ``fpt_rd_req``, ``fpt_rd_tap``
+     - 1, 10
+     - pac
+     - CIR read request
+
+Sequencer outputs
+~~~~~~~~~~~~~~~~~
+
+``seq_start``, ``seq_arm_index`` (32), ``seq_stop``, ``seq_cir_hold``, ``seq_win_req`` and ``seq_win_tap``, and the configuration fields of every register, each a port named ``cfg_`` followed by the register and field name in lower case (for example ``cfg_frame_l``, ``cfg_acq_cfg_leak_shift``, ``cfg_code`` with all 254 code bits). A unit derives ``P``, ``S`` and other products from these fields itself, registered at ``seq_start``.
