@@ -1,0 +1,247 @@
+First path and timestamp
+========================
+
+The first-path unit ``trn_fpt`` reads the committed preamble CIR after the accumulator declares it final, finds the strongest tap, estimates the noise floor, searches back from the peak for the leading edge, interpolates the first path to 1/64 sample and forms the preamble timestamp. It works once per attempt, in a few sweeps over the CIR through the accumulator read port, eight taps per read. Every decision uses a magnitude that is homogeneous in the tap values, so a CIR scaled by a positive integer gives exactly the same first path.
+
+The engine is parameterised by the taps per read (``TAPS``, 8 for the preamble CIR) and the largest CIR length (``CIR_MAX``, 1,024). The rules below are written for the preamble CIR.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1 each
+     - Clock and synchronized active-low reset
+   * - ``seq_start``, ``seq_stop``
+     - in
+     - 1 each
+     - Attempt start and end
+   * - ``cfg_frame_l``, ``cfg_frame_s16``
+     - in
+     - 7, 1
+     - Code length ``L`` and spreading factor select (``S`` = 16 when set, else 4)
+   * - ``cfg_fp_noise_mult``, ``cfg_fp_peak_frac``, ``cfg_fp_back``
+     - in
+     - 8, 8, 10
+     - ``FP_CFG`` fields
+   * - ``cfg_fp_noise_offset``, ``cfg_fp_noise_log2``
+     - in
+     - 10, 4
+     - ``FP_NOISE`` fields
+   * - ``cfg_ant_delay``
+     - in
+     - 16
+     - ``ANT_DELAY``, signed
+   * - ``pac_sfd``, ``pac_sfd_time``
+     - in
+     - 1, 40
+     - SFD event and the time base of tap 0 of the last SFD symbol's pass
+   * - ``pac_done``
+     - in
+     - 1
+     - The CIR is final
+   * - ``pac_symbols``, ``pac_slip_pending``
+     - in
+     - 16, 2
+     - Committed passes and the signed pending slip, sampled with ``pac_done``
+   * - ``pac_rd_valid``, ``pac_rd_data``, ``pac_rd_error``
+     - in
+     - 1, 448, 1
+     - Read data, tap ``t + k`` in bits ``[56k+55:56k]`` with the in-phase part in the low 28 bits, and the uncorrectable-error flag
+   * - ``fpt_rd_req``, ``fpt_rd_tap``
+     - out
+     - 1, 10
+     - Read request and its first tap, a multiple of 8
+   * - ``fpt_done``
+     - out
+     - 1
+     - One-cycle pulse, results valid
+   * - ``fpt_ts``
+     - out
+     - 40
+     - Preamble timestamp
+   * - ``fpt_fp``
+     - out
+     - 16
+     - First path, tap times 64 plus fraction
+   * - ``fpt_pnr``
+     - out
+     - 16
+     - Peak-to-noise ratio, 8 fraction bits
+   * - ``fpt_tap_i``, ``fpt_tap_q``
+     - out
+     - 28 each
+     - First-path tap, signed
+   * - ``fpt_amp``
+     - out
+     - 16
+     - First-path amplitude per committed symbol
+
+The unit does not use ``seq_arm_index`` or ``pac_peak_tap``. It finds the peak itself, so the two can never disagree about ties.
+
+Configuration
+-------------
+
+The unit registers its configuration at ``seq_start`` and derives these values from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Rule
+   * - ``S``
+     - 16 when ``cfg_frame_s16`` is set, else 4
+   * - ``P``
+     - ``2*L*S``, raised to 8 if smaller and lowered to 1,024 if larger (the frame format allows only 128 to 1,024)
+   * - ``B``
+     - ``min(BACK, P - 1)``
+   * - ``G``
+     - ``min(LOG2, 10)``
+   * - ``W``
+     - ``2^G``, the noise window length
+   * - ``NOISE_MULT``
+     - Unsigned, 4 fraction bits (0x40 is 4.0)
+   * - ``PEAK_FRAC``
+     - Unsigned, 8 fraction bits (0x20 is 0.125)
+   * - ``OFFSET``
+     - Unsigned, taps after the peak where the noise window starts
+   * - ``ANT_DELAY``
+     - Signed 16 bits, sign-extended to 40 bits
+
+Operation
+---------
+
+The unit waits for ``pac_done`` after ``seq_start``. It captures ``pac_sfd_time`` at every ``pac_sfd`` pulse of the attempt (zero if none came) and ``pac_symbols`` and ``pac_slip_pending`` with ``pac_done``. It then computes the results below and asserts ``fpt_done`` for one cycle. All arithmetic is on integers. Floor means rounding toward minus infinity, as an arithmetic shift right does.
+
+In the rules, ``I(t)`` and ``Q(t)`` are the 28-bit signed parts of CIR tap ``t``. A tap number ``t`` outside 0 to ``P - 1`` stands for tap ``t mod P`` (the mathematical modulo, always in 0 to ``P - 1``), because the CIR is periodic.
+
+Magnitude
+~~~~~~~~~
+
+The magnitude of tap ``t`` is the 29-bit unsigned value
+
+``m(t) = |I(t)| + |Q(t)|``
+
+A tap of -2^27 has magnitude 2^27, so ``m`` never exceeds 2^28.
+
+Peak
+~~~~
+
+The peak tap ``pk`` is the smallest ``t`` in 0 to ``P - 1`` whose magnitude equals the largest magnitude of the CIR. ``Mpk = m(pk)``.
+
+Noise
+~~~~~
+
+The noise window starts at ``O = (pk + OFFSET) mod P`` and holds ``W`` taps. The noise sum is
+
+``Nsum = sum over i = 0 .. W-1 of m(O + i)``
+
+as an exact 39-bit value. When ``W`` is larger than ``P`` a tap is counted as often as the window passes it. The noise mean is ``Nsum / W``.
+
+Threshold
+~~~~~~~~~
+
+Two thresholds are formed from the noise sum and the peak:
+
+``Tn = min(floor(NOISE_MULT * Nsum / 2^(G+4)), 2^29 - 1)``
+
+``Tp = floor(PEAK_FRAC * Mpk / 2^8)``
+
+A tap is above threshold when ``m(t) > Tn`` and ``m(t) > Tp``. Because ``m`` is an integer, this is exactly the homogeneous test ``m(t) * 2^(G+4) > NOISE_MULT * Nsum`` and ``m(t) * 256 > PEAK_FRAC * Mpk``, that is a magnitude above ``NOISE_MULT`` times the noise mean and above ``PEAK_FRAC`` times the peak. The maximum of the noise window takes no part, so ``NOISE_MULT`` alone sets the false-edge rate.
+
+Leading edge and first path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The search window holds the integers ``t`` from ``pk - B`` to ``pk``. These are unwrapped tap numbers, so ``t`` can be negative. The leading edge ``E`` is the smallest ``t`` in the window that is above threshold. The peak itself always counts as above threshold, so ``E = pk`` when no earlier tap passes.
+
+From the leading edge the unit walks forward to the first local maximum. The first-path tap ``F`` is the smallest integer ``t >= E`` with ``m(t) >= m(t + 1)``. The walk always stops at ``pk`` or earlier, because ``pk`` is the largest magnitude, so ``pk - B <= F <= pk``. ``F`` is a signed value and keeps its sign in the timestamp.
+
+Interpolation
+~~~~~~~~~~~~~
+
+A parabola is fitted through ``a = m(F - 1)``, ``b = m(F)`` and ``c = m(F + 1)``. Its vertex lies ``(c - a) / (2 * (2b - a - c))`` samples after ``F``. The fraction ``frac``, in 1/64 sample, is computed from
+
+``D = 2b - a - c``
+
+as follows:
+
+- when ``D <= 0``, ``frac = 0``,
+- otherwise ``q = floor((64 * |c - a| + D) / (2 * D))``, and ``frac = min(q, 32)`` when ``c >= a`` or ``frac = -min(q, 32)`` when ``c < a``.
+
+This is the vertex offset times 64 rounded half away from zero and limited to [-32, 32]. It is unchanged when ``a``, ``b`` and ``c`` are multiplied by one positive integer. ``D <= 0`` occurs only when ``a = b = c`` or when ``F = pk - B`` and the tap before the window is larger than ``b``. The limit of 32 is reached only in the second case.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value
+   * - ``fpt_fp``
+     - ``(64*F + frac) mod 64P``, in 0 to ``64P - 1``
+   * - ``fpt_ts``
+     - ``(pac_sfd_time + 64*(F + pac_slip_pending) + frac + 128*(S + 512) + ANT_DELAY) mod 2^40``
+   * - ``fpt_pnr``
+     - ``min(floor(Mpk * 2^(G+8) / Nsum), 65535)``, and 65535 when ``Nsum`` is zero
+   * - ``fpt_amp``
+     - ``min(floor(b / pac_symbols), 65535)``, and 65535 when ``pac_symbols`` is zero
+   * - ``fpt_tap_i``, ``fpt_tap_q``
+     - ``I(F)`` and ``Q(F)``, that is tap ``F mod P``
+
+``pac_slip_pending`` is taken as a two's-complement value (-2 to 1). The results stay on the outputs from ``fpt_done`` until the next ``seq_start``, which clears them to zero.
+
+Timestamp
+~~~~~~~~~
+
+The timestamp is the time base of the ranging marker, the centre of the first-path pulse of STS chip 0 (see the frame format specification). The matched filter output with index ``n`` peaks when a pulse centred on sample ``n`` is at the last code chip of a symbol. Tap ``t`` of the pass that holds the last SFD symbol is matched filter output ``pac_sfd_index + t``, so the first path of that symbol's last code chip is centred on sample ``pac_sfd_index + F + frac/64``. Its time base is ``pac_sfd_time + 64*F + frac``, because the time base advances 64 per sample.
+
+The last code chip is chip ``(L-1)*S`` of the symbol, and the symbol ends at chip ``L*S``. The STS starts 512 chips after the end, so STS chip 0 follows the last code chip by ``S + 512`` chips, that is ``2*S + 1024`` samples or ``128*(S + 512)`` time base units. The pending slip moves the committed CIR against the last SFD pass by ``pac_slip_pending`` samples, and the antenna delay is added last.
+
+A time base sync during the attempt makes the timestamp invalid. The sequencer tracks that, not this unit.
+
+Read port
+---------
+
+The unit reads the CIR in groups of eight taps. A request raises ``fpt_rd_req`` with ``fpt_rd_tap``, a multiple of 8 below ``P``, and holds both until the cycle in which ``pac_rd_valid`` is high. That cycle ends the request, and the data of the pulse belongs to it. In the next cycle the unit either presents the next group, with ``fpt_rd_req`` still high, or lowers ``fpt_rd_req``. The accumulator must therefore take a request that is high in the cycle after a valid pulse as a new request. At most one request is outstanding, and a ``pac_rd_valid`` pulse that comes while no request is outstanding is ignored.
+
+The reads go in these sweeps, each in increasing tap order, wrapping from ``P - 8`` to 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sweep
+     - Unwrapped taps covered
+     - Reads
+   * - Peak
+     - 0 to ``P - 1``
+     - ``P/8``
+   * - Noise
+     - ``O`` to ``O + W - 1``
+     - ``floor((O + W - 1)/8) - floor(O/8) + 1``
+   * - Leading edge
+     - ``pk - B - 1`` to ``pk + 1``
+     - ``floor((pk + 1)/8) - floor((pk - B - 1)/8) + 1``
+   * - Tap
+     - ``F mod P``
+     - 1
+
+Between the sweeps the unit runs short sequential steps, one operation per cycle: a reduction of ``pk + OFFSET`` modulo ``P`` by repeated subtraction (at most 16 cycles for any ``P`` of 128 or more), two shift-and-add multiplies for the thresholds (9 cycles each) and three divisions with a 16-bit quotient (18 cycles each, 2 when the quotient saturates). With a read latency of ``R`` cycles from request to valid pulse, a read takes ``R + 1`` cycles, and ``fpt_done`` follows ``pac_done`` after fewer than ``(R + 1) * (P/8 + W/8 + B/8 + 5) + 150`` cycles.
+
+Stop, errors and reset
+----------------------
+
+``seq_start`` clears the results and the captured values and makes the unit wait for ``pac_done``. A ``pac_done`` pulse while the unit is not waiting is ignored, so the unit runs at most once per attempt.
+
+A ``pac_rd_valid`` pulse with ``pac_rd_error`` high stops the unit. It lowers ``fpt_rd_req`` in the next cycle, discards the partial results and does not assert ``fpt_done`` in this attempt. The accumulator reports the RAM error itself.
+
+``seq_stop`` returns the unit to idle in the next cycle. ``fpt_rd_req`` falls in that cycle, any later ``pac_rd_valid`` pulse is ignored, and ``fpt_done`` is not asserted until the next ``seq_start``. The results of a completed run stay on the outputs. A ``seq_stop`` and a ``pac_done`` in the same cycle leave the unit idle, and so do a ``seq_stop`` and a ``seq_start`` in the same cycle.
+
+While ``rst_n`` is low the unit is idle, ``fpt_rd_req`` and ``fpt_done`` are low and every result is zero.

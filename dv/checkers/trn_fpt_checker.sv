@@ -1,0 +1,166 @@
+// First-path unit checker
+
+module trn_fpt_checker #(
+    parameter int TAPS = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic seq_start,
+    input logic seq_stop,
+    input logic pac_done,
+    input logic pac_rd_valid,
+    input logic pac_rd_error,
+    input logic fpt_rd_req,
+    input logic [9:0] fpt_rd_tap,
+    input logic fpt_done,
+    input logic [39:0] fpt_ts,
+    input logic [15:0] fpt_fp,
+    input logic [15:0] fpt_pnr,
+    input logic [27:0] fpt_tap_i,
+    input logic [27:0] fpt_tap_q,
+    input logic [15:0] fpt_amp,
+    input logic [4:0] state,
+    input logic [10:0] cir_len,
+    input logic [9:0] peak_tap,
+    input logic [9:0] back,
+    input logic signed [12:0] first,
+    input logic signed [6:0] frac
+);
+
+  localparam logic [4:0] StIdle = 5'd0;
+  localparam logic [4:0] StWait = 5'd1;
+  localparam int BusyLimit = 16384;
+
+  logic done_seen;
+  logic cir_ready;
+  int unsigned busy_age;
+
+  // Track the attempt
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_seen <= 1'b0;
+      cir_ready <= 1'b0;
+    end else if (seq_start) begin
+      done_seen <= 1'b0;
+      cir_ready <= 1'b0;
+    end else begin
+      if (fpt_done) begin
+        done_seen <= 1'b1;
+      end
+      if (pac_done) begin
+        cir_ready <= 1'b1;
+      end
+    end
+  end
+
+  // Count cycles spent on one run
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_age <= 0;
+    end else if (state == StIdle || state == StWait) begin
+      busy_age <= 0;
+    end else begin
+      busy_age <= busy_age + 1;
+    end
+  end
+
+  // Read requests
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fpt_rd_req && !pac_rd_valid && !seq_stop && !seq_start
+      |=> fpt_rd_req && $stable(
+      fpt_rd_tap
+  ));
+
+  a_request_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fpt_rd_req |-> (int'(fpt_rd_tap) % TAPS) == 0 && int'(fpt_rd_tap) < int'(cir_len));
+
+  a_request_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fpt_rd_req |-> state != StIdle && state != StWait);
+
+  a_error_drops_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fpt_rd_req && pac_rd_valid && pac_rd_error |=> !fpt_rd_req ##1 state == StIdle && !fpt_rd_req);
+
+  a_stop_to_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_stop |=> !fpt_rd_req && state == StIdle && !fpt_done);
+
+  // Done pulse
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) fpt_done |=> !fpt_done);
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fpt_done |-> !done_seen && cir_ready);
+
+  a_results_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !fpt_done && !$past(
+      seq_start
+  ) |-> $stable(
+      {fpt_ts, fpt_fp, fpt_pnr, fpt_tap_i, fpt_tap_q, fpt_amp}
+  ));
+
+  a_results_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_start && !seq_stop
+      |=> fpt_ts == 0 && fpt_fp == 0 && fpt_pnr == 0 && fpt_amp == 0);
+
+  // Result ranges
+  a_fraction_range :
+  assert property (@(posedge clk) disable iff (!rst_n) fpt_done |-> frac >= -32 && frac <= 32);
+
+  a_first_path_window :
+  assert property (@(posedge clk) disable iff (!rst_n) fpt_done |-> first <= $signed(
+      {3'b000, peak_tap}
+  ) && first >= $signed(
+      {3'b000, peak_tap}
+  ) - $signed(
+      {3'b000, back}
+  ) && int'(back) < int'(cir_len));
+
+  a_first_path_range :
+  assert property (@(posedge clk) disable iff (!rst_n) fpt_done |-> int'(fpt_fp) < 64 * int'(cir_len));
+
+  // Progress
+  a_run_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_age < BusyLimit);
+
+  c_done :
+  cover property (@(posedge clk) disable iff (!rst_n) fpt_done);
+  c_first_negative :
+  cover property (@(posedge clk) disable iff (!rst_n) fpt_done && first < 0);
+  c_fraction_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) fpt_done && (frac == 32 || frac == -32));
+  c_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n) fpt_rd_req && pac_rd_valid && pac_rd_error);
+
+endmodule
+
+bind trn_fpt trn_fpt_checker #(
+    .TAPS(TAPS)
+) u_fpt_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .seq_start(seq_start),
+    .seq_stop(seq_stop),
+    .pac_done(pac_done),
+    .pac_rd_valid(pac_rd_valid),
+    .pac_rd_error(pac_rd_error),
+    .fpt_rd_req(fpt_rd_req),
+    .fpt_rd_tap(fpt_rd_tap),
+    .fpt_done(fpt_done),
+    .fpt_ts(fpt_ts),
+    .fpt_fp(fpt_fp),
+    .fpt_pnr(fpt_pnr),
+    .fpt_tap_i(fpt_tap_i),
+    .fpt_tap_q(fpt_tap_q),
+    .fpt_amp(fpt_amp),
+    .state(state_r),
+    .cir_len(len_r),
+    .peak_tap(peak_tap_r),
+    .back(back_r),
+    .first(first_r),
+    .frac(frac_r)
+);

@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/fpt/trn_fpt_reader.v
+rtl/fpt/trn_fpt_mag.v
+rtl/fpt/trn_fpt_peak.v
+rtl/fpt/trn_fpt_noise.v
+rtl/fpt/trn_fpt_edge.v
+rtl/fpt/trn_fpt_mul.v
+rtl/fpt/trn_fpt_div.v
+rtl/fpt/trn_fpt.v

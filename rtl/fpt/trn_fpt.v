@@ -1,0 +1,650 @@
+// First path and timestamp
+
+module trn_fpt (
+    clk,
+    rst_n,
+    seq_start,
+    seq_stop,
+    cfg_frame_l,
+    cfg_frame_s16,
+    cfg_fp_noise_mult,
+    cfg_fp_peak_frac,
+    cfg_fp_back,
+    cfg_fp_noise_offset,
+    cfg_fp_noise_log2,
+    cfg_ant_delay,
+    pac_sfd,
+    pac_sfd_time,
+    pac_done,
+    pac_symbols,
+    pac_slip_pending,
+    pac_rd_valid,
+    pac_rd_data,
+    pac_rd_error,
+    fpt_rd_req,
+    fpt_rd_tap,
+    fpt_done,
+    fpt_ts,
+    fpt_fp,
+    fpt_pnr,
+    fpt_tap_i,
+    fpt_tap_q,
+    fpt_amp
+);
+
+  `include "trn_defs.vh"
+  `include "trn_fpt_defs.vh"
+  `include "trn_regs.vh"
+
+  parameter integer TAPS = TRN_FPT_TAPS;
+  parameter integer TAP_W = TRN_FPT_TAP_W;
+  parameter integer LEN_W = TRN_FPT_LEN_W;
+  parameter integer POS_W = TRN_FPT_POS_W;
+
+  localparam integer LANE_W = $clog2(TAPS);
+  localparam integer DATA_W = TAPS * TRN_CIR_DATA_W;
+  localparam integer MAG_W = TRN_FPT_MAG_W;
+  localparam integer SUM_W = TRN_FPT_SUM_W;
+  localparam integer NUM_W = TRN_FPT_NUM_W;
+  localparam integer DEN_W = TRN_FPT_DEN_W;
+  localparam integer QUO_W = TRN_FPT_QUO_W;
+  localparam integer PROD_W = TRN_FPT_MUL_W;
+  localparam integer FRAC_W = TRN_FPT_FRAC_W;
+  localparam integer FP_W = TRN_FPT_FP_W;
+  localparam integer TIME_W = TRN_TIME_W;
+  localparam integer SHIFT_W = $clog2(TRN_FPT_LOG2_MAX + 1);
+  localparam integer OFFSET_W = POS_W + TRN_FPT_FRAC_BITS + 1;
+  localparam integer RAW_W = TRN_L_W + 5;
+  localparam integer SCALE_W = 5;
+  localparam [RAW_W-1:0] RAW_MAX = TRN_FPT_LEN_MAX[RAW_W-1:0];
+  localparam [RAW_W-1:0] RAW_MIN = TRN_FPT_LEN_MIN[RAW_W-1:0];
+  localparam [TRN_FP_NOISE_LOG2_W-1:0] LOG2_MAX = TRN_FPT_LOG2_MAX[TRN_FP_NOISE_LOG2_W-1:0];
+  localparam [QUO_W-1:0] FRAC_LIMIT = TRN_FPT_FRAC_MAX[QUO_W-1:0];
+
+  // Marker distance from the last code chip, 2S + 1024 samples
+  localparam [TIME_W-1:0] MARKER_S4 = (2 * 4 + 2 * TRN_GAP_CHIPS) * TRN_TIME_PER_SAMPLE;
+  localparam [TIME_W-1:0] MARKER_S16 = (2 * 16 + 2 * TRN_GAP_CHIPS) * TRN_TIME_PER_SAMPLE;
+
+  input wire clk;
+  input wire rst_n;
+  input wire seq_start;
+  input wire seq_stop;
+  input wire [TRN_L_W-1:0] cfg_frame_l;
+  input wire cfg_frame_s16;
+  input wire [7:0] cfg_fp_noise_mult;
+  input wire [7:0] cfg_fp_peak_frac;
+  input wire [TRN_FP_BACK_W-1:0] cfg_fp_back;
+  input wire [TRN_FP_BACK_W-1:0] cfg_fp_noise_offset;
+  input wire [TRN_FP_NOISE_LOG2_W-1:0] cfg_fp_noise_log2;
+  input wire [TRN_FPT_ANT_W-1:0] cfg_ant_delay;
+  input wire pac_sfd;
+  input wire [TIME_W-1:0] pac_sfd_time;
+  input wire pac_done;
+  input wire [TRN_FPT_SYM_W-1:0] pac_symbols;
+  input wire [TRN_FPT_SLIP_W-1:0] pac_slip_pending;
+  input wire pac_rd_valid;
+  input wire [DATA_W-1:0] pac_rd_data;
+  input wire pac_rd_error;
+  output wire fpt_rd_req;
+  output wire [TAP_W-1:0] fpt_rd_tap;
+  output reg fpt_done;
+  output reg [TIME_W-1:0] fpt_ts;
+  output reg [FP_W-1:0] fpt_fp;
+  output reg [TRN_FPT_PNR_W-1:0] fpt_pnr;
+  output reg [TRN_CIR_W-1:0] fpt_tap_i;
+  output reg [TRN_CIR_W-1:0] fpt_tap_q;
+  output reg [TRN_FPT_AMP_W-1:0] fpt_amp;
+
+  // Attempt settings
+  reg [LEN_W-1:0] len_r;
+  reg s16_r;
+  reg [7:0] noise_mult_r;
+  reg [7:0] peak_frac_r;
+  reg [TRN_FP_BACK_W-1:0] back_raw_r;
+  reg [TRN_FP_BACK_W-1:0] back_r;
+  reg [TRN_FP_BACK_W-1:0] offset_r;
+  reg [SHIFT_W-1:0] log2_r;
+  reg [TRN_FPT_ANT_W-1:0] ant_r;
+
+  // Captured from the accumulator
+  reg [TIME_W-1:0] sfd_time_r;
+  reg [TRN_FPT_SYM_W-1:0] symbols_r;
+  reg [TRN_FPT_SLIP_W-1:0] slip_r;
+
+  // Intermediate results
+  reg [TRN_FPT_ST_W-1:0] state_r;
+  reg [TAP_W-1:0] peak_tap_r;
+  reg [MAG_W-1:0] peak_mag_r;
+  reg [LEN_W-1:0] wrap_r;
+  reg [SUM_W-1:0] noise_sum_r;
+  reg [MAG_W-1:0] thr_noise_r;
+  reg [MAG_W-1:0] thr_peak_r;
+  reg [QUO_W-1:0] pnr_r;
+  reg signed [POS_W-1:0] first_r;
+  reg [TAP_W-1:0] first_tap_r;
+  reg [MAG_W-1:0] mid_r;
+  reg signed [MAG_W+2:0] curve_r;
+  reg [MAG_W-1:0] slope_r;
+  reg slope_neg_r;
+  reg signed [FRAC_W-1:0] frac_r;
+  reg [QUO_W-1:0] amp_r;
+  reg [TRN_CIR_W-1:0] tap_i_r;
+  reg [TRN_CIR_W-1:0] tap_q_r;
+  reg [TIME_W-1:0] stamp_r;
+  reg signed [OFFSET_W-1:0] offset_fine_r;
+
+  // Launch pulses for the sequential blocks
+  reg rd_start_r;
+  reg signed [POS_W-1:0] rd_first_r;
+  reg signed [POS_W-1:0] rd_last_r;
+  reg peak_clear_r;
+  reg noise_clear_r;
+  reg edge_clear_r;
+  reg mul_start_r;
+  reg div_start_r;
+
+  wire rd_clear;
+  wire grp_valid;
+  wire grp_last;
+  wire signed [POS_W-1:0] grp_base;
+  wire [TAPS-1:0] grp_mask;
+  wire [DATA_W-1:0] grp_data;
+  wire rd_error;
+  wire mag_valid;
+  wire mag_last;
+  wire signed [POS_W-1:0] mag_base;
+  wire [TAPS-1:0] mag_mask;
+  wire [TAPS*MAG_W-1:0] mag_data;
+  wire peak_done;
+  wire [TAP_W-1:0] peak_tap;
+  wire [MAG_W-1:0] peak_mag;
+  wire noise_done;
+  wire [SUM_W-1:0] noise_sum;
+  wire edge_done;
+  wire signed [POS_W-1:0] edge_pos;
+  wire [MAG_W-1:0] edge_prev;
+  wire [MAG_W-1:0] edge_mid;
+  wire [MAG_W-1:0] edge_next;
+  wire mul_done;
+  wire [PROD_W-1:0] mul_prod;
+  reg [7:0] mul_a;
+  reg [TRN_FPT_MUL_B_W-1:0] mul_b;
+  wire div_done;
+  wire [QUO_W-1:0] div_quo;
+  reg [NUM_W-1:0] div_num;
+  reg [DEN_W-1:0] div_den;
+
+  wire stop;
+  wire [RAW_W-1:0] len_raw;
+  wire [LEN_W-1:0] len_next;
+  wire [LEN_W-1:0] len_less;
+  wire [TRN_FP_BACK_W-1:0] back_limit;
+  wire [SCALE_W-1:0] noise_shift;
+  wire [SCALE_W-1:0] ratio_shift;
+  wire [LEN_W-1:0] wrap_start;
+  wire [PROD_W-1:0] thr_noise_full;
+  wire [MAG_W-1:0] thr_peak_next;
+  wire [MAG_W+1:0] sides;
+  wire signed [MAG_W+2:0] curve;
+  wire signed [MAG_W+1:0] slope;
+  wire [FRAC_W-2:0] frac_mag;
+  wire [TAP_W-1:0] first_wrap;
+  wire signed [POS_W:0] first_slip;
+  wire signed [OFFSET_W-1:0] fine_pos;
+  wire signed [OFFSET_W-1:0] fine_wrap;
+  wire [TIME_W-1:0] ant_ext;
+  wire [TIME_W-1:0] fine_ext;
+  wire signed [OFFSET_W-1:0] frac_ext;
+  wire [FP_W-1:0] len_fine;
+
+  assign stop = seq_stop || rd_error;
+  assign rd_clear = stop || seq_start;
+
+  // Symbol length P = 2LS, limited to 8 .. 1024
+  assign len_raw = cfg_frame_s16 ? {cfg_frame_l, 5'b00000} : {2'b00, cfg_frame_l, 3'b000};
+  assign len_next = (len_raw > RAW_MAX) ? RAW_MAX[LEN_W-1:0] :
+      (len_raw < RAW_MIN) ? RAW_MIN[LEN_W-1:0] : len_raw[LEN_W-1:0];
+
+  // Search depth B = min(BACK, P - 1)
+  assign len_less = len_r - 1'b1;
+  assign back_limit = ({1'b0, back_raw_r} < len_less) ? back_raw_r : len_less[TRN_FP_BACK_W-1:0];
+
+  // Noise window start before reduction modulo P
+  assign wrap_start = {1'b0, peak_tap} + {1'b0, offset_r};
+
+  // Threshold scaling
+  assign noise_shift = {1'b0, log2_r} + TRN_FPT_THR_SHIFT[SCALE_W-1:0];
+  assign ratio_shift = {1'b0, log2_r} + TRN_FPT_FRAC_SHIFT[SCALE_W-1:0];
+  assign thr_noise_full = mul_prod >> noise_shift;
+  assign thr_peak_next = mul_prod[TRN_FPT_FRAC_SHIFT+MAG_W-1:TRN_FPT_FRAC_SHIFT];
+
+  // Parabola curvature 2b - a - c and slope c - a
+  assign sides = {2'b00, edge_prev} + {2'b00, edge_next};
+  assign curve = $signed({2'b00, edge_mid, 1'b0}) - $signed({1'b0, sides});
+  assign slope = $signed({2'b00, edge_next}) - $signed({2'b00, edge_prev});
+  assign frac_mag = (div_quo > FRAC_LIMIT) ? FRAC_LIMIT[FRAC_W-2:0] : div_quo[FRAC_W-2:0];
+
+  // First path as a tap number in 0 .. P-1
+  assign first_wrap = first_r[TAP_W-1:0] + len_r[TAP_W-1:0];
+
+  // Fine position 64F + frac and its slip-corrected form
+  assign first_slip = {first_r[POS_W-1], first_r} + {{(POS_W - 1) {slip_r[1]}}, slip_r};
+  assign frac_ext = {{(OFFSET_W - FRAC_W) {frac_r[FRAC_W-1]}}, frac_r};
+  assign fine_pos = $signed({first_slip, {TRN_FPT_FRAC_BITS{1'b0}}}) + frac_ext;
+  assign fine_wrap = $signed({first_r[POS_W-1], first_r, {TRN_FPT_FRAC_BITS{1'b0}}}) + frac_ext;
+  assign len_fine = {len_r[LEN_W-2:0], {TRN_FPT_FRAC_BITS{1'b0}}};
+  assign ant_ext = {{(TIME_W - TRN_FPT_ANT_W) {ant_r[TRN_FPT_ANT_W-1]}}, ant_r};
+  assign fine_ext = {{(TIME_W - OFFSET_W) {offset_fine_r[OFFSET_W-1]}}, offset_fine_r};
+
+  // Divider operands by step
+  always @* begin
+    case (state_r)
+      TRN_FPT_ST_PNR: begin
+        div_num = {{(NUM_W - MAG_W) {1'b0}}, peak_mag_r} << ratio_shift;
+        div_den = {{(DEN_W - SUM_W) {1'b0}}, noise_sum_r};
+      end
+      TRN_FPT_ST_FRAC: begin
+        div_num = {{(NUM_W - MAG_W - TRN_FPT_FRAC_BITS) {1'b0}}, slope_r, {TRN_FPT_FRAC_BITS{1'b0}}} +
+            {{(NUM_W - MAG_W - 3) {1'b0}}, curve_r};
+        div_den = {{(DEN_W - MAG_W - 4) {1'b0}}, curve_r, 1'b0};
+      end
+      default: begin
+        div_num = {{(NUM_W - MAG_W) {1'b0}}, mid_r};
+        div_den = {{(DEN_W - TRN_FPT_SYM_W) {1'b0}}, symbols_r};
+      end
+    endcase
+  end
+
+  // Multiplier operands by step
+  always @* begin
+    if (state_r == TRN_FPT_ST_NOISE_MUL) begin
+      mul_a = noise_mult_r;
+      mul_b = {{(TRN_FPT_MUL_B_W - SUM_W) {1'b0}}, noise_sum_r};
+    end else begin
+      mul_a = peak_frac_r;
+      mul_b = {{(TRN_FPT_MUL_B_W - MAG_W) {1'b0}}, peak_mag_r};
+    end
+  end
+
+  // Register the attempt settings
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      len_r <= TRN_FPT_LEN_MIN[LEN_W-1:0];
+      s16_r <= 1'b0;
+      noise_mult_r <= 8'd0;
+      peak_frac_r <= 8'd0;
+      back_raw_r <= {TRN_FP_BACK_W{1'b0}};
+      offset_r <= {TRN_FP_BACK_W{1'b0}};
+      log2_r <= {SHIFT_W{1'b0}};
+      ant_r <= {TRN_FPT_ANT_W{1'b0}};
+    end else if (seq_start) begin
+      len_r <= len_next;
+      s16_r <= cfg_frame_s16;
+      noise_mult_r <= cfg_fp_noise_mult;
+      peak_frac_r <= cfg_fp_peak_frac;
+      back_raw_r <= cfg_fp_back;
+      offset_r <= cfg_fp_noise_offset;
+      log2_r <= (cfg_fp_noise_log2 > LOG2_MAX) ? LOG2_MAX[SHIFT_W-1:0] :
+          cfg_fp_noise_log2[SHIFT_W-1:0];
+      ant_r <= cfg_ant_delay;
+    end
+  end
+
+  // Run the steps
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_r <= TRN_FPT_ST_IDLE;
+      back_r <= {TRN_FP_BACK_W{1'b0}};
+      sfd_time_r <= {TIME_W{1'b0}};
+      symbols_r <= {TRN_FPT_SYM_W{1'b0}};
+      slip_r <= {TRN_FPT_SLIP_W{1'b0}};
+      peak_tap_r <= {TAP_W{1'b0}};
+      peak_mag_r <= {MAG_W{1'b0}};
+      wrap_r <= {LEN_W{1'b0}};
+      noise_sum_r <= {SUM_W{1'b0}};
+      thr_noise_r <= {MAG_W{1'b0}};
+      thr_peak_r <= {MAG_W{1'b0}};
+      pnr_r <= {QUO_W{1'b0}};
+      first_r <= {POS_W{1'b0}};
+      first_tap_r <= {TAP_W{1'b0}};
+      mid_r <= {MAG_W{1'b0}};
+      curve_r <= {(MAG_W + 3) {1'b0}};
+      slope_r <= {MAG_W{1'b0}};
+      slope_neg_r <= 1'b0;
+      frac_r <= {FRAC_W{1'b0}};
+      amp_r <= {QUO_W{1'b0}};
+      tap_i_r <= {TRN_CIR_W{1'b0}};
+      tap_q_r <= {TRN_CIR_W{1'b0}};
+      stamp_r <= {TIME_W{1'b0}};
+      offset_fine_r <= {OFFSET_W{1'b0}};
+      rd_start_r <= 1'b0;
+      rd_first_r <= {POS_W{1'b0}};
+      rd_last_r <= {POS_W{1'b0}};
+      peak_clear_r <= 1'b0;
+      noise_clear_r <= 1'b0;
+      edge_clear_r <= 1'b0;
+      mul_start_r <= 1'b0;
+      div_start_r <= 1'b0;
+      fpt_done <= 1'b0;
+      fpt_ts <= {TIME_W{1'b0}};
+      fpt_fp <= {FP_W{1'b0}};
+      fpt_pnr <= {TRN_FPT_PNR_W{1'b0}};
+      fpt_tap_i <= {TRN_CIR_W{1'b0}};
+      fpt_tap_q <= {TRN_CIR_W{1'b0}};
+      fpt_amp <= {TRN_FPT_AMP_W{1'b0}};
+    end else begin
+      rd_start_r <= 1'b0;
+      peak_clear_r <= 1'b0;
+      noise_clear_r <= 1'b0;
+      edge_clear_r <= 1'b0;
+      mul_start_r <= 1'b0;
+      div_start_r <= 1'b0;
+      fpt_done <= 1'b0;
+
+      if (stop) begin
+        state_r <= TRN_FPT_ST_IDLE;
+      end else if (seq_start) begin
+        state_r <= TRN_FPT_ST_WAIT;
+        sfd_time_r <= {TIME_W{1'b0}};
+        symbols_r <= {TRN_FPT_SYM_W{1'b0}};
+        slip_r <= {TRN_FPT_SLIP_W{1'b0}};
+        fpt_ts <= {TIME_W{1'b0}};
+        fpt_fp <= {FP_W{1'b0}};
+        fpt_pnr <= {TRN_FPT_PNR_W{1'b0}};
+        fpt_tap_i <= {TRN_CIR_W{1'b0}};
+        fpt_tap_q <= {TRN_CIR_W{1'b0}};
+        fpt_amp <= {TRN_FPT_AMP_W{1'b0}};
+      end else begin
+        case (state_r)
+
+          // Wait for the final CIR, then sweep all taps for the peak
+          TRN_FPT_ST_WAIT: begin
+            if (pac_sfd) begin
+              sfd_time_r <= pac_sfd_time;
+            end
+            if (pac_done) begin
+              symbols_r <= pac_symbols;
+              slip_r <= pac_slip_pending;
+              back_r <= back_limit;
+              rd_start_r <= 1'b1;
+              rd_first_r <= {POS_W{1'b0}};
+              rd_last_r <= $signed({{(POS_W - LEN_W) {1'b0}}, len_r}) - 1;
+              peak_clear_r <= 1'b1;
+              state_r <= TRN_FPT_ST_PEAK;
+            end
+          end
+
+          TRN_FPT_ST_PEAK: begin
+            if (peak_done) begin
+              peak_tap_r <= peak_tap;
+              peak_mag_r <= peak_mag;
+              wrap_r <= wrap_start;
+              state_r <= TRN_FPT_ST_WRAP;
+            end
+          end
+
+          // Reduce the noise window start modulo P, one subtraction a cycle
+          TRN_FPT_ST_WRAP: begin
+            if (wrap_r >= len_r) begin
+              wrap_r <= wrap_r - len_r;
+            end else begin
+              rd_start_r <= 1'b1;
+              rd_first_r <= $signed({{(POS_W - LEN_W) {1'b0}}, wrap_r});
+              rd_last_r <= $signed({{(POS_W - LEN_W) {1'b0}}, wrap_r}) + (1 << log2_r) - 1;
+              noise_clear_r <= 1'b1;
+              state_r <= TRN_FPT_ST_NOISE;
+            end
+          end
+
+          TRN_FPT_ST_NOISE: begin
+            if (noise_done) begin
+              noise_sum_r <= noise_sum;
+              mul_start_r <= 1'b1;
+              state_r <= TRN_FPT_ST_NOISE_MUL;
+            end
+          end
+
+          TRN_FPT_ST_NOISE_MUL: begin
+            if (mul_done) begin
+              state_r <= TRN_FPT_ST_NOISE_THR;
+            end
+          end
+
+          // Limit the noise threshold to the magnitude range
+          TRN_FPT_ST_NOISE_THR: begin
+            thr_noise_r <= (thr_noise_full[PROD_W-1:MAG_W] != 0) ? {MAG_W{1'b1}} :
+                thr_noise_full[MAG_W-1:0];
+            mul_start_r <= 1'b1;
+            state_r <= TRN_FPT_ST_PEAK_MUL;
+          end
+
+          TRN_FPT_ST_PEAK_MUL: begin
+            if (mul_done) begin
+              thr_peak_r <= thr_peak_next;
+              div_start_r <= 1'b1;
+              state_r <= TRN_FPT_ST_PNR;
+            end
+          end
+
+          // Peak to noise, then sweep back from the peak
+          TRN_FPT_ST_PNR: begin
+            if (div_done) begin
+              pnr_r <= div_quo;
+              rd_start_r <= 1'b1;
+              rd_first_r <= $signed(
+                  {{(POS_W - TAP_W) {1'b0}}, peak_tap_r}
+              ) - $signed(
+                  {{(POS_W - TRN_FP_BACK_W) {1'b0}}, back_r}
+              ) - 1;
+              rd_last_r <= $signed({{(POS_W - TAP_W) {1'b0}}, peak_tap_r}) + 1;
+              edge_clear_r <= 1'b1;
+              state_r <= TRN_FPT_ST_EDGE;
+            end
+          end
+
+          TRN_FPT_ST_EDGE: begin
+            if (edge_done) begin
+              first_r <= edge_pos;
+              mid_r   <= edge_mid;
+              state_r <= TRN_FPT_ST_CURVE;
+            end
+          end
+
+          TRN_FPT_ST_CURVE: begin
+            first_tap_r <= first_r[POS_W-1] ? first_wrap : first_r[TAP_W-1:0];
+            curve_r <= curve;
+            slope_neg_r <= slope[MAG_W+1];
+            slope_r <= slope[MAG_W+1] ? -slope[MAG_W-1:0] : slope[MAG_W-1:0];
+            state_r <= TRN_FPT_ST_SHAPE;
+          end
+
+          // Interpolate only when the parabola has a maximum
+          TRN_FPT_ST_SHAPE: begin
+            if (curve_r > 0) begin
+              div_start_r <= 1'b1;
+              state_r <= TRN_FPT_ST_FRAC;
+            end else begin
+              frac_r <= {FRAC_W{1'b0}};
+              div_start_r <= 1'b1;
+              state_r <= TRN_FPT_ST_AMP;
+            end
+          end
+
+          TRN_FPT_ST_FRAC: begin
+            if (div_done) begin
+              frac_r <= slope_neg_r ? -$signed({1'b0, frac_mag}) : $signed({1'b0, frac_mag});
+              div_start_r <= 1'b1;
+              state_r <= TRN_FPT_ST_AMP;
+            end
+          end
+
+          // Amplitude per symbol, then fetch the first-path tap
+          TRN_FPT_ST_AMP: begin
+            if (div_done) begin
+              amp_r <= div_quo;
+              rd_start_r <= 1'b1;
+              rd_first_r <= $signed({{(POS_W - TAP_W) {1'b0}}, first_tap_r});
+              rd_last_r <= $signed({{(POS_W - TAP_W) {1'b0}}, first_tap_r});
+              state_r <= TRN_FPT_ST_FETCH;
+            end
+          end
+
+          TRN_FPT_ST_FETCH: begin
+            if (grp_valid) begin
+              tap_i_r <= grp_data[first_tap_r[LANE_W-1:0]*TRN_CIR_DATA_W+:TRN_CIR_W];
+              tap_q_r <= grp_data[first_tap_r[LANE_W-1:0]*TRN_CIR_DATA_W+TRN_CIR_W+:TRN_CIR_W];
+              stamp_r <= sfd_time_r + ant_ext;
+              offset_fine_r <= fine_pos;
+              state_r <= TRN_FPT_ST_STAMP;
+            end
+          end
+
+          TRN_FPT_ST_STAMP: begin
+            stamp_r <= stamp_r + (s16_r ? MARKER_S16 : MARKER_S4);
+            state_r <= TRN_FPT_ST_SUM;
+          end
+
+          // Publish every result with the done pulse
+          TRN_FPT_ST_SUM: begin
+            fpt_ts <= stamp_r + fine_ext;
+            fpt_fp <= fine_wrap[OFFSET_W-1] ? fine_wrap[FP_W-1:0] + len_fine : fine_wrap[FP_W-1:0];
+            fpt_pnr <= pnr_r;
+            fpt_tap_i <= tap_i_r;
+            fpt_tap_q <= tap_q_r;
+            fpt_amp <= amp_r;
+            fpt_done <= 1'b1;
+            state_r <= TRN_FPT_ST_IDLE;
+          end
+
+          default: begin
+            state_r <= state_r;
+          end
+
+        endcase
+      end
+    end
+  end
+
+  trn_fpt_reader #(
+      .TAPS (TAPS),
+      .TAP_W(TAP_W),
+      .LEN_W(LEN_W),
+      .POS_W(POS_W)
+  ) u_reader (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_clear    (rd_clear),
+      .rd_start    (rd_start_r),
+      .rd_first    (rd_first_r),
+      .rd_last     (rd_last_r),
+      .cir_len     (len_r),
+      .pac_rd_valid(pac_rd_valid),
+      .pac_rd_data (pac_rd_data),
+      .pac_rd_error(pac_rd_error),
+      .fpt_rd_req  (fpt_rd_req),
+      .fpt_rd_tap  (fpt_rd_tap),
+      .grp_valid   (grp_valid),
+      .grp_last    (grp_last),
+      .grp_base    (grp_base),
+      .grp_mask    (grp_mask),
+      .grp_data    (grp_data),
+      .rd_error    (rd_error)
+  );
+
+  trn_fpt_mag #(
+      .TAPS (TAPS),
+      .POS_W(POS_W)
+  ) u_mag (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .grp_valid(grp_valid),
+      .grp_last (grp_last),
+      .grp_base (grp_base),
+      .grp_mask (grp_mask),
+      .grp_data (grp_data),
+      .mag_valid(mag_valid),
+      .mag_last (mag_last),
+      .mag_base (mag_base),
+      .mag_mask (mag_mask),
+      .mag_data (mag_data)
+  );
+
+  trn_fpt_peak #(
+      .TAPS (TAPS),
+      .TAP_W(TAP_W)
+  ) u_peak (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .peak_clear(peak_clear_r),
+      .mag_valid (mag_valid && state_r == TRN_FPT_ST_PEAK),
+      .mag_last  (mag_last),
+      .mag_base  (mag_base[TAP_W-1:0]),
+      .mag_data  (mag_data),
+      .peak_done (peak_done),
+      .peak_tap  (peak_tap),
+      .peak_mag  (peak_mag)
+  );
+
+  trn_fpt_noise #(
+      .TAPS(TAPS)
+  ) u_noise (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .noise_clear(noise_clear_r),
+      .mag_valid  (mag_valid && state_r == TRN_FPT_ST_NOISE),
+      .mag_last   (mag_last),
+      .mag_mask   (mag_mask),
+      .mag_data   (mag_data),
+      .noise_done (noise_done),
+      .noise_sum  (noise_sum)
+  );
+
+  trn_fpt_edge #(
+      .TAPS (TAPS),
+      .POS_W(POS_W)
+  ) u_edge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .edge_clear(edge_clear_r),
+      .edge_low($signed(
+          {{(POS_W - TAP_W) {1'b0}}, peak_tap_r}
+      ) - $signed(
+          {{(POS_W - TRN_FP_BACK_W) {1'b0}}, back_r}
+      )),
+      .edge_high($signed({{(POS_W - TAP_W) {1'b0}}, peak_tap_r})),
+      .thr_noise(thr_noise_r),
+      .thr_peak(thr_peak_r),
+      .mag_valid(mag_valid && state_r == TRN_FPT_ST_EDGE),
+      .mag_last(mag_last),
+      .mag_base(mag_base),
+      .mag_data(mag_data),
+      .edge_done(edge_done),
+      .edge_pos(edge_pos),
+      .edge_prev(edge_prev),
+      .edge_mid(edge_mid),
+      .edge_next(edge_next)
+  );
+
+  trn_fpt_mul u_mul (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .mul_clear(rd_clear),
+      .mul_start(mul_start_r),
+      .mul_a    (mul_a),
+      .mul_b    (mul_b),
+      .mul_done (mul_done),
+      .mul_prod (mul_prod)
+  );
+
+  trn_fpt_div u_div (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .div_clear(rd_clear),
+      .div_start(div_start_r),
+      .div_num  (div_num),
+      .div_den  (div_den),
+      .div_done (div_done),
+      .div_quo  (div_quo)
+  );
+
+endmodule

@@ -1,0 +1,56 @@
+// First-path unit widths and states
+
+// Magnitudes and sums
+localparam integer TRN_FPT_MAG_W = 29;
+localparam integer TRN_FPT_SUM_W = 39;
+localparam integer TRN_FPT_LOG2_MAX = 10;
+localparam integer TRN_FPT_THR_SHIFT = 4;
+localparam integer TRN_FPT_FRAC_SHIFT = 8;
+
+// Tap numbers, unwrapped positions are signed
+localparam integer TRN_FPT_TAP_W = 10;
+localparam integer TRN_FPT_LEN_W = 11;
+localparam integer TRN_FPT_POS_W = 13;
+localparam integer TRN_FPT_LEN_MIN = 8;
+localparam integer TRN_FPT_LEN_MAX = 1024;
+
+// Sequential multiplier and divider
+localparam integer TRN_FPT_MUL_A_W = 8;
+localparam integer TRN_FPT_MUL_B_W = 40;
+localparam integer TRN_FPT_MUL_W = 48;
+localparam integer TRN_FPT_NUM_W = 48;
+localparam integer TRN_FPT_DEN_W = 40;
+localparam integer TRN_FPT_QUO_W = 16;
+
+// Interpolation
+localparam integer TRN_FPT_FRAC_W = 7;
+localparam integer TRN_FPT_FRAC_MAX = 32;
+localparam integer TRN_FPT_FRAC_BITS = 6;
+
+// Results
+localparam integer TRN_FPT_FP_W = 16;
+localparam integer TRN_FPT_PNR_W = 16;
+localparam integer TRN_FPT_AMP_W = 16;
+localparam integer TRN_FPT_SYM_W = 16;
+localparam integer TRN_FPT_SLIP_W = 2;
+localparam integer TRN_FPT_ANT_W = 16;
+
+// Engine states
+localparam integer TRN_FPT_ST_W = 5;
+localparam [4:0] TRN_FPT_ST_IDLE = 5'd0;
+localparam [4:0] TRN_FPT_ST_WAIT = 5'd1;
+localparam [4:0] TRN_FPT_ST_PEAK = 5'd2;
+localparam [4:0] TRN_FPT_ST_WRAP = 5'd3;
+localparam [4:0] TRN_FPT_ST_NOISE = 5'd4;
+localparam [4:0] TRN_FPT_ST_NOISE_MUL = 5'd5;
+localparam [4:0] TRN_FPT_ST_NOISE_THR = 5'd6;
+localparam [4:0] TRN_FPT_ST_PEAK_MUL = 5'd7;
+localparam [4:0] TRN_FPT_ST_PNR = 5'd8;
+localparam [4:0] TRN_FPT_ST_EDGE = 5'd9;
+localparam [4:0] TRN_FPT_ST_CURVE = 5'd10;
+localparam [4:0] TRN_FPT_ST_SHAPE = 5'd11;
+localparam [4:0] TRN_FPT_ST_FRAC = 5'd12;
+localparam [4:0] TRN_FPT_ST_AMP = 5'd13;
+localparam [4:0] TRN_FPT_ST_FETCH = 5'd14;
+localparam [4:0] TRN_FPT_ST_STAMP = 5'd15;
+localparam [4:0] TRN_FPT_ST_SUM = 5'd16;
