@@ -1,0 +1,374 @@
+Preamble accumulator and SFD detector
+=====================================
+
+The accumulator ``trn_pac`` keeps the search sums and the coherent preamble CIR in the CIR RAM, decides for every coherent pass whether it is a preamble symbol, detects the SFD and hands the final CIR to the first-path unit. It works on the matched filter outputs of the acquisition unit, three per cycle, and every rule below is written per output index, so you can model it output by output without knowing how the outputs are grouped into cycles.
+
+The CIR RAM is eight single-port banks of 256 words. A read-modify-write pipeline makes three reads and three writes per cycle on three consecutive taps. Its writes trail its reads by ``TRN_RMW_LAT`` (12) cycles, which is 36 taps, so the reads and the writes of a cycle always fall on different banks. Two banks are free in every cycle, and the window read port of the sequencer uses them.
+
+In this document ``output n`` is the matched filter output with index ``n`` (``acq_mf_i``, ``acq_mf_q`` and ``acq_mag`` of lane ``k`` in the cycle where ``acq_mf_index + k = n``). Index arithmetic is modulo ``2^32``, and a comparison ``a < b`` of two indices means that ``a - b`` is negative as a signed 32-bit number. ``y(n)`` is the complex output ``n`` (16-bit signed in-phase and quadrature parts) and ``mag(n)`` its search magnitude (20 bits, unsigned).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1 each
+     - Clock and synchronized active-low reset
+   * - ``seq_start``, ``seq_arm_index``, ``seq_stop``
+     - in
+     - 1, 32, 1
+     - Attempt control
+   * - ``seq_cir_hold``
+     - in
+     - 1
+     - The host holds the committed CIR
+   * - ``cfg_frame_l``, ``cfg_frame_s16``, ``cfg_frame_sfd16``
+     - in
+     - 7, 1, 1
+     - Code length ``L``, spreading factor, SFD length
+   * - ``cfg_sfd_pattern``
+     - in
+     - 32
+     - SFD pattern, value ``i`` in bits ``[2i+1:2i]``
+   * - ``cfg_acq_leak_shift``
+     - in
+     - 3
+     - Search leak shift
+   * - ``cfg_sfd_timeout``, ``cfg_sfd_mismatch_max``
+     - in
+     - 12, 4
+     - Fields of ``SFD_CFG``
+   * - ``cfg_sfd_plus``, ``cfg_sfd_corr``, ``cfg_sfd_false``
+     - in
+     - 8 each
+     - Fields of ``SFD_THRESH``
+   * - ``acq_mf_i``, ``acq_mf_q``, ``acq_mag``, ``acq_mf_index``
+     - in
+     - 48, 48, 60, 32
+     - Matched filter outputs and search magnitudes
+   * - ``acq_mf_time``
+     - in
+     - 40
+     - Time base of the sample ``acq_mf_index``
+   * - ``acq_coh_start``, ``acq_coh_origin``
+     - in
+     - 1, 32
+     - Coherent start event and the index ``o`` of tap 0 of pass 0
+   * - ``fe_tag_valid``, ``fe_tag_index``, ``fe_tag_ratio``
+     - in
+     - 1, 32, 16
+     - Gain step tag
+   * - ``fe_slip_valid``, ``fe_slip_late``, ``fe_slip_index``
+     - in
+     - 1, 1, 32
+     - Drift slip
+   * - ``fpt_rd_req``, ``fpt_rd_tap``
+     - in
+     - 1, 10
+     - First-path read request, ``fpt_rd_tap`` a multiple of 8
+   * - ``seq_win_req``, ``seq_win_tap``
+     - in
+     - 1, 10
+     - Window read request
+   * - ``pac_srch_valid``, ``pac_srch_sum``, ``pac_srch_pos``, ``pac_srch_index``
+     - out
+     - 3, 84, 30, 32
+     - Updated search sums, lane ``k`` in bits ``[28k+27:28k]`` and ``[10k+9:10k]``
+   * - ``pac_sfd``, ``pac_sfd_index``, ``pac_sfd_time``
+     - out
+     - 1, 32, 40
+     - SFD declared, index and time base of tap 0 of the last SFD pass
+   * - ``pac_done``
+     - out
+     - 1
+     - The CIR is final
+   * - ``pac_error``, ``pac_error_code``
+     - out
+     - 1, 4
+     - The attempt ends with an error
+   * - ``pac_peak_tap``, ``pac_symbols``, ``pac_slip_pending``
+     - out
+     - 10, 16, 2
+     - Peak tap, committed passes and pending slip of the committed CIR
+   * - ``pac_saturated``, ``pac_slips``
+     - out
+     - 1, 8
+     - Sticky saturation flag and net applied slips
+   * - ``pac_corrected``, ``pac_reject``
+     - out
+     - 1 each
+     - Counter events
+   * - ``pac_freeze``, ``pac_freeze_index``
+     - out
+     - 1, 32
+     - AGC freeze
+   * - ``pac_trk_valid``, ``pac_trk_re``, ``pac_trk_im``, ``pac_trk_index``
+     - out
+     - 1, 32, 32, 32
+     - Carrier tracking error vector
+   * - ``pac_rd_valid``, ``pac_rd_data``, ``pac_rd_error``
+     - out
+     - 1, 448, 1
+     - First-path read data, tap ``t + k`` in bits ``[56k+55:56k]``
+   * - ``pac_win_valid``, ``pac_win_data``, ``pac_win_error``
+     - out
+     - 1, 56, 1
+     - Window read data
+
+A tap word carries the in-phase part in bits [27:0] and the quadrature part in bits [55:28], both 28-bit signed.
+
+``acq_mf_time`` is not listed in the unit interfaces of the design specification. The acquisition unit provides it beside the matched filter outputs.
+
+Configuration
+-------------
+
+The unit samples the configuration ports in the cycle of ``seq_start`` and uses that copy until the next ``seq_start``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Definition
+   * - ``S``
+     - 16 when ``cfg_frame_s16`` is set, else 4
+   * - ``P``
+     - ``2*L*S``, the pass length in outputs (128 to 1,024)
+   * - ``N_sfd``
+     - 16 when ``cfg_frame_sfd16`` is set, else 8
+   * - ``s[i]``
+     - Pattern value ``i`` (0 to ``N_sfd - 1``): +1 for code 01, -1 for code 11, 0 for codes 00 and 10
+   * - ``k``
+     - ``cfg_acq_leak_shift``, with 0 taken as 1
+   * - ``PLUS``, ``CORR``, ``FALSE``
+     - The ``SFD_THRESH`` fields, in units of 1/256
+   * - ``TIMEOUT``, ``MISMATCH_MAX``
+     - The ``SFD_CFG`` fields
+
+Configurations outside the frame format (``L`` below 16 or ``L*S`` above 512) are not supported. The unit then gives unspecified values, but it still ends every attempt on ``seq_stop``.
+
+CIR RAM
+-------
+
+Tap ``t`` (0 to ``P - 1``) of set ``u`` (0 or 1) is stored in bank ``t mod 8`` at address ``u*128 + floor(t/8)``. The 56 data bits of a word are the tap word (or a search sum, below). They are encoded by ``trn_secded_enc`` into a 64-bit RAM word, and every read is decoded by ``trn_secded_dec`` (see the common cells specification).
+
+The testbench can plant bit errors with the ``inject_flip(addr, mask)`` task of the RAM model of bank ``b``, at the hierarchy path ``<pac>.u_ram.g_bank[b].u_bank``, where ``<pac>`` is the instance of ``trn_pac``.
+
+One set is the committed set. It is set 0 after reset, and it changes only when a coherent pass commits (below). The read ports always read the committed set, and search always runs in the other set, so the committed CIR of the last attempt stays readable while the next attempt searches. RAM contents are never reset, and no attempt reads a word that it has not written itself.
+
+Search
+------
+
+Search runs from ``seq_start`` until ``acq_coh_start``. The first search output is ``O = seq_arm_index + P``. Output ``n`` (with ``n >= O``) belongs to search pass ``floor((n - O) / P)`` at position ``p = (n - O) mod P``, and updates the sum of position ``p`` in set ``1 - c``, where ``c`` is the committed set.
+
+.. code-block:: text
+
+    pass 0:        E'(p) = mag(n)
+    later passes:  E'(p) = min(E(p) - (E(p) >> k) + mag(n), 2^28 - 1)
+
+``E(p)`` is the stored sum, 28 bits unsigned, kept in the in-phase field of the word with a zero quadrature field. The minimum sets the saturation flag. Every updated sum is returned on ``pac_srch_*``: the lane of output ``n`` has ``pac_srch_valid`` set, ``pac_srch_sum = E'(p)`` and ``pac_srch_pos = p``, and ``pac_srch_index`` is the index of lane 0. The lanes of one cycle hold consecutive outputs, and the returned stream has no gaps from ``O`` until the search ends. A sum is returned at most 12 cycles after its output was on ``acq_mag``.
+
+Search ends in the cycle of ``acq_coh_start``. Outputs that had not entered the pipeline by then are not searched. The acquisition unit no longer uses the sums at that time. ``acq_coh_start`` is ignored while ``seq_cir_hold`` is high, and the unit then stays in search, so a held CIR is never written. It is also ignored outside search and after the first one of an attempt.
+
+Coherent accumulation
+---------------------
+
+Passes and taps
+~~~~~~~~~~~~~~~
+
+Pass 0 starts at output ``s_0 = o = acq_coh_origin``. Pass ``j`` covers outputs ``s_j`` to ``s_j + P - 1``, and tap ``t`` of pass ``j`` is output ``s_j + t``. The next pass starts at
+
+.. code-block:: text
+
+    s_{j+1} = s_j + P + a_{j+1}
+
+where ``a_{j+1}`` is 1 when a late slip is taken at that boundary (see Drift slips) and 0 otherwise. An output skipped by a late slip belongs to no pass. The boundary of pass ``j`` is ``b_j = s_{j-1}``, the start of the previous pass, with ``b_0 = o - P``.
+
+``N`` is the number of passes committed in this attempt. While ``N = 0`` a pass has no reference: it writes ``y(s_j + t)`` to every tap of the set that is not committed and reads nothing. Once ``N > 0`` a pass reads the committed set and writes the other set:
+
+.. code-block:: text
+
+    c_s(t)   = sat((c(t - d) * g + 2^13) >> 14)
+    new(t)   = sat(c_s(t) + y(s_j + t))
+
+Here ``c(x)`` is the committed tap ``x mod P``, ``d`` the pending slip (0 or -1), ``g`` the pending scale of the pass (unsigned, 14 fraction bits), ``>>`` a floor shift and ``sat`` the saturation to 28-bit signed, ``[-2^27, 2^27 - 1]``. The product and the sum are exact before the saturation. A pass saturates when either ``sat`` clips for any of its taps. When ``g = 2^14`` the first line gives ``c_s(t) = c(t - d)`` exactly.
+
+Symbol metric and decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every pass with ``N > 0`` forms its metric over the five taps ``t = q - 2`` to ``q + 2``, where ``q`` is the peak tap of the committed CIR (below), from the values ``c_s(t)`` of its own tap update:
+
+.. code-block:: text
+
+    M_re = sum( y_re(s_j+t) * c_s_re(t) + y_im(s_j+t) * c_s_im(t) )
+    M_im = sum( y_im(s_j+t) * c_s_re(t) - y_re(s_j+t) * c_s_im(t) )
+    E_c  = sum( c_s_re(t)^2 + c_s_im(t)^2 )
+
+The sums are exact (``M_re`` and ``M_im`` fit in 48 bits signed, ``E_c`` in 58 bits unsigned). The normalised metric ``r`` is a signed value in units of 1/256:
+
+.. code-block:: text
+
+    if E_c = 0:   r = 0
+    else:         v = floor(256 * |M_re| * N / E_c)
+                  r = min(v, 511)    when M_re >= 0
+                  r = -min(v, 512)   when M_re < 0
+
+A pass with ``N = 0`` has ``r = 256``. The decision is ``d = +1`` when ``r > PLUS``, ``d = -1`` when ``r < -PLUS``, and ``d = 0`` otherwise.
+
+Commit and discard
+~~~~~~~~~~~~~~~~~~
+
+A pass is erased when a gain tag ``T`` (below) lies in ``b_j < T < s_j + P``. A pass commits when it is not erased, ``d = +1``, and it is neither the pass after the SFD nor later. Every other pass is discarded, which leaves the committed set and all committed state as they were.
+
+When pass ``j`` commits, in this order:
+
+1. the set it wrote becomes the committed set,
+2. ``N`` increases by one, saturating at 65,535 (``pac_symbols``),
+3. the pending scale returns to ``2^14``,
+4. a pending slip ``d = -1`` is applied: ``pac_slips`` decreases by one and ``d`` returns to 0,
+5. the peak tap becomes the peak of the pass,
+6. if the pass saturated, the saturation flag is set.
+
+Gain tags and pending scale
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A gain tag is an ``fe_tag_valid`` event with index ``T = fe_tag_index`` and ratio ``R = fe_tag_ratio`` (unsigned, 14 fraction bits). Tags of an attempt are taken in index order. The pending scale ``g_j`` of pass ``j`` is
+
+.. code-block:: text
+
+    g_0 = 2^14
+    g_{j+1} = 2^14                                    if pass j commits
+    g_{j+1} = fold(g_j, every tag with b_j < T <= s_j) otherwise
+    fold(g, R) = min((g * R + 2^13) >> 14, 2^18 - 1), applied tag by tag in index order
+
+so the pending scale holds the product of the ratios of every tag since the last commit that lies at least ``P`` outputs before the pass. A tag that lies closer erases the pass. Tags with ``T <= o - P`` are ignored.
+
+Drift slips
+~~~~~~~~~~~
+
+A slip is an ``fe_slip_valid`` event with index ``X = fe_slip_index``, late when ``fe_slip_late`` is high, early otherwise. Slips with ``X < o`` are ignored. The others wait, in index order, for a pass boundary: at the start of pass ``j+1`` (``j >= 0``) the slip with the lowest index that satisfies ``X < s_j + P`` is taken, at most one per boundary. The others wait for later boundaries.
+
+- A late slip sets ``a_{j+1} = 1``, so pass ``j+1`` and every later pass start one output later, and ``pac_slips`` increases by one. The committed CIR stays aligned with the signal, so a late slip is never pending.
+- An early slip sets the pending slip ``d = -1`` from pass ``j+1`` on. Each pass then reads the committed tap ``t + 1`` for its tap ``t``, until a pass commits and applies it. An early slip taken while ``d = -1`` is dropped.
+
+At a boundary the commit of the ending pass acts before the slip is taken. ``pac_slip_pending`` gives ``d`` as a 2-bit signed value. Slips are ignored in search, and no slip is taken after the start of the pass after the SFD.
+
+Peak tap
+~~~~~~~~
+
+The peak of a committed pass is the smallest tap ``t`` in ``2 <= t <= P - 64`` with the largest ``|new_re(t)| + |new_im(t)|``. The range keeps the metric taps away from the pass end, because the decision must be known before the next pass starts. ``pac_peak_tap`` is the peak tap of the committed CIR, and zero until the first commit of an attempt.
+
+Tracking and AGC freeze
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A pass with ``N > 0`` that is not erased, has ``d != 0`` and is not the test pass (see After the SFD) sends a tracking event ``pac_trk_valid`` with ``pac_trk_index = s_j + P + TRN_EVENT_LEAD``. The error vector is ``(d*M_re, d*M_im)`` normalised to 31 bits:
+
+.. code-block:: text
+
+    m  = |d*M_re| OR |d*M_im|          (bitwise)
+    b  = number of bits of m (0 when m = 0)
+    sh = max(b - 30, 0)
+    pac_trk_re = (d*M_re) >> sh,  pac_trk_im = (d*M_im) >> sh    (floor, sign-extended)
+
+``pac_freeze`` is sent once per attempt, for the first of these passes: a pass with ``N > 0`` that is not erased and has ``d != +1``, or the SFD pass ``J``. ``pac_freeze_index = s_j + P + TRN_EVENT_LEAD`` of that pass.
+
+SFD detection
+-------------
+
+Every coherent pass up to the SFD, erased or not, enters a history of its result ``(r_j, d_j)``, or an erasure when it is erased. The correlation and the mismatch count of pass ``j`` are
+
+.. code-block:: text
+
+    C_j  = sum over i = 0 .. N_sfd-1 of s[i] * r_{j - N_sfd + 1 + i}      (erasures count as 0)
+    MM_j = count of i with s[i] != d_{j - N_sfd + 1 + i}                  (erasures not counted)
+    Z    = count of i with s[i] != 0
+
+The SFD is declared at pass ``J``, the first pass with ``J >= N_sfd - 1``, ``C_J >= CORR * Z`` and ``MM_J <= MISMATCH_MAX``. A pass with ``j >= N_sfd - 1`` and ``C_j >= CORR * Z`` but ``MM_j > MISMATCH_MAX`` is a rejected candidate, and gives one ``pac_reject`` pulse.
+
+``pac_sfd`` is sent for pass ``J`` with ``pac_sfd_index = s_J`` and ``pac_sfd_time`` the time base of sample ``s_J``, that is ``acq_mf_time + 64*lane`` of the cycle and lane in which output ``s_J`` was presented. Both hold until the next ``seq_start``.
+
+When pass number ``TIMEOUT`` ends without a declaration, the attempt ends with ``TRN_ERR_SFD_TIMEOUT``. Passes count from 0 at coherent start, erased passes included, and pass ``TIMEOUT`` itself may still declare.
+
+After the SFD
+-------------
+
+The pass ``J + 1`` after the SFD is the test pass. It runs as a coherent pass (reads, metric, writes to the set that is not committed) but never commits and sends no tracking event. If it is not erased and ``r > FALSE``, the attempt ends with ``TRN_ERR_FALSE_SFD``.
+
+Otherwise, at the end of the test pass, the final scale is
+
+.. code-block:: text
+
+    g_R = fold(g_{J+1}, every tag with b_{J+1} < T < s_{J+1} + P)
+
+If ``g_R != 2^14`` or ``d != 0``, one rescale pass runs. It reads the committed set, writes the other set with
+
+.. code-block:: text
+
+    new(t) = sat((c(t - d) * g_R + 2^13) >> 14)      for t = 0 .. P-1
+
+and commits (steps 1 and 3 to 6 of Commit, ``N`` unchanged). ``pac_done`` follows, with ``pac_slip_pending`` then always zero. Tags with ``T >= s_{J+1} + P`` are not applied to the CIR.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Condition
+   * - ``TRN_ERR_RAM``
+     - A read of the pipeline (search pass 1 and later, coherent passes with ``N > 0``, the test pass, the rescale pass) or a first-path read between ``seq_start`` and ``seq_stop`` returns an uncorrectable word
+   * - ``TRN_ERR_SFD_TIMEOUT``
+     - No SFD by the end of pass ``TIMEOUT``
+   * - ``TRN_ERR_FALSE_SFD``
+     - The test pass has ``r > FALSE``
+
+``pac_error`` is sent at most once per attempt. When several conditions are found in one cycle, the code is the first in the table. After ``pac_error`` the unit stops its pipeline, sends no further event in the attempt, and keeps serving the read ports.
+
+A read that returns a corrected single-bit error, by any port, gives ``pac_corrected`` in its result cycle, once per cycle even when several words were corrected in that cycle.
+
+Tap 0 of the pass after a commit with ``d = -1`` is not read from the RAM. Its committed word is taken from the pipeline, which wrote it, because the RAM read would meet the read of tap ``P - 1`` of the ending pass in the same bank. An error planted in that word is therefore neither corrected nor reported by that pass.
+
+Read ports
+----------
+
+Both ports read the committed set. A request is taken when it is high and no request of the same port is outstanding, and its valid pulse comes exactly 3 cycles after the cycle in which it was taken. The requester holds the request until the valid pulse, and a request that is high in the cycle after the pulse is a new request.
+
+- A first-path request is taken only in a cycle in which the pipeline uses no bank, which is every cycle from ``pac_done`` until the next ``seq_start``. ``pac_rd_data`` holds the corrected taps ``fpt_rd_tap + k``, and ``pac_rd_error`` is set when any of the eight words is uncorrectable.
+- A window request is taken in a cycle in which its bank is not used by the pipeline and no first-path request is taken. A bank becomes free at least once in any four cycles, so the valid pulse comes at most 6 cycles after the request is raised. ``pac_win_error`` is set when the word is uncorrectable.
+
+After reset, before any attempt has committed a pass, the committed set holds whatever the RAM powered up with, and the read ports return it with its error flags.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - Output on ``acq_mag`` to its sum on ``pac_srch_*``
+     - at most 12
+   * - Output ``s_j + P`` on ``acq_mf_i`` to the tracking, freeze, SFD, timeout and false-SFD results of pass ``j``
+     - at most 20
+   * - ``seq_stop`` to idle
+     - 1
+
+With the front-end and matched filter latencies (18 cycles from the pins to ``acq_mf_i``), an event with index ``s_j + P + TRN_EVENT_LEAD`` reaches the front end at least 90 cycles before its sample is on the pins.
+
+The unit needs every tag and slip event at least 4 cycles before the output with its index is presented on ``acq_mf_*``, and ``acq_coh_start`` at least 32 cycles before the output ``o``. The front end gives 18 cycles for tags and 6 for slips.
+
+``seq_stop`` stops the pipeline in the next cycle: writes in flight are dropped, no pass commits, and no further event is sent until the next ``seq_start``. The committed set is unchanged. ``seq_start`` starts a new attempt from search, and clears ``N``, the pending scale, the pending slip, ``pac_slips``, ``pac_saturated``, the peak tap, the SFD history and the tag and slip queues.
+
+Limits
+------
+
+The unit holds at most four tags and two slips that are not yet applied. The AGC hold-off of one symbol keeps tags far enough apart, and a real carrier offset gives slips thousands of samples apart. When a tag arrives with four waiting, the oldest is dropped. When a slip arrives with two waiting, it is dropped. Both are outside the specification.
+
+When the last symbol of the SFD has ``s[N_sfd - 1] = +1`` and the pass decides +1, it commits like a preamble pass, because the SFD is declared only after its commit decision.
