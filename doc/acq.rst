@@ -1,0 +1,426 @@
+Acquisition unit
+================
+
+The acquisition unit ``trn_acq`` runs the ternary matched filter over the derotated samples of the front end, finds the preamble in the leaky search sums that the accumulator keeps, and estimates the carrier offset at the detected peak. It then loads the NCO of the front end and tells the accumulator where coherent accumulation starts.
+
+The matched filter is a shift register of derotated samples followed by six carry-save adder trees, one per lane and rail. Each tree is split into four quarter trees, so the four quarter-symbol partial sums of every output come out of the same hardware that forms the output itself. The search magnitudes go to the accumulator, which returns the updated leaky sums. The detector adds a window of adjacent returned sums, compares the largest window of every pass with a threshold derived from the mean of the previous pass, and declares a detection when the same position crosses on enough consecutive passes. The carrier estimate combines quarter products and symbol products over a few symbols after the peak and turns them into angles with one iterative vectoring CORDIC.
+
+Every rule below is written per sample index (see :doc:`design`, Sample index). Cycle counts are given only for latencies and margins.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1 each
+     - Clock and synchronized active-low reset
+   * - ``seq_start``, ``seq_arm_index``, ``seq_stop``
+     - in
+     - 1, 32, 1
+     - Attempt control
+   * - ``cfg_code``, ``cfg_frame_l``, ``cfg_frame_s16``
+     - in
+     - 254, 7, 1
+     - Preamble code, code length ``L`` and spreading factor
+   * - ``cfg_nco_freq``
+     - in
+     - 24
+     - Search frequency word ``NCO_FREQ``
+   * - ``cfg_acq_mag_shift``, ``cfg_acq_leak_shift``, ``cfg_acq_win``, ``cfg_acq_confirm``, ``cfg_acq_cfo_symbols``
+     - in
+     - 4, 3, 3, 3, 4
+     - Fields of ``ACQ_CFG``
+   * - ``cfg_acq_thr``, ``cfg_recip_p``
+     - in
+     - 12, 18
+     - ``ACQ_THRESH.THR`` and ``RECIP_P.RECIP``
+   * - ``fe_i``, ``fe_q``, ``fe_index``
+     - in
+     - 24, 24, 32
+     - Derotated samples of the front end
+   * - ``fe_time``, ``fe_sync``
+     - in
+     - 40, 1
+     - Time base beside the front end samples
+   * - ``pac_srch_valid``, ``pac_srch_sum``, ``pac_srch_pos``, ``pac_srch_index``
+     - in
+     - 3, 84, 30, 32
+     - Updated search sums returned by the accumulator
+   * - ``acq_mf_i``, ``acq_mf_q``
+     - out
+     - 48 each
+     - Matched filter outputs, lane ``k`` in bits ``[16k+15:16k]``, signed
+   * - ``acq_mag``
+     - out
+     - 60
+     - Search magnitudes, lane ``k`` in bits ``[20k+19:20k]``, unsigned
+   * - ``acq_mf_index``
+     - out
+     - 32
+     - Index of lane 0 of the matched filter outputs
+   * - ``acq_mf_time``, ``acq_mf_sync``
+     - out
+     - 40, 1
+     - ``fe_time`` and ``fe_sync`` of the sample ``acq_mf_index``
+   * - ``acq_detect``, ``acq_peak_index``
+     - out
+     - 1, 32
+     - Detection event and the peak index ``n_pk``
+   * - ``acq_cfo_done``, ``acq_cfo_freq``
+     - out
+     - 1, 24
+     - Carrier estimate ready, and the frequency word loaded
+   * - ``acq_nco_load``, ``acq_nco_freq``, ``acq_nco_index``
+     - out
+     - 1, 24, 32
+     - NCO load event for the front end
+   * - ``acq_coh_start``, ``acq_coh_origin``
+     - out
+     - 1, 32
+     - Coherent start event for the accumulator
+
+``fe_time``, ``fe_sync``, ``acq_mf_time`` and ``acq_mf_sync`` are not listed in :doc:`design`. They carry the time base beside the matched filter outputs, so that the accumulator can time-stamp a pass without its own copy of the front end latency.
+
+The events ``acq_detect``, ``acq_cfo_done``, ``acq_nco_load`` and ``acq_coh_start`` are one-cycle pulses. Their data ports are valid in the cycle of the pulse and hold their values until the next event of the same kind or the next ``seq_start``.
+
+Configuration
+-------------
+
+The unit reads the configuration ports from the cycle after ``seq_start`` on, and they are stable until ``seq_stop``. The following values are derived from them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Value
+     - Meaning
+   * - ``L``
+     - ``cfg_frame_l``
+     - Code length, 16 to 127
+   * - ``S``
+     - 16 when ``cfg_frame_s16`` is set, else 4
+     - Spreading factor
+   * - ``P``
+     - ``2*L*S``
+     - Symbol length in samples, at most 1,024
+   * - ``c[j]``
+     - ``cfg_code[2j+1:2j]``
+     - Code chip ``j`` (``TRN_TERN_PLUS`` is +1, ``TRN_TERN_MINUS`` is -1, every other value is 0)
+   * - ``A``
+     - ``cfg_acq_win + 1``
+     - Window length in positions, 1 to 8
+   * - ``k``
+     - ``cfg_acq_leak_shift``, with 0 taken as 1
+     - Leak shift of the search sums, 1 to 7
+   * - ``N``
+     - ``cfg_acq_cfo_symbols``, with 0 taken as 1
+     - Symbols in the carrier estimate, 1 to 15
+   * - ``CONFIRM``
+     - ``cfg_acq_confirm``
+     - Detection needs ``CONFIRM + 1`` passes
+   * - ``THR``
+     - ``cfg_acq_thr``
+     - Threshold factor, unsigned with 8 fraction bits
+   * - ``RECIP``
+     - ``cfg_recip_p``
+     - ``round(2^24 / P)``, as programmed
+   * - ``MAG_SHIFT``
+     - ``cfg_acq_mag_shift``
+     - Magnitude shift, 0 to 15
+
+A leak shift of 0 is taken as 1 because the accumulator does the same, and ``E - (E >> 0)`` would forget everything. Configurations outside the frame format (``L`` below 16, or ``L*S`` above 512) are not supported, and the unit then gives unspecified values.
+
+Attempt and idle
+----------------
+
+The unit is active from the cycle after ``seq_start`` until ``seq_stop``, and idle after reset and from the cycle after ``seq_stop``. A ``seq_start`` during an attempt starts a new attempt. ``seq_stop`` ends the attempt at once: every pending event is dropped and no event is sent from the cycle after ``seq_stop``.
+
+While the unit is idle, the clock of the delay line is gated off, so the line holds its last samples. The rest of the pipeline keeps running. ``acq_mf_index``, ``acq_mf_time`` and ``acq_mf_sync`` follow the front end with the matched filter latency at all times, and ``acq_mf_i``, ``acq_mf_q`` and ``acq_mag`` are zero.
+
+Within an attempt the outputs open at the matched filter output with index ``O = seq_arm_index + P``. Every output before it in the stream is zero, and that output and every later one of the attempt carries the values defined below. The first search pass of the accumulator starts at ``O``, and its outputs use only samples of the attempt (``O - 2*S*(L-1) = seq_arm_index + 2*S``). The unit requires that sample ``seq_arm_index`` appears on ``fe_index`` no earlier than the cycle of ``seq_start``, which the arm latency of the sequencer guarantees.
+
+Matched filter
+--------------
+
+Filter
+~~~~~~
+
+Let ``x[n]`` be the complex derotated sample with index ``n`` (lane ``k`` of ``fe_i`` and ``fe_q`` in the cycle whose ``fe_index`` is ``n - k``). The matched filter output with index ``n`` is
+
+.. code-block:: text
+
+    y[n] = sum over j = 0 .. L-1 of  c[j] * x[n - 2*S*(L-1-j)]
+
+computed exactly, separately for the in-phase and quadrature rails. Because ``|x|`` is at most 128 per rail, ``|y|`` is at most 16,256, and the 16-bit signed result never overflows. ``n`` is the index of the newest sample in the sum, so the last code chip of the symbol (``j = L-1``) is the newest sample.
+
+Quarter sums
+~~~~~~~~~~~~
+
+The code chips are split into four quarters. With ``b[m] = ceil(m*L/4)`` for ``m`` = 0 to 4, chip ``j`` belongs to quarter ``q(j) = (j >= b[1]) + (j >= b[2]) + (j >= b[3])``. The quarter sum ``m`` of output ``n`` is
+
+.. code-block:: text
+
+    Q[m][n] = sum over j with q(j) = m of  c[j] * x[n - 2*S*(L-1-j)]
+
+A quarter has at most 32 chips, so ``|Q|`` is at most 4,096 per rail. The filter output is the sum of the four quarters, ``y[n] = Q[0][n] + Q[1][n] + Q[2][n] + Q[3][n]``. The quarter sums are internal and are used only by the carrier estimate.
+
+Magnitude
+~~~~~~~~~
+
+The search magnitude of output ``n`` is
+
+.. code-block:: text
+
+    mag[n] = min((yI[n]^2 + yQ[n]^2) >> MAG_SHIFT, 2^20 - 1)
+
+with a floor shift. It goes to the accumulator on ``acq_mag``, in the same cycle and lane as ``y[n]`` on ``acq_mf_i`` and ``acq_mf_q``.
+
+Structure
+~~~~~~~~~
+
+The structure does not change any value above. It is given because it sets the size and the latency.
+
+The three samples of a cycle are registered and then shifted into a line of 1,008 samples of 8-bit I and Q, which reaches the oldest sample of any tap (delay 1,008 for ``S = 4`` and 992 for ``S = 16``). Tap ``t = L-1-j`` of the filter sits at delay ``2*S*t``, so tap ``t`` holds chip ``c[L-1-t]``. Taps 0 to 31 select delay ``8t`` or ``32t`` with ``S``, and the taps from 32 on exist only for ``S = 4``. At the start of an attempt the code is reversed and shifted into tap order, and each tap is assigned to its quarter. Tap ``t`` is in quarter 3 when ``t <= floor(L/4) - 1``, in quarter 2 when ``t <= floor(L/2) - 1``, in quarter 1 when ``t <= floor(3L/4) - 1``, and otherwise in quarter 0. Over all allowed ``L`` the quarters 0 to 3 use at most taps 12 to 126, 8 to 94, 4 to 62 and 0 to 30, and each quarter tree has exactly those inputs.
+
+Each input is the sample, its complement or zero, as selected by the ternary chip, with the sign bit inverted so that every operand is unsigned. A correction constant per quarter restores the two's complement sum and adds one for every -1 chip. Stage 1 sums blocks of eight taps in carry-save form and resolves each block to 11 bits. Stage 2 adds the blocks and the constant of each quarter to the 16-bit quarter sum. Stage 3 adds the four quarters. Stage 4 squares both rails and stage 5 forms the magnitude.
+
+Detection
+---------
+
+Returned sums
+~~~~~~~~~~~~~
+
+The accumulator returns the updated leaky sum of every search position on ``pac_srch_*``. The unit treats the valid lanes, in lane order within a cycle and in cycle order, as one stream of elements ``e = 1, 2, 3, ...``. Element ``e`` has the sum ``E[e]`` (28 bits, unsigned), the position ``pos[e]`` (0 to ``P-1``) and the matched filter index ``idx[e] = pac_srch_index + lane``. The unit expects what the accumulator specifies: passes of ``P`` positions, the first starting at position 0 with matched filter index ``O``, and every lane valid from the first valid lane until the search ends. Pass 1 here is the search pass that the accumulator specification numbers 0, and its sums are the magnitudes themselves, because that pass writes without reading. A gap in the stream is not a mode of operation, and the checker flags it.
+
+A pass ends at an element with position ``P-1``. Pass 1 consists of the elements up to the first such element, and pass ``n`` of the elements after the end of pass ``n-1`` up to the next end.
+
+Window sum
+~~~~~~~~~~
+
+The window sum of element ``e`` is the sum of the last ``A`` returned sums in stream order, across pass boundaries:
+
+.. code-block:: text
+
+    W[e] = E[e] + E[e-1] + ... + E[e-A+1]
+
+where elements before the first one of the attempt count as zero. ``W`` is at most 31 bits.
+
+Per pass the unit keeps
+
+- ``Wmax[n]``, the largest ``W[e]`` over the elements of pass ``n``, and ``e*[n]``, the first element of the pass that has it,
+- ``S[n]``, the sum of ``E[e]`` over the elements of pass ``n``, exact in 38 bits.
+
+Threshold
+~~~~~~~~~
+
+Pass 1 has no threshold. For pass ``n >= 2`` the threshold is computed from the previous pass, in this order, with every division a floor:
+
+.. code-block:: text
+
+    M[n-1] = (S[n-1] * RECIP) >> 24                 32 bits
+    G[n]   = THR * A * rho(k, n)                    27 bits
+    T[n]   = (M[n-1] * G[n]) >> 18                  41 bits
+
+``THR`` has 8 fraction bits and ``rho`` has 10, which the shift by 18 removes. ``rho(k, n)`` corrects for the growth of the leaky sums after arm. A leaky sum of constant input after ``n`` passes is proportional to ``w(n) = sum over i = 0 .. n-1 of a^i`` with ``a = 1 - 2^-k``, so
+
+.. code-block:: text
+
+    rho(k, n) = floor(1024 * (1 - a^n) / (1 - a^(n-1)) + 1/2)      for n = 2 .. 32
+    rho(k, n) = 1024                                                for n > 32
+
+evaluated exactly in rational arithmetic (round half up, with 10 fraction bits). Without this factor, the rising sums after arm cross the threshold on noise alone. The script ``scripts/gen_acq_tables.py`` generates the table, and the first entries are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``k``
+     - ``n`` = 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 32
+   * - 1
+     - 1536
+     - 1195
+     - 1097
+     - 1058
+     - 1041
+     - 1024
+   * - 3
+     - 1920
+     - 1442
+     - 1284
+     - 1205
+     - 1159
+     - 1026
+   * - 7
+     - 2040
+     - 1530
+     - 1360
+     - 1275
+     - 1224
+     - 1053
+
+Decision
+~~~~~~~~
+
+Pass ``n`` crosses when ``n >= 2`` and ``Wmax[n] > T[n]``. Because ``T[n]`` is the same for every position of the pass, this is the same as testing every position as it is updated and keeping the largest crossing window. The crossing position is ``p[n] = pos[e*[n]]``.
+
+A confirmation count ``C`` is zero at the start of the attempt. At the end of pass ``n``:
+
+- If pass ``n`` crosses, ``C`` is not zero and ``p[n]`` is near ``p[n-1]``, then ``C = C + 1``.
+- Otherwise, if pass ``n`` crosses, ``C = 1``.
+- Otherwise ``C = 0``.
+
+Two positions ``a`` and ``b`` are near when ``a - b`` is -1, 0 or +1 modulo ``P``, that is when ``a - b`` is one of -1, 0, 1, ``P-1`` or ``-(P-1)``. ``C`` is not zero only when pass ``n-1`` crossed, so ``p[n-1]`` always exists when it is compared.
+
+The attempt detects at the end of the first pass where ``C`` reaches ``CONFIRM + 1``. The peak index is
+
+.. code-block:: text
+
+    n_pk = idx[e*[n]] - floor(A/2)        modulo 2^32
+
+which places the peak at the middle of the window rather than at its newest position. ``acq_detect`` is sent with ``acq_peak_index = n_pk``. Returned sums after the detection are ignored for the rest of the attempt.
+
+Carrier estimate
+----------------
+
+Products
+~~~~~~~~
+
+The estimate uses the matched filter outputs with indices ``t[i] = n_pk + i*P`` for ``i = 2 .. N+1``. The outputs with ``i = 1`` are not used, because for short symbols they have already passed when the detection is made. At each ``t[i]`` the unit takes the four quarter sums ``Q[m][t[i]]`` and the output ``y[t[i]]``, and it forms two complex sums:
+
+.. code-block:: text
+
+    Zq = sum over i = 2 .. N+1, m = 0 .. 2 of  Q[m+1][t[i]] * conj(Q[m][t[i]])
+    Zs = sum over i = 3 .. N+1 of  y[t[i]] * conj(y[t[i-1]])
+
+Both are exact. ``Zq`` has 32-bit signed components and ``Zs`` 34-bit signed components, which hold the largest possible sums. ``Zs`` is zero when ``N`` is 1. The product of ``u`` with the conjugate of ``v`` is ``(uI*vI + uQ*vQ) + j*(uQ*vI - uI*vQ)``.
+
+Angles
+~~~~~~
+
+An iterative vectoring CORDIC turns each sum into an angle in units of ``2^-16`` turn. For an input ``(X, Y)``:
+
+1. If ``X < 0``, start with ``x = -X``, ``y = -Y`` and ``z = -2^15`` (half a turn). Otherwise start with ``x = X``, ``y = Y`` and ``z = 0``.
+2. For ``i = 0 .. 14``: if ``y >= 0``, then ``x' = x + (y >> i)``, ``y' = y - (x >> i)`` and ``z' = z + a[i]``. Otherwise ``x' = x - (y >> i)``, ``y' = y + (x >> i)`` and ``z' = z - a[i]``. The shifts are arithmetic (floor), and ``x`` and ``y`` are 36-bit signed, which never overflows for these inputs.
+3. The angle is ``z`` modulo ``2^16``, as a signed 16-bit value.
+
+The constants are ``a[i] = round(2^16 * atan(2^-i) / (2*pi))``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``i``
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+   * - ``a[i]``
+     - 8192
+     - 4836
+     - 2555
+     - 1297
+     - 651
+     - 326
+     - 163
+     - 81
+     - 41
+     - 20
+     - 10
+     - 5
+     - 3
+     - 1
+     - 1
+
+``theta_q`` is the angle of ``Zq``, and for ``N >= 2``, ``theta_s`` is the angle of ``Zs``. The unit runs the two one after the other on the same CORDIC.
+
+Frequency word
+~~~~~~~~~~~~~~
+
+Adjacent quarters are ``P/4`` samples apart, so ``theta_q`` is the phase advance over a quarter symbol, and ``theta_s`` is the advance over a whole symbol modulo one turn. The quarter estimate resolves the ambiguity of the symbol estimate. With ``N = 1``:
+
+.. code-block:: text
+
+    f = (4 * theta_q * RECIP) >> 16
+
+With ``N >= 2``:
+
+.. code-block:: text
+
+    d       = 4 * theta_q - theta_s                    19-bit signed
+    m       = (d + 2^15) >> 16                         -2 .. 2, round half up
+    theta_t = theta_s + m * 2^16                       19-bit signed
+    f       = (theta_t * RECIP) >> 16                  21-bit signed
+
+All shifts are floor shifts of signed values. ``f`` is the residual frequency in the units of the frequency word (turns per sample times ``2^24``), measured against the search frequency. The word loaded into the NCO adds the search frequency back:
+
+.. code-block:: text
+
+    acq_nco_freq = acq_cfo_freq = (NCO_FREQ + f) modulo 2^24
+
+The symbol estimate alone covers plus or minus half a turn per symbol, which is at least plus or minus 487 kHz for every allowed ``P`` and so covers the capture range of plus or minus 320 kHz.
+
+NCO load and coherent start
+---------------------------
+
+The NCO is loaded with phase zero at the sample
+
+.. code-block:: text
+
+    acq_nco_index = t[N+1] + TRN_NCO_LEAD = n_pk + (N+1)*P + 768
+
+Coherent accumulation starts one symbol after the load, so that the filter holds only derotated samples of the new frequency, at the origin
+
+.. code-block:: text
+
+    acq_coh_origin = n_pk - P/4 + m*P,  with the smallest integer m for which
+                     acq_coh_origin - (acq_nco_index + P) >= 0
+
+where the difference is taken as a signed 32-bit number. The origin places the peak ``P/4`` samples after tap 0 of every coherent pass.
+
+``acq_nco_load``, ``acq_cfo_done`` and ``acq_coh_start`` are sent in the same cycle, once per attempt, with the values above. After that the unit only keeps the matched filter running until ``seq_stop``.
+
+Latency and margins
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - Sample ``n`` on ``fe_i`` to output ``n`` on ``acq_mf_i`` and ``acq_mag``
+     - 6
+   * - Configuration to filter coefficients after ``seq_start``
+     - at most 16
+   * - Returned element that ends a pass to ``acq_detect``
+     - 4
+   * - End of pass ``n-1`` (returned) to ``T[n]`` ready
+     - 29
+   * - Output ``t[N+1]`` on ``acq_mf_i`` to the load and start events
+     - 55 (34 when ``N = 1``)
+
+The threshold of pass ``n`` is ready before pass ``n`` ends, because the shortest pass (``P = 128``) lasts 42 or 43 cycles.
+
+The first carrier output ``t[2]`` must not have passed the capture point when the detection is made. In the worst case (``P = 128``, ``A = 8``, the peak window at position 0) ``t[2]`` reaches the capture point, filter stage 2, 38 cycles after the element that ends the pass leaves the filter. The first capture test comes 5 cycles after the accumulator returns that element. The accumulator must therefore return the sum of matched filter output ``n`` at most 28 cycles after ``n`` was on ``acq_mag``, which leaves 5 cycles of slack. The checker flags a capture that is missed.
+
+The sample ``acq_nco_index`` is 768 samples, exactly 256 cycles, after ``t[N+1]``. Count from the cycle in which sample ``t[N+1]`` is on ``fe_i``. The events are sent 61 cycles later, and with the front end latency of 12 cycles the sample ``acq_nco_index`` is on the pins 244 cycles later. The load therefore reaches the front end 183 cycles before its sample is on the pins, against the 64 required. ``acq_coh_origin`` is at least ``P`` samples after the load, so the start reaches the accumulator more than 200 cycles before the origin leaves the filter, against the 32 required.

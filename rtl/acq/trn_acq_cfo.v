@@ -1,0 +1,439 @@
+// Carrier offset estimate
+
+module trn_acq_cfo (
+    clk,
+    rst_n,
+    clear,
+    start,
+    peak_index,
+    period,
+    cfg_acq_cfo_symbols,
+    cfg_recip_p,
+    cfg_nco_freq,
+    quarters_i_s2,
+    quarters_q_s2,
+    index_s2,
+    mf_i_s3,
+    mf_q_s3,
+    acq_cfo_done,
+    acq_cfo_freq,
+    acq_nco_load,
+    acq_nco_freq,
+    acq_nco_index,
+    acq_coh_start,
+    acq_coh_origin,
+    capture_missed
+);
+
+  `include "trn_defs.vh"
+  `include "trn_regs.vh"
+  `include "trn_acq_defs.vh"
+
+  localparam integer QUARTER_BITS = ACQ_QUARTERS * TRN_QSUM_W;
+  localparam integer RECIP_W = 18;
+  localparam integer HALF_RECIP_W = RECIP_W / 2;
+  localparam integer PARTIAL_W = ACQ_THETA_W + HALF_RECIP_W;
+  localparam integer MUL_W = 2 * TRN_MF_W;
+  localparam [2:0] PHASE_IDLE = 3'd0;
+  localparam [2:0] PHASE_CAPTURE = 3'd1;
+  localparam [2:0] PHASE_ANGLE_Q = 3'd2;
+  localparam [2:0] PHASE_ANGLE_S = 3'd3;
+  localparam [2:0] PHASE_FREQ = 3'd4;
+  localparam [2:0] PHASE_ISSUE = 3'd5;
+  localparam [2:0] PHASE_DONE = 3'd6;
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire start;
+  input wire [TRN_INDEX_W-1:0] peak_index;
+  input wire [ACQ_P_W-1:0] period;
+  input wire [TRN_ACQ_CFO_SYM_W-1:0] cfg_acq_cfo_symbols;
+  input wire [RECIP_W-1:0] cfg_recip_p;
+  input wire [TRN_FREQ_W-1:0] cfg_nco_freq;
+  input wire [TRN_LANES*QUARTER_BITS-1:0] quarters_i_s2;
+  input wire [TRN_LANES*QUARTER_BITS-1:0] quarters_q_s2;
+  input wire [TRN_INDEX_W-1:0] index_s2;
+  input wire [TRN_LANES*TRN_MF_W-1:0] mf_i_s3;
+  input wire [TRN_LANES*TRN_MF_W-1:0] mf_q_s3;
+  output reg acq_cfo_done;
+  output reg [TRN_FREQ_W-1:0] acq_cfo_freq;
+  output reg acq_nco_load;
+  output reg [TRN_FREQ_W-1:0] acq_nco_freq;
+  output reg [TRN_INDEX_W-1:0] acq_nco_index;
+  output reg acq_coh_start;
+  output reg [TRN_INDEX_W-1:0] acq_coh_origin;
+  output wire capture_missed;
+
+  reg [2:0] phase;
+  reg [ACQ_SYM_W-1:0] symbols;
+  wire [TRN_INDEX_W-1:0] period_ext;
+
+  // Capture state
+  reg [TRN_INDEX_W-1:0] target;
+  reg [ACQ_SYM_W-1:0] captures_left;
+  reg first_capture;
+  reg y_pending;
+  reg [1:0] y_lane;
+  reg [QUARTER_BITS-1:0] capture_i;
+  reg [QUARTER_BITS-1:0] capture_q;
+  reg [TRN_MF_W-1:0] y_now_i;
+  reg [TRN_MF_W-1:0] y_now_q;
+  reg [TRN_MF_W-1:0] y_last_i;
+  reg [TRN_MF_W-1:0] y_last_q;
+  wire [TRN_INDEX_W-1:0] target_distance;
+  wire capture_hit;
+
+  // Product state
+  reg product_busy;
+  reg product_symbol;
+  reg [ACQ_STEP_W-1:0] step;
+  reg [TRN_MF_W-1:0] factor_a;
+  reg [TRN_MF_W-1:0] factor_b;
+  reg product_valid;
+  reg product_to_symbol;
+  reg product_imag;
+  reg product_negate;
+  reg [MUL_W-1:0] product;
+  reg [ACQ_ZQ_W-1:0] zq_re;
+  reg [ACQ_ZQ_W-1:0] zq_im;
+  reg [ACQ_ZS_W-1:0] zs_re;
+  reg [ACQ_ZS_W-1:0] zs_im;
+
+  // Angle and frequency state
+  reg cordic_start;
+  reg [ACQ_CORDIC_W-1:0] cordic_x;
+  reg [ACQ_CORDIC_W-1:0] cordic_y;
+  wire cordic_done;
+  wire [TRN_ANGLE_W-1:0] cordic_angle;
+  reg [TRN_ANGLE_W-1:0] theta_q;
+  reg [ACQ_THETA_W-1:0] theta_use;
+  reg [PARTIAL_W-1:0] partial_low;
+  reg [PARTIAL_W-1:0] partial_high;
+  reg [1:0] freq_step;
+  wire [ACQ_THETA_W-1:0] theta_q4;
+  wire [ACQ_THETA_W-1:0] theta_s;
+  wire [ACQ_THETA_W-1:0] theta_gap;
+  // Rounding and floor shifts drop the low bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ACQ_THETA_W-1:0] theta_round;
+  wire [ACQ_THETA_W-1:0] theta_unwrapped;
+  wire [ACQ_PROD_W-1:0] freq_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ACQ_RESID_W-1:0] residual;
+
+  // Origin state
+  reg origin_busy;
+  reg origin_ready;
+  reg [TRN_INDEX_W-1:0] origin;
+  wire [TRN_INDEX_W-1:0] origin_margin;
+
+  assign period_ext = {{(TRN_INDEX_W - ACQ_P_W) {1'b0}}, period};
+
+  // Find the target output among the three lanes
+  assign target_distance = target - index_s2;
+  assign capture_hit = (phase == PHASE_CAPTURE) && (captures_left != {ACQ_SYM_W{1'b0}}) &&
+      (target_distance < 32'd3);
+  assign capture_missed = (phase == PHASE_CAPTURE) && (captures_left != {ACQ_SYM_W{1'b0}}) &&
+      target_distance[TRN_INDEX_W-1];
+
+  // Order the products of one capture
+  wire [1:0] pair = step[3:2];
+  wire [1:0] term = step[1:0];
+  reg [TRN_MF_W-1:0] u_i;
+  reg [TRN_MF_W-1:0] u_q;
+  reg [TRN_MF_W-1:0] v_i;
+  reg [TRN_MF_W-1:0] v_q;
+
+  always @(*) begin
+    case (pair)
+      2'd0: begin
+        u_i = capture_i[1*TRN_QSUM_W+:TRN_QSUM_W];
+        u_q = capture_q[1*TRN_QSUM_W+:TRN_QSUM_W];
+        v_i = capture_i[0*TRN_QSUM_W+:TRN_QSUM_W];
+        v_q = capture_q[0*TRN_QSUM_W+:TRN_QSUM_W];
+      end
+      2'd1: begin
+        u_i = capture_i[2*TRN_QSUM_W+:TRN_QSUM_W];
+        u_q = capture_q[2*TRN_QSUM_W+:TRN_QSUM_W];
+        v_i = capture_i[1*TRN_QSUM_W+:TRN_QSUM_W];
+        v_q = capture_q[1*TRN_QSUM_W+:TRN_QSUM_W];
+      end
+      2'd2: begin
+        u_i = capture_i[3*TRN_QSUM_W+:TRN_QSUM_W];
+        u_q = capture_q[3*TRN_QSUM_W+:TRN_QSUM_W];
+        v_i = capture_i[2*TRN_QSUM_W+:TRN_QSUM_W];
+        v_q = capture_q[2*TRN_QSUM_W+:TRN_QSUM_W];
+      end
+      default: begin
+        u_i = y_now_i;
+        u_q = y_now_q;
+        v_i = y_last_i;
+        v_q = y_last_q;
+      end
+    endcase
+    case (term)
+      2'd0: begin
+        factor_a = u_i;
+        factor_b = v_i;
+      end
+      2'd1: begin
+        factor_a = u_q;
+        factor_b = v_q;
+      end
+      2'd2: begin
+        factor_a = u_q;
+        factor_b = v_i;
+      end
+      default: begin
+        factor_a = u_i;
+        factor_b = v_q;
+      end
+    endcase
+  end
+
+  // Unwrap the symbol angle against the quarter angle
+  assign theta_q4 = {theta_q[TRN_ANGLE_W-1], theta_q, 2'b00};
+  assign theta_s = {{(ACQ_THETA_W - TRN_ANGLE_W) {cordic_angle[TRN_ANGLE_W-1]}}, cordic_angle};
+  assign theta_gap = theta_q4 - theta_s;
+  assign theta_round = theta_gap + {{(ACQ_THETA_W - TRN_ANGLE_W) {1'b0}}, 1'b1, {(TRN_ANGLE_W - 1) {1'b0}}};
+  assign theta_unwrapped = theta_s + {theta_round[ACQ_THETA_W-1:TRN_ANGLE_W], {TRN_ANGLE_W{1'b0}}};
+
+  // Scale the angle by the reciprocal symbol length
+  assign freq_product = {{(ACQ_PROD_W - PARTIAL_W) {partial_low[PARTIAL_W-1]}}, partial_low} + {
+    {(ACQ_PROD_W - PARTIAL_W - HALF_RECIP_W) {partial_high[PARTIAL_W-1]}},
+    partial_high,
+    {HALF_RECIP_W{1'b0}}
+  };
+  assign residual = freq_product[ACQ_PROD_W-1:TRN_ANGLE_W];
+
+  // Test the origin against one symbol after the load
+  assign origin_margin = origin - acq_nco_index - period_ext;
+
+  // Angle unit for both sums
+  trn_acq_cordic cordic (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .start(cordic_start),
+      .x_in (cordic_x),
+      .y_in (cordic_y),
+      .done (cordic_done),
+      .angle(cordic_angle)
+  );
+
+  // Capture, multiply and accumulate
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= PHASE_IDLE;
+      symbols <= {ACQ_SYM_W{1'b0}};
+      target <= {TRN_INDEX_W{1'b0}};
+      captures_left <= {ACQ_SYM_W{1'b0}};
+      first_capture <= 1'b0;
+      y_pending <= 1'b0;
+      y_lane <= 2'd0;
+      capture_i <= {QUARTER_BITS{1'b0}};
+      capture_q <= {QUARTER_BITS{1'b0}};
+      y_now_i <= {TRN_MF_W{1'b0}};
+      y_now_q <= {TRN_MF_W{1'b0}};
+      y_last_i <= {TRN_MF_W{1'b0}};
+      y_last_q <= {TRN_MF_W{1'b0}};
+      product_busy <= 1'b0;
+      product_symbol <= 1'b0;
+      step <= {ACQ_STEP_W{1'b0}};
+      product_valid <= 1'b0;
+      product_to_symbol <= 1'b0;
+      product_imag <= 1'b0;
+      product_negate <= 1'b0;
+      product <= {MUL_W{1'b0}};
+      zq_re <= {ACQ_ZQ_W{1'b0}};
+      zq_im <= {ACQ_ZQ_W{1'b0}};
+      zs_re <= {ACQ_ZS_W{1'b0}};
+      zs_im <= {ACQ_ZS_W{1'b0}};
+      cordic_start <= 1'b0;
+      cordic_x <= {ACQ_CORDIC_W{1'b0}};
+      cordic_y <= {ACQ_CORDIC_W{1'b0}};
+      theta_q <= {TRN_ANGLE_W{1'b0}};
+      theta_use <= {ACQ_THETA_W{1'b0}};
+      partial_low <= {PARTIAL_W{1'b0}};
+      partial_high <= {PARTIAL_W{1'b0}};
+      freq_step <= 2'd0;
+      origin_busy <= 1'b0;
+      origin_ready <= 1'b0;
+      origin <= {TRN_INDEX_W{1'b0}};
+      acq_cfo_done <= 1'b0;
+      acq_cfo_freq <= {TRN_FREQ_W{1'b0}};
+      acq_nco_load <= 1'b0;
+      acq_nco_freq <= {TRN_FREQ_W{1'b0}};
+      acq_nco_index <= {TRN_INDEX_W{1'b0}};
+      acq_coh_start <= 1'b0;
+      acq_coh_origin <= {TRN_INDEX_W{1'b0}};
+    end else if (clear) begin
+      phase <= PHASE_IDLE;
+      captures_left <= {ACQ_SYM_W{1'b0}};
+      y_pending <= 1'b0;
+      product_busy <= 1'b0;
+      product_valid <= 1'b0;
+      cordic_start <= 1'b0;
+      origin_busy <= 1'b0;
+      origin_ready <= 1'b0;
+      acq_cfo_done <= 1'b0;
+      acq_nco_load <= 1'b0;
+      acq_coh_start <= 1'b0;
+    end else begin
+      cordic_start  <= 1'b0;
+      acq_cfo_done  <= 1'b0;
+      acq_nco_load  <= 1'b0;
+      acq_coh_start <= 1'b0;
+
+      // Arm the first capture two symbols after the peak
+      if (start && (phase == PHASE_IDLE)) begin
+        phase <= PHASE_CAPTURE;
+        symbols <= (cfg_acq_cfo_symbols == {TRN_ACQ_CFO_SYM_W{1'b0}}) ? 4'd1 : cfg_acq_cfo_symbols;
+        captures_left <= (cfg_acq_cfo_symbols == {TRN_ACQ_CFO_SYM_W{1'b0}}) ? 4'd1 :
+            cfg_acq_cfo_symbols;
+        target <= peak_index + {period_ext[TRN_INDEX_W-2:0], 1'b0};
+        first_capture <= 1'b1;
+        zq_re <= {ACQ_ZQ_W{1'b0}};
+        zq_im <= {ACQ_ZQ_W{1'b0}};
+        zs_re <= {ACQ_ZS_W{1'b0}};
+        zs_im <= {ACQ_ZS_W{1'b0}};
+      end
+
+      // Take the quarter sums of the target lane
+      if (capture_hit) begin
+        capture_i <= quarters_i_s2[target_distance[1:0]*QUARTER_BITS+:QUARTER_BITS];
+        capture_q <= quarters_q_s2[target_distance[1:0]*QUARTER_BITS+:QUARTER_BITS];
+        y_lane <= target_distance[1:0];
+        y_pending <= 1'b1;
+        target <= target + period_ext;
+        captures_left <= captures_left - 1'b1;
+        if (captures_left == 4'd1) begin
+          acq_nco_index <= target + TRN_NCO_LEAD;
+          origin <= target - {2'b00, period_ext[TRN_INDEX_W-1:2]};
+          origin_busy <= 1'b1;
+        end
+      end else if (capture_missed) begin
+        target <= target + period_ext;
+      end
+
+      // Take the filter output of the same lane one stage later
+      if (y_pending) begin
+        y_pending <= 1'b0;
+        y_last_i <= y_now_i;
+        y_last_q <= y_now_q;
+        y_now_i <= mf_i_s3[y_lane*TRN_MF_W+:TRN_MF_W];
+        y_now_q <= mf_q_s3[y_lane*TRN_MF_W+:TRN_MF_W];
+        product_busy <= 1'b1;
+        product_symbol <= !first_capture;
+        first_capture <= 1'b0;
+        step <= {ACQ_STEP_W{1'b0}};
+      end
+
+      // Multiply one pair of rails per cycle
+      product_valid <= product_busy;
+      if (product_busy) begin
+        product <= $signed(factor_a) * $signed(factor_b);
+        product_to_symbol <= (pair == 2'd3);
+        product_imag <= term[1];
+        product_negate <= (term == 2'd3);
+        step <= step + 1'b1;
+        if ((step == 4'd11 && !product_symbol) || step == 4'd15) begin
+          product_busy <= 1'b0;
+        end
+      end
+
+      // Accumulate the products
+      if (product_valid) begin
+        if (product_to_symbol) begin
+          if (product_imag) begin
+            zs_im <= product_negate ?
+                zs_im - {{(ACQ_ZS_W - MUL_W) {product[MUL_W-1]}}, product} :
+                zs_im + {{(ACQ_ZS_W - MUL_W) {product[MUL_W-1]}}, product};
+          end else begin
+            zs_re <= zs_re + {{(ACQ_ZS_W - MUL_W) {product[MUL_W-1]}}, product};
+          end
+        end else begin
+          if (product_imag) begin
+            zq_im <= product_negate ? zq_im - product : zq_im + product;
+          end else begin
+            zq_re <= zq_re + product;
+          end
+        end
+      end
+
+      // Place the coherent origin one symbol after the load
+      if (origin_busy) begin
+        if (origin_margin[TRN_INDEX_W-1]) begin
+          origin <= origin + period_ext;
+        end else begin
+          origin_busy  <= 1'b0;
+          origin_ready <= 1'b1;
+        end
+      end
+
+      case (phase)
+        PHASE_CAPTURE: begin
+          // Turn the quarter sum into an angle once every product is in
+          if ((captures_left == {ACQ_SYM_W{1'b0}}) && !y_pending && !product_busy &&
+              !product_valid) begin
+            cordic_start <= 1'b1;
+            cordic_x <= {{(ACQ_CORDIC_W - ACQ_ZQ_W) {zq_re[ACQ_ZQ_W-1]}}, zq_re};
+            cordic_y <= {{(ACQ_CORDIC_W - ACQ_ZQ_W) {zq_im[ACQ_ZQ_W-1]}}, zq_im};
+            phase <= PHASE_ANGLE_Q;
+          end
+        end
+        PHASE_ANGLE_Q: begin
+          if (cordic_done) begin
+            theta_q <= cordic_angle;
+            if (symbols == 4'd1) begin
+              theta_use <= {cordic_angle[TRN_ANGLE_W-1], cordic_angle, 2'b00};
+              freq_step <= 2'd0;
+              phase <= PHASE_FREQ;
+            end else begin
+              cordic_start <= 1'b1;
+              cordic_x <= {{(ACQ_CORDIC_W - ACQ_ZS_W) {zs_re[ACQ_ZS_W-1]}}, zs_re};
+              cordic_y <= {{(ACQ_CORDIC_W - ACQ_ZS_W) {zs_im[ACQ_ZS_W-1]}}, zs_im};
+              phase <= PHASE_ANGLE_S;
+            end
+          end
+        end
+        PHASE_ANGLE_S: begin
+          if (cordic_done) begin
+            theta_use <= theta_unwrapped;
+            freq_step <= 2'd0;
+            phase <= PHASE_FREQ;
+          end
+        end
+        PHASE_FREQ: begin
+          // Multiply in two halves, then add the search frequency
+          freq_step <= freq_step + 1'b1;
+          if (freq_step == 2'd0) begin
+            partial_low <= $signed(theta_use) * $signed({1'b0, cfg_recip_p[HALF_RECIP_W-1:0]});
+            partial_high <= $signed(
+                theta_use
+            ) * $signed(
+                {1'b0, cfg_recip_p[RECIP_W-1:HALF_RECIP_W]}
+            );
+          end else begin
+            acq_nco_freq <= cfg_nco_freq + {{(TRN_FREQ_W - ACQ_RESID_W) {residual[ACQ_RESID_W-1]}}, residual};
+            acq_cfo_freq <= cfg_nco_freq + {{(TRN_FREQ_W - ACQ_RESID_W) {residual[ACQ_RESID_W-1]}}, residual};
+            phase <= PHASE_ISSUE;
+          end
+        end
+        PHASE_ISSUE: begin
+          if (origin_ready) begin
+            acq_coh_origin <= origin;
+            acq_nco_load <= 1'b1;
+            acq_cfo_done <= 1'b1;
+            acq_coh_start <= 1'b1;
+            phase <= PHASE_DONE;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+endmodule
