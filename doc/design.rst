@@ -261,4 +261,4 @@ First path outputs
 Sequencer outputs
 ~~~~~~~~~~~~~~~~~
 
-``seq_start``, ``seq_arm_index`` (32), ``seq_stop``, ``seq_cir_hold``, ``seq_win_req`` and ``seq_win_tap``, and the configuration fields of every register, each a port named ``cfg_`` followed by the register and field name in lower case (for example ``cfg_frame_l``, ``cfg_acq_cfg_leak_shift``, ``cfg_code`` with all 254 code bits). A unit derives ``P``, ``S`` and other products from these fields itself, registered at ``seq_start``.
+``seq_start``, ``seq_arm_index`` (32), ``seq_stop``, ``seq_cir_hold``, ``seq_win_req`` and ``seq_win_tap``, and the configuration fields of every register, each a port named ``cfg_`` followed by the register and field name in lower case (for example ``cfg_frame_l``, ``cfg_acq_leak_shift``, ``cfg_code`` with all 254 code bits). A unit derives ``P``, ``S`` and other products from these fields itself, registered at ``seq_start``.

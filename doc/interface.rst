@@ -286,7 +286,7 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Ac
      - ``STS_COMMIT``
      - W1P
      - 0x00000000
-     - Reserved for the sequence unit
+     - ``COMMIT`` [0], marks the key and counter as fresh (see STS key and counter)
    * - 0x0C0
      - ``CNT_RAM_CORR``
      - RO
@@ -331,6 +331,11 @@ Commands
 ``ARM`` starts an attempt when the receiver is idle and is ignored otherwise. ``ABORT`` ends the running attempt (see the sequencer specification). ``RELEASE`` releases a held CIR. When ``ARM`` and ``ABORT`` are written in one transfer, the abort acts first and the arm is ignored.
 
 The samples presented on the ADC pins ``TRN_ARM_LAT`` (8) cycles after the access phase of the write that arms the receiver are the first samples of the attempt. Its time base is reported as the arm time.
+
+STS key and counter
+-------------------
+
+The key and counter registers are a shadow set. Writing ``STS_COMMIT.COMMIT`` marks the set as fresh. The sequence unit copies a fresh set at coherent start of an attempt, marks it used, and generates the attempt's polarities from that copy only, so a write during an attempt never changes the sequence being checked. An attempt that reaches coherent start without a fresh set ends in the STS quality error when it reaches the STS, because a sequence that was already used must never be accepted again. The sequence unit is not part of this release, so this rule is specified here and not yet built.
 
 Report and packet
 -----------------
@@ -387,7 +392,7 @@ Every attempt ends with exactly one report of 16 words, written to the output FI
      - Arm time [39:32]
    * - 3
      - [31:8]
-     - NCO frequency word at the end of accumulation, signed
+     - NCO frequency word loaded by the carrier estimate, signed
    * - 4
      - [31:0]
      - Preamble timestamp [31:0]
@@ -448,7 +453,7 @@ A field that the attempt did not reach reads as zero.
 Read windows
 ------------
 
-The preamble CIR window at 0x2000 holds 2,048 words: word ``2t`` is the in-phase part of tap ``t`` and word ``2t + 1`` its quadrature part, each a 28-bit signed value sign-extended to 32 bits. The STS CIR window at 0x1000 holds 512 words in the same layout. A window read returns the committed CIR of the last attempt that reached the SFD. It is served when the receiver is idle, waiting to re-arm, or holding its CIR, and it gets ``pslverr`` otherwise.
+The preamble CIR window at 0x2000 holds 2,048 words: word ``2t`` is the in-phase part of tap ``t`` and word ``2t + 1`` its quadrature part, each a 28-bit signed value sign-extended to 32 bits. The STS CIR window at 0x1000 holds 512 words in the same layout. A window read returns the committed set of the CIR RAM, which holds the CIR of the last attempt that committed a coherent pass. That CIR is complete only when that attempt reached the end of accumulation, and a later attempt that commits a pass replaces it. It is served when the receiver is idle, waiting to re-arm, or holding its CIR, and it gets ``pslverr`` otherwise.
 
 Interrupt
 ---------

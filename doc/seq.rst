@@ -1,0 +1,477 @@
+Sequencer, registers and ports
+==============================
+
+The sequencer ``trn_seq`` runs the receive attempts of the block. It holds the register file and the configuration that the other units see, arms the chain, decides the outcome of every attempt, and sends one report packet per attempt on the AXI4-Stream port. It also serves the APB port, including the two read windows, and drives the interrupt.
+
+The unit contains these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``trn_seq``
+     - Unit top, wiring only
+   * - ``trn_seq_apb``
+     - APB4 slave, address decode, window reads
+   * - ``trn_seq_regs``
+     - Register file, commands, counters, interrupt, configuration shadow
+   * - ``trn_seq_fsm``
+     - Frame state machine, arm, outcome, report fields
+   * - ``trn_seq_writer``
+     - Report writer, room check
+   * - ``trn_seq_fifo``
+     - Output FIFO and AXI4-Stream master
+
+In this document, cycle ``X+n`` is the ``n``-th cycle after cycle ``X``, and "in cycle X" means the value seen at the inputs or outputs during that cycle. The unit runs on the synchronized reset of the block.
+
+Attempts
+--------
+
+An attempt starts when the receiver is armed, either by a write of ``CTRL.ARM`` or by an automatic re-arm, and it ends in one outcome. The outcome is the success code ``TRN_OK`` or one error code of ``trn_defs.vh``. Every attempt produces exactly one report, and the first outcome of an attempt is final.
+
+States
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Code
+     - Meaning
+   * - ``IDLE``
+     - 0
+     - No attempt runs
+   * - ``SEARCH``
+     - 1
+     - Waiting for a detection from the acquisition unit
+   * - ``CFO``
+     - 2
+     - Waiting for the carrier estimate
+   * - ``ACCUM``
+     - 3
+     - Coherent accumulation, waiting for the SFD
+   * - ``STS``
+     - 4
+     - After the SFD. In this release, the accumulator finishes the CIR and the first-path unit runs
+   * - ``REPORT``
+     - 6
+     - The cycle after the outcome, in which the report is handed to the writer
+   * - ``HOLD``
+     - 7
+     - No attempt runs and the CIR is held (shown in ``STATUS.STATE`` only)
+
+``SEARCH``, ``CFO``, ``ACCUM`` and ``STS`` are the running states. ``PAYLOAD`` (5) is not entered in this release. The state register never holds ``HOLD``: ``STATUS.STATE`` reads ``HOLD`` when the state is ``IDLE`` and ``STATUS.CIR_HELD`` is set.
+
+Transitions
+~~~~~~~~~~~
+
+Transitions take effect at the end of the cycle in which their condition holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - Condition
+     - To
+   * - ``IDLE``
+     - Arm (see Arm)
+     - ``SEARCH``
+   * - ``SEARCH``
+     - ``acq_detect`` with the CIR not held, and no outcome in the cycle
+     - ``CFO``
+   * - ``CFO``
+     - ``acq_cfo_done``, and no outcome in the cycle
+     - ``ACCUM``
+   * - ``ACCUM``
+     - ``pac_sfd``, and no outcome in the cycle
+     - ``STS``
+   * - running state
+     - An outcome (below)
+     - ``REPORT``
+   * - ``REPORT``
+     - Always
+     - ``IDLE``
+
+An input event that has no transition in the current state is ignored, except ``pac_done``, whose results are captured in any running state (see Report).
+
+Outcome
+~~~~~~~
+
+In each cycle of a running state the sequencer collects these outcome requests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Priority
+     - Code
+     - Request
+   * - 1
+     - ``TRN_ERR_ABORTED``
+     - A write to ``CTRL`` with ``ABORT`` set completes in this cycle
+   * - 2
+     - ``TRN_ERR_RAM``
+     - ``pac_error`` with ``pac_error_code`` equal to ``TRN_ERR_RAM``
+   * - 3
+     - ``TRN_ERR_CIR_HELD``
+     - ``acq_detect`` in ``SEARCH`` while ``STATUS.CIR_HELD`` is set
+   * - 4
+     - ``TRN_ERR_ACQ_TIMEOUT``
+     - The acquisition timeout (below) in ``SEARCH``
+   * - 5
+     - ``TRN_ERR_SFD_TIMEOUT``
+     - ``pac_error`` with that code
+   * - 6
+     - ``TRN_ERR_FALSE_SFD``
+     - ``pac_error`` with that code
+   * - 7 to 10
+     - ``TRN_ERR_STS_QUALITY``, ``TRN_ERR_PATH_MISMATCH``, ``TRN_ERR_LENGTH``, ``TRN_ERR_CRC``
+     - Reserved for the sequence and payload units, never requested in this release
+   * - 11
+     - ``TRN_OK``
+     - ``fpt_done`` in ``STS``
+
+When one or more requests are present, the one with the smallest priority number is the outcome of the attempt, and that cycle is the outcome cycle ``E``. ``pac_error`` is taken in every running state. A ``pac_error`` with any other code is taken as ``TRN_ERR_RAM``.
+
+In the outcome cycle the sequencer records the code and the state, and ``seq_stop`` is high in cycle ``E+1``, while the state is ``REPORT``. Every other unit returns to idle within 8 cycles of ``seq_stop``, and the sequencer ignores their events from ``E+1`` until the next ``seq_start``.
+
+Acquisition timeout
+~~~~~~~~~~~~~~~~~~~
+
+A 32-bit cycle counter is zero in the ``seq_start`` cycle and advances by one in every later cycle of the attempt, stopping at ``2^32 - 1``. With ``cfg_acq_timeout`` = ``T`` not zero, the timeout request is present in the cycle where the counter equals ``256*T`` if the state is then ``SEARCH``. A detection in that same cycle loses against the timeout. ``T`` = 0 disables the timeout.
+
+Arm
+---
+
+The receiver can be armed when ``STATUS.BUSY`` is clear. ``BUSY`` is set while the state is not ``IDLE``, while the report writer is busy, and while a window read request to the accumulator is outstanding. An arm happens in cycle ``A`` when ``BUSY`` is clear in cycle ``A`` and either
+
+- a write to ``CTRL`` with ``ARM`` set and ``ABORT`` clear completes in cycle ``A`` (its access phase), or
+- an automatic re-arm is pending and ``CTRL.AUTO_REARM`` is set in cycle ``A``.
+
+A write of ``ARM`` while ``BUSY`` is set, or together with ``ABORT``, is ignored and gives no error. An automatic re-arm is also held back in a cycle in which a preamble window read is launched, and it follows once that read has been served.
+
+At the end of the arm cycle ``A`` the sequencer
+
+- loads every configuration register into the shadow copy that drives the ``cfg_*`` ports,
+- sets ``seq_arm_index`` to ``fe_pin_index + 3 * TRN_ARM_LAT``, taken in cycle ``A``,
+- clears the attempt fields of the report and the cycle counter,
+- and enters ``SEARCH``.
+
+``seq_start`` is high in cycle ``A+1`` only. Because the writer needs 16 cycles for a report, ``seq_start`` never comes earlier than 18 cycles after the previous ``seq_stop``. ``seq_arm_index`` and the ``cfg_*`` ports hold their values from cycle ``A+1`` until the next arm, so they are stable from ``seq_start`` to ``seq_stop`` and beyond. Because the sample index advances by exactly 3 per cycle, ``seq_arm_index`` is the index of lane 0 of the samples on the ADC pins in cycle ``A + TRN_ARM_LAT``, the first-sample cycle ``F``. The arm time is ``tb_time`` in cycle ``F``.
+
+Re-arm
+~~~~~~
+
+A re-arm becomes pending at the end of the outcome cycle when ``CTRL.AUTO_REARM`` is set in that cycle and the outcome is an error other than ``TRN_ERR_ABORTED``. A pending re-arm is cleared when it arms the receiver, by a write of ``CTRL.ABORT``, and in any cycle in which ``CTRL.AUTO_REARM`` is clear. No RAM clear takes place, and the next search uses the set that the accumulator chooses from ``seq_cir_hold``.
+
+With no window read outstanding and room in the output FIFO for the report in cycle ``E+1`` (see Report writer), the re-arm cycle is ``E+18`` and ``seq_start`` follows in ``E+19``. A window read in flight delays the re-arm until its request has been served, by at most 16 cycles. When the FIFO lacks room, the writer waits and the re-arm cycle is 17 cycles after the first cycle ``W`` in which the room is there, so the 64-cycle re-arm holds for every attempt whose packet fits in the FIFO when its report is due.
+
+Abort
+~~~~~
+
+A write of ``CTRL.ABORT`` in a running state ends the attempt with ``TRN_ERR_ABORTED`` in its access cycle ``A``. The state is ``REPORT`` in ``A+1`` and ``IDLE`` (or ``HOLD``) from ``A+2``, and every unit is idle by ``A+9``. In ``REPORT``, ``IDLE`` and ``HOLD`` an abort produces no report, and it only cancels a pending re-arm. An abort does not release a held CIR.
+
+CIR hold
+--------
+
+``STATUS.CIR_HELD`` is set at the end of the outcome cycle of an attempt in which ``pac_done`` was seen when ``CTRL.CIR_HOLD`` is set in the outcome cycle. It is cleared by a write of ``CTRL.RELEASE``, and a set in the same cycle as a release wins. ``seq_cir_hold`` is ``STATUS.CIR_HELD``, and it can fall during an attempt when the host releases the CIR. Clearing ``CTRL.CIR_HOLD`` does not release a held CIR.
+
+While the CIR is held, arm and re-arm work as usual, and a detection ends the attempt with ``TRN_ERR_CIR_HELD`` in ``SEARCH``. A release during ``SEARCH`` lets a later detection proceed.
+
+Report
+------
+
+The report words and their fields are listed in the interface specification (Report and packet). The sequencer fills them by these rules. Every field except the attempt number is cleared at the arm, so a field whose source was not reached reads zero. ``E`` is the outcome cycle and ``F`` the first-sample cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - Word 0 payload octets
+     - 0 in this release
+   * - Word 0 attempt number
+     - Number of reports written since reset, modulo 256, before this one. The first attempt after reset reports 0
+   * - Word 0 state
+     - The state in cycle ``E``
+   * - Word 0 outcome
+     - The outcome code
+   * - Word 1 bit 0
+     - Outcome ``TRN_OK`` and no ``tb_sync`` in the cycles ``F`` to ``E``, both included
+   * - Word 1 bit 1
+     - ``pac_saturated`` in cycle ``E``
+   * - Word 1 bit 2
+     - 0 in this release
+   * - Word 1 bit 3
+     - ``tb_sync`` high in at least one cycle from ``F`` to ``E``
+   * - Word 1 gain steps
+     - ``fe_gain_step`` pulses from the ``seq_start`` cycle to ``E``, both included, saturating at 255
+   * - Word 1 corrected errors
+     - ``pac_corrected`` pulses in the same cycles, saturating at 255
+   * - Word 1 slips
+     - ``pac_slips`` in cycle ``E``
+   * - Words 2 and 3 arm time
+     - ``tb_time`` in cycle ``F``, or zero when ``E`` is earlier than ``F``
+   * - Word 3 NCO word
+     - ``acq_cfo_freq`` at ``acq_cfo_done``, zero if the attempt ended before
+   * - Word 5 peak tap
+     - ``pac_peak_tap`` in the cycle of ``pac_done``
+   * - Word 9 symbols
+     - ``pac_symbols`` in the cycle of ``pac_done``
+   * - Words 4 to 9, first-path fields
+     - ``fpt_ts``, ``fpt_fp``, ``fpt_pnr``, ``fpt_tap_i``, ``fpt_tap_q`` and ``fpt_amp`` in cycle ``E`` when the outcome is ``TRN_OK``, else zero. The taps are sign-extended from 28 bits
+   * - Words 10 to 15
+     - 0 in this release
+
+The ``pac_done`` fields are captured at every ``pac_done`` pulse in a running state up to and including cycle ``E``.
+
+Report writer
+-------------
+
+The writer takes the report in cycle ``E+1``. A packet of this release is 16 words. In ``E+1`` the writer compares the packet size with the free space of the output FIFO, ``96 - STATUS.FIFO_WORDS``.
+
+- With room, it writes word 0 in ``E+2`` and one word per cycle up to word 15 in ``E+17``.
+- Without room, it waits with ``STATUS.FIFO_WAIT`` set and sets ``IRQ_STATUS.FIFO_WAIT`` at the end of ``E+1``. It checks the room again in every cycle, and from the first cycle ``W`` with room it writes word 0 in ``W+1`` and word 15 in ``W+16``.
+
+``STATUS.WRITER_BUSY`` is set from ``E+2`` until the cycle in which word 15 is written. At the end of that cycle ``STATUS.LAST_CODE`` takes the outcome code, ``CNT_REPORTS`` and the attempt number advance, and ``IRQ_STATUS.REPORT`` is set, together with ``IRQ_STATUS.ERROR`` when the code is not ``TRN_OK``. Only the writer waits for the FIFO. The state machine is idle from ``E+2``, and the arm rule keeps the next attempt from ending before the writer is free.
+
+Output FIFO
+~~~~~~~~~~~
+
+The FIFO holds 96 words, two packets of 16 report words and 32 payload words each. It is made of flops behind one output register, and ``STATUS.FIFO_WORDS`` counts every word written and not yet accepted on the stream, including the one in the output register. ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tkeep`` and ``m_axis_tlast`` come straight from the output register, so ``m_axis_tready`` reaches them only through a register. A word is accepted in a cycle where ``m_axis_tvalid`` and ``m_axis_tready`` are both high. Words leave in the order written, at one per cycle while ``m_axis_tready`` stays high. A report word has ``m_axis_tkeep`` = 0xF, and ``m_axis_tlast`` is high on word 15.
+
+APB
+---
+
+A transfer is launched in the first cycle in which ``psel`` is high and the previous transfer has completed. Normally that is the setup phase. A transfer whose setup phase fell in reset is launched in its first access cycle after reset and completes one cycle later, with one wait state.
+
+A register transfer completes in the cycle after its launch, which is the access phase for a normal transfer, so it has no wait state. Read data is the register value in the launch cycle. A write takes effect at the end of the access cycle in which ``pready`` is high. ``pstrb`` bit ``b`` enables byte ``b`` of the write, for W1P and W1C bits as well. The address bits ``paddr[1:0]`` are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address range
+     - Access
+     - Result
+   * - Listed register
+     - read, or write of a RW, W1P or W1C register
+     - Served, no error
+   * - Listed read-only register
+     - write
+     - ``pslverr``, nothing changes
+   * - 0x000 to 0x0FF, not listed
+     - any
+     - ``pslverr``, read data zero
+   * - 0x100 to 0x0FFF and 0x1800 to 0x1FFF
+     - any
+     - ``pslverr``, read data zero
+   * - 0x1000 to 0x17FF, STS window
+     - read
+     - Read data zero and no error when the window is served, else ``pslverr``. No wait state
+   * - 0x2000 to 0x3FFF, preamble window
+     - read
+     - See Window reads
+   * - Either window
+     - write
+     - ``pslverr``, no wait state
+
+``pslverr`` and ``prdata`` are zero in every cycle in which ``pready`` is low. ``prdata`` is zero on an error.
+
+Window reads
+~~~~~~~~~~~~
+
+The preamble window serves word ``w`` = ``(paddr - 0x2000) >> 2``, the in-phase part of tap ``t = w >> 1`` when ``w`` is even and its quadrature part when odd. The windows are served when no attempt is running (state ``IDLE`` or ``REPORT``) or when ``STATUS.CIR_HELD`` is set, both taken in the launch cycle. Otherwise the read ends with ``pslverr`` in the cycle after launch.
+
+A served read of a tap ``t`` at or above ``P = 2 * L * S`` of the shadow configuration (the configuration of the last arm, or the register reset values before the first arm) returns zero with no error and no wait state. For ``t`` below ``P`` the sequencer raises ``seq_win_req`` with ``seq_win_tap`` = ``t`` from the cycle after launch and holds it until ``pac_win_valid``. ``pac_win_data`` holds the tap, the in-phase part in bits [27:0] and the quadrature part in bits [55:28]. The transfer completes in the cycle after ``pac_win_valid`` with the chosen part sign-extended to 32 bits, or with ``pslverr`` and zero data when ``pac_win_error`` is high.
+
+A read completes after at most 16 wait states. When ``pac_win_valid`` has not come by the 16th cycle after launch, the transfer completes in the 17th with ``pslverr`` and zero data. The request then stays raised until its ``pac_win_valid``, whose data is dropped, and a window read launched while it is outstanding gets ``pslverr`` in the cycle after launch. A ``pac_win_valid`` with no request outstanding is ignored.
+
+Registers
+---------
+
+The register map, access types and reset values are those of the interface specification. This section adds the sequencer's own rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Rule
+   * - ``CTRL``
+     - ``ARM``, ``ABORT`` and ``RELEASE`` act in the access cycle and read zero. ``AUTO_REARM`` and ``CIR_HOLD`` are plain RW bits, used as they are in each cycle
+   * - ``STATUS``
+     - ``STATE`` as above. ``BUSY`` as in Arm. ``CIR_HELD`` as in CIR hold. ``FIFO_WAIT`` while the writer waits for room. ``WRITER_BUSY`` from the hand-off to the last word. ``LAST_CODE`` as in Report writer. ``FIFO_WORDS`` as in Output FIFO
+   * - ``IRQ_STATUS``
+     - Each bit is set by its event and cleared by writing one. An event in the same cycle as the clear leaves the bit set
+   * - ``CNT_*``
+     - Count one per event, 32 bits. All but ``CNT_REPORTS`` stop at ``2^32 - 1``. ``CNT_REPORTS`` wraps
+   * - ``STS_LIMITS``, ``PATH_LIMIT``, ``STS_KEY*``, ``STS_COUNTER*``
+     - 32-bit RW storage with no effect in this release
+   * - ``STS_COMMIT``
+     - Reads zero, a write has no effect
+   * - ``RF_GAIN``, ``NCO_STATUS``
+     - ``rf_gain`` and ``fe_freq`` in the launch cycle
+
+.. list-table:: Interrupt events
+   :header-rows: 1
+
+   * - Bit
+     - Set at the end of the cycle in which
+   * - ``REPORT``
+     - The writer writes the last word of a packet
+   * - ``ERROR``
+     - The same, for a packet whose code is not ``TRN_OK``
+   * - ``FIFO_WAIT``
+     - The writer finds no room at the hand-off
+   * - ``RAM_CORR``
+     - ``pac_corrected`` is high
+   * - ``GAIN_STEP``
+     - ``fe_gain_step`` is high
+   * - ``SYNC``
+     - ``tb_sync`` is high
+
+The counters count ``pac_corrected`` (``CNT_RAM_CORR``), ``pac_reject`` (``CNT_SFD_REJECT``), ``fe_gain_step`` (``CNT_GAIN_STEP``), ``fe_sat_window`` (``CNT_SAT``) and packets written (``CNT_REPORTS``, at the same time as ``IRQ_STATUS.REPORT``). ``irq`` is high in every cycle in which a bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
+
+Configuration ports
+~~~~~~~~~~~~~~~~~~~
+
+Each ``cfg_*`` port is its register field in the shadow copy. The code ports collect the ``CODE`` registers, so ``cfg_code[2j+1:2j]`` is code chip ``j`` and bits [31:30] of ``CODE7`` are not stored. The shadow is loaded from the register reset values at reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Field
+   * - ``cfg_code``
+     - 254
+     - ``CODE0`` to ``CODE7``
+   * - ``cfg_frame_l``, ``cfg_frame_s16``, ``cfg_frame_sfd16``, ``cfg_frame_sts_blocks``, ``cfg_frame_pld_en``, ``cfg_frame_pld_burst``
+     - 7, 1, 1, 6, 1, 3
+     - ``FRAME``
+   * - ``cfg_sfd_pattern``
+     - 32
+     - ``SFD_PATTERN``
+   * - ``cfg_fe_dc_en``, ``cfg_fe_dc_shift``
+     - 1, 4
+     - ``FE_DC``
+   * - ``cfg_fe_dgain``
+     - 8
+     - ``FE_GAIN``
+   * - ``cfg_agc_en``, ``cfg_agc_win_log2``, ``cfg_agc_step``, ``cfg_agc_init_gain``
+     - 1, 4, 2, 5
+     - ``AGC_CFG``
+   * - ``cfg_agc_target_lo``, ``cfg_agc_target_hi``, ``cfg_agc_sat_max``
+     - 8, 8, 12
+     - ``AGC_TARGET``
+   * - ``cfg_agc_holdoff``, ``cfg_agc_settle``
+     - 16, 8
+     - ``AGC_TIMING``
+   * - ``cfg_nco_freq``
+     - 24
+     - ``NCO_FREQ``
+   * - ``cfg_trk_en``, ``cfg_trk_kp_shift``, ``cfg_trk_ki_shift``, ``cfg_trk_drift_en``
+     - 1, 4, 5, 1
+     - ``TRK_CFG``
+   * - ``cfg_drift_ratio``
+     - 16
+     - ``DRIFT_RATIO``
+   * - ``cfg_acq_mag_shift``, ``cfg_acq_leak_shift``, ``cfg_acq_win``, ``cfg_acq_confirm``, ``cfg_acq_cfo_symbols``
+     - 4, 3, 3, 3, 4
+     - ``ACQ_CFG``
+   * - ``cfg_acq_thr``
+     - 12
+     - ``ACQ_THRESH``
+   * - ``cfg_acq_timeout``
+     - 24
+     - ``ACQ_TIMEOUT``
+   * - ``cfg_recip_p``
+     - 18
+     - ``RECIP_P``
+   * - ``cfg_sfd_timeout``, ``cfg_sfd_mismatch_max``
+     - 12, 4
+     - ``SFD_CFG``
+   * - ``cfg_sfd_plus``, ``cfg_sfd_corr``, ``cfg_sfd_false``
+     - 8, 8, 8
+     - ``SFD_THRESH``
+   * - ``cfg_fp_noise_mult``, ``cfg_fp_peak_frac``, ``cfg_fp_back``
+     - 8, 8, 10
+     - ``FP_CFG``
+   * - ``cfg_fp_noise_offset``, ``cfg_fp_noise_log2``
+     - 10, 4
+     - ``FP_NOISE``
+   * - ``cfg_ant_delay``
+     - 16
+     - ``ANT_DELAY``
+
+Unit ports
+----------
+
+Besides the configuration ports, the unit has the APB and AXI4-Stream ports and ``irq`` of the interface specification, and these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1 each
+     - Clock and synchronized reset
+   * - ``tb_time``, ``tb_sync``
+     - in
+     - 40, 1
+     - Time base pins, for the arm time and the sync flags
+   * - ``rf_gain``
+     - in
+     - 5
+     - Gain code of the front end, for ``RF_GAIN``
+   * - ``fe_pin_index``, ``fe_freq``, ``fe_gain_step``, ``fe_sat_window``
+     - in
+     - 32, 24, 1, 1
+     - From the front end
+   * - ``acq_detect``, ``acq_cfo_done``
+     - in
+     - 1 each
+     - From the acquisition unit
+   * - ``pac_sfd``, ``pac_done``, ``pac_error``, ``pac_error_code``, ``pac_peak_tap``, ``pac_symbols``, ``pac_saturated``, ``pac_slips``, ``pac_corrected``, ``pac_reject``
+     - in
+     - 1, 1, 1, 4, 10, 16, 1, 8, 1, 1
+     - From the accumulator
+   * - ``pac_win_valid``, ``pac_win_data``, ``pac_win_error``
+     - in
+     - 1, 56, 1
+     - Window read data
+   * - ``fpt_done``, ``fpt_ts``, ``fpt_fp``, ``fpt_pnr``, ``fpt_tap_i``, ``fpt_tap_q``, ``fpt_amp``
+     - in
+     - 1, 40, 16, 16, 28, 28, 16
+     - From the first-path unit
+   * - ``seq_start``, ``seq_arm_index``, ``seq_stop``
+     - out
+     - 1, 32, 1
+     - Attempt control
+   * - ``seq_cir_hold``
+     - out
+     - 1
+     - CIR held
+   * - ``seq_win_req``, ``seq_win_tap``
+     - out
+     - 1, 10
+     - Window read request
+
+``acq_peak_index``, ``acq_cfo_freq``, ``pac_sfd_index``, ``pac_sfd_time`` and ``pac_slip_pending`` are not used by the sequencer in this release.
+
+Reset
+-----
+
+While the synchronized reset is low, ``pready``, ``pslverr``, ``m_axis_tvalid``, ``seq_start``, ``seq_stop``, ``seq_win_req`` and ``irq`` are low, every register holds its reset value, the FIFO is empty and the state is ``IDLE``. The first cycle after reset can launch an APB transfer.
+
+Special cases
+-------------
+
+- An outcome request in a cycle where the state is ``IDLE`` or ``REPORT`` is ignored.
+- When the attempt ends in the first-sample cycle ``F`` or later, the arm time is reported. When it ends earlier (only an abort can), the arm time and the sync flag read zero.
+- A ``pac_done`` and an error in the same cycle capture the ``pac_done`` fields, and the error is the outcome.
+- An ``fpt_done`` in the same cycle as an error request loses, and the first-path fields read zero.
+- ``RELEASE`` in ``HOLD`` makes the state read ``IDLE`` from the next cycle.

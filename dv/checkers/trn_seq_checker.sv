@@ -1,0 +1,221 @@
+// Sequencer checker
+
+module trn_seq_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic psel,
+    input logic penable,
+    input logic pready,
+    input logic pslverr,
+    input logic [31:0] prdata,
+    input logic m_axis_tvalid,
+    input logic m_axis_tready,
+    input logic [31:0] m_axis_tdata,
+    input logic [3:0] m_axis_tkeep,
+    input logic m_axis_tlast,
+    input logic irq,
+    input logic [5:0] irq_bits,
+    input logic seq_start,
+    input logic seq_stop,
+    input logic seq_win_req,
+    input logic [9:0] seq_win_tap,
+    input logic pac_win_valid,
+    input logic [31:0] seq_arm_index,
+    input logic [31:0] fe_pin_index,
+    input logic first_now,
+    input logic cmd_abort,
+    input logic running,
+    input logic outcome,
+    input logic [3:0] fsm_state,
+    input logic writer_busy,
+    input logic writer_done,
+    input logic push,
+    input logic [7:0] fifo_words,
+    input logic [6:0] cfg_frame_l,
+    input logic [23:0] cfg_acq_timeout,
+    input logic [253:0] cfg_code
+);
+
+  localparam logic [3:0] StIdle = 4'd0;
+  localparam logic [3:0] StReport = 4'd6;
+  localparam int FifoDepth = 96;
+  localparam int WindowWait = 16;
+  localparam int AbortLimit = 16;
+  localparam int StopGap = 8;
+
+  int unsigned window_wait;
+  int unsigned abort_age;
+  int unsigned stop_age;
+  int attempts_open;
+  logic attempt_active;
+
+  // Count wait states of a transfer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_wait <= 0;
+    end else if (psel && penable && !pready) begin
+      window_wait <= window_wait + 1;
+    end else begin
+      window_wait <= 0;
+    end
+  end
+
+  // Track the time since an abort and since the last stop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_age <= 0;
+      stop_age <= StopGap;
+    end else begin
+      if (cmd_abort && running) begin
+        abort_age <= 1;
+      end else if (abort_age != 0 && fsm_state != StIdle) begin
+        abort_age <= abort_age + 1;
+      end else begin
+        abort_age <= 0;
+      end
+      if (seq_stop) begin
+        stop_age <= 1;
+      end else if (stop_age < StopGap) begin
+        stop_age <= stop_age + 1;
+      end
+    end
+  end
+
+  // Balance starts against reports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      attempts_open <= 0;
+      attempt_active <= 1'b0;
+    end else begin
+      attempts_open <= attempts_open + int'(seq_start) - int'(writer_done);
+      if (seq_start) begin
+        attempt_active <= 1'b1;
+      end else if (seq_stop) begin
+        attempt_active <= 1'b0;
+      end
+    end
+  end
+
+  // Reset keeps the ports quiet
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !pready && !m_axis_tvalid && !irq && !seq_start);
+
+  // APB
+  a_apb_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
+  a_apb_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+  a_apb_data_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !pready |-> prdata == 32'd0);
+  a_apb_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) window_wait <= WindowWait);
+
+  // AXI4-Stream holds a word until it is taken
+  a_axis_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tkeep
+  ) && $stable(
+      m_axis_tlast
+  ));
+  a_axis_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tkeep == 4'hF);
+
+  // FIFO never overflows
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_words <= FifoDepth);
+  a_fifo_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> fifo_words < FifoDepth);
+
+  // Interrupt follows its enabled bits
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == (|irq_bits));
+
+  // Attempt control
+  a_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_start |=> !seq_start);
+  a_stop_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_stop |=> !seq_stop);
+  a_start_from_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_start |-> $past(
+      fsm_state == StIdle && !writer_busy && !seq_win_req
+  ));
+  a_start_after_stop_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_start |-> stop_age >= StopGap);
+  a_stop_once :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_stop |-> $past(outcome));
+  a_outcome_once :
+  assert property (@(posedge clk) disable iff (!rst_n) outcome |=> fsm_state == StReport);
+  a_report_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) fsm_state == StReport |=> fsm_state == StIdle);
+  a_one_report_open :
+  assert property (@(posedge clk) disable iff (!rst_n) attempts_open >= 0 && attempts_open <= 1);
+  a_report_handoff_free :
+  assert property (@(posedge clk) disable iff (!rst_n) fsm_state == StReport |-> !writer_busy);
+
+  // Configuration holds through the attempt
+  a_cfg_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) attempt_active && !seq_start |-> $stable(
+      cfg_frame_l
+  ) && $stable(
+      cfg_acq_timeout
+  ) && $stable(
+      cfg_code
+  ) && $stable(
+      seq_arm_index
+  ));
+
+  // The first-sample cycle sees the armed index on the pins
+  a_arm_index :
+  assert property (@(posedge clk) disable iff (!rst_n) first_now |-> fe_pin_index == seq_arm_index);
+
+  // Abort reaches idle in time
+  a_abort_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_age <= AbortLimit);
+
+  // Window request holds until served
+  a_win_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_win_req && !pac_win_valid |=> seq_win_req && $stable(
+      seq_win_tap
+  ));
+
+endmodule
+
+bind trn_seq trn_seq_checker u_trn_seq_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pready(pready),
+    .pslverr(pslverr),
+    .prdata(prdata),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tkeep(m_axis_tkeep),
+    .m_axis_tlast(m_axis_tlast),
+    .irq(irq),
+    .irq_bits(u_regs.reg_irq_status[5:0] & u_regs.reg_irq_enable[5:0]),
+    .seq_start(seq_start),
+    .seq_stop(seq_stop),
+    .seq_win_req(seq_win_req),
+    .seq_win_tap(seq_win_tap),
+    .pac_win_valid(pac_win_valid),
+    .seq_arm_index(seq_arm_index),
+    .fe_pin_index(fe_pin_index),
+    .first_now(u_fsm.first_now),
+    .cmd_abort(cmd_abort),
+    .running(running),
+    .outcome(u_fsm.outcome),
+    .fsm_state(u_fsm.fsm_state),
+    .writer_busy(writer_busy),
+    .writer_done(writer_done),
+    .push(push),
+    .fifo_words(fifo_words),
+    .cfg_frame_l(cfg_frame_l),
+    .cfg_acq_timeout(cfg_acq_timeout),
+    .cfg_code(cfg_code)
+);

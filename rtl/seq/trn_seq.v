@@ -1,0 +1,450 @@
+// Sequencer, registers and ports
+
+module trn_seq (
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tdata,
+    m_axis_tkeep,
+    m_axis_tlast,
+    irq,
+    tb_time,
+    tb_sync,
+    rf_gain,
+    fe_pin_index,
+    fe_freq,
+    fe_gain_step,
+    fe_sat_window,
+    acq_detect,
+    acq_cfo_done,
+    acq_cfo_freq,
+    pac_sfd,
+    pac_done,
+    pac_error,
+    pac_error_code,
+    pac_peak_tap,
+    pac_symbols,
+    pac_saturated,
+    pac_slips,
+    pac_corrected,
+    pac_reject,
+    pac_win_valid,
+    pac_win_data,
+    pac_win_error,
+    fpt_done,
+    fpt_ts,
+    fpt_fp,
+    fpt_pnr,
+    fpt_tap_i,
+    fpt_tap_q,
+    fpt_amp,
+    seq_start,
+    seq_arm_index,
+    seq_stop,
+    seq_cir_hold,
+    seq_win_req,
+    seq_win_tap,
+    cfg_code,
+    cfg_frame_l,
+    cfg_frame_s16,
+    cfg_frame_sfd16,
+    cfg_frame_sts_blocks,
+    cfg_frame_pld_en,
+    cfg_frame_pld_burst,
+    cfg_sfd_pattern,
+    cfg_fe_dc_en,
+    cfg_fe_dc_shift,
+    cfg_fe_dgain,
+    cfg_agc_en,
+    cfg_agc_win_log2,
+    cfg_agc_step,
+    cfg_agc_init_gain,
+    cfg_agc_target_lo,
+    cfg_agc_target_hi,
+    cfg_agc_sat_max,
+    cfg_agc_holdoff,
+    cfg_agc_settle,
+    cfg_nco_freq,
+    cfg_trk_en,
+    cfg_trk_kp_shift,
+    cfg_trk_ki_shift,
+    cfg_trk_drift_en,
+    cfg_drift_ratio,
+    cfg_acq_mag_shift,
+    cfg_acq_leak_shift,
+    cfg_acq_win,
+    cfg_acq_confirm,
+    cfg_acq_cfo_symbols,
+    cfg_acq_thr,
+    cfg_acq_timeout,
+    cfg_recip_p,
+    cfg_sfd_timeout,
+    cfg_sfd_mismatch_max,
+    cfg_sfd_plus,
+    cfg_sfd_corr,
+    cfg_sfd_false,
+    cfg_fp_noise_mult,
+    cfg_fp_peak_frac,
+    cfg_fp_back,
+    cfg_fp_noise_offset,
+    cfg_fp_noise_log2,
+    cfg_ant_delay
+);
+
+  `include "trn_defs.vh"
+  `include "trn_regs.vh"
+  `include "trn_seq_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [TRN_APB_AW-1:0] paddr;
+  input wire [TRN_APB_DW-1:0] pwdata;
+  input wire [3:0] pstrb;
+  input wire [2:0] pprot;
+  output wire [TRN_APB_DW-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire m_axis_tvalid;
+  input wire m_axis_tready;
+  output wire [31:0] m_axis_tdata;
+  output wire [TRN_SEQ_KEEP_W-1:0] m_axis_tkeep;
+  output wire m_axis_tlast;
+  output wire irq;
+  input wire [TRN_TIME_W-1:0] tb_time;
+  input wire tb_sync;
+  input wire [TRN_GAIN_W-1:0] rf_gain;
+  input wire [TRN_INDEX_W-1:0] fe_pin_index;
+  input wire [TRN_FREQ_W-1:0] fe_freq;
+  input wire fe_gain_step;
+  input wire fe_sat_window;
+  input wire acq_detect;
+  input wire acq_cfo_done;
+  input wire [TRN_FREQ_W-1:0] acq_cfo_freq;
+  input wire pac_sfd;
+  input wire pac_done;
+  input wire pac_error;
+  input wire [TRN_CODE_W-1:0] pac_error_code;
+  input wire [TRN_POS_W-1:0] pac_peak_tap;
+  input wire [15:0] pac_symbols;
+  input wire pac_saturated;
+  input wire [7:0] pac_slips;
+  input wire pac_corrected;
+  input wire pac_reject;
+  input wire pac_win_valid;
+  input wire [TRN_CIR_DATA_W-1:0] pac_win_data;
+  input wire pac_win_error;
+  input wire fpt_done;
+  input wire [TRN_TIME_W-1:0] fpt_ts;
+  input wire [15:0] fpt_fp;
+  input wire [15:0] fpt_pnr;
+  input wire [TRN_CIR_W-1:0] fpt_tap_i;
+  input wire [TRN_CIR_W-1:0] fpt_tap_q;
+  input wire [15:0] fpt_amp;
+  output wire seq_start;
+  output wire [TRN_INDEX_W-1:0] seq_arm_index;
+  output wire seq_stop;
+  output wire seq_cir_hold;
+  output wire seq_win_req;
+  output wire [TRN_POS_W-1:0] seq_win_tap;
+  output wire [2*TRN_L_MAX-1:0] cfg_code;
+  output wire [TRN_L_W-1:0] cfg_frame_l;
+  output wire cfg_frame_s16;
+  output wire cfg_frame_sfd16;
+  output wire [TRN_FRAME_STS_BLOCKS_W-1:0] cfg_frame_sts_blocks;
+  output wire cfg_frame_pld_en;
+  output wire [TRN_FRAME_PLD_BURST_W-1:0] cfg_frame_pld_burst;
+  output wire [31:0] cfg_sfd_pattern;
+  output wire cfg_fe_dc_en;
+  output wire [TRN_DC_SHIFT_W-1:0] cfg_fe_dc_shift;
+  output wire [7:0] cfg_fe_dgain;
+  output wire cfg_agc_en;
+  output wire [TRN_AGC_WIN_W-1:0] cfg_agc_win_log2;
+  output wire [TRN_AGC_STEP_W-1:0] cfg_agc_step;
+  output wire [TRN_GAIN_W-1:0] cfg_agc_init_gain;
+  output wire [7:0] cfg_agc_target_lo;
+  output wire [7:0] cfg_agc_target_hi;
+  output wire [TRN_AGC_SAT_W-1:0] cfg_agc_sat_max;
+  output wire [TRN_AGC_HOLDOFF_W-1:0] cfg_agc_holdoff;
+  output wire [TRN_AGC_SETTLE_W-1:0] cfg_agc_settle;
+  output wire [TRN_FREQ_W-1:0] cfg_nco_freq;
+  output wire cfg_trk_en;
+  output wire [TRN_TRK_KP_W-1:0] cfg_trk_kp_shift;
+  output wire [TRN_TRK_KI_W-1:0] cfg_trk_ki_shift;
+  output wire cfg_trk_drift_en;
+  output wire [15:0] cfg_drift_ratio;
+  output wire [TRN_ACQ_MAG_SHIFT_W-1:0] cfg_acq_mag_shift;
+  output wire [TRN_ACQ_LEAK_W-1:0] cfg_acq_leak_shift;
+  output wire [TRN_ACQ_WIN_W-1:0] cfg_acq_win;
+  output wire [TRN_ACQ_CONFIRM_W-1:0] cfg_acq_confirm;
+  output wire [TRN_ACQ_CFO_SYM_W-1:0] cfg_acq_cfo_symbols;
+  output wire [11:0] cfg_acq_thr;
+  output wire [TRN_SEQ_TIMEOUT_W-1:0] cfg_acq_timeout;
+  output wire [17:0] cfg_recip_p;
+  output wire [TRN_SFD_TIMEOUT_W-1:0] cfg_sfd_timeout;
+  output wire [TRN_SFD_MISMATCH_W-1:0] cfg_sfd_mismatch_max;
+  output wire [7:0] cfg_sfd_plus;
+  output wire [7:0] cfg_sfd_corr;
+  output wire [7:0] cfg_sfd_false;
+  output wire [7:0] cfg_fp_noise_mult;
+  output wire [7:0] cfg_fp_peak_frac;
+  output wire [TRN_FP_BACK_W-1:0] cfg_fp_back;
+  output wire [TRN_POS_W-1:0] cfg_fp_noise_offset;
+  output wire [TRN_FP_NOISE_LOG2_W-1:0] cfg_fp_noise_log2;
+  output wire [15:0] cfg_ant_delay;
+
+  wire [TRN_APB_DW-1:0] reg_rd_data;
+  wire reg_rd_hit;
+  wire reg_rd_readonly;
+  wire reg_wr_en;
+  wire [TRN_APB_AW-1:2] reg_wr_addr;
+  wire [3:0] reg_wr_strb;
+  wire cmd_arm;
+  wire cmd_abort;
+  wire cmd_release;
+  wire ctrl_auto_rearm;
+  wire ctrl_cir_hold;
+  wire arm_go;
+  wire [TRN_STATE_W-1:0] state_view;
+  wire busy;
+  wire running;
+  wire cir_held;
+  wire report_start;
+  wire [TRN_CODE_W-1:0] report_code;
+  wire [TRN_SEQ_WORD_IDX_W-1:0] word_index;
+  wire [31:0] word_data;
+  wire writer_busy;
+  wire writer_wait;
+  wire writer_wait_event;
+  wire writer_done;
+  wire push;
+  wire [31:0] push_data;
+  wire [TRN_SEQ_KEEP_W-1:0] push_keep;
+  wire push_last;
+  wire [TRN_SEQ_WORDS_W-1:0] fifo_words;
+  wire win_launch;
+  wire win_outstanding;
+  wire win_allowed;
+  wire win_busy;
+  wire unused_pprot;
+
+  // Serve windows while idle or while the CIR is held
+  assign win_allowed = !running || cir_held;
+
+  // Hold an arm back while a window read runs
+  assign win_busy = win_outstanding || win_launch;
+
+  // Protection bits are ignored
+  assign unused_pprot = ^pprot;
+
+  // APB slave
+  trn_seq_apb u_apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pstrb(pstrb),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .reg_rd_data(reg_rd_data),
+      .reg_rd_hit(reg_rd_hit),
+      .reg_rd_readonly(reg_rd_readonly),
+      .reg_wr_en(reg_wr_en),
+      .reg_wr_addr(reg_wr_addr),
+      .reg_wr_strb(reg_wr_strb),
+      .win_allowed(win_allowed),
+      .cfg_frame_l(cfg_frame_l),
+      .cfg_frame_s16(cfg_frame_s16),
+      .win_launch(win_launch),
+      .win_outstanding(win_outstanding),
+      .seq_win_req(seq_win_req),
+      .seq_win_tap(seq_win_tap),
+      .pac_win_valid(pac_win_valid),
+      .pac_win_data(pac_win_data),
+      .pac_win_error(pac_win_error)
+  );
+
+  // Registers and configuration
+  trn_seq_regs u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_addr(paddr[TRN_APB_AW-1:2]),
+      .rd_data(reg_rd_data),
+      .rd_hit(reg_rd_hit),
+      .rd_readonly(reg_rd_readonly),
+      .wr_en(reg_wr_en),
+      .wr_addr(reg_wr_addr),
+      .wr_data(pwdata),
+      .wr_strb(reg_wr_strb),
+      .cmd_arm(cmd_arm),
+      .cmd_abort(cmd_abort),
+      .cmd_release(cmd_release),
+      .ctrl_auto_rearm(ctrl_auto_rearm),
+      .ctrl_cir_hold(ctrl_cir_hold),
+      .arm_go(arm_go),
+      .state_view(state_view),
+      .busy(busy),
+      .cir_held(cir_held),
+      .writer_busy(writer_busy),
+      .writer_wait(writer_wait),
+      .writer_wait_event(writer_wait_event),
+      .writer_done(writer_done),
+      .report_code(report_code),
+      .fifo_words(fifo_words),
+      .rf_gain(rf_gain),
+      .fe_freq(fe_freq),
+      .fe_gain_step(fe_gain_step),
+      .fe_sat_window(fe_sat_window),
+      .pac_corrected(pac_corrected),
+      .pac_reject(pac_reject),
+      .tb_sync(tb_sync),
+      .irq(irq),
+      .cfg_code(cfg_code),
+      .cfg_frame_l(cfg_frame_l),
+      .cfg_frame_s16(cfg_frame_s16),
+      .cfg_frame_sfd16(cfg_frame_sfd16),
+      .cfg_frame_sts_blocks(cfg_frame_sts_blocks),
+      .cfg_frame_pld_en(cfg_frame_pld_en),
+      .cfg_frame_pld_burst(cfg_frame_pld_burst),
+      .cfg_sfd_pattern(cfg_sfd_pattern),
+      .cfg_fe_dc_en(cfg_fe_dc_en),
+      .cfg_fe_dc_shift(cfg_fe_dc_shift),
+      .cfg_fe_dgain(cfg_fe_dgain),
+      .cfg_agc_en(cfg_agc_en),
+      .cfg_agc_win_log2(cfg_agc_win_log2),
+      .cfg_agc_step(cfg_agc_step),
+      .cfg_agc_init_gain(cfg_agc_init_gain),
+      .cfg_agc_target_lo(cfg_agc_target_lo),
+      .cfg_agc_target_hi(cfg_agc_target_hi),
+      .cfg_agc_sat_max(cfg_agc_sat_max),
+      .cfg_agc_holdoff(cfg_agc_holdoff),
+      .cfg_agc_settle(cfg_agc_settle),
+      .cfg_nco_freq(cfg_nco_freq),
+      .cfg_trk_en(cfg_trk_en),
+      .cfg_trk_kp_shift(cfg_trk_kp_shift),
+      .cfg_trk_ki_shift(cfg_trk_ki_shift),
+      .cfg_trk_drift_en(cfg_trk_drift_en),
+      .cfg_drift_ratio(cfg_drift_ratio),
+      .cfg_acq_mag_shift(cfg_acq_mag_shift),
+      .cfg_acq_leak_shift(cfg_acq_leak_shift),
+      .cfg_acq_win(cfg_acq_win),
+      .cfg_acq_confirm(cfg_acq_confirm),
+      .cfg_acq_cfo_symbols(cfg_acq_cfo_symbols),
+      .cfg_acq_thr(cfg_acq_thr),
+      .cfg_acq_timeout(cfg_acq_timeout),
+      .cfg_recip_p(cfg_recip_p),
+      .cfg_sfd_timeout(cfg_sfd_timeout),
+      .cfg_sfd_mismatch_max(cfg_sfd_mismatch_max),
+      .cfg_sfd_plus(cfg_sfd_plus),
+      .cfg_sfd_corr(cfg_sfd_corr),
+      .cfg_sfd_false(cfg_sfd_false),
+      .cfg_fp_noise_mult(cfg_fp_noise_mult),
+      .cfg_fp_peak_frac(cfg_fp_peak_frac),
+      .cfg_fp_back(cfg_fp_back),
+      .cfg_fp_noise_offset(cfg_fp_noise_offset),
+      .cfg_fp_noise_log2(cfg_fp_noise_log2),
+      .cfg_ant_delay(cfg_ant_delay)
+  );
+
+  // Frame state machine
+  trn_seq_fsm u_fsm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_arm(cmd_arm),
+      .cmd_abort(cmd_abort),
+      .cmd_release(cmd_release),
+      .ctrl_auto_rearm(ctrl_auto_rearm),
+      .ctrl_cir_hold(ctrl_cir_hold),
+      .writer_busy(writer_busy),
+      .writer_done(writer_done),
+      .win_busy(win_busy),
+      .cfg_acq_timeout(cfg_acq_timeout),
+      .tb_time(tb_time),
+      .tb_sync(tb_sync),
+      .fe_pin_index(fe_pin_index),
+      .fe_gain_step(fe_gain_step),
+      .acq_detect(acq_detect),
+      .acq_cfo_done(acq_cfo_done),
+      .acq_cfo_freq(acq_cfo_freq),
+      .pac_sfd(pac_sfd),
+      .pac_done(pac_done),
+      .pac_error(pac_error),
+      .pac_error_code(pac_error_code),
+      .pac_peak_tap(pac_peak_tap),
+      .pac_symbols(pac_symbols),
+      .pac_saturated(pac_saturated),
+      .pac_slips(pac_slips),
+      .pac_corrected(pac_corrected),
+      .fpt_done(fpt_done),
+      .fpt_ts(fpt_ts),
+      .fpt_fp(fpt_fp),
+      .fpt_pnr(fpt_pnr),
+      .fpt_tap_i(fpt_tap_i),
+      .fpt_tap_q(fpt_tap_q),
+      .fpt_amp(fpt_amp),
+      .seq_start(seq_start),
+      .seq_arm_index(seq_arm_index),
+      .seq_stop(seq_stop),
+      .seq_cir_hold(seq_cir_hold),
+      .arm_go(arm_go),
+      .state_view(state_view),
+      .busy(busy),
+      .running(running),
+      .cir_held(cir_held),
+      .report_start(report_start),
+      .report_code(report_code),
+      .word_index(word_index),
+      .word_data(word_data)
+  );
+
+  // Report writer
+  trn_seq_writer u_writer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .report_start(report_start),
+      .fifo_words(fifo_words),
+      .word_index(word_index),
+      .word_data(word_data),
+      .push(push),
+      .push_data(push_data),
+      .push_keep(push_keep),
+      .push_last(push_last),
+      .writer_busy(writer_busy),
+      .writer_wait(writer_wait),
+      .writer_wait_event(writer_wait_event),
+      .writer_done(writer_done)
+  );
+
+  // Output FIFO
+  trn_seq_fifo u_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(push),
+      .push_data(push_data),
+      .push_keep(push_keep),
+      .push_last(push_last),
+      .fifo_words(fifo_words),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tkeep(m_axis_tkeep),
+      .m_axis_tlast(m_axis_tlast)
+  );
+
+endmodule

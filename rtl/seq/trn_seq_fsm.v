@@ -1,0 +1,440 @@
+// Frame state machine
+
+module trn_seq_fsm (
+    clk,
+    rst_n,
+    cmd_arm,
+    cmd_abort,
+    cmd_release,
+    ctrl_auto_rearm,
+    ctrl_cir_hold,
+    writer_busy,
+    writer_done,
+    win_busy,
+    cfg_acq_timeout,
+    tb_time,
+    tb_sync,
+    fe_pin_index,
+    fe_gain_step,
+    acq_detect,
+    acq_cfo_done,
+    acq_cfo_freq,
+    pac_sfd,
+    pac_done,
+    pac_error,
+    pac_error_code,
+    pac_peak_tap,
+    pac_symbols,
+    pac_saturated,
+    pac_slips,
+    pac_corrected,
+    fpt_done,
+    fpt_ts,
+    fpt_fp,
+    fpt_pnr,
+    fpt_tap_i,
+    fpt_tap_q,
+    fpt_amp,
+    seq_start,
+    seq_arm_index,
+    seq_stop,
+    seq_cir_hold,
+    arm_go,
+    state_view,
+    busy,
+    running,
+    cir_held,
+    report_start,
+    report_code,
+    word_index,
+    word_data
+);
+
+  `include "trn_defs.vh"
+  `include "trn_seq_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire cmd_arm;
+  input wire cmd_abort;
+  input wire cmd_release;
+  input wire ctrl_auto_rearm;
+  input wire ctrl_cir_hold;
+  input wire writer_busy;
+  input wire writer_done;
+  input wire win_busy;
+  input wire [TRN_SEQ_TIMEOUT_W-1:0] cfg_acq_timeout;
+  input wire [TRN_TIME_W-1:0] tb_time;
+  input wire tb_sync;
+  input wire [TRN_INDEX_W-1:0] fe_pin_index;
+  input wire fe_gain_step;
+  input wire acq_detect;
+  input wire acq_cfo_done;
+  input wire [TRN_FREQ_W-1:0] acq_cfo_freq;
+  input wire pac_sfd;
+  input wire pac_done;
+  input wire pac_error;
+  input wire [TRN_CODE_W-1:0] pac_error_code;
+  input wire [TRN_POS_W-1:0] pac_peak_tap;
+  input wire [15:0] pac_symbols;
+  input wire pac_saturated;
+  input wire [7:0] pac_slips;
+  input wire pac_corrected;
+  input wire fpt_done;
+  input wire [TRN_TIME_W-1:0] fpt_ts;
+  input wire [15:0] fpt_fp;
+  input wire [15:0] fpt_pnr;
+  input wire [TRN_CIR_W-1:0] fpt_tap_i;
+  input wire [TRN_CIR_W-1:0] fpt_tap_q;
+  input wire [15:0] fpt_amp;
+  output reg seq_start;
+  output reg [TRN_INDEX_W-1:0] seq_arm_index;
+  output reg seq_stop;
+  output wire seq_cir_hold;
+  output wire arm_go;
+  output wire [TRN_STATE_W-1:0] state_view;
+  output wire busy;
+  output wire running;
+  output wire cir_held;
+  output wire report_start;
+  output wire [TRN_CODE_W-1:0] report_code;
+  input wire [TRN_SEQ_WORD_IDX_W-1:0] word_index;
+  output reg [31:0] word_data;
+
+  localparam [TRN_INDEX_W-1:0] ArmLead = 3 * TRN_ARM_LAT;
+  localparam integer TapPad = 32 - TRN_CIR_W;
+
+  reg [TRN_STATE_W-1:0] fsm_state;
+  reg [TRN_CODE_W-1:0] fsm_code;
+  reg [TRN_STATE_W-1:0] fsm_end_state;
+  reg fsm_rearm_pending;
+  reg fsm_cir_held;
+  reg [TRN_SEQ_CYCLE_W-1:0] fsm_cycles;
+  reg fsm_first_pending;
+  reg [TRN_SEQ_FIRST_W-1:0] fsm_first_count;
+  reg fsm_first_reached;
+  reg fsm_sync_seen;
+  reg [TRN_SEQ_ATTEMPT_W-1:0] fsm_attempt;
+
+  // Report fields of the attempt
+  reg [TRN_TIME_W-1:0] rep_arm_time;
+  reg [TRN_SEQ_EVENT_W-1:0] rep_gain_steps;
+  reg [TRN_SEQ_EVENT_W-1:0] rep_corrected;
+  reg rep_saturated;
+  reg [7:0] rep_slips;
+  reg rep_ts_valid;
+  reg rep_done_seen;
+  reg [TRN_FREQ_W-1:0] rep_nco_freq;
+  reg [TRN_POS_W-1:0] rep_peak_tap;
+  reg [15:0] rep_symbols;
+  reg [TRN_TIME_W-1:0] rep_ts;
+  reg [15:0] rep_fp;
+  reg [15:0] rep_pnr;
+  reg [TRN_CIR_W-1:0] rep_tap_i;
+  reg [TRN_CIR_W-1:0] rep_tap_q;
+  reg [15:0] rep_amp;
+
+  wire fsm_idle;
+  wire in_search;
+  wire req_abort;
+  wire req_ram;
+  wire req_held;
+  wire req_timeout;
+  wire req_sfd_timeout;
+  wire req_false_sfd;
+  wire req_ok;
+  wire outcome;
+  reg [TRN_CODE_W-1:0] outcome_code;
+  wire timeout_hit;
+  wire first_now;
+  wire sync_now;
+  wire rearm_go;
+  wire host_go;
+
+  assign fsm_idle = (fsm_state == TRN_ST_IDLE);
+  assign running = (fsm_state == TRN_ST_SEARCH) || (fsm_state == TRN_ST_CFO) ||
+      (fsm_state == TRN_ST_ACCUM) || (fsm_state == TRN_ST_STS);
+  assign in_search = (fsm_state == TRN_ST_SEARCH);
+
+  // Acquisition timeout
+  assign timeout_hit = (cfg_acq_timeout != {TRN_SEQ_TIMEOUT_W{1'b0}}) &&
+      (fsm_cycles == {cfg_acq_timeout, {TRN_SEQ_TIMEOUT_SHIFT{1'b0}}});
+
+  // Collect outcome requests
+  assign req_abort = cmd_abort;
+  assign req_ram = pac_error && (pac_error_code != TRN_ERR_SFD_TIMEOUT) &&
+      (pac_error_code != TRN_ERR_FALSE_SFD);
+  assign req_held = acq_detect && in_search && fsm_cir_held;
+  assign req_timeout = timeout_hit && in_search;
+  assign req_sfd_timeout = pac_error && (pac_error_code == TRN_ERR_SFD_TIMEOUT);
+  assign req_false_sfd = pac_error && (pac_error_code == TRN_ERR_FALSE_SFD);
+  assign req_ok = fpt_done && (fsm_state == TRN_ST_STS);
+  assign outcome = running && (req_abort || req_ram || req_held || req_timeout ||
+      req_sfd_timeout || req_false_sfd || req_ok);
+
+  // Pick the code by priority
+  always @(*) begin
+    if (req_abort) begin
+      outcome_code = TRN_ERR_ABORTED;
+    end else if (req_ram) begin
+      outcome_code = TRN_ERR_RAM;
+    end else if (req_held) begin
+      outcome_code = TRN_ERR_CIR_HELD;
+    end else if (req_timeout) begin
+      outcome_code = TRN_ERR_ACQ_TIMEOUT;
+    end else if (req_sfd_timeout) begin
+      outcome_code = TRN_ERR_SFD_TIMEOUT;
+    end else if (req_false_sfd) begin
+      outcome_code = TRN_ERR_FALSE_SFD;
+    end else begin
+      outcome_code = TRN_OK;
+    end
+  end
+
+  // Arm from the host or a pending re-arm
+  assign busy = !fsm_idle || writer_busy || win_busy;
+  assign host_go = cmd_arm;
+  assign rearm_go = fsm_rearm_pending && ctrl_auto_rearm;
+  assign arm_go = !busy && !cmd_abort && (host_go || rearm_go);
+
+  // Track the first-sample cycle
+  assign first_now = running && fsm_first_pending && (fsm_first_count == {TRN_SEQ_FIRST_W{1'b0}});
+  assign sync_now = running && tb_sync && (fsm_first_reached || first_now);
+
+  // Step the state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsm_state <= TRN_ST_IDLE;
+      fsm_code <= TRN_OK;
+      fsm_end_state <= TRN_ST_IDLE;
+    end else if (arm_go) begin
+      fsm_state <= TRN_ST_SEARCH;
+      fsm_code <= TRN_OK;
+      fsm_end_state <= TRN_ST_IDLE;
+    end else if (outcome) begin
+      fsm_state <= TRN_ST_REPORT;
+      fsm_code <= outcome_code;
+      fsm_end_state <= fsm_state;
+    end else begin
+      case (fsm_state)
+        TRN_ST_SEARCH: begin
+          if (acq_detect) begin
+            fsm_state <= TRN_ST_CFO;
+          end
+        end
+        TRN_ST_CFO: begin
+          if (acq_cfo_done) begin
+            fsm_state <= TRN_ST_ACCUM;
+          end
+        end
+        TRN_ST_ACCUM: begin
+          if (pac_sfd) begin
+            fsm_state <= TRN_ST_STS;
+          end
+        end
+        TRN_ST_REPORT: begin
+          fsm_state <= TRN_ST_IDLE;
+        end
+        default: begin
+          fsm_state <= fsm_state;
+        end
+      endcase
+    end
+  end
+
+  // Drive attempt control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_start <= 1'b0;
+      seq_stop <= 1'b0;
+      seq_arm_index <= {TRN_INDEX_W{1'b0}};
+    end else begin
+      seq_start <= arm_go;
+      seq_stop  <= outcome;
+      if (arm_go) begin
+        seq_arm_index <= fe_pin_index + ArmLead;
+      end
+    end
+  end
+
+  // Keep re-arm and hold flags
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsm_rearm_pending <= 1'b0;
+      fsm_cir_held <= 1'b0;
+    end else begin
+      if (outcome) begin
+        fsm_rearm_pending <= ctrl_auto_rearm && (outcome_code != TRN_ERR_ABORTED) &&
+            (outcome_code != TRN_OK);
+      end else if (arm_go || cmd_abort || !ctrl_auto_rearm) begin
+        fsm_rearm_pending <= 1'b0;
+      end
+      if (outcome && ctrl_cir_hold && (rep_done_seen || pac_done)) begin
+        fsm_cir_held <= 1'b1;
+      end else if (cmd_release) begin
+        fsm_cir_held <= 1'b0;
+      end
+    end
+  end
+
+  // Count cycles and find the first sample
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsm_cycles <= {TRN_SEQ_CYCLE_W{1'b0}};
+      fsm_first_pending <= 1'b0;
+      fsm_first_count <= {TRN_SEQ_FIRST_W{1'b0}};
+      fsm_first_reached <= 1'b0;
+      fsm_sync_seen <= 1'b0;
+    end else if (arm_go) begin
+      fsm_cycles <= {TRN_SEQ_CYCLE_W{1'b0}};
+      fsm_first_pending <= 1'b1;
+      fsm_first_count <= TRN_SEQ_FIRST_DELAY;
+      fsm_first_reached <= 1'b0;
+      fsm_sync_seen <= 1'b0;
+    end else if (running) begin
+      if (fsm_cycles != {TRN_SEQ_CYCLE_W{1'b1}}) begin
+        fsm_cycles <= fsm_cycles + 1'b1;
+      end
+      if (first_now) begin
+        fsm_first_pending <= 1'b0;
+        fsm_first_reached <= 1'b1;
+      end else if (fsm_first_pending) begin
+        fsm_first_count <= fsm_first_count - 1'b1;
+      end
+      if (sync_now) begin
+        fsm_sync_seen <= 1'b1;
+      end
+    end
+  end
+
+  // Count packets for the attempt number
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsm_attempt <= {TRN_SEQ_ATTEMPT_W{1'b0}};
+    end else if (writer_done) begin
+      fsm_attempt <= fsm_attempt + 1'b1;
+    end
+  end
+
+  // Capture attempt-wide fields
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_arm_time <= {TRN_TIME_W{1'b0}};
+      rep_gain_steps <= {TRN_SEQ_EVENT_W{1'b0}};
+      rep_corrected <= {TRN_SEQ_EVENT_W{1'b0}};
+      rep_saturated <= 1'b0;
+      rep_slips <= 8'd0;
+      rep_ts_valid <= 1'b0;
+    end else if (arm_go) begin
+      rep_arm_time <= {TRN_TIME_W{1'b0}};
+      rep_gain_steps <= {TRN_SEQ_EVENT_W{1'b0}};
+      rep_corrected <= {TRN_SEQ_EVENT_W{1'b0}};
+      rep_saturated <= 1'b0;
+      rep_slips <= 8'd0;
+      rep_ts_valid <= 1'b0;
+    end else if (running) begin
+      if (first_now) begin
+        rep_arm_time <= tb_time;
+      end
+      if (fe_gain_step && (rep_gain_steps != {TRN_SEQ_EVENT_W{1'b1}})) begin
+        rep_gain_steps <= rep_gain_steps + 1'b1;
+      end
+      if (pac_corrected && (rep_corrected != {TRN_SEQ_EVENT_W{1'b1}})) begin
+        rep_corrected <= rep_corrected + 1'b1;
+      end
+      if (outcome) begin
+        rep_saturated <= pac_saturated;
+        rep_slips <= pac_slips;
+        rep_ts_valid <= (outcome_code == TRN_OK) && !fsm_sync_seen && !sync_now;
+      end
+    end
+  end
+
+  // Capture the loaded carrier estimate
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_nco_freq <= {TRN_FREQ_W{1'b0}};
+    end else if (arm_go) begin
+      rep_nco_freq <= {TRN_FREQ_W{1'b0}};
+    end else if (running && acq_cfo_done) begin
+      rep_nco_freq <= acq_cfo_freq;
+    end
+  end
+
+  // Capture the accumulator results at pac_done
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_done_seen <= 1'b0;
+      rep_peak_tap  <= {TRN_POS_W{1'b0}};
+      rep_symbols   <= 16'd0;
+    end else if (arm_go) begin
+      rep_done_seen <= 1'b0;
+      rep_peak_tap  <= {TRN_POS_W{1'b0}};
+      rep_symbols   <= 16'd0;
+    end else if (running && pac_done) begin
+      rep_done_seen <= 1'b1;
+      rep_peak_tap  <= pac_peak_tap;
+      rep_symbols   <= pac_symbols;
+    end
+  end
+
+  // Capture the first-path results on success
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_ts <= {TRN_TIME_W{1'b0}};
+      rep_fp <= 16'd0;
+      rep_pnr <= 16'd0;
+      rep_tap_i <= {TRN_CIR_W{1'b0}};
+      rep_tap_q <= {TRN_CIR_W{1'b0}};
+      rep_amp <= 16'd0;
+    end else if (arm_go) begin
+      rep_ts <= {TRN_TIME_W{1'b0}};
+      rep_fp <= 16'd0;
+      rep_pnr <= 16'd0;
+      rep_tap_i <= {TRN_CIR_W{1'b0}};
+      rep_tap_q <= {TRN_CIR_W{1'b0}};
+      rep_amp <= 16'd0;
+    end else if (outcome && (outcome_code == TRN_OK)) begin
+      rep_ts <= fpt_ts;
+      rep_fp <= fpt_fp;
+      rep_pnr <= fpt_pnr;
+      rep_tap_i <= fpt_tap_i;
+      rep_tap_q <= fpt_tap_q;
+      rep_amp <= fpt_amp;
+    end
+  end
+
+  // Select a report word for the writer
+  always @(*) begin
+    case (word_index)
+      4'd0: word_data = {TRN_REPORT_MAGIC, 8'd0, fsm_attempt, fsm_end_state, fsm_code};
+      4'd1:
+      word_data = {
+        rep_slips,
+        rep_corrected,
+        rep_gain_steps,
+        4'd0,
+        fsm_sync_seen,
+        1'b0,
+        rep_saturated,
+        rep_ts_valid
+      };
+      4'd2: word_data = rep_arm_time[31:0];
+      4'd3: word_data = {rep_nco_freq, rep_arm_time[TRN_TIME_W-1:32]};
+      4'd4: word_data = rep_ts[31:0];
+      4'd5: word_data = {6'd0, rep_peak_tap, 8'd0, rep_ts[TRN_TIME_W-1:32]};
+      4'd6: word_data = {rep_pnr, rep_fp};
+      4'd7: word_data = {{TapPad{rep_tap_i[TRN_CIR_W-1]}}, rep_tap_i};
+      4'd8: word_data = {{TapPad{rep_tap_q[TRN_CIR_W-1]}}, rep_tap_q};
+      4'd9: word_data = {rep_symbols, rep_amp};
+      default: word_data = 32'd0;
+    endcase
+  end
+
+  assign seq_cir_hold = fsm_cir_held;
+  assign cir_held = fsm_cir_held;
+  assign state_view = (fsm_idle && fsm_cir_held) ? TRN_ST_HOLD : fsm_state;
+  assign report_start = (fsm_state == TRN_ST_REPORT);
+  assign report_code = fsm_code;
+
+endmodule
