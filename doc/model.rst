@@ -1,0 +1,122 @@
+Reference model
+===============
+
+The reference model in ``dv/model`` is a bit-exact C model of one receive attempt. It takes the register image and the ADC samples on the pins from the first sample of the attempt on, and it produces the 16-word report and the committed preamble CIR that the block gives for the same input. It is written from the unit specifications alone and never from the RTL, so that the testbench can use it as the expected value for every frame.
+
+The model runs sample by sample in sample-index order. Each sample passes the front end (DC removal, digital gain, NCO and rotation CORDIC, AGC windows, drift accumulator), the matched filter, the accumulator (search sums, coherent passes, symbol metric, SFD detector) and, once the CIR is final, the first-path search. Events between units (NCO load, tracking updates, AGC freeze, gain tags, slips) are applied at their own sample index, as the specifications define them, so the model needs no pipeline latencies. All state lives in a context, so you can run several instances side by side.
+
+Building
+--------
+
+``dv/model/build.sh`` compiles the model with ``gcc -std=c99 -O2`` into ``build/model/libtrn_model.so`` and links the self-test ``build/model/trn_model_selftest``. The sources also compile as C++, which is what Verilator does with them.
+
+For a Verilator testbench, add these files to the command line together with ``+incdir+dv/model`` and ``-CFLAGS -I<repo>/dv/model``:
+
+.. code-block:: text
+
+    dv/model/trn_model.c      dv/model/trn_model_fe.c   dv/model/trn_model_acq.c
+    dv/model/trn_model_pac.c  dv/model/trn_model_fpt.c  dv/model/trn_model_seq.c
+    dv/model/trn_model_unit.c dv/model/trn_model_dpi.c
+
+Do not add ``trn_model_selftest.c``, because it has its own ``main``. In the testbench, ``include "trn_model_dpi.svh"`` inside the module or package that calls the model.
+
+Calling the model over DPI
+--------------------------
+
+The DPI functions work on one default context, created on first use.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Use
+   * - ``trn_model_set_reg(addr, value)``
+     - Write a register of the image, byte address as on APB. Call it for every APB write. ``CTRL.ABORT`` ends a running attempt, ``CTRL.RELEASE`` releases a held CIR, and ``CTRL.ARM`` is ignored
+   * - ``trn_model_arm(time0)``
+     - Start an attempt. The register image is latched here, so call it in the arm cycle or later but before the first push. ``time0`` is ``tb_time`` of the first-sample cycle
+   * - ``trn_model_push(i0, q0, i1, q1, i2, q2, tb_sync, tb_time)``
+     - Push one cycle of pin samples, starting with the first-sample cycle (``TRN_ARM_LAT`` cycles after the arm write). Returns 1 once the outcome is decided, after which further pushes are ignored until the next arm
+   * - ``trn_model_report_word(k)``
+     - Report word ``k`` (0 to 15) of the last attempt
+   * - ``trn_model_cir_i(tap)``, ``trn_model_cir_q(tap)``
+     - Committed CIR tap as the preamble window returns it
+   * - ``trn_model_rf_gain()``
+     - Code on ``rf_gain`` in the cycle of the last push
+   * - ``trn_model_done()``
+     - 1 when the report of the armed attempt is ready
+
+The attempt number in report word 0 counts the arms of the context from 0. Compare it only when the testbench arms the block and the model in step, or mask it.
+
+Calling the model from Python
+-----------------------------
+
+The shared library gives the same calls on an explicit context: ``trn_new``, ``trn_free``, ``trn_set_reg``, ``trn_arm``, ``trn_push`` (samples and sync as ``int``, time as ``uint64``), ``trn_done``, ``trn_report_word``, ``trn_cir_i``, ``trn_cir_q`` and ``trn_rf_gain``. With ``ctypes``, declare the context as ``c_void_p``:
+
+.. code-block:: python
+
+    lib = ctypes.CDLL("build/model/libtrn_model.so")
+    lib.trn_new.restype = ctypes.c_void_p
+    lib.trn_set_reg.argtypes = [ctypes.c_void_p, ctypes.c_uint32, ctypes.c_uint32]
+    lib.trn_arm.argtypes = [ctypes.c_void_p, ctypes.c_uint64]
+    lib.trn_push.argtypes = [ctypes.c_void_p] + [ctypes.c_int] * 7 + [ctypes.c_uint64]
+    lib.trn_report_word.argtypes = [ctypes.c_void_p, ctypes.c_int]
+    lib.trn_report_word.restype = ctypes.c_uint32
+
+``trn_trace(ctx, item)`` returns internal results of the last attempt (detection and peak index, carrier word, NCO load index, coherent origin, SFD index, passes, commits and others, listed in ``trn_model.h``). Setting the environment variable ``TRN_MODEL_DEBUG`` makes the model print one line per coherent pass on standard error.
+
+Unit functions
+--------------
+
+The matched filter and the CIR RAM pipeline testbenches can use these functions directly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Result
+   * - ``trn_model_mf(code, L, s16, x_i, x_q, count, y_i, y_q)``
+     - Matched filter outputs of a sample array, output ``n`` with newest sample ``n``
+   * - ``trn_model_mf_quarters(...)``
+     - The four quarter sums of every output, four entries per output
+   * - ``trn_model_search_update(sum, mag, k, first, &sat)``
+     - One leaky search sum update
+   * - ``trn_model_coherent_update(ci, cq, scale, yi, yq, first, &ni, &nq, &sat)``
+     - One coherent tap update with pending scale
+   * - ``trn_model_secded_encode(data)``, ``trn_model_secded_decode(word, &data)``
+     - The CIR RAM code. Decode returns 0 for a clean word, 1 for a corrected one, 2 for an uncorrectable one
+   * - ``trn_model_derotate``, ``trn_model_vector_angle``, ``trn_model_acq_angle``, ``trn_model_rho``
+     - Rotation CORDIC, the two vectoring CORDICs and the search growth table
+
+The ``trn_unit_pac_*`` calls run the accumulator alone on a context. ``trn_unit_pac_arm`` latches the register image and starts search, ``trn_unit_pac_output`` feeds one matched filter output with its index relative to ``seq_arm_index`` and its time base, and ``trn_unit_pac_coh_start``, ``trn_unit_pac_tag`` and ``trn_unit_pac_slip`` deliver the events of the other units. ``trn_unit_pac_query`` returns the last search sum, the SFD index and time, the done and error results, peak tap, symbols, slips, the last tracking vector and the freeze index, and ``trn_unit_pac_tap`` returns a committed tap.
+
+Self-test
+---------
+
+``build/model/trn_model_selftest`` builds frames in C (m-sequence codes, raised-cosine pulses, multipath, noise, carrier offset with sample drift), runs them through a context with an RF gain stage that follows ``rf_gain``, and prints one ``PASS`` or ``FAIL`` line per test, each name starting with ``model_``, and a closing count. Give test numbers as arguments to run only those. As a suite of ``dv/suites.txt`` it runs as ``sh dv/model/build.sh && ${BUILD:-build}/model/trn_model_selftest``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Check
+   * - ``clean_*``
+     - Noise-free frames for L = 31, 63 and 127, S = 4 and 16, and a carrier offset are detected, accumulated and timed within 16 time base units of the true ranging marker
+   * - ``delay_step_*``
+     - A one-sample delay of a noise-free frame moves the timestamp by exactly 64
+   * - ``noise_only_timeout``, ``sfd_timeout``, ``false_sfd``, ``abort_in_search``
+     - The error outcomes, with their report state
+   * - ``drift_*``, ``multipath_*``, ``agc_*``
+     - Plus and minus 40 ppm with sample drift, also with noise (slips reported, timestamp within a sample), noisy multipath, and AGC steps
+   * - ``two_contexts``, ``rho_table``, ``secded_code``, ``pac_unit_exact_sums``
+     - Independent contexts, the growth table and SEC-DED masks against the published values, and exact sums through a gain step
+   * - ``speed_200_frames``
+     - 200 frames of 60,000 samples in under 20 s
+
+The self-test programs ``TRK_CFG`` to 0x00010E21 and ``FP_CFG.PEAK_FRAC`` to 0x40, because the reset values let the tracking loop ring on clean frames and let the leading edge lock onto the first side lobe of the pulse.
+
+Limits
+------
+
+- CIR RAM errors are not modelled. The model never reports ``TRN_ERR_RAM`` or corrected words, so a test that plants errors must expect those fields itself.
+- Results that the specification ties to cycles rather than to sample indices are modelled from the pin cycles without the pipeline latency: the acquisition timeout, the state in which an abort ends the attempt, and gain steps counted up to the outcome cycle. Keep tests several tens of cycles away from these boundaries.
+- The window CIR is the committed set at the end of the last attempt that committed a pass.

@@ -1,0 +1,119 @@
+/* Trnava-UWB receive reference model */
+
+#ifndef TRN_MODEL_H
+#define TRN_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+typedef struct trn_ctx trn_ctx;
+
+/* Context API */
+trn_ctx *trn_new(void);
+void trn_free(trn_ctx *ctx);
+void trn_set_reg(trn_ctx *ctx, uint32_t addr, uint32_t value);
+uint32_t trn_get_reg(trn_ctx *ctx, uint32_t addr);
+void trn_arm(trn_ctx *ctx, uint64_t time0);
+int trn_push(trn_ctx *ctx, int i0, int q0, int i1, int q1, int i2, int q2,
+             int sync, uint64_t time);
+int trn_done(trn_ctx *ctx);
+uint32_t trn_report_word(trn_ctx *ctx, int k);
+int trn_cir_i(trn_ctx *ctx, int tap);
+int trn_cir_q(trn_ctx *ctx, int tap);
+int trn_rf_gain(trn_ctx *ctx);
+
+/* Attempt trace, for debugging and unit testbenches */
+int64_t trn_trace(trn_ctx *ctx, int item);
+
+enum trn_trace_item {
+  TRN_TRACE_STATE = 0,
+  TRN_TRACE_SAMPLES = 1,
+  TRN_TRACE_DETECT_INDEX = 2,
+  TRN_TRACE_PEAK_INDEX = 3,
+  TRN_TRACE_CFO_FREQ = 4,
+  TRN_TRACE_NCO_INDEX = 5,
+  TRN_TRACE_COH_ORIGIN = 6,
+  TRN_TRACE_SFD_INDEX = 7,
+  TRN_TRACE_DONE_INDEX = 8,
+  TRN_TRACE_PASSES = 9,
+  TRN_TRACE_COMMITS = 10,
+  TRN_TRACE_GAIN_STEPS = 11,
+  TRN_TRACE_SEARCH_PASSES = 12,
+  TRN_TRACE_PEAK_TAP = 13,
+  TRN_TRACE_FREQ = 14,
+  TRN_TRACE_SLIPS = 15,
+  TRN_TRACE_ITEMS = 16
+};
+
+/* Unit functions for unit testbenches */
+int trn_model_mf(const int *code, int length, int s16, const int *x_i,
+                 const int *x_q, int count, int *y_i, int *y_q);
+int trn_model_mf_quarters(const int *code, int length, int s16,
+                          const int *x_i, const int *x_q, int count,
+                          int *quarter_i, int *quarter_q);
+uint32_t trn_model_search_update(uint32_t sum, uint32_t mag, int leak_shift,
+                                 int first, int *saturated);
+void trn_model_coherent_update(int32_t committed_i, int32_t committed_q,
+                               int32_t scale, int32_t mf_i, int32_t mf_q,
+                               int first, int32_t *new_i, int32_t *new_q,
+                               int *saturated);
+uint64_t trn_model_secded_encode(uint64_t data);
+int trn_model_secded_decode(uint64_t word, uint64_t *data);
+int trn_model_rho(int k, int n);
+void trn_model_derotate(int gi, int gq, uint32_t phase, int *out_i,
+                        int *out_q);
+int trn_model_vector_angle(int32_t re, int32_t im);
+int trn_model_acq_angle(int64_t re, int64_t im);
+
+/* Accumulator alone, indices relative to seq_arm_index */
+void trn_unit_pac_arm(trn_ctx *ctx);
+void trn_unit_pac_output(trn_ctx *ctx, int64_t index, int y_i, int y_q,
+                         uint32_t mag, uint64_t time);
+void trn_unit_pac_coh_start(trn_ctx *ctx, int64_t origin);
+void trn_unit_pac_tag(trn_ctx *ctx, int64_t index, int ratio);
+void trn_unit_pac_slip(trn_ctx *ctx, int64_t index, int late);
+int64_t trn_unit_pac_query(trn_ctx *ctx, int item);
+int trn_unit_pac_tap(trn_ctx *ctx, int tap, int quadrature);
+
+enum trn_unit_item {
+  TRN_UNIT_SEARCH_SUM = 0,
+  TRN_UNIT_SEARCH_POSITION = 1,
+  TRN_UNIT_SFD = 2,
+  TRN_UNIT_SFD_INDEX = 3,
+  TRN_UNIT_SFD_TIME = 4,
+  TRN_UNIT_DONE = 5,
+  TRN_UNIT_ERROR = 6,
+  TRN_UNIT_PEAK_TAP = 7,
+  TRN_UNIT_SYMBOLS = 8,
+  TRN_UNIT_SLIPS = 9,
+  TRN_UNIT_SLIP_PENDING = 10,
+  TRN_UNIT_SATURATED = 11,
+  TRN_UNIT_TRACK_COUNT = 12,
+  TRN_UNIT_TRACK_INDEX = 13,
+  TRN_UNIT_TRACK_RE = 14,
+  TRN_UNIT_TRACK_IM = 15,
+  TRN_UNIT_FREEZE_INDEX = 16,
+  TRN_UNIT_PASSES = 17,
+  TRN_UNIT_REJECTS = 18,
+  TRN_UNIT_SCALE = 19
+};
+
+/* DPI functions, one default context */
+void trn_model_set_reg(unsigned int addr, unsigned int value);
+void trn_model_arm(unsigned long long time0);
+int trn_model_push(char i0, char q0, char i1, char q1, char i2, char q2,
+                   unsigned char sync, unsigned long long time);
+unsigned int trn_model_report_word(int k);
+int trn_model_cir_i(int tap);
+int trn_model_cir_q(int tap);
+int trn_model_rf_gain(void);
+int trn_model_done(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

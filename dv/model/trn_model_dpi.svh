@@ -1,0 +1,22 @@
+// Trnava-UWB model DPI imports
+
+import "DPI-C" function void trn_model_set_reg(
+  input int unsigned addr,
+  input int unsigned value
+);
+import "DPI-C" function void trn_model_arm(input longint unsigned time0);
+import "DPI-C" function int trn_model_push(
+  input byte i0,
+  input byte q0,
+  input byte i1,
+  input byte q1,
+  input byte i2,
+  input byte q2,
+  input bit tb_sync,
+  input longint unsigned tb_time
+);
+import "DPI-C" function int unsigned trn_model_report_word(input int k);
+import "DPI-C" function int trn_model_cir_i(input int tap);
+import "DPI-C" function int trn_model_cir_q(input int tap);
+import "DPI-C" function int trn_model_rf_gain();
+import "DPI-C" function int trn_model_done();

@@ -1,0 +1,120 @@
+/* Trnava-UWB model first path and timestamp */
+
+#include "trn_model_int.h"
+
+static int64_t trn_fpt_mag(const int32_t *cir_i, const int32_t *cir_q,
+                           int period, int64_t tap) {
+  int64_t t = tap % period;
+  if (t < 0) t += period;
+  return trn_abs64(cir_i[t]) + trn_abs64(cir_q[t]);
+}
+
+void trn_model_first_path(const int32_t *cir_i, const int32_t *cir_q,
+                          int period, int s16, int noise_mult, int peak_frac,
+                          int back, int noise_offset, int noise_log2,
+                          int32_t ant_delay, uint64_t sfd_time, int symbols,
+                          int slip_pending, trn_fpt_state *out) {
+  int spread = s16 ? 16 : 4;
+  int p = period < 8 ? 8 : (period > TRN_P_MAX ? TRN_P_MAX : period);
+  int b_window = back < p - 1 ? back : p - 1;
+  int g = noise_log2 < 10 ? noise_log2 : 10;
+  int64_t w = (int64_t)1 << g;
+  int64_t peak_m = -1;
+  int64_t pk = 0;
+  int64_t origin;
+  int64_t nsum = 0;
+  int64_t tn;
+  int64_t tp;
+  int64_t edge;
+  int64_t first;
+  int64_t t;
+  int64_t a;
+  int64_t b;
+  int64_t c;
+  int64_t d;
+  int64_t frac;
+  int64_t fp;
+  int64_t ts;
+
+  /* Find the peak, earliest on a tie */
+  for (t = 0; t < p; t++) {
+    int64_t m = trn_fpt_mag(cir_i, cir_q, p, t);
+    if (m > peak_m) {
+      peak_m = m;
+      pk = t;
+    }
+  }
+
+  /* Sum the noise window */
+  origin = (pk + noise_offset) % p;
+  for (t = 0; t < w; t++) nsum += trn_fpt_mag(cir_i, cir_q, p, origin + t);
+
+  /* Form both thresholds */
+  tn = trn_asr((int64_t)noise_mult * nsum, g + 4);
+  if (tn > ((int64_t)1 << 29) - 1) tn = ((int64_t)1 << 29) - 1;
+  tp = trn_asr((int64_t)peak_frac * peak_m, 8);
+
+  /* Search the leading edge back from the peak */
+  edge = pk;
+  for (t = pk - b_window; t < pk; t++) {
+    int64_t m = trn_fpt_mag(cir_i, cir_q, p, t);
+    if (m > tn && m > tp) {
+      edge = t;
+      break;
+    }
+  }
+
+  /* Walk forward to the first local maximum */
+  first = edge;
+  while (first < pk && trn_fpt_mag(cir_i, cir_q, p, first) <
+                           trn_fpt_mag(cir_i, cir_q, p, first + 1))
+    first++;
+
+  /* Interpolate the lobe */
+  a = trn_fpt_mag(cir_i, cir_q, p, first - 1);
+  b = trn_fpt_mag(cir_i, cir_q, p, first);
+  c = trn_fpt_mag(cir_i, cir_q, p, first + 1);
+  d = 2 * b - a - c;
+  if (d <= 0) {
+    frac = 0;
+  } else {
+    int64_t q = (64 * trn_abs64(c - a) + d) / (2 * d);
+    if (q > 32) q = 32;
+    frac = c >= a ? q : -q;
+  }
+
+  /* Form the results */
+  fp = (64 * first + frac) % (64 * (int64_t)p);
+  if (fp < 0) fp += 64 * (int64_t)p;
+  ts = (int64_t)sfd_time + 64 * (first + slip_pending) + frac +
+       128 * (int64_t)(spread + 512) + ant_delay;
+  out->done = 1;
+  out->ts = (uint64_t)ts & 0xFFFFFFFFFFull;
+  out->fp = (int)fp;
+  if (nsum == 0) {
+    out->pnr = 65535;
+  } else {
+    int64_t pnr = (peak_m << (g + 8)) / nsum;
+    out->pnr = (int)(pnr > 65535 ? 65535 : pnr);
+  }
+  if (symbols == 0) {
+    out->amp = 65535;
+  } else {
+    int64_t amp = b / symbols;
+    out->amp = (int)(amp > 65535 ? 65535 : amp);
+  }
+  t = first % p;
+  if (t < 0) t += p;
+  out->tap_i = cir_i[t];
+  out->tap_q = cir_q[t];
+  out->peak = (int)pk;
+}
+
+void trn_fpt_run(trn_ctx *ctx) {
+  const trn_cfg *c = &ctx->cfg;
+  trn_model_first_path(ctx->pac.cir_i, ctx->pac.cir_q, c->period, c->s16,
+                       c->fp_noise_mult, c->fp_peak_frac, c->fp_back,
+                       c->fp_noise_offset, c->fp_noise_log2, c->ant_delay,
+                       ctx->pac.sfd_time, ctx->pac.done_symbols,
+                       ctx->pac.done_slip_pending, &ctx->fpt);
+}

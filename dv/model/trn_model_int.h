@@ -1,0 +1,387 @@
+/* Trnava-UWB model internals */
+
+#ifndef TRN_MODEL_INT_H
+#define TRN_MODEL_INT_H
+
+#include <stdint.h>
+#include <stdio.h>
+
+#include "trn_model.h"
+
+#define TRN_LANES 3
+#define TRN_P_MAX 1024
+#define TRN_L_MAX 127
+#define TRN_REG_WORDS 64
+#define TRN_REPORT_WORDS 16
+#define TRN_ARM_LAT 8
+#define TRN_AGC_LAT 6
+#define TRN_EVENT_LEAD 384
+#define TRN_NCO_LEAD 768
+#define TRN_TIME_RING 16384
+#define TRN_X_RING 2048
+
+/* Outcome codes */
+#define TRN_OK 0
+#define TRN_ERR_ACQ_TIMEOUT 1
+#define TRN_ERR_SFD_TIMEOUT 2
+#define TRN_ERR_FALSE_SFD 3
+#define TRN_ERR_RAM 4
+#define TRN_ERR_STS_QUALITY 5
+#define TRN_ERR_PATH_MISMATCH 6
+#define TRN_ERR_LENGTH 7
+#define TRN_ERR_CRC 8
+#define TRN_ERR_CIR_HELD 9
+#define TRN_ERR_ABORTED 10
+
+/* Sequencer states */
+#define TRN_ST_IDLE 0
+#define TRN_ST_SEARCH 1
+#define TRN_ST_CFO 2
+#define TRN_ST_ACCUM 3
+#define TRN_ST_STS 4
+#define TRN_ST_PAYLOAD 5
+#define TRN_ST_REPORT 6
+#define TRN_ST_HOLD 7
+
+/* Accumulator modes */
+#define TRN_MODE_OFF 0
+#define TRN_MODE_SEARCH 1
+#define TRN_MODE_COHERENT 2
+#define TRN_MODE_FROZEN 3
+
+/* Register word offsets */
+#define TRN_REG_ID 0x000
+#define TRN_REG_CTRL 0x004
+#define TRN_REG_FRAME 0x014
+#define TRN_REG_SFD_PATTERN 0x018
+#define TRN_REG_CODE0 0x020
+#define TRN_REG_FE_DC 0x040
+#define TRN_REG_FE_GAIN 0x044
+#define TRN_REG_AGC_CFG 0x048
+#define TRN_REG_AGC_TARGET 0x04C
+#define TRN_REG_AGC_TIMING 0x050
+#define TRN_REG_NCO_FREQ 0x054
+#define TRN_REG_TRK_CFG 0x058
+#define TRN_REG_DRIFT_RATIO 0x05C
+#define TRN_REG_ACQ_CFG 0x060
+#define TRN_REG_ACQ_THRESH 0x064
+#define TRN_REG_ACQ_TIMEOUT 0x068
+#define TRN_REG_RECIP_P 0x06C
+#define TRN_REG_SFD_CFG 0x070
+#define TRN_REG_SFD_THRESH 0x074
+#define TRN_REG_FP_CFG 0x078
+#define TRN_REG_FP_NOISE 0x07C
+#define TRN_REG_ANT_DELAY 0x080
+
+/* Latched configuration */
+typedef struct {
+  int code[TRN_L_MAX];
+  int length;
+  int s16;
+  int spread;
+  int period;
+  int sfd16;
+  int sfd_count;
+  int sfd_pattern[16];
+  int sts_blocks;
+  int pld_en;
+  int pld_burst;
+
+  int dc_en;
+  int dc_shift;
+  int dgain;
+
+  int agc_en;
+  int agc_win_log2;
+  int agc_step;
+  int agc_init_gain;
+  int agc_target_lo;
+  int agc_target_hi;
+  int agc_sat_max;
+  int agc_holdoff;
+  int agc_settle;
+
+  int32_t nco_freq;
+  int trk_en;
+  int trk_kp_shift;
+  int trk_ki_shift;
+  int drift_en;
+  int drift_ratio;
+
+  int acq_mag_shift;
+  int acq_leak_shift;
+  int acq_win;
+  int acq_confirm;
+  int acq_cfo_symbols;
+  int acq_thr;
+  uint32_t acq_timeout;
+  int recip_p;
+
+  int sfd_timeout;
+  int sfd_mismatch_max;
+  int sfd_plus;
+  int sfd_corr;
+  int sfd_false;
+
+  int fp_noise_mult;
+  int fp_peak_frac;
+  int fp_back;
+  int fp_noise_offset;
+  int fp_noise_log2;
+  int32_t ant_delay;
+
+  int auto_rearm;
+  int cir_hold;
+} trn_cfg;
+
+typedef struct {
+  int32_t dc_i;
+  int32_t dc_q;
+
+  int gain;
+  int gain_next;
+  int gain_pending;
+  int64_t gain_change_cycle;
+  int win_log2;
+  int64_t win_start;
+  int64_t win_end;
+  int64_t agc_sum;
+  int agc_hits;
+  int agc_clips;
+  int64_t freeze_index;
+  int gain_steps;
+  int sat_windows;
+
+  uint32_t phase;
+  int32_t freq;
+  int32_t freq_of_sample;
+  int load_pending;
+  int64_t load_index;
+  int32_t load_freq;
+  int64_t track_index[4];
+  int32_t track_dp[4];
+  int32_t track_df[4];
+  int track_count;
+  int track_events;
+
+  int drift_active;
+  int drift_start;
+  int64_t drift;
+} trn_fe_state;
+
+typedef struct {
+  int16_t x_i[TRN_X_RING];
+  int16_t x_q[TRN_X_RING];
+  int taps;
+  int tap_delay[TRN_L_MAX];
+  int tap_sign[TRN_L_MAX];
+  int tap_quarter[TRN_L_MAX];
+  int window;
+  int leak;
+  int symbols;
+  int rho[33];
+
+  uint64_t window_ring[8];
+  int pass_open;
+  int pass_max_valid;
+  uint64_t pass_max;
+  int pass_max_position;
+  int64_t pass_max_index;
+  uint64_t pass_sum;
+  uint64_t prev_sum;
+  uint64_t threshold;
+  int search_pass;
+  int confirm;
+  int prev_position;
+
+  int detected;
+  int64_t detect_index;
+  int64_t peak_index;
+  int64_t zq_i;
+  int64_t zq_q;
+  int64_t zs_i;
+  int64_t zs_q;
+  int32_t prev_y_i;
+  int32_t prev_y_q;
+  int cfo_done;
+  int32_t cfo_freq;
+  int64_t nco_index;
+  int64_t coh_origin;
+} trn_acq_state;
+
+#define TRN_PAC_TAGS 64
+#define TRN_PAC_SLIPS 2
+
+typedef struct {
+  int mode;
+  uint32_t search_sum[TRN_P_MAX];
+  int64_t search_end;
+
+  int32_t cir_i[TRN_P_MAX];
+  int32_t cir_q[TRN_P_MAX];
+  int32_t new_i[TRN_P_MAX];
+  int32_t new_q[TRN_P_MAX];
+  int commits;
+  int committed_in_attempt;
+  int passes;
+  int64_t origin;
+  int64_t pass_start;
+  int64_t pass_boundary;
+  int pass_number;
+  int64_t scale;
+  int slip_pending;
+  int slips;
+  int saturated;
+  int pass_saturated;
+  int peak_tap;
+  int64_t m_re;
+  int64_t m_im;
+  uint64_t e_c;
+
+  int64_t tag_index[TRN_PAC_TAGS];
+  int tag_ratio[TRN_PAC_TAGS];
+  int tag_count;
+  int64_t slip_index[TRN_PAC_SLIPS];
+  int slip_late[TRN_PAC_SLIPS];
+  int slip_count;
+
+  int history_r[16];
+  int history_d[16];
+  int history_erased[16];
+  int history_count;
+  int sfd_found;
+  int sfd_pass;
+  int64_t sfd_index;
+  uint64_t sfd_time;
+  int freeze_sent;
+  int rejects;
+  int done;
+  int32_t done_freq;
+  int done_peak_tap;
+  int done_symbols;
+  int done_slip_pending;
+} trn_pac_state;
+
+typedef struct {
+  int done;
+  uint64_t ts;
+  int fp;
+  int pnr;
+  int32_t tap_i;
+  int32_t tap_q;
+  int amp;
+  int peak;
+} trn_fpt_state;
+
+typedef struct {
+  int track_count;
+  int64_t track_index;
+  int32_t track_re;
+  int32_t track_im;
+  int64_t freeze_index;
+  int sfd;
+  int done;
+  int error;
+  int64_t last_sum;
+  int last_position;
+} trn_unit_state;
+
+struct trn_ctx {
+  int debug;
+  int unit_mode;
+  trn_unit_state unit;
+  uint32_t regs[TRN_REG_WORDS];
+  trn_cfg cfg;
+  uint32_t attempts;
+  uint32_t attempt_number;
+  int armed;
+  int finished;
+  int state;
+  int end_state;
+  int outcome;
+  int cir_held;
+  uint64_t time0;
+  int64_t cycle;
+  int64_t index;
+  int sync_seen;
+  int started;
+  uint64_t times[TRN_TIME_RING];
+
+  trn_fe_state fe;
+  trn_acq_state acq;
+  trn_pac_state pac;
+  trn_fpt_state fpt;
+
+  uint32_t report[TRN_REPORT_WORDS];
+  int32_t out_cir_i[TRN_P_MAX];
+  int32_t out_cir_q[TRN_P_MAX];
+  int out_cir_taps;
+
+  int64_t trace[TRN_TRACE_ITEMS];
+};
+
+/* Fixed-point helpers */
+static inline int64_t trn_asr(int64_t value, int shift) {
+  if (shift <= 0) return value;
+  if (shift >= 63) return value < 0 ? -1 : 0;
+  return value >= 0 ? value >> shift : ~((~value) >> shift);
+}
+
+static inline int64_t trn_sat(int64_t value, int64_t low, int64_t high) {
+  return value < low ? low : (value > high ? high : value);
+}
+
+static inline int64_t trn_sext(uint64_t value, int bits) {
+  uint64_t sign = (uint64_t)1 << (bits - 1);
+  uint64_t mask = (bits >= 64) ? ~(uint64_t)0 : (((uint64_t)1 << bits) - 1);
+  value &= mask;
+  return (int64_t)((value ^ sign) - sign);
+}
+
+static inline int64_t trn_abs64(int64_t value) { return value < 0 ? -value : value; }
+
+static inline uint32_t trn_field(uint32_t reg, int lsb, int width) {
+  return (reg >> lsb) & ((width >= 32) ? 0xFFFFFFFFu : ((1u << width) - 1u));
+}
+
+/* Units */
+void trn_fe_arm(trn_ctx *ctx);
+void trn_fe_cycle(trn_ctx *ctx, int64_t cycle);
+void trn_fe_sample(trn_ctx *ctx, int64_t n, int raw_i, int raw_q, int *out_i,
+                   int *out_q);
+void trn_fe_nco_load(trn_ctx *ctx, int64_t index, int32_t freq);
+void trn_fe_track(trn_ctx *ctx, int64_t index, int32_t re, int32_t im);
+void trn_fe_freeze(trn_ctx *ctx, int64_t index);
+int32_t trn_fe_final_freq(trn_ctx *ctx);
+
+
+void trn_acq_arm(trn_ctx *ctx);
+void trn_acq_sample(trn_ctx *ctx, int64_t n, int x_i, int x_q);
+void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
+                           uint32_t sum);
+
+
+void trn_pac_arm(trn_ctx *ctx);
+void trn_pac_mf(trn_ctx *ctx, int64_t n, int32_t y_i, int32_t y_q,
+                uint32_t mag);
+void trn_pac_coh_start(trn_ctx *ctx, int64_t origin);
+int trn_pac_wants(trn_ctx *ctx, int64_t n);
+void trn_pac_tag(trn_ctx *ctx, int64_t index, int ratio);
+void trn_pac_slip(trn_ctx *ctx, int64_t index, int late);
+
+void trn_fpt_run(trn_ctx *ctx);
+void trn_model_first_path(const int32_t *cir_i, const int32_t *cir_q,
+                          int period, int s16, int noise_mult, int peak_frac,
+                          int back, int noise_offset, int noise_log2,
+                          int32_t ant_delay, uint64_t sfd_time, int symbols,
+                          int slip_pending, trn_fpt_state *out);
+
+void trn_seq_finish(trn_ctx *ctx, int outcome);
+void trn_seq_build_report(trn_ctx *ctx);
+void trn_seq_detect(trn_ctx *ctx);
+void trn_seq_cfo_done(trn_ctx *ctx);
+void trn_seq_sfd(trn_ctx *ctx);
+void trn_seq_pac_done(trn_ctx *ctx);
+uint64_t trn_time_of(trn_ctx *ctx, int64_t n);
+
+#endif

@@ -1,0 +1,769 @@
+/* Trnava-UWB model self-test */
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <time.h>
+
+#include "trn_model.h"
+
+#define PI 3.14159265358979323846
+#define PULSE_HALF 10
+#define MAX_SAMPLES 400000
+
+typedef struct {
+  int length;
+  int s16;
+  int code[127];
+  int sfd16;
+  int sfd[16];
+  int symbols;
+  double delay;
+  double amplitude;
+  double noise;
+  double cfo;
+  double ppm;
+  int tail_symbols;
+  int paths;
+  double path_delay[4];
+  double path_gain[4];
+  double path_phase[4];
+  int agc;
+  int dc;
+  double dc_i;
+  double dc_q;
+  unsigned seed;
+} frame_cfg;
+
+typedef struct {
+  int count;
+  double *x_i;
+  double *x_q;
+  double marker;
+} frame;
+
+static unsigned rng_state;
+
+/* Draw uniform and normal numbers */
+static double uniform(void) {
+  rng_state = rng_state * 1664525u + 1013904223u;
+  return ((rng_state >> 8) + 0.5) / 16777216.0;
+}
+
+static double normal(void) {
+  double u = uniform();
+  double v = uniform();
+  return sqrt(-2.0 * log(u)) * cos(2.0 * PI * v);
+}
+
+/* Sample the raised-cosine pulse, time in samples */
+static double pulse(double t) {
+  double x = t / 2.0;
+  double beta = 0.5;
+  double s = fabs(x) < 1e-9 ? 1.0 : sin(PI * x) / (PI * x);
+  double den = 1.0 - 4.0 * beta * beta * x * x;
+  if (fabs(den) < 1e-9) return s * PI / 4.0;
+  return s * cos(PI * beta * x) / den;
+}
+
+static double drift_scale = 1.0;
+
+static void add_pulse(frame *f, double centre, double gain, double phase) {
+  int n;
+  centre *= drift_scale;
+  int low = (int)floor(centre) - PULSE_HALF;
+  for (n = low; n <= low + 2 * PULSE_HALF + 1; n++) {
+    double v;
+    if (n < 0 || n >= f->count) continue;
+    v = gain * pulse(n - centre);
+    f->x_i[n] += v * cos(phase);
+    f->x_q[n] += v * sin(phase);
+  }
+}
+
+/* Build a frame at the ADC input */
+static void make_frame(const frame_cfg *c, frame *f, int total) {
+  int spread = c->s16 ? 16 : 4;
+  int symbol_chips = c->length * spread;
+  int sfd_count = c->sfd16 ? 16 : 8;
+  int s;
+  int j;
+  int p;
+  int n;
+
+  drift_scale = 1.0 - c->ppm * 1e-6;
+  f->count = total;
+  f->x_i = (double *)calloc((size_t)total, sizeof(double));
+  f->x_q = (double *)calloc((size_t)total, sizeof(double));
+
+  /* Place the preamble and SFD pulses */
+  for (s = 0; s < c->symbols + sfd_count + c->tail_symbols; s++) {
+    int value = s < c->symbols ? 1
+                : (s < c->symbols + sfd_count ? c->sfd[s - c->symbols] : 1);
+    if (!value) continue;
+    for (j = 0; j < c->length; j++) {
+      double chip;
+      if (!c->code[j]) continue;
+      chip = (double)s * symbol_chips + (double)j * spread;
+      for (p = 0; p < c->paths; p++)
+        add_pulse(f, c->delay + c->path_delay[p] + 2.0 * chip,
+                  c->amplitude * c->path_gain[p] * value * c->code[j],
+                  c->path_phase[p]);
+    }
+  }
+  f->marker = c->delay + c->path_delay[0] +
+              2.0 * ((double)(c->symbols + sfd_count) * symbol_chips + 512.0);
+  f->marker *= drift_scale;
+
+  /* Place STS-like pulses after the marker */
+  for (j = 0; j < 1024 && !c->tail_symbols; j++) {
+    double centre = f->marker / drift_scale + 16.0 * j;
+    int sign = (uniform() < 0.5) ? -1 : 1;
+    for (p = 0; p < c->paths; p++)
+      add_pulse(f, centre + c->path_delay[p] - c->path_delay[0],
+                c->amplitude * c->path_gain[p] * sign, c->path_phase[p]);
+  }
+
+  /* Apply carrier offset, DC and noise */
+  for (n = 0; n < total; n++) {
+    double ph = 2.0 * PI * (c->cfo + c->ppm * 8e-6) * n;
+    double re = f->x_i[n] * cos(ph) - f->x_q[n] * sin(ph);
+    double im = f->x_i[n] * sin(ph) + f->x_q[n] * cos(ph);
+    f->x_i[n] = re + c->dc_i + c->noise * normal();
+    f->x_q[n] = im + c->dc_q + c->noise * normal();
+  }
+}
+
+static int quantize(double v) {
+  long r = lround(v);
+  if (r > 31) r = 31;
+  if (r < -32) r = -32;
+  return (int)r;
+}
+
+/* Program the model registers of a frame */
+static void program(trn_ctx *ctx, const frame_cfg *c) {
+  unsigned code_regs[8];
+  unsigned pattern = 0;
+  int spread = c->s16 ? 16 : 4;
+  int period = 2 * c->length * spread;
+  int j;
+
+  memset(code_regs, 0, sizeof(code_regs));
+  for (j = 0; j < c->length; j++) {
+    unsigned bits = c->code[j] > 0 ? 1u : (c->code[j] < 0 ? 3u : 0u);
+    code_regs[j / 16] |= bits << (2 * (j % 16));
+  }
+  for (j = 0; j < (c->sfd16 ? 16 : 8); j++) {
+    unsigned bits = c->sfd[j] > 0 ? 1u : (c->sfd[j] < 0 ? 3u : 0u);
+    pattern |= bits << (2 * j);
+  }
+  for (j = 0; j < 8; j++) trn_set_reg(ctx, 0x020 + 4u * j, code_regs[j]);
+  trn_set_reg(ctx, 0x014,
+              (unsigned)c->length | (c->s16 ? 0x100u : 0u) |
+                  (c->sfd16 ? 0x200u : 0u) | (8u << 16));
+  trn_set_reg(ctx, 0x018, pattern);
+  trn_set_reg(ctx, 0x06C, (unsigned)lround(16777216.0 / period));
+  trn_set_reg(ctx, 0x040, c->dc ? 0xA1u : 0xA0u);
+  trn_set_reg(ctx, 0x048, c->agc ? 0x001001A1u : 0x001001A0u);
+  trn_set_reg(ctx, 0x058, 0x00010E21u);
+  trn_set_reg(ctx, 0x078, 0x00404040u);
+}
+
+typedef struct {
+  int done;
+  unsigned words[16];
+  double gain_code;
+} run_result;
+
+/* Push a frame through the model with an RF gain stage */
+static void run_frame(trn_ctx *ctx, const frame_cfg *c, const frame *f,
+                      uint64_t time0, run_result *result, int settle) {
+  int cycle;
+  int k;
+  int gain_history[64];
+  uint64_t time = time0;
+
+  for (k = 0; k < 64; k++) gain_history[k] = 16;
+  memset(result, 0, sizeof(*result));
+  trn_arm(ctx, time0);
+  for (cycle = 0; 3 * cycle + 2 < f->count; cycle++) {
+    int code = gain_history[(cycle + 64 - settle) % 64];
+    double g = pow(10.0, (code - 16) / 10.0);
+    int s[6];
+    for (k = 0; k < 3; k++) {
+      s[2 * k] = quantize(g * f->x_i[3 * cycle + k]);
+      s[2 * k + 1] = quantize(g * f->x_q[3 * cycle + k]);
+    }
+    if (trn_push(ctx, s[0], s[1], s[2], s[3], s[4], s[5], 0, time)) {
+      result->done = 1;
+      break;
+    }
+    gain_history[cycle % 64] = trn_rf_gain(ctx);
+    (void)c;
+    time += 192;
+  }
+  for (k = 0; k < 16; k++) result->words[k] = trn_report_word(ctx, k);
+  if (getenv("TRN_MODEL_TRACE")) {
+    for (k = 0; k < TRN_TRACE_ITEMS; k++)
+      printf("  trace %d = %lld\n", k, (long long)trn_trace(ctx, k));
+  }
+}
+
+/* Fill an m-sequence code of length 2^m - 1, else a random ternary code */
+static void make_code(int *code, int length) {
+  int degree = length == 31 ? 5 : (length == 63 ? 6 : (length == 127 ? 7 : 0));
+  int bits[127];
+  int j;
+  for (j = 0; j < length; j++) {
+    if (degree) {
+      bits[j] = j == 0 ? 1 : (j < degree ? 0 : bits[j - degree] ^ bits[j - degree + 1 + (degree == 5)]);
+      code[j] = bits[j] ? 1 : -1;
+    } else {
+      double u = uniform();
+      code[j] = u < 0.15 ? 0 : (u < 0.575 ? 1 : -1);
+    }
+  }
+}
+
+static void default_frame(frame_cfg *c, int length, int s16, unsigned seed) {
+  int j;
+  static const int sfd8[8] = {0, 1, 0, -1, 1, 0, 0, -1};
+  memset(c, 0, sizeof(*c));
+  c->length = length;
+  c->s16 = s16;
+  c->seed = seed;
+  rng_state = seed * 2654435761u + 12345u;
+  make_code(c->code, length);
+  for (j = 0; j < 8; j++) c->sfd[j] = sfd8[j];
+  c->symbols = 40;
+  c->delay = 3000.0;
+  c->amplitude = 12.0;
+  c->paths = 1;
+  c->path_gain[0] = 1.0;
+}
+
+static int passed;
+static int failed;
+
+static void check(int ok, const char *name, const char *detail) {
+  if (ok) {
+    passed++;
+    printf("PASS model_%s %s\n", name, detail);
+  } else {
+    failed++;
+    printf("FAIL model_%s %s\n", name, detail);
+  }
+  fflush(stdout);
+}
+
+static uint64_t report_ts(const run_result *r) {
+  return (uint64_t)r->words[4] | ((uint64_t)(r->words[5] & 0xFF) << 32);
+}
+
+/* Clean frame detects, accumulates and times */
+static void test_clean(int length, int s16, double delay, double cfo) {
+  frame_cfg c;
+  frame f;
+  run_result r;
+  trn_ctx *ctx = trn_new();
+  char name[64];
+  char detail[256];
+  int64_t expect;
+  int64_t got;
+  int spread = s16 ? 16 : 4;
+  int total;
+
+  default_frame(&c, length, s16, 1u + (unsigned)length);
+  c.delay = delay;
+  c.cfo = cfo;
+  total = (int)delay + (c.symbols + 8) * 2 * length * spread + 40000;
+  make_frame(&c, &f, total);
+  program(ctx, &c);
+  run_frame(ctx, &c, &f, 1000000, &r, 16);
+
+  expect = 1000000 + (int64_t)llround(f.marker * 64.0);
+  got = (int64_t)report_ts(&r);
+  snprintf(name, sizeof(name), "clean_L%d_S%d_cfo%g", length, spread, cfo);
+  snprintf(detail, sizeof(detail),
+           "done=%d code=%u symbols=%u ts=%lld expect=%lld error=%lld",
+           r.done, r.words[0] & 0xF, r.words[9] >> 16, (long long)got,
+           (long long)expect, (long long)(got - expect));
+  check(r.done && (r.words[0] & 0xF) == 0 && (r.words[1] & 1) &&
+            llabs((long long)(got - expect)) <= 16,
+        name, detail);
+  free(f.x_i);
+  free(f.x_q);
+  trn_free(ctx);
+}
+
+/* One-sample delay moves the timestamp by 64 */
+static void test_delay_step(int length, int s16, double cfo, int agc) {
+  frame_cfg c;
+  frame f;
+  run_result r;
+  uint64_t ts[4];
+  int ok = 1;
+  int k;
+  char name[64];
+  char detail[256];
+  int spread = s16 ? 16 : 4;
+
+  for (k = 0; k < 4; k++) {
+    trn_ctx *ctx = trn_new();
+    int total;
+    default_frame(&c, length, s16, 77u);
+    c.delay = 2000.3 + k;
+    c.cfo = cfo;
+    c.agc = agc;
+    c.amplitude = agc ? 5.0 : 12.0;
+    total = (int)c.delay + (c.symbols + 8) * 2 * length * spread + 40000;
+    make_frame(&c, &f, total);
+    program(ctx, &c);
+    run_frame(ctx, &c, &f, 5000, &r, 16);
+    ts[k] = report_ts(&r);
+    if (!r.done || (r.words[0] & 0xF) != 0) ok = 0;
+    free(f.x_i);
+    free(f.x_q);
+    trn_free(ctx);
+  }
+  for (k = 1; k < 4; k++)
+    if (ts[k] - ts[k - 1] != 64) ok = 0;
+  snprintf(name, sizeof(name), "delay_step_L%d_S%d_agc%d", length, spread, agc);
+  snprintf(detail, sizeof(detail), "steps=%u ts=%llu %llu %llu %llu",
+           (r.words[1] >> 8) & 0xFF,
+           (unsigned long long)ts[0], (unsigned long long)ts[1],
+           (unsigned long long)ts[2], (unsigned long long)ts[3]);
+  check(ok, name, detail);
+}
+
+/* Noise alone never detects within the timeout */
+static void test_noise_only(void) {
+  frame_cfg c;
+  frame f;
+  run_result r;
+  trn_ctx *ctx = trn_new();
+  char detail[128];
+  default_frame(&c, 63, 0, 5u);
+  c.symbols = 0;
+  c.amplitude = 0.0;
+  c.noise = 3.0;
+  make_frame(&c, &f, 120000);
+  program(ctx, &c);
+  trn_set_reg(ctx, 0x068, 100);
+  run_frame(ctx, &c, &f, 0, &r, 16);
+  snprintf(detail, sizeof(detail), "done=%d code=%u", r.done, r.words[0] & 0xF);
+  check(r.done && (r.words[0] & 0xF) == 1, "noise_only_timeout", detail);
+  free(f.x_i);
+  free(f.x_q);
+  trn_free(ctx);
+}
+
+
+/* Run one frame in a fresh context and return the report */
+static void run_case(frame_cfg *c, int extra_cycles, uint32_t reg_addr,
+                     uint32_t reg_value, run_result *r, double *marker) {
+  frame f;
+  trn_ctx *ctx = trn_new();
+  int spread = c->s16 ? 16 : 4;
+  int total = (int)c->delay +
+              (c->symbols + 16 + c->tail_symbols) * 2 * c->length * spread +
+              3 * extra_cycles;
+  make_frame(c, &f, total);
+  program(ctx, c);
+  if (reg_addr) trn_set_reg(ctx, reg_addr, reg_value);
+  run_frame(ctx, c, &f, 7777, r, 16);
+  if (marker) *marker = f.marker;
+  free(f.x_i);
+  free(f.x_q);
+  trn_free(ctx);
+}
+
+/* Missing SFD ends in the SFD timeout */
+static void test_sfd_timeout(void) {
+  frame_cfg c;
+  run_result r;
+  char detail[128];
+  default_frame(&c, 63, 0, 11u);
+  c.symbols = 60;
+  memset(c.sfd, 0, sizeof(c.sfd));
+  c.sfd[0] = 1;
+  c.sfd[1] = 1;
+  run_case(&c, 20000, 0x070, 0x1000u | 30u, &r, NULL);
+  snprintf(detail, sizeof(detail), "done=%d code=%u state=%u", r.done,
+           r.words[0] & 0xF, (r.words[0] >> 4) & 0xF);
+  check(r.done && (r.words[0] & 0xF) == 2 && ((r.words[0] >> 4) & 0xF) == 3,
+        "sfd_timeout", detail);
+}
+
+/* Preamble after the SFD ends in the false SFD error */
+static void test_false_sfd(void) {
+  frame_cfg c;
+  run_result r;
+  char detail[128];
+  default_frame(&c, 63, 0, 12u);
+  c.tail_symbols = 4;
+  run_case(&c, 20000, 0, 0, &r, NULL);
+  snprintf(detail, sizeof(detail), "done=%d code=%u state=%u", r.done,
+           r.words[0] & 0xF, (r.words[0] >> 4) & 0xF);
+  check(r.done && (r.words[0] & 0xF) == 3 && ((r.words[0] >> 4) & 0xF) == 4,
+        "false_sfd", detail);
+}
+
+/* Abort during search reports the search state */
+static void test_abort(void) {
+  frame_cfg c;
+  frame f;
+  trn_ctx *ctx = trn_new();
+  char detail[128];
+  int cycle;
+  int done = 0;
+  uint32_t w0;
+  default_frame(&c, 63, 0, 13u);
+  make_frame(&c, &f, 60000);
+  program(ctx, &c);
+  trn_arm(ctx, 100);
+  for (cycle = 0; cycle < 400 && !done; cycle++) {
+    int k = 3 * cycle;
+    if (cycle == 300) trn_set_reg(ctx, 0x004, 2u);
+    done = trn_push(ctx, quantize(f.x_i[k]), quantize(f.x_q[k]),
+                    quantize(f.x_i[k + 1]), quantize(f.x_q[k + 1]),
+                    quantize(f.x_i[k + 2]), quantize(f.x_q[k + 2]), 0,
+                    100 + 192u * (unsigned)cycle);
+  }
+  w0 = trn_report_word(ctx, 0);
+  snprintf(detail, sizeof(detail), "done=%d word0=%08x arm=%u", done, w0,
+           trn_report_word(ctx, 2));
+  check(done && (w0 & 0xFF) == 0x1A && trn_report_word(ctx, 2) == 100,
+        "abort_in_search", detail);
+  free(f.x_i);
+  free(f.x_q);
+  trn_free(ctx);
+}
+
+/* Carrier offset with matching sample drift gives slips */
+static void test_drift_noise(double ppm, double noise, int symbols) {
+  frame_cfg c;
+  run_result r;
+  double marker;
+  char name[64];
+  char detail[256];
+  int64_t expect;
+  int64_t got;
+  default_frame(&c, 127, 0, 31u);
+  c.symbols = symbols;
+  c.ppm = ppm;
+  c.noise = noise;
+  run_case(&c, 20000, 0, 0, &r, &marker);
+  expect = 7777 + (int64_t)llround(marker * 64.0);
+  got = (int64_t)report_ts(&r);
+  snprintf(name, sizeof(name), "drift_noise_%+gppm", ppm);
+  snprintf(detail, sizeof(detail), "code=%u pnr=%u error=%lld", r.words[0] & 0xF,
+           r.words[6] >> 16, (long long)(got - expect));
+  check(r.done && (r.words[0] & 0xF) == 0 && llabs((long long)(got - expect)) <= 64,
+        name, detail);
+}
+
+static void test_drift(double ppm) {
+  frame_cfg c;
+  run_result r;
+  double marker;
+  char name[64];
+  char detail[256];
+  int64_t expect;
+  int64_t got;
+  int slips;
+  default_frame(&c, 127, 0, 14u);
+  c.symbols = 64;
+  c.ppm = ppm;
+  run_case(&c, 20000, 0, 0, &r, &marker);
+  expect = 7777 + (int64_t)llround(marker * 64.0);
+  got = (int64_t)report_ts(&r);
+  slips = (int8_t)(r.words[1] >> 24);
+  snprintf(name, sizeof(name), "drift_%+gppm", ppm);
+  snprintf(detail, sizeof(detail),
+           "code=%u slips=%d freq=%d ts=%lld expect=%lld error=%lld",
+           r.words[0] & 0xF, slips, (int)((int32_t)r.words[3] >> 8),
+           (long long)got, (long long)expect, (long long)(got - expect));
+  check(r.done && (r.words[0] & 0xF) == 0 && slips != 0 &&
+            (ppm > 0 ? slips < 0 : slips > 0) &&
+            llabs((long long)(got - expect)) <= 64,
+        name, detail);
+}
+
+/* Noisy multipath frames detect and time within a sample */
+static void test_multipath(unsigned seed) {
+  frame_cfg c;
+  run_result r;
+  double marker;
+  char name[64];
+  char detail[256];
+  int64_t expect;
+  int64_t got;
+  default_frame(&c, 127, 0, seed);
+  c.noise = 2.0;
+  c.amplitude = 10.0;
+  c.paths = 3;
+  c.path_delay[0] = 0.0;
+  c.path_delay[1] = 2.7;
+  c.path_delay[2] = 6.1;
+  c.path_gain[0] = 1.0;
+  c.path_gain[1] = 0.6;
+  c.path_gain[2] = 0.35;
+  c.path_phase[1] = 1.1;
+  c.path_phase[2] = -2.0;
+  c.cfo = 1e-5;
+  run_case(&c, 20000, 0, 0, &r, &marker);
+  expect = 7777 + (int64_t)llround(marker * 64.0);
+  got = (int64_t)report_ts(&r);
+  snprintf(name, sizeof(name), "multipath_seed%u", seed);
+  snprintf(detail, sizeof(detail), "code=%u pnr=%u ts=%lld error=%lld",
+           r.words[0] & 0xF, r.words[6] >> 16, (long long)got,
+           (long long)(got - expect));
+  check(r.done && (r.words[0] & 0xF) == 0 &&
+            llabs((long long)(got - expect)) <= 64,
+        name, detail);
+}
+
+/* AGC steps a weak frame up and the attempt still succeeds */
+static void test_agc(const char *name, double amplitude, double noise) {
+  frame_cfg c;
+  run_result r;
+  double marker;
+  char detail[256];
+  int64_t expect;
+  int64_t got;
+  default_frame(&c, 127, 0, 15u);
+  c.agc = 1;
+  c.amplitude = amplitude;
+  c.noise = noise;
+  c.symbols = 64;
+  c.delay = 200.0;
+  run_case(&c, 20000, 0, 0, &r, &marker);
+  expect = 7777 + (int64_t)llround(marker * 64.0);
+  got = (int64_t)report_ts(&r);
+  snprintf(detail, sizeof(detail), "code=%u steps=%u symbols=%u error=%lld",
+           r.words[0] & 0xF, (r.words[1] >> 8) & 0xFF, r.words[9] >> 16,
+           (long long)(got - expect));
+  check(r.done && (r.words[0] & 0xF) == 0 && ((r.words[1] >> 8) & 0xFF) > 0 &&
+            llabs((long long)(got - expect)) <= 64,
+        name, detail);
+}
+
+/* Two contexts give identical reports and keep their own counts */
+static void test_contexts(void) {
+  frame_cfg c;
+  frame f;
+  run_result r1;
+  run_result r2;
+  run_result r3;
+  trn_ctx *a = trn_new();
+  trn_ctx *b = trn_new();
+  char detail[128];
+  int same;
+  default_frame(&c, 63, 0, 16u);
+  c.noise = 1.0;
+  make_frame(&c, &f, 60000);
+  program(a, &c);
+  program(b, &c);
+  run_frame(a, &c, &f, 500, &r1, 16);
+  run_frame(b, &c, &f, 500, &r2, 16);
+  run_frame(a, &c, &f, 500, &r3, 16);
+  same = memcmp(r1.words, r2.words, sizeof(r1.words)) == 0 &&
+         memcmp(r1.words + 1, r3.words + 1, sizeof(r1.words) - 4) == 0;
+  snprintf(detail, sizeof(detail), "same=%d attempt=%u,%u,%u", same,
+           (r1.words[0] >> 8) & 0xFF, (r2.words[0] >> 8) & 0xFF,
+           (r3.words[0] >> 8) & 0xFF);
+  check(r1.done && same && ((r3.words[0] >> 8) & 0xFF) == 1 &&
+            ((r2.words[0] >> 8) & 0xFF) == 0,
+        "two_contexts", detail);
+  free(f.x_i);
+  free(f.x_q);
+  trn_free(a);
+  trn_free(b);
+}
+
+/* Check the growth table against its published entries */
+static void test_rho(void) {
+  static const int k_values[3] = {1, 3, 7};
+  static const int n_values[6] = {2, 3, 4, 5, 6, 32};
+  static const int expect[3][6] = {{1536, 1195, 1097, 1058, 1041, 1024},
+                                   {1920, 1442, 1284, 1205, 1159, 1026},
+                                   {2040, 1530, 1360, 1275, 1224, 1053}};
+  int ok = 1;
+  int i;
+  int j;
+  for (i = 0; i < 3; i++)
+    for (j = 0; j < 6; j++)
+      if (trn_model_rho(k_values[i], n_values[j]) != expect[i][j]) ok = 0;
+  check(ok, "rho_table", "");
+}
+
+/* Timing of a batch of frames */
+static void test_speed(void) {
+  frame_cfg c;
+  frame f;
+  run_result r;
+  trn_ctx *ctx = trn_new();
+  char detail[128];
+  clock_t start;
+  double seconds;
+  int k;
+  int ok = 1;
+  default_frame(&c, 127, 0, 17u);
+  c.symbols = 32;
+  c.noise = 1.0;
+  make_frame(&c, &f, 60000);
+  program(ctx, &c);
+  start = clock();
+  for (k = 0; k < 200; k++) {
+    run_frame(ctx, &c, &f, 0, &r, 16);
+    if (!r.done || (r.words[0] & 0xF) != 0) ok = 0;
+  }
+  seconds = (double)(clock() - start) / CLOCKS_PER_SEC;
+  snprintf(detail, sizeof(detail), "200 frames in %.2f s", seconds);
+  check(ok && seconds < 20.0, "speed_200_frames", detail);
+  free(f.x_i);
+  free(f.x_q);
+  trn_free(ctx);
+}
+
+
+/* SEC-DED masks match the published table, and errors decode */
+static void test_secded(void) {
+  static const uint64_t masks[6] = {0x55555556AAAD5Bull, 0x9999999B33366Dull,
+                                    0xE1E1E1E3C3C78Eull, 0xFE01FE03FC07F0ull,
+                                    0xFFFE0003FFF800ull, 0xFFFFFFFC000000ull};
+  int ok = 1;
+  int k;
+  int bit;
+  for (k = 0; k < 6; k++) {
+    uint64_t code = trn_model_secded_encode(masks[k]);
+    int j;
+    uint64_t mask = 0;
+    for (j = 0; j < 56; j++)
+      if ((trn_model_secded_encode((uint64_t)1 << j) >> (56 + k)) & 1u)
+        mask |= (uint64_t)1 << j;
+    if (mask != masks[k]) ok = 0;
+    (void)code;
+  }
+  for (bit = 0; bit < 64; bit++) {
+    uint64_t data = 0x00A5C3F00F3C5A96ull;
+    uint64_t word = trn_model_secded_encode(data);
+    uint64_t out = 0;
+    int result = trn_model_secded_decode(word ^ ((uint64_t)1 << bit), &out);
+    if (out != data || result != (bit == 63 ? 0 : 1)) ok = 0;
+    if (bit < 62 &&
+        trn_model_secded_decode(word ^ ((uint64_t)3 << bit), &out) != 2)
+      ok = 0;
+  }
+  check(ok, "secded_code", "");
+}
+
+/* The accumulator alone forms exact sums and applies a gain ratio */
+static void test_pac_unit(void) {
+  static const int pattern[8] = {0, 1, 0, -1, 1, 0, 0, -1};
+  trn_ctx *ctx = trn_new();
+  int period = 2 * 16 * 4;
+  int64_t origin = 5 * period + 32;
+  int ratio = 20626;
+  int passes_before = 6;
+  int preamble = 14;
+  int64_t tag = origin + (int64_t)passes_before * period + 10;
+  int64_t expect_i;
+  int64_t n;
+  int j;
+  unsigned code = 0;
+  char detail[256];
+  int64_t got;
+  int amplitude = 300;
+  int scaled = (amplitude * ratio + 8192) >> 14;
+  int committed_after;
+
+  for (j = 0; j < 8; j++)
+    code |= (pattern[j] > 0 ? 1u : (pattern[j] < 0 ? 3u : 0u)) << (2 * j);
+  trn_set_reg(ctx, 0x014, 16u | (8u << 16));
+  trn_set_reg(ctx, 0x018, code);
+  trn_unit_pac_arm(ctx);
+  trn_unit_pac_coh_start(ctx, origin);
+  trn_unit_pac_tag(ctx, tag, ratio);
+
+  /* Drive passes of an impulse at tap 40, scaled after the tag */
+  for (n = period; n < origin + (int64_t)(preamble + 12) * period; n++) {
+    int64_t pass = (n - origin) / period;
+    int t = (int)((n - origin) % period);
+    int value = 0;
+    int sign = 1;
+    if (n >= origin && pass < preamble + 8) {
+      if (pass >= preamble) sign = pattern[pass - preamble];
+      if (t == 40) value = sign * (n >= tag ? scaled : amplitude);
+    }
+    trn_unit_pac_output(ctx, n, value, 0, 0, (uint64_t)n * 64u);
+    if (trn_unit_pac_query(ctx, TRN_UNIT_DONE) || trn_unit_pac_query(ctx, TRN_UNIT_ERROR))
+      break;
+  }
+
+  /* Passes 6 and 7 are erased, later ones add the scaled impulse */
+  committed_after = preamble - passes_before - 2 + 2;
+  expect_i = (((int64_t)passes_before * amplitude) * ratio + 8192) >> 14;
+  expect_i += (int64_t)committed_after * scaled;
+  got = trn_unit_pac_tap(ctx, 40, 0);
+  snprintf(detail, sizeof(detail),
+           "done=%lld error=%lld symbols=%lld tap=%lld expect=%lld sfd_index=%lld",
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_DONE),
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_ERROR),
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_SYMBOLS), (long long)got,
+           (long long)expect_i,
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_SFD_INDEX));
+  check(trn_unit_pac_query(ctx, TRN_UNIT_DONE) == 1 && got == expect_i &&
+            trn_unit_pac_query(ctx, TRN_UNIT_SFD_INDEX) ==
+                origin + (int64_t)(preamble + 7) * period,
+        "pac_unit_exact_sums", detail);
+  trn_free(ctx);
+}
+
+/* Run every test, or only the numbers given */
+static int selected(int argc, char **argv, int number) {
+  int k;
+  if (argc < 2) return 1;
+  for (k = 1; k < argc; k++)
+    if (atoi(argv[k]) == number) return 1;
+  return 0;
+}
+
+int main(int argc, char **argv) {
+  printf("model self-test: clean frames\n");
+  if (selected(argc, argv, 1)) test_clean(31, 0, 3000.0, 0.0);
+  if (selected(argc, argv, 2)) test_clean(63, 0, 1234.5, 0.0);
+  if (selected(argc, argv, 3)) test_clean(127, 0, 5000.25, 0.0);
+  if (selected(argc, argv, 4)) test_clean(31, 1, 2000.75, 0.0);
+  if (selected(argc, argv, 5)) test_clean(63, 0, 3000.0, 2e-5);
+  if (selected(argc, argv, 6)) test_clean(63, 0, 3000.0, -2e-5);
+  printf("model self-test: one-sample delay\n");
+  if (selected(argc, argv, 7)) test_delay_step(63, 0, 0.0, 0);
+  if (selected(argc, argv, 8)) test_delay_step(31, 1, 1e-5, 0);
+  if (selected(argc, argv, 24)) test_delay_step(127, 0, 1e-5, 1);
+  if (selected(argc, argv, 25)) test_drift_noise(40.0, 6.0, 32);
+  printf("model self-test: noise only\n");
+  if (selected(argc, argv, 9)) test_noise_only();
+  printf("model self-test: errors and abort\n");
+  if (selected(argc, argv, 10)) test_sfd_timeout();
+  if (selected(argc, argv, 11)) test_false_sfd();
+  if (selected(argc, argv, 12)) test_abort();
+  printf("model self-test: channel, drift and AGC\n");
+  if (selected(argc, argv, 13)) test_drift(40.0);
+  if (selected(argc, argv, 14)) test_drift(-40.0);
+  if (selected(argc, argv, 15)) test_multipath(21u);
+  if (selected(argc, argv, 16)) test_multipath(22u);
+  if (selected(argc, argv, 17)) test_agc("agc_steps_noise", 0.6, 0.5);
+  if (selected(argc, argv, 21)) test_agc("agc_steps_sfd_high_snr", 1.5, 0.3);
+  printf("model self-test: contexts, tables and speed\n");
+  if (selected(argc, argv, 18)) test_contexts();
+  if (selected(argc, argv, 19)) test_rho();
+  if (selected(argc, argv, 20)) test_speed();
+  if (selected(argc, argv, 22)) test_secded();
+  if (selected(argc, argv, 23)) test_pac_unit();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
