@@ -1,0 +1,185 @@
+// Front-end sample drift accumulator
+
+module trn_fe_drift (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        start,
+    input  wire        stop,
+    input  wire        active,
+    input  wire        drift_en,
+    input  wire [15:0] ratio,
+    input  wire [71:0] freq_s4,
+    input  wire [ 2:0] load_s4,
+    input  wire [31:0] index_s7,
+    output reg         slip_valid_s12,
+    output reg         slip_late_s12,
+    output reg  [31:0] slip_index_s12
+);
+
+  `include "trn_defs.vh"
+  `include "trn_fe_defs.vh"
+
+  localparam integer FW = TRN_FREQ_W;
+  localparam integer PW = FW + 9;
+  localparam integer RW = TRN_FE_RATE_LIMIT_LOG2 + 2;
+  localparam integer SW = RW + 2;
+  localparam integer DW = TRN_FE_DRIFT_W;
+  localparam signed [RW-1:0] RATE_MAX = {2'b00, {(RW - 2) {1'b1}}};
+  localparam signed [RW-1:0] RATE_MIN = {2'b11, {(RW - 2) {1'b0}}};
+
+  wire run = active && drift_en && !start && !stop;
+
+  // Multiply by each ratio byte, s5
+  wire [3*PW-1:0] prod_lo_next;
+  wire [3*PW-1:0] prod_hi_next;
+  reg [3*PW-1:0] prod_lo_s5;
+  reg [3*PW-1:0] prod_hi_s5;
+  reg [2:0] load_s5;
+
+  genvar product_lane;
+  generate
+    for (
+        product_lane = 0; product_lane < TRN_LANES; product_lane = product_lane + 1
+    ) begin : g_product
+      assign prod_lo_next[product_lane*PW+:PW] = $signed(
+          freq_s4[product_lane*FW+:FW]
+      ) * $signed(
+          {1'b0, ratio[7:0]}
+      );
+      assign prod_hi_next[product_lane*PW+:PW] = $signed(
+          freq_s4[product_lane*FW+:FW]
+      ) * $signed(
+          {1'b0, ratio[15:8]}
+      );
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prod_lo_s5 <= {3 * PW{1'b0}};
+      prod_hi_s5 <= {3 * PW{1'b0}};
+      load_s5    <= 3'd0;
+    end else begin
+      prod_lo_s5 <= prod_lo_next;
+      prod_hi_s5 <= prod_hi_next;
+      load_s5    <= load_s4;
+    end
+  end
+
+  // Sum and saturate the rate, s6
+  reg signed [PW+8:0] rate_full;
+  reg [3*RW-1:0] rate_next;
+  reg [3*RW-1:0] rate_s6;
+  reg [2:0] load_s6;
+  integer lane;
+  always @* begin
+    for (lane = 0; lane < TRN_LANES; lane = lane + 1) begin
+      rate_full = {{9{prod_lo_s5[lane*PW+PW-1]}}, prod_lo_s5[lane*PW+:PW]} +
+          {prod_hi_s5[lane*PW+PW-1], prod_hi_s5[lane*PW+:PW], 8'd0};
+      if (rate_full > $signed({{(PW + 9 - RW) {1'b0}}, RATE_MAX}))
+        rate_next[lane*RW+:RW] = RATE_MAX;
+      else if (rate_full < $signed({{(PW + 9 - RW) {1'b1}}, RATE_MIN}))
+        rate_next[lane*RW+:RW] = RATE_MIN;
+      else rate_next[lane*RW+:RW] = rate_full[RW-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_s6 <= {3 * RW{1'b0}};
+      load_s6 <= 3'd0;
+    end else begin
+      rate_s6 <= rate_next;
+      load_s6 <= load_s5;
+    end
+  end
+
+  // Sum the lanes since the last load, s7
+  reg started;
+  reg [SW-1:0] eff0;
+  reg [SW-1:0] eff1;
+  reg [SW-1:0] eff2;
+  reg [3*SW-1:0] sum_s7;
+  reg [2:0] zero_s7;
+  always @* begin
+    eff0 = (run && started && !load_s6[0]) ? {{2{rate_s6[RW-1]}}, rate_s6[0+:RW]} : {SW{1'b0}};
+    eff1 = (run && (started || load_s6[0]) && !load_s6[1]) ?
+        {{2{rate_s6[2*RW-1]}}, rate_s6[RW+:RW]} : {SW{1'b0}};
+    eff2 = (run && (started || load_s6[0] || load_s6[1]) && !load_s6[2]) ?
+        {{2{rate_s6[3*RW-1]}}, rate_s6[2*RW+:RW]} : {SW{1'b0}};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+      sum_s7  <= {3 * SW{1'b0}};
+      zero_s7 <= 3'd0;
+    end else begin
+      if (!run) started <= 1'b0;
+      else if (load_s6 != 3'd0) started <= 1'b1;
+      sum_s7[0+:SW]  <= eff0;
+      sum_s7[SW+:SW] <= load_s6[1] ? {SW{1'b0}} : eff0 + eff1;
+      if (load_s6[2]) sum_s7[2*SW+:SW] <= {SW{1'b0}};
+      else if (load_s6[1]) sum_s7[2*SW+:SW] <= eff2;
+      else sum_s7[2*SW+:SW] <= eff0 + eff1 + eff2;
+      zero_s7 <= {|load_s6, |load_s6[1:0], load_s6[0]};
+    end
+  end
+
+  // Accumulate and detect slips, s7 to s8
+  reg [DW-1:0] drift;
+  reg [3*DW-1:0] cand;
+  reg [2:0] late_lane;
+  reg [2:0] early_lane;
+  integer cand_lane;
+  always @* begin
+    for (cand_lane = 0; cand_lane < TRN_LANES; cand_lane = cand_lane + 1) begin
+      cand[cand_lane*DW+:DW] = (zero_s7[cand_lane] ? {DW{1'b0}} : drift) -
+          {{(DW - SW) {sum_s7[cand_lane*SW+SW-1]}}, sum_s7[cand_lane*SW+:SW]};
+      late_lane[cand_lane] = !cand[cand_lane*DW+DW-1] && (cand[cand_lane*DW+DW-4+:3] >= 3'd3);
+      early_lane[cand_lane] = cand[cand_lane*DW+DW-1] && (cand[cand_lane*DW+DW-4+:3] < 3'd5);
+    end
+  end
+
+  wire [2:0] crossed = late_lane | early_lane;
+  wire [1:0] first = crossed[0] ? 2'd0 : crossed[1] ? 2'd1 : 2'd2;
+  wire first_late = late_lane[first];
+  wire [DW-1:0] wrap = first_late ? {2'b11, {(DW - 2) {1'b0}}} : {2'b01, {(DW - 2) {1'b0}}};
+  wire wrap_last = (crossed != 3'd0) && !zero_s7[2];
+
+  reg slip_valid_s8;
+  reg slip_late_s8;
+  reg [31:0] slip_index_s8;
+  reg [3:0] slip_valid_pipe;
+  reg [3:0] slip_late_pipe;
+  reg [127:0] slip_index_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drift           <= {DW{1'b0}};
+      slip_valid_s8   <= 1'b0;
+      slip_late_s8    <= 1'b0;
+      slip_index_s8   <= 32'd0;
+      slip_valid_pipe <= 4'd0;
+      slip_late_pipe  <= 4'd0;
+      slip_index_pipe <= 128'd0;
+    end else begin
+      if (!run) drift <= {DW{1'b0}};
+      else drift <= cand[2*DW+:DW] + (wrap_last ? wrap : {DW{1'b0}});
+      slip_valid_s8   <= run && (crossed != 3'd0);
+      slip_late_s8    <= first_late;
+      slip_index_s8   <= index_s7 + {30'd0, first};
+      slip_valid_pipe <= {slip_valid_pipe[2:0], slip_valid_s8 && run};
+      slip_late_pipe  <= {slip_late_pipe[2:0], slip_late_s8};
+      slip_index_pipe <= {slip_index_pipe[95:0], slip_index_s8};
+    end
+  end
+
+  // Send the slip beside its sample
+  always @* begin
+    slip_valid_s12 = slip_valid_pipe[3] && run;
+    slip_late_s12  = slip_late_pipe[3];
+    slip_index_s12 = slip_index_pipe[127:96];
+  end
+
+endmodule

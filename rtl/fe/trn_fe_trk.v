@@ -1,0 +1,142 @@
+// Front-end carrier tracking, error angle and loop updates
+
+module trn_fe_trk (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        start,
+    input  wire        stop,
+    input  wire        active,
+    input  wire        trk_en,
+    input  wire [ 3:0] kp_shift,
+    input  wire [ 4:0] ki_shift,
+    input  wire        pac_trk_valid,
+    input  wire [31:0] pac_trk_re,
+    input  wire [31:0] pac_trk_im,
+    input  wire [31:0] pac_trk_index,
+    input  wire        sts_trk_valid,
+    input  wire [31:0] sts_trk_re,
+    input  wire [31:0] sts_trk_im,
+    input  wire [31:0] sts_trk_index,
+    input  wire        pld_trk_valid,
+    input  wire [31:0] pld_trk_re,
+    input  wire [31:0] pld_trk_im,
+    input  wire [31:0] pld_trk_index,
+    output reg         upd_valid,
+    output reg  [31:0] upd_index,
+    output reg  [23:0] upd_phase,
+    output reg  [23:0] upd_freq
+);
+
+  `include "trn_defs.vh"
+  `include "trn_fe_defs.vh"
+  `include "trn_fe_tables.vh"
+
+  localparam integer W = TRN_FE_VEC_W;
+  localparam integer CW = TRN_FE_TRK_CNT_W;
+  localparam [CW-1:0] CNT_FOLD = 5'd1;
+  localparam [CW-1:0] CNT_FIRST = 5'd2;
+  localparam [CW-1:0] CNT_LAST = CNT_FIRST + TRN_FE_VEC_ITER[CW-1:0] - 5'd1;
+  localparam [CW-1:0] CNT_UPDATE = CNT_LAST + 5'd1;
+
+  // Pick one source, accumulator first
+  reg        src_valid;
+  reg [31:0] src_re;
+  reg [31:0] src_im;
+  reg [31:0] src_index;
+  always @* begin
+    src_valid = 1'b1;
+    if (pac_trk_valid) begin
+      src_re    = pac_trk_re;
+      src_im    = pac_trk_im;
+      src_index = pac_trk_index;
+    end else if (sts_trk_valid) begin
+      src_re    = sts_trk_re;
+      src_im    = sts_trk_im;
+      src_index = sts_trk_index;
+    end else begin
+      src_valid = pld_trk_valid;
+      src_re    = pld_trk_re;
+      src_im    = pld_trk_im;
+      src_index = pld_trk_index;
+    end
+  end
+
+  reg [CW-1:0] count;
+  wire busy = (count != {CW{1'b0}});
+
+  wire take = src_valid && active && trk_en && !busy && !start && !stop &&
+      ((src_re != 32'd0) || (src_im != 32'd0));
+
+  // Find the angle, one iteration per cycle
+  reg [31:0] vec_re;
+  reg [31:0] vec_im;
+  reg signed [W-1:0] vec_x;
+  reg signed [W-1:0] vec_y;
+  reg [15:0] vec_z;
+
+  wire [CW-1:0] iter = count - CNT_FIRST;
+  wire [15:0] atan = TRN_FE_ATAN_TABLE[{iter[3:0], 4'd0}+:16];
+  wire signed [W-1:0] x_shift = vec_x >>> iter;
+  wire signed [W-1:0] y_shift = vec_y >>> iter;
+  wire signed [W-1:0] re_wide = {{(W - 32) {vec_re[31]}}, vec_re};
+  wire signed [W-1:0] im_wide = {{(W - 32) {vec_im[31]}}, vec_im};
+
+  // Scale the angle into loop updates
+  wire signed [23:0] angle_wide = {vec_z, 8'd0};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count     <= {CW{1'b0}};
+      vec_re    <= 32'd0;
+      vec_im    <= 32'd0;
+      vec_x     <= {W{1'b0}};
+      vec_y     <= {W{1'b0}};
+      vec_z     <= 16'd0;
+      upd_valid <= 1'b0;
+      upd_index <= 32'd0;
+      upd_phase <= 24'd0;
+      upd_freq  <= 24'd0;
+    end else if (start || stop) begin
+      count     <= {CW{1'b0}};
+      upd_valid <= 1'b0;
+    end else begin
+      upd_valid <= 1'b0;
+      if (take) begin
+        count     <= CNT_FOLD;
+        vec_re    <= src_re;
+        vec_im    <= src_im;
+        upd_index <= src_index;
+      end else if (count == CNT_FOLD) begin
+        count <= count + 5'd1;
+        if (vec_re[31]) begin
+          vec_x <= -re_wide;
+          vec_y <= -im_wide;
+          vec_z <= 16'h8000;
+        end else begin
+          vec_x <= re_wide;
+          vec_y <= im_wide;
+          vec_z <= 16'h0000;
+        end
+      end else if (count >= CNT_FIRST && count <= CNT_LAST) begin
+        count <= count + 5'd1;
+        if (vec_y < 0) begin
+          vec_x <= vec_x - y_shift;
+          vec_y <= vec_y + x_shift;
+          vec_z <= vec_z - atan;
+        end else begin
+          vec_x <= vec_x + y_shift;
+          vec_y <= vec_y - x_shift;
+          vec_z <= vec_z + atan;
+        end
+      end else if (count == CNT_UPDATE) begin
+        count     <= count + 5'd1;
+        upd_phase <= angle_wide >>> kp_shift;
+        upd_freq  <= angle_wide >>> ki_shift;
+      end else if (busy) begin
+        count     <= {CW{1'b0}};
+        upd_valid <= 1'b1;
+      end
+    end
+  end
+
+endmodule
