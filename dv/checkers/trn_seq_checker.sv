@@ -96,9 +96,12 @@ module trn_seq_checker (
     end
   end
 
-  // Reset keeps the ports quiet
+  // Reset keeps the ports quiet, from the first edge on, because flops that start in reset take it at that edge
+  bit clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !pready && !m_axis_tvalid && !irq && !seq_start);
+  assert property (@(posedge clk) clocked && !rst_n |-> !pready && !m_axis_tvalid && !irq && !seq_start);
 
   // APB
   a_apb_ready_in_access :
