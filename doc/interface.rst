@@ -210,7 +210,7 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Ac
    * - 0x058
      - ``TRK_CFG``
      - RW
-     - 0x00010941
+     - 0x00010E21
      - ``TRK_EN`` [0], ``KP_SHIFT`` [7:4], ``KI_SHIFT`` [12:8], ``DRIFT_EN`` [16]
    * - 0x05C
      - ``DRIFT_RATIO``
@@ -220,7 +220,7 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Ac
    * - 0x060
      - ``ACQ_CFG``
      - RW
-     - 0x00042338
+     - 0x00082338
      - ``MAG_SHIFT`` [3:0], ``LEAK_SHIFT`` [6:4], ``WIN`` [10:8] (positions minus one), ``CONFIRM`` [14:12] (passes minus one), ``CFO_SYMBOLS`` [19:16]
    * - 0x064
      - ``ACQ_THRESH``
@@ -240,17 +240,17 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Ac
    * - 0x070
      - ``SFD_CFG``
      - RW
-     - 0x00001040
+     - 0x0000202C
      - ``TIMEOUT`` [11:0] symbols, ``MISMATCH_MAX`` [15:12]
    * - 0x074
      - ``SFD_THRESH``
      - RW
-     - 0x0080B380
+     - 0x0080A080
      - ``PLUS`` [7:0], ``CORR`` [15:8], ``FALSE`` [23:16], each unsigned with 8 fraction bits
    * - 0x078
      - ``FP_CFG``
      - RW
-     - 0x00402040
+     - 0x00404040
      - ``NOISE_MULT`` [7:0] (4 fraction bits), ``PEAK_FRAC`` [15:8] (8 fraction bits), ``BACK`` [25:16] taps
    * - 0x07C
      - ``FP_NOISE``
@@ -323,7 +323,7 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Ac
      - 0x00000000
      - ``FREQ`` [23:0], the current NCO frequency word
 
-The unit specifications give the exact meaning of each configuration field. A configuration register may be written at any time, and it is sampled by the receiver when an attempt starts, so a write during an attempt takes effect at the next attempt.
+The unit specifications give the exact meaning of each configuration field. The reset values suit a 127-chip code with ``S = 4``. Two rules keep a configuration usable: the AGC window ``2^WIN_LOG2`` must be at least ``P`` samples, because a shorter window sees a varying share of the sparse pulses and makes the AGC hunt, and the first-path noise window (``FP_NOISE.OFFSET`` plus ``2^LOG2`` taps after the peak) must stay clear of the channel within the ``P`` taps, so for short symbols you must lower ``OFFSET`` and ``LOG2``. A configuration register may be written at any time, and it is sampled by the receiver when an attempt starts, so a write during an attempt takes effect at the next attempt.
 
 Commands
 --------
