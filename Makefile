@@ -1,0 +1,100 @@
+# Trnava-UWB receive baseband
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+BUILD ?= build
+override BUILD := $(abspath $(BUILD))
+export BUILD
+
+TOP := trn_rx
+SIM_LIST := rtl/trn_rx_sim.f
+SYN_LIST := rtl/trn_rx_syn.f
+COMMON_LIST := rtl/common/trn_common.f
+INCLUDES := -Irtl/include
+
+FLOW_HOME ?= /opt/orfs/flow
+PLATFORM_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+MACRO_LIBS := $(PLATFORM_LIB)/fakeram_256x64.lib $(PLATFORM_LIB)/fakeregfile_128x64.lib
+CELL_LIB := $(PLATFORM_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+MACRO_CELLS := fakeram_256x64 fakeregfile_128x64 ICGx1_ASAP7_75t_R
+STUBS := $(BUILD)/lint/trn_macro_stubs.v
+
+VERILATOR_LINT := verilator --lint-only --quiet -Wall scripts/verilator.vlt $(INCLUDES)
+SLANG_LINT := slang -Wextra -Werror --error-limit 0 $(INCLUDES)
+
+COMMON_MODULES := trn_rst_sync trn_clk_gate trn_ram_sp256x64 trn_rf_128x64 trn_secded_enc trn_secded_dec
+
+.PHONY: all lint lint-common lint-sim lint-syn elab test mutants synth pnr clean
+
+all: lint test elab
+
+# Lint
+lint: lint-common lint-sim lint-syn
+	@echo "lint: PASS"
+
+lint-common: $(STUBS)
+	@echo "lint: common cells, behavioural and ASAP7 views"
+	@for module in $(COMMON_MODULES); do \
+	  $(VERILATOR_LINT) -f $(COMMON_LIST) --top-module $$module || exit 1; \
+	  $(VERILATOR_LINT) -DTRN_ASAP7 $(STUBS) -f $(COMMON_LIST) --top-module $$module || exit 1; \
+	done
+	@$(SLANG_LINT) -q -f $(COMMON_LIST)
+	@$(SLANG_LINT) -q -DTRN_ASAP7 $(STUBS) -f $(COMMON_LIST)
+
+lint-sim: $(SIM_LIST)
+	@echo "lint: simulation build $(SIM_LIST)"
+	@$(VERILATOR_LINT) -f $(SIM_LIST) --top-module $(TOP)
+	@$(SLANG_LINT) -q -f $(SIM_LIST) --top $(TOP)
+
+lint-syn: $(SYN_LIST) $(STUBS)
+	@echo "lint: synthesis build $(SYN_LIST)"
+	@$(VERILATOR_LINT) $(STUBS) -f $(SYN_LIST) --top-module $(TOP)
+	@$(SLANG_LINT) -q $(STUBS) -f $(SYN_LIST) --top $(TOP)
+
+$(SIM_LIST) $(SYN_LIST):
+	@echo "error: build list $@ is missing, so the shipped build cannot be checked"
+	@exit 1
+
+# Macro and cell views for lint, taken from the platform Liberty files
+$(STUBS):
+	@echo "lint: generating macro views in $@"
+	@mkdir -p $(dir $@)
+	@yosys -q -p "read_liberty -lib $(MACRO_LIBS) $(CELL_LIB); \
+	  select $(addprefix =,$(MACRO_CELLS)); write_verilog -blackboxes -selected $@" \
+	  > $(BUILD)/lint/stubs.log 2>&1 || { cat $(BUILD)/lint/stubs.log; exit 1; }
+	@for cell in $(MACRO_CELLS); do \
+	  grep -q "^module $$cell(" $@ || { echo "error: $$cell missing from $@"; rm -f $@; exit 1; }; \
+	done
+
+# Elaboration checks
+ELAB_OUT := $(BUILD)/elab
+ELAB_LIST ?= $(SYN_LIST)
+ELAB_TOP ?= $(TOP)
+
+elab: $(ELAB_LIST)
+	@echo "elab: yosys read_slang of $(ELAB_LIST), top $(ELAB_TOP)"
+	@rm -rf $(ELAB_OUT) && mkdir -p $(ELAB_OUT)
+	@ELAB_TOP=$(ELAB_TOP) ELAB_FILE_LIST=$(ELAB_LIST) ELAB_OUT=$(ELAB_OUT) \
+	  ELAB_LIBS="$(MACRO_LIBS) $(CELL_LIB)" \
+	  yosys -q -l $(ELAB_OUT)/yosys.log -c scripts/elab.tcl > /dev/null 2>&1 || \
+	  { echo "elab: yosys failed, see $(ELAB_OUT)/yosys.log"; grep -iE "error|warning" $(ELAB_OUT)/yosys.log | head -40; exit 1; }
+	@python3 scripts/elab_check.py $(ELAB_OUT)
+
+# Tests
+test:
+	@dv/run_tests.sh
+
+# Mutants
+mutants:
+	@scripts/mutants_run.sh
+
+# Synthesis, timing and layout
+synth:
+	@$(MAKE) --no-print-directory -f syn/Makefile synth
+
+pnr:
+	@$(MAKE) --no-print-directory -f syn/Makefile pnr
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,155 @@
+#!/usr/bin/env bash
+# Mutant runner
+#
+# Each row of the mutant table is applied to its own copy of the repository
+# under $BUILD/mutants/ and its suite command is run there. A mutant is killed
+# when the run prints "FAIL <test>" for the named test or a FAIL line from a
+# testbench watchdog. A build error or a wall-clock time-out is no kill.
+# Survivors may be waived in dv/mutants/waivers.txt ("id  # reason", two at most).
+
+set -euo pipefail
+cd "$(dirname "$0")/.."
+root=$PWD
+
+table=${TRN_MUTANT_TABLE:-dv/mutants/mutants.tsv}
+waivers=${TRN_MUTANT_WAIVERS:-dv/mutants/waivers.txt}
+build=${BUILD:-build}
+[[ $build = /* ]] || build=$root/$build
+out=$build/mutants
+limit=${TRN_MUTANT_TIMEOUT:-900}
+jobs=${TRN_MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}
+header=$'id\tunit\tfile\tline\tkind\toperator\ttest\tcommand\told\tnew'
+
+if [[ ! -f $table ]] || [[ $(head -n 1 "$table") != "$header" ]]; then
+  echo "mutants: FAIL, $table is missing or has the wrong header"
+  exit 1
+fi
+rows=$(tail -n +2 "$table" | grep -c -v '^[[:space:]]*$' || true)
+if ((rows == 0)); then
+  echo "mutants: FAIL, $table has no rows yet, so nothing can be run"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+rm -rf "$out"
+mkdir -p "$out"
+
+# Copy the work tree without build products or history
+copy_tree() {
+  mkdir -p "$1"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
+}
+
+# Classify one run from its log and exit status
+verdict() {
+  local log=$1 status=$2 test=$3
+  if ((status == 124 || status == 137)); then
+    echo timeout
+  elif grep -qE "^FAIL ${test}( |$)|^FAIL [^ ]*watchdog" "$log"; then
+    echo killed
+  elif ! grep -qE '^(PASS|FAIL) ' "$log"; then
+    echo error
+  else
+    echo survived
+  fi
+}
+
+# Check that every test passes on the unmutated design
+echo "mutants: $rows rows in $table, $jobs jobs, ${limit}s limit each"
+baseline_failed=0
+while IFS=$'\t' read -r test command; do
+  dir=$out/baseline_$(printf '%s' "$command" | md5sum | cut -c1-8)
+  if [[ ! -d $dir ]]; then
+    echo "mutants: baseline run of '$command'"
+    copy_tree "$dir"
+    status=0
+    (cd "$dir" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD="$dir/build" timeout -k 10 "$limit" bash -c "$command" </dev/null >"$dir/run.log" 2>&1) || status=$?
+  fi
+  if ! grep -qE "^PASS ${test}( |$)" "$dir/run.log"; then
+    echo "mutants: FAIL, $test does not pass on the unmutated design (log $dir/run.log)"
+    baseline_failed=1
+  fi
+done < <(tail -n +2 "$table" | grep -v '^[[:space:]]*$' | awk -F'\t' '{print $7 "\t" $8}' | sort -u)
+if ((baseline_failed)); then
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Run one mutant
+run_one() {
+  local row=$1 id unit file line kind operator test command old new dir status result current
+  IFS=$'\t' read -r id unit file line kind operator test command old new <<<"$row"
+  dir=$out/$id
+  copy_tree "$dir"
+  current=$(sed -n "${line}p" "$dir/$file" 2>/dev/null || true)
+  if [[ $current != "$old" ]]; then
+    result=stale
+  else
+    NEW_TEXT=$new LINE=$line python3 - "$dir/$file" <<'PY'
+import os, sys
+path = sys.argv[1]
+lines = open(path).read().split("\n")
+lines[int(os.environ["LINE"]) - 1] = os.environ["NEW_TEXT"]
+open(path, "w").write("\n".join(lines))
+PY
+    status=0
+    (cd "$dir" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD="$dir/build" timeout -k 10 "$limit" bash -c "$command" </dev/null >"$dir/run.log" 2>&1) || status=$?
+    result=$(verdict "$dir/run.log" "$status" "$test")
+    if [[ $result == killed ]]; then
+      rm -rf "${dir:?}/build"
+    fi
+  fi
+  printf '%s\t%s\t%s\t%s\n' "$id" "$result" "$unit" "$file:$line" >"$out/$id.result"
+  echo "mutants: $id $unit $file:$line $operator: $result"
+}
+export -f run_one copy_tree verdict
+export out root limit
+
+tail -n +2 "$table" | grep -v '^[[:space:]]*$' | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+
+# Summarize
+declare -A waived=()
+if [[ -f $waivers ]]; then
+  while IFS= read -r entry; do
+    id=${entry%%#*}
+    id=${id//[[:space:]]/}
+    [[ -n $id ]] && waived[$id]=1
+  done <"$waivers"
+fi
+if ((${#waived[@]} > 2)); then
+  echo "mutants: FAIL, ${#waived[@]} waivers in $waivers, at most two are allowed"
+  exit 1
+fi
+
+killed=0
+problems=0
+cat "$out"/*.result | sort >"$out/results.tsv"
+while IFS=$'\t' read -r id result unit place; do
+  case $result in
+    killed) killed=$((killed + 1)) ;;
+    survived)
+      if [[ -n ${waived[$id]:-} ]]; then
+        echo "mutants: $id survived, waived"
+        killed=$((killed + 1))
+      else
+        echo "mutants: $id at $place survived"
+        problems=$((problems + 1))
+      fi
+      ;;
+    stale)
+      echo "mutants: $id at $place no longer matches its line, remove the row"
+      problems=$((problems + 1))
+      ;;
+    error)
+      echo "mutants: $id at $place does not build or run, remove the row (log $out/$id/run.log)"
+      problems=$((problems + 1))
+      ;;
+    timeout)
+      echo "mutants: $id at $place timed out, which is no kill"
+      problems=$((problems + 1))
+      ;;
+  esac
+done <"$out/results.tsv"
+echo "mutants: results in $out/results.tsv"
+echo "$killed passed, $problems failed"
+((problems == 0))
