@@ -23,7 +23,7 @@ Do not add ``trn_model_selftest.c``, because it has its own ``main``. In the tes
 Calling the model over DPI
 --------------------------
 
-The DPI functions work on one default context, created on first use.
+The DPI functions work on one default context, created on first use. A new context holds the register reset values of the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -92,7 +92,7 @@ The ``trn_unit_pac_*`` calls run the accumulator alone on a context. ``trn_unit_
 Self-test
 ---------
 
-``build/model/trn_model_selftest`` builds frames in C (m-sequence codes, raised-cosine pulses, multipath, noise, carrier offset with sample drift), runs them through a context with an RF gain stage that follows ``rf_gain``, and prints one ``PASS`` or ``FAIL`` line per test, each name starting with ``model_``, and a closing count. Give test numbers as arguments to run only those. As a suite of ``dv/suites.txt`` it runs as ``sh dv/model/build.sh && ${BUILD:-build}/model/trn_model_selftest``.
+``build/model/trn_model_selftest`` builds frames in C (m-sequence codes, raised-cosine pulses, multipath, noise, carrier offset with sample drift), runs them through a context with an RF gain stage that follows ``rf_gain``, and prints one ``PASS`` or ``FAIL`` line per test, each name starting with ``model_``, and a closing count. Give test numbers as arguments to run only those. The line for ``dv/suites.txt`` is ``sh dv/model/build.sh && ${BUILD:-build}/model/trn_model_selftest``.
 
 .. list-table::
    :header-rows: 1
@@ -101,22 +101,29 @@ Self-test
      - Check
    * - ``clean_*``
      - Noise-free frames for L = 31, 63 and 127, S = 4 and 16, and a carrier offset are detected, accumulated and timed within 16 time base units of the true ranging marker
+   * - ``acq_peak_*``
+     - The detected peak index of a noise-free frame with an integer delay falls exactly on the matched filter output of the pulse centre, modulo ``P``
    * - ``delay_step_*``
      - A one-sample delay of a noise-free frame moves the timestamp by exactly 64
    * - ``noise_only_timeout``, ``sfd_timeout``, ``false_sfd``, ``abort_in_search``
      - The error outcomes, with their report state
+   * - ``noise_floor_timeout``
+     - Faint noise (0.5 ADC steps rms), whose magnitudes are almost all zero, ends in the acquisition timeout because the pass mean is floored at 4
    * - ``drift_*``, ``multipath_*``, ``agc_*``
-     - Plus and minus 40 ppm with sample drift, also with noise (slips reported, timestamp within a sample), noisy multipath, and AGC steps
-   * - ``two_contexts``, ``rho_table``, ``secded_code``, ``pac_unit_exact_sums``
-     - Independent contexts, the growth table and SEC-DED masks against the published values, and exact sums through a gain step
+     - Plus and minus 40 ppm with sample drift, also with noise (slips reported, timestamp within a sample), noisy multipath, and AGC steps. ``agc_steps_sfd_high_snr`` is the SFD pattern 0, +1, 0, -1, +1, 0, 0, -1 at high SNR, where the AGC must freeze at the first erased pass
+   * - ``two_contexts``, ``rho_table``, ``secded_code``
+     - Independent contexts, and the growth table and SEC-DED masks against the published values
+   * - ``pac_unit_exact_sums``, ``pac_unit_peak_hold``
+     - The accumulator alone: exact sums through a gain step with the peak tap moving from ``P/4`` to the impulse once four symbols are committed, and an impulse outside the metric taps of ``P/4``, which leaves one committed symbol and freezes the AGC at pass 1
    * - ``speed_200_frames``
      - 200 frames of 60,000 samples in under 20 s
 
-The self-test programs ``TRK_CFG`` to 0x00010E21 and ``FP_CFG.PEAK_FRAC`` to 0x40, because the reset values let the tracking loop ring on clean frames and let the leading edge lock onto the first side lobe of the pulse.
+The self-test runs on the register reset values, apart from the frame description (``FRAME``, ``SFD_PATTERN``, ``CODE*``, ``RECIP_P``), ``FE_DC.DC_EN``, ``AGC_CFG.AGC_EN`` and ``SFD_CFG.TIMEOUT``. It sets the timeout to the preamble symbols plus the SFD length of each frame, because the reset value of 44 passes is too short for its 64-symbol preambles. Tests of an error outcome also set ``ACQ_TIMEOUT`` or ``SFD_CFG``.
 
 Limits
 ------
 
 - CIR RAM errors are not modelled. The model never reports ``TRN_ERR_RAM`` or corrected words, so a test that plants errors must expect those fields itself.
-- Results that the specification ties to cycles rather than to sample indices are modelled from the pin cycles without the pipeline latency: the acquisition timeout, the state in which an abort ends the attempt, and gain steps counted up to the outcome cycle. Keep tests several tens of cycles away from these boundaries.
+- Results that the specification ties to cycles rather than to sample indices are modelled from the pin cycles without the pipeline latency: the acquisition timeout, the state in which an abort ends the attempt, whether the carrier word of report word 3 was captured before an abort, and gain steps counted up to the outcome cycle. Keep tests several tens of cycles away from these boundaries.
 - The window CIR is the committed set at the end of the last attempt that committed a pass.
+- The model never drops a gain tag. The accumulator holds four waiting tags and drops the oldest for a fifth, which only AGC settings outside the specification can cause.

@@ -235,10 +235,16 @@ void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
   }
   a->pass_sum += sum;
   if (a->pass_max_valid == 0 || window > a->pass_max) {
+    int oldest = 0;
     a->pass_max_valid = 1;
     a->pass_max = window;
     a->pass_max_position = position;
     a->pass_max_index = n;
+
+    /* Pick the largest single sum of the window, the oldest on a tie */
+    for (i = 1; i < a->window; i++)
+      if (a->window_ring[i] >= a->window_ring[oldest]) oldest = i;
+    a->pass_max_offset = oldest;
   }
   if (position != period - 1) return;
 
@@ -250,7 +256,8 @@ void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
     int crosses = 0;
     if (pass >= 2) {
       uint64_t rho = (uint64_t)(pass > 32 ? 1024 : a->rho[pass]);
-      uint64_t m = (a->prev_sum * (uint64_t)c->recip_p) >> 24;
+      uint64_t mean = (a->prev_sum * (uint64_t)c->recip_p) >> 24;
+      uint64_t m = mean < TRN_ACQ_MEAN_FLOOR ? TRN_ACQ_MEAN_FLOOR : mean;
       uint64_t g = (uint64_t)c->acq_thr * (uint64_t)a->window * rho;
       uint64_t t = (m * g) >> 18;
       a->threshold = t;
@@ -271,7 +278,7 @@ void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
     a->prev_sum = a->pass_sum;
     if (a->confirm >= c->acq_confirm + 1) {
       a->detected = 1;
-      a->peak_index = a->pass_max_index - a->window / 2;
+      a->peak_index = a->pass_max_index - a->pass_max_offset;
       a->detect_index = n;
       ctx->trace[TRN_TRACE_DETECT_INDEX] = n;
       ctx->trace[TRN_TRACE_PEAK_INDEX] = a->peak_index;

@@ -17,6 +17,8 @@
 #define TRN_AGC_LAT 6
 #define TRN_EVENT_LEAD 384
 #define TRN_NCO_LEAD 768
+#define TRN_ACQ_MEAN_FLOOR 4
+#define TRN_PAC_PEAK_SYMBOLS 4
 #define TRN_TIME_RING 16384
 #define TRN_X_RING 2048
 
@@ -186,6 +188,7 @@ typedef struct {
   int pass_max_valid;
   uint64_t pass_max;
   int pass_max_position;
+  int pass_max_offset;
   int64_t pass_max_index;
   uint64_t pass_sum;
   uint64_t prev_sum;

@@ -85,6 +85,8 @@ void trn_pac_arm(trn_ctx *ctx) {
   memcpy(p->cir_q, keep_q, sizeof(keep_q));
   p->mode = TRN_PAC_SEARCH;
   p->scale = TRN_UNITY;
+  p->peak_tap = ctx->cfg.period / 4;
+  ctx->trace[TRN_TRACE_PEAK_TAP] = p->peak_tap;
 }
 
 int trn_pac_wants(trn_ctx *ctx, int64_t n) {
@@ -203,7 +205,11 @@ static void trn_pac_commit(trn_ctx *ctx, int count_symbol) {
     p->slips--;
     p->slip_pending = 0;
   }
-  p->peak_tap = trn_pac_peak(p->cir_i, p->cir_q, period);
+
+  /* Keep the acquisition peak until four symbols are committed */
+  p->peak_tap = p->commits < TRN_PAC_PEAK_SYMBOLS
+                    ? period / 4
+                    : trn_pac_peak(p->cir_i, p->cir_q, period);
   if (p->pass_saturated) p->saturated = 1;
   p->committed_in_attempt = 1;
   ctx->trace[TRN_TRACE_COMMITS] = p->commits;
@@ -365,7 +371,7 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
 
   /* Track, freeze and commit */
   if (had_reference && !erased && d != 0) trn_pac_track(ctx, d, event_index);
-  if (!p->freeze_sent && had_reference && !erased && d != 1) {
+  if (!p->freeze_sent && had_reference && (erased || d != 1)) {
     p->freeze_sent = 1;
     trn_fe_freeze(ctx, event_index);
   }

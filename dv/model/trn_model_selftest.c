@@ -167,8 +167,10 @@ static void program(trn_ctx *ctx, const frame_cfg *c) {
   trn_set_reg(ctx, 0x06C, (unsigned)lround(16777216.0 / period));
   trn_set_reg(ctx, 0x040, c->dc ? 0xA1u : 0xA0u);
   trn_set_reg(ctx, 0x048, c->agc ? 0x001001A1u : 0x001001A0u);
-  trn_set_reg(ctx, 0x058, 0x00010E21u);
-  trn_set_reg(ctx, 0x078, 0x00404040u);
+
+  /* Size the SFD timeout to the preamble, keep the other reset values */
+  trn_set_reg(ctx, 0x070,
+              0x2000u | (unsigned)(c->symbols + (c->sfd16 ? 16 : 8)));
 }
 
 typedef struct {
@@ -360,6 +362,59 @@ static void test_noise_only(void) {
   trn_free(ctx);
 }
 
+/* Faint noise whose magnitudes are mostly zero never detects */
+static void test_noise_floor(void) {
+  frame_cfg c;
+  frame f;
+  run_result r;
+  trn_ctx *ctx = trn_new();
+  char detail[128];
+  default_frame(&c, 31, 0, 6u);
+  c.symbols = 0;
+  c.amplitude = 0.0;
+  c.noise = 0.5;
+  make_frame(&c, &f, 20000);
+  program(ctx, &c);
+  trn_set_reg(ctx, 0x068, 16);
+  run_frame(ctx, &c, &f, 0, &r, 16);
+  snprintf(detail, sizeof(detail), "done=%d code=%u", r.done,
+           r.words[0] & 0xF);
+  check(r.done && (r.words[0] & 0xF) == 1, "noise_floor_timeout", detail);
+  free(f.x_i);
+  free(f.x_q);
+  trn_free(ctx);
+}
+
+/* The peak index is the output of the largest single sum */
+static void test_acq_peak(int length, int s16, double delay) {
+  frame_cfg c;
+  frame f;
+  run_result r;
+  trn_ctx *ctx = trn_new();
+  char name[64];
+  char detail[256];
+  int spread = s16 ? 16 : 4;
+  int64_t period = 2 * length * spread;
+  int64_t expect = ((int64_t)delay + 2 * (length - 1) * spread) % period;
+  int64_t got;
+  int total;
+
+  default_frame(&c, length, s16, 3u + (unsigned)length);
+  c.delay = delay;
+  total = (int)delay + (c.symbols + 8) * 2 * length * spread + 20000;
+  make_frame(&c, &f, total);
+  program(ctx, &c);
+  run_frame(ctx, &c, &f, 0, &r, 16);
+  got = trn_trace(ctx, TRN_TRACE_PEAK_INDEX) % period;
+  snprintf(name, sizeof(name), "acq_peak_L%d_S%d", length, spread);
+  snprintf(detail, sizeof(detail), "code=%u peak=%lld position=%lld expect=%lld",
+           r.words[0] & 0xF, (long long)trn_trace(ctx, TRN_TRACE_PEAK_INDEX),
+           (long long)got, (long long)expect);
+  check(r.done && (r.words[0] & 0xF) == 0 && got == expect, name, detail);
+  free(f.x_i);
+  free(f.x_q);
+  trn_free(ctx);
+}
 
 /* Run one frame in a fresh context and return the report */
 static void run_case(frame_cfg *c, int extra_cycles, uint32_t reg_addr,
@@ -662,7 +717,7 @@ static void test_secded(void) {
 }
 
 /* The accumulator alone forms exact sums and applies a gain ratio */
-static void test_pac_unit(void) {
+static void test_pac_unit(int impulse_tap) {
   static const int pattern[8] = {0, 1, 0, -1, 1, 0, 0, -1};
   trn_ctx *ctx = trn_new();
   int period = 2 * 16 * 4;
@@ -689,7 +744,7 @@ static void test_pac_unit(void) {
   trn_unit_pac_coh_start(ctx, origin);
   trn_unit_pac_tag(ctx, tag, ratio);
 
-  /* Drive passes of an impulse at tap 40, scaled after the tag */
+  /* Drive passes of one impulse, scaled after the tag */
   for (n = period; n < origin + (int64_t)(preamble + 12) * period; n++) {
     int64_t pass = (n - origin) / period;
     int t = (int)((n - origin) % period);
@@ -697,7 +752,7 @@ static void test_pac_unit(void) {
     int sign = 1;
     if (n >= origin && pass < preamble + 8) {
       if (pass >= preamble) sign = pattern[pass - preamble];
-      if (t == 40) value = sign * (n >= tag ? scaled : amplitude);
+      if (t == impulse_tap) value = sign * (n >= tag ? scaled : amplitude);
     }
     trn_unit_pac_output(ctx, n, value, 0, 0, (uint64_t)n * 64u);
     if (trn_unit_pac_query(ctx, TRN_UNIT_DONE) || trn_unit_pac_query(ctx, TRN_UNIT_ERROR))
@@ -708,18 +763,63 @@ static void test_pac_unit(void) {
   committed_after = preamble - passes_before - 2 + 2;
   expect_i = (((int64_t)passes_before * amplitude) * ratio + 8192) >> 14;
   expect_i += (int64_t)committed_after * scaled;
-  got = trn_unit_pac_tap(ctx, 40, 0);
+  got = trn_unit_pac_tap(ctx, impulse_tap, 0);
   snprintf(detail, sizeof(detail),
-           "done=%lld error=%lld symbols=%lld tap=%lld expect=%lld sfd_index=%lld",
-           (long long)trn_unit_pac_query(ctx, TRN_UNIT_DONE),
+           "tap=%d done=%lld error=%lld symbols=%lld peak=%lld value=%lld "
+           "expect=%lld sfd_index=%lld",
+           impulse_tap, (long long)trn_unit_pac_query(ctx, TRN_UNIT_DONE),
            (long long)trn_unit_pac_query(ctx, TRN_UNIT_ERROR),
-           (long long)trn_unit_pac_query(ctx, TRN_UNIT_SYMBOLS), (long long)got,
-           (long long)expect_i,
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_SYMBOLS),
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_PEAK_TAP),
+           (long long)got, (long long)expect_i,
            (long long)trn_unit_pac_query(ctx, TRN_UNIT_SFD_INDEX));
   check(trn_unit_pac_query(ctx, TRN_UNIT_DONE) == 1 && got == expect_i &&
+            trn_unit_pac_query(ctx, TRN_UNIT_PEAK_TAP) == impulse_tap &&
             trn_unit_pac_query(ctx, TRN_UNIT_SFD_INDEX) ==
                 origin + (int64_t)(preamble + 7) * period,
         "pac_unit_exact_sums", detail);
+  trn_free(ctx);
+}
+
+/* The metric stays on tap P/4 until four symbols are committed */
+static void test_pac_peak_hold(void) {
+  trn_ctx *ctx = trn_new();
+  int period = 2 * 16 * 4;
+  int64_t origin = 5 * period + 32;
+  int passes = 6;
+  int64_t n;
+  char detail[256];
+  int64_t symbols;
+  int64_t peak;
+  int64_t tracks;
+  int64_t armed_peak;
+
+  trn_set_reg(ctx, 0x014, 16u | (8u << 16));
+  trn_unit_pac_arm(ctx);
+  armed_peak = trn_unit_pac_query(ctx, TRN_UNIT_PEAK_TAP);
+  trn_unit_pac_coh_start(ctx, origin);
+
+  /* Drive an impulse at tap 40, outside the metric taps of P/4 */
+  for (n = period; n < origin + (int64_t)passes * period; n++) {
+    int t = (int)((n - origin) % period);
+    int value = (n >= origin && t == 40) ? 300 : 0;
+    trn_unit_pac_output(ctx, n, value, 0, 0, (uint64_t)n * 64u);
+  }
+  symbols = trn_unit_pac_query(ctx, TRN_UNIT_SYMBOLS);
+  peak = trn_unit_pac_query(ctx, TRN_UNIT_PEAK_TAP);
+  tracks = trn_unit_pac_query(ctx, TRN_UNIT_TRACK_COUNT);
+  snprintf(detail, sizeof(detail),
+           "passes=%lld symbols=%lld armed_peak=%lld peak=%lld tracks=%lld "
+           "freeze=%lld",
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_PASSES),
+           (long long)symbols, (long long)armed_peak, (long long)peak,
+           (long long)tracks,
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_FREEZE_INDEX));
+  check(trn_unit_pac_query(ctx, TRN_UNIT_PASSES) == passes && symbols == 1 &&
+            armed_peak == period / 4 && peak == period / 4 && tracks == 0 &&
+            trn_unit_pac_query(ctx, TRN_UNIT_FREEZE_INDEX) ==
+                origin + 2 * (int64_t)period + 384,
+        "pac_unit_peak_hold", detail);
   trn_free(ctx);
 }
 
@@ -740,6 +840,10 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 4)) test_clean(31, 1, 2000.75, 0.0);
   if (selected(argc, argv, 5)) test_clean(63, 0, 3000.0, 2e-5);
   if (selected(argc, argv, 6)) test_clean(63, 0, 3000.0, -2e-5);
+  printf("model self-test: detection peak\n");
+  if (selected(argc, argv, 28)) test_acq_peak(31, 0, 3001.0);
+  if (selected(argc, argv, 29)) test_acq_peak(127, 0, 4002.0);
+  if (selected(argc, argv, 30)) test_acq_peak(31, 1, 2003.0);
   printf("model self-test: one-sample delay\n");
   if (selected(argc, argv, 7)) test_delay_step(63, 0, 0.0, 0);
   if (selected(argc, argv, 8)) test_delay_step(31, 1, 1e-5, 0);
@@ -747,6 +851,7 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 25)) test_drift_noise(40.0, 6.0, 32);
   printf("model self-test: noise only\n");
   if (selected(argc, argv, 9)) test_noise_only();
+  if (selected(argc, argv, 27)) test_noise_floor();
   printf("model self-test: errors and abort\n");
   if (selected(argc, argv, 10)) test_sfd_timeout();
   if (selected(argc, argv, 11)) test_false_sfd();
@@ -763,7 +868,8 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 19)) test_rho();
   if (selected(argc, argv, 20)) test_speed();
   if (selected(argc, argv, 22)) test_secded();
-  if (selected(argc, argv, 23)) test_pac_unit();
+  if (selected(argc, argv, 23)) test_pac_unit(33);
+  if (selected(argc, argv, 26)) test_pac_peak_hold();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
