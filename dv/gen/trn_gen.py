@@ -1,0 +1,402 @@
+#!/usr/bin/env python3
+"""Trnava-UWB frame generator."""
+
+import argparse
+import copy
+import json
+import os
+import sys
+
+import numpy as np
+from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
+
+CHIP_RATE = 499.2e6
+SAMPLE_RATE = 2 * CHIP_RATE
+CARRIER = 7.9872e9
+SAMPLES_PER_CHIP = 2
+GAP_CHIPS = 512
+STS_SPACING = 8
+PULSE_ROLLOFF = 0.5
+PULSE_SPAN = 16
+STIM_SCALE = 256
+STIM_LIMIT = 32767
+
+TERN_BITS = {0: 0b00, 1: 0b01, -1: 0b11}
+
+
+# Pulse and codes
+
+def raised_cosine(t):
+    """Raised-cosine pulse of one chip period (two samples), peak one at t = 0."""
+    x = np.asarray(t, dtype=np.float64) / SAMPLES_PER_CHIP
+    denominator = 1.0 - (2.0 * PULSE_ROLLOFF * x) ** 2
+    singular = np.abs(denominator) < 1e-9
+    safe = np.where(singular, 1.0, denominator)
+    value = np.sinc(x) * np.cos(np.pi * PULSE_ROLLOFF * x) / safe
+    limit = (np.pi / 4) * np.sinc(1.0 / (2.0 * PULSE_ROLLOFF))
+    value = np.where(singular, limit, value)
+    return np.where(np.abs(t) <= PULSE_SPAN, value, 0.0)
+
+
+def m_sequence(length):
+    """Binary maximal-length sequence as +1/-1 chips for length 15, 31, 63 or 127."""
+    taps = {15: (4, 3), 31: (5, 3), 63: (6, 5), 127: (7, 6)}
+    order, second = taps[length]
+    state = [1] * order
+    chips = []
+    for _ in range(length):
+        chips.append(1 if state[-1] else -1)
+        feedback = state[order - 1] ^ state[second - 1]
+        state = [feedback] + state[:-1]
+    return chips
+
+
+def make_code(spec, rng):
+    """Ternary code from a case entry: a list, an m-sequence or a seeded random code."""
+    if isinstance(spec, list):
+        return [int(c) for c in spec]
+    kind = spec.get("kind", "mseq")
+    length = int(spec["length"])
+    if kind == "mseq":
+        return m_sequence(length)
+    if kind == "random":
+        zero_fraction = float(spec.get("zeros", 0.25))
+        code = rng.choice([-1, 1], size=length)
+        code[rng.random(length) < zero_fraction] = 0
+        if not np.any(code):
+            code[0] = 1
+        return [int(c) for c in code]
+    raise ValueError("unknown code kind " + kind)
+
+
+# STS polarities and payload bits
+
+def sts_polarities(key, counter, blocks):
+    """Pulse polarities of the STS, +1 for a bit of one and -1 for a bit of zero."""
+    cipher = Cipher(algorithms.AES(bytes(key)), modes.ECB())
+    encryptor = cipher.encryptor()
+    start = int.from_bytes(bytes(counter), "big")
+    polarity = []
+    for block in range(blocks):
+        plain = ((start + block) % (1 << 128)).to_bytes(16, "big")
+        cipher_block = encryptor.update(plain)
+        for i in range(128):
+            bit = (cipher_block[i // 8] >> (7 - (i % 8))) & 1
+            polarity.append(1 if bit else -1)
+    return polarity
+
+
+def crc16_ccitt(octets):
+    crc = 0xFFFF
+    for octet in octets:
+        crc ^= octet << 8
+        for _ in range(8):
+            crc = ((crc << 1) ^ 0x1021) if crc & 0x8000 else (crc << 1)
+            crc &= 0xFFFF
+    return crc
+
+
+def payload_coded_bits(data):
+    """Coded bits of a payload: length, data, CRC and tail through the K=7 code."""
+    octets = [len(data)] + list(data)
+    crc = crc16_ccitt(octets)
+    octets += [crc >> 8, crc & 0xFF]
+    bits = []
+    for octet in octets:
+        bits += [(octet >> (7 - b)) & 1 for b in range(8)]
+    bits += [0] * 6
+    register = 0
+    coded = []
+    for bit in bits:
+        register = ((register >> 1) | (bit << 6)) & 0x7F
+        coded.append(bin(register & 0o133).count("1") & 1)
+        coded.append(bin(register & 0o171).count("1") & 1)
+    return coded
+
+
+# Frame layout in chips
+
+def frame_pulses(frame, rng):
+    """Chip positions and polarities of every pulse of one frame, and the marker chip."""
+    code = make_code(frame["code"], rng)
+    length = len(code)
+    spread = int(frame.get("S", 4))
+    symbol_chips = length * spread
+    preamble = int(frame["preamble"])
+    sfd = [int(v) for v in frame.get("sfd", [0, 1, 0, -1, 1, 0, 0, -1])]
+    code_chips = np.arange(length) * spread
+    code_array = np.array(code, dtype=np.float64)
+
+    chips = []
+    polarity = []
+
+    # Preamble and SFD symbols
+    symbols = [1] * preamble + sfd + [int(v) for v in frame.get("post", [])]
+    for number, value in enumerate(symbols):
+        if value == 0:
+            continue
+        chips.append(number * symbol_chips + code_chips)
+        polarity.append(value * code_array)
+
+    marker_chip = len(symbols) * symbol_chips + GAP_CHIPS
+
+    # STS pulses
+    blocks = int(frame.get("sts_blocks", 0))
+    if blocks:
+        sts = sts_polarities(frame["key"], frame["counter"], blocks)
+        chips.append(marker_chip + STS_SPACING * np.arange(len(sts)))
+        polarity.append(np.array(sts, dtype=np.float64))
+
+    # Payload bursts
+    end_chip = marker_chip + STS_SPACING * 128 * blocks
+    if frame.get("payload") is not None and blocks:
+        burst = int(frame.get("burst", 1))
+        coded = payload_coded_bits(frame["payload"])
+        start = end_chip + GAP_CHIPS
+        pulse = np.arange(len(coded) * burst)
+        chips.append(start + STS_SPACING * pulse)
+        bits = np.repeat(np.array(coded), burst)
+        polarity.append(np.where(bits == 0, 1.0, -1.0))
+        end_chip = start + STS_SPACING * len(pulse)
+
+    layout = {
+        "code": code,
+        "L": length,
+        "S": spread,
+        "P": 2 * symbol_chips,
+        "sfd": sfd,
+        "marker_chip": int(marker_chip),
+        "end_chip": int(end_chip),
+        "nonzero": int(np.count_nonzero(code_array)),
+    }
+    return np.concatenate(chips), np.concatenate(polarity), layout
+
+
+# Channel
+
+def channel_paths(spec, rng):
+    """Path delays in samples (first path at zero) and complex gains."""
+    if spec is None:
+        return np.array([0.0]), np.array([1.0 + 0j])
+    if "paths" in spec:
+        delays = np.array([float(p[0]) for p in spec["paths"]])
+        gains = np.array([float(p[1]) * np.exp(1j * np.deg2rad(float(p[2]) if len(p) > 2 else 0.0))
+                          for p in spec["paths"]])
+        return delays - delays.min(), gains
+    count = int(spec.get("count", 5))
+    decay = float(spec.get("decay", 8.0))
+    first_db = float(spec.get("first_db", -3.0))
+    span = spec.get("excess", [2.0, 30.0])
+    excess = np.sort(rng.uniform(span[0], span[1], count))
+    power = 10 ** (first_db / 10) * np.exp(-excess / decay)
+    rayleigh = (rng.normal(size=count) + 1j * rng.normal(size=count)) / np.sqrt(2)
+    delays = np.concatenate([[0.0], excess])
+    gains = np.concatenate([[np.exp(2j * np.pi * rng.random())], np.sqrt(power) * rayleigh])
+    return delays, gains
+
+
+def pulse_energy(offset):
+    grid = np.arange(-PULSE_SPAN - 2, PULSE_SPAN + 3) - offset
+    return float(np.sum(raised_cosine(grid) ** 2))
+
+
+def render(chips, polarity, delays, gains, start, ppm, length, phase0):
+    """Received baseband samples of the pulses, with carrier offset and clock drift."""
+    out = np.zeros(length, dtype=np.complex128)
+    drift = 1.0 + ppm * 1e-6
+    centres = start + SAMPLES_PER_CHIP * chips / drift
+    offsets = np.arange(-PULSE_SPAN - 1, PULSE_SPAN + 2)
+    for delay, gain in zip(delays, gains):
+        position = centres + delay
+        base = np.floor(position).astype(np.int64)
+        for offset in offsets:
+            index = base + offset
+            keep = (index >= 0) & (index < length)
+            value = polarity[keep] * raised_cosine(index[keep] - position[keep])
+            np.add.at(out, index[keep], gain * value)
+    rotation = 2 * np.pi * ppm * 1e-6 * CARRIER / SAMPLE_RATE
+    return out * np.exp(1j * (phase0 + rotation * (np.arange(length) - start)))
+
+
+# Segment of one attempt
+
+def build_segment(seg, seed):
+    """Analog samples of one attempt window and the truth that goes with them."""
+    rng = np.random.default_rng(seed)
+    delay = float(seg.get("delay", 0.0))
+    noise_rms = float(seg.get("noise_rms", 0.0))
+    frame = seg.get("frame")
+    truth = {"seed": seed, "delay": delay}
+
+    if frame is None:
+        length = int(seg["length"])
+        samples = np.zeros(length, dtype=np.complex128)
+        truth["frame"] = False
+    else:
+        chips, polarity, layout = frame_pulses(frame, rng)
+        ppm = float(frame.get("ppm", 0.0))
+        delays, gains = channel_paths(frame.get("channel"), rng)
+        strongest = int(np.argmax(np.abs(gains)))
+        tail = int(seg.get("tail", 3 * layout["P"]))
+        length = int(np.ceil(delay + SAMPLES_PER_CHIP * layout["end_chip"] * 1.001)) + tail
+        if "length" in seg:
+            length = int(seg["length"])
+        phase0 = 2 * np.pi * rng.random() if frame.get("random_phase", True) else 0.0
+        clean = render(chips, polarity, delays, gains, delay, ppm, length, phase0)
+
+        # Response of the channel on the sample grid near the first path
+        grid = np.arange(-8, 48)
+        fraction = delay - np.floor(delay)
+        response = np.zeros(len(grid), dtype=np.complex128)
+        for path_delay, gain in zip(delays, gains):
+            response += gain * raised_cosine(grid - fraction - path_delay)
+        response_peak = float(np.max(np.abs(response)))
+
+        # Signal level and noise from the case's target
+        symbols = int(frame["preamble"])
+        nonzero = layout["nonzero"]
+        amplitude = float(seg.get("amplitude", 8.0))
+        if "acc_snr_db" in seg:
+            energy = abs(gains[strongest]) ** 2 * nonzero * pulse_energy(fraction + delays[strongest])
+            amplitude = noise_rms * np.sqrt(10 ** (seg["acc_snr_db"] / 10) / (symbols * energy))
+        elif "pnr_db" in seg:
+            amplitude = noise_rms * np.sqrt(10 ** (seg["pnr_db"] / 10) / (symbols * nonzero)) / response_peak
+        samples = amplitude * clean
+
+        marker = delay + SAMPLES_PER_CHIP * layout["marker_chip"] / (1.0 + ppm * 1e-6)
+        truth.update({
+            "frame": True,
+            "L": layout["L"],
+            "S": layout["S"],
+            "P": layout["P"],
+            "code": layout["code"],
+            "sfd": layout["sfd"],
+            "preamble": symbols,
+            "ppm": ppm,
+            "amplitude": amplitude,
+            "paths": [[float(d), float(abs(g)), float(np.angle(g))] for d, g in zip(delays, gains)],
+            "first_path": delay,
+            "marker": marker,
+            "marker_chip": layout["marker_chip"],
+            "end_sample": delay + SAMPLES_PER_CHIP * layout["end_chip"] / (1.0 + ppm * 1e-6),
+        })
+
+    # Noise and level steps
+    if noise_rms > 0:
+        noise = rng.normal(size=(2, length)) * (noise_rms / np.sqrt(2))
+        samples = samples + noise[0] + 1j * noise[1]
+    for position, step_db in seg.get("level_steps", []):
+        samples[int(position):] *= 10 ** (float(step_db) / 20)
+
+    length += (-length) % 3
+    samples = np.concatenate([samples, np.zeros(length - len(samples))])
+    truth["length"] = length
+    truth["noise_rms"] = noise_rms
+    return samples, truth
+
+
+# Register image
+
+def ternary_field(values):
+    word = 0
+    for i, value in enumerate(values):
+        word |= TERN_BITS[int(value)] << (2 * i)
+    return word
+
+
+def frame_registers(frame, truth):
+    """Configuration registers that describe the frame."""
+    regs = {}
+    length = truth["L"]
+    spread = truth["S"]
+    sfd = truth["sfd"]
+    blocks = int(frame.get("sts_blocks", 8))
+    burst = int(frame.get("burst", 1))
+    regs[0x014] = (length | ((spread == 16) << 8) | ((len(sfd) == 16) << 9) | ((blocks & 0x3F) << 16)
+                   | ((frame.get("payload") is not None) << 24) | ((burst.bit_length() - 1) << 25))
+    regs[0x018] = ternary_field(sfd)
+    code = truth["code"]
+    for register in range(8):
+        regs[0x020 + 4 * register] = ternary_field(code[16 * register:16 * register + 16])
+    regs[0x06C] = int(round(2 ** 24 / truth["P"]))
+    if "key" in frame:
+        for n in range(4):
+            regs[0x090 + 4 * n] = int.from_bytes(bytes(frame["key"][4 * n:4 * n + 4]), "big")
+            regs[0x0A0 + 4 * n] = int.from_bytes(bytes(frame["counter"][4 * n:4 * n + 4]), "big")
+    return regs
+
+
+def to_stim(samples):
+    scaled = np.round(np.stack([samples.real, samples.imag], axis=1) * STIM_SCALE)
+    if np.any(np.abs(scaled) > STIM_LIMIT):
+        raise ValueError("analog samples exceed the stimulus full scale")
+    return scaled.astype("<i2")
+
+
+# Case expansion
+
+def expand_segments(case):
+    """Unroll repeat, sweep and random fields of the segment list."""
+    rng = np.random.default_rng(int(case.get("seed", 1)) + 7)
+    segments = []
+    for entry in case["segments"]:
+        repeat = int(entry.get("repeat", 1))
+        sweep = entry.get("sweep", {})
+        sweep_key = next(iter(sweep), None)
+        for number_in_group in range(repeat):
+            base = copy.deepcopy({k: v for k, v in entry.items() if k not in ("repeat", "sweep", "random")})
+            for key, (low, high) in entry.get("random", {}).items():
+                value = float(rng.uniform(low, high))
+                target = base["frame"] if key in ("ppm",) else base
+                target[key] = value
+            if "frame" in base and base["frame"] is not None:
+                base["frame"].setdefault("key", [int(b) for b in rng.integers(0, 256, 16)])
+                base["frame"].setdefault("counter", [int(b) for b in rng.integers(0, 256, 16)])
+            group_seed = int(rng.integers(1, 2 ** 31))
+            values = sweep[sweep_key] if sweep_key else [None]
+            for value in values:
+                segment = copy.deepcopy(base)
+                segment["group_seed"] = group_seed
+                segment["group"] = len(segments) if value is None else number_in_group
+                if sweep_key:
+                    segment[sweep_key] = value
+                segments.append(segment)
+    return segments
+
+
+def generate(case, outdir):
+    """Write stim.bin and truth.json for every segment of a case."""
+    os.makedirs(outdir, exist_ok=True)
+    chunks = []
+    truths = []
+    offset = 0
+    for number, segment in enumerate(expand_segments(case)):
+        samples, truth = build_segment(segment, segment["group_seed"])
+        truth["offset"] = offset
+        truth["segment"] = number
+        truth["group"] = segment.get("group")
+        truth["expect"] = segment.get("expect")
+        if truth["frame"]:
+            truth["regs"] = {str(a): v for a, v in frame_registers(segment["frame"], truth).items()}
+        chunks.append(to_stim(samples))
+        truths.append(truth)
+        offset += truth["length"]
+        print("segment %d: %d samples, frame %s" % (number, truth["length"], truth["frame"]), flush=True)
+    np.concatenate(chunks).tofile(os.path.join(outdir, "stim.bin"))
+    with open(os.path.join(outdir, "truth.json"), "w") as handle:
+        json.dump(truths, handle, indent=1)
+    return truths
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Generate the stimulus and truth of a test case")
+    parser.add_argument("case")
+    parser.add_argument("outdir")
+    args = parser.parse_args()
+    with open(args.case) as handle:
+        case = json.load(handle)
+    generate(case, args.outdir)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,44 @@
+# Top-level testbench build and runs
+
+ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+BUILD ?= $(ROOT)/build
+OUT := $(BUILD)/tb
+MODEL := $(BUILD)/model
+PYTHON ?= $(shell test -x $(BUILD)/venv/bin/python3 && echo $(BUILD)/venv/bin/python3 || echo python3)
+SIM := $(OUT)/obj/Vtrn_tb
+
+TB_SOURCES := $(ROOT)/dv/tb/trn_rx_port_checker.sv $(wildcard $(ROOT)/dv/checkers/*.sv) $(ROOT)/dv/tb/trn_tb_top.sv
+TB_HEADERS := $(ROOT)/dv/tb/trn_tb_inject.svh $(ROOT)/dv/model/trn_model_dpi.svh
+RTL_DEPS := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*.v $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.f $(ROOT)/rtl/include/*.vh)
+
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 \
+	--x-assign unique --x-initial unique --timescale 1ns/1ps --top-module trn_tb_top \
+	-CFLAGS -O1 -I$(ROOT)/rtl/include -I$(ROOT)/dv/model -I$(ROOT)/dv/tb \
+	-LDFLAGS "-L$(MODEL) -ltrn_model -Wl,-rpath,$(MODEL)"
+
+.PHONY: build ci measure-acq measure-timing measure
+
+build: $(SIM)
+
+$(MODEL)/libtrn_model.so: $(wildcard $(ROOT)/dv/model/*.c $(ROOT)/dv/model/*.h)
+	@sh $(ROOT)/dv/model/build.sh
+
+$(SIM): $(TB_SOURCES) $(TB_HEADERS) $(RTL_DEPS) $(MODEL)/libtrn_model.so
+	@echo "tb: building the top-level testbench in $(OUT)"
+	@mkdir -p $(OUT)
+	@cd $(ROOT) && verilator $(VERILATOR_FLAGS) --Mdir $(OUT)/obj -o Vtrn_tb \
+		-f rtl/trn_rx_sim.f $(TB_SOURCES) > $(OUT)/build.log 2>&1 \
+		|| { tail -40 $(OUT)/build.log; echo "tb: build failed, see $(OUT)/build.log"; exit 1; }
+	@echo "tb: build done"
+
+ci: build
+	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set ci
+
+measure-acq: build
+	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-acq
+
+measure-timing: build
+	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-timing
+
+measure: build
+	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-acq,measure-timing --jobs 2

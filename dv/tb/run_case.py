@@ -1,0 +1,428 @@
+#!/usr/bin/env python3
+"""Run top-level test cases: generate, simulate, judge."""
+
+import argparse
+import concurrent.futures
+import glob
+import json
+import math
+import os
+import re
+import subprocess
+import sys
+import threading
+import time
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.join(ROOT, "dv", "gen"))
+
+import trn_gen  # noqa: E402
+
+BUILD = os.environ.get("BUILD", os.path.join(ROOT, "build"))
+SIM = os.environ.get("TRN_TB_SIM", os.path.join(BUILD, "tb", "obj", "Vtrn_tb"))
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
+TIME_UNIT_CM = 100 * 299792458.0 / (64 * trn_gen.SAMPLE_RATE)
+CODE_NAMES = {"OK": 0, "ACQ_TIMEOUT": 1, "SFD_TIMEOUT": 2, "FALSE_SFD": 3, "RAM": 4, "STS_QUALITY": 5,
+              "PATH_MISMATCH": 6, "LENGTH": 7, "CRC": 8, "CIR_HELD": 9, "ABORTED": 10}
+
+
+def register_map():
+    """Register addresses by name from the shared include file."""
+    regs = {}
+    with open(os.path.join(ROOT, "rtl", "include", "trn_regs.vh")) as handle:
+        for match in re.finditer(r"TRN_REG_(\w+)\s*=\s*14'h([0-9A-Fa-f]+)", handle.read()):
+            regs[match.group(1)] = int(match.group(2), 16)
+    for n in range(1, 8):
+        regs["CODE%d" % n] = regs["CODE0"] + 4 * n
+    for n in range(1, 4):
+        regs["STS_KEY%d" % n] = regs["STS_KEY0"] + 4 * n
+        regs["STS_COUNTER%d" % n] = regs["STS_COUNTER0"] + 4 * n
+    return regs
+
+
+def reset_values():
+    """Register reset values from the register table of the interface specification."""
+    with open(os.path.join(ROOT, "doc", "interface.rst")) as handle:
+        text = handle.read()
+    values = {}
+    pattern = r"\* - (0x[0-9A-Fa-f]{3})\n\s+- ``(\w+)``\n\s+- [^\n]+\n\s+- (0x[0-9A-Fa-f]{8})"
+    for match in re.finditer(pattern, text):
+        values[int(match.group(1), 16)] = int(match.group(3), 16)
+    return values
+
+
+REGS = register_map()
+RESET_VALUES = reset_values()
+PRINT_LOCK = threading.Lock()
+
+
+def number(value):
+    return int(value, 0) if isinstance(value, str) else int(value)
+
+
+def code_number(value):
+    return CODE_NAMES[value] if isinstance(value, str) else int(value)
+
+
+def generate(case, workdir):
+    """Generate stim.bin and truth.json, one segment per attempt."""
+    os.makedirs(workdir, exist_ok=True)
+    segments = trn_gen.expand_segments(case)
+    truths = []
+    chunks = []
+    offset = 0
+    import numpy as np
+    for index, segment in enumerate(segments):
+        seed = segment.get("group_seed", index + 1)
+        samples, truth = trn_gen.build_segment(segment, seed)
+        truth["offset"] = offset
+        truth["segment"] = index
+        truth["expect"] = segment.get("expect")
+        truth["group"] = segment.get("group")
+        if truth["frame"]:
+            regs = trn_gen.frame_registers(segment["frame"], truth)
+            truth["regs"] = {str(k): v for k, v in regs.items()}
+        chunks.append(trn_gen.to_stim(samples))
+        offset += truth["length"]
+        truths.append(truth)
+        if "keep_analog" in case:
+            np.save(os.path.join(workdir, "analog_%d.npy" % index), samples)
+    stim = np.concatenate(chunks)
+    stim.tofile(os.path.join(workdir, "stim.bin"))
+    with open(os.path.join(workdir, "truth.json"), "w") as handle:
+        json.dump(truths, handle, indent=1)
+    return truths
+
+
+# Testbench script
+
+def segment_words(truths, token):
+    index = int(token.split(":")[1])
+    return "%d %d" % (truths[index]["offset"], truths[index]["length"])
+
+
+def build_script(case, truths):
+    lines = []
+    tb = case.get("tb", {})
+    lines.append("tready %d" % int(tb.get("tready", 100)))
+    lines.append("pstrb_random %d" % int(tb.get("pstrb_random", 0)))
+    lines.append("idle_noise %d" % int(round(1000 * float(tb.get("idle_noise", 0.0)))))
+    image = dict(RESET_VALUES)
+    for addr, value in sorted(RESET_VALUES.items()):
+        lines.append("reset_value %d %d" % (addr, value))
+
+    def write(addr, value):
+        if image.get(addr) != value:
+            lines.append("write %d %d" % (addr, value))
+            image[addr] = value
+
+    # Common configuration
+    regs = case.get("regs", {})
+    for name, value in regs.items():
+        write(REGS[name], number(value))
+    timing = number(regs.get("AGC_TIMING", RESET_VALUES.get(REGS["AGC_TIMING"], 0)))
+    lines.append("settle %d" % ((timing >> 16) & 0xFF))
+    if "ctrl" in tb:
+        lines.append("ctrl %d" % number(tb["ctrl"]))
+
+    if "steps" in case:
+        for step in case["steps"]:
+            words = []
+            for token in step.split():
+                words.append(segment_words(truths, token) if token.startswith("seg:") else token)
+            step = " ".join(words)
+            if step.startswith("reset"):
+                image = dict(RESET_VALUES)
+            if step.startswith("frame_regs "):
+                truth = truths[int(step.split()[1])]
+                for addr, value in truth.get("regs", {}).items():
+                    if str(addr) not in [str(k) for k in regs]:
+                        write(int(addr), value)
+                continue
+            lines.append(step)
+    else:
+        for index, truth in enumerate(truths):
+            for addr, value in truth.get("regs", {}).items():
+                write(int(addr), value)
+            lines.append("arm %d %d" % (truth["offset"], truth["length"]))
+            timeout = int(case.get("report_timeout", 3 * truth["length"] // 3 + 200000))
+            lines.append("wait_reports %d %d" % (index + 1, timeout))
+            if case.get("cir") and expected_codes(truth) == [0]:
+                lines.append("check_cir")
+    lines.append("end")
+    return lines
+
+
+def expected_codes(truth):
+    expect = truth.get("expect") or {}
+    if "code" in expect:
+        codes = expect["code"]
+        return [code_number(c) for c in (codes if isinstance(codes, list) else [codes])]
+    return [0] if truth["frame"] else [1]
+
+
+# Simulation and log
+
+def run_sim(case, workdir, script):
+    path = os.path.join(workdir, "tb_script.txt")
+    with open(path, "w") as handle:
+        handle.write("\n".join(script) + "\n")
+    seed = number(case.get("seed", 1))
+    watchdog = int(case.get("tb", {}).get("watchdog", 4000000))
+    args = [SIM, "+script=" + path, "+stim=" + os.path.join(workdir, "stim.bin"), "+watchdog=%d" % watchdog,
+            "+verilator+rand+reset+2", "+verilator+seed+%d" % (seed % 1000000 + 1), "+trn_ram_seed=%d" % seed,
+            "+verilator+error+limit+1000"]
+    log_path = os.path.join(workdir, "sim.log")
+    start = time.time()
+    with open(log_path, "w") as log:
+        result = subprocess.run(args, stdout=log, stderr=subprocess.STDOUT, cwd=workdir)
+    with open(log_path) as handle:
+        text = handle.read()
+    return result.returncode, text, time.time() - start
+
+
+def parse_log(text):
+    reports = []
+    for match in re.finditer(r"^REPORT (\d+) cycle (\d+) code (\d+) state (\d+) words((?: [0-9a-f]{8})+)", text, re.M):
+        words = [int(w, 16) for w in match.group(5).split()]
+        reports.append({"cycle": int(match.group(2)), "code": int(match.group(3)), "state": int(match.group(4)),
+                        "words": words})
+    errors = re.findall(r"^(?:ERROR .*|%Error.*|.*Assertion failed.*)$", text, re.M)
+    done = re.search(r"^TB_DONE cycles (\d+) reports (\d+) errors (\d+)", text, re.M)
+    return reports, errors, done
+
+
+def timestamp(words):
+    return ((words[5] & 0xFF) << 32) | words[4]
+
+
+def arm_time(words):
+    return ((words[3] & 0xFF) << 32) | words[2]
+
+
+def wrap40(value):
+    value %= 1 << 40
+    return value - (1 << 40) if value >= 1 << 39 else value
+
+
+# Judgement
+
+def judge(case, truths, reports, log):
+    """Checks against the truth. Returns a list of failure strings and a list of figures."""
+    failures = []
+    figures = []
+    checks = case.get("checks", {})
+    default_flow = "steps" not in case
+
+    if default_flow and len(reports) != len(truths):
+        failures.append("%d reports for %d attempts" % (len(reports), len(truths)))
+    if "expect_reports" in case:
+        wanted = [code_number(c) for c in case["expect_reports"]]
+        got = [r["code"] for r in reports]
+        if got != wanted:
+            failures.append("report codes %s, expected %s" % (got, wanted))
+
+    errors_cm = []
+    by_group = {}
+    if default_flow:
+        for report, truth in zip(reports, truths):
+            codes = expected_codes(truth)
+            if checks.get("codes", True) and codes and report["code"] not in codes:
+                failures.append("segment %d: code %d, expected %s" % (truth["segment"], report["code"], codes))
+            if report["code"] != 0 or not truth["frame"] or (truth.get("expect") or {}).get("timestamp") is False:
+                continue
+            truth_ts = arm_time(report["words"]) + 64 * truth["marker"]
+            error = wrap40(timestamp(report["words"]) - int(math.floor(truth_ts))) - (truth_ts - math.floor(truth_ts))
+            errors_cm.append(error * TIME_UNIT_CM)
+            by_group.setdefault(truth.get("group"), []).append((truth["delay"], timestamp(report["words"]),
+                                                                 arm_time(report["words"])))
+
+    tolerance = checks.get("timestamp_cm")
+    if tolerance is not None:
+        worst = max((abs(e) for e in errors_cm), default=0.0)
+        figures.append("worst timestamp error %.2f cm over %d frames" % (worst, len(errors_cm)))
+        if worst > tolerance:
+            failures.append("timestamp error %.2f cm above %.2f cm" % (worst, tolerance))
+
+    if checks.get("one_sample"):
+        broken = 0
+        compared = 0
+        for group, entries in by_group.items():
+            entries.sort()
+            base_delay, base_ts, base_arm = entries[0]
+            for delay, ts, arm in entries[1:]:
+                compared += 1
+                moved = wrap40((ts - arm) - (base_ts - base_arm))
+                if moved != 64 * round(delay - base_delay):
+                    broken += 1
+                    if broken <= 5:
+                        failures.append("group %s: delay %+g moved the timestamp by %d" % (group, delay - base_delay,
+                                                                                           moved))
+        figures.append("one-sample property held on %d of %d delayed frames" % (compared - broken, compared))
+        if compared == 0:
+            failures.append("no frame pair to compare")
+
+    if "abort_max" in checks:
+        values = [int(v) for v in re.findall(r"^ABORT_IDLE (-?\d+)", log, re.M)]
+        figures.append("abort to idle %s cycles" % values)
+        if not values or max(values) > checks["abort_max"]:
+            failures.append("abort to idle %s, limit %d" % (values, checks["abort_max"]))
+        if "aborts" in checks and len(values) != checks["aborts"]:
+            failures.append("%d aborts measured, expected %d" % (len(values), checks["aborts"]))
+
+    if "rearm_max" in checks:
+        values = [int(v) for v in re.findall(r"^REARM (-?\d+)", log, re.M)]
+        figures.append("re-arm after the error report %s cycles" % values)
+        if not values or max(values) > checks["rearm_max"]:
+            failures.append("re-arm %s, limit %d" % (values, checks["rearm_max"]))
+        if "rearms" in checks and len(values) != checks["rearms"]:
+            failures.append("%d re-arms measured, expected %d" % (len(values), checks["rearms"]))
+
+    if "min_gain_steps" in checks:
+        for report, truth in zip(reports, truths):
+            steps = (report["words"][1] >> 8) & 0xFF
+            if report["code"] == 0 and steps < checks["min_gain_steps"]:
+                failures.append("segment %d: %d gain steps, the case needs %d" % (truth["segment"], steps,
+                                                                                  checks["min_gain_steps"]))
+
+    if checks.get("reset_access"):
+        if not re.search(r"^RESET_ACCESS", log, re.M):
+            failures.append("access after reset not completed")
+
+    if "detect" in checks:
+        figures += measure_detection(truths, reports, checks["detect"], failures)
+    if "timing" in checks:
+        figures += measure_timing(case, truths, reports, errors_cm, checks["timing"], failures)
+    return failures, figures
+
+
+def measure_detection(truths, reports, target, failures):
+    frames = [r for r, t in zip(reports, truths) if t["frame"]]
+    windows = [r for r, t in zip(reports, truths) if not t["frame"]]
+    detected = sum(1 for r in frames if r["code"] != CODE_NAMES["ACQ_TIMEOUT"])
+    false = sum(1 for r in windows if r["code"] != CODE_NAMES["ACQ_TIMEOUT"])
+    rate = 100.0 * detected / max(len(frames), 1)
+    false_rate = 100.0 * false / max(len(windows), 1)
+    if rate < target.get("min_detect", 99.0):
+        failures.append("detection %.1f%% below %.1f%%" % (rate, target.get("min_detect", 99.0)))
+    if false_rate > target.get("max_false", 1.0):
+        failures.append("false acquisition %.1f%% above %.1f%%" % (false_rate, target.get("max_false", 1.0)))
+    return ["detection %d of %d frames (%.1f%%)" % (detected, len(frames), rate),
+            "false acquisition %d of %d noise windows (%.1f%%)" % (false, len(windows), false_rate)]
+
+
+def measure_timing(case, truths, reports, errors_cm, target, failures):
+    import numpy as np
+    import trn_timing_model
+    figures = []
+    if not errors_cm:
+        failures.append("no timestamp to measure")
+        return figures
+    rms = float(np.sqrt(np.mean(np.square(errors_cm))))
+    figures.append("timestamp RMS error against truth %.2f cm over %d frames (mean %.2f cm)"
+                   % (rms, len(errors_cm), float(np.mean(errors_cm))))
+    if rms > target.get("max_rms_cm", 5.0):
+        failures.append("RMS error %.2f cm above %.2f cm" % (rms, target.get("max_rms_cm", 5.0)))
+    workdir = case["_workdir"]
+    differences = []
+    regs = {REGS[k]: number(v) for k, v in case.get("regs", {}).items()}
+    for index, (report, truth) in enumerate(zip(reports, truths)):
+        if report["code"] != 0 or not truth["frame"]:
+            continue
+        analog = np.load(os.path.join(workdir, "analog_%d.npy" % index))
+        symbols = (report["words"][9] >> 16) & 0xFFFF
+        words = report["words"]
+        reference = complex(words[7] - (1 << 32) * (words[7] >> 31), words[8] - (1 << 32) * (words[8] >> 31))
+        marker = trn_timing_model.marker_estimate(analog, truth, symbols, regs, reference)
+        if marker is None:
+            continue
+        model_ts = arm_time(report["words"]) + 64 * marker
+        differences.append((wrap40(timestamp(report["words"]) - int(math.floor(model_ts)))
+                            - (model_ts - math.floor(model_ts))) * TIME_UNIT_CM)
+    if differences:
+        rms_model = float(np.sqrt(np.mean(np.square(differences))))
+        figures.append("RMS difference from the floating-point model %.2f cm over %d frames"
+                       % (rms_model, len(differences)))
+        if rms_model > target.get("max_model_cm", 1.0):
+            failures.append("RMS difference from the model %.2f cm above %.2f cm"
+                            % (rms_model, target.get("max_model_cm", 1.0)))
+    else:
+        failures.append("no frame for the floating-point comparison")
+    return figures
+
+
+def run_case(path):
+    with open(path) as handle:
+        case = json.load(handle)
+    name = case.get("name", os.path.splitext(os.path.basename(path))[0])
+    lines = []
+    try:
+        return run_case_body(case, name, lines)
+    finally:
+        with PRINT_LOCK:
+            print("\n".join(lines), flush=True)
+
+
+def run_case_body(case, name, lines):
+    def say(text):
+        lines.append(text)
+
+    workdir = os.path.join(BUILD, "tb", "cases", name)
+    case["_workdir"] = workdir
+    say("tb: %s: generating" % name)
+    if case.get("checks", {}).get("timing"):
+        case["keep_analog"] = True
+    try:
+        truths = generate(case, workdir)
+    except Exception as exc:  # a case that cannot be generated fails
+        say("FAIL %s generator: %s" % (name, exc))
+        return False
+    script = build_script(case, truths)
+    say("tb: %s: simulating %d attempts" % (name, len(truths)))
+    if not os.path.exists(SIM):
+        say("FAIL %s testbench not built" % name)
+        return False
+    status, log, seconds = run_sim(case, workdir, script)
+    reports, errors, done = parse_log(log)
+    failures = []
+    if status != 0:
+        failures.append("simulator exit status %d" % status)
+    if not done:
+        failures.append("simulation did not finish")
+    failures += errors[:10]
+    more, figures = judge(case, truths, reports, log)
+    failures += more
+    for figure in figures:
+        say("tb: %s: %s" % (name, figure))
+    verdict = "PASS" if not failures else "FAIL"
+    say("%s %s (%d reports, %.0f s)" % (verdict, name, len(reports), seconds))
+    for failure in failures[:12]:
+        say("    " + failure)
+    say("    log: %s" % os.path.join(workdir, "sim.log"))
+    return not failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run top-level test cases")
+    parser.add_argument("cases", nargs="*", help="case files")
+    parser.add_argument("--set", help="run every case of these sets, separated by commas")
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("TRN_TB_JOBS", "4")))
+    args = parser.parse_args()
+    paths = list(args.cases)
+    if args.set:
+        for path in sorted(glob.glob(os.path.join(CASES, "*.json"))):
+            with open(path) as handle:
+                if json.load(handle).get("set", "ci") in args.set.split(","):
+                    paths.append(path)
+    if not paths:
+        print("FAIL tb_%s no case found" % (args.set or "cases"))
+        return 1
+    print("tb: running %d cases, %d at a time" % (len(paths), args.jobs), flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        list(pool.map(run_case, paths))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

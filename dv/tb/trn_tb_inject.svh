@@ -1,0 +1,45 @@
+// RAM error injection
+
+  // Flip bits of a CIR tap in both RAM sets of its bank
+  task automatic inject(input int tap, input int unused, input longint mask);
+    logic [7:0] word_low;
+    logic [7:0] word_high;
+    word_low = 8'(tap / TRN_BANKS);
+    word_high = 8'(128 + tap / TRN_BANKS);
+    @(negedge clk);
+    case (tap % TRN_BANKS)
+      0: begin
+        u_dut.u_pac.u_ram.g_bank[0].u_bank.inject_flip(word_low, 64'(mask));
+        u_dut.u_pac.u_ram.g_bank[0].u_bank.inject_flip(word_high, 64'(mask));
+      end
+      1: begin
+        u_dut.u_pac.u_ram.g_bank[1].u_bank.inject_flip(word_low, 64'(mask));
+        u_dut.u_pac.u_ram.g_bank[1].u_bank.inject_flip(word_high, 64'(mask));
+      end
+      2: begin
+        u_dut.u_pac.u_ram.g_bank[2].u_bank.inject_flip(word_low, 64'(mask));
+        u_dut.u_pac.u_ram.g_bank[2].u_bank.inject_flip(word_high, 64'(mask));
+      end
+      3: begin
+        u_dut.u_pac.u_ram.g_bank[3].u_bank.inject_flip(word_low, 64'(mask));
+        u_dut.u_pac.u_ram.g_bank[3].u_bank.inject_flip(word_high, 64'(mask));
+      end
+      4: begin
+        u_dut.u_pac.u_ram.g_bank[4].u_bank.inject_flip(word_low, 64'(mask));
+        u_dut.u_pac.u_ram.g_bank[4].u_bank.inject_flip(word_high, 64'(mask));
+      end
+      5: begin
+        u_dut.u_pac.u_ram.g_bank[5].u_bank.inject_flip(word_low, 64'(mask));
+        u_dut.u_pac.u_ram.g_bank[5].u_bank.inject_flip(word_high, 64'(mask));
+      end
+      6: begin
+        u_dut.u_pac.u_ram.g_bank[6].u_bank.inject_flip(word_low, 64'(mask));
+        u_dut.u_pac.u_ram.g_bank[6].u_bank.inject_flip(word_high, 64'(mask));
+      end
+      default: begin
+        u_dut.u_pac.u_ram.g_bank[7].u_bank.inject_flip(word_low, 64'(mask));
+        u_dut.u_pac.u_ram.g_bank[7].u_bank.inject_flip(word_high, 64'(mask));
+      end
+    endcase
+    $display("INJECT tap %0d mask %016h", tap, mask);
+  endtask

@@ -1,0 +1,726 @@
+// Trnava-UWB top-level testbench
+
+`timescale 1ns / 1ps
+
+module trn_tb_top;
+
+  `include "trn_defs.vh"
+  `include "trn_regs.vh"
+  `include "trn_model_dpi.svh"
+
+  localparam int HIST_BITS = 21;
+  localparam int HIST_SIZE = 1 << HIST_BITS;
+  localparam int MAX_SETTLE = 256;
+  localparam int CFG_FIRST = 'h014;
+  localparam int CFG_LAST = 'h0AC;
+  localparam int MODEL_GRACE = 200000;
+
+  // Pins
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic [17:0] adc_i = '0;
+  logic [17:0] adc_q = '0;
+  logic [4:0] rf_gain;
+  logic [39:0] tb_time = '0;
+  logic tb_sync = 1'b0;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [13:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic m_axis_tvalid;
+  logic m_axis_tready = 1'b0;
+  logic [31:0] m_axis_tdata;
+  logic [3:0] m_axis_tkeep;
+  logic m_axis_tlast;
+  logic irq;
+
+  trn_rx u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adc_i(adc_i),
+      .adc_q(adc_q),
+      .rf_gain(rf_gain),
+      .tb_time(tb_time),
+      .tb_sync(tb_sync),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tkeep(m_axis_tkeep),
+      .m_axis_tlast(m_axis_tlast),
+      .irq(irq)
+  );
+
+  // Start the clock after rst_n has fallen
+  initial begin
+    #5;
+    forever #1.5025 clk = ~clk;
+  end
+
+  // Test state
+  longint cycle = 0;
+  int errors = 0;
+  int watchdog = 2000000;
+  int verbose = 0;
+  int stim_fd = 0;
+  int tready_percent = 100;
+  bit pstrb_random = 1'b0;
+  real idle_noise = 0.0;
+  int settle = 16;
+  bit in_reset = 1'b1;
+  longint reset_end_cycle = 0;
+
+  // Cycle number, counted on the falling edge so that every process sees the
+  // same value at a rising edge, where it names the cycle that is ending
+  always @(negedge clk) cycle++;
+
+  // Pin history, indexed by cycle
+  logic [17:0] hist_i[HIST_SIZE];
+  logic [17:0] hist_q[HIST_SIZE];
+  logic [39:0] hist_time[HIST_SIZE];
+  bit hist_sync[HIST_SIZE];
+  logic [4:0] hist_gain[HIST_SIZE];
+  longint hist_last = -1;
+  logic [4:0] gain_line[MAX_SETTLE];
+
+  // Stimulus playback
+  longint play_start = -1;
+  longint play_offset = 0;
+  longint play_left = 0;
+  longint play_pending_offset = 0;
+  longint play_pending_length = 0;
+  bit play_pending = 1'b0;
+
+  // Time base sync schedule
+  longint sync_cycle = -1;
+  logic [39:0] sync_value = '0;
+
+  // Register image and write log for the model
+  typedef struct {
+    longint cycle;
+    int addr;
+    int unsigned value;
+  } reg_write_t;
+  reg_write_t write_log[$];
+  int unsigned ctrl_image = 0;
+
+  // Reports
+  typedef struct {
+    longint first_cycle;
+    longint last_cycle;
+    int unsigned words[$];
+  } packet_t;
+  mailbox #(packet_t) packet_box = new();
+  int reports = 0;
+  int reports_since_reset = 0;
+  int scored = 0;
+  longint expect_first_cycle[$];
+  longint last_attempt_start = -1;
+  longint last_decision_cycle = -1;
+  longint last_report_first_cycle = -1;
+  bit last_report_error = 1'b0;
+  int model_cir_taps = 0;
+  bit model_cir_valid = 1'b0;
+  bit scoring = 1'b0;
+  int unscored = 0;
+
+  // Report an error
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+  endtask
+
+  function automatic int sext6(input logic [5:0] value);
+    return int'($signed(value));
+  endfunction
+
+  // Register reset values, loaded by the script from the interface specification
+  int unsigned reset_values[int];
+
+  function automatic int unsigned reset_value(input int addr);
+    return reset_values.exists(addr) ? reset_values[addr] : 0;
+  endfunction
+
+  // Register image at a given cycle
+  function automatic int unsigned image_at(input int addr, input longint at_cycle);
+    int unsigned value = reset_value(addr);
+    foreach (write_log[n]) begin
+      if (write_log[n].cycle <= at_cycle && write_log[n].addr == addr) value = write_log[n].value;
+    end
+    return value;
+  endfunction
+
+  // Gaussian idle noise
+  function automatic real gauss();
+    real u1 = (real'($urandom_range(32'hFFFFFF, 1))) / 16777216.0;
+    real u2 = (real'($urandom_range(32'hFFFFFF, 0))) / 16777216.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+  endfunction
+
+  // RF gain stage and ADC
+  function automatic logic [5:0] adc_quantize(input real analog, input int gain);
+    real scaled = analog * (10.0 ** ((real'(gain) - 16.0) / 10.0));
+    int level = int'($floor(scaled + 0.5));
+    if (level > 31) level = 31;
+    if (level < -32) level = -32;
+    return level[5:0];
+  endfunction
+
+  // Drive the pins once per cycle
+  initial begin : pin_driver
+    logic [31:0] word;
+    logic [17:0] next_i;
+    logic [17:0] next_q;
+    int gain;
+    real analog_i;
+    real analog_q;
+    forever begin
+      @(posedge clk);
+
+      // Record the cycle that ends at this edge
+      hist_i[cycle[HIST_BITS-1:0]] = adc_i;
+      hist_q[cycle[HIST_BITS-1:0]] = adc_q;
+      hist_time[cycle[HIST_BITS-1:0]] = tb_time;
+      hist_sync[cycle[HIST_BITS-1:0]] = tb_sync;
+      hist_gain[cycle[HIST_BITS-1:0]] = rf_gain;
+      hist_last = cycle;
+      if (in_reset && cycle + 1 >= reset_end_cycle && reset_end_cycle > 0) in_reset = 1'b0;
+
+      // Gain of the next cycle's samples
+      gain_line[cycle%MAX_SETTLE] = rf_gain;
+      if (cycle + 1 >= settle) gain = int'(gain_line[(cycle+1-settle)%MAX_SETTLE]);
+      else gain = int'(rf_gain);
+
+      // Time base and sync
+      if (cycle + 1 == sync_cycle) begin
+        tb_sync <= 1'b1;
+        tb_time <= sync_value;
+      end else begin
+        tb_sync <= 1'b0;
+        tb_time <= tb_time + 40'd192;
+      end
+
+      // Start a queued segment
+      if (play_pending && play_start == cycle + 1) begin
+        play_pending = 1'b0;
+        play_offset = play_pending_offset;
+        play_left = play_pending_length;
+        void'($fseek(stim_fd, play_offset * 4, 0));
+      end
+
+      // Samples of this cycle
+      for (int lane = 0; lane < 3; lane++) begin
+        if (play_left > 0) begin
+          void'($fread(word, stim_fd));
+          analog_i = real'($signed({word[23:16], word[31:24]})) / 256.0;
+          analog_q = real'($signed({word[7:0], word[15:8]})) / 256.0;
+          play_left--;
+        end else if (idle_noise > 0.0) begin
+          analog_i = idle_noise * gauss() / $sqrt(2.0);
+          analog_q = idle_noise * gauss() / $sqrt(2.0);
+        end else begin
+          analog_i = 0.0;
+          analog_q = 0.0;
+        end
+        next_i[6*lane+:6] = adc_quantize(analog_i, gain);
+        next_q[6*lane+:6] = adc_quantize(analog_q, gain);
+      end
+      adc_i <= next_i;
+      adc_q <= next_q;
+
+      if (cycle >= watchdog) begin
+        fail($sformatf("watchdog expired after %0d cycles", watchdog));
+        finish_test();
+      end
+    end
+  end
+
+  // AXI4-Stream sink
+  initial begin : stream_sink
+    packet_t packet;
+    static bit open = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (in_reset) begin
+        open = 1'b0;
+        m_axis_tready <= 1'b0;
+        continue;
+      end
+      if (m_axis_tvalid && m_axis_tready) begin
+        if (!open) begin
+          packet.words.delete();
+          packet.first_cycle = cycle;
+          open = 1'b1;
+        end
+        packet.words.push_back(m_axis_tdata);
+        check_beat(packet.words.size(), packet.words[0]);
+        if (m_axis_tlast) begin
+          packet.last_cycle = cycle;
+          open = 1'b0;
+          packet_box.put(packet);
+        end
+      end
+      m_axis_tready <= ($urandom_range(99, 0) < tready_percent);
+    end
+  end
+
+  // Beat checks on TLAST and TKEEP
+  task automatic check_beat(input int count, input int unsigned word0);
+    int octets = int'(word0[23:16]);
+    int total = TRN_REPORT_WORDS + (octets + 3) / 4;
+    logic [3:0] keep = 4'hF;
+    if (count == 1 && word0[31:24] != TRN_REPORT_MAGIC)
+      fail($sformatf("report word 0 %08h lacks the 0xA5 marker", word0));
+    if (count == total && octets % 4 != 0) keep = 4'hF >> (4 - octets % 4);
+    if (m_axis_tkeep !== keep) fail($sformatf("beat %0d TKEEP %h, expected %h", count, m_axis_tkeep, keep));
+    if (m_axis_tlast !== (count == total))
+      fail($sformatf("beat %0d of %0d TLAST %b", count, total, m_axis_tlast));
+  endtask
+
+  // APB transfer. The host drives its pins with blocking assignments at the
+  // falling edge, because nonblocking updates from two consecutive transfers
+  // in one time step were seen to land out of order in Verilator.
+  realtime apb_end_time = -1.0;
+
+  task automatic apb(input bit write, input int addr, input int unsigned data, input logic [3:0] strb,
+                     output int unsigned rdata, output bit error, output longint access_cycle);
+    if ($realtime != apb_end_time) @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr[13:0];
+    pwdata = data;
+    pstrb = write ? strb : 4'h0;
+    pprot = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!pready);
+    access_cycle = cycle;
+    rdata = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    apb_end_time = $realtime;
+  endtask
+
+  // Register write with the image kept for the model
+  task automatic reg_write(input int addr, input int unsigned data, input logic [3:0] strb,
+                           input bit expect_error);
+    int unsigned rdata;
+    int unsigned merged;
+    bit error;
+    longint access_cycle;
+    apb(1'b1, addr, data, strb, rdata, error, access_cycle);
+    if (error !== expect_error)
+      fail($sformatf("write %03h PSLVERR %b, expected %b", addr, error, expect_error));
+    if (!error && addr >= CFG_FIRST && addr <= CFG_LAST) begin
+      merged = image_at(addr, access_cycle);
+      for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
+      write_log.push_back('{access_cycle, addr, merged});
+    end
+  endtask
+
+  // Full register write, split into random byte strobes where allowed
+  task automatic reg_write_full(input int addr, input int unsigned data);
+    logic [3:0] left = 4'hF;
+    logic [3:0] strb;
+    if (pstrb_random) begin
+      if ($urandom_range(3, 0) == 0) reg_write(addr, ~data, 4'h0, 1'b0);
+      while (left != 0) begin
+        strb = 4'($urandom) & left;
+        if (strb == 0) strb = left;
+        reg_write(addr, data, strb, 1'b0);
+        left &= ~strb;
+      end
+    end else begin
+      reg_write(addr, data, 4'hF, 1'b0);
+    end
+  endtask
+
+  task automatic reg_read(input int addr, output int unsigned rdata, output bit error);
+    longint access_cycle;
+    apb(1'b0, addr, 0, 4'h0, rdata, error, access_cycle);
+  endtask
+
+  // Arm by register write and queue a segment for the attempt's first sample
+  task automatic arm(input longint offset, input longint length);
+    int unsigned rdata;
+    bit error;
+    longint access_cycle;
+    apb(1'b1, TRN_REG_CTRL, ctrl_image | (1 << TRN_CTRL_ARM), 4'hF, rdata, error, access_cycle);
+    if (error) fail("ARM write got PSLVERR");
+    expect_first_cycle.push_back(access_cycle + TRN_ARM_LAT);
+    if (length > 0) begin
+      play_pending_offset = offset;
+      play_pending_length = length;
+      play_start = access_cycle + TRN_ARM_LAT;
+      play_pending = 1'b1;
+    end
+  endtask
+
+  // Play a segment from the next cycle on
+  task automatic play(input longint offset, input longint length);
+    @(posedge clk);
+    play_pending_offset = offset;
+    play_pending_length = length;
+    play_start = cycle + 2;
+    play_pending = 1'b1;
+  endtask
+
+  task automatic wait_reports(input int count, input longint timeout);
+    longint limit = cycle + timeout;
+    while (scored < count && cycle < limit) @(posedge clk);
+    if (scored < count) fail($sformatf("no report %0d within %0d cycles", count, timeout));
+  endtask
+
+  // Poll STATUS until the state matches, HOLD counting as IDLE
+  task automatic wait_state(input int state, input longint timeout, output longint seen_cycle);
+    int unsigned rdata;
+    bit error;
+    longint access_cycle;
+    longint limit = cycle + timeout;
+    seen_cycle = -1;
+    while (cycle < limit) begin
+      apb(1'b0, TRN_REG_STATUS, 0, 4'h0, rdata, error, access_cycle);
+      if (int'(rdata[3:0]) == state || (state == TRN_ST_IDLE && rdata[3:0] == TRN_ST_HOLD)) begin
+        seen_cycle = access_cycle;
+        return;
+      end
+    end
+    fail($sformatf("state %0d not reached within %0d cycles", state, timeout));
+  endtask
+
+  // Abort and measure the cycles to idle
+  task automatic abort_attempt(input int limit);
+    int unsigned rdata;
+    bit error;
+    longint access_cycle;
+    longint seen_cycle;
+    apb(1'b1, TRN_REG_CTRL, ctrl_image | (1 << TRN_CTRL_ABORT), 4'hF, rdata, error, access_cycle);
+    wait_state(TRN_ST_IDLE, 64, seen_cycle);
+    $display("ABORT_IDLE %0d", seen_cycle - access_cycle);
+    if (seen_cycle < 0 || seen_cycle - access_cycle > limit)
+      fail($sformatf("abort took %0d cycles to idle", seen_cycle - access_cycle));
+  endtask
+
+  // Reset the block, optionally with an APB read at the first cycle after it.
+  // With early set, the setup phase falls in the last reset cycle, so the
+  // access phase is the first cycle after reset.
+  task automatic reset_block(input int length, input bit access_after, input bit early);
+    int unsigned rdata;
+    bit error;
+    longint access_cycle;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    in_reset = 1'b1;
+    reset_end_cycle = 0;
+    psel = 1'b0;
+    penable = 1'b0;
+    repeat (length) @(posedge clk);
+    rst_n <= 1'b1;
+    reset_end_cycle = cycle + 3;
+    write_log.delete();
+    expect_first_cycle.delete();
+    reports_since_reset = 0;
+    model_cir_valid = 1'b0;
+    last_report_error = 1'b0;
+    last_decision_cycle = -1;
+    last_attempt_start = reset_end_cycle - 1;
+    play_pending = 1'b0;
+    play_left = 0;
+    @(posedge clk);
+    if (!early) @(posedge clk);
+    if (access_after) begin
+      apb(1'b0, TRN_REG_ID, 0, 4'h0, rdata, error, access_cycle);
+      if (access_cycle != reset_end_cycle + 1 || error || rdata != TRN_ID_VALUE)
+        fail($sformatf("access after reset completed in cycle %0d (first cycle out of reset %0d), data %08h, error %b",
+                       access_cycle, reset_end_cycle, rdata, error));
+      else $display("RESET_ACCESS completed %0d cycles after reset", access_cycle - reset_end_cycle);
+    end
+    while (cycle + 1 < reset_end_cycle) @(posedge clk);
+  endtask
+
+  // Score one report against the model
+  task automatic score(input packet_t packet);
+    longint start;
+    longint expected;
+    longint last;
+    longint next;
+    logic [39:0] arm_time;
+    int unsigned model_word;
+    int unsigned mask;
+    int done;
+    int attempt;
+    int mismatches = 0;
+    int code = int'(packet.words[0][3:0]);
+    int state = int'(packet.words[0][7:4]);
+
+    reports++;
+    attempt = reports_since_reset;
+    reports_since_reset++;
+    arm_time = {packet.words[3][7:0], packet.words[2]};
+    $write("REPORT %0d cycle %0d code %0d state %0d words", reports - 1, packet.first_cycle, code, state);
+    foreach (packet.words[k]) $write(" %08h", packet.words[k]);
+    $write("\n");
+    if (int'(packet.words[0][15:8]) != attempt % 256)
+      fail($sformatf("attempt number %0d, expected %0d", packet.words[0][15:8], attempt % 256));
+
+    // An abort before the first sample leaves no arm time
+    if (code == TRN_ERR_ABORTED && arm_time == 0) begin
+      if (expect_first_cycle.size() > 0) void'(expect_first_cycle.pop_front());
+      $display("SCORE %0d aborted in state %0d before the first sample", reports - 1, state);
+      last_report_error = 1'b0;
+      scored++;
+      return;
+    end
+
+    // Find the attempt's first sample from its arm time
+    expected = expect_first_cycle.size() > 0 ? expect_first_cycle[0] : -1;
+    start = -1;
+    for (longint c = last_attempt_start + 1; c <= hist_last; c++) begin
+      if (hist_last - c >= HIST_SIZE - 1) continue;
+      if (hist_time[c[HIST_BITS-1:0]] == arm_time) begin
+        start = c;
+        break;
+      end
+    end
+    if (expected >= 0 && (start == expected || !ctrl_image[TRN_CTRL_AUTO_REARM])) begin
+      void'(expect_first_cycle.pop_front());
+      if (start != expected && !(code == TRN_ERR_ABORTED && arm_time == 0)) begin
+        fail($sformatf("arm time %010h seen in cycle %0d, not at the first-sample cycle %0d", arm_time, start,
+                       expected));
+        scored++;
+        return;
+      end
+    end else if (start < 0) begin
+      fail($sformatf("arm time %010h of report %0d not seen on the pins", arm_time, reports - 1));
+      scored++;
+      return;
+    end else if (last_report_error) begin
+      $display("REARM %0d cycles after the error report", start - TRN_ARM_LAT - last_report_first_cycle);
+    end
+    if (last_report_error && last_decision_cycle >= 0)
+      $display("REARM_MODEL %0d cycles after the model's decision", start - TRN_ARM_LAT - last_decision_cycle);
+    last_attempt_start = start;
+
+    // Aborted attempts and planted RAM errors have no model outcome
+    if (unscored > 0) begin
+      unscored--;
+      $display("SCORE %0d not compared, the model does not see planted RAM errors", reports - 1);
+      last_report_error = (code != TRN_OK);
+      last_report_first_cycle = packet.first_cycle;
+      last_decision_cycle = -1;
+      model_cir_valid = 1'b0;
+      scored++;
+      return;
+    end
+    if (code == TRN_ERR_ABORTED) begin
+      $display("SCORE %0d aborted in state %0d", reports - 1, state);
+      last_report_error = 1'b0;
+      scored++;
+      return;
+    end
+
+    // Run the model over the attempt
+    for (int addr = CFG_FIRST; addr <= CFG_LAST; addr += 4)
+      trn_model_set_reg(addr, image_at(addr, start - TRN_ARM_LAT));
+    trn_model_arm(hist_time[start[HIST_BITS-1:0]]);
+    next = start;
+    done = 0;
+    last = cycle + MODEL_GRACE;
+    while (done == 0) begin
+      while (next > hist_last && cycle < last) @(posedge clk);
+      if (next > hist_last) break;
+      done = trn_model_push(
+          byte'(sext6(hist_i[next[HIST_BITS-1:0]][5:0])), byte'(sext6(hist_q[next[HIST_BITS-1:0]][5:0])),
+          byte'(sext6(hist_i[next[HIST_BITS-1:0]][11:6])), byte'(sext6(hist_q[next[HIST_BITS-1:0]][11:6])),
+          byte'(sext6(hist_i[next[HIST_BITS-1:0]][17:12])), byte'(sext6(hist_q[next[HIST_BITS-1:0]][17:12])),
+          hist_sync[next[HIST_BITS-1:0]], hist_time[next[HIST_BITS-1:0]]);
+      if (trn_model_rf_gain() != int'(hist_gain[next[HIST_BITS-1:0]]) && mismatches < 4) begin
+        mismatches++;
+        fail($sformatf("rf_gain %0d in attempt cycle %0d, model %0d", hist_gain[next[HIST_BITS-1:0]],
+                       next - start, trn_model_rf_gain()));
+      end
+      next++;
+    end
+    if (done == 0) begin
+      fail($sformatf("model did not decide report %0d within %0d cycles", reports - 1, next - start));
+      scored++;
+      return;
+    end
+    last_decision_cycle = next - 1;
+    $display("MODEL %0d decided %0d cycles after the first sample, report %0d cycles after it", reports - 1,
+             next - start, packet.first_cycle - start);
+
+    // Compare the report bit for bit, attempt number aside
+    mismatches = 0;
+    for (int k = 0; k < TRN_REPORT_WORDS; k++) begin
+      model_word = trn_model_report_word(k);
+      mask = (k == 0) ? 32'hFFFF00FF : 32'hFFFFFFFF;
+      if (((packet.words[k] ^ model_word) & mask) != 0) begin
+        mismatches++;
+        fail($sformatf("report %0d word %0d: RTL %08h, model %08h", reports - 1, k, packet.words[k],
+                       model_word));
+      end
+    end
+    if (mismatches == 0) $display("SCORE %0d match", reports - 1);
+    model_cir_taps = 2 * int'(image_at('h014, start - TRN_ARM_LAT) & 'h7F) *
+        (((image_at('h014, start - TRN_ARM_LAT) >> 8) & 1) ? 16 : 4);
+    model_cir_valid = (code == TRN_OK);
+    last_report_error = (code != TRN_OK);
+    last_report_first_cycle = packet.first_cycle;
+    scored++;
+  endtask
+
+  initial begin : scoreboard
+    packet_t packet;
+    forever begin
+      packet_box.get(packet);
+      scoring = 1'b1;
+      score(packet);
+      scoring = 1'b0;
+    end
+  end
+
+  // Read the preamble CIR window and compare it with the model
+  task automatic check_cir();
+    int unsigned rdata;
+    bit error;
+    int mismatches = 0;
+    int expected;
+    if (!model_cir_valid) begin
+      fail("CIR check requested without a successful scored attempt");
+      return;
+    end
+    for (int word = 0; word < 2 * model_cir_taps; word++) begin
+      reg_read(TRN_WIN_PRE_BASE + 4 * word, rdata, error);
+      expected = (word % 2 == 0) ? trn_model_cir_i(word / 2) : trn_model_cir_q(word / 2);
+      if (error || rdata != expected) begin
+        mismatches++;
+        if (mismatches <= 8)
+          fail($sformatf("CIR word %0d: RTL %08h error %b, model %08h", word, rdata, error, expected));
+      end
+    end
+    $display("CIR %0d taps, %0d mismatches", model_cir_taps, mismatches);
+  endtask
+
+  // Double-bit and single-bit RAM errors through the RAM model backdoor
+  `include "trn_tb_inject.svh"
+
+  task automatic finish_test();
+    $display("TB_DONE cycles %0d reports %0d errors %0d", cycle, reports, errors);
+    if (stim_fd != 0) $fclose(stim_fd);
+    $finish;
+  endtask
+
+  // Command script
+  initial begin : script
+    string path;
+    string stim_path;
+    string line;
+    string command;
+    int fd;
+    int count;
+    longint a;
+    longint b;
+    longint c;
+    int unsigned rdata;
+    bit error;
+    longint seen_cycle;
+
+    if (!$value$plusargs("script=%s", path)) $fatal(1, "no +script= given");
+    if ($value$plusargs("stim=%s", stim_path)) begin
+      stim_fd = $fopen(stim_path, "rb");
+      if (stim_fd == 0) $fatal(1, "cannot open %s", stim_path);
+    end
+    void'($value$plusargs("watchdog=%d", watchdog));
+    if ($value$plusargs("time0=%d", a)) tb_time = 40'(a);
+    else tb_time = 40'hFF_FFF0_0000;
+    void'($value$plusargs("verbose=%d", verbose));
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+
+    #0.5 rst_n = 1'b0;
+    reset_block(8, 1'b0, 1'b0);
+
+    while (!$feof(fd)) begin
+      line = "";
+      count = $fgets(line, fd);
+      if (count <= 1 || line.substr(0, 0) == "#") continue;
+      command = "";
+      a = 0;
+      b = 0;
+      c = 0;
+      count = $sscanf(line, "%s %d %d %d", command, a, b, c);
+      if (verbose != 0) $display("CMD cycle %0d: %s", cycle, line.substr(0, line.len() - 2));
+      case (command)
+        "write": reg_write_full(int'(a), int'(b));
+        "write_strb": reg_write(int'(a), int'(b), 4'(c), 1'b0);
+        "write_err": reg_write(int'(a), int'(b), 4'hF, 1'b1);
+        "read": begin
+          reg_read(int'(a), rdata, error);
+          if (error || (rdata & int'(c)) != (int'(b) & int'(c)))
+            fail($sformatf("read %03h: %08h error %b, expected %08h mask %08h", a, rdata, error, b, c));
+        end
+        "read_err": begin
+          reg_read(int'(a), rdata, error);
+          if (!error || rdata != 0) fail($sformatf("read %04h: %08h error %b, expected PSLVERR", a, rdata, error));
+        end
+        "ctrl": begin
+          ctrl_image = int'(a);
+          reg_write(TRN_REG_CTRL, ctrl_image, 4'hF, 1'b0);
+        end
+        "arm": arm(a, b);
+        "play": play(a, b);
+        "wait_reports": wait_reports(int'(a), b);
+        "wait_cycles": repeat (a) @(posedge clk);
+        "wait_state": wait_state(int'(a), b, seen_cycle);
+        "wait_idle": begin
+          wait_state(TRN_ST_IDLE, a, seen_cycle);
+        end
+        "abort": abort_attempt(int'(a));
+        "check_cir": check_cir();
+        "inject": inject(int'(a), int'(b), c);
+        "reset": reset_block(int'(a), 1'b0, 1'b0);
+        "reset_access": reset_block(int'(a), 1'b1, b != 0);
+        "sync": begin
+          sync_cycle = cycle + a;
+          sync_value = 40'(b);
+        end
+        "reset_value": reset_values[int'(a)] = int'(b);
+        "tready": tready_percent = int'(a);
+        "unscored": unscored = int'(a);
+        "pstrb_random": pstrb_random = (a != 0);
+        "idle_noise": idle_noise = real'(a) / 1000.0;
+        "settle": settle = int'(a);
+        "note": $display("NOTE %s", line.substr(5, line.len() - 2));
+        "end": begin
+          while (scoring || packet_box.num() > 0) @(posedge clk);
+          break;
+        end
+        default: fail($sformatf("unknown command %s", command));
+      endcase
+    end
+    finish_test();
+  end
+
+endmodule
