@@ -224,11 +224,11 @@ Pass 1 has no threshold. For pass ``n >= 2`` the threshold is computed from the 
 
 .. code-block:: text
 
-    M[n-1] = (S[n-1] * RECIP) >> 24                 32 bits
+    M[n-1] = max((S[n-1] * RECIP) >> 24, 4)         32 bits
     G[n]   = THR * A * rho(k, n)                    27 bits
     T[n]   = (M[n-1] * G[n]) >> 18                  41 bits
 
-``THR`` has 8 fraction bits and ``rho`` has 10, which the shift by 18 removes. ``rho(k, n)`` corrects for the growth of the leaky sums after arm. A leaky sum of constant input after ``n`` passes is proportional to ``w(n) = sum over i = 0 .. n-1 of a^i`` with ``a = 1 - 2^-k``, so
+``THR`` has 8 fraction bits and ``rho`` has 10, which the shift by 18 removes. The mean is floored at 4 because a weak input gives magnitudes that are almost all zero after ``MAG_SHIFT``, and a zero mean would let the first nonzero window cross. ``rho(k, n)`` corrects for the growth of the leaky sums after arm. A leaky sum of constant input after ``n`` passes is proportional to ``w(n) = sum over i = 0 .. n-1 of a^i`` with ``a = 1 - 2^-k``, so
 
 .. code-block:: text
 
@@ -282,13 +282,13 @@ A confirmation count ``C`` is zero at the start of the attempt. At the end of pa
 
 Two positions ``a`` and ``b`` are near when ``a - b`` is -1, 0 or +1 modulo ``P``, that is when ``a - b`` is one of -1, 0, 1, ``P-1`` or ``-(P-1)``. ``C`` is not zero only when pass ``n-1`` crossed, so ``p[n-1]`` always exists when it is compared.
 
-The attempt detects at the end of the first pass where ``C`` reaches ``CONFIRM + 1``. The peak index is
+The attempt detects at the end of the first pass where ``C`` reaches ``CONFIRM + 1``. The peak index is the largest single sum of the crossing window. Let ``i*`` be the offset ``i`` = 0 to ``A-1`` with the largest ``E[e*[n] - i]``, the largest ``i`` on a tie (the oldest element). Elements before the first element of the attempt count as zero, as for the window sum. The peak index is
 
 .. code-block:: text
 
-    n_pk = idx[e*[n]] - floor(A/2)        modulo 2^32
+    n_pk = idx[e*[n]] - i*        modulo 2^32
 
-which places the peak at the middle of the window rather than at its newest position. ``acq_detect`` is sent with ``acq_peak_index = n_pk``. Returned sums after the detection are ignored for the rest of the attempt.
+``acq_detect`` is sent with ``acq_peak_index = n_pk``. Returned sums after the detection are ignored for the rest of the attempt.
 
 Carrier estimate
 ----------------
@@ -421,6 +421,6 @@ Latency and margins
 
 The threshold of pass ``n`` is ready before pass ``n`` ends, because the shortest pass (``P = 128``) lasts 42 or 43 cycles.
 
-The first carrier output ``t[2]`` must not have passed the capture point when the detection is made. In the worst case (``P = 128``, ``A = 8``, the peak window at position 0) ``t[2]`` reaches the capture point, filter stage 2, 38 cycles after the element that ends the pass leaves the filter. The first capture test comes 5 cycles after the accumulator returns that element. The accumulator must therefore return the sum of matched filter output ``n`` at most 28 cycles after ``n`` was on ``acq_mag``, which leaves 5 cycles of slack. The checker flags a capture that is missed.
+The first carrier output ``t[2]`` must not have passed the capture point when the detection is made. In the worst case (``P = 128``, ``A = 8``, the peak window at position 0 with ``i* = 7``) ``t[2]`` reaches the capture point, filter stage 2, 37 cycles after the element that ends the pass leaves the filter. The first capture test comes 5 cycles after the accumulator returns that element. The accumulator must therefore return the sum of matched filter output ``n`` at most 28 cycles after ``n`` was on ``acq_mag``, which leaves 4 cycles of slack. The checker flags a capture that is missed.
 
 The sample ``acq_nco_index`` is 768 samples, exactly 256 cycles, after ``t[N+1]``. Count from the cycle in which sample ``t[N+1]`` is on ``fe_i``. The events are sent 61 cycles later, and with the front end latency of 12 cycles the sample ``acq_nco_index`` is on the pins 244 cycles later. The load therefore reaches the front end 183 cycles before its sample is on the pins, against the 64 required. ``acq_coh_origin`` is at least ``P`` samples after the load, so the start reaches the accumulator more than 200 cycles before the origin leaves the filter, against the 32 required.

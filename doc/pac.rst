@@ -232,7 +232,7 @@ When pass ``j`` commits, in this order:
 2. ``N`` increases by one, saturating at 65,535 (``pac_symbols``),
 3. the pending scale returns to ``2^14``,
 4. a pending slip ``d = -1`` is applied: ``pac_slips`` decreases by one and ``d`` returns to 0,
-5. the peak tap becomes the peak of the pass,
+5. the peak tap is updated (see Peak tap),
 6. if the pass saturated, the saturation flag is set.
 
 Gain tags and pending scale
@@ -262,7 +262,11 @@ At a boundary the commit of the ending pass acts before the slip is taken. ``pac
 Peak tap
 ~~~~~~~~
 
-The peak of a committed pass is the smallest tap ``t`` in ``2 <= t <= P - 64`` with the largest ``|new_re(t)| + |new_im(t)|``. The range keeps the metric taps away from the pass end, because the decision must be known before the next pass starts. ``pac_peak_tap`` is the peak tap of the committed CIR, and zero until the first commit of an attempt.
+The peak of a committed pass is the smallest tap ``t`` in ``2 <= t <= P - 64`` with the largest ``|new_re(t)| + |new_im(t)|``. The range keeps the metric taps away from the pass end, because the decision must be known before the next pass starts.
+
+While ``N < 4`` the peak tap is ``P/4``. From the commit that brings ``N`` to 4 on, the peak tap is the peak of the committed pass as defined above. ``P/4 = L*S/2`` is exact, and it is where the acquisition unit places the detected peak (``acq_coh_origin``), so the metric stays on the acquisition peak until the reference holds four symbols. A few symbols alone are too noisy to locate the peak at a low signal level. The rescale pass leaves ``N`` unchanged, so it moves the peak tap only when ``N >= 4``.
+
+``pac_peak_tap`` gives the peak tap, which the symbol metric uses. It is zero after reset, and ``P/4`` from the cycle after ``seq_start`` until ``N`` reaches 4.
 
 Tracking and AGC freeze
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -276,7 +280,7 @@ A pass with ``N > 0`` that is not erased, has ``d != 0`` and is not the test pas
     sh = max(b - 30, 0)
     pac_trk_re = (d*M_re) >> sh,  pac_trk_im = (d*M_im) >> sh    (floor, sign-extended)
 
-``pac_freeze`` is sent once per attempt, for the first of these passes: a pass with ``N > 0`` that is not erased and has ``d != +1``, or the SFD pass ``J``. ``pac_freeze_index = s_j + P + TRN_EVENT_LEAD`` of that pass.
+``pac_freeze`` is sent once per attempt, for the first of these passes: a pass with ``N > 0`` that is erased or has ``d != +1``, or the SFD pass ``J``. ``pac_freeze_index = s_j + P + TRN_EVENT_LEAD`` of that pass. An erased pass freezes the AGC because a gain step that erases every later pass would otherwise keep the freeze from ever being sent.
 
 SFD detection
 -------------
@@ -364,7 +368,7 @@ With the front-end and matched filter latencies (18 cycles from the pins to ``ac
 
 The unit needs every tag and slip event at least 4 cycles before the output with its index is presented on ``acq_mf_*``, and ``acq_coh_start`` at least 32 cycles before the output ``o``. The front end gives 18 cycles for tags and 6 for slips.
 
-``seq_stop`` stops the pipeline in the next cycle: writes in flight are dropped, no pass commits, and no further event is sent until the next ``seq_start``. The committed set is unchanged. ``seq_start`` starts a new attempt from search, and clears ``N``, the pending scale, the pending slip, ``pac_slips``, ``pac_saturated``, the peak tap, the SFD history and the tag and slip queues.
+``seq_stop`` stops the pipeline in the next cycle: writes in flight are dropped, no pass commits, and no further event is sent until the next ``seq_start``. The committed set is unchanged. ``seq_start`` starts a new attempt from search. It clears ``N``, the pending scale, the pending slip, ``pac_slips``, ``pac_saturated``, the SFD history and the tag and slip queues, and it sets the peak tap to ``P/4`` of the new configuration.
 
 Limits
 ------

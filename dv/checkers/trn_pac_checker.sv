@@ -30,6 +30,9 @@ module trn_pac_checker (
     input logic pac_error,
     input logic pac_freeze,
     input logic pac_trk_valid,
+    input logic [9:0] pac_peak_tap,
+    input logic [15:0] pac_symbols,
+    input logic [10:0] pass_len,
     input logic fpt_rd_req,
     input logic pac_rd_valid,
     input logic seq_win_req,
@@ -41,6 +44,8 @@ module trn_pac_checker (
   logic bank_clash;
   logic error_seen;
   logic done_seen;
+  logic freeze_seen;
+  logic started;
 
   // Collect the banks of the cycle
   always_comb begin
@@ -64,13 +69,18 @@ module trn_pac_checker (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_seen <= 1'b0;
-      done_seen  <= 1'b0;
+      done_seen <= 1'b0;
+      freeze_seen <= 1'b0;
+      started <= 1'b0;
     end else if (seq_start) begin
       error_seen <= 1'b0;
-      done_seen  <= 1'b0;
+      done_seen <= 1'b0;
+      freeze_seen <= 1'b0;
+      started <= 1'b1;
     end else begin
       if (pac_error) error_seen <= 1'b1;
       if (pac_done) done_seen <= 1'b1;
+      if (pac_freeze) freeze_seen <= 1'b1;
     end
   end
 
@@ -116,6 +126,15 @@ module trn_pac_checker (
   assert property (@(posedge clk) disable iff (!rst_n) pac_error |-> !error_seen && !done_seen);
   a_one_done :
   assert property (@(posedge clk) disable iff (!rst_n) pac_done |-> !error_seen && !done_seen);
+
+  // One freeze per attempt
+  a_one_freeze :
+  assert property (@(posedge clk) disable iff (!rst_n) pac_freeze |-> !freeze_seen);
+
+  // The peak tap stays at P/4 until four symbols are committed
+  a_peak_quarter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started && pac_symbols < 16'd4 |-> pac_peak_tap == {1'b0, pass_len[10:2]});
 
   // Nothing follows an error
   a_quiet_after_error :
@@ -171,6 +190,9 @@ bind trn_pac trn_pac_checker u_pac_checker (
     .pac_error     (pac_error),
     .pac_freeze    (pac_freeze),
     .pac_trk_valid (pac_trk_valid),
+    .pac_peak_tap  (pac_peak_tap),
+    .pac_symbols   (pac_symbols),
+    .pass_len      (pass_len),
     .fpt_rd_req    (fpt_rd_req),
     .pac_rd_valid  (pac_rd_valid),
     .seq_win_req   (seq_win_req),

@@ -71,17 +71,24 @@ module trn_acq_detect (
   reg [TRN_LANES*ACQ_WSUM_W-1:0] window_s1;
   reg [TRN_LANES*TRN_POS_W-1:0] pos_s1;
   reg [TRN_INDEX_W-1:0] index_s1;
+  reg [TRN_LANES*2*ACQ_KEY_W-1:0] half_key_s1;
+  reg [TRN_LANES*2*(ACQ_OFFSET_W-1)-1:0] half_offset_s1;
+  wire [TRN_LANES*2*ACQ_KEY_W-1:0] half_key;
+  wire [TRN_LANES*2*(ACQ_OFFSET_W-1)-1:0] half_offset;
+  wire [TRN_LANES*ACQ_OFFSET_W-1:0] best_offset;
 
   // Pass tracking, stage 2
   reg run_empty;
   reg [ACQ_WSUM_W-1:0] run_max;
   reg [TRN_POS_W-1:0] run_pos;
   reg [TRN_INDEX_W-1:0] run_index;
+  reg [ACQ_OFFSET_W-1:0] run_offset;
   reg [ACQ_PSUM_W-1:0] run_sum;
   reg [ACQ_PASS_W-1:0] pass_count;
   reg [ACQ_WSUM_W-1:0] end_max;
   reg [TRN_POS_W-1:0] end_pos;
   reg [TRN_INDEX_W-1:0] end_index;
+  reg [ACQ_OFFSET_W-1:0] end_offset;
 
   // Decision, stage 3
   reg [ACQ_COUNT_W-1:0] confirm_count;
@@ -92,6 +99,8 @@ module trn_acq_detect (
   integer hist;
   genvar lane_gen;
   genvar slot;
+  genvar pair;
+  genvar half;
 
   // Register the returned sums
   always @(posedge clk or negedge rst_n) begin
@@ -134,8 +143,11 @@ module trn_acq_detect (
   generate
     for (lane_gen = 0; lane_gen < TRN_LANES; lane_gen = lane_gen + 1) begin : g_window
       wire [ACQ_WIN_MAX*ACQ_WSUM_W-1:0] operands;
+      wire [ACQ_WIN_MAX*ACQ_KEY_W-1:0] keys;
       wire [ACQ_WSUM_W-1:0] window_carry_save;
       wire [ACQ_WSUM_W-1:0] window_carry;
+      wire [ACQ_WIN_MAX/2-1:0] pair_older;
+      wire [ACQ_WIN_MAX/2*ACQ_KEY_W-1:0] pair_key;
 
       for (slot = 0; slot < ACQ_WIN_MAX; slot = slot + 1) begin : g_slot
         wire [TRN_ESUM_W-1:0] element;
@@ -148,10 +160,31 @@ module trn_acq_detect (
           assign operands[slot*ACQ_WSUM_W+:ACQ_WSUM_W] = {
             {(ACQ_WSUM_W - TRN_ESUM_W) {1'b0}}, element
           };
+          assign keys[slot*ACQ_KEY_W+:ACQ_KEY_W] = {1'b1, element};
         end else begin : g_older
           assign operands[slot*ACQ_WSUM_W+:ACQ_WSUM_W] = (win >= slot) ?
               {{(ACQ_WSUM_W - TRN_ESUM_W) {1'b0}}, element} : {ACQ_WSUM_W{1'b0}};
+          assign keys[slot*ACQ_KEY_W+:ACQ_KEY_W] = {win >= slot, element};
         end
+      end
+
+      // Keep the older element of each pair on a tie
+      for (pair = 0; pair < ACQ_WIN_MAX / 2; pair = pair + 1) begin : g_pair
+        assign pair_older[pair] = keys[(2*pair+1)*ACQ_KEY_W+:ACQ_KEY_W] >=
+            keys[2*pair*ACQ_KEY_W+:ACQ_KEY_W];
+        assign pair_key[pair*ACQ_KEY_W+:ACQ_KEY_W] = pair_older[pair] ?
+            keys[(2*pair+1)*ACQ_KEY_W+:ACQ_KEY_W] : keys[2*pair*ACQ_KEY_W+:ACQ_KEY_W];
+      end
+
+      // Reduce the pairs to the newer and the older half of the window
+      for (half = 0; half < 2; half = half + 1) begin : g_half
+        wire older = pair_key[(2*half+1)*ACQ_KEY_W+:ACQ_KEY_W] >=
+            pair_key[2*half*ACQ_KEY_W+:ACQ_KEY_W];
+        assign half_key[(2*lane_gen+half)*ACQ_KEY_W+:ACQ_KEY_W] = older ?
+            pair_key[(2*half+1)*ACQ_KEY_W+:ACQ_KEY_W] : pair_key[2*half*ACQ_KEY_W+:ACQ_KEY_W];
+        assign half_offset[(2*lane_gen+half)*(ACQ_OFFSET_W-1)+:(ACQ_OFFSET_W-1)] = {
+          older, older ? pair_older[2*half+1] : pair_older[2*half]
+        };
       end
 
       trn_acq_csa_tree #(
@@ -194,14 +227,31 @@ module trn_acq_detect (
       window_s1 <= {(TRN_LANES * ACQ_WSUM_W) {1'b0}};
       pos_s1 <= {(TRN_LANES * TRN_POS_W) {1'b0}};
       index_s1 <= {TRN_INDEX_W{1'b0}};
+      half_key_s1 <= {(TRN_LANES * 2 * ACQ_KEY_W) {1'b0}};
+      half_offset_s1 <= {(TRN_LANES * 2 * (ACQ_OFFSET_W - 1)) {1'b0}};
     end else begin
       valid_s1 <= clear ? {TRN_LANES{1'b0}} : valid_s0;
       element_s1 <= element_s0;
       window_s1 <= window_sum;
       pos_s1 <= pos_s0;
       index_s1 <= index_s0;
+      half_key_s1 <= half_key;
+      half_offset_s1 <= half_offset;
     end
   end
+
+  // Finish the largest element of each window, oldest on a tie
+  generate
+    for (lane_gen = 0; lane_gen < TRN_LANES; lane_gen = lane_gen + 1) begin : g_best
+      wire older = half_key_s1[(2*lane_gen+1)*ACQ_KEY_W+:ACQ_KEY_W] >=
+          half_key_s1[2*lane_gen*ACQ_KEY_W+:ACQ_KEY_W];
+      assign best_offset[lane_gen*ACQ_OFFSET_W+:ACQ_OFFSET_W] = older ? {
+        1'b1, half_offset_s1[(2*lane_gen+1)*(ACQ_OFFSET_W-1)+:(ACQ_OFFSET_W-1)]
+      } : {
+        1'b0, half_offset_s1[2*lane_gen*(ACQ_OFFSET_W-1)+:(ACQ_OFFSET_W-1)]
+      };
+    end
+  endgenerate
 
   // Compare the windows with each other and with the running maximum
   wire [ACQ_WSUM_W-1:0] window0 = window_s1[0*ACQ_WSUM_W+:ACQ_WSUM_W];
@@ -268,12 +318,14 @@ module trn_acq_detect (
   end
 
   // Select values by lane
-  reg [ ACQ_WSUM_W-1:0] end_value;
-  reg [  TRN_POS_W-1:0] end_position;
+  reg [ACQ_WSUM_W-1:0] end_value;
+  reg [TRN_POS_W-1:0] end_position;
   reg [TRN_INDEX_W-1:0] end_idx;
-  reg [ ACQ_WSUM_W-1:0] next_value;
-  reg [  TRN_POS_W-1:0] next_position;
+  reg [ACQ_OFFSET_W-1:0] ended_offset;
+  reg [ACQ_WSUM_W-1:0] next_value;
+  reg [TRN_POS_W-1:0] next_position;
   reg [TRN_INDEX_W-1:0] next_idx;
+  reg [ACQ_OFFSET_W-1:0] next_offset;
 
   always @(*) begin
     case (end_select)
@@ -281,21 +333,25 @@ module trn_acq_detect (
         end_value = window0;
         end_position = pos_s1[0*TRN_POS_W+:TRN_POS_W];
         end_idx = index_s1;
+        ended_offset = best_offset[0*ACQ_OFFSET_W+:ACQ_OFFSET_W];
       end
       SEL_LANE1: begin
         end_value = window1;
         end_position = pos_s1[1*TRN_POS_W+:TRN_POS_W];
         end_idx = index_s1 + 32'd1;
+        ended_offset = best_offset[1*ACQ_OFFSET_W+:ACQ_OFFSET_W];
       end
       SEL_LANE2: begin
         end_value = window2;
         end_position = pos_s1[2*TRN_POS_W+:TRN_POS_W];
         end_idx = index_s1 + 32'd2;
+        ended_offset = best_offset[2*ACQ_OFFSET_W+:ACQ_OFFSET_W];
       end
       default: begin
         end_value = run_max;
         end_position = run_pos;
         end_idx = run_index;
+        ended_offset = run_offset;
       end
     endcase
     case (fold_select)
@@ -303,21 +359,25 @@ module trn_acq_detect (
         next_value = window0;
         next_position = pos_s1[0*TRN_POS_W+:TRN_POS_W];
         next_idx = index_s1;
+        next_offset = best_offset[0*ACQ_OFFSET_W+:ACQ_OFFSET_W];
       end
       SEL_LANE1: begin
         next_value = window1;
         next_position = pos_s1[1*TRN_POS_W+:TRN_POS_W];
         next_idx = index_s1 + 32'd1;
+        next_offset = best_offset[1*ACQ_OFFSET_W+:ACQ_OFFSET_W];
       end
       SEL_LANE2: begin
         next_value = window2;
         next_position = pos_s1[2*TRN_POS_W+:TRN_POS_W];
         next_idx = index_s1 + 32'd2;
+        next_offset = best_offset[2*ACQ_OFFSET_W+:ACQ_OFFSET_W];
       end
       default: begin
         next_value = run_max;
         next_position = run_pos;
         next_idx = run_index;
+        next_offset = run_offset;
       end
     endcase
   end
@@ -373,6 +433,7 @@ module trn_acq_detect (
       run_max <= {ACQ_WSUM_W{1'b0}};
       run_pos <= {TRN_POS_W{1'b0}};
       run_index <= {TRN_INDEX_W{1'b0}};
+      run_offset <= {ACQ_OFFSET_W{1'b0}};
       run_sum <= {ACQ_PSUM_W{1'b0}};
       pass_count <= {ACQ_PASS_W{1'b0}};
       pass_end <= 1'b0;
@@ -381,6 +442,7 @@ module trn_acq_detect (
       end_max <= {ACQ_WSUM_W{1'b0}};
       end_pos <= {TRN_POS_W{1'b0}};
       end_index <= {TRN_INDEX_W{1'b0}};
+      end_offset <= {ACQ_OFFSET_W{1'b0}};
     end else if (clear) begin
       run_empty <= 1'b1;
       run_max <= {ACQ_WSUM_W{1'b0}};
@@ -390,17 +452,19 @@ module trn_acq_detect (
     end else begin
       pass_end <= fold_ended;
       if (!fold_empty) begin
-        run_max   <= next_value;
-        run_pos   <= next_position;
+        run_max <= next_value;
+        run_pos <= next_position;
         run_index <= next_idx;
+        run_offset <= next_offset;
       end
       run_empty <= fold_empty;
       if (fold_ended) begin
-        run_sum   <= new_total;
-        pass_sum  <= old_total;
-        end_max   <= end_value;
-        end_pos   <= end_position;
+        run_sum <= new_total;
+        pass_sum <= old_total;
+        end_max <= end_value;
+        end_pos <= end_position;
         end_index <= end_idx;
+        end_offset <= ended_offset;
         if (pass_count != {ACQ_PASS_W{1'b1}}) begin
           pass_count  <= pass_count + 1'b1;
           pass_number <= pass_count + 1'b1;
@@ -426,8 +490,7 @@ module trn_acq_detect (
       ((confirm_count != {ACQ_COUNT_W{1'b0}}) && near) ? confirm_count + 1'b1 :
       {{(ACQ_COUNT_W - 1) {1'b0}}, 1'b1};
   wire [ACQ_COUNT_W-1:0] confirm_passes = {1'b0, confirm} + 1'b1;
-  wire [TRN_ACQ_WIN_W-1:0] window_half = {1'b0, win[TRN_ACQ_WIN_W-1:1]} + {2'b00, win[0]};
-  wire [TRN_INDEX_W-1:0] half_window = {{(TRN_INDEX_W - TRN_ACQ_WIN_W) {1'b0}}, window_half};
+  wire [TRN_INDEX_W-1:0] peak_offset = {{(TRN_INDEX_W - ACQ_OFFSET_W) {1'b0}}, end_offset};
 
   assign thr_late = pass_end && (pass_number >= 6'd2) && !threshold_ready;
 
@@ -452,7 +515,7 @@ module trn_acq_detect (
         if (crossing && (count_next == confirm_passes)) begin
           detected <= 1'b1;
           detect <= 1'b1;
-          peak_index <= end_index - half_window;
+          peak_index <= end_index - peak_offset;
         end
       end
     end

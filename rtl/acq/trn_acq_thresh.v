@@ -45,6 +45,8 @@ module trn_acq_thresh (
   wire [ACQ_RHO_W-1:0] rho;
   wire [TRN_ACQ_WIN_W:0] window_length;
   wire mean_done;
+  wire [ACQ_MEAN_W-1:0] mean;
+  wire [ACQ_MEAN_W-1:0] mean_floored;
   // Floor shifts drop the low product bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MEAN_PRODUCT_W-1:0] mean_product;
@@ -97,6 +99,10 @@ module trn_acq_thresh (
       .product(mean_product)
   );
 
+  // Floor the pass mean at 4
+  assign mean = mean_product[MEAN_PRODUCT_W-1:ACQ_MEAN_SHIFT];
+  assign mean_floored = (mean < ACQ_MEAN_FLOOR) ? ACQ_MEAN_FLOOR : mean;
+
   // Scale the mean by the gain
   trn_acq_mul_iter #(
       .A_W(ACQ_MEAN_W),
@@ -106,7 +112,7 @@ module trn_acq_thresh (
       .rst_n  (rst_n),
       .clear  (clear),
       .start  (mean_done),
-      .a      (mean_product[MEAN_PRODUCT_W-1:ACQ_MEAN_SHIFT]),
+      .a      (mean_floored),
       .b      (pass_gain),
       .done   (thr_done),
       .product(thr_product)

@@ -37,6 +37,8 @@ localparam integer ACQ_NEG_W = 7;
 // Detection
 localparam integer ACQ_WIN_MAX = 8;
 localparam integer ACQ_HIST = ACQ_WIN_MAX - 1;
+localparam integer ACQ_OFFSET_W = 3;
+localparam integer ACQ_KEY_W = TRN_ESUM_W + 1;
 localparam integer ACQ_WSUM_W = 31;
 localparam integer ACQ_PSUM_W = 38;
 localparam integer ACQ_PASS_W = 6;
@@ -46,6 +48,7 @@ localparam integer ACQ_GAIN0_W = 15;
 localparam integer ACQ_GAIN_W = 27;
 localparam integer ACQ_THRV_W = 41;
 localparam integer ACQ_MEAN_SHIFT = 24;
+localparam [ACQ_MEAN_W-1:0] ACQ_MEAN_FLOOR = 32'd4;
 localparam integer ACQ_THR_SHIFT = 18;
 localparam integer ACQ_RHO_W = 12;
 localparam integer ACQ_RHO_PASSES = 32;

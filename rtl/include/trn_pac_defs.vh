@@ -4,6 +4,7 @@
 localparam integer TRN_PAC_PEAK_LO = 2;
 localparam integer TRN_PAC_PEAK_GUARD = 64;
 localparam integer TRN_PAC_MET_TAPS = 5;
+localparam [15:0] TRN_PAC_PEAK_SYMBOLS = 16'd4;
 
 // Pending gain scale, unsigned with 14 fraction bits
 localparam integer TRN_PAC_SCALE_W = 18;

@@ -292,6 +292,9 @@ module trn_pac_ctrl (
   wire next_set;
   wire [TRN_PAC_SCALE_W-1:0] next_scale;
   wire [1:0] lead_lanes;
+  wire [TRN_POS_W-1:0] quarter_tap;
+  wire [TRN_POS_W-1:0] start_quarter;
+  wire peak_follows;
 
   // Result step
   wire step;
@@ -329,6 +332,11 @@ module trn_pac_ctrl (
   assign next_set = commit ? cur_wset : read_set;
   assign next_scale = commit ? TRN_PAC_SCALE_ONE : tag_scale;
   assign lead_lanes = (pass_end[1:0] - in_index[1:0]) + {1'b0, take_late};
+
+  // Hold the peak on the acquisition peak until four symbols are committed
+  assign quarter_tap = {1'b0, pass_len[TRN_PAC_LEN_W-1:2]};
+  assign start_quarter = {1'b0, start_len[TRN_PAC_LEN_W-1:2]};
+  assign peak_follows = commit && (next_count >= TRN_PAC_PEAK_SYMBOLS);
 
   assign met_ref_count = ref_count;
   assign pac_slip_pending = {pending_shift, pending_shift};
@@ -575,14 +583,14 @@ module trn_pac_ctrl (
         pass_begun <= 1'b0;
         pass_count <= {TRN_PAC_PASS_W{1'b0}};
         ref_count <= {TRN_PAC_N_W{1'b0}};
-        peak <= {TRN_POS_W{1'b0}};
+        peak <= start_quarter;
         pending_shift <= 1'b0;
         sfd_found <= 1'b0;
         freeze_sent <= 1'b0;
         rec_valid <= 1'b0;
         erased_hit <= 1'b0;
         tag_fold_run <= 1'b0;
-        pac_peak_tap <= {TRN_POS_W{1'b0}};
+        pac_peak_tap <= start_quarter;
         pac_symbols <= {TRN_PAC_N_W{1'b0}};
         pac_saturated <= 1'b0;
         pac_slips <= {TRN_PAC_SLIPS_W{1'b0}};
@@ -643,7 +651,7 @@ module trn_pac_ctrl (
           tag_end_index <= acq_coh_origin + {21'd0, pass_len};
           met_pass_start <= 1'b1;
           met_pass_par <= 1'b0;
-          met_peak <= {TRN_POS_W{1'b0}};
+          met_peak <= quarter_tap;
         end
 
         // Tags folded during a pass erase it
@@ -709,13 +717,15 @@ module trn_pac_ctrl (
             end
             met_pass_start <= 1'b1;
             met_pass_par   <= ~cur_par;
-            if (commit) begin
+            if (peak_follows) begin
               peak <= rmw_peak_tap;
               met_peak <= rmw_peak_tap;
               pac_peak_tap <= rmw_peak_tap;
-              pac_symbols <= next_count;
             end else begin
               met_peak <= peak;
+            end
+            if (commit) begin
+              pac_symbols <= next_count;
             end
             if (commit && cur_shift && !take_late) begin
               pac_slips <= sat_slips(pac_slips, 1'b1);
@@ -737,7 +747,7 @@ module trn_pac_ctrl (
               pac_trk_im <= met_trk_im;
               pac_trk_index <= rec_end + TRN_EVENT_LEAD;
             end
-            if (!freeze_sent && rec_ref && !rec_erased && (step_dec != TRN_TERN_PLUS)) begin
+            if (!freeze_sent && rec_ref && (rec_erased || (step_dec != TRN_TERN_PLUS))) begin
               freeze_sent <= 1'b1;
               pac_freeze <= 1'b1;
               pac_freeze_index <= rec_end + TRN_EVENT_LEAD;
@@ -777,13 +787,17 @@ module trn_pac_ctrl (
             POST_FOLD: begin
               if (!tag_fold_busy && !tag_scale_load) begin
                 if ((tag_scale != TRN_PAC_SCALE_ONE) || pending_shift) begin
-                  post <= POST_ISSUE;
-                  resc_tap <= {TRN_PAC_LEN_W{1'b0}};
-                  resc_par <= ~cur_par;
-                  if (cur_par) begin
-                    rmw_scale_even <= tag_scale;
-                  end else begin
-                    rmw_scale_odd <= tag_scale;
+                  // Wait for the last writes of the test pass, which would meet the first
+                  // rescale reads in the same banks
+                  if (!rmw_active) begin
+                    post <= POST_ISSUE;
+                    resc_tap <= {TRN_PAC_LEN_W{1'b0}};
+                    resc_par <= ~cur_par;
+                    if (cur_par) begin
+                      rmw_scale_even <= tag_scale;
+                    end else begin
+                      rmw_scale_odd <= tag_scale;
+                    end
                   end
                 end else begin
                   post <= POST_IDLE;
@@ -805,8 +819,10 @@ module trn_pac_ctrl (
                 mode <= TRN_MODE_OFF;
                 tag_fold_run <= 1'b0;
                 read_set <= ~read_set;
-                peak <= rmw_peak_tap;
-                pac_peak_tap <= rmw_peak_tap;
+                if (ref_count >= TRN_PAC_PEAK_SYMBOLS) begin
+                  peak <= rmw_peak_tap;
+                  pac_peak_tap <= rmw_peak_tap;
+                end
                 pending_shift <= 1'b0;
                 if (pending_shift) begin
                   pac_slips <= sat_slips(pac_slips, 1'b1);
