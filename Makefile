@@ -85,6 +85,11 @@ elab: $(ELAB_LIST)
 test:
 	@dv/run_tests.sh
 
+.PHONY: measure-acq measure-timing
+
+measure-acq measure-timing:
+	@$(MAKE) --no-print-directory -f dv/tb/Makefile $@
+
 # Mutants
 mutants:
 	@scripts/mutants_run.sh

@@ -36,14 +36,14 @@ You build and run it with these targets of ``dv/tb/Makefile``:
    * - ``make -f dv/tb/Makefile measure``
      - The two 200-frame measurements, also part of ``make test``
    * - ``make -f dv/tb/Makefile measure-acq``, ``measure-timing``
-     - One measurement each
+     - One measurement each, also ``make measure-acq`` and ``make measure-timing`` at the top level
 
 To run a single case, use ``build/venv/bin/python dv/tb/run_case.py dv/tests/cases/NAME.json``. The case's stimulus, script and log are kept in ``build/tb/cases/NAME``.
 
 Test flow
 ~~~~~~~~~
 
-A test case is a JSON file in ``dv/tests/cases``. It lists register values, testbench settings, checks and the stimulus segments, one per attempt. ``dv/tb/run_case.py`` generates the segments with ``dv/gen/trn_gen.py``, writes a command script for the testbench, runs the simulation, and judges the log against the generator's truth. It prints one ``PASS`` or ``FAIL`` line per case. By default each segment is played from the first sample of its attempt: the testbench arms the block, and the segment starts on the pins in the cycle ``TRN_ARM_LAT`` cycles after the arm write, so the truth is known relative to the arm time. Cases with their own command list (aborts, resets, RAM errors, automatic re-arm) place segments explicitly.
+A test case is a JSON file in ``dv/tests/cases``. It lists register values, testbench settings, checks and the stimulus segments, one per attempt. ``dv/tb/run_case.py`` generates the segments with ``dv/gen/trn_gen.py``, writes a command script for the testbench, runs the simulation, and judges the log against the generator's truth. It prints one ``PASS`` or ``FAIL`` line per case. By default each segment is played from the first sample of its attempt: the testbench arms the block, and the segment starts on the pins in the cycle ``TRN_ARM_LAT`` cycles after the arm write, so the truth is known relative to the arm time. Cases with their own command list (aborts, resets, RAM errors, automatic re-arm, a full output FIFO, CIR hold) place segments explicitly. Such a list can also change the ``m_axis_tready`` rate, arm with no stimulus, write an ``ARM`` that must be ignored, and poll a register until its masked value matches.
 
 Stimulus
 ~~~~~~~~
@@ -82,7 +82,7 @@ Scoreboard
 
 The testbench records the pins of every cycle (samples, ``tb_sync``, ``tb_time`` and ``rf_gain``). When a report packet arrives, it finds the attempt's first-sample cycle from the arm time in words 2 and 3. For an attempt armed by the host, that cycle must be exactly ``TRN_ARM_LAT`` cycles after the access phase of the arm write. It then loads the register image in force at the arm into the model, arms the model with the arm time, and pushes every recorded cycle from the first sample on until the model has decided. The ``rf_gain`` of every pushed cycle must equal the model's, and the 16 report words must equal the model's bit for bit. Only the attempt number is masked, because the model counts its own arms. The testbench checks the attempt number itself against the reports since reset. After a successful attempt the case can read the preamble CIR window over APB, ``P`` taps, and compare every word with the model's committed CIR.
 
-Aborted attempts are not compared with the model, because the model has no abort in its pin interface. Attempts with RAM errors planted through ``inject_flip`` are not compared either, because the model does not see the RAM. Both are checked for their outcome code and state.
+Aborted attempts are not compared with the model, because the model has no abort in its pin interface. Attempts with RAM errors planted through ``inject_flip`` are not compared either, because the model does not see the RAM, and neither is an attempt that ends with the CIR-held error, because the model is not told of the hold. All of them are checked for their outcome code and state. After a CIR-held error the model keeps the committed CIR of the last compared attempt, so the held CIR is still read back against it.
 
 The packet checks are: the 0xA5 marker, ``m_axis_tlast`` exactly on the last word of the length given by word 0, and ``m_axis_tkeep``. A cycle watchdog ends a test that runs too long, and the runner fails it.
 
@@ -133,9 +133,21 @@ Test plan
    * - ``search_long``
      - ci
      - A frame after 2 ms of search in noise
+   * - ``gain_step_up_accum``
+     - ci
+     - Constant input level, ``INIT_GAIN`` 4 codes below the AGC target, a 256-sample window and a hold-off of 1,792 cycles: one up step in search and one after six committed passes, which freezes the AGC. Exactly two steps, bit-exact with the model, CIR read back
+   * - ``gain_step_down_accum``
+     - ci
+     - The same from 3 codes above the target: one down step in search and one after six commits, and the freeze holds back the third
+   * - ``gain_step_refill``
+     - ci
+     - As ``gain_step_up_accum`` with a hold-off of 1,200 cycles: steps in search, in the refill symbol before coherent start (pass 0 is erased before any commit) and after 14 commits
+   * - ``gain_step_two_close``
+     - ci
+     - Constant input level with the AGC on target through the preamble and a hold-off of one cycle. The two empty symbols that open the SFD pattern 0,0,+1,-1,+1,-1,-1,+1 give two up steps 300 samples (1.2 P) apart after 23 commits, so both ratios meet in the pending scale of the next commit
    * - ``gain_step_single``, ``gain_step_double``
      - ci
-     - An AGC down step and an up step in mid-accumulation, and two steps 1.2 P apart, each bit-exact with the model and with the CIR read back
+     - Steps made by a change of the input level itself: +6 dB and -10 dB in mid-accumulation, and two +5 dB changes 1.2 P apart. The pending scale corrects RF gain steps only, so the -10 dB drop, which the frozen AGC cannot follow, is expected to fail
    * - ``sfd_pattern_agc``
      - ci
      - SFD pattern 0,+1,0,-1,+1,0,0,-1 at high SNR with the AGC on
@@ -154,6 +166,15 @@ Test plan
    * - ``abort_states``
      - ci
      - Abort in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS``, idle within 16 cycles (polled on ``STATUS``)
+   * - ``fifo_wait_abort``
+     - ci
+     - ``m_axis_tready`` held low with six reports queued (96 words). An attempt that ends, and later one that is aborted in ``SEARCH``, while the writer waits for room: ``IDLE`` within 16 cycles, ``STATUS`` shows the wait, an ``ABORT`` and an ``ARM`` meanwhile change nothing, and all 15 packets complete in order once ``m_axis_tready`` returns
+   * - ``rearm_fifo_room``
+     - ci
+     - Automatic re-arm after acquisition timeouts with ``m_axis_tready`` low. The six reports that fit in the FIFO each re-arm within 64 cycles of their outcome, the seventh waits for room, and the attempt re-armed once ``m_axis_tready`` returns acquires a frame
+   * - ``cir_hold``
+     - ci
+     - A good frame with ``CIR_HOLD`` set leaves its CIR held, the next attempt detects and ends with the CIR-held error, the held CIR reads back unchanged, and after ``RELEASE`` the next frame is acquired and read back
    * - ``rearm_errors``
      - ci
      - Automatic re-arm after an acquisition timeout, an SFD timeout, a false SFD and a RAM error, each within 64 cycles and each followed by a good frame that the re-armed attempt acquires
@@ -173,7 +194,7 @@ Test plan
      - measure
      - First-path error over 200 frames, below
 
-The re-arm time is measured from the first word of the error report on the stream to the re-arm cycle (first sample minus ``TRN_ARM_LAT``), because the outcome cycle itself is not visible at the ports. The abort time is measured from the abort write to the first ``STATUS`` read that shows ``IDLE`` or ``HOLD``, so it has a resolution of two cycles.
+The re-arm time is measured from the first word of the error report on the stream to the re-arm cycle (first sample minus ``TRN_ARM_LAT``), because the outcome cycle itself is not visible at the ports. The acquisition timeout is the exception, because its outcome cycle follows from the arm cycle (arm cycle plus ``1 + 256*TIMEOUT``), so with ``m_axis_tready`` low the re-arm after a timeout is measured from that outcome cycle. The abort time is measured from the abort write to the first ``STATUS`` read that shows ``IDLE`` or ``HOLD``, so it has a resolution of two cycles.
 
 Accumulated SNR and the detector
 --------------------------------
@@ -218,18 +239,134 @@ Timing model
 Results
 -------
 
-These results were taken with the RTL and the model as they stood at the end of the first landing, with every case run once.
+These results were taken once, with every case run once, on the RTL of the second landing (peak at the largest single sum, floored search mean, metric tap held at ``P/4``, AGC freeze on an erased pass) and on a machine of 8 cores that was running a synthesis job at the same time. The tests that fail are listed in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
+     - Make target
      - Result
-   * - ``ci`` set, 22 cases
-     - 20 pass, in about a minute and a half with four cases in parallel, most of it in ``one_sample_200`` and ``search_long``. The one-sample property held on all 170 delayed frames of ``one_sample_200``. Re-arm after each of the four errors came 14 cycles after the first word of the error report, and every abort showed ``IDLE`` in ``STATUS`` 4 cycles after the abort write. ``gain_step_single`` fails because its second frame, with an AGC up step in mid-accumulation, ends in an SFD timeout. ``arrival_after_arm`` fails because its second attempt acquires on noise 20 us before the frame and ends in an SFD timeout. The model agrees with the RTL on both
+   * - ``ci`` set, 29 cases
+     - ``make -f dv/tb/Makefile ci``
+     - 27 pass, in 36 s with four cases in parallel after a build of about a minute. ``gain_step_single`` fails because its second frame drops the input level by 10 dB, which the pending scale does not correct, and ends in an SFD timeout. ``arrival_after_arm`` fails because its second attempt acquires on noise 20 us before the frame and ends in an SFD timeout. The model agrees with the RTL on both
+   * - One-sample property
+     - ``make -f dv/tb/Makefile ci``
+     - Held on all 170 delayed frames of ``one_sample_200``
+   * - Gain steps at constant input level
+     - ``make -f dv/tb/Makefile ci``
+     - ``gain_step_up_accum``, ``gain_step_down_accum``, ``gain_step_refill`` and ``gain_step_two_close`` end in success with exactly the planned steps, their reports equal the model and every CIR tap read back equals the model's exact sum
+   * - Re-arm after an error
+     - ``make -f dv/tb/Makefile ci``
+     - 14 cycles after the first word of the error report for each of the four errors of ``rearm_errors``. 18 cycles after the outcome for each of the six acquisition timeouts of ``rearm_fifo_room`` whose report fits in the FIFO, and 1,045 cycles for the seventh, which waits for room until ``m_axis_tready`` returns
+   * - Abort to idle
+     - ``make -f dv/tb/Makefile ci``
+     - 4 cycles in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS`` (``abort_states``), and 4 cycles with the FIFO full and the writer waiting (``fifo_wait_abort``), where all 15 packets complete once ``m_axis_tready`` returns
    * - ``measure_acq``
+     - ``make measure-acq``
      - Detection 12 of 200 frames (6.0%) against the target of 99%, false acquisition 17 of 200 windows (8.5%) against the target of 1%. The RTL equals the model on all 400 attempts
    * - ``measure_timing``
-     - 107 of 200 frames give a timestamp (88 SFD timeouts, 3 false SFDs, 2 acquisition timeouts). Over those frames the RMS error is 11.2 cm against the truth (target 5 cm) and 10.5 cm against the floating-point model (target 1 cm). The RTL equals the model on all 200 attempts, but the accumulator's bank-disjointness assertion fails for 20 cycles near the end of attempt 9, which has an early drift slip
-   * - ``make -f dv/tb/Makefile measure``
-     - Both measurements in parallel, 3.3 minutes
+     - ``make measure-timing``
+     - 107 of 200 frames give a timestamp, and 88 end in an SFD timeout, 3 in a false SFD and 2 in an acquisition timeout. Over those frames the RMS error is 11.19 cm against the truth (target 5 cm) and 10.54 cm against the floating-point model (target 1 cm). The RTL equals the model on all 200 attempts, and no assertion fires
+   * - Both measurements
+     - ``make -f dv/tb/Makefile measure``
+     - 2.8 minutes with the two in parallel
+   * - Every suite
+     - ``make test``
+     - 162 tests pass and the four listed ones fail, so the run passes. It takes 12.7 minutes with the top-level testbench already built (about a minute more from a clean tree), of which 8.2 minutes build and run the matched filter unit testbench, 2.8 minutes the measurements, 36 s the ``ci`` set and 8 s the model self-test
+
+Unit testbenches
+----------------
+
+Two units have a testbench of their own, because their arithmetic is easier to check exhaustively at the unit ports than through frames: the matched filter in ``trn_acq`` (``dv/unit/mf``) and the CIR RAM pipeline in ``trn_pac`` (``dv/unit/cirram``). Each bench holds its own implementation of the unit specification and compares every output bit for bit. Neither takes an expected value from the RTL, and neither uses the C model, whose unit functions cover only parts of these checks.
+
+You run them with ``make -f dv/unit/mf/Makefile run`` and ``make -f dv/unit/cirram/Makefile run``, and both are listed in ``dv/suites.txt``. The build goes to ``build/unittb/``. Each run repeats the bench for the seeds in ``SEEDS`` (1, 2 and 3 by default), from random initial state (``+verilator+rand+reset+2``), and the CIR RAM bench also seeds the RAM models with ``+trn_ram_seed``. Test names end in the seed, for example ``unit_cirram_gain_s2``. A cycle watchdog ends a run that hangs with a ``FAIL`` line. A simulation takes a few seconds per seed, and each build well under a minute on an idle machine. Every cycle of a bench runs from one process, because Verilator copies a task into every place that calls it, and a bench that calls its checks from many places takes minutes to build. Add ``+trace`` to the CIR RAM simulation to print the decision of every coherent pass.
+
+Matched filter
+~~~~~~~~~~~~~~
+
+The bench drives ``fe_*`` with a continuous sample stream and ``seq_start`` and ``seq_stop`` with attempts. It keeps every sample by index and forms ``y[n]`` and ``mag[n]`` from the Matched filter and Magnitude rules of the acquisition specification for every lane of every cycle. Outputs before ``O = seq_arm_index + P`` and outputs while the unit is idle must be zero. ``acq_mf_index``, ``acq_mf_time`` and ``acq_mf_sync`` must follow the inputs by 6 cycles. The configuration changes in the cycle after ``seq_start``, when the unit starts to read it. Outside the detection test ``pac_srch_valid`` is low and no detection event may appear. The bound ``trn_acq_checker`` is compiled in when it exists, and a failing assertion stops the run with a ``FAIL`` line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``unit_mf_idle``
+     - Full-scale samples before any attempt
+   * - ``unit_mf_s4``, ``unit_mf_s16``
+     - ``L`` = 16, 31, 64 and 127 with ``S = 4``, and ``L`` = 16, 31 and 32 with ``S = 16``, each attempt started during the previous one. Random ternary codes, zero chips coded as 00 or 10, random bits above chip ``L-1``, random ``MAG_SHIFT``
+   * - ``unit_mf_full_scale``
+     - All +1, all -1 and alternating codes with samples of -128, -127 and +127, a transmitted code at 127, and ``MAG_SHIFT`` 0 so that the magnitude saturates
+   * - ``unit_mf_random``
+     - Random ``L`` and ``S``, random arm offsets and idle gaps
+   * - ``unit_mf_reset``
+     - Reset during an attempt, then ``seq_start`` in the first cycle after reset
+   * - ``unit_mf_detect``
+     - Six attempts in which the bench returns search sums four cycles after each output, with a shaped peak that gives one largest window and a tie for the largest single sum, one of them across the pass boundary. ``acq_detect`` and ``acq_peak_index`` are checked against the Detection rules, with the growth table computed exactly and checked against its published entries, and the carrier, NCO load and coherent start events against the Carrier estimate and NCO load rules, latencies included
+   * - ``unit_mf_edges``
+     - The cycle after every ``seq_start`` and ``seq_stop`` of the run, collected from the tests above
+
+Every attempt runs random samples, a transmitted code, extreme values, single pulses on one lane and sparse samples.
+
+CIR RAM pipeline
+~~~~~~~~~~~~~~~~
+
+The bench acts as the acquisition unit. It presents three matched filter outputs and magnitudes per cycle with their index and time base, sends ``acq_coh_start``, gain tags, slips and read requests, and plants bit errors with ``inject_flip``. Its model follows the accumulator specification output by output: search sums with the leak shift, coherent passes with the pending scale, the pending slip and saturation, the symbol metric with exact 128-bit division, commit and discard, the peak tap (``P/4`` until ``N`` reaches 4), tracking, freeze, SFD detection and rejection, the test pass, the rescale pass, and the contents of both RAM sets. Every returned search sum is compared within its 12-cycle limit, and every event within 20 cycles of the end of its pass. Committed CIRs are read back through both read ports. The configuration ports are scrambled after ``seq_start``, because the unit must keep its own copy. Coherent passes carry a channel of one strong path with a few echoes times a symbol of +1, -1 or 0, plus noise, and the channel moves by one sample with every slip.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``unit_cirram_search``
+     - Search from the first cycle after reset, restarts with new ``P`` and ``k`` (0 taken as 1), random magnitudes
+   * - ``unit_cirram_search_ceiling``
+     - 1,200 passes of full-scale magnitudes with ``k = 7``
+   * - ``unit_cirram_clean_*``
+     - Preamble, SFD and gap for five values of ``L`` and ``S``, two with the strongest path away from ``P/4``, then the whole CIR through the first-path port and random taps through the window port
+   * - ``unit_cirram_gain``
+     - A step down after five passes, two steps up 1.2 symbols apart, a step in the last search symbol before the origin, and a step in the test pass, which needs the rescale pass
+   * - ``unit_cirram_outcomes``
+     - SFD timeout, false SFD, rejected candidates on every pass up to the timeout pass, and a second ``acq_coh_start`` that must be ignored
+   * - ``unit_cirram_random``
+     - Eight attempts with random ``L``, ``S``, SFD length and pattern, thresholds, noise, peak position and symbol sequences, and in some of them up to three slips and a gain step
+   * - ``unit_cirram_saturation``
+     - Two rounds of the largest pending scale, so that the taps saturate, ending in an SFD timeout and a window readout
+   * - ``unit_cirram_slips``
+     - A late slip and two early slips in the preamble, and an uncorrectable word at tap 0 of the pass that commits the first early slip, which the next pass must take from the pipeline and not read
+   * - ``unit_cirram_slip_rescale``
+     - An early slip still pending at the SFD, applied by the rescale pass
+   * - ``unit_cirram_ram_single``
+     - Single-bit errors in a search word, in a committed word during accumulation and at both read ports, with the count of ``pac_corrected``
+   * - ``unit_cirram_ram_double``
+     - Double-bit errors in accumulation and in search (``TRN_ERR_RAM``), at the window port (``pac_win_error`` only) and at the first-path port after ``pac_done`` (``pac_rd_error`` and ``TRN_ERR_RAM``), with window reads of the committed CIR after the error
+   * - ``unit_cirram_ram_double_late``
+     - A double-bit error in tap ``P - 6`` of a coherent pass, which must not commit
+   * - ``unit_cirram_hold``
+     - A search with ``seq_cir_hold`` set, an ignored ``acq_coh_start``, and the held CIR read during and after it
+   * - ``unit_cirram_stop``, ``unit_cirram_reset``
+     - ``seq_stop`` and reset in mid accumulation, then a full attempt
+   * - ``unit_cirram_read_after_done``
+     - The first first-path read after every ``pac_done``, which must take exactly 3 cycles
+   * - ``unit_cirram_checker``, ``unit_cirram_checker_live``, ``unit_cirram_assertions``
+     - The bound ``trn_pac_checker`` sees the pipeline at full load, fires on a forced bank clash, and stays silent in the normal runs
+
+Note that a search sum can never reach the limit of ``2^28 - 1``. With magnitudes below ``2^20`` and ``k`` of at least 1, a sum stays at or below ``(2^20 - 1) * 2^k + 2^k - 1``, which is ``2^27 - 1`` for ``k = 7``. The ceiling test therefore shows that the sums approach ``2^27 - 1`` without setting the saturation flag. Coherent taps reach saturation through the pending scale instead.
+
+Unit results
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Result with seeds 1, 2 and 3
+   * - Matched filter
+     - 24 tests, all pass (also on seeds 4 to 6)
+   * - CIR RAM pipeline
+     - 67 tests, all pass (also on seeds 4 to 12). Over seeds 1 to 12 the pipeline took 63 late and 80 early slips and ran 27 rescale passes with every tap exact
+
+Earlier versions of the RTL failed these tests in seven ways: late zeroing after ``seq_stop``, the rescale pass with a gain scale, a torn CIR after an SFD timeout, a slow first read after ``pac_done``, a missing ``pac_reject`` on the timeout pass, the commit of a pass that read an uncorrectable word at its end, and a checker assertion that forbade the RAM error after ``pac_done``. The tests in the tables above cover each of them.
+
+The matched filter bench checks the quarter sums only through the carrier word. The detection test uses clean synthetic sums, so it shows the arithmetic of the detector and not its performance, which the top-level measurements give.

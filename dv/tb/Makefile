@@ -29,6 +29,7 @@ $(SIM): $(TB_SOURCES) $(TB_HEADERS) $(RTL_DEPS) $(MODEL)/libtrn_model.so
 	@cd $(ROOT) && verilator $(VERILATOR_FLAGS) --Mdir $(OUT)/obj -o Vtrn_tb \
 		-f rtl/trn_rx_sim.f $(TB_SOURCES) > $(OUT)/build.log 2>&1 \
 		|| { tail -40 $(OUT)/build.log; echo "tb: build failed, see $(OUT)/build.log"; exit 1; }
+	@touch $(SIM)
 	@echo "tb: build done"
 
 ci: build

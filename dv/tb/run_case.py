@@ -130,7 +130,11 @@ def build_script(case, truths):
         for step in case["steps"]:
             words = []
             for token in step.split():
-                words.append(segment_words(truths, token) if token.startswith("seg:") else token)
+                if token.startswith("seg:"):
+                    token = segment_words(truths, token)
+                elif token.startswith("0x"):
+                    token = str(int(token, 16))
+                words.append(token)
             step = " ".join(words)
             if step.startswith("reset"):
                 image = dict(RESET_VALUES)
@@ -278,6 +282,25 @@ def judge(case, truths, reports, log):
             failures.append("re-arm %s, limit %d" % (values, checks["rearm_max"]))
         if "rearms" in checks and len(values) != checks["rearms"]:
             failures.append("%d re-arms measured, expected %d" % (len(values), checks["rearms"]))
+
+    if "rearm_outcome" in checks:
+        rule = checks["rearm_outcome"]
+        values = [int(v) for v in re.findall(r"^REARM_OUTCOME (-?\d+)", log, re.M)]
+        first = values[:rule.get("first", len(values))]
+        figures.append("re-arm after the acquisition timeout %s cycles" % values)
+        if not first or max(first) > rule["max"]:
+            failures.append("re-arm after the timeout %s, limit %d for the first %d" % (values, rule["max"], len(first)))
+        if "count" in rule and len(values) != rule["count"]:
+            failures.append("%d re-arms after a timeout, expected %d" % (len(values), rule["count"]))
+
+    if "gain_steps" in checks:
+        for report, truth in zip(reports, truths):
+            steps = (report["words"][1] >> 8) & 0xFF
+            figures.append("segment %d: %d gain steps, %d symbols" % (truth["segment"], steps,
+                                                                       report["words"][9] >> 16))
+            if steps != checks["gain_steps"]:
+                failures.append("segment %d: %d gain steps, the case needs %d" % (truth["segment"], steps,
+                                                                                  checks["gain_steps"]))
 
     if "min_gain_steps" in checks:
         for report, truth in zip(reports, truths):

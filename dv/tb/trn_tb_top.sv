@@ -134,10 +134,12 @@ module trn_tb_top;
   longint last_decision_cycle = -1;
   longint last_report_first_cycle = -1;
   bit last_report_error = 1'b0;
+  longint last_timeout_outcome = -1;
   int model_cir_taps = 0;
   bit model_cir_valid = 1'b0;
   bit scoring = 1'b0;
   int unscored = 0;
+  bit unscored_keep_cir = 1'b0;
 
   // Report an error
   task automatic fail(input string message);
@@ -386,6 +388,34 @@ module trn_tb_top;
     play_pending = 1'b1;
   endtask
 
+  // Write ARM while busy, which must start nothing
+  task automatic arm_ignored();
+    int unsigned rdata;
+    bit error;
+    longint access_cycle;
+    apb(1'b1, TRN_REG_CTRL, ctrl_image | (1 << TRN_CTRL_ARM), 4'hF, rdata, error, access_cycle);
+    if (error) fail("ARM write got PSLVERR");
+    $display("NOTE ignored ARM written in cycle %0d", access_cycle);
+  endtask
+
+  // Poll a register until its masked value matches
+  task automatic wait_read(input int addr, input int unsigned value, input int unsigned mask,
+                           input longint timeout);
+    int unsigned rdata;
+    bit error;
+    longint access_cycle;
+    longint limit = cycle + timeout;
+    while (cycle < limit) begin
+      apb(1'b0, addr, 0, 4'h0, rdata, error, access_cycle);
+      if (!error && (rdata & mask) == (value & mask)) begin
+        $display("WAIT_READ %03h = %08h in cycle %0d", addr, rdata, access_cycle);
+        return;
+      end
+    end
+    fail($sformatf("read %03h: %08h, expected %08h mask %08h within %0d cycles", addr, rdata, value, mask,
+                   timeout));
+  endtask
+
   task automatic wait_reports(input int count, input longint timeout);
     longint limit = cycle + timeout;
     while (scored < count && cycle < limit) @(posedge clk);
@@ -444,6 +474,7 @@ module trn_tb_top;
     model_cir_valid = 1'b0;
     last_report_error = 1'b0;
     last_decision_cycle = -1;
+    last_timeout_outcome = -1;
     last_attempt_start = reset_end_cycle - 1;
     play_pending = 1'b0;
     play_left = 0;
@@ -489,6 +520,7 @@ module trn_tb_top;
       if (expect_first_cycle.size() > 0) void'(expect_first_cycle.pop_front());
       $display("SCORE %0d aborted in state %0d before the first sample", reports - 1, state);
       last_report_error = 1'b0;
+      last_timeout_outcome = -1;
       scored++;
       return;
     end
@@ -522,14 +554,23 @@ module trn_tb_top;
       $display("REARM_MODEL %0d cycles after the model's decision", start - TRN_ARM_LAT - last_decision_cycle);
     last_attempt_start = start;
 
-    // Aborted attempts and planted RAM errors have no model outcome
+    // An acquisition timeout ends in a cycle known from the pins, so the
+    // re-arm after it is measured from that outcome cycle
+    if (last_timeout_outcome >= 0 && ctrl_image[TRN_CTRL_AUTO_REARM])
+      $display("REARM_OUTCOME %0d cycles after the acquisition timeout", start - TRN_ARM_LAT - last_timeout_outcome);
+    last_timeout_outcome = -1;
+    if (code == TRN_ERR_ACQ_TIMEOUT)
+      last_timeout_outcome = start - TRN_ARM_LAT + 1 +
+          256 * longint'(image_at(TRN_REG_ACQ_TIMEOUT, start - TRN_ARM_LAT) & 32'hFFFFFF);
+
+    // Skip the model for aborts, planted RAM errors and a held CIR
     if (unscored > 0) begin
       unscored--;
-      $display("SCORE %0d not compared, the model does not see planted RAM errors", reports - 1);
+      $display("SCORE %0d not compared, the model sees neither planted RAM errors nor a held CIR", reports - 1);
       last_report_error = (code != TRN_OK);
       last_report_first_cycle = packet.first_cycle;
       last_decision_cycle = -1;
-      model_cir_valid = 1'b0;
+      if (!unscored_keep_cir) model_cir_valid = 1'b0;
       scored++;
       return;
     end
@@ -643,6 +684,7 @@ module trn_tb_top;
     longint a;
     longint b;
     longint c;
+    longint d;
     int unsigned rdata;
     bit error;
     longint seen_cycle;
@@ -670,7 +712,8 @@ module trn_tb_top;
       a = 0;
       b = 0;
       c = 0;
-      count = $sscanf(line, "%s %d %d %d", command, a, b, c);
+      d = 0;
+      count = $sscanf(line, "%s %d %d %d %d", command, a, b, c, d);
       if (verbose != 0) $display("CMD cycle %0d: %s", cycle, line.substr(0, line.len() - 2));
       case (command)
         "write": reg_write_full(int'(a), int'(b));
@@ -690,6 +733,8 @@ module trn_tb_top;
           reg_write(TRN_REG_CTRL, ctrl_image, 4'hF, 1'b0);
         end
         "arm": arm(a, b);
+        "arm_ignored": arm_ignored();
+        "wait_read": wait_read(int'(a), int'(b), int'(c), d);
         "play": play(a, b);
         "wait_reports": wait_reports(int'(a), b);
         "wait_cycles": repeat (a) @(posedge clk);
@@ -708,7 +753,10 @@ module trn_tb_top;
         end
         "reset_value": reset_values[int'(a)] = int'(b);
         "tready": tready_percent = int'(a);
-        "unscored": unscored = int'(a);
+        "unscored": begin
+          unscored = int'(a);
+          unscored_keep_cir = (b != 0);
+        end
         "pstrb_random": pstrb_random = (a != 0);
         "idle_noise": idle_noise = real'(a) / 1000.0;
         "settle": settle = int'(a);
