@@ -17,12 +17,14 @@ SKIP_START = re.compile(
     r"function|endfunction|task|endtask|generate|endgenerate|for\s*\(|always|initial|case[zx]?\s*\(|"
     r"endcase|begin|end\b|else\s*$|`|\);|\)\s*;|//|\*)"
 )
+# Match control words at the start of a name part only, so that "threshold", "freq", "track"
+# and "payload" are not taken for "hold", "req", "ack" and "load"
 CONTROL_NAME = re.compile(
-    r"state|valid|ready|enable|_en\b|start|done|busy|error|err_|count|cnt|timeout|flag|arm|abort|"
-    r"hold|commit|mode|pending|req|grant|ack|irq|sel|last|first|full|empty|stall|clear|hit|found|"
-    r"stop|run|active|load|wait|phase"
+    r"(?<![A-Za-z0-9])(?:state|valid|ready|enable|en(?![A-Za-z0-9])|start|restart|done|busy|error|err|"
+    r"count|cnt|timeout|flag|arm|abort|hold|commit|mode|pending|req|grant|ack|irq|sel|last|first|full|"
+    r"empty|stall|clear|hit|found|stop|run|active|load|wait|phase|tvalid|tready|tlast|psel|penable|pready)"
 )
-SIMPLE_TERM = r"(?:~?[A-Za-z_][\w.]*(?:\[[^\]]*\])*|\d+'[sS]?[dDhHbB][\dA-Fa-f_]+|\d+)"
+SIMPLE_TERM = r"(?:~?[A-Za-z_][\w.]*#*|\d+'[sS]?[dDhHbB][\dA-Fa-f_]+|\d+)"
 
 
 def random_source(seed_text, path):
@@ -106,12 +108,12 @@ def mutations(code, in_reset):
         swapped = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[operator]
         put("swap_relation", match.start(), len(operator), swapped)
 
-    for match in re.finditer(r"(?<=[\w)\]}\s])\s([+-])\s(?=[\w(~{])", masked):
+    for match in re.finditer(r"(?<=[\w)\]}\s#])\s([+-])\s(?=[\w(~{])", masked):
         put("swap_add_sub", match.start(1), 1, "-" if match.group(1) == "+" else "+")
 
     for match in re.finditer(r"(&&|\|\|)", masked):
         put("swap_and_or", match.start(), 2, "||" if match.group(1) == "&&" else "&&")
-    for match in re.finditer(r"(?<=[\w)\]}])\s([&|])\s(?=[\w(~{!])", masked):
+    for match in re.finditer(r"(?<=[\w)\]}#])\s([&|])\s(?=[\w(~{!])", masked):
         put("swap_and_or", match.start(1), 1, "|" if match.group(1) == "&" else "&")
 
     for match in re.finditer(r"(?<![\w'#])(\d+)'([sS]?)([dDhHbB])([\dA-Fa-f_]+)(?![\w'])", masked):
@@ -142,6 +144,7 @@ def candidates(path):
     """Candidate lines of one RTL file with their kind and mutations"""
     result = []
     in_reset = False
+    reset_indent = 0
     skip_depth = 0
     in_comment = False
     for number, line in enumerate(Path(path).read_text().splitlines(), start=1):
@@ -161,8 +164,10 @@ def candidates(path):
             continue
         if re.match(r"if\s*\(\s*!\s*rst_n\s*\)", stripped):
             in_reset = True
+            reset_indent = len(line) - len(line.lstrip())
             continue
-        if in_reset and re.match(r"end\s+else", stripped):
+        # Leave the reset branch at its own end, with or without an else
+        if in_reset and re.match(r"end\b", stripped) and len(line) - len(line.lstrip()) <= reset_indent:
             in_reset = False
         if not stripped or SKIP_START.match(line):
             continue

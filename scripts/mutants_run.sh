@@ -18,6 +18,15 @@ build=${BUILD:-build}
 out=$build/mutants
 limit=${TRN_MUTANT_TIMEOUT:-900}
 jobs=${TRN_MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}
+
+# Keep the project's Python environment, because every copy builds in its own folder
+for venv in "$build/venv" "$root/build/venv"; do
+  if [[ -x $venv/bin/python3 ]]; then
+    PATH=$venv/bin:$PATH
+    break
+  fi
+done
+export PATH
 header=$'id\tunit\tfile\tline\tkind\toperator\ttest\tcommand\told\tnew'
 
 if [[ ! -f $table ]] || [[ $(head -n 1 "$table") != "$header" ]]; then
@@ -54,26 +63,34 @@ verdict() {
   fi
 }
 
+# Run one suite command on an unmutated copy
+run_baseline() {
+  local command=$1 dir
+  dir=$out/baseline_$(printf '%s' "$command" | md5sum | cut -c1-8)
+  echo "mutants: baseline run of '$command'"
+  copy_tree "$dir"
+  (cd "$dir" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD="$dir/build" timeout -k 10 "$limit" bash -c "$command" </dev/null >"$dir/run.log" 2>&1) || true
+}
+export -f run_baseline copy_tree
+export out root limit
+
 # Check that every test passes on the unmutated design
 echo "mutants: $rows rows in $table, $jobs jobs, ${limit}s limit each"
+pairs=$(tail -n +2 "$table" | grep -v '^[[:space:]]*$' | awk -F'\t' '{print $7 "\t" $8}' | sort -u)
+cut -f2 <<<"$pairs" | sort -u | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'run_baseline "$1"' _ {}
 baseline_failed=0
 while IFS=$'\t' read -r test command; do
   dir=$out/baseline_$(printf '%s' "$command" | md5sum | cut -c1-8)
-  if [[ ! -d $dir ]]; then
-    echo "mutants: baseline run of '$command'"
-    copy_tree "$dir"
-    status=0
-    (cd "$dir" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD="$dir/build" timeout -k 10 "$limit" bash -c "$command" </dev/null >"$dir/run.log" 2>&1) || status=$?
-  fi
   if ! grep -qE "^PASS ${test}( |$)" "$dir/run.log"; then
     echo "mutants: FAIL, $test does not pass on the unmutated design (log $dir/run.log)"
     baseline_failed=1
   fi
-done < <(tail -n +2 "$table" | grep -v '^[[:space:]]*$' | awk -F'\t' '{print $7 "\t" $8}' | sort -u)
+done <<<"$pairs"
 if ((baseline_failed)); then
   echo "0 passed, 1 failed"
   exit 1
 fi
+rm -rf "$out"/baseline_*/build
 
 # Run one mutant
 run_one() {
@@ -102,8 +119,7 @@ PY
   printf '%s\t%s\t%s\t%s\n' "$id" "$result" "$unit" "$file:$line" >"$out/$id.result"
   echo "mutants: $id $unit $file:$line $operator: $result"
 }
-export -f run_one copy_tree verdict
-export out root limit
+export -f run_one verdict
 
 tail -n +2 "$table" | grep -v '^[[:space:]]*$' | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 
