@@ -335,6 +335,8 @@ Errors
 
 ``pac_error`` is sent at most once per attempt. When several conditions are found in one cycle, the code is the first in the table. After ``pac_error`` the unit stops its pipeline, sends no further event in the attempt, and keeps serving the read ports.
 
+A pass that reads an uncorrectable word does not commit and gives no result: no tracking, freeze or SFD event, no ``pac_reject``, and no timeout or false-SFD outcome. Its ``pac_error`` is the outcome of the attempt. A RAM error found by a read of a later pass, or by a first-path read, is sent after every result of the passes that end before the read. The writes of a pass that has committed are completed after ``pac_error``, so the committed set stays whole.
+
 A read that returns a corrected single-bit error, by any port, gives ``pac_corrected`` in its result cycle, once per cycle even when several words were corrected in that cycle.
 
 Tap 0 of the pass after a commit with ``d = -1`` is not read from the RAM. Its committed word is taken from the pipeline, which wrote it, because the RAM read would meet the read of tap ``P - 1`` of the ending pass in the same bank. An error planted in that word is therefore neither corrected nor reported by that pass.
@@ -346,6 +348,8 @@ Both ports read the committed set. A request is taken when it is high and no req
 
 - A first-path request is taken only in a cycle in which the pipeline uses no bank, which is every cycle from ``pac_done`` until the next ``seq_start``. ``pac_rd_data`` holds the corrected taps ``fpt_rd_tap + k``, and ``pac_rd_error`` is set when any of the eight words is uncorrectable.
 - A window request is taken in a cycle in which its bank is not used by the pipeline and no first-path request is taken. A bank becomes free at least once in any four cycles, so the valid pulse comes at most 6 cycles after the request is raised. ``pac_win_error`` is set when the word is uncorrectable.
+
+After a commit the ports keep reading the previous committed set until the last word of the new one is written. They read the new set from the 15th cycle after the last output of the pass was on ``acq_mf_i``. A read therefore never returns a partly written set.
 
 After reset, before any attempt has committed a pass, the committed set holds whatever the RAM powered up with, and the read ports return it with its error flags.
 
@@ -368,7 +372,7 @@ With the front-end and matched filter latencies (18 cycles from the pins to ``ac
 
 The unit needs every tag and slip event at least 4 cycles before the output with its index is presented on ``acq_mf_*``, and ``acq_coh_start`` at least 32 cycles before the output ``o``. The front end gives 18 cycles for tags and 6 for slips.
 
-``seq_stop`` stops the pipeline in the next cycle: writes in flight are dropped, no pass commits, and no further event is sent until the next ``seq_start``. The committed set is unchanged. ``seq_start`` starts a new attempt from search. It clears ``N``, the pending scale, the pending slip, ``pac_slips``, ``pac_saturated``, the SFD history and the tag and slip queues, and it sets the peak tap to ``P/4`` of the new configuration.
+``seq_stop`` stops the pipeline in the next cycle, and no further event is sent until the next ``seq_start``. A pass whose last output was on ``acq_mf_i`` at most 7 cycles before ``seq_stop`` does not commit, because some of its reads are not yet decoded. Its writes and those of every later pass are dropped. The writes of a pass that has committed are completed, so the committed set stays whole. A ``seq_start`` during an attempt acts on the passes in flight in the same way. ``seq_start`` starts a new attempt from search. It clears ``N``, the pending scale, the pending slip, ``pac_slips``, ``pac_saturated``, the SFD history and the tag and slip queues, and it sets the peak tap to ``P/4`` of the new configuration.
 
 Limits
 ------

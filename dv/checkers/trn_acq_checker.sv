@@ -121,6 +121,10 @@ module trn_acq_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       acq_state == StIdle && idle_before |-> acq_mf_i == 48'd0 && acq_mf_q == 48'd0 && acq_mag == 60'd0);
 
+  a_zero_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_start || seq_stop |=> acq_mf_i == 48'd0 && acq_mf_q == 48'd0 && acq_mag == 60'd0);
+
   a_filter_bound :
   assert property (@(posedge clk) disable iff (!rst_n) within_bound(
       acq_mf_i[15:0]

@@ -15,6 +15,7 @@ module trn_pac_checker (
     input logic [7:0] port_rd,
     input logic [7:0] bank_busy,
     input logic read_set,
+    input logic port_set,
     input logic dec_missing,
     input logic commit,
     input logic peak_par,
@@ -28,6 +29,7 @@ module trn_pac_checker (
     input logic pac_sfd,
     input logic pac_done,
     input logic pac_error,
+    input logic [3:0] pac_error_code,
     input logic pac_freeze,
     input logic pac_trk_valid,
     input logic [9:0] pac_peak_tap,
@@ -39,6 +41,8 @@ module trn_pac_checker (
     input logic pac_win_valid
 );
 
+  localparam logic [3:0] ErrRam = 4'd4;
+
   logic [7:0] access_banks[6];
   logic [5:0] access_on;
   logic bank_clash;
@@ -46,6 +50,7 @@ module trn_pac_checker (
   logic done_seen;
   logic freeze_seen;
   logic started;
+  logic port_hit;
 
   // Collect the banks of the cycle
   always_comb begin
@@ -62,6 +67,14 @@ module trn_pac_checker (
           bank_clash = 1'b1;
         end
       end
+    end
+  end
+
+  // A pipeline write into the set the ports read
+  always_comb begin
+    port_hit = 1'b0;
+    for (int lane = 0; lane < 3; lane++) begin
+      if (lane_wr[lane] && lane_wr_addr[8*lane+7] == port_set) port_hit = 1'b1;
     end
   end
 
@@ -87,6 +100,14 @@ module trn_pac_checker (
   // Reads and writes of one cycle use different banks
   a_bank_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n) !bank_clash);
+
+  // The banks are free for the first-path port from pac_done on
+  a_done_free :
+  assert property (@(posedge clk) disable iff (!rst_n) pac_done |-> bank_busy == 8'd0);
+
+  // A write into the set the ports read moves them to the other set in the next cycle
+  a_port_set_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) port_hit |=> port_set != $past(port_set));
 
   // A port read uses only banks the pipeline leaves free
   a_port_free :
@@ -121,9 +142,10 @@ module trn_pac_checker (
   a_srch_lanes :
   assert property (@(posedge clk) disable iff (!rst_n) pac_srch_valid != 3'b101);
 
-  // At most one outcome per attempt
+  // At most one outcome per attempt, a first-path read after pac_done may still fail
   a_one_error :
-  assert property (@(posedge clk) disable iff (!rst_n) pac_error |-> !error_seen && !done_seen);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pac_error |-> !error_seen && (!done_seen || pac_error_code == ErrRam));
   a_one_done :
   assert property (@(posedge clk) disable iff (!rst_n) pac_done |-> !error_seen && !done_seen);
 
@@ -175,6 +197,7 @@ bind trn_pac trn_pac_checker u_pac_checker (
     .port_rd       (port_rd),
     .bank_busy     (bank_busy),
     .read_set      (read_set),
+    .port_set      (port_set),
     .dec_missing   (dec_missing),
     .commit        (u_ctrl.commit),
     .peak_par      (rmw_peak_par),
@@ -188,6 +211,7 @@ bind trn_pac trn_pac_checker u_pac_checker (
     .pac_sfd       (pac_sfd),
     .pac_done      (pac_done),
     .pac_error     (pac_error),
+    .pac_error_code(pac_error_code),
     .pac_freeze    (pac_freeze),
     .pac_trk_valid (pac_trk_valid),
     .pac_peak_tap  (pac_peak_tap),

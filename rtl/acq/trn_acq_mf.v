@@ -197,7 +197,7 @@ module trn_acq_mf (
           acq_mf_i[lane*TRN_MF_W+:TRN_MF_W]  <= {TRN_MF_W{1'b0}};
           acq_mf_q[lane*TRN_MF_W+:TRN_MF_W]  <= {TRN_MF_W{1'b0}};
           acq_mag[lane*TRN_MAG_W+:TRN_MAG_W] <= {TRN_MAG_W{1'b0}};
-        end else if (lane_open_s4[lane]) begin
+        end else if (lane_open_s4[lane] && !open_clear) begin
           acq_mf_i[lane*TRN_MF_W+:TRN_MF_W]  <= mf_i_s4[lane*TRN_MF_W+:TRN_MF_W];
           acq_mf_q[lane*TRN_MF_W+:TRN_MF_W]  <= mf_q_s4[lane*TRN_MF_W+:TRN_MF_W];
           acq_mag[lane*TRN_MAG_W+:TRN_MAG_W] <= magnitude;

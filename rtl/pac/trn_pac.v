@@ -178,6 +178,8 @@ module trn_pac (
 
   // Pipeline
   wire rmw_flush;
+  wire rmw_keep;
+  wire rmw_keep_par;
   wire [TRN_PAC_SCALE_W-1:0] rmw_scale_even;
   wire [TRN_PAC_SCALE_W-1:0] rmw_scale_odd;
   wire [1:0] rmw_sat_clear;
@@ -186,6 +188,9 @@ module trn_pac (
   wire [TRN_INDEX_W-1:0] index_s2;
   wire rmw_active;
   wire rmw_ram_double;
+  wire [1:0] rmw_double_par;
+  wire [1:0] rmw_read_wait;
+  wire [1:0] rmw_par_busy;
   wire rmw_ram_single;
   wire rmw_srch_sat;
   wire [1:0] rmw_pass_sat;
@@ -212,12 +217,13 @@ module trn_pac (
   wire [TRN_BANKS-1:0] bank_single;
   wire [TRN_BANKS-1:0] bank_double;
   wire port_single;
-  wire read_set;
+  wire port_set;
   wire [TRN_BANKS-1:0] bank_valid;
 
-  // Only the bound checker reads this flag
+  // Only the bound checker reads these
   /* verilator lint_off UNUSEDSIGNAL */
   wire dec_missing;
+  wire read_set;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // SFD detector
@@ -230,6 +236,7 @@ module trn_pac (
   wire sfd_declare;
   wire sfd_reject;
   wire sfd_expire;
+  wire sfd_busy;
 
   // Pass length of a starting attempt
   wire [TRN_PAC_LEN_W-1:0] start_len;
@@ -322,12 +329,17 @@ module trn_pac (
       .met_ref_count   (met_ref_count),
       .rmw_active      (rmw_active),
       .rmw_ram_double  (rmw_ram_double),
+      .rmw_double_par  (rmw_double_par),
+      .rmw_read_wait   (rmw_read_wait),
+      .rmw_par_busy    (rmw_par_busy),
       .rmw_ram_single  (rmw_ram_single),
       .rmw_srch_sat    (rmw_srch_sat),
       .rmw_pass_sat    (rmw_pass_sat),
       .rmw_peak_tap    (rmw_peak_tap),
       .rmw_peak_par    (rmw_peak_par),
       .rmw_flush       (rmw_flush),
+      .rmw_keep        (rmw_keep),
+      .rmw_keep_par    (rmw_keep_par),
       .rmw_scale_even  (rmw_scale_even),
       .rmw_scale_odd   (rmw_scale_odd),
       .rmw_sat_clear   (rmw_sat_clear),
@@ -337,6 +349,7 @@ module trn_pac (
       .sfd_declare     (sfd_declare),
       .sfd_reject      (sfd_reject),
       .sfd_expire      (sfd_expire),
+      .sfd_busy        (sfd_busy),
       .sfd_clear       (sfd_clear),
       .sfd_push        (sfd_push),
       .sfd_push_ratio  (sfd_push_ratio),
@@ -346,6 +359,7 @@ module trn_pac (
       .port_double     (pac_rd_error),
       .port_single     (port_single),
       .read_set        (read_set),
+      .port_set        (port_set),
       .dec_missing     (dec_missing),
       .pac_sfd         (pac_sfd),
       .pac_sfd_index   (pac_sfd_index),
@@ -391,6 +405,8 @@ module trn_pac (
       .clk           (clk),
       .rst_n         (rst_n),
       .flush         (rmw_flush),
+      .keep          (rmw_keep),
+      .keep_par      (rmw_keep_par),
       .pass_len      (pass_len),
       .leak_shift    (leak_shift),
       .scale_even    (rmw_scale_even),
@@ -410,6 +426,9 @@ module trn_pac (
       .lane_wr_data  (lane_wr_data),
       .active        (rmw_active),
       .ram_double    (rmw_ram_double),
+      .double_par    (rmw_double_par),
+      .read_wait     (rmw_read_wait),
+      .par_busy      (rmw_par_busy),
       .ram_single    (rmw_ram_single),
       .srch_sat      (rmw_srch_sat),
       .pass_sat      (rmw_pass_sat),
@@ -486,13 +505,14 @@ module trn_pac (
       .push_pass   (sfd_push_pass),
       .declare     (sfd_declare),
       .reject      (sfd_reject),
-      .expire      (sfd_expire)
+      .expire      (sfd_expire),
+      .busy        (sfd_busy)
   );
 
   trn_pac_ports u_ports (
       .clk          (clk),
       .rst_n        (rst_n),
-      .read_set     (read_set),
+      .read_set     (port_set),
       .bank_busy    (bank_busy),
       .bank_data    (bank_data),
       .bank_single  (bank_single),

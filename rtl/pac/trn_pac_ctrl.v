@@ -45,12 +45,17 @@ module trn_pac_ctrl (
     met_ref_count,
     rmw_active,
     rmw_ram_double,
+    rmw_double_par,
+    rmw_read_wait,
+    rmw_par_busy,
     rmw_ram_single,
     rmw_srch_sat,
     rmw_pass_sat,
     rmw_peak_tap,
     rmw_peak_par,
     rmw_flush,
+    rmw_keep,
+    rmw_keep_par,
     rmw_scale_even,
     rmw_scale_odd,
     rmw_sat_clear,
@@ -60,6 +65,7 @@ module trn_pac_ctrl (
     sfd_declare,
     sfd_reject,
     sfd_expire,
+    sfd_busy,
     sfd_clear,
     sfd_push,
     sfd_push_ratio,
@@ -69,6 +75,7 @@ module trn_pac_ctrl (
     port_double,
     port_single,
     read_set,
+    port_set,
     dec_missing,
     pac_sfd,
     pac_sfd_index,
@@ -138,6 +145,9 @@ module trn_pac_ctrl (
   output wire [TRN_PAC_N_W-1:0] met_ref_count;
   input wire rmw_active;
   input wire rmw_ram_double;
+  input wire [1:0] rmw_double_par;
+  input wire [1:0] rmw_read_wait;
+  input wire [1:0] rmw_par_busy;
   input wire rmw_ram_single;
   input wire rmw_srch_sat;
   input wire [1:0] rmw_pass_sat;
@@ -147,6 +157,8 @@ module trn_pac_ctrl (
   input wire rmw_peak_par;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire rmw_flush;
+  output wire rmw_keep;
+  output reg rmw_keep_par;
   output reg [TRN_PAC_SCALE_W-1:0] rmw_scale_even;
   output reg [TRN_PAC_SCALE_W-1:0] rmw_scale_odd;
   output reg [1:0] rmw_sat_clear;
@@ -156,6 +168,7 @@ module trn_pac_ctrl (
   input wire sfd_declare;
   input wire sfd_reject;
   input wire sfd_expire;
+  input wire sfd_busy;
   output wire sfd_clear;
   output reg sfd_push;
   output reg [TRN_PAC_R_W-1:0] sfd_push_ratio;
@@ -165,6 +178,7 @@ module trn_pac_ctrl (
   input wire port_double;
   input wire port_single;
   output reg read_set;
+  output wire port_set;
   output reg dec_missing;
   output reg pac_sfd;
   output reg [TRN_INDEX_W-1:0] pac_sfd_index;
@@ -192,6 +206,7 @@ module trn_pac_ctrl (
   localparam [2:0] POST_ISSUE = 3'd2;
   localparam [2:0] POST_DRAIN = 3'd3;
   localparam [2:0] POST_IDLE = 3'd4;
+  localparam [2:0] POST_FLUSH = 3'd5;
 
   localparam integer SAT_DELAY = 12;
   localparam [TRN_PAC_SLIPS_W-1:0] SLIPS_MAX = 8'sd127;
@@ -224,6 +239,19 @@ module trn_pac_ctrl (
   reg pending_shift;
   reg sfd_found;
   reg freeze_sent;
+
+  // Writes of the last commit still in flight
+  reg keep_valid;
+
+  // RAM error held back until the results of the pass before it are out
+  reg error_wait;
+
+  // State before the last pass boundary, restored when that pass read an uncorrectable word
+  reg prev_read_set;
+  reg [TRN_PAC_N_W-1:0] prev_count;
+  reg [TRN_POS_W-1:0] prev_peak;
+  reg prev_shift;
+  reg [TRN_PAC_SLIPS_W-1:0] prev_slips;
 
   // Pass result waiting for its metric
   reg rec_valid;
@@ -301,7 +329,15 @@ module trn_pac_ctrl (
   wire signed [TRN_PAC_R_W-1:0] step_ratio;
   wire [1:0] step_dec;
   wire step_false;
+  wire own_error;
+  wire other_error;
+  wire results_busy;
   wire ram_error;
+  wire expire_now;
+  wire false_now;
+  wire undo_error;
+  wire undo_stop;
+  wire commit_taken;
 
   assign stream_mode = (mode == TRN_MODE_SEARCH) || (mode == TRN_MODE_COHERENT);
   assign v_diff = in_index - pass_start;
@@ -344,6 +380,10 @@ module trn_pac_ctrl (
   assign tag_clear = seq_start;
   assign sfd_clear = seq_start | ~attempt;
   assign rmw_flush = seq_start | seq_stop | flush_hold;
+  assign rmw_keep = keep_valid & ~undo_stop;
+
+  // Ports read the previous set until the last write of a new commit is done
+  assign port_set = read_set ^ (keep_valid & rmw_par_busy[rmw_keep_par]);
 
   trn_pac_slipq u_slipq (
       .clk       (clk),
@@ -474,12 +514,24 @@ module trn_pac_ctrl (
     end
   end
 
-  // Result step of a pass once its metric is ready
-  assign step = rec_valid & (~rec_ref | (met_res_valid & (met_res_par == rec_par)));
+  // Result step of a pass once its metric is ready and every read of the pass is decoded
+  assign step = rec_valid & ~rmw_read_wait[rec_par] &
+      (~rec_ref | (met_res_valid & (met_res_par == rec_par)));
   assign step_ratio = rec_ref ? met_res_ratio : $signed(TRN_PAC_R_ONE);
   assign step_dec = rec_ref ? met_res_dec : TRN_TERN_PLUS;
   assign step_false = step & rec_test & ~rec_erased & (step_ratio > $signed({2'b00, false_thr}));
-  assign ram_error = attempt & ~error_sent & (rmw_ram_double | port_double);
+
+  // A read error of the ending pass cancels it, a later one waits for its results
+  assign own_error = rec_valid & rmw_double_par[rec_par];
+  assign other_error = (rmw_ram_double & ~own_error) | port_double;
+  assign results_busy = rec_valid | sfd_push | sfd_busy;
+  assign ram_error = attempt & ~error_sent &
+      (own_error | ((other_error | error_wait) & ~results_busy));
+  assign expire_now = attempt & ~error_sent & sfd_expire;
+  assign false_now = attempt & ~error_sent & step_false;
+  assign undo_error = own_error & ~rec_test;
+  assign undo_stop = (seq_start | seq_stop) & rec_valid & ~rec_test & rmw_read_wait[rec_par];
+  assign commit_taken = commit & ~seq_start & ~seq_stop & ~ram_error & ~expire_now & ~false_now;
 
   // Attempt, passes and events
   always @(posedge clk or negedge rst_n) begin
@@ -509,6 +561,12 @@ module trn_pac_ctrl (
       sfd_found <= 1'b0;
       freeze_sent <= 1'b0;
       read_set <= 1'b0;
+      error_wait <= 1'b0;
+      prev_read_set <= 1'b0;
+      prev_count <= {TRN_PAC_N_W{1'b0}};
+      prev_peak <= {TRN_POS_W{1'b0}};
+      prev_shift <= 1'b0;
+      prev_slips <= {TRN_PAC_SLIPS_W{1'b0}};
       rec_valid <= 1'b0;
       rec_test <= 1'b0;
       rec_ref <= 1'b0;
@@ -588,6 +646,7 @@ module trn_pac_ctrl (
         sfd_found <= 1'b0;
         freeze_sent <= 1'b0;
         rec_valid <= 1'b0;
+        error_wait <= 1'b0;
         erased_hit <= 1'b0;
         tag_fold_run <= 1'b0;
         pac_peak_tap <= start_quarter;
@@ -596,38 +655,57 @@ module trn_pac_ctrl (
         pac_slips <= {TRN_PAC_SLIPS_W{1'b0}};
         pac_sfd_index <= {TRN_INDEX_W{1'b0}};
         pac_sfd_time <= {TRN_TIME_W{1'b0}};
+        if (undo_stop) begin
+          read_set <= prev_read_set;
+        end
       end else if (seq_stop) begin
-        // End the attempt
+        // End the attempt, a pass with reads still to decode does not commit
         attempt <= 1'b0;
         mode <= TRN_MODE_OFF;
         post <= POST_IDLE;
         rec_valid <= 1'b0;
+        error_wait <= 1'b0;
         tag_fold_run <= 1'b0;
+        if (undo_stop) begin
+          restore_boundary();
+        end
       end else if (ram_error) begin
         pac_error <= 1'b1;
         pac_error_code <= TRN_ERR_RAM;
         error_sent <= 1'b1;
+        error_wait <= 1'b0;
         mode <= TRN_MODE_OFF;
         rec_valid <= 1'b0;
         tag_fold_run <= 1'b0;
         flush_hold <= 1'b1;
-      end else if (attempt && !error_sent && sfd_expire) begin
+        if (undo_error) begin
+          restore_boundary();
+        end
+      end else if (expire_now) begin
         pac_error <= 1'b1;
         pac_error_code <= TRN_ERR_SFD_TIMEOUT;
+        pac_reject <= sfd_reject;
         error_sent <= 1'b1;
+        error_wait <= 1'b0;
         mode <= TRN_MODE_OFF;
         rec_valid <= 1'b0;
         tag_fold_run <= 1'b0;
         flush_hold <= 1'b1;
-      end else if (attempt && !error_sent && step_false) begin
+      end else if (false_now) begin
         pac_error <= 1'b1;
         pac_error_code <= TRN_ERR_FALSE_SFD;
         error_sent <= 1'b1;
+        error_wait <= 1'b0;
         mode <= TRN_MODE_OFF;
         rec_valid <= 1'b0;
         tag_fold_run <= 1'b0;
         flush_hold <= 1'b1;
       end else begin
+        // Hold a RAM error back while the results of the pass before it are due
+        if (attempt && !error_sent && other_error) begin
+          error_wait <= 1'b1;
+        end
+
         // Coherent start
         if ((mode == TRN_MODE_SEARCH) && acq_coh_start && !seq_cir_hold) begin
           mode <= TRN_MODE_COHERENT;
@@ -702,6 +780,11 @@ module trn_pac_ctrl (
             cur_shift <= next_shift;
             cur_fwd <= commit & cur_shift & ~next_shift;
             erased_hit <= 1'b0;
+            prev_read_set <= read_set;
+            prev_count <= ref_count;
+            prev_peak <= peak;
+            prev_shift <= pending_shift;
+            prev_slips <= pac_slips;
             read_set <= next_set;
             ref_count <= next_count;
             pending_shift <= next_shift;
@@ -766,7 +849,7 @@ module trn_pac_ctrl (
         end
 
         // SFD found
-        if (attempt && !sfd_found && sfd_declare) begin
+        if (attempt && !error_sent && !sfd_found && sfd_declare) begin
           sfd_found <= 1'b1;
           pac_sfd <= 1'b1;
           pac_sfd_index <= cand_start;
@@ -777,7 +860,7 @@ module trn_pac_ctrl (
             pac_freeze_index <= cand_end + TRN_EVENT_LEAD;
           end
         end
-        if (attempt && sfd_reject) begin
+        if (attempt && !error_sent && sfd_reject) begin
           pac_reject <= 1'b1;
         end
 
@@ -800,12 +883,17 @@ module trn_pac_ctrl (
                     end
                   end
                 end else begin
-                  post <= POST_IDLE;
-                  mode <= TRN_MODE_OFF;
-                  tag_fold_run <= 1'b0;
-                  pac_done <= 1'b1;
+                  // Drop the test pass writes so that the banks are free from pac_done on
+                  post <= POST_FLUSH;
+                  flush_hold <= 1'b1;
                 end
               end
+            end
+            POST_FLUSH: begin
+              post <= POST_IDLE;
+              mode <= TRN_MODE_OFF;
+              tag_fold_run <= 1'b0;
+              pac_done <= 1'b1;
             end
             POST_ISSUE: begin
               resc_tap <= resc_tap + 11'd3;
@@ -863,6 +951,34 @@ module trn_pac_ctrl (
     end
   endfunction
 
+  // Return to the state before the last pass boundary
+  task restore_boundary;
+    begin
+      read_set <= prev_read_set;
+      ref_count <= prev_count;
+      pac_symbols <= prev_count;
+      peak <= prev_peak;
+      pac_peak_tap <= prev_peak;
+      pending_shift <= prev_shift;
+      pac_slips <= prev_slips;
+    end
+  endtask
+
+  // Keep the writes of a committed pass through a flush until its last lane is written
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_valid   <= 1'b0;
+      rmw_keep_par <= 1'b0;
+    end else if (undo_stop || (ram_error && undo_error)) begin
+      keep_valid <= 1'b0;
+    end else if (commit_taken) begin
+      keep_valid   <= 1'b1;
+      rmw_keep_par <= cur_par;
+    end else if (!rmw_par_busy[rmw_keep_par]) begin
+      keep_valid <= 1'b0;
+    end
+  end
+
   // Check each pass's saturation once its last lane has passed
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -871,9 +987,12 @@ module trn_pac_ctrl (
       sat_par_pipe <= {SAT_DELAY{1'b0}};
       rmw_sat_clear <= 2'b00;
     end else begin
-      sat_valid_pipe <= {sat_valid_pipe[SAT_DELAY-2:0], boundary & (mode == TRN_MODE_COHERENT)};
-      sat_commit_pipe <= {sat_commit_pipe[SAT_DELAY-2:0], commit};
-      sat_par_pipe <= {sat_par_pipe[SAT_DELAY-2:0], cur_par};
+      sat_valid_pipe  <= {sat_valid_pipe[SAT_DELAY-2:0], boundary & (mode == TRN_MODE_COHERENT)};
+      sat_commit_pipe <= {sat_commit_pipe[SAT_DELAY-2:0], commit_taken};
+      if (seq_start || undo_stop || (ram_error && undo_error)) begin
+        sat_commit_pipe <= {SAT_DELAY{1'b0}};
+      end
+      sat_par_pipe  <= {sat_par_pipe[SAT_DELAY-2:0], cur_par};
       rmw_sat_clear <= 2'b00;
       if (sat_valid_pipe[SAT_DELAY-1]) begin
         rmw_sat_clear[sat_par_pipe[SAT_DELAY-1]] <= 1'b1;

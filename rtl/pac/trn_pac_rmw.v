@@ -4,6 +4,8 @@ module trn_pac_rmw (
     clk,
     rst_n,
     flush,
+    keep,
+    keep_par,
     pass_len,
     leak_shift,
     scale_even,
@@ -23,6 +25,9 @@ module trn_pac_rmw (
     lane_wr_data,
     active,
     ram_double,
+    double_par,
+    read_wait,
+    par_busy,
     ram_single,
     srch_sat,
     pass_sat,
@@ -46,6 +51,8 @@ module trn_pac_rmw (
   input wire clk;
   input wire rst_n;
   input wire flush;
+  input wire keep;
+  input wire keep_par;
   input wire [TRN_PAC_LEN_W-1:0] pass_len;
   input wire [2:0] leak_shift;
   input wire [TRN_PAC_SCALE_W-1:0] scale_even;
@@ -65,6 +72,9 @@ module trn_pac_rmw (
   output reg [TRN_RAM_W*TRN_LANES-1:0] lane_wr_data;
   output wire active;
   output reg ram_double;
+  output reg [1:0] double_par;
+  output reg [1:0] read_wait;
+  output reg [1:0] par_busy;
   output reg ram_single;
   output reg srch_sat;
   output wire [1:0] pass_sat;
@@ -111,6 +121,9 @@ module trn_pac_rmw (
   wire [TRN_LANES-1:0] peak_lane_par;
 
   reg [TRN_LANES-1:0] valid_any;
+  reg [1:0] double_now;
+  reg [1:0] wait_now;
+  reg [1:0] busy_now;
   integer stage_0;
   integer stage_1;
   integer stage_7;
@@ -123,12 +136,14 @@ module trn_pac_rmw (
   integer lane_8;
   integer lane_9;
   integer lane_10;
+  integer lane_12;
+  integer stage_12;
   genvar gl;
   wire [TRN_LANES*STAGES-1:0] stage_valid;
   wire [TRN_LANES-1:0] s2_valid;
   genvar gs;
 
-  // Shift the descriptors, a flush clears every valid bit
+  // Shift the descriptors, a flush clears every valid bit but those of the kept pass
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (stage_0 = 0; stage_0 < STAGES; stage_0 = stage_0 + 1) begin
@@ -140,9 +155,14 @@ module trn_pac_rmw (
         ld_pipe[stage_0] <= ld_pipe[stage_0-1];
       end
       if (flush) begin
-        for (stage_0 = 0; stage_0 < STAGES; stage_0 = stage_0 + 1) begin
-          for (lane_0 = 0; lane_0 < TRN_LANES; lane_0 = lane_0 + 1) begin
-            ld_pipe[stage_0][TRN_PAC_LD_W*lane_0+TRN_PAC_LD_V] <= 1'b0;
+        for (lane_0 = 0; lane_0 < TRN_LANES; lane_0 = lane_0 + 1) begin
+          if (!lane_kept(ld_s2, lane_0)) begin
+            ld_pipe[0][TRN_PAC_LD_W*lane_0+TRN_PAC_LD_V] <= 1'b0;
+          end
+          for (stage_0 = 1; stage_0 < STAGES; stage_0 = stage_0 + 1) begin
+            if (!lane_kept(ld_pipe[stage_0-1], lane_0)) begin
+              ld_pipe[stage_0][TRN_PAC_LD_W*lane_0+TRN_PAC_LD_V] <= 1'b0;
+            end
           end
         end
       end
@@ -218,14 +238,55 @@ module trn_pac_rmw (
     end
   endfunction
 
+  // Lane belongs to a committed pass whose writes must complete
+  function automatic lane_kept;
+    input [TRN_PAC_LD_W*TRN_LANES-1:0] stage_ld;
+    input integer index;
+    begin
+      lane_kept = keep & (stage_ld[TRN_PAC_LD_W*index+TRN_PAC_LD_PAR] == keep_par);
+    end
+  endfunction
+
   // Report read errors of stage 6
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ram_double <= 1'b0;
       ram_single <= 1'b0;
+      double_par <= 2'b00;
+      read_wait  <= 2'b00;
+      par_busy   <= 2'b00;
     end else begin
       ram_double <= ~flush & (|(double_s6 & stage_valid[3*TRN_LANES+:TRN_LANES]));
       ram_single <= ~flush & (|(single_s6 & stage_valid[3*TRN_LANES+:TRN_LANES]));
+      double_par <= flush ? 2'b00 : double_now;
+      read_wait  <= wait_now;
+      par_busy   <= busy_now;
+    end
+  end
+
+  // Sort the errors, the undecoded reads and the lanes still to write next cycle by pass parity
+  always @(*) begin
+    double_now = 2'b00;
+    wait_now   = 2'b00;
+    busy_now   = 2'b00;
+    for (lane_12 = 0; lane_12 < TRN_LANES; lane_12 = lane_12 + 1) begin
+      if (double_s6[lane_12] && stage_valid[3*TRN_LANES+lane_12]) begin
+        double_now[ld_pipe[3][TRN_PAC_LD_W*lane_12+TRN_PAC_LD_PAR]] = 1'b1;
+      end
+      if (lane_reads(ld_s2, lane_12)) begin
+        wait_now[ld_s2[TRN_PAC_LD_W*lane_12+TRN_PAC_LD_PAR]] = 1'b1;
+      end
+      if (s2_valid[lane_12]) begin
+        busy_now[ld_s2[TRN_PAC_LD_W*lane_12+TRN_PAC_LD_PAR]] = 1'b1;
+      end
+      for (stage_12 = 0; stage_12 < STAGES; stage_12 = stage_12 + 1) begin
+        if (stage_12 < 4 && lane_reads(ld_pipe[stage_12], lane_12)) begin
+          wait_now[ld_pipe[stage_12][TRN_PAC_LD_W*lane_12+TRN_PAC_LD_PAR]] = 1'b1;
+        end
+        if (stage_12 < STAGES - 1 && stage_valid[TRN_LANES*stage_12+lane_12]) begin
+          busy_now[ld_pipe[stage_12][TRN_PAC_LD_W*lane_12+TRN_PAC_LD_PAR]] = 1'b1;
+        end
+      end
     end
   end
 
@@ -346,7 +407,9 @@ module trn_pac_rmw (
     end else begin
       sat_acc <= sat_acc & ~sat_clear;
       for (lane_10 = 0; lane_10 < TRN_LANES; lane_10 = lane_10 + 1) begin
-        if (!flush && peak_valid[lane_10] && sat_s9[lane_10]) begin
+        if ((!flush || lane_kept(
+                ld_pipe[6], lane_10
+            )) && peak_valid[lane_10] && sat_s9[lane_10]) begin
           sat_acc[peak_lane_par[lane_10]] <= 1'b1;
         end
       end

@@ -16,7 +16,8 @@ module trn_pac_sfd (
     push_pass,
     declare,
     reject,
-    expire
+    expire,
+    busy
 );
 
   `include "trn_defs.vh"
@@ -38,6 +39,7 @@ module trn_pac_sfd (
   output reg declare;
   output reg reject;
   output reg expire;
+  output wire busy;
 
   localparam integer C_W = TRN_PAC_R_W + 5;
 
@@ -50,6 +52,7 @@ module trn_pac_sfd (
   reg [4:0] mismatch_s2;
   reg [TRN_PAC_PASS_W-1:0] pass_s2;
   reg eval_s2;
+  reg eval_s3;
   reg [12:0] corr_need;
 
   reg signed [C_W-1:0] corr_sum;
@@ -148,10 +151,12 @@ module trn_pac_sfd (
       declare <= 1'b0;
       reject  <= 1'b0;
       expire  <= 1'b0;
+      eval_s3 <= 1'b0;
     end else begin
       declare <= 1'b0;
       reject  <= 1'b0;
       expire  <= 1'b0;
+      eval_s3 <= eval_s2 & ~clear;
       if (eval_s2 && !clear) begin
         if ((pass_s2 >= {11'd0, length} - 16'd1) && (corr_s2 >= $signed({2'b00, corr_need}))) begin
           if (mismatch_s2 <= {1'b0, mismatch_max}) begin
@@ -166,5 +171,8 @@ module trn_pac_sfd (
       end
     end
   end
+
+  // A pushed result is still being evaluated
+  assign busy = eval_s1 | eval_s2 | eval_s3;
 
 endmodule
