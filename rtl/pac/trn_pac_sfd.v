@@ -58,10 +58,18 @@ module trn_pac_sfd (
   reg signed [C_W-1:0] corr_sum;
   reg [4:0] mismatch_sum;
   reg [4:0] nonzero;
-  reg [1:0] symbol;
   reg [4:0] length;
+  reg [TRN_SFD_MAX-1:0] slot_plus;
+  reg [TRN_SFD_MAX-1:0] slot_minus;
+  reg [TRN_SFD_MAX-1:0] slot_zero;
+  reg [TRN_SFD_MAX-1:0] miss;
+  reg signed [C_W-1:0] term[0:TRN_SFD_MAX-1];
+  reg signed [C_W-1:0] pair_sum[0:7];
+  reg signed [C_W-1:0] quad_sum[0:3];
   integer slot_0;
   integer slot_1;
+  integer slot_2;
+  integer slot_3;
 
   // Keep the latest results, newest in slot 0
   always @(posedge clk or negedge rst_n) begin
@@ -89,31 +97,89 @@ module trn_pac_sfd (
     end
   end
 
-  // Correlate with the pattern, slot m holds pattern value N_sfd - 1 - m
-  always @(*) begin
-    length = sfd16 ? 5'd16 : 5'd8;
-    corr_sum = {C_W{1'b0}};
-    mismatch_sum = 5'd0;
-    nonzero = 5'd0;
-    symbol = 2'b00;
-    for (slot_1 = 0; slot_1 < TRN_SFD_MAX; slot_1 = slot_1 + 1) begin
-      if (slot_1 < length) begin
-        symbol = pattern[2*({27'd0, length}-1-slot_1)+:2];
-        if (symbol == TRN_TERN_PLUS) begin
-          nonzero = nonzero + 5'd1;
-          if (!hist_erased[slot_1]) begin
-            corr_sum = corr_sum + {{(C_W - TRN_PAC_R_W) {hist_ratio[slot_1][TRN_PAC_R_W-1]}}, hist_ratio[slot_1]};
-          end
-        end else if (symbol == TRN_TERN_MINUS) begin
-          nonzero = nonzero + 5'd1;
-          if (!hist_erased[slot_1]) begin
-            corr_sum = corr_sum - {{(C_W - TRN_PAC_R_W) {hist_ratio[slot_1][TRN_PAC_R_W-1]}}, hist_ratio[slot_1]};
-          end
-        end
-        if (!hist_erased[slot_1] && (hist_dec[slot_1] != tern_value(symbol))) begin
-          mismatch_sum = mismatch_sum + 5'd1;
+  // Register the pattern value of every slot, slot m holds pattern value N_sfd - 1 - m
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_plus  <= {TRN_SFD_MAX{1'b0}};
+      slot_minus <= {TRN_SFD_MAX{1'b0}};
+      slot_zero  <= {TRN_SFD_MAX{1'b0}};
+      nonzero    <= 5'd0;
+    end else begin
+      nonzero <= 5'd0;
+      for (slot_1 = 0; slot_1 < TRN_SFD_MAX; slot_1 = slot_1 + 1) begin
+        slot_plus[slot_1] <= (slot_1 < length) && (slot_code(
+            pattern, length, slot_1
+        ) == TRN_TERN_PLUS);
+        slot_minus[slot_1] <= (slot_1 < length) && (slot_code(
+            pattern, length, slot_1
+        ) == TRN_TERN_MINUS);
+        slot_zero[slot_1] <= (slot_1 < length) && (tern_value(
+            slot_code(pattern, length, slot_1)
+        ) == 2'b00);
+      end
+      nonzero <= nonzero_count(pattern, length);
+    end
+  end
+
+  // Pattern code of a slot
+  function automatic [1:0] slot_code;
+    input [2*TRN_SFD_MAX-1:0] codes;
+    input [4:0] count;
+    input integer slot;
+    begin
+      slot_code = 2'b00;
+      if (slot < count) begin
+        slot_code = codes[2*({27'd0, count}-1-slot)+:2];
+      end
+    end
+  endfunction
+
+  // Count the nonzero pattern values
+  function automatic [4:0] nonzero_count;
+    input [2*TRN_SFD_MAX-1:0] codes;
+    input [4:0] count;
+    integer slot;
+    begin
+      nonzero_count = 5'd0;
+      for (slot = 0; slot < TRN_SFD_MAX; slot = slot + 1) begin
+        if ((slot < count) && (tern_value(codes[2*slot+:2]) != 2'b00)) begin
+          nonzero_count = nonzero_count + 5'd1;
         end
       end
+    end
+  endfunction
+
+  // Sign each slot's result by its pattern value
+  always @(*) begin
+    length = sfd16 ? 5'd16 : 5'd8;
+    for (slot_2 = 0; slot_2 < TRN_SFD_MAX; slot_2 = slot_2 + 1) begin
+      term[slot_2] = {C_W{1'b0}};
+      if (!hist_erased[slot_2] && slot_plus[slot_2]) begin
+        term[slot_2] = {
+          {(C_W - TRN_PAC_R_W) {hist_ratio[slot_2][TRN_PAC_R_W-1]}}, hist_ratio[slot_2]
+        };
+      end else if (!hist_erased[slot_2] && slot_minus[slot_2]) begin
+        term[slot_2] = -{{(C_W - TRN_PAC_R_W) {hist_ratio[slot_2][TRN_PAC_R_W-1]}}, hist_ratio[slot_2]};
+      end
+      miss[slot_2] = !hist_erased[slot_2] &&
+          ((slot_plus[slot_2] && (hist_dec[slot_2] != TRN_TERN_PLUS)) ||
+           (slot_minus[slot_2] && (hist_dec[slot_2] != TRN_TERN_MINUS)) ||
+           (slot_zero[slot_2] && (hist_dec[slot_2] != 2'b00)));
+    end
+  end
+
+  // Add the signed results as a balanced tree
+  always @(*) begin
+    for (slot_3 = 0; slot_3 < 8; slot_3 = slot_3 + 1) begin
+      pair_sum[slot_3] = term[2*slot_3] + term[2*slot_3+1];
+    end
+    for (slot_3 = 0; slot_3 < 4; slot_3 = slot_3 + 1) begin
+      quad_sum[slot_3] = pair_sum[2*slot_3] + pair_sum[2*slot_3+1];
+    end
+    corr_sum = (quad_sum[0] + quad_sum[1]) + (quad_sum[2] + quad_sum[3]);
+    mismatch_sum = 5'd0;
+    for (slot_3 = 0; slot_3 < TRN_SFD_MAX; slot_3 = slot_3 + 1) begin
+      mismatch_sum = mismatch_sum + {4'd0, miss[slot_3]};
     end
   end
 
