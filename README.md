@@ -1,0 +1,95 @@
+# Trnava-UWB receive baseband
+
+Trnava-UWB is the receive baseband of an impulse-radio UWB ranging chip, one instance per receive chain. It takes three complex 6-bit ADC samples per cycle at 332.8 MHz (two samples per chip at 499.2 MHz), acquires a ternary-coded preamble, accumulates a 1,024-tap channel impulse response (CIR) in SEC-DED protected RAM, detects the start-of-frame delimiter, finds the first path to 1/64 sample and reports every receive attempt over AXI4-Stream. Registers and the CIR are on APB4.
+
+```
+ adc 3 x 6b I/Q --> trn_fe --3 x 8b I/Q--> trn_acq --3 x MF out--> trn_pac --> CIR RAM (8 x 256 x 64, SEC-DED)
+ rf_gain <------   DC, gain, AGC,          127-tap ternary MF,       search sums, coherent passes,
+                   NCO, 3 CORDICs,         leaky-sum detector,       gain rescale, slips, symbol metric,
+                   tracking, drift         carrier estimate          SFD detector
+                        ^                        |                         |
+                        +---- NCO load, tracking, AGC freeze --------------+
+                                                                           v
+ APB4 <------> trn_seq: registers, frame state machine, report writer <-- trn_fpt: first path, timestamp
+                  |
+                  +--> AXI4-Stream reports, irq
+```
+
+## Features
+
+These work in this release and are tested at the top level against the bit-exact C reference model:
+
+- Front end: per-sample DC removal, digital gain with clip counting, AGC with hold-off, settling delay, gain-step tags and freeze, NCO with three pipelined CORDIC derotators, second-order carrier tracking loop, sample-clock drift slips.
+- Acquisition: 127-tap ternary matched filter at three samples per cycle for S = 4 and 16, leaky noncoherent search sums with a pass-normalised threshold, position-stable confirmation, carrier estimate from quarter-symbol and symbol-to-symbol products.
+- Preamble accumulator: eight single-port RAM banks with SEC-DED, a 12-cycle read-modify-write pipeline at three taps per cycle, search and coherent ping-pong modes, commit or discard per pass, pending gain scale and pending slip, symbol metric, SFD detection with erasures, SFD timeout, false-SFD check, rescale pass.
+- First path: noise estimate, leading-edge search, parabolic interpolation to 1/64 sample (exactly invariant to integer scaling of the CIR), preamble timestamp with antenna delay.
+- Sequencer: APB4 registers, arm, automatic re-arm, abort, CIR hold, the acquisition timeout, SFD timeout, false SFD, RAM error, CIR-held and aborted outcomes with a fixed priority, one report per attempt, a separate report writer and a two-packet output FIFO, level interrupt.
+
+Not built yet: the sequence unit (AES-128 counter mode and the STS window), the STS first path and cross-check, and the payload decoder. Their report fields read as zero and their error codes never occur.
+
+## Layout
+
+| Folder | Content |
+| --- | --- |
+| `rtl/` | Verilog-2005 RTL, one folder per unit, `rtl/include/` localparam files, `rtl/trn_rx_sim.f` and `rtl/trn_rx_syn.f` file lists |
+| `dv/` | C reference model (`dv/model`), frame generator and NumPy timing model (`dv/gen`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), bound checkers (`dv/checkers`), test cases (`dv/tests/cases`), mutant table (`dv/mutants`) |
+| `doc/` | Specification in reStructuredText: `design.rst`, `interface.rst`, `frame_format.rst`, one file per unit, `verification.rst`, `design_review.rst` |
+| `syn/` | Synthesis, timing and layout setup for the OpenROAD flow on ASAP7 |
+
+## Running
+
+The test command is:
+
+```
+bash .ci/run
+```
+
+It installs the Python packages it needs into `build/venv`, checks the tools, and runs `make lint test elab`. You can run each target alone. `make synth` synthesizes the full design and times it at the slow corner, and `make pnr` runs the OpenROAD flow unit by unit.
+
+## Measured results
+
+Every figure below was measured on this release with the make target named beside it. The targets are those of the customer requirements.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 6.0% (12 of 200) | `make measure-acq` |
+| False acquisition, 200 noise-only windows of equal length | at most 1% | 8.5% (17 of 200) | `make measure-acq` |
+| Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm | at most 5 cm | 11.2 cm over the 107 of 200 frames that reached a timestamp | `make measure-timing` |
+| Same frames against the floating-point NumPy timing model | within 1 cm RMS | 10.5 cm | `make measure-timing` |
+| Timestamp moves by exactly 64 per sample of delay, noise-free frames, AGC and carrier offset on | every frame | 170 of 170 delayed frames | `make test` (case `one_sample_200`) |
+| Re-arm after every error path | within 64 cycles | 14 to 18 cycles | `make test` (cases `rearm_errors`, `rearm_fifo_room`) |
+| Abort to idle, every state | within 16 cycles | 4 cycles | `make test` (cases `abort_states`, `fifo_wait_abort`) |
+| Reports equal to the C reference model, bit for bit, with the preamble CIR | every attempt | every scored attempt of the CI set and both measurements | `make test` |
+
+`make synth` maps the full-size design to ASAP7 with the RAM macros and times it at the slow corner against `syn/trn_rx.sdc` (332.8 MHz):
+
+| Unit | Cells | Area (um^2) |
+| --- | --- | --- |
+| `trn_fe` | 48,131 | 6,267 |
+| `trn_acq` | 156,900 | 24,335 |
+| `trn_pac` | 90,532 | 17,820 |
+| `trn_fpt` | 27,777 | 3,594 |
+| `trn_seq` | 28,987 | 4,039 |
+| Total | 352,333 | 56,055 |
+
+The first full run had a worst setup slack of -266.9 ps, and every failing path ended in the SFD correlation sum of `trn_pac`, a chain of 16 additions in one stage. That sum is now a balanced tree over registered pattern coefficients, and `make synth SYN_TOP=trn_pac` then gives a worst setup slack of +847.9 ps for the accumulator. The next worst path of the first full run, outside that sum, had +125 ps. The worst hold slack before placement is +16.9 ps. Before placement only data pins are timed, because the reset net is not buffered yet.
+
+The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one config and SDC, because the design is far past 40,000 cells. It was not run on this release.
+
+## Known issues
+
+Each line is a missed target, a failing test that stays in the suite, a feature not built yet, or a weakness found by reasoning or a probe. The failing tests are listed in `dv/known_failures.txt`, so they run and report but do not fail `make test`.
+
+- Acquisition misses its target: 6.0% detection and 8.5% false acquisition at 15 dB accumulated SNR (`make measure-acq`). At 0 dB per symbol even an ideal noncoherent detector reaches only about 64% at 1% false acquisition (see the detector calculation in `doc/verification.rst`), and a sweep of the detector's settings on the reference model found no setting near the target.
+- First-path accuracy misses its target: 11.2 cm RMS against the truth and 10.5 cm against the NumPy model (`make measure-timing`), and 88 of the 200 frames end in an SFD timeout at 20 dB CIR peak-to-noise. The remaining SFD failures come from carrier estimates more than about 30 kHz off, which the tracking loop does not pull in before the SFD.
+- `arrival_after_arm` fails: the attempt armed 20 us before its frame acquires on noise and ends in an SFD timeout before the frame arrives. The same false acquisitions appear in `make measure-acq`.
+- `gain_step_single` fails: its second segment drops the input level itself by 10 dB in mid-accumulation. The pending scale corrects RF gain steps, not channel changes, so the attempt ends in an SFD timeout. RF gain steps during accumulation pass (`gain_step_up_accum`, `gain_step_down_accum`, `gain_step_two_close`).
+- On noise alone, an attempt that acquires falsely can still pass the SFD and false-SFD tests and report success (about 1 to 2 in 20 noise windows on the reference model). The accumulator has no absolute test that its reference holds a signal.
+- Timestamps are corrected for drift by whole slips only. The fractional drift at the reference sample against its mean over the accumulation is not corrected, which leaves up to half a sample of error at high carrier offset.
+- Not built: the sequence unit (AES-128 counter mode, the STS window, the STS CIR window at 0x1000, which reads zero), the STS first path and the path and quality cross-check, the payload decoder, and the key and counter shadow set behind `STS_COMMIT`. The STS quality, path mismatch, length and CRC errors never occur.
+- Not covered by a test yet: two instances on one signal with the NCO phase correction, the 64-cycle re-arm after a CIR-held error, a window readout during search, and the 62 ms saturation point of a search left running (2 ms are simulated).
+- The AGC hunts when its window is shorter than a symbol. `doc/interface.rst` states the rule that prevents it, but nothing enforces it.
+- The full design has not been timed again since the SFD correlation fix, only the accumulator alone. The design has about 352,000 cells at synthesis, most of them in the matched filter (delay line and quarter trees), which is large for a layout.
+- `make pnr` was not run, so there is no routed result, no fast-corner hold figure and no gate-level run of the synthesized netlist from X.
+- `make mutants` is not part of CI yet, because its first run killed only 10 of the 30 mutants in `dv/mutants/mutants.tsv` (M026's line was changed by the SFD correlation fix after the draw). The 20 survivors still need new tests or an equivalence proof.
+- The coverage and formal targets are not set up yet. They start once every unit runs at the top level.
