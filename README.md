@@ -66,13 +66,13 @@ Every figure below was measured on this release with the make target named besid
 | Unit | Cells | Area (um^2) |
 | --- | --- | --- |
 | `trn_fe` | 48,131 | 6,267 |
-| `trn_acq` | 156,900 | 24,335 |
-| `trn_pac` | 90,532 | 17,820 |
-| `trn_fpt` | 27,777 | 3,594 |
+| `trn_acq` | 160,316 | 24,744 |
+| `trn_pac` | 91,989 | 18,023 |
+| `trn_fpt` | 28,797 | 3,682 |
 | `trn_seq` | 28,987 | 4,039 |
-| Total | 352,333 | 56,055 |
+| Total | 358,226 | 56,756 |
 
-The first full run had a worst setup slack of -266.9 ps, and every failing path ended in the SFD correlation sum of `trn_pac`, a chain of 16 additions in one stage. That sum is now a balanced tree over registered pattern coefficients, and `make synth SYN_TOP=trn_pac` then gives a worst setup slack of +847.9 ps for the accumulator. The next worst path of the first full run, outside that sum, had +125 ps. The worst hold slack before placement is +16.9 ps. Before placement only data pins are timed, because the reset net is not buffered yet.
+The worst setup slack is +1,034 ps and the worst hold slack +16.9 ps. Before placement only data pins are timed, because the reset net is not buffered yet. The first full run had a worst setup slack of -266.9 ps, with every failing path in the SFD correlation sum of `trn_pac`, a chain of 16 additions in one stage. That sum is now a balanced tree over registered pattern coefficients.
 
 The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one config and SDC, because the design is far past 40,000 cells. It was not run on this release.
 
@@ -89,7 +89,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - Not built: the sequence unit (AES-128 counter mode, the STS window, the STS CIR window at 0x1000, which reads zero), the STS first path and the path and quality cross-check, the payload decoder, and the key and counter shadow set behind `STS_COMMIT`. The STS quality, path mismatch, length and CRC errors never occur.
 - Not covered by a test yet: two instances on one signal with the NCO phase correction, the 64-cycle re-arm after a CIR-held error, a window readout during search, and the 62 ms saturation point of a search left running (2 ms are simulated).
 - The AGC hunts when its window is shorter than a symbol. `doc/interface.rst` states the rule that prevents it, but nothing enforces it.
-- The full design has not been timed again since the SFD correlation fix, only the accumulator alone. The design has about 352,000 cells at synthesis, most of them in the matched filter (delay line and quarter trees), which is large for a layout.
+- The design has about 358,000 cells at synthesis, most of them in the matched filter (delay line and quarter trees), which is large for a layout, and its timing is known only before placement.
 - `make pnr` was not run, so there is no routed result, no fast-corner hold figure and no gate-level run of the synthesized netlist from X.
 - `make mutants` is not part of CI yet, because its first run killed only 10 of the 30 mutants in `dv/mutants/mutants.tsv` (M026's line was changed by the SFD correlation fix after the draw). The 20 survivors still need new tests or an equivalence proof.
 - The coverage and formal targets are not set up yet. They start once every unit runs at the top level.
