@@ -376,3 +376,265 @@ Unit results
 Earlier versions of the RTL failed these tests in seven ways: late zeroing after ``seq_stop``, the rescale pass with a gain scale, a torn CIR after an SFD timeout, a slow first read after ``pac_done``, a missing ``pac_reject`` on the timeout pass, the commit of a pass that read an uncorrectable word at its end, and a checker assertion that forbade the RAM error after ``pac_done``. The tests in the tables above cover each of them.
 
 The matched filter bench checks the quarter sums only through the carrier word. The detection test uses clean synthetic sums, so it shows the arithmetic of the detector and not its performance, which the top-level measurements give.
+
+Mutants
+-------
+
+The mutants are deliberate test bugs. Each one is a single-line fault in the RTL, applied only to a copy of the repository, and it shows whether a test notices the fault. No mutant is ever built into the product, and the RTL has no switch for one.
+
+The table ``dv/mutants/mutants.tsv`` holds one row per mutant: the file and line, the kind of logic (control or data), the operator, the test that must catch the mutant and the command that runs it, and the old and new text of the line. ``scripts/mutants_draw.py`` draws the lines with ``shuf`` from a seeded random source and picks each fault from a fixed list of operators: inverted condition, swapped equality or relation, swapped add and subtract, swapped and and or, a changed constant or reset value, and a dropped last term. A line counts as control when it is a condition, sits in a reset branch, compares, or assigns a signal whose name starts with a control word (state, valid, count, clear and so on). The 30 mutants were drawn with seed ``trn-mutants-1``: 6 in the front end, 6 in acquisition, 8 in the accumulator, 5 in the first-path unit and 5 in the sequencer, 15 of them on control lines. A row leaves the table only when its line is gone or it does not build, and later draws only add rows. M026 left the table because an RTL change moved its line, and M031 was drawn in its place with seed ``trn-mutants-2``.
+
+Running the mutants
+~~~~~~~~~~~~~~~~~~~
+
+You run every row with ``make mutants``. ``scripts/mutants_run.sh`` first runs each named test on an unmutated copy and stops if one does not pass. It then copies the repository once per row under ``$BUILD/mutants/``, replaces the line, and runs the command of the row there. Each copy builds its own simulator, so set ``TRN_MUTANT_JOBS=2`` on a machine of 8 cores, because a top-level build takes several GB. ``TRN_MUTANT_TIMEOUT`` sets the wall-clock limit of one row (900 s by default).
+
+A mutant is killed when its command prints ``FAIL`` for the named test, or a ``FAIL`` line from a testbench cycle watchdog. A build error or a wall-clock time-out is no kill. A mutant that survives is proved equivalent when ``dv/mutants/proofs/miter_ID.sv`` exists and ``dv/mutants/proofs/prove.sh ID`` passes. The script applies the row to a renamed copy of the module, and SymbiYosys proves with k-induction that the original and the copy agree at every output after reset. Where the whole state must be compared for the induction to hold, the script lists the registers of the original and the miter checks them all. At most two other survivors may be waived in ``dv/mutants/waivers.txt``, each with its reason. The run ends with ``N passed, M failed``, where killed, proved and waived rows pass, and it fails for any other survivor, stale line, build error or time-out. The last run writes ``$BUILD/mutants/results.tsv``, and a copy is kept in ``dv/mutants/results.tsv``.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Kind
+     - Operator
+     - Test
+     - Result
+   * - M001
+     - ``trn_fe_dc_rail.v:124``
+     - control
+     - ``reset_value``
+     - ``clean_l31_s4``
+     - Proved equivalent
+   * - M002
+     - ``trn_fe_nco.v:131``
+     - control
+     - ``change_constant``
+     - ``one_sample_short``
+     - Waived
+   * - M003
+     - ``trn_fe_trk.v:111``
+     - control
+     - ``invert_condition``
+     - ``one_sample_short``
+     - Killed
+   * - M004
+     - ``trn_fe_agc.v:170``
+     - data
+     - ``change_constant``
+     - ``clean_l127_s4_agc``
+     - Killed
+   * - M005
+     - ``trn_fe_agc.v:243``
+     - data
+     - ``change_constant``
+     - ``mutant_agc_quiet_window``
+     - Killed
+   * - M006
+     - ``trn_fe_trk.v:118``
+     - data
+     - ``change_constant``
+     - ``one_sample_short``
+     - Killed
+   * - M007
+     - ``trn_fpt.v:323``
+     - control
+     - ``reset_value``
+     - ``clean_l31_s4``
+     - Proved equivalent
+   * - M008
+     - ``trn_fpt.v:487``
+     - control
+     - ``change_constant``
+     - ``clean_l31_s4``
+     - Killed
+   * - M009
+     - ``trn_fpt_mul.v:60``
+     - data
+     - ``change_constant``
+     - ``clean_l31_s4``
+     - Proved equivalent
+   * - M010
+     - ``trn_fpt.v:350``
+     - data
+     - ``change_constant``
+     - ``clean_l31_s4``
+     - Proved equivalent
+   * - M011
+     - ``trn_fpt.v:262``
+     - data
+     - ``change_constant``
+     - ``mutant_weak_first_path``
+     - Killed
+   * - M012
+     - ``trn_seq_fsm.v:266``
+     - control
+     - ``invert_condition``
+     - ``rearm_errors``
+     - Killed
+   * - M013
+     - ``trn_seq_fsm.v:292``
+     - control
+     - ``change_constant``
+     - ``mutant_sync_before_first``
+     - Killed
+   * - M014
+     - ``trn_seq_regs.v:383``
+     - control
+     - ``drop_term``
+     - ``mutant_report_count``
+     - Killed
+   * - M015
+     - ``trn_seq_writer.v:67``
+     - data
+     - ``change_constant``
+     - ``clean_l31_s4``
+     - Killed
+   * - M016
+     - ``trn_seq_fsm.v:331``
+     - data
+     - ``change_constant``
+     - ``clean_l31_s4``
+     - Killed
+   * - M017
+     - ``trn_acq_cfo.v:335``
+     - control
+     - ``invert_condition``
+     - ``unit_mf_detect_s1``
+     - Killed
+   * - M018
+     - ``trn_acq_cfo.v:337``
+     - control
+     - ``swap_equality``
+     - ``unit_mf_detect_s1``
+     - Killed
+   * - M019
+     - ``trn_acq_detect.v:450``
+     - control
+     - ``change_constant``
+     - ``clean_l31_s4``
+     - Killed
+   * - M020
+     - ``trn_acq_rho_rom.v:85``
+     - data
+     - ``change_constant``
+     - ``unit_rho_table``
+     - Killed
+   * - M021
+     - ``trn_acq_rho_rom.v:182``
+     - data
+     - ``change_constant``
+     - ``unit_rho_table``
+     - Killed
+   * - M022
+     - ``trn_acq_rho_rom.v:138``
+     - data
+     - ``change_constant``
+     - ``unit_rho_table``
+     - Killed
+   * - M023
+     - ``trn_pac_ports.v:89``
+     - control
+     - ``reset_value``
+     - ``unit_cirram_assertions_s1``
+     - Killed
+   * - M024
+     - ``trn_pac_metric.v:374``
+     - control
+     - ``invert_condition``
+     - ``unit_cirram_clean_l16_s4_s1``
+     - Killed
+   * - M025
+     - ``trn_pac_ctrl.v:1000``
+     - control
+     - ``invert_condition``
+     - ``unit_cirram_saturation_s1``
+     - Killed
+   * - M027
+     - ``trn_pac_ctrl.v:360``
+     - data
+     - ``drop_term``
+     - ``unit_cirram_gain_s1``
+     - Killed
+   * - M028
+     - ``trn_pac_ctrl.v:743``
+     - data
+     - ``swap_add_sub``
+     - ``unit_cirram_random_s1``
+     - Waived
+   * - M029
+     - ``trn_pac_div.v:69``
+     - data
+     - ``change_constant``
+     - ``unit_cirram_clean_l16_s4_s1``
+     - Proved equivalent
+   * - M030
+     - ``trn_pac_lane.v:144``
+     - data
+     - ``change_constant``
+     - ``unit_cirram_search_ceiling_s1``
+     - Proved equivalent
+   * - M031
+     - ``trn_pac_div.v:62``
+     - control
+     - ``invert_condition``
+     - ``unit_cirram_clean_l16_s4_s1``
+     - Killed
+
+The last run gave ``30 passed, 0 failed``: 22 killed, 6 proved equivalent and 2 waived. It took 20 minutes with two rows at a time on a machine of 8 cores, most of it in the simulator builds.
+
+In the first run 19 mutants survived, which showed where the tests were thin. Four were killed by existing tests that the table had not named: automatic re-arm for M012, a bound checker assertion at the top level for M019 (the matched filter bench stops at the assertion before it can report the test), the CIR RAM checker for M023 and the saturation test for M025. Seven needed new tests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Rows
+     - Stimulus and check
+   * - ``mutant_agc_quiet_window``
+     - M005
+     - Two AGC windows of exact zeros before the frame, so the window after the first up step also sums to zero
+   * - ``mutant_weak_first_path``
+     - M011
+     - A first path at half the amplitude of a path 8 samples later, so the leading edge lies before the peak and the noise threshold decides it
+   * - ``mutant_sync_before_first``
+     - M013
+     - A time base sync between the arm write and the first sample, which must not set the sync flag
+   * - ``mutant_report_count``
+     - M014
+     - Two acquisition timeouts, then ``CNT_REPORTS`` must read 2
+   * - ``unit_rho_table``
+     - M020, M021, M022
+     - Every entry of the growth table against the exact rule of the acquisition specification (``dv/unit/rho``)
+
+Six survivors are equivalent, and their miters prove it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Why the fault cannot be seen
+     - Proof
+   * - M001
+     - The DC estimate pipeline register is reloaded in the first cycle after reset, so its reset value reaches the output for one cycle only. That sample comes before any attempt can start and is never used
+     - Outputs equal from the second cycle after every reset, depth 3
+   * - M007
+     - The extra peak clear in the first cycle after reset finds the peak search already at its reset state
+     - All registers and outputs equal, depth 3
+   * - M009
+     - The bit shifted into the multiplier operand never reaches its top bit before the product is done
+     - Outputs equal, depth 24
+   * - M010
+     - The slip count cleared at ``seq_start`` is overwritten at ``pac_done`` before it is read
+     - All other registers and outputs equal, and the slip counts equal outside ``IDLE`` and ``WAIT``, depth 3
+   * - M029
+     - The initial quotient bits are shifted out before the ratio is formed
+     - Outputs equal, and the quotients equal in every bit written since the start, depth 3
+   * - M030
+     - A search sum stays at or below ``2^27 - 1`` (see CIR RAM pipeline), so the saturation of the leaky sum is never reached
+     - Outputs equal when every search pass reads a sum below ``2^27`` at the unit scale, and every written sum keeps that bound, depth 8
+
+M002 and M028 are waived with the reasons in ``dv/mutants/waivers.txt``. Neither could be proved at unit level, and a case that aborts in accumulation and then arms for a scored frame did not kill M002.

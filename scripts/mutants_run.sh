@@ -5,7 +5,9 @@
 # under $BUILD/mutants/ and its suite command is run there. A mutant is killed
 # when the run prints "FAIL <test>" for the named test or a FAIL line from a
 # testbench watchdog. A build error or a wall-clock time-out is no kill.
-# Survivors may be waived in dv/mutants/waivers.txt ("id  # reason", two at most).
+# A survivor with a miter in dv/mutants/proofs is proved equivalent there, and
+# other survivors may be waived in dv/mutants/waivers.txt ("id  # reason", two
+# at most).
 
 set -euo pipefail
 cd "$(dirname "$0")/.."
@@ -112,6 +114,12 @@ PY
     status=0
     (cd "$dir" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD="$dir/build" timeout -k 10 "$limit" bash -c "$command" </dev/null >"$dir/run.log" 2>&1) || status=$?
     result=$(verdict "$dir/run.log" "$status" "$test")
+    if [[ $result == survived && -f $root/dv/mutants/proofs/miter_$id.sv ]]; then
+      if BUILD="$dir/build" timeout -k 10 "$limit" "$root/dv/mutants/proofs/prove.sh" "$id" >"$dir/proof.log" 2>&1 &&
+        grep -q "^PASS proof_$id " "$dir/proof.log"; then
+        result=equivalent
+      fi
+    fi
     if [[ $result == killed ]]; then
       rm -rf "${dir:?}/build"
     fi
@@ -143,6 +151,10 @@ cat "$out"/*.result | sort >"$out/results.tsv"
 while IFS=$'\t' read -r id result unit place; do
   case $result in
     killed) killed=$((killed + 1)) ;;
+    equivalent)
+      echo "mutants: $id at $place survived, proved equivalent"
+      killed=$((killed + 1))
+      ;;
     survived)
       if [[ -n ${waived[$id]:-} ]]; then
         echo "mutants: $id survived, waived"

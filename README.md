@@ -91,5 +91,5 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - The AGC hunts when its window is shorter than a symbol. `doc/interface.rst` states the rule that prevents it, but nothing enforces it.
 - The design has about 358,000 cells at synthesis, most of them in the matched filter (delay line and quarter trees), which is large for a layout, and its timing is known only before placement.
 - `make pnr` was not run, so there is no routed result, no fast-corner hold figure and no gate-level run of the synthesized netlist from X.
-- `make mutants` is not part of CI yet, because its first run killed only 10 of the 30 mutants in `dv/mutants/mutants.tsv` (M026's line was changed by the SFD correlation fix after the draw). The 20 survivors still need new tests or an equivalence proof.
+- `make mutants` is not part of CI yet. Run on its own it ends 30 passed, 0 failed in about 20 minutes (22 killed, 6 proved equivalent in `dv/mutants/proofs`, 2 waived with reasons). The table was committed after the first run of its first 29 rows, and 11 rows were later re-pointed to the tests that kill them.
 - The coverage and formal targets are not set up yet. They start once every unit runs at the top level.
