@@ -28,6 +28,9 @@ Trnava-UWB is one receive chain of an impulse-radio UWB ranging receiver. It run
    * - Preamble accumulator and SFD
      - ``trn_pac``
      - :doc:`pac`
+   * - Sequence unit
+     - ``trn_sts``
+     - :doc:`sts`
    * - First path and timestamp
      - ``trn_fpt``
      - :doc:`fpt`
@@ -230,6 +233,66 @@ Accumulator outputs
      - Read data for ``seq_win_req``
 
 Other inputs of the accumulator are ``fpt_rd_req`` and ``fpt_rd_tap`` (10 bits, a multiple of 8), and ``seq_win_req``, ``seq_win_tap`` (10 bits) and ``seq_cir_hold``. A read request is held until its valid pulse. The first-path reads and the window reads both read the committed set, and the accumulator serves at most one read per cycle, the first-path read first.
+
+Sequence unit outputs
+~~~~~~~~~~~~~~~~~~~~~
+
+The sequence unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index``, the slip events of the front end, ``pac_sfd``, ``pac_sfd_index``, ``pac_peak_tap`` and ``pac_slip_pending``, the key and counter copy ``cfg_sts_key`` and ``cfg_sts_counter`` (128 bits each, byte 0 in bits ``[127:120]``) with ``cfg_sts_fresh``, and ``cfg_frame_sts_blocks``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - To
+     - Meaning
+   * - ``sts_trk_valid``, ``sts_trk_re``, ``sts_trk_im``, ``sts_trk_index``
+     - 1, 32, 32, 32
+     - fe
+     - Tracking error vector of one 128-pulse block, as ``pac_trk_*``
+   * - ``sts_mid_valid``, ``sts_mid_index``
+     - 1, 32
+     - fe
+     - Index of the sample that carries the middle STS pulse, sent at least 64 cycles ahead
+   * - ``sts_key_used``
+     - 1
+     - seq
+     - The key and counter copy was taken at coherent start, so the shadow set is no longer fresh
+   * - ``sts_done``, ``sts_saturated``, ``sts_stale``
+     - 1 each
+     - fpt, seq
+     - The STS CIR is final, with its sticky saturation flag and the flag that the attempt had no fresh key and counter
+   * - ``sts_rd_valid``, ``sts_rd_data``
+     - 1, 640
+     - fpt
+     - Row ``fpt_sts_rd_row`` of the STS CIR, column ``c`` (tap ``16*row + c``) in bits ``[40c+39:40c]``, in-phase in the low 20 bits
+   * - ``sts_win_valid``, ``sts_win_data``
+     - 1, 40
+     - seq
+     - Tap ``seq_sts_win_tap`` (8 bits) for ``seq_sts_win_req``
+
+A row read request is held until its valid pulse, and the first-path read is served first.
+
+Front end outputs for the timestamps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - To
+     - Meaning
+   * - ``fe_drift_valid``, ``fe_drift_frac``, ``fe_drift_index``
+     - 1, 16, 32
+     - pac
+     - Fraction of a sample that the drift accumulator holds at sample ``fe_drift_index``, signed with 16 fraction bits
+   * - ``fe_mid_valid``, ``fe_mid_phase``
+     - 1, 16
+     - fpt
+     - NCO phase at sample ``sts_mid_index``, in units of 2^-16 turn
+
+The accumulator turns the drift fractions of its committed passes into ``pac_drift_ref`` and ``pac_drift_sum`` (16 and 32 bits, to fpt), the fraction at the last committed pass and the sum over every committed pass, from which the first-path unit corrects the preamble timestamp for the drift inside the accumulation. The first-path unit ends an attempt whose preamble CIR fails its quality limit with ``fpt_error`` and ``fpt_error_code`` (to seq), which also carry the STS quality and path mismatch errors.
 
 First path outputs
 ~~~~~~~~~~~~~~~~~~

@@ -450,6 +450,49 @@ Every attempt ends with exactly one report of 16 words, written to the output FI
 
 A field that the attempt did not reach reads as zero.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome code
+     - Name
+     - Meaning
+   * - 0
+     - ``OK``
+     - Frame received, timestamps valid as flagged in word 1
+   * - 1
+     - ``ACQ_TIMEOUT``
+     - No detection within ``ACQ_TIMEOUT``
+   * - 2
+     - ``SFD_TIMEOUT``
+     - No SFD within ``SFD_CFG.TIMEOUT`` symbols of coherent start
+   * - 3
+     - ``FALSE_SFD``
+     - The symbol after the SFD still looked like preamble
+   * - 4
+     - ``RAM``
+     - Uncorrectable CIR RAM word during the attempt
+   * - 5
+     - ``STS_QUALITY``
+     - STS peak-to-noise or amplitude below ``STS_LIMITS``, or no fresh key and counter
+   * - 6
+     - ``PATH_MISMATCH``
+     - Preamble and STS first paths further apart than ``PATH_LIMIT``
+   * - 7
+     - ``LENGTH``
+     - Payload length octet above 127
+   * - 8
+     - ``CRC``
+     - Payload CRC mismatch
+   * - 9
+     - ``CIR_HELD``
+     - Detection while the last CIR is still held
+   * - 10
+     - ``ABORTED``
+     - Host abort during the attempt
+   * - 11
+     - ``PRE_QUALITY``
+     - Preamble CIR peak-to-noise below ``FP_QUALITY``, so the detection was most likely noise
+
 Read windows
 ------------
 

@@ -124,10 +124,13 @@ In each cycle of a running state the sequencer collects these outcome requests:
    * - 6
      - ``TRN_ERR_FALSE_SFD``
      - ``pac_error`` with that code
-   * - 7 to 10
+   * - 7
+     - ``TRN_ERR_PRE_QUALITY``
+     - ``fpt_error`` with that code
+   * - 8 to 11
      - ``TRN_ERR_STS_QUALITY``, ``TRN_ERR_PATH_MISMATCH``, ``TRN_ERR_LENGTH``, ``TRN_ERR_CRC``
      - Reserved for the sequence and payload units, never requested in this release
-   * - 11
+   * - 12
      - ``TRN_OK``
      - ``fpt_done`` in ``STS``
 

@@ -73,6 +73,7 @@ localparam [3:0] TRN_ERR_LENGTH = 4'd7;
 localparam [3:0] TRN_ERR_CRC = 4'd8;
 localparam [3:0] TRN_ERR_CIR_HELD = 4'd9;
 localparam [3:0] TRN_ERR_ABORTED = 4'd10;
+localparam [3:0] TRN_ERR_PRE_QUALITY = 4'd11;
 
 // Sequencer states
 localparam integer TRN_STATE_W = 4;
@@ -91,6 +92,16 @@ localparam [1:0] TRN_MODE_OFF = 2'd0;
 localparam [1:0] TRN_MODE_SEARCH = 2'd1;
 localparam [1:0] TRN_MODE_COHERENT = 2'd2;
 localparam [1:0] TRN_MODE_FROZEN = 2'd3;
+
+// Sequence unit
+localparam integer TRN_AES_W = 128;
+localparam integer TRN_STS_TAPS = 256;
+localparam integer TRN_STS_ROWS = 16;
+localparam integer TRN_STS_COLS = 16;
+localparam integer TRN_STS_ACC_W = 20;
+localparam integer TRN_STS_TAP_W = 2 * TRN_STS_ACC_W;
+localparam integer TRN_STS_ROW_W = TRN_STS_COLS * TRN_STS_TAP_W;
+localparam integer TRN_STS_ROW_AW = 4;
 
 // Report
 localparam integer TRN_REPORT_WORDS = 16;
