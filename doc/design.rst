@@ -237,7 +237,7 @@ Other inputs of the accumulator are ``fpt_rd_req`` and ``fpt_rd_tap`` (10 bits, 
 Sequence unit outputs
 ~~~~~~~~~~~~~~~~~~~~~
 
-The sequence unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index``, the slip events of the front end, ``pac_sfd``, ``pac_sfd_index``, ``pac_peak_tap`` and ``pac_slip_pending``, the key and counter copy ``cfg_sts_key`` and ``cfg_sts_counter`` (128 bits each, byte 0 in bits ``[127:120]``) with ``cfg_sts_fresh``, and ``cfg_frame_sts_blocks``.
+The sequence unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index``, the slip events of the front end, ``acq_coh_start``, ``pac_sfd``, ``pac_sfd_index``, ``pac_peak_tap`` and ``pac_slip_pending``, the key and counter copy ``cfg_sts_key`` and ``cfg_sts_counter`` (128 bits each, byte 0 in bits ``[127:120]``) with ``cfg_sts_fresh``, ``seq_cir_hold``, ``cfg_frame_s16``, ``cfg_frame_sts_blocks`` and ``cfg_sts_trk_en``, and the read requests ``fpt_sts_rd_req`` with ``fpt_sts_rd_row`` (4 bits) and ``seq_sts_win_req`` with ``seq_sts_win_tap`` (8 bits).
 
 .. list-table::
    :header-rows: 1
@@ -271,7 +271,7 @@ The sequence unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index``,
      - seq
      - Tap ``seq_sts_win_tap`` (8 bits) for ``seq_sts_win_req``
 
-A row read request is held until its valid pulse, and the first-path read is served first.
+A read request is held until its valid pulse, and the first-path read is served first. Reads wait while the window accumulates.
 
 Front end outputs for the timestamps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

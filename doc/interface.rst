@@ -287,6 +287,11 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Ac
      - W1P
      - 0x00000000
      - ``COMMIT`` [0], marks the key and counter as fresh (see STS key and counter)
+   * - 0x0B4
+     - ``STS_CFG``
+     - RW
+     - 0x00000001
+     - ``TRK_EN`` [0], send the carrier tracking error of every STS block
    * - 0x0C0
      - ``CNT_RAM_CORR``
      - RO
@@ -322,6 +327,11 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Ac
      - RO
      - 0x00000000
      - ``FREQ`` [23:0], the current NCO frequency word
+   * - 0x0FC
+     - ``STS_STATUS``
+     - RO
+     - 0x00000000
+     - ``FRESH`` [0] key and counter set fresh, ``DONE`` [1] STS CIR final, ``SATURATED`` [2] STS CIR saturated, ``STALE`` [3] the last attempt had no fresh set
 
 The unit specifications give the exact meaning of each configuration field. The reset values suit a 127-chip code with ``S = 4``. Two rules keep a configuration usable: the AGC window ``2^WIN_LOG2`` must be at least ``P`` samples, because a shorter window sees a varying share of the sparse pulses and makes the AGC hunt, and the first-path noise window (``FP_NOISE.OFFSET`` plus ``2^LOG2`` taps after the peak) must stay clear of the channel within the ``P`` taps, so for short symbols you must lower ``OFFSET`` and ``LOG2``. A configuration register may be written at any time, and it is sampled by the receiver when an attempt starts, so a write during an attempt takes effect at the next attempt.
 
@@ -335,7 +345,7 @@ The samples presented on the ADC pins ``TRN_ARM_LAT`` (8) cycles after the acces
 STS key and counter
 -------------------
 
-The key and counter registers are a shadow set. Writing ``STS_COMMIT.COMMIT`` marks the set as fresh. The sequence unit copies a fresh set at coherent start of an attempt, marks it used, and generates the attempt's polarities from that copy only, so a write during an attempt never changes the sequence being checked. An attempt that reaches coherent start without a fresh set ends in the STS quality error when it reaches the STS, because a sequence that was already used must never be accepted again. The sequence unit is not part of this release, so this rule is specified here and not yet built.
+The key and counter registers are a shadow set with a fresh flag. Writing ``STS_COMMIT.COMMIT`` marks the set as fresh. Every arm copies the set and the flag for the attempt, and the attempt's polarities come from that copy only, so a write during an attempt never changes the sequence being checked. When the attempt reaches coherent start, the flag is cleared, unless ``STS_COMMIT`` was written since the arm (a commit in the cycle of the arm, or in the cycle of coherent start, counts as later). An attempt that ends before coherent start leaves the flag as it was. An attempt whose copy was not fresh ends in the STS quality error when it reaches the STS, because a sequence that was already used must never be accepted again. ``STS_STATUS.FRESH`` shows the flag.
 
 Report and packet
 -----------------
@@ -496,7 +506,7 @@ A field that the attempt did not reach reads as zero.
 Read windows
 ------------
 
-The preamble CIR window at 0x2000 holds 2,048 words: word ``2t`` is the in-phase part of tap ``t`` and word ``2t + 1`` its quadrature part, each a 28-bit signed value sign-extended to 32 bits. The STS CIR window at 0x1000 holds 512 words in the same layout. A window read returns the committed set of the CIR RAM, which holds the CIR of the last attempt that committed a coherent pass. That CIR is complete only when that attempt reached the end of accumulation, and a later attempt that commits a pass replaces it. It is served when the receiver is idle, waiting to re-arm, or holding its CIR, and it gets ``pslverr`` otherwise.
+The preamble CIR window at 0x2000 holds 2,048 words: word ``2t`` is the in-phase part of tap ``t`` and word ``2t + 1`` its quadrature part, each a 28-bit signed value sign-extended to 32 bits. The STS CIR window at 0x1000 holds 512 words in the same layout, each part a 20-bit signed value sign-extended to 32 bits. It returns the 256 taps of the last STS window, which a later attempt clears only when it reaches its SFD (see the sequence unit specification). A read of the preamble window returns the committed set of the CIR RAM, which holds the CIR of the last attempt that committed a coherent pass. That CIR is complete only when that attempt reached the end of accumulation, and a later attempt that commits a pass replaces it. Either window is served when the receiver is idle, waiting to re-arm, or holding its CIR, and it gets ``pslverr`` otherwise.
 
 Interrupt
 ---------

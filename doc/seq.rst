@@ -270,7 +270,7 @@ A register transfer completes in the cycle after its launch, which is the access
      - ``pslverr``, read data zero
    * - 0x1000 to 0x17FF, STS window
      - read
-     - Read data zero and no error when the window is served, else ``pslverr``. No wait state
+     - See Window reads
    * - 0x2000 to 0x3FFF, preamble window
      - read
      - See Window reads
@@ -287,7 +287,9 @@ The preamble window serves word ``w`` = ``(paddr - 0x2000) >> 2``, the in-phase 
 
 A served read of a tap ``t`` at or above ``P = 2 * L * S`` of the shadow configuration (the configuration of the last arm, or the register reset values before the first arm) returns zero with no error and no wait state. For ``t`` below ``P`` the sequencer raises ``seq_win_req`` with ``seq_win_tap`` = ``t`` from the cycle after launch and holds it until ``pac_win_valid``. ``pac_win_data`` holds the tap, the in-phase part in bits [27:0] and the quadrature part in bits [55:28]. The transfer completes in the cycle after ``pac_win_valid`` with the chosen part sign-extended to 32 bits, or with ``pslverr`` and zero data when ``pac_win_error`` is high.
 
-A read completes after at most 16 wait states. When ``pac_win_valid`` has not come by the 16th cycle after launch, the transfer completes in the 17th with ``pslverr`` and zero data. The request then stays raised until its ``pac_win_valid``, whose data is dropped, and a window read launched while it is outstanding gets ``pslverr`` in the cycle after launch. A ``pac_win_valid`` with no request outstanding is ignored.
+The STS window serves word ``w`` = ``(paddr - 0x1000) >> 2`` in the same layout, for every tap ``t`` from 0 to 255. The sequencer raises ``seq_sts_win_req`` with ``seq_sts_win_tap`` = ``t`` from the cycle after launch and holds it until ``sts_win_valid``. ``sts_win_data`` holds the in-phase part in bits [19:0] and the quadrature part in bits [39:20], and the transfer completes in the cycle after ``sts_win_valid`` with the chosen part sign-extended to 32 bits. The STS window has no error flag.
+
+A read completes after at most 16 wait states. When ``pac_win_valid`` has not come by the 16th cycle after launch, the transfer completes in the 17th with ``pslverr`` and zero data. The request then stays raised until its ``pac_win_valid``, whose data is dropped, and a window read launched while it is outstanding gets ``pslverr`` in the cycle after launch. A ``pac_win_valid`` with no request outstanding is ignored. The same rules hold for the STS window with ``sts_win_valid``.
 
 Registers
 ---------
@@ -307,10 +309,16 @@ The register map, access types and reset values are those of the interface speci
      - Each bit is set by its event and cleared by writing one. An event in the same cycle as the clear leaves the bit set
    * - ``CNT_*``
      - Count one per event, 32 bits. All but ``CNT_REPORTS`` stop at ``2^32 - 1``. ``CNT_REPORTS`` wraps
-   * - ``STS_LIMITS``, ``PATH_LIMIT``, ``STS_KEY*``, ``STS_COUNTER*``
+   * - ``STS_LIMITS``, ``PATH_LIMIT``
      - 32-bit RW storage with no effect in this release
+   * - ``STS_KEY*``, ``STS_COUNTER*``
+     - 32-bit RW storage, copied to ``cfg_sts_key`` and ``cfg_sts_counter`` at every arm
    * - ``STS_COMMIT``
-     - Reads zero, a write has no effect
+     - Reads zero. Writing one to ``COMMIT`` sets the fresh flag (see the sequence unit specification, Key and counter)
+   * - ``STS_CFG``
+     - Copied to ``cfg_sts_trk_en`` at every arm
+   * - ``STS_STATUS``
+     - ``FRESH`` is the fresh flag. ``DONE`` is set by ``sts_done`` and cleared by ``pac_sfd``. ``SATURATED`` and ``STALE`` are ``sts_saturated`` and ``sts_stale``
    * - ``RF_GAIN``, ``NCO_STATUS``
      - ``rf_gain`` and ``fe_freq`` in the launch cycle
 
