@@ -200,6 +200,7 @@ module tb_sts_aes;
 
   initial begin
     integer count;
+    integer seed;
     string  path;
 
     if (!$value$plusargs("vectors=%s", path)) path = "vectors.hex";
