@@ -1,0 +1,307 @@
+// Sequence unit attempt control and window positions
+
+module trn_sts_ctrl (
+    clk,
+    rst_n,
+    seq_start,
+    seq_stop,
+    seq_cir_hold,
+    cfg_frame_s16,
+    cfg_frame_sts_blocks,
+    cfg_sts_fresh,
+    cfg_sts_trk_en,
+    acq_coh_start,
+    pac_sfd,
+    pac_sfd_index,
+    pac_peak_tap,
+    pac_slip_pending,
+    fe_i,
+    fe_q,
+    fe_index,
+    fe_slip_valid,
+    fe_slip_late,
+    fe_slip_index,
+    win_end,
+    ctl_state,
+    ctl_clear,
+    ctl_kill,
+    ctl_blocks,
+    ctl_trk_en,
+    pos_run,
+    pos_keep,
+    pos_i,
+    pos_q,
+    pos_index,
+    pos_lane0,
+    pos_lane1,
+    pos_lane2,
+    sts_key_used,
+    sts_stale
+);
+
+  `include "trn_defs.vh"
+  `include "trn_sts_defs.vh"
+
+  localparam integer DELTA_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire seq_start;
+  input wire seq_stop;
+  input wire seq_cir_hold;
+  input wire cfg_frame_s16;
+  input wire [TRN_STS_BLOCK_W-1:0] cfg_frame_sts_blocks;
+  input wire cfg_sts_fresh;
+  input wire cfg_sts_trk_en;
+  input wire acq_coh_start;
+  input wire pac_sfd;
+  input wire [TRN_INDEX_W-1:0] pac_sfd_index;
+  input wire [TRN_POS_W-1:0] pac_peak_tap;
+  input wire [1:0] pac_slip_pending;
+  input wire [TRN_LANES*TRN_SMP_W-1:0] fe_i;
+  input wire [TRN_LANES*TRN_SMP_W-1:0] fe_q;
+  input wire [TRN_INDEX_W-1:0] fe_index;
+  input wire fe_slip_valid;
+  input wire fe_slip_late;
+  input wire [TRN_INDEX_W-1:0] fe_slip_index;
+  input wire win_end;
+  output reg [TRN_STS_STATE_W-1:0] ctl_state;
+  output wire ctl_clear;
+  output wire ctl_kill;
+  output reg [TRN_STS_BLOCK_W-1:0] ctl_blocks;
+  output reg ctl_trk_en;
+  output reg pos_run;
+  output reg [TRN_LANES-1:0] pos_keep;
+  output reg [TRN_LANES*TRN_SMP_W-1:0] pos_i;
+  output reg [TRN_LANES*TRN_SMP_W-1:0] pos_q;
+  output reg [TRN_INDEX_W-1:0] pos_index;
+  output reg [TRN_STS_POS_W-1:0] pos_lane0;
+  output reg [TRN_STS_POS_W-1:0] pos_lane1;
+  output reg [TRN_STS_POS_W-1:0] pos_lane2;
+  output reg sts_key_used;
+  output reg sts_stale;
+
+  // Input stage
+  reg [TRN_LANES*TRN_SMP_W-1:0] in_i;
+  reg [TRN_LANES*TRN_SMP_W-1:0] in_q;
+  reg [TRN_INDEX_W-1:0] in_index;
+  reg in_slip;
+  reg in_late;
+  reg [1:0] in_slip_lane;
+
+  // Attempt configuration and reference
+  reg s16;
+  reg coh_seen;
+  reg [TRN_INDEX_W-1:0] sfd_index;
+  reg [TRN_POS_W-1:0] peak_tap;
+  reg [1:0] slip_pending;
+  reg [TRN_STS_POS_W-1:0] reference;
+  reg [TRN_STS_POS_W-1:0] base;
+  reg signed [DELTA_W-1:0] slip_delta;
+
+  // Last two slips before the SFD
+  reg [1:0] record_valid;
+  reg [1:0] record_late;
+  reg [TRN_INDEX_W-1:0] record_index0;
+  reg [TRN_INDEX_W-1:0] record_index1;
+
+  wire [TRN_INDEX_W-1:0] slip_offset;
+  wire signed [DELTA_W-1:0] step_now;
+  wire signed [DELTA_W-1:0] record_step0;
+  wire signed [DELTA_W-1:0] record_step1;
+  wire [TRN_INDEX_W-1:0] record_age0;
+  wire [TRN_INDEX_W-1:0] record_age1;
+  wire [TRN_STS_POS_W-1:0] lead_samples;
+  wire [TRN_STS_POS_W-1:0] difference;
+  wire [TRN_STS_BLOCK_W-1:0] blocks_clamped;
+  wire attempt;
+  wire unused_offset;
+
+  assign attempt = (ctl_state != TRN_STS_IDLE);
+  assign ctl_clear = (ctl_state == TRN_STS_LOAD);
+  assign ctl_kill = seq_start || seq_stop;
+
+  // Register the samples and the lane of a slip
+  assign slip_offset = fe_slip_index - fe_index;
+  assign unused_offset = ^slip_offset[TRN_INDEX_W-1:2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_i <= {(TRN_LANES * TRN_SMP_W) {1'b0}};
+      in_q <= {(TRN_LANES * TRN_SMP_W) {1'b0}};
+      in_index <= {TRN_INDEX_W{1'b0}};
+      in_slip <= 1'b0;
+      in_late <= 1'b0;
+      in_slip_lane <= 2'd0;
+    end else begin
+      in_i <= fe_i;
+      in_q <= fe_q;
+      in_index <= fe_index;
+      in_slip <= fe_slip_valid;
+      in_late <= fe_slip_late;
+      in_slip_lane <= slip_offset[1:0];
+    end
+  end
+
+  // Attempt state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_state <= TRN_STS_IDLE;
+    end else if (seq_start) begin
+      ctl_state <= TRN_STS_WAIT;
+    end else if (seq_stop) begin
+      ctl_state <= TRN_STS_IDLE;
+    end else begin
+      case (ctl_state)
+        TRN_STS_WAIT: begin
+          if (pac_sfd) begin
+            ctl_state <= TRN_STS_LOAD;
+          end
+        end
+        TRN_STS_LOAD: ctl_state <= TRN_STS_ARM;
+        TRN_STS_ARM: ctl_state <= TRN_STS_RUN;
+        TRN_STS_RUN: begin
+          if (win_end) begin
+            ctl_state <= TRN_STS_DONE;
+          end
+        end
+        default: ctl_state <= ctl_state;
+      endcase
+    end
+  end
+
+  // Register the configuration at the start of an attempt
+  assign blocks_clamped =
+      (cfg_frame_sts_blocks < TRN_STS_BLOCKS_MIN[TRN_STS_BLOCK_W-1:0]) ?
+      TRN_STS_BLOCKS_MIN[TRN_STS_BLOCK_W-1:0] :
+      (cfg_frame_sts_blocks > TRN_STS_BLOCKS_MAX[TRN_STS_BLOCK_W-1:0]) ?
+      TRN_STS_BLOCKS_MAX[TRN_STS_BLOCK_W-1:0] : cfg_frame_sts_blocks;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s16 <= 1'b0;
+      ctl_blocks <= {TRN_STS_BLOCK_W{1'b0}};
+      ctl_trk_en <= 1'b0;
+      sts_stale <= 1'b0;
+    end else if (seq_start) begin
+      s16 <= cfg_frame_s16;
+      ctl_blocks <= blocks_clamped;
+      ctl_trk_en <= cfg_sts_trk_en;
+      sts_stale <= !cfg_sts_fresh;
+    end
+  end
+
+  // Mark the key used at the first coherent start
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coh_seen <= 1'b0;
+      sts_key_used <= 1'b0;
+    end else if (seq_start) begin
+      coh_seen <= 1'b0;
+      sts_key_used <= 1'b0;
+    end else begin
+      sts_key_used <= 1'b0;
+      if (attempt && !seq_stop && acq_coh_start && !seq_cir_hold && !coh_seen) begin
+        coh_seen <= 1'b1;
+        sts_key_used <= 1'b1;
+      end
+    end
+  end
+
+  // Keep the last two slips until the SFD
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_valid  <= 2'b00;
+      record_late   <= 2'b00;
+      record_index0 <= {TRN_INDEX_W{1'b0}};
+      record_index1 <= {TRN_INDEX_W{1'b0}};
+    end else if (seq_start) begin
+      record_valid <= 2'b00;
+    end else if (ctl_state == TRN_STS_WAIT && in_slip) begin
+      record_valid  <= {record_valid[0], 1'b1};
+      record_late   <= {record_late[0], in_late};
+      record_index1 <= record_index0;
+      record_index0 <= in_index + {30'd0, in_slip_lane};
+    end
+  end
+
+  // Capture the reference at the SFD
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfd_index <= {TRN_INDEX_W{1'b0}};
+      peak_tap <= {TRN_POS_W{1'b0}};
+      slip_pending <= 2'd0;
+    end else if (ctl_state == TRN_STS_WAIT && pac_sfd && !ctl_kill) begin
+      sfd_index <= pac_sfd_index;
+      peak_tap <= pac_peak_tap;
+      slip_pending <= pac_slip_pending;
+    end
+  end
+
+  // Count the slips at or after the SFD pass start
+  assign step_now = !in_slip ? 3'sd0 : in_late ? 3'sd1 : -3'sd1;
+  assign record_age0 = record_index0 - sfd_index;
+  assign record_age1 = record_index1 - sfd_index;
+  assign record_step0 = (!record_valid[0] || record_age0[TRN_INDEX_W-1]) ? 3'sd0 :
+      record_late[0] ? 3'sd1 : -3'sd1;
+  assign record_step1 = (!record_valid[1] || record_age1[TRN_INDEX_W-1]) ? 3'sd0 :
+      record_late[1] ? 3'sd1 : -3'sd1;
+  assign lead_samples = s16 ? (2 * 16 + TRN_STS_GAP_SAMPLES) : (2 * 4 + TRN_STS_GAP_SAMPLES);
+
+  // Place the window: R in LOAD, the slip offset in ARM, then follow each slip
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reference <= {TRN_STS_POS_W{1'b0}};
+      slip_delta <= {DELTA_W{1'b0}};
+      base <= {TRN_STS_POS_W{1'b0}};
+    end else if (ctl_state == TRN_STS_LOAD) begin
+      reference <= sfd_index + {22'd0, peak_tap} + {{30{slip_pending[1]}}, slip_pending} +
+          lead_samples;
+      slip_delta <= record_step0 + record_step1 + step_now;
+    end else if (ctl_state == TRN_STS_ARM) begin
+      base <= reference + {{(TRN_STS_POS_W - DELTA_W) {slip_delta[DELTA_W-1]}}, slip_delta} +
+          {{(TRN_STS_POS_W - DELTA_W) {step_now[DELTA_W-1]}}, step_now};
+    end else begin
+      base <= base + {{(TRN_STS_POS_W - DELTA_W) {step_now[DELTA_W-1]}}, step_now};
+    end
+  end
+
+  // Offset of a lane from lane 0, moved by a slip in this cycle at or before it
+  function automatic [TRN_STS_POS_W-1:0] lane_offset;
+    input [1:0] lane;
+    begin
+      lane_offset = {30'd0, lane};
+      if (in_slip && lane >= in_slip_lane) begin
+        lane_offset = in_late ? lane_offset - 1'b1 : lane_offset + 1'b1;
+      end
+    end
+  endfunction
+
+  // Compute the position of each lane, a late slip drops its own sample
+  assign difference = in_index - base;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_run <= 1'b0;
+      pos_keep <= {TRN_LANES{1'b0}};
+      pos_i <= {(TRN_LANES * TRN_SMP_W) {1'b0}};
+      pos_q <= {(TRN_LANES * TRN_SMP_W) {1'b0}};
+      pos_index <= {TRN_INDEX_W{1'b0}};
+      pos_lane0 <= {TRN_STS_POS_W{1'b0}};
+      pos_lane1 <= {TRN_STS_POS_W{1'b0}};
+      pos_lane2 <= {TRN_STS_POS_W{1'b0}};
+    end else begin
+      pos_run <= (ctl_state == TRN_STS_RUN) && !ctl_kill && !win_end;
+      pos_keep[0] <= !(in_slip && in_late && in_slip_lane == 2'd0);
+      pos_keep[1] <= !(in_slip && in_late && in_slip_lane == 2'd1);
+      pos_keep[2] <= !(in_slip && in_late && in_slip_lane == 2'd2);
+      pos_i <= in_i;
+      pos_q <= in_q;
+      pos_index <= in_index;
+      pos_lane0 <= difference + lane_offset(2'd0);
+      pos_lane1 <= difference + lane_offset(2'd1);
+      pos_lane2 <= difference + lane_offset(2'd2);
+    end
+  end
+
+endmodule
