@@ -71,7 +71,7 @@ Tap ``t`` (0 to 255) for pulse ``k`` covers position ``16*k + t - 128``, so tap 
             A_re(16*c + r) = sat20(A_re(16*c + r) + p(k) * y_re(n))
             A_im(16*c + r) = sat20(A_im(16*c + r) + p(k) * y_im(n))
 
-``y_re(n)`` and ``y_im(n)`` are the 8-bit signed lanes of ``fe_i`` and ``fe_q``. Tap ``16*c + r`` is column ``c`` of row ``r``. Each tap receives at most one term per sample and its terms in increasing sample order, so the saturated result is defined exactly. The sum of a tap is exact unless ``sat20`` clipped one of its terms, which sets ``sts_saturated``. A full-scale 4,096-pulse STS reaches ``2^19`` and just saturates.
+``y_re(n)`` and ``y_im(n)`` are the 8-bit signed lanes of ``fe_i`` and ``fe_q`` for sample ``n``, the same derotated samples that the matched filter takes. Tap ``16*c + r`` is column ``c`` of row ``r``. Each tap receives at most one term per sample and its terms in increasing sample order, so the saturated result is defined exactly. The sum of a tap is exact unless ``sat20`` clipped one of its terms, which sets ``sts_saturated``. A full-scale 4,096-pulse STS reaches ``2^19`` and just saturates.
 
 In the cycle after ``pac_sfd`` every tap is cleared and ``sts_saturated`` is cleared, so the window holds nothing of an earlier attempt. The taps are not cleared at ``seq_start``. An attempt that ends before its SFD therefore leaves the last STS CIR readable, which keeps a held CIR intact while the next attempt searches.
 
@@ -82,12 +82,12 @@ Three consecutive samples always fall into three different rows, because a cycle
 End of the window
 ~~~~~~~~~~~~~~~~~
 
-The window ends with the first accumulated sample whose position is at least ``16*(K - 1) + 127``. ``sts_done`` is raised for one cycle within 8 cycles after that sample was on ``fe_i``, and from then on the taps are final. ``sts_saturated`` is valid from ``sts_done`` on and holds until the next ``pac_sfd``.
+The window ends with the first sample that is not dropped and whose position is at least ``16*(K - 1) + 127``. When an early slip skips that position, the ending sample lies one position beyond the window and is not added. ``sts_done`` is raised for one cycle within 8 cycles after that sample was on ``fe_i``, and from then on the taps are final. ``sts_saturated`` is valid from ``sts_done`` on and holds until the next ``pac_sfd``.
 
 Carrier tracking
 ----------------
 
-The centre tap (tap 128, row 0, column 8) takes pulse ``k = v >> 4`` from every accumulated sample with ``v mod 16 = 0``. Its block sums are kept exactly, apart from the saturating tap. Block ``b`` ends at the first accumulated sample ``n_b`` with ``v(n_b) >= 16*(128*b + 127)``, and its partial sum is
+The centre tap (tap 128, row 0, column 8) takes pulse ``k = v >> 4`` from every accumulated sample with ``v mod 16 = 0``. Its block sums are kept exactly, apart from the saturating tap. Block ``b`` ends at the first sample ``n_b`` that is not dropped and has ``v(n_b) >= 16*(128*b + 127)``, and its partial sum is
 
 .. code-block:: text
 
@@ -110,12 +110,12 @@ normalised to 31 bits as the accumulator does it:
     sh = max(w - 30, 0)
     sts_trk_re = e_re >> sh,  sts_trk_im = e_im >> sh
 
-``sts_trk_index = n_b + TRN_EVENT_LEAD`` (384). The event is sent within 8 cycles after ``n_b`` was on ``fe_i``, which is more than 100 cycles before sample ``sts_trk_index`` reaches the pins. ``P_b`` fits in 16 bits and ``C_b`` in 20 bits plus sign, and ``e_re`` and ``e_im`` are exact. The front end drops an event whose vector is zero.
+``sts_trk_index = n_b + TRN_EVENT_LEAD`` (384). The event is sent within 10 cycles after ``n_b`` was on ``fe_i``, which is more than 100 cycles before sample ``sts_trk_index`` reaches the pins. ``P_b`` fits in 16 bits and ``C_b`` in 20 bits plus sign, and ``e_re`` and ``e_im`` are exact. The front end drops an event whose vector is zero.
 
 Middle pulse
 ------------
 
-``sts_mid_valid`` is sent once per attempt, for the first accumulated sample ``n`` with ``v(n) >= 8*K - 2048``, with
+``sts_mid_valid`` is sent once per attempt, for the first sample ``n`` that is not dropped and has ``v(n) >= 8*K - 2048``, with
 
 .. code-block:: text
 

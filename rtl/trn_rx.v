@@ -29,6 +29,7 @@ module trn_rx (
   `include "trn_defs.vh"
   `include "trn_regs.vh"
   `include "trn_seq_defs.vh"
+  `include "trn_sts_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -174,10 +175,31 @@ module trn_rx (
   wire [TRN_POS_W-1:0] cfg_fp_noise_offset;
   wire [TRN_FP_NOISE_LOG2_W-1:0] cfg_fp_noise_log2;
   wire [15:0] cfg_ant_delay;
+  wire [TRN_AES_W-1:0] cfg_sts_key;
+  wire [TRN_AES_W-1:0] cfg_sts_counter;
+  wire cfg_sts_fresh;
+  wire cfg_sts_trk_en;
+  wire sts_trk_valid;
+  wire [TRN_STS_TRK_W-1:0] sts_trk_re;
+  wire [TRN_STS_TRK_W-1:0] sts_trk_im;
+  wire [TRN_INDEX_W-1:0] sts_trk_index;
+  wire sts_mid_valid;
+  wire [TRN_INDEX_W-1:0] sts_mid_index;
+  wire sts_key_used;
+  wire sts_done;
+  wire sts_saturated;
+  wire sts_stale;
+  wire sts_rd_valid;
+  wire [TRN_STS_ROW_W-1:0] sts_rd_data;
+  wire sts_win_valid;
+  wire [TRN_STS_TAP_W-1:0] sts_win_data;
+  wire seq_sts_win_req;
+  wire [TRN_STS_TAP_AW-1:0] seq_sts_win_tap;
 
-  // Tie off the sequence and payload tracking inputs
+  // Tie off the payload tracking inputs and the STS first-path read
   localparam [TRN_INDEX_W-1:0] NoIndex = {TRN_INDEX_W{1'b0}};
   localparam [31:0] NoError = 32'd0;
+  localparam [TRN_STS_ROW_AW-1:0] NoRow = {TRN_STS_ROW_AW{1'b0}};
 
   wire unused_outputs;
 
@@ -225,10 +247,10 @@ module trn_rx (
       .pac_trk_re(pac_trk_re),
       .pac_trk_im(pac_trk_im),
       .pac_trk_index(pac_trk_index),
-      .sts_trk_valid(1'b0),
-      .sts_trk_re(NoError),
-      .sts_trk_im(NoError),
-      .sts_trk_index(NoIndex),
+      .sts_trk_valid(sts_trk_valid),
+      .sts_trk_re(sts_trk_re),
+      .sts_trk_im(sts_trk_im),
+      .sts_trk_index(sts_trk_index),
       .pld_trk_valid(1'b0),
       .pld_trk_re(NoError),
       .pld_trk_im(NoError),
@@ -360,6 +382,50 @@ module trn_rx (
       .pac_win_valid(pac_win_valid),
       .pac_win_data(pac_win_data),
       .pac_win_error(pac_win_error)
+  );
+
+  // Sequence unit
+  trn_sts u_sts (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .seq_start(seq_start),
+      .seq_stop(seq_stop),
+      .seq_cir_hold(seq_cir_hold),
+      .cfg_frame_s16(cfg_frame_s16),
+      .cfg_frame_sts_blocks(cfg_frame_sts_blocks),
+      .cfg_sts_key(cfg_sts_key),
+      .cfg_sts_counter(cfg_sts_counter),
+      .cfg_sts_fresh(cfg_sts_fresh),
+      .cfg_sts_trk_en(cfg_sts_trk_en),
+      .fe_i(fe_i),
+      .fe_q(fe_q),
+      .fe_index(fe_index),
+      .fe_slip_valid(fe_slip_valid),
+      .fe_slip_late(fe_slip_late),
+      .fe_slip_index(fe_slip_index),
+      .acq_coh_start(acq_coh_start),
+      .pac_sfd(pac_sfd),
+      .pac_sfd_index(pac_sfd_index),
+      .pac_peak_tap(pac_peak_tap),
+      .pac_slip_pending(pac_slip_pending),
+      .fpt_sts_rd_req(1'b0),
+      .fpt_sts_rd_row(NoRow),
+      .seq_sts_win_req(seq_sts_win_req),
+      .seq_sts_win_tap(seq_sts_win_tap),
+      .sts_trk_valid(sts_trk_valid),
+      .sts_trk_re(sts_trk_re),
+      .sts_trk_im(sts_trk_im),
+      .sts_trk_index(sts_trk_index),
+      .sts_mid_valid(sts_mid_valid),
+      .sts_mid_index(sts_mid_index),
+      .sts_key_used(sts_key_used),
+      .sts_done(sts_done),
+      .sts_saturated(sts_saturated),
+      .sts_stale(sts_stale),
+      .sts_rd_valid(sts_rd_valid),
+      .sts_rd_data(sts_rd_data),
+      .sts_win_valid(sts_win_valid),
+      .sts_win_data(sts_win_data)
   );
 
   // First path and timestamp
@@ -495,15 +561,29 @@ module trn_rx (
       .cfg_fp_back(cfg_fp_back),
       .cfg_fp_noise_offset(cfg_fp_noise_offset),
       .cfg_fp_noise_log2(cfg_fp_noise_log2),
-      .cfg_ant_delay(cfg_ant_delay)
+      .cfg_ant_delay(cfg_ant_delay),
+      .sts_key_used(sts_key_used),
+      .sts_done(sts_done),
+      .sts_saturated(sts_saturated),
+      .sts_stale(sts_stale),
+      .sts_win_valid(sts_win_valid),
+      .sts_win_data(sts_win_data),
+      .seq_sts_win_req(seq_sts_win_req),
+      .seq_sts_win_tap(seq_sts_win_tap),
+      .cfg_sts_key(cfg_sts_key),
+      .cfg_sts_counter(cfg_sts_counter),
+      .cfg_sts_fresh(cfg_sts_fresh),
+      .cfg_sts_trk_en(cfg_sts_trk_en)
   );
 
   // Collect outputs that no unit of this release reads
   assign unused_outputs = ^{
     acq_mf_sync,
     acq_peak_index,
-    pac_sfd_index,
-    cfg_frame_sts_blocks,
+    sts_mid_valid,
+    sts_mid_index,
+    sts_rd_valid,
+    sts_rd_data,
     cfg_frame_pld_en,
     cfg_frame_pld_burst,
     cfg_acq_timeout

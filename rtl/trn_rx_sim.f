@@ -3,6 +3,7 @@
 -f rtl/fe/trn_fe.f
 -f rtl/acq/trn_acq.f
 -f rtl/pac/trn_pac.f
+-f rtl/sts/trn_sts.f
 -f rtl/fpt/trn_fpt.f
 -f rtl/seq/trn_seq.f
 rtl/trn_rx.v

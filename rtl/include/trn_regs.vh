@@ -89,6 +89,16 @@ localparam integer TRN_IRQ_GAIN_STEP = 4;
 localparam integer TRN_IRQ_SYNC = 5;
 localparam integer TRN_IRQ_W = 6;
 
+// Sequence unit fields
+localparam integer TRN_STS_COMMIT_BIT = 0;
+localparam integer TRN_STS_CFG_TRK_EN = 0;
+localparam [31:0] TRN_STS_CFG_RESET = 32'h00000001;
+localparam [31:0] TRN_STS_CFG_MASK = 32'h00000001;
+localparam integer TRN_STS_STATUS_FRESH = 0;
+localparam integer TRN_STS_STATUS_DONE = 1;
+localparam integer TRN_STS_STATUS_SATURATED = 2;
+localparam integer TRN_STS_STATUS_STALE = 3;
+
 // FRAME fields
 localparam integer TRN_FRAME_L_LSB = 0;
 localparam integer TRN_FRAME_S16 = 8;

@@ -99,12 +99,25 @@ module trn_seq (
     cfg_fp_back,
     cfg_fp_noise_offset,
     cfg_fp_noise_log2,
-    cfg_ant_delay
+    cfg_ant_delay,
+    sts_key_used,
+    sts_done,
+    sts_saturated,
+    sts_stale,
+    sts_win_valid,
+    sts_win_data,
+    seq_sts_win_req,
+    seq_sts_win_tap,
+    cfg_sts_key,
+    cfg_sts_counter,
+    cfg_sts_fresh,
+    cfg_sts_trk_en
 );
 
   `include "trn_defs.vh"
   `include "trn_regs.vh"
   `include "trn_seq_defs.vh"
+  `include "trn_sts_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -205,6 +218,18 @@ module trn_seq (
   output wire [TRN_POS_W-1:0] cfg_fp_noise_offset;
   output wire [TRN_FP_NOISE_LOG2_W-1:0] cfg_fp_noise_log2;
   output wire [15:0] cfg_ant_delay;
+  input wire sts_key_used;
+  input wire sts_done;
+  input wire sts_saturated;
+  input wire sts_stale;
+  input wire sts_win_valid;
+  input wire [TRN_STS_TAP_W-1:0] sts_win_data;
+  output wire seq_sts_win_req;
+  output wire [TRN_STS_TAP_AW-1:0] seq_sts_win_tap;
+  output wire [TRN_AES_W-1:0] cfg_sts_key;
+  output wire [TRN_AES_W-1:0] cfg_sts_counter;
+  output wire cfg_sts_fresh;
+  output wire cfg_sts_trk_en;
 
   wire [TRN_APB_DW-1:0] reg_rd_data;
   wire reg_rd_hit;
@@ -277,7 +302,11 @@ module trn_seq (
       .seq_win_tap(seq_win_tap),
       .pac_win_valid(pac_win_valid),
       .pac_win_data(pac_win_data),
-      .pac_win_error(pac_win_error)
+      .pac_win_error(pac_win_error),
+      .seq_sts_win_req(seq_sts_win_req),
+      .seq_sts_win_tap(seq_sts_win_tap),
+      .sts_win_valid(sts_win_valid),
+      .sts_win_data(sts_win_data)
   );
 
   // Registers and configuration
@@ -359,7 +388,16 @@ module trn_seq (
       .cfg_fp_back(cfg_fp_back),
       .cfg_fp_noise_offset(cfg_fp_noise_offset),
       .cfg_fp_noise_log2(cfg_fp_noise_log2),
-      .cfg_ant_delay(cfg_ant_delay)
+      .cfg_ant_delay(cfg_ant_delay),
+      .pac_sfd(pac_sfd),
+      .sts_key_used(sts_key_used),
+      .sts_done(sts_done),
+      .sts_saturated(sts_saturated),
+      .sts_stale(sts_stale),
+      .cfg_sts_key(cfg_sts_key),
+      .cfg_sts_counter(cfg_sts_counter),
+      .cfg_sts_fresh(cfg_sts_fresh),
+      .cfg_sts_trk_en(cfg_sts_trk_en)
   );
 
   // Frame state machine
@@ -398,6 +436,7 @@ module trn_seq (
       .fpt_tap_i(fpt_tap_i),
       .fpt_tap_q(fpt_tap_q),
       .fpt_amp(fpt_amp),
+      .sts_done(sts_done),
       .seq_start(seq_start),
       .seq_arm_index(seq_arm_index),
       .seq_stop(seq_stop),

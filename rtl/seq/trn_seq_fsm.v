@@ -35,6 +35,7 @@ module trn_seq_fsm (
     fpt_tap_i,
     fpt_tap_q,
     fpt_amp,
+    sts_done,
     seq_start,
     seq_arm_index,
     seq_stop,
@@ -87,6 +88,7 @@ module trn_seq_fsm (
   input wire [TRN_CIR_W-1:0] fpt_tap_i;
   input wire [TRN_CIR_W-1:0] fpt_tap_q;
   input wire [15:0] fpt_amp;
+  input wire sts_done;
   output reg seq_start;
   output reg [TRN_INDEX_W-1:0] seq_arm_index;
   output reg seq_stop;
@@ -143,6 +145,10 @@ module trn_seq_fsm (
   wire req_sfd_timeout;
   wire req_false_sfd;
   wire req_ok;
+  wire fpt_in;
+  wire sts_in;
+  reg fsm_fpt_seen;
+  reg fsm_sts_seen;
   wire outcome;
   reg [TRN_CODE_W-1:0] outcome_code;
   wire timeout_hit;
@@ -168,7 +174,9 @@ module trn_seq_fsm (
   assign req_timeout = timeout_hit && in_search;
   assign req_sfd_timeout = pac_error && (pac_error_code == TRN_ERR_SFD_TIMEOUT);
   assign req_false_sfd = pac_error && (pac_error_code == TRN_ERR_FALSE_SFD);
-  assign req_ok = fpt_done && (fsm_state == TRN_ST_STS);
+  assign fpt_in = fpt_done || fsm_fpt_seen;
+  assign sts_in = sts_done || fsm_sts_seen;
+  assign req_ok = fpt_in && sts_in && (fsm_state == TRN_ST_STS);
   assign outcome = running && (req_abort || req_ram || req_held || req_timeout ||
       req_sfd_timeout || req_false_sfd || req_ok);
 
@@ -200,6 +208,20 @@ module trn_seq_fsm (
   // Track the first-sample cycle
   assign first_now = running && fsm_first_pending && (fsm_first_count == {TRN_SEQ_FIRST_W{1'b0}});
   assign sync_now = running && tb_sync && (fsm_first_reached || first_now);
+
+  // Wait for both the first path and the STS window in any order
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsm_fpt_seen <= 1'b0;
+      fsm_sts_seen <= 1'b0;
+    end else if (arm_go || outcome) begin
+      fsm_fpt_seen <= 1'b0;
+      fsm_sts_seen <= 1'b0;
+    end else if (running) begin
+      fsm_fpt_seen <= fpt_in;
+      fsm_sts_seen <= sts_in;
+    end
+  end
 
   // Step the state
   always @(posedge clk or negedge rst_n) begin

@@ -78,7 +78,16 @@ module trn_seq_regs (
     cfg_fp_back,
     cfg_fp_noise_offset,
     cfg_fp_noise_log2,
-    cfg_ant_delay
+    cfg_ant_delay,
+    pac_sfd,
+    sts_key_used,
+    sts_done,
+    sts_saturated,
+    sts_stale,
+    cfg_sts_key,
+    cfg_sts_counter,
+    cfg_sts_fresh,
+    cfg_sts_trk_en
 );
 
   `include "trn_defs.vh"
@@ -163,6 +172,15 @@ module trn_seq_regs (
   output reg [TRN_POS_W-1:0] cfg_fp_noise_offset;
   output reg [TRN_FP_NOISE_LOG2_W-1:0] cfg_fp_noise_log2;
   output reg [15:0] cfg_ant_delay;
+  input wire pac_sfd;
+  input wire sts_key_used;
+  input wire sts_done;
+  input wire sts_saturated;
+  input wire sts_stale;
+  output reg [TRN_AES_W-1:0] cfg_sts_key;
+  output reg [TRN_AES_W-1:0] cfg_sts_counter;
+  output reg cfg_sts_fresh;
+  output reg cfg_sts_trk_en;
 
   // Live registers
   reg [31:0] reg_ctrl;
@@ -193,6 +211,10 @@ module trn_seq_regs (
   reg [31:0] reg_sts_key[0:TRN_KEY_REGS-1];
   reg [31:0] reg_sts_counter[0:TRN_KEY_REGS-1];
   reg [TRN_CODE_W-1:0] reg_last_code;
+  reg [31:0] reg_sts_cfg;
+  reg sts_fresh;
+  reg sts_committed;
+  reg sts_final;
 
   // Event counters
   reg [TRN_SEQ_COUNT_W-1:0] cnt_ram_corr;
@@ -209,6 +231,8 @@ module trn_seq_regs (
   wire [31:0] irq_set;
   wire [31:0] irq_clear;
   wire [31:0] status_value;
+  wire [31:0] sts_status_value;
+  wire sts_commit;
   reg [2*TRN_L_MAX-1:0] code_image;
   integer index;
 
@@ -272,6 +296,7 @@ module trn_seq_regs (
       reg_ant_delay <= 32'd0;
       reg_sts_limits <= 32'd0;
       reg_path_limit <= 32'd0;
+      reg_sts_cfg <= TRN_STS_CFG_RESET;
       for (index = 0; index < TRN_KEY_REGS; index = index + 1) begin
         reg_sts_key[index] <= 32'd0;
         reg_sts_counter[index] <= 32'd0;
@@ -314,6 +339,7 @@ module trn_seq_regs (
         reg_sts_limits <= merge(reg_sts_limits, wr_data, wr_bytes, TRN_SEQ_MASK_FULL);
         TRN_REG_PATH_LIMIT:
         reg_path_limit <= merge(reg_path_limit, wr_data, wr_bytes, TRN_SEQ_MASK_FULL);
+        TRN_REG_STS_CFG: reg_sts_cfg <= merge(reg_sts_cfg, wr_data, wr_bytes, TRN_STS_CFG_MASK);
         default: begin
           if (wr_word[TRN_APB_AW-1:5] == TRN_REG_CODE0[TRN_APB_AW-1:5]) begin
             reg_code[wr_word[4:2]] <= merge(
@@ -335,6 +361,41 @@ module trn_seq_regs (
       endcase
     end
   end
+
+  // Mark the key and counter fresh on commit, used at coherent start unless committed since the arm
+  assign sts_commit = wr_en && (wr_word == TRN_REG_STS_COMMIT) && wr_strb[0] &&
+      wr_data[TRN_STS_COMMIT_BIT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_fresh <= 1'b0;
+      sts_committed <= 1'b0;
+    end else begin
+      if (sts_commit) begin
+        sts_fresh <= 1'b1;
+      end else if (sts_key_used && !sts_committed) begin
+        sts_fresh <= 1'b0;
+      end
+      if (sts_commit) begin
+        sts_committed <= 1'b1;
+      end else if (arm_go) begin
+        sts_committed <= 1'b0;
+      end
+    end
+  end
+
+  // Track whether the STS CIR is final
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_final <= 1'b0;
+    end else if (pac_sfd) begin
+      sts_final <= 1'b0;
+    end else if (sts_done) begin
+      sts_final <= 1'b1;
+    end
+  end
+
+  assign sts_status_value = {28'd0, sts_stale, sts_saturated, sts_final, sts_fresh};
 
   // Set and clear interrupt bits, a set wins
   assign wr_irq_status = wr_en && (wr_word == TRN_REG_IRQ_STATUS);
@@ -392,6 +453,23 @@ module trn_seq_regs (
       code_image[32*index+:32] = reg_code[index];
     end
     code_image[2*TRN_L_MAX-1:32*(TRN_CODE_REGS-1)] = reg_code[TRN_CODE_REGS-1][29:0];
+  end
+
+  // Copy the key and counter set at arm
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_sts_key <= {TRN_AES_W{1'b0}};
+      cfg_sts_counter <= {TRN_AES_W{1'b0}};
+      cfg_sts_fresh <= 1'b0;
+      cfg_sts_trk_en <= TRN_STS_CFG_RESET[TRN_STS_CFG_TRK_EN];
+    end else if (arm_go) begin
+      cfg_sts_key <= {reg_sts_key[0], reg_sts_key[1], reg_sts_key[2], reg_sts_key[3]};
+      cfg_sts_counter <= {
+        reg_sts_counter[0], reg_sts_counter[1], reg_sts_counter[2], reg_sts_counter[3]
+      };
+      cfg_sts_fresh <= sts_fresh;
+      cfg_sts_trk_en <= reg_sts_cfg[TRN_STS_CFG_TRK_EN];
+    end
   end
 
   // Load the shadow copy at arm
@@ -534,6 +612,11 @@ module trn_seq_regs (
       TRN_REG_STS_LIMITS: rd_data = reg_sts_limits;
       TRN_REG_PATH_LIMIT: rd_data = reg_path_limit;
       TRN_REG_STS_COMMIT: rd_data = 32'd0;
+      TRN_REG_STS_CFG: rd_data = reg_sts_cfg;
+      TRN_REG_STS_STATUS: begin
+        rd_data = sts_status_value;
+        rd_readonly = 1'b1;
+      end
       TRN_REG_CNT_RAM_CORR: begin
         rd_data = cnt_ram_corr;
         rd_readonly = 1'b1;

@@ -37,7 +37,6 @@ module trn_sts_pol (
 
   reg [TRN_AES_W-1:0] key;
   reg [TRN_AES_W-1:0] counter;
-  reg [TRN_STS_BLOCK_W-1:0] blocks;
   reg [TRN_STS_BLOCK_W-1:0] launch_block;
   reg launch_parity;
   reg running;
@@ -60,7 +59,7 @@ module trn_sts_pol (
   wire buffer_free;
 
   // Launch the next block into a free buffer
-  assign aes_launch = running && !aes_busy && !aes_done && (launch_block < blocks) &&
+  assign aes_launch = running && !aes_busy && !aes_done && (launch_block < cfg_blocks) &&
       !buffer_ready[launch_block[0]];
 
   trn_sts_aes u_aes (
@@ -80,14 +79,12 @@ module trn_sts_pol (
     if (!rst_n) begin
       key <= {TRN_AES_W{1'b0}};
       counter <= {TRN_AES_W{1'b0}};
-      blocks <= {TRN_STS_BLOCK_W{1'b0}};
       launch_block <= {TRN_STS_BLOCK_W{1'b0}};
       launch_parity <= 1'b0;
       running <= 1'b0;
     end else if (pol_start) begin
       key <= cfg_key;
       counter <= cfg_counter;
-      blocks <= cfg_blocks;
       launch_block <= {TRN_STS_BLOCK_W{1'b0}};
       launch_parity <= 1'b0;
       running <= 1'b1;

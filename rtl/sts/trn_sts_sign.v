@@ -96,6 +96,7 @@ module trn_sts_sign (
   reg [1:0] first_mid_lane;
 
   integer lane;
+  integer slot;
   integer column;
 
   genvar lane_index;
@@ -182,10 +183,10 @@ module trn_sts_sign (
       sign_q <= {(TRN_LANES * TRN_SMP_W) {1'b0}};
       sign_centre <= {TRN_LANES{1'b0}};
     end else begin
-      for (lane = 0; lane < TRN_LANES; lane = lane + 1) begin
-        sign_act[lane] <= in_window[lane] && !ctl_kill;
-        sign_rows[lane*TRN_STS_ROW_AW+:TRN_STS_ROW_AW] <= lane_position[lane][TRN_STS_ROW_AW-1:0];
-        sign_centre[lane] <= (lane_position[lane][TRN_STS_ROW_AW-1:0] == {TRN_STS_ROW_AW{1'b0}});
+      for (slot = 0; slot < TRN_LANES; slot = slot + 1) begin
+        sign_act[slot] <= in_window[slot] && !ctl_kill;
+        sign_rows[slot*TRN_STS_ROW_AW+:TRN_STS_ROW_AW] <= lane_position[slot][TRN_STS_ROW_AW-1:0];
+        sign_centre[slot] <= (lane_position[slot][TRN_STS_ROW_AW-1:0] == {TRN_STS_ROW_AW{1'b0}});
       end
       sign_valid <= lane_valid;
       sign_positive <= lane_positive;

@@ -101,6 +101,7 @@ module trn_sts_trk (
 
   integer lane;
   integer bit_index;
+  integer stage;
 
   // Sign-extend a sample to the block sum width
   function automatic signed [TRN_STS_PART_W-1:0] widen;
@@ -173,8 +174,8 @@ module trn_sts_trk (
       norm_re <= {TRN_STS_ERR_W{1'b0}};
       norm_im <= {TRN_STS_ERR_W{1'b0}};
       norm_shift <= {SHIFT_W{1'b0}};
-      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
-        stage_index[bit_index] <= {TRN_INDEX_W{1'b0}};
+      for (stage = 0; stage < 4; stage = stage + 1) begin
+        stage_index[stage] <= {TRN_INDEX_W{1'b0}};
       end
     end else begin
       stage_valid <= {stage_valid[2:0], send} & {4{!ctl_kill}};
