@@ -53,7 +53,7 @@ States
      - Coherent accumulation, waiting for the SFD
    * - ``STS``
      - 4
-     - After the SFD. In this release, the accumulator finishes the CIR and the first-path unit runs
+     - After the SFD. The accumulator finishes the CIR, the first-path unit runs and the sequence unit builds the STS CIR
    * - ``REPORT``
      - 6
      - The cycle after the outcome, in which the report is handed to the writer
@@ -132,7 +132,7 @@ In each cycle of a running state the sequencer collects these outcome requests:
      - Reserved for the sequence and payload units, never requested in this release
    * - 12
      - ``TRN_OK``
-     - ``fpt_done`` in ``STS``
+     - In ``STS``, once both ``fpt_done`` and ``sts_done`` have come in this attempt, in either order
 
 When one or more requests are present, the one with the smallest priority number is the outcome of the attempt, and that cycle is the outcome cycle ``E``. ``pac_error`` is taken in every running state. A ``pac_error`` with any other code is taken as ``TRN_ERR_RAM``.
 
@@ -470,6 +470,18 @@ Besides the configuration ports, the unit has the APB and AXI4-Stream ports and 
      - out
      - 1, 10
      - Window read request
+   * - ``sts_key_used``, ``sts_done``, ``sts_saturated``, ``sts_stale``
+     - in
+     - 1 each
+     - From the sequence unit
+   * - ``seq_sts_win_req``, ``seq_sts_win_tap``, ``sts_win_valid``, ``sts_win_data``
+     - out, out, in, in
+     - 1, 8, 1, 40
+     - STS window read request and data
+   * - ``cfg_sts_key``, ``cfg_sts_counter``, ``cfg_sts_fresh``, ``cfg_sts_trk_en``
+     - out
+     - 128, 128, 1, 1
+     - Key and counter copy with its fresh flag, and ``STS_CFG.TRK_EN``, taken at arm
 
 ``acq_peak_index``, ``acq_cfo_freq``, ``pac_sfd_index``, ``pac_sfd_time`` and ``pac_slip_pending`` are not used by the sequencer in this release.
 
@@ -484,5 +496,5 @@ Special cases
 - An outcome request in a cycle where the state is ``IDLE`` or ``REPORT`` is ignored.
 - When the attempt ends in the first-sample cycle ``F`` or later, the arm time is reported. When it ends earlier (only an abort can), the arm time and the sync flag read zero.
 - A ``pac_done`` and an error in the same cycle capture the ``pac_done`` fields, and the error is the outcome.
-- An ``fpt_done`` in the same cycle as an error request loses, and the first-path fields read zero.
+- An ``fpt_done`` or ``sts_done`` in the same cycle as an error request loses, and the first-path fields read zero.
 - ``RELEASE`` in ``HOLD`` makes the state read ``IDLE`` from the next cycle.

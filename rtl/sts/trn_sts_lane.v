@@ -46,8 +46,8 @@ module trn_sts_lane (
         );
         wire signed [WIDE_W-1:0] carry = $signed({{(WIDE_W - 1) {1'b0}}, negate});
         wire signed [WIDE_W-1:0] total = tap + addend + carry;
-        wire high = (total > AccMax);
-        wire low = (total < AccMin);
+        wire high = !total[WIDE_W-1] && total[WIDE_W-2];
+        wire low = total[WIDE_W-1] && !total[WIDE_W-2];
 
         assign clips[2*column+part] = high || low;
         assign lane_sum[column*TRN_STS_TAP_W+part*TRN_STS_ACC_W+:TRN_STS_ACC_W] =
