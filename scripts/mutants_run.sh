@@ -146,6 +146,8 @@ if ((${#waived[@]} > 2)); then
 fi
 
 killed=0
+equivalent=0
+waived_count=0
 problems=0
 cat "$out"/*.result | sort >"$out/results.tsv"
 while IFS=$'\t' read -r id result unit place; do
@@ -153,12 +155,12 @@ while IFS=$'\t' read -r id result unit place; do
     killed) killed=$((killed + 1)) ;;
     equivalent)
       echo "mutants: $id at $place survived, proved equivalent"
-      killed=$((killed + 1))
+      equivalent=$((equivalent + 1))
       ;;
     survived)
       if [[ -n ${waived[$id]:-} ]]; then
         echo "mutants: $id survived, waived"
-        killed=$((killed + 1))
+        waived_count=$((waived_count + 1))
       else
         echo "mutants: $id at $place survived"
         problems=$((problems + 1))
@@ -179,5 +181,6 @@ while IFS=$'\t' read -r id result unit place; do
   esac
 done <"$out/results.tsv"
 echo "mutants: results in $out/results.tsv"
-echo "$killed passed, $problems failed"
+echo "mutants: $killed killed, $equivalent proved equivalent, $waived_count waived, $problems failed"
+echo "mutants: $((killed + equivalent + waived_count)) passed, $problems failed"
 ((problems == 0))
