@@ -548,19 +548,19 @@ Results
      - ``unit_cirram_clean_l16_s4_s1``
      - Killed
    * - M025
-     - ``trn_pac_ctrl.v:1000``
+     - ``trn_pac_post.v:190``
      - control
      - ``invert_condition``
      - ``unit_cirram_saturation_s1``
      - Killed
    * - M027
-     - ``trn_pac_ctrl.v:360``
+     - ``trn_pac_pass.v:235``
      - data
      - ``drop_term``
      - ``unit_cirram_gain_s1``
      - Killed
    * - M028
-     - ``trn_pac_ctrl.v:743``
+     - ``trn_pac_pass.v:404``
      - data
      - ``swap_add_sub``
      - ``unit_cirram_random_s1``

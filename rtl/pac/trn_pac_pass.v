@@ -1,0 +1,552 @@
+// Accumulator passes and committed state
+
+module trn_pac_pass (
+    clk,
+    rst_n,
+    seq_start,
+    seq_stop,
+    seq_arm_index,
+    seq_cir_hold,
+    pass_len,
+    start_len,
+    in_index,
+    in_time,
+    acq_coh_start,
+    acq_coh_origin,
+    fe_slip_valid,
+    fe_slip_late,
+    fe_slip_index,
+    tag_scale,
+    tag_fold_hit,
+    tag_before_end,
+    met_dec_valid,
+    met_dec_plus,
+    rmw_par_busy,
+    rmw_srch_sat,
+    rmw_peak_tap,
+    sfd_found,
+    ram_error,
+    expire_now,
+    false_now,
+    undo_error,
+    undo_stop,
+    post_scale_load,
+    post_finish,
+    post_drain_done,
+    post_sat,
+    sat_hit,
+    attempt,
+    mode,
+    stream_mode,
+    v_diff,
+    u_diff,
+    boundary,
+    test_end,
+    has_ref,
+    erased_now,
+    commit,
+    commit_taken,
+    take_late,
+    next_shift,
+    next_count,
+    next_set,
+    srch_first,
+    cur_par,
+    cur_read,
+    cur_rset,
+    cur_wset,
+    cur_shift,
+    cur_fwd,
+    pending_shift,
+    pass_count,
+    ref_count,
+    pass_start,
+    pass_end,
+    pass_time,
+    tag_fold_run,
+    tag_fold_limit,
+    tag_fold_floor,
+    tag_end_index,
+    tag_scale_load,
+    tag_scale_value,
+    met_pass_start,
+    met_pass_par,
+    met_peak,
+    rmw_keep,
+    rmw_keep_par,
+    rmw_scale_even,
+    rmw_scale_odd,
+    read_set,
+    port_set,
+    pac_peak_tap,
+    pac_symbols,
+    pac_saturated,
+    pac_slips
+);
+
+  `include "trn_defs.vh"
+  `include "trn_pac_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire seq_start;
+  input wire seq_stop;
+  input wire [TRN_INDEX_W-1:0] seq_arm_index;
+  input wire seq_cir_hold;
+  input wire [TRN_PAC_LEN_W-1:0] pass_len;
+  input wire [TRN_PAC_LEN_W-1:0] start_len;
+  input wire [TRN_INDEX_W-1:0] in_index;
+  input wire [TRN_TIME_W-1:0] in_time;
+  input wire acq_coh_start;
+  input wire [TRN_INDEX_W-1:0] acq_coh_origin;
+  input wire fe_slip_valid;
+  input wire fe_slip_late;
+  input wire [TRN_INDEX_W-1:0] fe_slip_index;
+  input wire [TRN_PAC_SCALE_W-1:0] tag_scale;
+  input wire tag_fold_hit;
+  input wire tag_before_end;
+  input wire met_dec_valid;
+  input wire met_dec_plus;
+  input wire [1:0] rmw_par_busy;
+  input wire rmw_srch_sat;
+  input wire [TRN_POS_W-1:0] rmw_peak_tap;
+  input wire sfd_found;
+  input wire ram_error;
+  input wire expire_now;
+  input wire false_now;
+  input wire undo_error;
+  input wire undo_stop;
+  input wire post_scale_load;
+  input wire post_finish;
+  input wire post_drain_done;
+  input wire post_sat;
+  input wire sat_hit;
+  output reg attempt;
+  output reg [TRN_MODE_W-1:0] mode;
+  output wire stream_mode;
+  output wire [TRN_INDEX_W-1:0] v_diff;
+  output wire [TRN_INDEX_W-1:0] u_diff;
+  output wire boundary;
+  output wire test_end;
+  output wire has_ref;
+  output wire erased_now;
+  output wire commit;
+  output wire commit_taken;
+  output wire take_late;
+  output wire next_shift;
+  output wire [TRN_PAC_N_W-1:0] next_count;
+  output wire next_set;
+  output reg srch_first;
+  output reg cur_par;
+  output reg cur_read;
+  output reg cur_rset;
+  output reg cur_wset;
+  output reg cur_shift;
+  output reg cur_fwd;
+  output reg pending_shift;
+  output reg [TRN_PAC_PASS_W-1:0] pass_count;
+  output reg [TRN_PAC_N_W-1:0] ref_count;
+  output reg [TRN_INDEX_W-1:0] pass_start;
+  output reg [TRN_INDEX_W-1:0] pass_end;
+  output reg [TRN_TIME_W-1:0] pass_time;
+  output reg tag_fold_run;
+  output reg [TRN_INDEX_W-1:0] tag_fold_limit;
+  output reg [TRN_INDEX_W-1:0] tag_fold_floor;
+  output reg [TRN_INDEX_W-1:0] tag_end_index;
+  output reg tag_scale_load;
+  output reg [TRN_PAC_SCALE_W-1:0] tag_scale_value;
+  output reg met_pass_start;
+  output reg met_pass_par;
+  output reg [TRN_POS_W-1:0] met_peak;
+  output wire rmw_keep;
+  output reg rmw_keep_par;
+  output reg [TRN_PAC_SCALE_W-1:0] rmw_scale_even;
+  output reg [TRN_PAC_SCALE_W-1:0] rmw_scale_odd;
+  output reg read_set;
+  output wire port_set;
+  output reg [TRN_POS_W-1:0] pac_peak_tap;
+  output reg [TRN_PAC_N_W-1:0] pac_symbols;
+  output reg pac_saturated;
+  output reg [TRN_PAC_SLIPS_W-1:0] pac_slips;
+
+  localparam [TRN_PAC_SLIPS_W-1:0] SLIPS_MAX = 8'sd127;
+  localparam [TRN_PAC_SLIPS_W-1:0] SLIPS_MIN = -8'sd128;
+
+  // Pass state
+  reg [TRN_INDEX_W-1:0] origin;
+  reg pass_begun;
+  reg erased_hit;
+  reg [TRN_POS_W-1:0] peak;
+
+  // Writes of the last commit still in flight
+  reg keep_valid;
+
+  // State before the last pass boundary, restored when that pass read an uncorrectable word
+  reg prev_read_set;
+  reg [TRN_PAC_N_W-1:0] prev_count;
+  reg [TRN_POS_W-1:0] prev_peak;
+  reg prev_shift;
+  reg [TRN_PAC_SLIPS_W-1:0] prev_slips;
+
+  // Slip queue
+  wire slip_head_valid;
+  wire [TRN_INDEX_W-1:0] slip_head_index;
+  wire slip_head_late;
+  reg slip_pop;
+
+  // Boundary decisions
+  wire [TRN_INDEX_W-1:0] u_last;
+  wire [TRN_INDEX_W-1:0] v_last;
+  wire first_begin;
+  wire coh_boundary;
+  wire [TRN_INDEX_W-1:0] slip_minus_end;
+  wire [TRN_INDEX_W-1:0] slip_minus_origin;
+  wire slip_stale;
+  wire slip_due;
+  wire plus;
+  wire take_early;
+  wire shift_after_commit;
+  wire [TRN_INDEX_W-1:0] next_start;
+  wire [TRN_PAC_SCALE_W-1:0] next_scale;
+  wire [1:0] lead_lanes;
+  wire [TRN_POS_W-1:0] quarter_tap;
+  wire [TRN_POS_W-1:0] start_quarter;
+  wire peak_follows;
+
+  assign stream_mode = (mode == TRN_MODE_SEARCH) || (mode == TRN_MODE_COHERENT);
+  assign v_diff = in_index - pass_start;
+  assign u_diff = in_index - pass_end;
+  assign u_last = u_diff + 32'd2;
+  assign v_last = v_diff + 32'd2;
+  assign boundary = stream_mode & ~u_last[TRN_INDEX_W-1];
+  assign coh_boundary = boundary & (mode == TRN_MODE_COHERENT);
+  assign first_begin = (mode == TRN_MODE_COHERENT) & ~pass_begun & ~v_last[TRN_INDEX_W-1];
+  assign test_end = coh_boundary & sfd_found;
+
+  // Slip at the boundary
+  assign slip_minus_end = slip_head_index - pass_end;
+  assign slip_minus_origin = slip_head_index - origin;
+  assign slip_stale = slip_head_valid & slip_minus_origin[TRN_INDEX_W-1];
+  assign slip_due = slip_head_valid & ~slip_stale & slip_minus_end[TRN_INDEX_W-1];
+
+  // Commit decision of the ending pass
+  assign has_ref = cur_read;
+  assign plus = has_ref ? (met_dec_valid & met_dec_plus) : 1'b1;
+  assign erased_now = erased_hit | tag_before_end;
+  assign commit = coh_boundary & ~sfd_found & plus & ~erased_now;
+  assign shift_after_commit = commit ? 1'b0 : cur_shift;
+  assign take_late = coh_boundary & ~sfd_found & slip_due & slip_head_late;
+  assign take_early = coh_boundary & ~sfd_found & slip_due & ~slip_head_late;
+  assign next_shift = shift_after_commit | take_early;
+  assign next_start = pass_end + {31'd0, take_late};
+  assign next_count = (commit && (ref_count != {TRN_PAC_N_W{1'b1}})) ? ref_count + 1'b1 : ref_count;
+  assign next_set = commit ? cur_wset : read_set;
+  assign next_scale = commit ? TRN_PAC_SCALE_ONE : tag_scale;
+  assign lead_lanes = (pass_end[1:0] - in_index[1:0]) + {1'b0, take_late};
+  assign commit_taken = commit & ~seq_start & ~seq_stop & ~ram_error & ~expire_now & ~false_now;
+
+  // Hold the peak on the acquisition peak until four symbols are committed
+  assign quarter_tap = {1'b0, pass_len[TRN_PAC_LEN_W-1:2]};
+  assign start_quarter = {1'b0, start_len[TRN_PAC_LEN_W-1:2]};
+  assign peak_follows = commit && (next_count >= TRN_PAC_PEAK_SYMBOLS);
+
+  assign rmw_keep = keep_valid & ~undo_stop;
+
+  // Ports read the previous set until the last write of a new commit is done
+  assign port_set = read_set ^ (keep_valid & rmw_par_busy[rmw_keep_par]);
+
+  trn_pac_slipq u_slipq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (seq_start | ~attempt),
+      .push      (fe_slip_valid & (mode == TRN_MODE_COHERENT)),
+      .push_index(fe_slip_index),
+      .push_late (fe_slip_late),
+      .pop       (slip_pop),
+      .head_valid(slip_head_valid),
+      .head_index(slip_head_index),
+      .head_late (slip_head_late)
+  );
+
+  // Drop stale slips and the one taken at a boundary
+  always @(*) begin
+    slip_pop = 1'b0;
+    if (mode == TRN_MODE_COHERENT) begin
+      if (slip_stale) begin
+        slip_pop = 1'b1;
+      end else if (boundary && !sfd_found && slip_due) begin
+        slip_pop = 1'b1;
+      end
+    end
+  end
+
+  // Attempt, pass boundaries and commits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      attempt <= 1'b0;
+      mode <= TRN_MODE_OFF;
+      pass_start <= {TRN_INDEX_W{1'b0}};
+      pass_end <= {TRN_INDEX_W{1'b0}};
+      origin <= {TRN_INDEX_W{1'b0}};
+      pass_time <= {TRN_TIME_W{1'b0}};
+      pass_begun <= 1'b0;
+      srch_first <= 1'b0;
+      cur_par <= 1'b0;
+      cur_read <= 1'b0;
+      cur_rset <= 1'b0;
+      cur_wset <= 1'b0;
+      cur_shift <= 1'b0;
+      cur_fwd <= 1'b0;
+      erased_hit <= 1'b0;
+      pass_count <= {TRN_PAC_PASS_W{1'b0}};
+      ref_count <= {TRN_PAC_N_W{1'b0}};
+      peak <= {TRN_POS_W{1'b0}};
+      pending_shift <= 1'b0;
+      read_set <= 1'b0;
+      prev_read_set <= 1'b0;
+      prev_count <= {TRN_PAC_N_W{1'b0}};
+      prev_peak <= {TRN_POS_W{1'b0}};
+      prev_shift <= 1'b0;
+      prev_slips <= {TRN_PAC_SLIPS_W{1'b0}};
+      tag_fold_run <= 1'b0;
+      tag_fold_limit <= {TRN_INDEX_W{1'b0}};
+      tag_fold_floor <= {TRN_INDEX_W{1'b0}};
+      tag_end_index <= {TRN_INDEX_W{1'b0}};
+      tag_scale_load <= 1'b0;
+      tag_scale_value <= TRN_PAC_SCALE_ONE;
+      rmw_scale_even <= TRN_PAC_SCALE_ONE;
+      rmw_scale_odd <= TRN_PAC_SCALE_ONE;
+      met_pass_start <= 1'b0;
+      met_pass_par <= 1'b0;
+      met_peak <= {TRN_POS_W{1'b0}};
+      pac_peak_tap <= {TRN_POS_W{1'b0}};
+      pac_symbols <= {TRN_PAC_N_W{1'b0}};
+      pac_saturated <= 1'b0;
+      pac_slips <= {TRN_PAC_SLIPS_W{1'b0}};
+    end else begin
+      tag_scale_load <= 1'b0;
+      met_pass_start <= 1'b0;
+
+      if (seq_start) begin
+        // Start the attempt in search
+        attempt <= 1'b1;
+        mode <= TRN_MODE_SEARCH;
+        pass_start <= seq_arm_index + {21'd0, start_len};
+        pass_end <= seq_arm_index + {20'd0, start_len, 1'b0};
+        srch_first <= 1'b1;
+        cur_par <= 1'b0;
+        pass_begun <= 1'b0;
+        pass_count <= {TRN_PAC_PASS_W{1'b0}};
+        ref_count <= {TRN_PAC_N_W{1'b0}};
+        peak <= start_quarter;
+        pending_shift <= 1'b0;
+        erased_hit <= 1'b0;
+        tag_fold_run <= 1'b0;
+        pac_peak_tap <= start_quarter;
+        pac_symbols <= {TRN_PAC_N_W{1'b0}};
+        pac_saturated <= 1'b0;
+        pac_slips <= {TRN_PAC_SLIPS_W{1'b0}};
+        if (undo_stop) begin
+          read_set <= prev_read_set;
+        end
+      end else if (seq_stop) begin
+        // End the attempt, a pass with reads still to decode does not commit
+        attempt <= 1'b0;
+        mode <= TRN_MODE_OFF;
+        tag_fold_run <= 1'b0;
+        if (undo_stop) begin
+          restore_boundary();
+        end
+      end else if (ram_error) begin
+        mode <= TRN_MODE_OFF;
+        tag_fold_run <= 1'b0;
+        if (undo_error) begin
+          restore_boundary();
+        end
+      end else if (expire_now || false_now) begin
+        mode <= TRN_MODE_OFF;
+        tag_fold_run <= 1'b0;
+      end else begin
+        // Coherent start
+        if ((mode == TRN_MODE_SEARCH) && acq_coh_start && !seq_cir_hold) begin
+          mode <= TRN_MODE_COHERENT;
+          origin <= acq_coh_origin;
+          pass_start <= acq_coh_origin;
+          pass_end <= acq_coh_origin + {21'd0, pass_len};
+          pass_begun <= 1'b0;
+          cur_par <= 1'b0;
+          cur_read <= 1'b0;
+          cur_rset <= read_set;
+          cur_wset <= ~read_set;
+          cur_shift <= 1'b0;
+          cur_fwd <= 1'b0;
+          erased_hit <= 1'b0;
+          pass_count <= {TRN_PAC_PASS_W{1'b0}};
+          tag_scale_load <= 1'b1;
+          tag_scale_value <= TRN_PAC_SCALE_ONE;
+          tag_fold_run <= 1'b1;
+          tag_fold_limit <= acq_coh_origin;
+          tag_fold_floor <= acq_coh_origin - {21'd0, pass_len};
+          tag_end_index <= acq_coh_origin + {21'd0, pass_len};
+          met_pass_start <= 1'b1;
+          met_pass_par <= 1'b0;
+          met_peak <= quarter_tap;
+        end
+
+        // Tags folded during a pass erase it
+        if ((mode == TRN_MODE_COHERENT) && tag_fold_hit) begin
+          erased_hit <= 1'b1;
+        end
+
+        // Time base of tap 0 of pass 0
+        if (first_begin) begin
+          pass_begun <= 1'b1;
+          pass_time  <= in_time + {32'd0, (pass_start[1:0] - in_index[1:0]), 6'd0};
+        end
+
+        // Search pass boundary
+        if (boundary && (mode == TRN_MODE_SEARCH) && !acq_coh_start) begin
+          pass_start <= pass_end;
+          pass_end <= pass_end + {21'd0, pass_len};
+          srch_first <= 1'b0;
+          cur_par <= ~cur_par;
+        end
+
+        // Coherent pass boundary
+        if (coh_boundary && sfd_found) begin
+          // The test pass ends, fold the tags up to its end
+          mode <= TRN_MODE_FROZEN;
+          tag_fold_limit <= pass_end - 1'b1;
+        end else if (coh_boundary) begin
+          pass_start <= next_start;
+          pass_end <= next_start + {21'd0, pass_len};
+          pass_time <= in_time + {32'd0, lead_lanes, 6'd0};
+          pass_count <= (pass_count == {TRN_PAC_PASS_W{1'b1}}) ? pass_count : pass_count + 1'b1;
+          cur_par <= ~cur_par;
+          cur_read <= (next_count != {TRN_PAC_N_W{1'b0}});
+          cur_rset <= next_set;
+          cur_wset <= ~next_set;
+          cur_shift <= next_shift;
+          cur_fwd <= commit & cur_shift & ~next_shift;
+          erased_hit <= 1'b0;
+          prev_read_set <= read_set;
+          prev_count <= ref_count;
+          prev_peak <= peak;
+          prev_shift <= pending_shift;
+          prev_slips <= pac_slips;
+          read_set <= next_set;
+          ref_count <= next_count;
+          pending_shift <= next_shift;
+          tag_scale_load <= 1'b1;
+          tag_scale_value <= next_scale;
+          tag_fold_limit <= next_start;
+          tag_fold_floor <= pass_start;
+          tag_end_index <= next_start + {21'd0, pass_len};
+          if (cur_par) begin
+            rmw_scale_even <= next_scale;
+          end else begin
+            rmw_scale_odd <= next_scale;
+          end
+          met_pass_start <= 1'b1;
+          met_pass_par   <= ~cur_par;
+          if (peak_follows) begin
+            peak <= rmw_peak_tap;
+            met_peak <= rmw_peak_tap;
+            pac_peak_tap <= rmw_peak_tap;
+          end else begin
+            met_peak <= peak;
+          end
+          if (commit) begin
+            pac_symbols <= next_count;
+          end
+          if (commit && cur_shift && !take_late) begin
+            pac_slips <= sat_slips(pac_slips, 1'b1);
+          end else if (take_late && !(commit && cur_shift)) begin
+            pac_slips <= sat_slips(pac_slips, 1'b0);
+          end
+        end
+
+        // Load the final scale for the rescale pass
+        if (post_scale_load) begin
+          if (cur_par) begin
+            rmw_scale_even <= tag_scale;
+          end else begin
+            rmw_scale_odd <= tag_scale;
+          end
+        end
+
+        // Leave the attempt once the CIR is final
+        if (post_finish) begin
+          mode <= TRN_MODE_OFF;
+          tag_fold_run <= 1'b0;
+        end
+
+        // Commit the rescale pass
+        if (post_drain_done) begin
+          read_set <= ~read_set;
+          if (ref_count >= TRN_PAC_PEAK_SYMBOLS) begin
+            peak <= rmw_peak_tap;
+            pac_peak_tap <= rmw_peak_tap;
+          end
+          pending_shift <= 1'b0;
+          if (pending_shift) begin
+            pac_slips <= sat_slips(pac_slips, 1'b1);
+          end
+          if (post_sat) begin
+            pac_saturated <= 1'b1;
+          end
+        end
+
+        // Search saturation and committed saturation
+        if (rmw_srch_sat && (mode == TRN_MODE_SEARCH)) begin
+          pac_saturated <= 1'b1;
+        end
+        if (sat_hit) begin
+          pac_saturated <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Step the net slip count
+  function automatic [TRN_PAC_SLIPS_W-1:0] sat_slips;
+    input [TRN_PAC_SLIPS_W-1:0] count;
+    input down;
+    begin
+      if (down) begin
+        sat_slips = (count == SLIPS_MIN) ? count : count - 1'b1;
+      end else begin
+        sat_slips = (count == SLIPS_MAX) ? count : count + 1'b1;
+      end
+    end
+  endfunction
+
+  // Return to the state before the last pass boundary
+  task restore_boundary;
+    begin
+      read_set <= prev_read_set;
+      ref_count <= prev_count;
+      pac_symbols <= prev_count;
+      peak <= prev_peak;
+      pac_peak_tap <= prev_peak;
+      pending_shift <= prev_shift;
+      pac_slips <= prev_slips;
+    end
+  endtask
+
+  // Keep the writes of a committed pass through a flush until its last lane is written
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_valid   <= 1'b0;
+      rmw_keep_par <= 1'b0;
+    end else if (undo_stop || (ram_error && undo_error)) begin
+      keep_valid <= 1'b0;
+    end else if (commit_taken) begin
+      keep_valid   <= 1'b1;
+      rmw_keep_par <= cur_par;
+    end else if (!rmw_par_busy[rmw_keep_par]) begin
+      keep_valid <= 1'b0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,329 @@
+// Accumulator pass results, SFD and errors
+
+module trn_pac_result (
+    clk,
+    rst_n,
+    seq_start,
+    seq_stop,
+    false_thr,
+    attempt,
+    mode,
+    boundary,
+    has_ref,
+    erased_now,
+    cur_par,
+    pass_count,
+    pass_start,
+    pass_end,
+    pass_time,
+    post_flush,
+    met_dec_valid,
+    met_res_valid,
+    met_res_par,
+    met_res_ratio,
+    met_res_dec,
+    met_trk_re,
+    met_trk_im,
+    rmw_ram_double,
+    rmw_double_par,
+    rmw_read_wait,
+    sfd_declare,
+    sfd_reject,
+    sfd_expire,
+    sfd_busy,
+    port_double,
+    sfd_found,
+    step_test,
+    ram_error,
+    expire_now,
+    false_now,
+    undo_error,
+    undo_stop,
+    flush_hold,
+    sfd_push,
+    sfd_push_ratio,
+    sfd_push_dec,
+    sfd_push_erased,
+    sfd_push_pass,
+    dec_missing,
+    pac_sfd,
+    pac_sfd_index,
+    pac_sfd_time,
+    pac_error,
+    pac_error_code,
+    pac_reject,
+    pac_freeze,
+    pac_freeze_index,
+    pac_trk_valid,
+    pac_trk_re,
+    pac_trk_im,
+    pac_trk_index
+);
+
+  `include "trn_defs.vh"
+  `include "trn_pac_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire seq_start;
+  input wire seq_stop;
+  input wire [7:0] false_thr;
+  input wire attempt;
+  input wire [TRN_MODE_W-1:0] mode;
+  input wire boundary;
+  input wire has_ref;
+  input wire erased_now;
+  input wire cur_par;
+  input wire [TRN_PAC_PASS_W-1:0] pass_count;
+  input wire [TRN_INDEX_W-1:0] pass_start;
+  input wire [TRN_INDEX_W-1:0] pass_end;
+  input wire [TRN_TIME_W-1:0] pass_time;
+  input wire post_flush;
+  input wire met_dec_valid;
+  input wire met_res_valid;
+  input wire met_res_par;
+  input wire [TRN_PAC_R_W-1:0] met_res_ratio;
+  input wire [1:0] met_res_dec;
+  input wire [TRN_INDEX_W-1:0] met_trk_re;
+  input wire [TRN_INDEX_W-1:0] met_trk_im;
+  input wire rmw_ram_double;
+  input wire [1:0] rmw_double_par;
+  input wire [1:0] rmw_read_wait;
+  input wire sfd_declare;
+  input wire sfd_reject;
+  input wire sfd_expire;
+  input wire sfd_busy;
+  input wire port_double;
+  output reg sfd_found;
+  output wire step_test;
+  output wire ram_error;
+  output wire expire_now;
+  output wire false_now;
+  output wire undo_error;
+  output wire undo_stop;
+  output reg flush_hold;
+  output reg sfd_push;
+  output reg [TRN_PAC_R_W-1:0] sfd_push_ratio;
+  output reg [1:0] sfd_push_dec;
+  output reg sfd_push_erased;
+  output reg [TRN_PAC_PASS_W-1:0] sfd_push_pass;
+  output reg dec_missing;
+  output reg pac_sfd;
+  output reg [TRN_INDEX_W-1:0] pac_sfd_index;
+  output reg [TRN_TIME_W-1:0] pac_sfd_time;
+  output reg pac_error;
+  output reg [TRN_CODE_W-1:0] pac_error_code;
+  output reg pac_reject;
+  output reg pac_freeze;
+  output reg [TRN_INDEX_W-1:0] pac_freeze_index;
+  output reg pac_trk_valid;
+  output reg [TRN_INDEX_W-1:0] pac_trk_re;
+  output reg [TRN_INDEX_W-1:0] pac_trk_im;
+  output reg [TRN_INDEX_W-1:0] pac_trk_index;
+
+  reg error_sent;
+  reg freeze_sent;
+
+  // RAM error held back until the results of the pass before it are out
+  reg error_wait;
+
+  // Pass result waiting for its metric
+  reg rec_valid;
+  reg rec_test;
+  reg rec_ref;
+  reg rec_erased;
+  reg rec_par;
+  reg [TRN_PAC_PASS_W-1:0] rec_pass;
+  reg [TRN_INDEX_W-1:0] rec_start;
+  reg [TRN_INDEX_W-1:0] rec_end;
+  reg [TRN_TIME_W-1:0] rec_time;
+
+  // SFD candidate
+  reg [TRN_INDEX_W-1:0] cand_start;
+  reg [TRN_INDEX_W-1:0] cand_end;
+  reg [TRN_TIME_W-1:0] cand_time;
+
+  wire coh_boundary;
+  wire step;
+  wire signed [TRN_PAC_R_W-1:0] step_ratio;
+  wire [1:0] step_dec;
+  wire step_false;
+  wire own_error;
+  wire other_error;
+  wire results_busy;
+
+  assign coh_boundary = boundary & (mode == TRN_MODE_COHERENT);
+
+  // Result step of a pass once its metric is ready and every read of the pass is decoded
+  assign step = rec_valid & ~rmw_read_wait[rec_par] &
+      (~rec_ref | (met_res_valid & (met_res_par == rec_par)));
+  assign step_ratio = rec_ref ? met_res_ratio : $signed(TRN_PAC_R_ONE);
+  assign step_dec = rec_ref ? met_res_dec : TRN_TERN_PLUS;
+  assign step_false = step & rec_test & ~rec_erased & (step_ratio > $signed({2'b00, false_thr}));
+  assign step_test = step & rec_test;
+
+  // A read error of the ending pass cancels it, a later one waits for its results
+  assign own_error = rec_valid & rmw_double_par[rec_par];
+  assign other_error = (rmw_ram_double & ~own_error) | port_double;
+  assign results_busy = rec_valid | sfd_push | sfd_busy;
+  assign ram_error = attempt & ~error_sent &
+      (own_error | ((other_error | error_wait) & ~results_busy));
+  assign expire_now = attempt & ~error_sent & sfd_expire;
+  assign false_now = attempt & ~error_sent & step_false;
+  assign undo_error = own_error & ~rec_test;
+  assign undo_stop = (seq_start | seq_stop) & rec_valid & ~rec_test & rmw_read_wait[rec_par];
+
+  // Pass results, SFD and attempt errors
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_sent <= 1'b0;
+      flush_hold <= 1'b0;
+      sfd_found <= 1'b0;
+      freeze_sent <= 1'b0;
+      error_wait <= 1'b0;
+      rec_valid <= 1'b0;
+      rec_test <= 1'b0;
+      rec_ref <= 1'b0;
+      rec_erased <= 1'b0;
+      rec_par <= 1'b0;
+      rec_pass <= {TRN_PAC_PASS_W{1'b0}};
+      rec_start <= {TRN_INDEX_W{1'b0}};
+      rec_end <= {TRN_INDEX_W{1'b0}};
+      rec_time <= {TRN_TIME_W{1'b0}};
+      cand_start <= {TRN_INDEX_W{1'b0}};
+      cand_end <= {TRN_INDEX_W{1'b0}};
+      cand_time <= {TRN_TIME_W{1'b0}};
+      sfd_push <= 1'b0;
+      sfd_push_ratio <= {TRN_PAC_R_W{1'b0}};
+      sfd_push_dec <= 2'b00;
+      sfd_push_erased <= 1'b0;
+      sfd_push_pass <= {TRN_PAC_PASS_W{1'b0}};
+      dec_missing <= 1'b0;
+      pac_sfd <= 1'b0;
+      pac_sfd_index <= {TRN_INDEX_W{1'b0}};
+      pac_sfd_time <= {TRN_TIME_W{1'b0}};
+      pac_error <= 1'b0;
+      pac_error_code <= TRN_OK;
+      pac_reject <= 1'b0;
+      pac_freeze <= 1'b0;
+      pac_freeze_index <= {TRN_INDEX_W{1'b0}};
+      pac_trk_valid <= 1'b0;
+      pac_trk_re <= {TRN_INDEX_W{1'b0}};
+      pac_trk_im <= {TRN_INDEX_W{1'b0}};
+      pac_trk_index <= {TRN_INDEX_W{1'b0}};
+    end else begin
+      sfd_push <= 1'b0;
+      dec_missing <= 1'b0;
+      pac_sfd <= 1'b0;
+      pac_error <= 1'b0;
+      pac_reject <= 1'b0;
+      pac_freeze <= 1'b0;
+      pac_trk_valid <= 1'b0;
+      flush_hold <= 1'b0;
+
+      if (seq_start) begin
+        error_sent <= 1'b0;
+        sfd_found <= 1'b0;
+        freeze_sent <= 1'b0;
+        rec_valid <= 1'b0;
+        error_wait <= 1'b0;
+        pac_sfd_index <= {TRN_INDEX_W{1'b0}};
+        pac_sfd_time <= {TRN_TIME_W{1'b0}};
+      end else if (seq_stop) begin
+        rec_valid  <= 1'b0;
+        error_wait <= 1'b0;
+      end else if (ram_error) begin
+        pac_error <= 1'b1;
+        pac_error_code <= TRN_ERR_RAM;
+        error_sent <= 1'b1;
+        error_wait <= 1'b0;
+        rec_valid <= 1'b0;
+        flush_hold <= 1'b1;
+      end else if (expire_now) begin
+        pac_error <= 1'b1;
+        pac_error_code <= TRN_ERR_SFD_TIMEOUT;
+        pac_reject <= sfd_reject;
+        error_sent <= 1'b1;
+        error_wait <= 1'b0;
+        rec_valid <= 1'b0;
+        flush_hold <= 1'b1;
+      end else if (false_now) begin
+        pac_error <= 1'b1;
+        pac_error_code <= TRN_ERR_FALSE_SFD;
+        error_sent <= 1'b1;
+        error_wait <= 1'b0;
+        rec_valid <= 1'b0;
+        flush_hold <= 1'b1;
+      end else begin
+        // Hold a RAM error back while the results of the pass before it are due
+        if (attempt && !error_sent && other_error) begin
+          error_wait <= 1'b1;
+        end
+
+        // Record the ending pass
+        if (coh_boundary) begin
+          rec_valid <= 1'b1;
+          rec_test <= sfd_found;
+          rec_ref <= has_ref;
+          rec_erased <= erased_now;
+          rec_par <= cur_par;
+          rec_pass <= pass_count;
+          rec_start <= pass_start;
+          rec_end <= pass_end;
+          rec_time <= pass_time;
+          dec_missing <= has_ref & ~met_dec_valid & ~sfd_found;
+        end
+
+        // Report the pass once its metric is in
+        if (step) begin
+          rec_valid <= 1'b0;
+          if (!rec_test) begin
+            if (rec_ref && !rec_erased && (step_dec != 2'b00)) begin
+              pac_trk_valid <= 1'b1;
+              pac_trk_re <= met_trk_re;
+              pac_trk_im <= met_trk_im;
+              pac_trk_index <= rec_end + TRN_EVENT_LEAD;
+            end
+            if (!freeze_sent && rec_ref && (rec_erased || (step_dec != TRN_TERN_PLUS))) begin
+              freeze_sent <= 1'b1;
+              pac_freeze <= 1'b1;
+              pac_freeze_index <= rec_end + TRN_EVENT_LEAD;
+            end
+            if (!sfd_found) begin
+              sfd_push <= 1'b1;
+              sfd_push_ratio <= step_ratio;
+              sfd_push_dec <= step_dec;
+              sfd_push_erased <= rec_erased;
+              sfd_push_pass <= rec_pass;
+              cand_start <= rec_start;
+              cand_end <= rec_end;
+              cand_time <= rec_time;
+            end
+          end
+        end
+
+        // SFD found
+        if (attempt && !error_sent && !sfd_found && sfd_declare) begin
+          sfd_found <= 1'b1;
+          pac_sfd <= 1'b1;
+          pac_sfd_index <= cand_start;
+          pac_sfd_time <= cand_time;
+          if (!freeze_sent) begin
+            freeze_sent <= 1'b1;
+            pac_freeze <= 1'b1;
+            pac_freeze_index <= cand_end + TRN_EVENT_LEAD;
+          end
+        end
+        if (attempt && !error_sent && sfd_reject) begin
+          pac_reject <= 1'b1;
+        end
+
+        // Drop the test pass writes when no rescale pass follows
+        if (post_flush) begin
+          flush_hold <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
