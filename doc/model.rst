@@ -16,7 +16,7 @@ For a Verilator testbench, add these files to the command line together with ``+
 
     dv/model/trn_model.c      dv/model/trn_model_fe.c   dv/model/trn_model_acq.c
     dv/model/trn_model_pac.c  dv/model/trn_model_fpt.c  dv/model/trn_model_seq.c
-    dv/model/trn_model_unit.c dv/model/trn_model_dpi.c
+    dv/model/trn_model_sts.c  dv/model/trn_model_unit.c dv/model/trn_model_dpi.c
 
 Do not add ``trn_model_selftest.c``, because it has its own ``main``. In the testbench, ``include "trn_model_dpi.svh"`` inside the module or package that calls the model.
 
@@ -86,6 +86,12 @@ The matched filter and the CIR RAM pipeline testbenches can use these functions 
      - The CIR RAM code. Decode returns 0 for a clean word, 1 for a corrected one, 2 for an uncorrectable one
    * - ``trn_model_derotate``, ``trn_model_vector_angle``, ``trn_model_acq_angle``, ``trn_model_rho``
      - Rotation CORDIC, the two vectoring CORDICs and the search growth table
+   * - ``trn_model_aes128(key, in, out)``, ``trn_model_aes128_expand(key, round_keys)``, ``trn_model_aes_sbox(x)``
+     - AES-128 encryption of one block, the 176 bytes of round keys, and one S-box entry. Bytes are in FIPS-197 order
+   * - ``trn_model_sts_counter(counter, b, out)``, ``trn_model_sts_polarities(key, counter, B, polarity)``
+     - Counter block ``(V + b) mod 2^128``, and the +1 or -1 polarity of all ``128*B`` pulses
+   * - ``trn_model_aes_word(key0, .., key3, in0, .., in3, k)``
+     - DPI form of one block: key and input as the four ``STS_KEY`` words (byte ``4n`` in bits [31:24] of word ``n``), and ciphertext word ``k`` in the same order
 
 The ``trn_unit_pac_*`` calls run the accumulator alone on a context. ``trn_unit_pac_arm`` latches the register image and starts search, ``trn_unit_pac_output`` feeds one matched filter output with its index relative to ``seq_arm_index`` and its time base, and ``trn_unit_pac_coh_start``, ``trn_unit_pac_tag`` and ``trn_unit_pac_slip`` deliver the events of the other units. ``trn_unit_pac_query`` returns the last search sum, the SFD index and time, the done and error results, peak tap, symbols, slips, the last tracking vector and the freeze index, and ``trn_unit_pac_tap`` returns a committed tap.
 
@@ -117,6 +123,8 @@ Self-test
      - The accumulator alone: exact sums through a gain step with the peak tap moving from ``P/4`` to the impulse once four symbols are committed, and an impulse outside the metric taps of ``P/4``, which leaves one committed symbol and freezes the AGC at pass 1
    * - ``speed_200_frames``
      - 200 frames of 60,000 samples in under 20 s
+   * - ``aes_fips197``, ``sts_counter_mode``
+     - AES-128 and counter mode against the published known answers (see the verification document)
 
 The self-test runs on the register reset values, apart from the frame description (``FRAME``, ``SFD_PATTERN``, ``CODE*``, ``RECIP_P``), ``FE_DC.DC_EN``, ``AGC_CFG.AGC_EN`` and ``SFD_CFG.TIMEOUT``. It sets the timeout to the preamble symbols plus the SFD length of each frame, because the reset value of 44 passes is too short for its 64-symbol preambles. Tests of an error outcome also set ``ACQ_TIMEOUT`` or ``SFD_CFG``.
 

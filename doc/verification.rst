@@ -65,6 +65,12 @@ The generator builds frames as the frame format specification defines them, with
      - Complex white Gaussian noise of ``noise_rms`` ADC steps per complex sample
    * - Level steps
      - The whole input, signal and noise, scaled from a given sample on, which makes the AGC step
+   * - Wrong key
+     - ``wrong_key`` programs the receiver with a random key that differs from the one the frame was sent under (``rx_key`` gives it explicitly)
+   * - Counter offset
+     - ``counter_offset`` sends the STS under ``V + offset`` while the receiver is programmed with ``V``, so an offset of 1 shifts the sequence by one block
+   * - Early copy
+     - ``early_copy`` adds the preamble and SFD once more on a single path ``distance_m`` (3 m by default, 9.99 samples) ahead of the first path, ``gain_db`` relative to it, with its own phase and no STS. With ``parts`` set to ``preamble`` the copy stops before the SFD
 
 The stimulus file holds the analog complex samples at the ADC input before the RF gain stage, as little-endian 16-bit pairs with 256 counts per ADC step. The truth file gives for every segment the first-path delay, the ranging marker's position in samples from the segment start, and the frame registers to program.
 
@@ -201,6 +207,31 @@ Planned for the sequence unit and the payload. These cases need units that are n
 - An automatic re-arm after an error frame, with the host writing the next key and counter and ``STS_COMMIT`` during search: the next attempt must use the new set, and an attempt that reaches coherent start with no fresh set must end in the STS quality error, so that a replayed sequence is never accepted.
 - Two instances fed one generated signal that detect on different passes, whose corrected first-path phase difference must match the channel.
 - A wrong key, a counter off by one and an early preamble copy 3 m ahead, each over 200 frames for the sequence-integrity target.
+
+Sequence polarities
+-------------------
+
+The model's AES-128 is its own implementation, and the generator's polarities come from the ``cryptography`` package, so the two are independent. Two suites check them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+   * - ``model_aes_fips197``
+     - The S-box entries of FIPS-197 Section 5.1.1, the key expansion of FIPS-197 Appendix A.1 (words ``w[4]`` and ``w[43]``), and the cipher examples of FIPS-197 Appendix B and Appendix C.1
+   * - ``model_sts_counter_mode``
+     - The four output blocks of NIST SP 800-38A Appendix F.5.1 (CTR-AES128), taken bit by bit as pulse polarities, and the counter carry from all ones to zero
+   * - ``sts_aes_random``
+     - 200 random keys and blocks, model against ``cryptography``
+   * - ``sts_polarity_crosscheck``
+     - The polarities of 23 frames of 8 to 32 blocks, model against the generator, with counters of all ones, of 64 low ones and one block from the wrap
+   * - ``sts_gen_wrong_key``, ``sts_gen_counter_offset``
+     - The generator's wrong key reaches the key registers, and an offset of 1 sends exactly blocks 1 to ``B`` of the receiver's sequence
+   * - ``sts_gen_early_copy``
+     - The early copy leads a noise-free frame by 10 samples and has no energy in the STS
+
+The first two run in the model self-test and the others in ``dv/gen/trn_sts_check.py``, which loads the model library with ``ctypes``.
 
 Accumulated SNR and the detector
 --------------------------------

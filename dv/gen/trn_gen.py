@@ -13,6 +13,7 @@ from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 CHIP_RATE = 499.2e6
 SAMPLE_RATE = 2 * CHIP_RATE
 CARRIER = 7.9872e9
+SPEED_OF_LIGHT = 299792458.0
 SAMPLES_PER_CHIP = 2
 GAP_CHIPS = 512
 STS_SPACING = 8
@@ -71,11 +72,11 @@ def make_code(spec, rng):
 
 # STS polarities and payload bits
 
-def sts_polarities(key, counter, blocks):
+def sts_polarities(key, counter, blocks, counter_offset=0):
     """Pulse polarities of the STS, +1 for a bit of one and -1 for a bit of zero."""
     cipher = Cipher(algorithms.AES(bytes(key)), modes.ECB())
     encryptor = cipher.encryptor()
-    start = int.from_bytes(bytes(counter), "big")
+    start = int.from_bytes(bytes(counter), "big") + int(counter_offset)
     polarity = []
     for block in range(blocks):
         plain = ((start + block) % (1 << 128)).to_bytes(16, "big")
@@ -132,18 +133,23 @@ def frame_pulses(frame, rng):
 
     # Preamble and SFD symbols
     symbols = [1] * preamble + sfd + [int(v) for v in frame.get("post", [])]
+    pulses = 0
+    preamble_pulses = 0
     for number, value in enumerate(symbols):
         if value == 0:
             continue
         chips.append(number * symbol_chips + code_chips)
         polarity.append(value * code_array)
+        pulses += length
+        if number < preamble:
+            preamble_pulses = pulses
 
     marker_chip = len(symbols) * symbol_chips + GAP_CHIPS
 
-    # STS pulses
+    # STS pulses, sent under the transmitter's counter
     blocks = int(frame.get("sts_blocks", 0))
     if blocks:
-        sts = sts_polarities(frame["key"], frame["counter"], blocks)
+        sts = sts_polarities(frame["key"], frame["counter"], blocks, frame.get("counter_offset", 0))
         chips.append(marker_chip + STS_SPACING * np.arange(len(sts)))
         polarity.append(np.array(sts, dtype=np.float64))
 
@@ -168,6 +174,8 @@ def frame_pulses(frame, rng):
         "marker_chip": int(marker_chip),
         "end_chip": int(end_chip),
         "nonzero": int(np.count_nonzero(code_array)),
+        "preamble_pulses": preamble_pulses,
+        "shr_pulses": pulses,
     }
     return np.concatenate(chips), np.concatenate(polarity), layout
 
@@ -243,6 +251,18 @@ def build_segment(seg, seed):
             length = int(seg["length"])
         phase0 = 2 * np.pi * rng.random() if frame.get("random_phase", True) else 0.0
         clean = render(chips, polarity, delays, gains, delay, ppm, length, phase0)
+
+        # Early copy of the preamble, on one path ahead of the first path
+        copy_spec = frame.get("early_copy")
+        if copy_spec is not None:
+            advance = float(copy_spec.get("distance_m", 3.0)) / SPEED_OF_LIGHT * SAMPLE_RATE
+            copy_gain = abs(gains[0]) * 10 ** (float(copy_spec.get("gain_db", 0.0)) / 20)
+            copy_gain *= np.exp(2j * np.pi * rng.random())
+            count = layout["preamble_pulses"] if copy_spec.get("parts") == "preamble" else layout["shr_pulses"]
+            clean += render(chips[:count], polarity[:count], np.array([0.0]), np.array([copy_gain]),
+                            delay - advance, ppm, length, phase0)
+            truth["early_copy"] = {"advance": advance, "gain_db": float(copy_spec.get("gain_db", 0.0)),
+                                   "pulses": int(count)}
 
         # Response of the channel on the sample grid near the first path
         grid = np.arange(-8, 48)
@@ -320,8 +340,9 @@ def frame_registers(frame, truth):
         regs[0x020 + 4 * register] = ternary_field(code[16 * register:16 * register + 16])
     regs[0x06C] = int(round(2 ** 24 / truth["P"]))
     if "key" in frame:
+        key = frame.get("rx_key", frame["key"])
         for n in range(4):
-            regs[0x090 + 4 * n] = int.from_bytes(bytes(frame["key"][4 * n:4 * n + 4]), "big")
+            regs[0x090 + 4 * n] = int.from_bytes(bytes(key[4 * n:4 * n + 4]), "big")
             regs[0x0A0 + 4 * n] = int.from_bytes(bytes(frame["counter"][4 * n:4 * n + 4]), "big")
     return regs
 
@@ -334,6 +355,14 @@ def to_stim(samples):
 
 
 # Case expansion
+
+def wrong_key(key, rng):
+    """A receiver key drawn at random that differs from the transmitter's key."""
+    while True:
+        other = [int(b) for b in rng.integers(0, 256, 16)]
+        if other != list(key):
+            return other
+
 
 def expand_segments(case):
     """Unroll repeat, sweep and random fields of the segment list."""
@@ -352,6 +381,8 @@ def expand_segments(case):
             if "frame" in base and base["frame"] is not None:
                 base["frame"].setdefault("key", [int(b) for b in rng.integers(0, 256, 16)])
                 base["frame"].setdefault("counter", [int(b) for b in rng.integers(0, 256, 16)])
+                if base["frame"].get("wrong_key") and "rx_key" not in base["frame"]:
+                    base["frame"]["rx_key"] = wrong_key(base["frame"]["key"], rng)
             group_seed = int(rng.integers(1, 2 ** 31))
             values = sweep[sweep_key] if sweep_key else [None]
             for value in values:

@@ -68,6 +68,16 @@ void trn_model_derotate(int gi, int gq, uint32_t phase, int *out_i,
 int trn_model_vector_angle(int32_t re, int32_t im);
 int trn_model_acq_angle(int64_t re, int64_t im);
 
+/* AES-128 and the STS polarities */
+uint8_t trn_model_aes_sbox(uint8_t x);
+void trn_model_aes128_expand(const uint8_t key[16], uint8_t round_keys[176]);
+void trn_model_aes128(const uint8_t key[16], const uint8_t in[16],
+                      uint8_t out[16]);
+void trn_model_sts_counter(const uint8_t counter[16], uint32_t block,
+                           uint8_t out[16]);
+void trn_model_sts_polarities(const uint8_t key[16], const uint8_t counter[16],
+                              int blocks, int8_t *polarity);
+
 /* Accumulator alone, indices relative to seq_arm_index */
 void trn_unit_pac_arm(trn_ctx *ctx);
 void trn_unit_pac_output(trn_ctx *ctx, int64_t index, int y_i, int y_q,
@@ -111,6 +121,10 @@ int trn_model_cir_i(int tap);
 int trn_model_cir_q(int tap);
 int trn_model_rf_gain(void);
 int trn_model_done(void);
+unsigned int trn_model_aes_word(unsigned int key0, unsigned int key1,
+                                unsigned int key2, unsigned int key3,
+                                unsigned int in0, unsigned int in1,
+                                unsigned int in2, unsigned int in3, int word);
 
 #ifdef __cplusplus
 }

@@ -3,6 +3,7 @@
 #include <stddef.h>
 
 #include "trn_model.h"
+#include "trn_model_int.h"
 
 static trn_ctx *trn_default;
 
@@ -34,3 +35,30 @@ int trn_model_cir_q(int tap) { return trn_cir_q(trn_dpi_ctx(), tap); }
 int trn_model_rf_gain(void) { return trn_rf_gain(trn_dpi_ctx()); }
 
 int trn_model_done(void) { return trn_done(trn_dpi_ctx()); }
+
+/* One ciphertext word of AES-128, words as in STS_KEY0 to STS_KEY3 */
+unsigned int trn_model_aes_word(unsigned int key0, unsigned int key1,
+                                unsigned int key2, unsigned int key3,
+                                unsigned int in0, unsigned int in1,
+                                unsigned int in2, unsigned int in3, int word) {
+  uint32_t key_words[4];
+  uint32_t in_words[4];
+  uint8_t key[16];
+  uint8_t in[16];
+  uint8_t out[16];
+  const uint8_t *bytes;
+  key_words[0] = key0;
+  key_words[1] = key1;
+  key_words[2] = key2;
+  key_words[3] = key3;
+  in_words[0] = in0;
+  in_words[1] = in1;
+  in_words[2] = in2;
+  in_words[3] = in3;
+  trn_sts_bytes(key_words, key);
+  trn_sts_bytes(in_words, in);
+  trn_model_aes128(key, in, out);
+  bytes = out + 4 * (word & 3);
+  return ((unsigned int)bytes[0] << 24) | ((unsigned int)bytes[1] << 16) |
+         ((unsigned int)bytes[2] << 8) | (unsigned int)bytes[3];
+}

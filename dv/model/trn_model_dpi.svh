@@ -20,3 +20,14 @@ import "DPI-C" function int trn_model_cir_i(input int tap);
 import "DPI-C" function int trn_model_cir_q(input int tap);
 import "DPI-C" function int trn_model_rf_gain();
 import "DPI-C" function int trn_model_done();
+import "DPI-C" function int unsigned trn_model_aes_word(
+  input int unsigned key0,
+  input int unsigned key1,
+  input int unsigned key2,
+  input int unsigned key3,
+  input int unsigned in0,
+  input int unsigned in1,
+  input int unsigned in2,
+  input int unsigned in3,
+  input int word
+);

@@ -379,6 +379,8 @@ void trn_model_first_path(const int32_t *cir_i, const int32_t *cir_q,
                           int32_t ant_delay, uint64_t sfd_time, int symbols,
                           int slip_pending, trn_fpt_state *out);
 
+void trn_sts_bytes(const uint32_t *words, uint8_t bytes[16]);
+
 void trn_seq_finish(trn_ctx *ctx, int outcome);
 void trn_seq_build_report(trn_ctx *ctx);
 void trn_seq_detect(trn_ctx *ctx);

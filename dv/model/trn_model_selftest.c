@@ -823,6 +823,93 @@ static void test_pac_peak_hold(void) {
   trn_free(ctx);
 }
 
+/* Parse a hex string of 16 bytes */
+static void hex16(const char *text, uint8_t *bytes) {
+  int k;
+  for (k = 0; k < 16; k++) {
+    unsigned value = 0;
+    sscanf(text + 2 * k, "%2x", &value);
+    bytes[k] = (uint8_t)value;
+  }
+}
+
+/* AES-128 against the FIPS-197 known answers */
+static void test_aes_fips197(void) {
+  uint8_t key[16];
+  uint8_t in[16];
+  uint8_t out[16];
+  uint8_t expect[16];
+  uint8_t round_keys[176];
+  char detail[160];
+  int ok = 1;
+
+  /* S-box entries of FIPS-197 Section 5.1.1 and Figure 7 */
+  if (trn_model_aes_sbox(0x53) != 0xED || trn_model_aes_sbox(0x00) != 0x63 ||
+      trn_model_aes_sbox(0xFF) != 0x16)
+    ok = 0;
+
+  /* Key expansion of FIPS-197 Appendix A.1, words w[4] and w[43] */
+  hex16("2b7e151628aed2a6abf7158809cf4f3c", key);
+  trn_model_aes128_expand(key, round_keys);
+  if (memcmp(round_keys + 16, "\xa0\xfa\xfe\x17", 4) != 0 ||
+      memcmp(round_keys + 172, "\xb6\x63\x0c\xa6", 4) != 0)
+    ok = 0;
+
+  /* Cipher example of FIPS-197 Appendix B */
+  hex16("3243f6a8885a308d313198a2e0370734", in);
+  hex16("3925841d02dc09fbdc118597196a0b32", expect);
+  trn_model_aes128(key, in, out);
+  if (memcmp(out, expect, 16) != 0) ok = 0;
+
+  /* AES-128 example of FIPS-197 Appendix C.1 */
+  hex16("000102030405060708090a0b0c0d0e0f", key);
+  hex16("00112233445566778899aabbccddeeff", in);
+  hex16("69c4e0d86a7b0430d8cdb78070b4c55a", expect);
+  trn_model_aes128(key, in, out);
+  snprintf(detail, sizeof(detail), "C.1 output %02x%02x..%02x%02x", out[0],
+           out[1], out[14], out[15]);
+  if (memcmp(out, expect, 16) != 0) ok = 0;
+  check(ok, "aes_fips197", detail);
+}
+
+/* Counter mode against NIST SP 800-38A Appendix F.5.1, and the wrap */
+static void test_sts_counter_mode(void) {
+  static const char *blocks[4] = {"ec8cdf7398607cb0f2d21675ea9ea1e4",
+                                  "362b7c3c6773516318a077d7fc5073ae",
+                                  "6a2cc3787889374fbeb4c81b17ba6c44",
+                                  "e89c399ff0f198c6d40a31db156cabfe"};
+  uint8_t key[16];
+  uint8_t counter[16];
+  uint8_t next[16];
+  int8_t polarity[512];
+  int ok = 1;
+  int b;
+  int i;
+
+  hex16("2b7e151628aed2a6abf7158809cf4f3c", key);
+  hex16("f0f1f2f3f4f5f6f7f8f9fafbfcfdfeff", counter);
+  trn_model_sts_polarities(key, counter, 4, polarity);
+  for (b = 0; b < 4; b++) {
+    uint8_t expect[16];
+    hex16(blocks[b], expect);
+    for (i = 0; i < 128; i++) {
+      int bit = (expect[i / 8] >> (7 - i % 8)) & 1;
+      if (polarity[128 * b + i] != (bit ? 1 : -1)) ok = 0;
+    }
+  }
+
+  /* Counter FF..FF plus one wraps to zero */
+  memset(counter, 0xFF, 16);
+  trn_model_sts_counter(counter, 1, next);
+  for (i = 0; i < 16; i++)
+    if (next[i] != 0) ok = 0;
+  trn_model_sts_counter(counter, 32, next);
+  for (i = 0; i < 15; i++)
+    if (next[i] != 0) ok = 0;
+  if (next[15] != 31) ok = 0;
+  check(ok, "sts_counter_mode", "");
+}
+
 /* Run every test, or only the numbers given */
 static int selected(int argc, char **argv, int number) {
   int k;
@@ -870,6 +957,9 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 22)) test_secded();
   if (selected(argc, argv, 23)) test_pac_unit(33);
   if (selected(argc, argv, 26)) test_pac_peak_hold();
+  printf("model self-test: AES and STS polarities\n");
+  if (selected(argc, argv, 51)) test_aes_fips197();
+  if (selected(argc, argv, 52)) test_sts_counter_mode();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
