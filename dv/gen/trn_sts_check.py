@@ -31,10 +31,25 @@ def report(ok, name, detail=""):
 def load_model():
     lib = ctypes.CDLL(os.path.join(BUILD, "model", "libtrn_model.so"))
     block = ctypes.c_uint8 * 16
+    context = ctypes.c_void_p
     lib.trn_model_aes128.argtypes = [block, block, block]
     lib.trn_model_aes128.restype = None
     lib.trn_model_sts_polarities.argtypes = [block, block, ctypes.c_int, ctypes.POINTER(ctypes.c_int8)]
     lib.trn_model_sts_polarities.restype = None
+    lib.trn_new.restype = context
+    lib.trn_free.argtypes = [context]
+    lib.trn_set_reg.argtypes = [context, ctypes.c_uint32, ctypes.c_uint32]
+    lib.trn_arm.argtypes = [context, ctypes.c_uint64]
+    lib.trn_push.argtypes = [context] + [ctypes.c_int] * 7 + [ctypes.c_uint64]
+    lib.trn_report_word.argtypes = [context, ctypes.c_int]
+    lib.trn_report_word.restype = ctypes.c_uint32
+    lib.trn_cir_i.argtypes = [context, ctypes.c_int]
+    lib.trn_cir_q.argtypes = [context, ctypes.c_int]
+    lib.trn_sts_cir_i.argtypes = [context, ctypes.c_int]
+    lib.trn_sts_cir_q.argtypes = [context, ctypes.c_int]
+    lib.trn_sts_query.argtypes = [context, ctypes.c_int]
+    lib.trn_sts_query.restype = ctypes.c_int64
+    lib.trn_sts_set_wait.argtypes = [context, ctypes.c_int]
     return lib, block
 
 
@@ -109,6 +124,110 @@ def check_early_copy():
     report(ok, "sts_gen_early_copy", "lead %d samples (%.3f), copy energy in the STS %.1e" % (lag, advance, sts_energy))
 
 
+# STS window of generated frames
+
+STS_DONE = 2
+STS_REFERENCE = 1
+STS_SATURATED = 4
+STS_WINDOW = 11
+STS_SLIPS_LATE = 12
+STS_SLIPS_EARLY = 13
+
+
+def run_attempt(lib, frame, segment, seed, regs=None, wait=True):
+    """Run one generated frame through a model context until the outcome."""
+    segment = dict(segment, frame=frame)
+    samples, truth = trn_gen.build_segment(segment, seed)
+    image = trn_gen.frame_registers(frame, truth)
+    image[0x070] = 0x2000 | (int(frame["preamble"]) + len(truth["sfd"]) + 4)
+    image.update(regs or {})
+    ctx = lib.trn_new()
+    for addr, value in image.items():
+        lib.trn_set_reg(ctx, addr, value)
+    lib.trn_set_reg(ctx, 0x0B0, 1)
+    lib.trn_sts_set_wait(ctx, 1 if wait else 0)
+    lib.trn_arm(ctx, 0)
+    levels = np.clip(np.floor(np.stack([samples.real, samples.imag]) + 0.5), -32, 31).astype(int)
+    done = 0
+    for cycle in range(len(samples) // 3):
+        i = levels[0, 3 * cycle:3 * cycle + 3]
+        q = levels[1, 3 * cycle:3 * cycle + 3]
+        done = lib.trn_push(ctx, int(i[0]), int(q[0]), int(i[1]), int(q[1]), int(i[2]), int(q[2]), 0,
+                            192 * cycle)
+        if done:
+            break
+    result = {
+        "done": done,
+        "code": lib.trn_report_word(ctx, 0) & 0xF,
+        "window": lib.trn_sts_query(ctx, STS_WINDOW),
+        "saturated": lib.trn_sts_query(ctx, STS_SATURATED),
+        "slips": lib.trn_sts_query(ctx, STS_SLIPS_LATE) + lib.trn_sts_query(ctx, STS_SLIPS_EARLY),
+        "sts": np.array([complex(lib.trn_sts_cir_i(ctx, t), lib.trn_sts_cir_q(ctx, t)) for t in range(256)]),
+        "cir": np.array([complex(lib.trn_cir_i(ctx, t), lib.trn_cir_q(ctx, t)) for t in range(truth["P"])]),
+        "peak_tap": (lib.trn_report_word(ctx, 5) >> 16) & 0x3FF,
+        "truth": truth,
+    }
+    lib.trn_free(ctx)
+    return result
+
+
+def window_figures(result):
+    """Peak tap, its height, and the height over the rms of the other taps of its row."""
+    magnitude = np.abs(result["sts"])
+    peak = int(np.argmax(magnitude))
+    row = magnitude[peak % 16::16]
+    others = np.delete(row, peak // 16)
+    floor = float(np.sqrt(np.mean(others ** 2))) or 1.0
+    return peak, float(magnitude[peak]), float(magnitude[peak]) / floor
+
+
+STS_FRAME = {"code": {"kind": "mseq", "length": 31}, "S": 4, "preamble": 24, "sts_blocks": 8,
+             "key": list(range(16)), "counter": [0xA5] * 16, "random_phase": True}
+STS_SEGMENT = {"amplitude": 10.0, "noise_rms": 0.5, "delay": 300.0}
+
+
+def check_window(lib):
+    """Window placement and contrast on clean, wrong-key, off-by-one and early-copy frames."""
+    clean = run_attempt(lib, dict(STS_FRAME), STS_SEGMENT, 11)
+    peak, height, contrast = window_figures(clean)
+    ok = clean["code"] == 0 and clean["window"] == 2 and peak == 128 and contrast > 20 and not clean["saturated"]
+    report(ok, "sts_window_clean", "code %d, window %d, peak tap %d, height %.0f, %.1f times the row rms"
+           % (clean["code"], clean["window"], peak, height, contrast))
+
+    for name, change in (("sts_window_wrong_key", {"wrong_key": True, "rx_key": [7] * 16}),
+                         ("sts_window_counter_plus_one", {"counter_offset": 1}),
+                         ("sts_window_counter_minus_one", {"counter_offset": -1})):
+        result = run_attempt(lib, dict(STS_FRAME, **change), STS_SEGMENT, 11)
+        wrong_peak, wrong_height, wrong_contrast = window_figures(result)
+        ok = result["window"] == 2 and wrong_height < 0.2 * height and wrong_contrast < 5
+        report(ok, name, "peak tap %d, height %.0f (clean %.0f), %.1f times the row rms"
+               % (wrong_peak, wrong_height, height, wrong_contrast))
+
+    copy = run_attempt(lib, dict(STS_FRAME, early_copy={"distance_m": 3.0, "gain_db": 0.0}), STS_SEGMENT, 11)
+    peak, height, contrast = window_figures(copy)
+    cir = np.abs(copy["cir"])
+    genuine = copy["peak_tap"] + peak - 128
+    ahead = float(np.max(np.abs(copy["sts"][peak - 11:peak - 8])))
+    preamble_ahead = float(np.max(cir[genuine - 11:genuine - 8])) / float(cir[genuine])
+    ok = copy["window"] == 2 and peak in (128, 138) and ahead < 0.1 * height and preamble_ahead > 0.5
+    report(ok, "sts_window_early_copy", "STS peak tap %d, STS 10 taps ahead %.2f of the peak, preamble CIR %.2f"
+           % (peak, ahead / height, preamble_ahead))
+
+
+def check_drift(lib):
+    """A 4,096-pulse STS at +-40 ppm stays on tap 128 with its coherent height."""
+    frame = dict(STS_FRAME, sts_blocks=32)
+    base = run_attempt(lib, frame, STS_SEGMENT, 12)
+    _, base_height, _ = window_figures(base)
+    for ppm in (40.0, -40.0):
+        result = run_attempt(lib, dict(frame, ppm=ppm), STS_SEGMENT, 12)
+        peak, height, contrast = window_figures(result)
+        ok = result["code"] == 0 and result["window"] == 2 and abs(peak - 128) <= 1 and height > 0.8 * base_height
+        report(ok, "sts_window_ppm_%s40" % ("plus" if ppm > 0 else "minus"),
+               "peak tap %d, height %.2f of the 0 ppm frame, %d slips in the window"
+               % (peak, height / base_height, result["slips"]))
+
+
 def main():
     print("sts check: loading %s" % os.path.join(BUILD, "model", "libtrn_model.so"), flush=True)
     lib, block = load_model()
@@ -120,6 +239,9 @@ def main():
     print("sts check: generator faults", flush=True)
     check_faults(lib, block, rng)
     check_early_copy()
+    print("sts check: STS window of generated frames", flush=True)
+    check_window(lib)
+    check_drift(lib)
     return 1 if failures else 0
 
 

@@ -15,7 +15,7 @@ static const struct {
     {0x050, 0x00100190}, {0x058, 0x00010E21}, {0x05C, 0x00002000},
     {0x060, 0x00082338}, {0x064, 0x00000200}, {0x06C, 0x00004081},
     {0x070, 0x0000202C}, {0x074, 0x0080A080}, {0x078, 0x00404040},
-    {0x07C, 0x00060100}, {0x0E0, 0x00000010}};
+    {0x07C, 0x00060100}, {0x0B4, 0x00000001}, {0x0E0, 0x00000010}};
 
 static int trn_ternary(uint32_t bits) {
   if (bits == 1u) return 1;
@@ -46,6 +46,10 @@ void trn_set_reg(trn_ctx *ctx, uint32_t addr, uint32_t value) {
       trn_seq_finish(ctx, TRN_ERR_ABORTED);
     if (value & 4u) ctx->cir_held = 0;
     ctx->regs[word] = value & 0x300u;
+    return;
+  }
+  if (addr == TRN_REG_STS_COMMIT) {
+    if (value & 1u) trn_sts_commit(ctx);
     return;
   }
   ctx->regs[word] = value;
@@ -152,6 +156,7 @@ void trn_arm(trn_ctx *ctx, uint64_t time0) {
   trn_fe_arm(ctx);
   trn_acq_arm(ctx);
   trn_pac_arm(ctx);
+  trn_sts_arm(ctx);
 }
 
 uint64_t trn_time_of(trn_ctx *ctx, int64_t n) {
@@ -185,6 +190,7 @@ int trn_push(trn_ctx *ctx, int i0, int q0, int i1, int q1, int i2, int q2,
     ctx->times[n & (TRN_TIME_RING - 1)] =
         (time + 64u * (uint64_t)lane) & 0xFFFFFFFFFFull;
     trn_fe_sample(ctx, n, raw_i[lane], raw_q[lane], &out_i, &out_q);
+    trn_sts_sample(ctx, n, out_i, out_q);
     trn_acq_sample(ctx, n, out_i, out_q);
     ctx->index++;
   }

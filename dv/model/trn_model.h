@@ -78,6 +78,37 @@ void trn_model_sts_counter(const uint8_t counter[16], uint32_t block,
 void trn_model_sts_polarities(const uint8_t key[16], const uint8_t counter[16],
                               int blocks, int8_t *polarity);
 
+/* STS window of the last attempt that reached its SFD */
+int trn_sts_cir_i(trn_ctx *ctx, int tap);
+int trn_sts_cir_q(trn_ctx *ctx, int tap);
+int64_t trn_sts_query(trn_ctx *ctx, int item);
+int64_t trn_sts_track_event(trn_ctx *ctx, int number, int item);
+void trn_sts_set_wait(trn_ctx *ctx, int wait);
+
+enum trn_sts_item {
+  TRN_STS_PLACED = 0,
+  TRN_STS_REFERENCE = 1,
+  TRN_STS_DONE = 2,
+  TRN_STS_DONE_INDEX = 3,
+  TRN_STS_SATURATED = 4,
+  TRN_STS_MID_VALID = 5,
+  TRN_STS_MID_INDEX = 6,
+  TRN_STS_TRACK_COUNT = 7,
+  TRN_STS_STALE = 8,
+  TRN_STS_FRESH = 9,
+  TRN_STS_ACCUMULATED = 10,
+  TRN_STS_WINDOW = 11,
+  TRN_STS_SLIPS_LATE = 12,
+  TRN_STS_SLIPS_EARLY = 13
+};
+
+/* Window contents after the last attempt */
+enum trn_sts_window_state {
+  TRN_STS_WINDOW_KEPT = 0,
+  TRN_STS_WINDOW_PARTIAL = 1,
+  TRN_STS_WINDOW_FINAL = 2
+};
+
 /* Accumulator alone, indices relative to seq_arm_index */
 void trn_unit_pac_arm(trn_ctx *ctx);
 void trn_unit_pac_output(trn_ctx *ctx, int64_t index, int y_i, int y_q,
@@ -121,6 +152,9 @@ int trn_model_cir_i(int tap);
 int trn_model_cir_q(int tap);
 int trn_model_rf_gain(void);
 int trn_model_done(void);
+int trn_model_sts_cir_i(int tap);
+int trn_model_sts_cir_q(int tap);
+long long trn_model_sts_query(int item);
 unsigned int trn_model_aes_word(unsigned int key0, unsigned int key1,
                                 unsigned int key2, unsigned int key3,
                                 unsigned int in0, unsigned int in1,

@@ -326,6 +326,7 @@ static void trn_acq_cfo_finish(trn_ctx *ctx) {
   ctx->trace[TRN_TRACE_COH_ORIGIN] = a->coh_origin;
 
   trn_fe_nco_load(ctx, a->nco_index, a->cfo_freq);
+  trn_sts_coh_start(ctx);
   trn_pac_coh_start(ctx, a->coh_origin);
   trn_seq_cfo_done(ctx);
 }

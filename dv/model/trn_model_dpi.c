@@ -36,6 +36,14 @@ int trn_model_rf_gain(void) { return trn_rf_gain(trn_dpi_ctx()); }
 
 int trn_model_done(void) { return trn_done(trn_dpi_ctx()); }
 
+int trn_model_sts_cir_i(int tap) { return trn_sts_cir_i(trn_dpi_ctx(), tap); }
+
+int trn_model_sts_cir_q(int tap) { return trn_sts_cir_q(trn_dpi_ctx(), tap); }
+
+long long trn_model_sts_query(int item) {
+  return (long long)trn_sts_query(trn_dpi_ctx(), item);
+}
+
 /* One ciphertext word of AES-128, words as in STS_KEY0 to STS_KEY3 */
 unsigned int trn_model_aes_word(unsigned int key0, unsigned int key1,
                                 unsigned int key2, unsigned int key3,

@@ -20,6 +20,9 @@ import "DPI-C" function int trn_model_cir_i(input int tap);
 import "DPI-C" function int trn_model_cir_q(input int tap);
 import "DPI-C" function int trn_model_rf_gain();
 import "DPI-C" function int trn_model_done();
+import "DPI-C" function int trn_model_sts_cir_i(input int tap);
+import "DPI-C" function int trn_model_sts_cir_q(input int tap);
+import "DPI-C" function longint trn_model_sts_query(input int item);
 import "DPI-C" function int unsigned trn_model_aes_word(
   input int unsigned key0,
   input int unsigned key1,

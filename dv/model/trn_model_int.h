@@ -74,6 +74,11 @@
 #define TRN_REG_FP_CFG 0x078
 #define TRN_REG_FP_NOISE 0x07C
 #define TRN_REG_ANT_DELAY 0x080
+#define TRN_REG_STS_KEY0 0x090
+#define TRN_REG_STS_COUNTER0 0x0A0
+#define TRN_REG_STS_COMMIT 0x0B0
+#define TRN_REG_STS_CFG 0x0B4
+#define TRN_REG_STS_STATUS 0x0FC
 
 /* Latched configuration */
 typedef struct {
@@ -276,6 +281,58 @@ typedef struct {
   int peak;
 } trn_fpt_state;
 
+#define TRN_STS_TAPS 256
+#define TRN_STS_PULSES_MAX 4096
+#define TRN_STS_SLIPS 512
+#define TRN_STS_RING 2048
+#define TRN_STS_TRACKS 32
+
+typedef struct {
+  uint8_t key[16];
+  uint8_t counter[16];
+  int fresh;
+  int trk_en;
+  int spread;
+  int blocks;
+  int pulses;
+  int8_t polarity[TRN_STS_PULSES_MAX];
+
+  int running;
+  int placed;
+  int64_t sfd_index;
+  int64_t reference;
+  int64_t slip_index[TRN_STS_SLIPS];
+  int slip_late[TRN_STS_SLIPS];
+  int slip_count;
+  int slip_next;
+  int late;
+  int early;
+  int64_t last_index;
+  int16_t ring_i[TRN_STS_RING];
+  int16_t ring_q[TRN_STS_RING];
+
+  int32_t tap_i[TRN_STS_TAPS];
+  int32_t tap_q[TRN_STS_TAPS];
+  int saturated;
+  int done;
+  int64_t done_index;
+  int accumulated;
+
+  int block;
+  int64_t block_re;
+  int64_t block_im;
+  int64_t run_re;
+  int64_t run_im;
+  int track_count;
+  int64_t track_index[TRN_STS_TRACKS];
+  int32_t track_re[TRN_STS_TRACKS];
+  int32_t track_im[TRN_STS_TRACKS];
+
+  int mid_valid;
+  int64_t mid_index;
+  int coh_seen;
+} trn_sts_state;
+
 typedef struct {
   int track_count;
   int64_t track_index;
@@ -314,6 +371,10 @@ struct trn_ctx {
   trn_acq_state acq;
   trn_pac_state pac;
   trn_fpt_state fpt;
+  trn_sts_state sts;
+  int sts_fresh;
+  int sts_commit_since_arm;
+  int sts_wait;
 
   uint32_t report[TRN_REPORT_WORDS];
   int32_t out_cir_i[TRN_P_MAX];
@@ -380,6 +441,15 @@ void trn_model_first_path(const int32_t *cir_i, const int32_t *cir_q,
                           int slip_pending, trn_fpt_state *out);
 
 void trn_sts_bytes(const uint32_t *words, uint8_t bytes[16]);
+void trn_sts_arm(trn_ctx *ctx);
+void trn_sts_sample(trn_ctx *ctx, int64_t n, int y_i, int y_q);
+void trn_sts_slip(trn_ctx *ctx, int64_t index, int late);
+void trn_sts_coh_start(trn_ctx *ctx);
+void trn_sts_sfd(trn_ctx *ctx, int64_t sfd_index, int peak_tap,
+                 int slip_pending);
+void trn_sts_commit(trn_ctx *ctx);
+void trn_sts_stop(trn_ctx *ctx);
+void trn_seq_sts_done(trn_ctx *ctx);
 
 void trn_seq_finish(trn_ctx *ctx, int outcome);
 void trn_seq_build_report(trn_ctx *ctx);

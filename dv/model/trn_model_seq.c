@@ -13,6 +13,7 @@ void trn_seq_finish(trn_ctx *ctx, int outcome) {
   if (ctx->finished) return;
   ctx->outcome = outcome;
   ctx->finished = 1;
+  trn_sts_stop(ctx);
   ctx->end_state = ctx->state;
   ctx->trace[TRN_TRACE_GAIN_STEPS] = ctx->fe.gain_steps;
   ctx->trace[TRN_TRACE_FREQ] = trn_fe_final_freq(ctx);
@@ -90,7 +91,10 @@ void trn_seq_cfo_done(trn_ctx *ctx) {
 
 void trn_seq_sfd(trn_ctx *ctx) {
   if (ctx->unit_mode) ctx->unit.sfd = 1;
-  if (ctx->finished || ctx->state != TRN_ST_ACCUM) return;
+  if (ctx->finished) return;
+  trn_sts_sfd(ctx, ctx->pac.sfd_index, ctx->pac.peak_tap,
+              ctx->pac.slip_pending);
+  if (ctx->state != TRN_ST_ACCUM) return;
   ctx->state = TRN_ST_STS;
 }
 
@@ -101,5 +105,12 @@ void trn_seq_pac_done(trn_ctx *ctx) {
   }
   if (ctx->finished) return;
   trn_fpt_run(ctx);
-  if (ctx->state == TRN_ST_STS) trn_seq_finish(ctx, TRN_OK);
+  if (ctx->state == TRN_ST_STS && (!ctx->sts_wait || ctx->sts.done))
+    trn_seq_finish(ctx, TRN_OK);
+}
+
+/* End a waiting attempt once the STS window is final */
+void trn_seq_sts_done(trn_ctx *ctx) {
+  if (ctx->unit_mode || ctx->finished || !ctx->sts_wait) return;
+  if (ctx->state == TRN_ST_STS && ctx->fpt.done) trn_seq_finish(ctx, TRN_OK);
 }

@@ -156,3 +156,256 @@ void trn_sts_bytes(const uint32_t *words, uint8_t bytes[16]) {
   for (k = 0; k < 16; k++)
     bytes[k] = (uint8_t)(words[k / 4] >> (24 - 8 * (k % 4)));
 }
+
+/* Latch the key, counter and window settings at arm */
+void trn_sts_arm(trn_ctx *ctx) {
+  trn_sts_state *w = &ctx->sts;
+  const uint32_t *r = ctx->regs;
+  int blocks = ctx->cfg.sts_blocks;
+
+  trn_sts_bytes(r + (TRN_REG_STS_KEY0 >> 2), w->key);
+  trn_sts_bytes(r + (TRN_REG_STS_COUNTER0 >> 2), w->counter);
+  w->fresh = ctx->sts_fresh;
+  ctx->sts_commit_since_arm = 0;
+  w->trk_en = (int)trn_field(r[TRN_REG_STS_CFG >> 2], 0, 1);
+  w->spread = ctx->cfg.spread;
+  w->blocks = blocks < 8 ? 8 : (blocks > 32 ? 32 : blocks);
+  w->pulses = 128 * w->blocks;
+  trn_model_sts_polarities(w->key, w->counter, w->blocks, w->polarity);
+
+  /* The taps and the saturation flag stay until the next SFD */
+  w->running = 1;
+  w->placed = 0;
+  w->slip_count = 0;
+  w->slip_next = 0;
+  w->late = 0;
+  w->early = 0;
+  w->last_index = -1;
+  w->done = 0;
+  w->done_index = -1;
+  w->accumulated = 0;
+  w->block = 0;
+  w->block_re = 0;
+  w->block_im = 0;
+  w->run_re = 0;
+  w->run_im = 0;
+  w->track_count = 0;
+  w->mid_valid = 0;
+  w->mid_index = 0;
+  w->coh_seen = 0;
+}
+
+void trn_sts_commit(trn_ctx *ctx) {
+  ctx->sts_fresh = 1;
+  ctx->sts_commit_since_arm = 1;
+}
+
+/* Use up the key and counter at the first coherent start */
+void trn_sts_coh_start(trn_ctx *ctx) {
+  trn_sts_state *w = &ctx->sts;
+  if (!w->running || w->coh_seen || ctx->cir_held) return;
+  w->coh_seen = 1;
+  if (!ctx->sts_commit_since_arm) ctx->sts_fresh = 0;
+}
+
+void trn_sts_slip(trn_ctx *ctx, int64_t index, int late) {
+  trn_sts_state *w = &ctx->sts;
+  if (!w->running || w->slip_count >= TRN_STS_SLIPS) return;
+  w->slip_index[w->slip_count] = index;
+  w->slip_late[w->slip_count] = late;
+  w->slip_count++;
+}
+
+/* Send the block error vector, normalised to 31 bits */
+static void trn_sts_track(trn_ctx *ctx, int64_t n) {
+  trn_sts_state *w = &ctx->sts;
+  int64_t re = w->block_re * w->run_re + w->block_im * w->run_im;
+  int64_t im = w->block_im * w->run_re - w->block_re * w->run_im;
+  uint64_t bits = (uint64_t)trn_abs64(re) | (uint64_t)trn_abs64(im);
+  int length = 0;
+  int shift;
+  int32_t out_re;
+  int32_t out_im;
+  while (bits) {
+    length++;
+    bits >>= 1;
+  }
+  shift = length > 30 ? length - 30 : 0;
+  out_re = (int32_t)trn_asr(re, shift);
+  out_im = (int32_t)trn_asr(im, shift);
+  if (w->track_count < TRN_STS_TRACKS) {
+    w->track_index[w->track_count] = n + TRN_EVENT_LEAD;
+    w->track_re[w->track_count] = out_re;
+    w->track_im[w->track_count] = out_im;
+    w->track_count++;
+  }
+  trn_fe_track(ctx, n + TRN_EVENT_LEAD, out_re, out_im);
+}
+
+/* Add one sample to the 16 taps of its row */
+static void trn_sts_accumulate(trn_sts_state *w, int64_t v, int y_i, int y_q) {
+  int row = (int)(v & 15);
+  int64_t first = (v + 128) >> 4;
+  int column;
+  for (column = 0; column < 16; column++) {
+    int64_t k = first - column;
+    int tap = 16 * column + row;
+    int64_t sum_i;
+    int64_t sum_q;
+    if (k < 0 || k >= w->pulses) continue;
+    sum_i = w->tap_i[tap] + (int64_t)w->polarity[k] * y_i;
+    sum_q = w->tap_q[tap] + (int64_t)w->polarity[k] * y_q;
+    if (sum_i < -(1 << 19) || sum_i > (1 << 19) - 1 || sum_q < -(1 << 19) ||
+        sum_q > (1 << 19) - 1)
+      w->saturated = 1;
+    w->tap_i[tap] = (int32_t)trn_sat(sum_i, -(1 << 19), (1 << 19) - 1);
+    w->tap_q[tap] = (int32_t)trn_sat(sum_q, -(1 << 19), (1 << 19) - 1);
+  }
+}
+
+/* Place one sample in the window */
+static void trn_sts_window(trn_ctx *ctx, int64_t n, int y_i, int y_q) {
+  trn_sts_state *w = &ctx->sts;
+  int64_t last = 16 * (int64_t)(w->pulses - 1) + 127;
+  int dropped = 0;
+  int64_t v;
+
+  /* Take the slips up to this sample */
+  while (w->slip_next < w->slip_count && w->slip_index[w->slip_next] <= n) {
+    int i = w->slip_next++;
+    if (w->slip_index[i] < w->sfd_index) continue;
+    if (w->slip_late[i]) {
+      w->late++;
+      if (w->slip_index[i] == n) dropped = 1;
+    } else {
+      w->early++;
+    }
+  }
+  if (dropped) return;
+  v = n - w->reference - w->late + w->early;
+
+  if (v >= -128 && v <= last) {
+    trn_sts_accumulate(w, v, y_i, y_q);
+    w->accumulated++;
+
+    /* Centre tap block sums for the tracking loop */
+    if ((v & 15) == 0 && v >= 0 && (v >> 4) < w->pulses) {
+      w->block_re += w->polarity[v >> 4] * y_i;
+      w->block_im += w->polarity[v >> 4] * y_q;
+    }
+    while (w->block < w->blocks &&
+           v >= 16 * (128 * (int64_t)w->block + 127)) {
+      if (w->block >= 1 && w->trk_en) trn_sts_track(ctx, n);
+      w->run_re += w->block_re;
+      w->run_im += w->block_im;
+      w->block_re = 0;
+      w->block_im = 0;
+      w->block++;
+    }
+
+    /* Middle pulse */
+    if (!w->mid_valid && v >= 8 * (int64_t)w->pulses - 2048) {
+      w->mid_valid = 1;
+      w->mid_index = n + 8 * (int64_t)w->pulses - v;
+    }
+  }
+
+  /* End of the window, also when an early slip skips the last position */
+  if (v >= last) {
+    w->done = 1;
+    w->done_index = n;
+    trn_seq_sts_done(ctx);
+  }
+}
+
+void trn_sts_sample(trn_ctx *ctx, int64_t n, int y_i, int y_q) {
+  trn_sts_state *w = &ctx->sts;
+  if (!w->running) return;
+  w->ring_i[n & (TRN_STS_RING - 1)] = (int16_t)y_i;
+  w->ring_q[n & (TRN_STS_RING - 1)] = (int16_t)y_q;
+  w->last_index = n;
+  if (w->placed && !w->done) trn_sts_window(ctx, n, y_i, y_q);
+}
+
+/* Place the window at the first SFD and catch up from the sample ring */
+void trn_sts_sfd(trn_ctx *ctx, int64_t sfd_index, int peak_tap,
+                 int slip_pending) {
+  trn_sts_state *w = &ctx->sts;
+  int64_t start;
+  int64_t n;
+  if (!w->running || w->placed) return;
+  w->placed = 1;
+  w->sfd_index = sfd_index;
+  w->reference = sfd_index + peak_tap + slip_pending + 2 * w->spread + 1024;
+  memset(w->tap_i, 0, sizeof(w->tap_i));
+  memset(w->tap_q, 0, sizeof(w->tap_q));
+  w->saturated = 0;
+
+  start = w->reference - 128;
+  if (start <= w->last_index - TRN_STS_RING) {
+    fprintf(stderr, "trn_model: STS window start %lld is no longer in the sample ring\n",
+            (long long)start);
+    start = w->last_index - TRN_STS_RING + 1;
+  }
+  for (n = start; n <= w->last_index && !w->done; n++)
+    trn_sts_window(ctx, n, w->ring_i[n & (TRN_STS_RING - 1)],
+                   w->ring_q[n & (TRN_STS_RING - 1)]);
+}
+
+/* Make a successful attempt also wait for the end of the window */
+void trn_sts_set_wait(trn_ctx *ctx, int wait) { ctx->sts_wait = wait != 0; }
+
+/* Stop the window with the attempt */
+void trn_sts_stop(trn_ctx *ctx) { ctx->sts.running = 0; }
+
+int trn_sts_cir_i(trn_ctx *ctx, int tap) {
+  return tap >= 0 && tap < TRN_STS_TAPS ? ctx->sts.tap_i[tap] : 0;
+}
+
+int trn_sts_cir_q(trn_ctx *ctx, int tap) {
+  return tap >= 0 && tap < TRN_STS_TAPS ? ctx->sts.tap_q[tap] : 0;
+}
+
+int64_t trn_sts_query(trn_ctx *ctx, int item) {
+  const trn_sts_state *w = &ctx->sts;
+  switch (item) {
+    case TRN_STS_PLACED:
+      return w->placed;
+    case TRN_STS_REFERENCE:
+      return w->reference;
+    case TRN_STS_DONE:
+      return w->done;
+    case TRN_STS_DONE_INDEX:
+      return w->done_index;
+    case TRN_STS_SATURATED:
+      return w->saturated;
+    case TRN_STS_MID_VALID:
+      return w->mid_valid;
+    case TRN_STS_MID_INDEX:
+      return w->mid_index;
+    case TRN_STS_TRACK_COUNT:
+      return w->track_count;
+    case TRN_STS_STALE:
+      return !w->fresh;
+    case TRN_STS_FRESH:
+      return ctx->sts_fresh;
+    case TRN_STS_ACCUMULATED:
+      return w->accumulated;
+    case TRN_STS_WINDOW:
+      return w->done ? TRN_STS_WINDOW_FINAL
+                     : (w->placed ? TRN_STS_WINDOW_PARTIAL : TRN_STS_WINDOW_KEPT);
+    case TRN_STS_SLIPS_LATE:
+      return w->late;
+    case TRN_STS_SLIPS_EARLY:
+      return w->early;
+    default:
+      return 0;
+  }
+}
+
+int64_t trn_sts_track_event(trn_ctx *ctx, int number, int item) {
+  const trn_sts_state *w = &ctx->sts;
+  if (number < 0 || number >= w->track_count) return 0;
+  if (item == 0) return w->track_index[number];
+  return item == 1 ? w->track_re[number] : w->track_im[number];
+}
