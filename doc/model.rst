@@ -1,9 +1,28 @@
 Reference model
 ===============
 
-The reference model in ``dv/model`` is a bit-exact C model of one receive attempt. It takes the register image and the ADC samples on the pins from the first sample of the attempt on, and it produces the 16-word report and the committed preamble CIR that the block gives for the same input. It is written from the unit specifications alone and never from the RTL, so that the testbench can use it as the expected value for every frame.
+The reference model in ``dv/model`` is a bit-exact C model of one receive attempt. It takes the register image and the ADC samples on the pins from the first sample of the attempt on, and it produces the 16-word report, the committed preamble CIR and the STS CIR that the block gives for the same input. It is written from the unit specifications alone and never from the RTL, so that the testbench can use it as the expected value for every frame.
 
-The model runs sample by sample in sample-index order. Each sample passes the front end (DC removal, digital gain, NCO and rotation CORDIC, AGC windows, drift accumulator), the matched filter, the accumulator (search sums, coherent passes, symbol metric, SFD detector) and, once the CIR is final, the first-path search. Events between units (NCO load, tracking updates, AGC freeze, gain tags, slips) are applied at their own sample index, as the specifications define them, so the model needs no pipeline latencies. All state lives in a context, so you can run several instances side by side.
+The model runs sample by sample in sample-index order. Each sample passes the front end (DC removal, digital gain, NCO and rotation CORDIC, AGC windows, drift accumulator), the matched filter, the accumulator (search sums, coherent passes, symbol metric, SFD detector) and, once the CIR is final, the first-path search. The derotated samples also enter the STS window. Events between units (NCO load, tracking updates, AGC freeze, gain tags, slips) are applied at their own sample index, as the specifications define them, so the model needs no pipeline latencies. All state lives in a context, so you can run several instances side by side.
+
+STS window
+----------
+
+The sequence unit is modelled in ``trn_model_sts.c``. At arm the model copies the key, the counter, the fresh flag and ``STS_CFG``, and computes the ``128*B`` polarities with its own AES-128. When the accumulator declares the SFD, the model places the window at ``R`` from the SFD pass start, the peak tap and the pending slip, clears the taps, and replays the derotated samples since ``R - 128`` from a ring of 2,048 samples. The ring is needed because the model decides the SFD at the end of the pass, while the block decides it soon after the peak taps, and for ``P`` near 1,024 the window can start before the pass ends. From then on every sample goes through the rules of the sequence unit specification: the slips with ``X >= s``, the dropped sample of a late slip, the 16 saturating additions, the centre-tap block sums with their tracking event at ``n_b + 384``, and the middle pulse. A successful attempt ends when both the first path and the end of the window have come.
+
+The window keeps its taps across attempts and is cleared only by the next SFD, as in the block. ``trn_sts_query(ctx, TRN_STS_WINDOW)`` says what the taps hold after an attempt:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Taps
+   * - ``TRN_STS_WINDOW_KEPT`` (0)
+     - The attempt ended before its SFD, and the taps are those of an earlier window
+   * - ``TRN_STS_WINDOW_PARTIAL`` (1)
+     - The attempt ended inside its window. The taps depend on where ``seq_stop`` fell, which the model does not know, so they must not be compared
+   * - ``TRN_STS_WINDOW_FINAL`` (2)
+     - The window reached its end, and every tap is exact
 
 Building
 --------
@@ -44,6 +63,10 @@ The DPI functions work on one default context, created on first use. A new conte
      - Code on ``rf_gain`` in the cycle of the last push
    * - ``trn_model_done()``
      - 1 when the report of the armed attempt is ready
+   * - ``trn_model_sts_cir_i(tap)``, ``trn_model_sts_cir_q(tap)``
+     - STS CIR tap (0 to 255) as the STS window returns it
+   * - ``trn_model_sts_query(item)``
+     - STS window result, items as for ``trn_sts_query`` below
 
 The attempt number in report word 0 counts the arms of the context from 0. Compare it only when the testbench arms the block and the model in step, or mask it.
 
@@ -61,6 +84,8 @@ The shared library gives the same calls on an explicit context: ``trn_new``, ``t
     lib.trn_push.argtypes = [ctypes.c_void_p] + [ctypes.c_int] * 7 + [ctypes.c_uint64]
     lib.trn_report_word.argtypes = [ctypes.c_void_p, ctypes.c_int]
     lib.trn_report_word.restype = ctypes.c_uint32
+
+``trn_sts_cir_i``, ``trn_sts_cir_q`` and ``trn_sts_query(ctx, item)`` give the STS window. The items of ``trn_sts_query`` are listed in ``trn_model.h``: placed, ``R``, done and its sample, saturated, the middle pulse and its sample, the tracking events sent, stale, the fresh flag, the samples accumulated, the window state, and the late and early slips counted. ``trn_sts_track_event(ctx, k, item)`` returns the index (item 0), real part (1) and imaginary part (2) of tracking event ``k``.
 
 ``trn_trace(ctx, item)`` returns internal results of the last attempt (detection and peak index, carrier word, NCO load index, coherent origin, SFD index, passes, commits and others, listed in ``trn_model.h``). Setting the environment variable ``TRN_MODEL_DEBUG`` makes the model print one line per coherent pass on standard error.
 
@@ -98,7 +123,7 @@ The ``trn_unit_pac_*`` calls run the accumulator alone on a context. ``trn_unit_
 Self-test
 ---------
 
-``build/model/trn_model_selftest`` builds frames in C (m-sequence codes, raised-cosine pulses, multipath, noise, carrier offset with sample drift), runs them through a context with an RF gain stage that follows ``rf_gain``, and prints one ``PASS`` or ``FAIL`` line per test, each name starting with ``model_``, and a closing count. Give test numbers as arguments to run only those. The line for ``dv/suites.txt`` is ``sh dv/model/build.sh && ${BUILD:-build}/model/trn_model_selftest``.
+``build/model/trn_model_selftest`` builds frames in C (m-sequence codes, raised-cosine pulses, multipath, noise, carrier offset with sample drift), runs them through a context with an RF gain stage that follows ``rf_gain``, with zero samples after the frame until the STS window has ended, and prints one ``PASS`` or ``FAIL`` line per test, each name starting with ``model_``, and a closing count. Give test numbers as arguments to run only those. The line for ``dv/suites.txt`` is ``sh dv/model/build.sh && ${BUILD:-build}/model/trn_model_selftest``.
 
 .. list-table::
    :header-rows: 1
@@ -131,6 +156,7 @@ The self-test runs on the register reset values, apart from the frame descriptio
 Limits
 ------
 
+- The fresh flag of the key and counter is kept in the context. ``trn_set_reg`` of ``STS_COMMIT`` sets it, and the first coherent start of an attempt clears it unless a commit came after the arm. The testbench replays the commits in order before each scored arm, so an aborted or unscored attempt that reached coherent start is not seen, and the flag that follows it can differ from the block.
 - CIR RAM errors are not modelled. The model never reports ``TRN_ERR_RAM`` or corrected words, so a test that plants errors must expect those fields itself.
 - Results that the specification ties to cycles rather than to sample indices are modelled from the pin cycles without the pipeline latency: the acquisition timeout, the state in which an abort ends the attempt, whether the carrier word of report word 3 was captured before an abort, and gain steps counted up to the outcome cycle. Keep tests several tens of cycles away from these boundaries.
 - The window CIR is the committed set at the end of the last attempt that committed a pass.

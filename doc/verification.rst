@@ -86,7 +86,9 @@ The time base starts at 0xFF_FFF0_0000, so it wraps during every test, and adds 
 Scoreboard
 ~~~~~~~~~~
 
-The testbench records the pins of every cycle (samples, ``tb_sync``, ``tb_time`` and ``rf_gain``). When a report packet arrives, it finds the attempt's first-sample cycle from the arm time in words 2 and 3. For an attempt armed by the host, that cycle must be exactly ``TRN_ARM_LAT`` cycles after the access phase of the arm write. It then loads the register image in force at the arm into the model, arms the model with the arm time, and pushes every recorded cycle from the first sample on until the model has decided. The ``rf_gain`` of every pushed cycle must equal the model's, and the 16 report words must equal the model's bit for bit. Only the attempt number is masked, because the model counts its own arms. The testbench checks the attempt number itself against the reports since reset. After a successful attempt the case can read the preamble CIR window over APB, ``P`` taps, and compare every word with the model's committed CIR.
+The testbench records the pins of every cycle (samples, ``tb_sync``, ``tb_time`` and ``rf_gain``). When a report packet arrives, it finds the attempt's first-sample cycle from the arm time in words 2 and 3. For an attempt armed by the host, that cycle must be exactly ``TRN_ARM_LAT`` cycles after the access phase of the arm write. It then loads the register image in force at the arm into the model, arms the model with the arm time, and pushes every recorded cycle from the first sample on until the model has decided. The ``rf_gain`` of every pushed cycle must equal the model's, and the 16 report words must equal the model's bit for bit. Only the attempt number is masked, because the model counts its own arms. The testbench checks the attempt number itself against the reports since reset. After a successful attempt the case can read the preamble CIR window over APB, ``P`` taps, and compare every word with the model's committed CIR. In the same way it can read the STS CIR window at 0x1000 (512 words) and compare it with the model's window. That check needs a window that the model knows exactly, so it fails when the last scored attempt ended inside its window. Both checks are made after every attempt of a case that sets ``cir`` or ``sts``, except that the STS check can be turned off per segment with ``"expect": {"sts": false}``.
+
+The register image that is loaded into the model covers ``FRAME`` to ``STS_COUNTER3`` and ``STS_CFG``. Every attempt of a case is preceded by a write of ``STS_COMMIT``, unless the case sets ``"sts_commit": false``. The testbench logs each commit and replays the commits up to the arm cycle into the model before it arms it, because a commit only sets the fresh flag.
 
 Aborted attempts are not compared with the model, because the model has no abort in its pin interface. Attempts with RAM errors planted through ``inject_flip`` are not compared either, because the model does not see the RAM, and neither is an attempt that ends with the CIR-held error, because the model is not told of the hold. All of them are checked for their outcome code and state. After a CIR-held error the model keeps the committed CIR of the last compared attempt, so the held CIR is still read back against it.
 
@@ -193,6 +195,21 @@ Test plan
    * - ``registers``
      - ci
      - Read-back with byte strobes, a write with no strobe, ``pslverr`` on unlisted, read-only and window addresses
+   * - ``sts_clean``
+     - ci
+     - Two frames with a 1,024-pulse STS (L = 31) and one with 2,048 pulses (L = 63), random keys and counters, random strobes: STS CIR and preamble CIR read back, timestamp within 10 cm
+   * - ``sts_wrong_key``
+     - ci
+     - Two frames sent under a key other than the programmed one, STS CIR read back
+   * - ``sts_counter_off_by_one``
+     - ci
+     - Frames sent under the programmed counter plus one and minus one, STS CIR read back
+   * - ``sts_early_copy``
+     - ci
+     - The preamble and SFD once more, 3 m ahead at the level of the first path, STS CIR read back
+   * - ``sts_ppm_4096``
+     - ci
+     - A 4,096-pulse STS at +40 and -40 ppm with sample drift and the STS tracking events, STS CIR and preamble CIR read back, timestamp within 30 cm
    * - ``measure_acq``
      - measure
      - Detection over 200 frames and false acquisition over 200 noise windows, below
@@ -206,7 +223,7 @@ Planned for the sequence unit and the payload. These cases need units that are n
 
 - An automatic re-arm after an error frame, with the host writing the next key and counter and ``STS_COMMIT`` during search: the next attempt must use the new set, and an attempt that reaches coherent start with no fresh set must end in the STS quality error, so that a replayed sequence is never accepted.
 - Two instances fed one generated signal that detect on different passes, whose corrected first-path phase difference must match the channel.
-- A wrong key, a counter off by one and an early preamble copy 3 m ahead, each over 200 frames for the sequence-integrity target.
+- A wrong key, a counter off by one and an early preamble copy 3 m ahead, each over 200 frames for the sequence-integrity target. The ``sts_*`` cases above check only the STS CIR of such frames, because the cross-check that turns it into an outcome is not built.
 
 Sequence polarities
 -------------------
@@ -231,7 +248,21 @@ The model's AES-128 is its own implementation, and the generator's polarities co
    * - ``sts_gen_early_copy``
      - The early copy leads a noise-free frame by 10 samples and has no energy in the STS
 
-The first two run in the model self-test and the others in ``dv/gen/trn_sts_check.py``, which loads the model library with ``ctypes``.
+The first two run in the model self-test and the others in ``dv/gen/trn_sts_check.py``, which loads the model library with ``ctypes``. The same script also runs generated frames through the model's STS window and checks what the sequence unit specification implies for them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+   * - ``sts_window_clean``
+     - A clean frame (L = 31, one path at an integer delay, 1,024 pulses) succeeds with a final window whose largest tap is tap 128, more than 20 times the rms of the other taps of its row, and not saturated
+   * - ``sts_window_wrong_key``, ``sts_window_counter_plus_one``, ``sts_window_counter_minus_one``
+     - The same frame sent under another key or counter leaves no tap above a fifth of the clean peak, and no tap above 5 times the rms of its row
+   * - ``sts_window_early_copy``
+     - With a 0 dB copy of the preamble and SFD 3 m ahead, the STS peak is on tap 128 or 138 (the window follows whichever path the preamble peak took), the STS CIR 10 taps ahead of its peak holds less than a tenth of the peak, and the preamble CIR there more than half of its peak
+   * - ``sts_window_ppm_plus40``, ``sts_window_ppm_minus40``
+     - A 4,096-pulse STS at +40 and -40 ppm keeps its peak within one tap of 128 and more than 0.8 of the height of the same frame at 0 ppm
 
 Accumulated SNR and the detector
 --------------------------------

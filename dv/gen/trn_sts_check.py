@@ -49,7 +49,6 @@ def load_model():
     lib.trn_sts_cir_q.argtypes = [context, ctypes.c_int]
     lib.trn_sts_query.argtypes = [context, ctypes.c_int]
     lib.trn_sts_query.restype = ctypes.c_int64
-    lib.trn_sts_set_wait.argtypes = [context, ctypes.c_int]
     return lib, block
 
 
@@ -134,7 +133,7 @@ STS_SLIPS_LATE = 12
 STS_SLIPS_EARLY = 13
 
 
-def run_attempt(lib, frame, segment, seed, regs=None, wait=True):
+def run_attempt(lib, frame, segment, seed, regs=None):
     """Run one generated frame through a model context until the outcome."""
     segment = dict(segment, frame=frame)
     samples, truth = trn_gen.build_segment(segment, seed)
@@ -145,7 +144,6 @@ def run_attempt(lib, frame, segment, seed, regs=None, wait=True):
     for addr, value in image.items():
         lib.trn_set_reg(ctx, addr, value)
     lib.trn_set_reg(ctx, 0x0B0, 1)
-    lib.trn_sts_set_wait(ctx, 1 if wait else 0)
     lib.trn_arm(ctx, 0)
     levels = np.clip(np.floor(np.stack([samples.real, samples.imag]) + 0.5), -32, 31).astype(int)
     done = 0

@@ -83,7 +83,6 @@ int trn_sts_cir_i(trn_ctx *ctx, int tap);
 int trn_sts_cir_q(trn_ctx *ctx, int tap);
 int64_t trn_sts_query(trn_ctx *ctx, int item);
 int64_t trn_sts_track_event(trn_ctx *ctx, int number, int item);
-void trn_sts_set_wait(trn_ctx *ctx, int wait);
 
 enum trn_sts_item {
   TRN_STS_PLACED = 0,

@@ -374,7 +374,6 @@ struct trn_ctx {
   trn_sts_state sts;
   int sts_fresh;
   int sts_commit_since_arm;
-  int sts_wait;
 
   uint32_t report[TRN_REPORT_WORDS];
   int32_t out_cir_i[TRN_P_MAX];

@@ -11,6 +11,7 @@
 #define PI 3.14159265358979323846
 #define PULSE_HALF 10
 #define MAX_SAMPLES 400000
+#define TAIL_CYCLES 30000
 
 typedef struct {
   int length;
@@ -190,13 +191,15 @@ static void run_frame(trn_ctx *ctx, const frame_cfg *c, const frame *f,
   for (k = 0; k < 64; k++) gain_history[k] = 16;
   memset(result, 0, sizeof(*result));
   trn_arm(ctx, time0);
-  for (cycle = 0; 3 * cycle + 2 < f->count; cycle++) {
+  /* Zero samples follow the frame until the STS window has ended */
+  for (cycle = 0; 3 * cycle + 2 < f->count + 3 * TAIL_CYCLES; cycle++) {
     int code = gain_history[(cycle + 64 - settle) % 64];
     double g = pow(10.0, (code - 16) / 10.0);
     int s[6];
     for (k = 0; k < 3; k++) {
-      s[2 * k] = quantize(g * f->x_i[3 * cycle + k]);
-      s[2 * k + 1] = quantize(g * f->x_q[3 * cycle + k]);
+      int n = 3 * cycle + k;
+      s[2 * k] = n < f->count ? quantize(g * f->x_i[n]) : 0;
+      s[2 * k + 1] = n < f->count ? quantize(g * f->x_q[n]) : 0;
     }
     if (trn_push(ctx, s[0], s[1], s[2], s[3], s[4], s[5], 0, time)) {
       result->done = 1;

@@ -105,12 +105,11 @@ void trn_seq_pac_done(trn_ctx *ctx) {
   }
   if (ctx->finished) return;
   trn_fpt_run(ctx);
-  if (ctx->state == TRN_ST_STS && (!ctx->sts_wait || ctx->sts.done))
-    trn_seq_finish(ctx, TRN_OK);
+  if (ctx->state == TRN_ST_STS && ctx->sts.done) trn_seq_finish(ctx, TRN_OK);
 }
 
-/* End a waiting attempt once the STS window is final */
+/* A successful attempt also waits for the end of the STS window */
 void trn_seq_sts_done(trn_ctx *ctx) {
-  if (ctx->unit_mode || ctx->finished || !ctx->sts_wait) return;
+  if (ctx->unit_mode || ctx->finished) return;
   if (ctx->state == TRN_ST_STS && ctx->fpt.done) trn_seq_finish(ctx, TRN_OK);
 }

@@ -352,9 +352,6 @@ void trn_sts_sfd(trn_ctx *ctx, int64_t sfd_index, int peak_tap,
                    w->ring_q[n & (TRN_STS_RING - 1)]);
 }
 
-/* Make a successful attempt also wait for the end of the window */
-void trn_sts_set_wait(trn_ctx *ctx, int wait) { ctx->sts_wait = wait != 0; }
-
 /* Stop the window with the attempt */
 void trn_sts_stop(trn_ctx *ctx) { ctx->sts.running = 0; }
 

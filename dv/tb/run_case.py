@@ -143,17 +143,23 @@ def build_script(case, truths):
                 for addr, value in truth.get("regs", {}).items():
                     if str(addr) not in [str(k) for k in regs]:
                         write(int(addr), value)
+                if case.get("sts_commit", True):
+                    lines.append("write %d 1" % REGS["STS_COMMIT"])
                 continue
             lines.append(step)
     else:
         for index, truth in enumerate(truths):
             for addr, value in truth.get("regs", {}).items():
                 write(int(addr), value)
+            if case.get("sts_commit", True):
+                lines.append("write %d 1" % REGS["STS_COMMIT"])
             lines.append("arm %d %d" % (truth["offset"], truth["length"]))
             timeout = int(case.get("report_timeout", 3 * truth["length"] // 3 + 200000))
             lines.append("wait_reports %d %d" % (index + 1, timeout))
             if case.get("cir") and expected_codes(truth) == [0]:
                 lines.append("check_cir")
+            if case.get("sts") and (truth.get("expect") or {}).get("sts", True):
+                lines.append("check_sts")
     lines.append("end")
     return lines
 

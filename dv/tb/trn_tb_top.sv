@@ -14,6 +14,13 @@ module trn_tb_top;
   localparam int CFG_FIRST = 'h014;
   localparam int CFG_LAST = 'h0AC;
   localparam int MODEL_GRACE = 200000;
+  localparam int TRN_MODEL_STS_TAPS = 256;
+  localparam int TRN_MODEL_STS_REFERENCE = 1;
+  localparam int TRN_MODEL_STS_DONE_INDEX = 3;
+  localparam int TRN_MODEL_STS_SATURATED = 4;
+  localparam int TRN_MODEL_STS_WINDOW = 11;
+  localparam longint TRN_MODEL_STS_PARTIAL = 1;
+  localparam longint TRN_MODEL_STS_FINAL = 2;
 
   // Pins
   logic clk = 1'b0;
@@ -118,6 +125,8 @@ module trn_tb_top;
   } reg_write_t;
   reg_write_t write_log[$];
   int unsigned ctrl_image = 0;
+  longint commit_log[$];
+  longint commit_replayed = -1;
 
   // Reports
   typedef struct {
@@ -137,6 +146,7 @@ module trn_tb_top;
   longint last_timeout_outcome = -1;
   int model_cir_taps = 0;
   bit model_cir_valid = 1'b0;
+  bit model_sts_valid = 1'b0;
   bit scoring = 1'b0;
   int unscored = 0;
   bit unscored_keep_cir = 1'b0;
@@ -334,7 +344,8 @@ module trn_tb_top;
     apb(1'b1, addr, data, strb, rdata, error, access_cycle);
     if (error !== expect_error)
       fail($sformatf("write %03h PSLVERR %b, expected %b", addr, error, expect_error));
-    if (!error && addr >= CFG_FIRST && addr <= CFG_LAST) begin
+    if (!error && addr == TRN_REG_STS_COMMIT && strb[0] && data[0]) commit_log.push_back(access_cycle);
+    if (!error && ((addr >= CFG_FIRST && addr <= CFG_LAST) || addr == TRN_REG_STS_CFG)) begin
       merged = image_at(addr, access_cycle);
       for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
       write_log.push_back('{access_cycle, addr, merged});
@@ -571,12 +582,14 @@ module trn_tb_top;
       last_report_first_cycle = packet.first_cycle;
       last_decision_cycle = -1;
       if (!unscored_keep_cir) model_cir_valid = 1'b0;
+      model_sts_valid = 1'b0;
       scored++;
       return;
     end
     if (code == TRN_ERR_ABORTED) begin
       $display("SCORE %0d aborted in state %0d", reports - 1, state);
       last_report_error = 1'b0;
+      model_sts_valid = 1'b0;
       scored++;
       return;
     end
@@ -584,6 +597,15 @@ module trn_tb_top;
     // Run the model over the attempt
     for (int addr = CFG_FIRST; addr <= CFG_LAST; addr += 4)
       trn_model_set_reg(addr, image_at(addr, start - TRN_ARM_LAT));
+    trn_model_set_reg(TRN_REG_STS_CFG, image_at(TRN_REG_STS_CFG, start - TRN_ARM_LAT));
+
+    // Replay the key commits up to the arm, which only set the fresh flag
+    foreach (commit_log[n]) begin
+      if (commit_log[n] > commit_replayed && commit_log[n] <= start - TRN_ARM_LAT) begin
+        trn_model_set_reg(TRN_REG_STS_COMMIT, 1);
+        commit_replayed = commit_log[n];
+      end
+    end
     trn_model_arm(hist_time[start[HIST_BITS-1:0]]);
     next = start;
     done = 0;
@@ -627,6 +649,16 @@ module trn_tb_top;
     model_cir_taps = 2 * int'(image_at('h014, start - TRN_ARM_LAT) & 'h7F) *
         (((image_at('h014, start - TRN_ARM_LAT) >> 8) & 1) ? 16 : 4);
     model_cir_valid = (code == TRN_OK);
+
+    // The STS window is known when the attempt reached its end or never touched it
+    case (trn_model_sts_query(TRN_MODEL_STS_WINDOW))
+      TRN_MODEL_STS_FINAL: model_sts_valid = 1'b1;
+      TRN_MODEL_STS_PARTIAL: model_sts_valid = 1'b0;
+      default: ;
+    endcase
+    $display("STS %0d window %0d reference %0d done %0d saturated %0d", reports - 1,
+             trn_model_sts_query(TRN_MODEL_STS_WINDOW), trn_model_sts_query(TRN_MODEL_STS_REFERENCE),
+             trn_model_sts_query(TRN_MODEL_STS_DONE_INDEX), trn_model_sts_query(TRN_MODEL_STS_SATURATED));
     last_report_error = (code != TRN_OK);
     last_report_first_cycle = packet.first_cycle;
     scored++;
@@ -662,6 +694,40 @@ module trn_tb_top;
       end
     end
     $display("CIR %0d taps, %0d mismatches", model_cir_taps, mismatches);
+  endtask
+
+  // Read the STS CIR window and compare it with the model
+  task automatic check_sts();
+    int unsigned rdata;
+    bit error;
+    int mismatches = 0;
+    int expected;
+    int magnitude;
+    int peak = 0;
+    int peak_tap = 0;
+    if (!model_sts_valid) begin
+      fail("STS check requested, but the last scored attempt did not complete its STS window in the model");
+      return;
+    end
+    for (int word = 0; word < 2 * TRN_MODEL_STS_TAPS; word++) begin
+      reg_read(TRN_WIN_STS_BASE + 4 * word, rdata, error);
+      expected = (word % 2 == 0) ? trn_model_sts_cir_i(word / 2) : trn_model_sts_cir_q(word / 2);
+      if (error || rdata != expected) begin
+        mismatches++;
+        if (mismatches <= 8)
+          fail($sformatf("STS CIR word %0d: RTL %08h error %b, model %08h", word, rdata, error, expected));
+      end
+    end
+    for (int tap = 0; tap < TRN_MODEL_STS_TAPS; tap++) begin
+      magnitude = (trn_model_sts_cir_i(tap) < 0 ? -trn_model_sts_cir_i(tap) : trn_model_sts_cir_i(tap)) +
+          (trn_model_sts_cir_q(tap) < 0 ? -trn_model_sts_cir_q(tap) : trn_model_sts_cir_q(tap));
+      if (magnitude > peak) begin
+        peak = magnitude;
+        peak_tap = tap;
+      end
+    end
+    $display("STS_CIR %0d taps, %0d mismatches, model peak tap %0d magnitude %0d", TRN_MODEL_STS_TAPS,
+             mismatches, peak_tap, peak);
   endtask
 
   // Double-bit and single-bit RAM errors through the RAM model backdoor
@@ -744,6 +810,7 @@ module trn_tb_top;
         end
         "abort": abort_attempt(int'(a));
         "check_cir": check_cir();
+        "check_sts": check_sts();
         "inject": inject(int'(a), int'(b), c);
         "reset": reset_block(int'(a), 1'b0, 1'b0);
         "reset_access": reset_block(int'(a), 1'b1, b != 0);
