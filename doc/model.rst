@@ -118,6 +118,8 @@ The matched filter and the CIR RAM pipeline testbenches can use these functions 
    * - ``trn_model_aes_word(key0, .., key3, in0, .., in3, k)``
      - DPI form of one block: key and input as the four ``STS_KEY`` words (byte ``4n`` in bits [31:24] of word ``n``), and ciphertext word ``k`` in the same order
 
+The ``trn_unit_sts_*`` calls run the sequence unit alone: ``trn_unit_sts_arm`` latches the register image, and ``trn_unit_sts_sample``, ``trn_unit_sts_slip`` and ``trn_unit_sts_sfd`` deliver the derotated samples, the slips and the SFD event (``s``, ``q``, ``d``). Tracking events are kept in the context and not sent to a front end.
+
 The ``trn_unit_pac_*`` calls run the accumulator alone on a context. ``trn_unit_pac_arm`` latches the register image and starts search, ``trn_unit_pac_output`` feeds one matched filter output with its index relative to ``seq_arm_index`` and its time base, and ``trn_unit_pac_coh_start``, ``trn_unit_pac_tag`` and ``trn_unit_pac_slip`` deliver the events of the other units. ``trn_unit_pac_query`` returns the last search sum, the SFD index and time, the done and error results, peak tap, symbols, slips, the last tracking vector and the freeze index, and ``trn_unit_pac_tap`` returns a committed tap.
 
 Self-test

@@ -255,6 +255,8 @@ The first two run in the model self-test and the others in ``dv/gen/trn_sts_chec
 
    * - Test
      - Check
+   * - ``sts_window_rules_0`` to ``sts_window_rules_5``
+     - The window rules written out a second time in NumPy, sample by sample, against the model's sequence unit alone (``trn_unit_sts_*``), on random samples with polarities from ``cryptography``: 8 to 32 blocks, S = 4 and 16, random ``s``, ``q`` and ``d``, late and early slips before ``s``, between ``s`` and the window and inside it, the SFD taken after the pass end as the model does. Every tap, the saturation flag, the end sample, every tracking event and the middle pulse must agree. Trial 3 drives the centre column past full scale, trial 4 has tracking off, and trial 5 puts an early slip on the last window position
    * - ``sts_window_clean``
      - A clean frame (L = 31, one path at an integer delay, 1,024 pulses) succeeds with a final window whose largest tap is tap 128, more than 20 times the rms of the other taps of its row, and not saturated
    * - ``sts_window_wrong_key``, ``sts_window_counter_plus_one``, ``sts_window_counter_minus_one``

@@ -49,6 +49,12 @@ def load_model():
     lib.trn_sts_cir_q.argtypes = [context, ctypes.c_int]
     lib.trn_sts_query.argtypes = [context, ctypes.c_int]
     lib.trn_sts_query.restype = ctypes.c_int64
+    lib.trn_unit_sts_arm.argtypes = [context]
+    lib.trn_unit_sts_sample.argtypes = [context, ctypes.c_int64, ctypes.c_int, ctypes.c_int]
+    lib.trn_unit_sts_slip.argtypes = [context, ctypes.c_int64, ctypes.c_int]
+    lib.trn_unit_sts_sfd.argtypes = [context, ctypes.c_int64, ctypes.c_int, ctypes.c_int]
+    lib.trn_sts_track_event.argtypes = [context, ctypes.c_int, ctypes.c_int]
+    lib.trn_sts_track_event.restype = ctypes.c_int64
     return lib, block
 
 
@@ -121,6 +127,143 @@ def check_early_copy():
     sts_energy = float(np.sum(np.abs(copy[start:]) ** 2))
     ok = lag == round(advance) and abs(advance - 9.991) < 0.001 and sts_energy < 1e-9
     report(ok, "sts_gen_early_copy", "lead %d samples (%.3f), copy energy in the STS %.1e" % (lag, advance, sts_energy))
+
+
+# Window rules written out a second time, sample by sample
+
+SAT_LOW = -(1 << 19)
+SAT_HIGH = (1 << 19) - 1
+
+
+def reference_window(y, polarity, sfd, spread, slips, tracking):
+    """Taps, saturation, end sample, tracking events and middle pulse of one window."""
+    s, q, d = sfd
+    count = len(polarity)
+    reference = s + q + d + 2 * spread + 1024
+    last = 16 * (count - 1) + 127
+    late_step = np.zeros(len(y), dtype=np.int64)
+    early_step = np.zeros(len(y), dtype=np.int64)
+    for index, late in slips:
+        if s <= index < len(y):
+            (late_step if late else early_step)[index] += 1
+    position = np.arange(len(y)) - reference - np.cumsum(late_step) + np.cumsum(early_step)
+    dropped = late_step > 0
+
+    padded = np.concatenate([np.zeros(16, dtype=np.int64), np.array(polarity, dtype=np.int64),
+                             np.zeros(16, dtype=np.int64)])
+    columns = np.arange(16)
+    taps = np.zeros((256, 2), dtype=np.int64)
+    saturated = False
+    done = None
+    mid = None
+    centre = {}
+    block_end = {}
+    for n in range(len(y)):
+        if dropped[n]:
+            continue
+        v = int(position[n])
+        if -128 <= v <= last:
+            row = v % 16
+            signs = padded[(v + 128) // 16 - columns + 16]
+            total = taps[16 * columns + row] + signs[:, None] * y[n][None, :]
+            saturated |= bool(np.any((total < SAT_LOW) | (total > SAT_HIGH)))
+            taps[16 * columns + row] = np.clip(total, SAT_LOW, SAT_HIGH)
+            if v % 16 == 0 and 0 <= v // 16 < count:
+                k = v // 16
+                centre[k // 128] = centre.get(k // 128, 0) + polarity[k] * complex(int(y[n][0]), int(y[n][1]))
+            for block in range(count // 128):
+                if block not in block_end and v >= 16 * (128 * block + 127):
+                    block_end[block] = n
+            if mid is None and v >= 8 * count - 2048:
+                mid = n + 8 * count - v
+        if v >= last:
+            done = n
+            break
+
+    events = []
+    running = 0
+    for block in range(count // 128):
+        partial = centre.get(block, 0)
+        if block >= 1 and tracking and block in block_end:
+            p_re, p_im, c_re, c_im = int(partial.real), int(partial.imag), int(running.real), int(running.imag)
+            e_re = p_re * c_re + p_im * c_im
+            e_im = p_im * c_re - p_re * c_im
+            shift = max((abs(e_re) | abs(e_im)).bit_length() - 30, 0)
+            events.append((block_end[block] + 384, e_re >> shift, e_im >> shift))
+        running += partial
+    return taps, saturated, done, events, mid
+
+
+def unit_window(lib, regs, y, sfd, slips, sfd_after):
+    """The same window through the model's sequence unit alone."""
+    ctx = lib.trn_new()
+    for addr, value in regs.items():
+        lib.trn_set_reg(ctx, addr, value)
+    lib.trn_unit_sts_arm(ctx)
+    pending = sorted(slips)
+    for n in range(len(y)):
+        while pending and pending[0][0] == n:
+            lib.trn_unit_sts_slip(ctx, n, pending.pop(0)[1])
+        lib.trn_unit_sts_sample(ctx, n, int(y[n][0]), int(y[n][1]))
+        if n == sfd_after:
+            lib.trn_unit_sts_sfd(ctx, *sfd)
+    taps = np.array([[lib.trn_sts_cir_i(ctx, t), lib.trn_sts_cir_q(ctx, t)] for t in range(256)])
+    events = [tuple(lib.trn_sts_track_event(ctx, k, item) for item in range(3))
+              for k in range(lib.trn_sts_query(ctx, 7))]
+    done = lib.trn_sts_query(ctx, 3) if lib.trn_sts_query(ctx, 2) else None
+    mid = lib.trn_sts_query(ctx, 6) if lib.trn_sts_query(ctx, 5) else None
+    result = (taps, bool(lib.trn_sts_query(ctx, 4)), done, events, mid)
+    lib.trn_free(ctx)
+    return result
+
+
+def check_window_rules(lib, rng):
+    """Random windows with slips and saturation, model against the rules written out here."""
+    for trial in range(6):
+        blocks = [8, 9, 13, 32, 8, 10][trial]
+        spread = 16 if trial % 2 else 4
+        key = [int(b) for b in rng.integers(0, 256, 16)]
+        counter = [int(b) for b in rng.integers(0, 256, 16)]
+        polarity = trn_gen.sts_polarities(key, counter, blocks)
+        period = int(rng.choice([248, 504, 1016, 1024]))
+        s = int(rng.integers(1000, 3000))
+        sfd = (s, int(rng.integers(2, period - 63)), int(rng.integers(-2, 2)))
+        tracking = trial != 4
+        length = s + 2 * spread + 1024 + sfd[1] + 16 * 128 * blocks + 400
+        y = rng.integers(-128, 128, size=(length, 2))
+
+        # Drive the centre column far past full scale to saturate it
+        if trial == 3:
+            pulse = np.clip((np.arange(length) - (s + sfd[1] + sfd[2] + 2 * spread + 1024) + 8) // 16, 0,
+                            len(polarity) - 1)
+            y = y + 200 * np.array(polarity)[pulse][:, None]
+
+        # Slips on both sides of s, before the window and inside it
+        slips = []
+        index = s - int(rng.integers(50, 400))
+        while index < length - 200:
+            slips.append((index, int(rng.integers(0, 2))))
+            index += int(rng.integers(5, 6000))
+
+        # Make the last early slip skip the last window position
+        if trial == 5:
+            _, _, done, _, _ = reference_window(y, polarity, sfd, spread, slips, tracking)
+            slips = [slip for slip in slips if slip[0] < done - 10] + [(done, 0)]
+
+        regs = {0x014: 31 | (spread == 16) << 8 | blocks << 16, 0x0B4: int(tracking)}
+        for n in range(4):
+            regs[0x090 + 4 * n] = int.from_bytes(bytes(key[4 * n:4 * n + 4]), "big")
+            regs[0x0A0 + 4 * n] = int.from_bytes(bytes(counter[4 * n:4 * n + 4]), "big")
+        expect = reference_window(y, polarity, sfd, spread, slips, tracking)
+        got = unit_window(lib, regs, y, sfd, slips, s + period - 1)
+        same = [np.array_equal(expect[0], got[0]), expect[1] == got[1], expect[2] == got[2],
+                expect[3] == got[3], expect[4] == got[4]]
+        detail = "B %d, S %d, P %d, s q d %s, %d slips, saturated %s, end %s, %d tracking events, middle %s" % (
+            blocks, spread, period, sfd, len(slips), got[1], got[2], len(got[3]), got[4])
+        if not all(same):
+            detail += ", differs in %s" % [name for name, ok in zip(("taps", "saturated", "end", "events", "middle"),
+                                                                  same) if not ok]
+        report(all(same) and expect[2] is not None, "sts_window_rules_%d" % trial, detail)
 
 
 # STS window of generated frames
@@ -237,6 +380,8 @@ def main():
     print("sts check: generator faults", flush=True)
     check_faults(lib, block, rng)
     check_early_copy()
+    print("sts check: window rules on random samples and slips", flush=True)
+    check_window_rules(lib, rng)
     print("sts check: STS window of generated frames", flush=True)
     check_window(lib)
     check_drift(lib)

@@ -101,6 +101,13 @@ enum trn_sts_item {
   TRN_STS_SLIPS_EARLY = 13
 };
 
+/* Sequence unit alone, indices relative to seq_arm_index */
+void trn_unit_sts_arm(trn_ctx *ctx);
+void trn_unit_sts_sample(trn_ctx *ctx, int64_t n, int y_i, int y_q);
+void trn_unit_sts_slip(trn_ctx *ctx, int64_t index, int late);
+void trn_unit_sts_sfd(trn_ctx *ctx, int64_t sfd_index, int peak_tap,
+                      int slip_pending);
+
 /* Window contents after the last attempt */
 enum trn_sts_window_state {
   TRN_STS_WINDOW_KEPT = 0,

@@ -406,3 +406,23 @@ int64_t trn_sts_track_event(trn_ctx *ctx, int number, int item) {
   if (item == 0) return w->track_index[number];
   return item == 1 ? w->track_re[number] : w->track_im[number];
 }
+
+/* Sequence unit alone, for the window cross-check */
+void trn_unit_sts_arm(trn_ctx *ctx) {
+  trn_arm(ctx, 0);
+  ctx->unit_mode = 1;
+  memset(&ctx->unit, 0, sizeof(ctx->unit));
+}
+
+void trn_unit_sts_sample(trn_ctx *ctx, int64_t n, int y_i, int y_q) {
+  trn_sts_sample(ctx, n, y_i, y_q);
+}
+
+void trn_unit_sts_slip(trn_ctx *ctx, int64_t index, int late) {
+  trn_sts_slip(ctx, index, late);
+}
+
+void trn_unit_sts_sfd(trn_ctx *ctx, int64_t sfd_index, int peak_tap,
+                      int slip_pending) {
+  trn_sts_sfd(ctx, sfd_index, peak_tap, slip_pending);
+}
