@@ -210,6 +210,10 @@ Test plan
    * - ``sts_ppm_4096``
      - ci
      - A 4,096-pulse STS at +40 and -40 ppm with sample drift and the STS tracking events, STS CIR and preamble CIR read back, timestamp within 30 cm
+   * - ``sts_key_fresh``
+     - ``STS_STATUS`` through five attempts with commits written by the case: a commit is used up at coherent start, an acquisition timeout leaves it and the STS window unchanged, and a commit during search outlives its attempt while that attempt's own copy reads as stale. The STS window is read back after every good frame and after the timeout
+   * - ``sts_key_stale``
+     - A second attempt with no new commit ends in the STS quality error, and ``STS_STATUS.STALE`` is set
    * - ``measure_acq``
      - measure
      - Detection over 200 frames and false acquisition over 200 noise windows, below
