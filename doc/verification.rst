@@ -34,9 +34,9 @@ You build and run it with these targets of ``dv/tb/Makefile``:
    * - ``make -f dv/tb/Makefile ci``
      - The test cases of set ``ci``, part of ``make test``
    * - ``make -f dv/tb/Makefile measure``
-     - The two 200-frame measurements, also part of ``make test``
-   * - ``make -f dv/tb/Makefile measure-acq``, ``measure-timing``
-     - One measurement each, also ``make measure-acq`` and ``make measure-timing`` at the top level
+     - The 200-frame measurements, also part of ``make test``
+   * - ``make -f dv/tb/Makefile measure-acq``, ``measure-timing``, ``measure-sts``
+     - One measurement each, also ``make measure-acq``, ``make measure-timing`` and ``make measure-sts`` at the top level
 
 To run a single case, use ``build/venv/bin/python dv/tb/run_case.py dv/tests/cases/NAME.json``. The case's stimulus, script and log are kept in ``build/tb/cases/NAME``.
 
@@ -214,6 +214,9 @@ Test plan
      - ``STS_STATUS`` through five attempts with commits written by the case: a commit is used up at coherent start, an acquisition timeout leaves it and the STS window unchanged, and a commit during search outlives its attempt while that attempt's own copy reads as stale. The STS window is read back after every good frame and after the timeout
    * - ``sts_key_stale``
      - A second attempt with no new commit ends in the STS quality error, and ``STS_STATUS.STALE`` is set
+   * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``
+     - measure
+     - Sequence integrity over 200 frames each, below
    * - ``measure_acq``
      - measure
      - Detection over 200 frames and false acquisition over 200 noise windows, below
@@ -269,6 +272,11 @@ The first two run in the model self-test and the others in ``dv/gen/trn_sts_chec
      - With a 0 dB copy of the preamble and SFD 3 m ahead, the STS peak is on tap 128 or 138 (the window follows whichever path the preamble peak took), the STS CIR 10 taps ahead of its peak holds less than a tenth of the peak, and the preamble CIR there more than half of its peak
    * - ``sts_window_ppm_plus40``, ``sts_window_ppm_minus40``
      - A 4,096-pulse STS at +40 and -40 ppm keeps its peak within one tap of 128 and more than 0.8 of the height of the same frame at 0 ppm
+
+Sequence integrity
+------------------
+
+``make measure-sts`` runs three cases of 200 frames each, in parallel: clean frames, frames sent under a wrong key, and frames with an early copy of the preamble and SFD 3 m ahead at the level of the first path. The frames are those of the timing measurement: L = 127, S = 4, 32 preamble symbols, a 1,024-pulse STS, four-path channels, 20 dB preamble CIR peak-to-noise and a carrier offset uniform in -40 to +40 ppm with its sample drift. A frame counts as flagged when its report carries the STS quality or the path mismatch error. A frame that ends in another error is not flagged, and the figure gives their number beside it. The targets are at most 1% of clean frames flagged and at least 99% of the others. Every report is also compared with the model, as in every case.
 
 Accumulated SNR and the detector
 --------------------------------

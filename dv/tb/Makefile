@@ -16,7 +16,7 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j
 	-CFLAGS -O1 -I$(ROOT)/rtl/include -I$(ROOT)/dv/model -I$(ROOT)/dv/tb \
 	-LDFLAGS "-L$(MODEL) -ltrn_model -Wl,-rpath,$(MODEL)"
 
-.PHONY: build ci measure-acq measure-timing measure
+.PHONY: build ci measure-acq measure-timing measure-sts measure
 
 build: $(SIM)
 
@@ -41,5 +41,8 @@ measure-acq: build
 measure-timing: build
 	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-timing
 
+measure-sts: build
+	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-sts --jobs 3
+
 measure: build
-	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-acq,measure-timing --jobs 2
+	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-acq,measure-timing,measure-sts --jobs 3

@@ -323,7 +323,24 @@ def judge(case, truths, reports, log):
         figures += measure_detection(truths, reports, checks["detect"], failures)
     if "timing" in checks:
         figures += measure_timing(case, truths, reports, errors_cm, checks["timing"], failures)
+    if "integrity" in checks:
+        figures += measure_integrity(reports, checks["integrity"], failures)
     return failures, figures
+
+
+def measure_integrity(reports, target, failures):
+    """Share of frames flagged by the STS quality or path mismatch error."""
+    flagged_codes = (CODE_NAMES["STS_QUALITY"], CODE_NAMES["PATH_MISMATCH"])
+    flagged = sum(1 for r in reports if r["code"] in flagged_codes)
+    other = sum(1 for r in reports if r["code"] not in flagged_codes + (CODE_NAMES["OK"],))
+    rate = 100.0 * flagged / max(len(reports), 1)
+    if not reports:
+        failures.append("no report to measure")
+    if "min_flagged" in target and rate < target["min_flagged"]:
+        failures.append("%.1f%% of frames flagged, below %.1f%%" % (rate, target["min_flagged"]))
+    if "max_flagged" in target and rate > target["max_flagged"]:
+        failures.append("%.1f%% of frames flagged, above %.1f%%" % (rate, target["max_flagged"]))
+    return ["%d of %d frames flagged (%.1f%%), %d ended in another error" % (flagged, len(reports), rate, other)]
 
 
 def measure_detection(truths, reports, target, failures):
