@@ -171,11 +171,11 @@ def reference_window(y, polarity, sfd, spread, slips, tracking):
             if v % 16 == 0 and 0 <= v // 16 < count:
                 k = v // 16
                 centre[k // 128] = centre.get(k // 128, 0) + polarity[k] * complex(int(y[n][0]), int(y[n][1]))
-            for block in range(count // 128):
-                if block not in block_end and v >= 16 * (128 * block + 127):
-                    block_end[block] = n
-            if mid is None and v >= 8 * count - 2048:
-                mid = n + 8 * count - v
+        for block in range(count // 128):
+            if block not in block_end and v >= 16 * (128 * block + 127):
+                block_end[block] = n
+        if mid is None and v >= 8 * count - 2048:
+            mid = n + 8 * count - v
         if v >= last:
             done = n
             break

@@ -293,21 +293,20 @@ static void trn_sts_window(trn_ctx *ctx, int64_t n, int y_i, int y_q) {
       w->block_re += w->polarity[v >> 4] * y_i;
       w->block_im += w->polarity[v >> 4] * y_q;
     }
-    while (w->block < w->blocks &&
-           v >= 16 * (128 * (int64_t)w->block + 127)) {
-      if (w->block >= 1 && w->trk_en) trn_sts_track(ctx, n);
-      w->run_re += w->block_re;
-      w->run_im += w->block_im;
-      w->block_re = 0;
-      w->block_im = 0;
-      w->block++;
-    }
+  }
 
-    /* Middle pulse */
-    if (!w->mid_valid && v >= 8 * (int64_t)w->pulses - 2048) {
-      w->mid_valid = 1;
-      w->mid_index = n + 8 * (int64_t)w->pulses - v;
-    }
+  /* Block ends and the middle pulse, on every sample that is not dropped */
+  while (w->block < w->blocks && v >= 16 * (128 * (int64_t)w->block + 127)) {
+    if (w->block >= 1 && w->trk_en) trn_sts_track(ctx, n);
+    w->run_re += w->block_re;
+    w->run_im += w->block_im;
+    w->block_re = 0;
+    w->block_im = 0;
+    w->block++;
+  }
+  if (!w->mid_valid && v >= 8 * (int64_t)w->pulses - 2048) {
+    w->mid_valid = 1;
+    w->mid_index = n + 8 * (int64_t)w->pulses - v;
   }
 
   /* End of the window, also when an early slip skips the last position */
