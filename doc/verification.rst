@@ -34,9 +34,9 @@ You build and run it with these targets of ``dv/tb/Makefile``:
    * - ``make -f dv/tb/Makefile ci``
      - The test cases of set ``ci``, part of ``make test``
    * - ``make -f dv/tb/Makefile measure``
-     - The two 200-frame measurements, also part of ``make test``
-   * - ``make -f dv/tb/Makefile measure-acq``, ``measure-timing``
-     - One measurement each, also ``make measure-acq`` and ``make measure-timing`` at the top level
+     - The 200-frame measurements, also part of ``make test``
+   * - ``make -f dv/tb/Makefile measure-acq``, ``measure-timing``, ``measure-sts``
+     - One measurement each, also ``make measure-acq``, ``make measure-timing`` and ``make measure-sts`` at the top level
 
 To run a single case, use ``build/venv/bin/python dv/tb/run_case.py dv/tests/cases/NAME.json``. The case's stimulus, script and log are kept in ``build/tb/cases/NAME``.
 
@@ -65,6 +65,12 @@ The generator builds frames as the frame format specification defines them, with
      - Complex white Gaussian noise of ``noise_rms`` ADC steps per complex sample
    * - Level steps
      - The whole input, signal and noise, scaled from a given sample on, which makes the AGC step
+   * - Wrong key
+     - ``wrong_key`` programs the receiver with a random key that differs from the one the frame was sent under (``rx_key`` gives it explicitly)
+   * - Counter offset
+     - ``counter_offset`` sends the STS under ``V + offset`` while the receiver is programmed with ``V``, so an offset of 1 shifts the sequence by one block
+   * - Early copy
+     - ``early_copy`` adds the preamble and SFD once more on a single path ``distance_m`` (3 m by default, 9.99 samples) ahead of the first path, ``gain_db`` relative to it, with its own phase and no STS. With ``parts`` set to ``preamble`` the copy stops before the SFD
 
 The stimulus file holds the analog complex samples at the ADC input before the RF gain stage, as little-endian 16-bit pairs with 256 counts per ADC step. The truth file gives for every segment the first-path delay, the ranging marker's position in samples from the segment start, and the frame registers to program.
 
@@ -80,7 +86,9 @@ The time base starts at 0xFF_FFF0_0000, so it wraps during every test, and adds 
 Scoreboard
 ~~~~~~~~~~
 
-The testbench records the pins of every cycle (samples, ``tb_sync``, ``tb_time`` and ``rf_gain``). When a report packet arrives, it finds the attempt's first-sample cycle from the arm time in words 2 and 3. For an attempt armed by the host, that cycle must be exactly ``TRN_ARM_LAT`` cycles after the access phase of the arm write. It then loads the register image in force at the arm into the model, arms the model with the arm time, and pushes every recorded cycle from the first sample on until the model has decided. The ``rf_gain`` of every pushed cycle must equal the model's, and the 16 report words must equal the model's bit for bit. Only the attempt number is masked, because the model counts its own arms. The testbench checks the attempt number itself against the reports since reset. After a successful attempt the case can read the preamble CIR window over APB, ``P`` taps, and compare every word with the model's committed CIR.
+The testbench records the pins of every cycle (samples, ``tb_sync``, ``tb_time`` and ``rf_gain``). When a report packet arrives, it finds the attempt's first-sample cycle from the arm time in words 2 and 3. For an attempt armed by the host, that cycle must be exactly ``TRN_ARM_LAT`` cycles after the access phase of the arm write. It then loads the register image in force at the arm into the model, arms the model with the arm time, and pushes every recorded cycle from the first sample on until the model has decided. The ``rf_gain`` of every pushed cycle must equal the model's, and the 16 report words must equal the model's bit for bit. Only the attempt number is masked, because the model counts its own arms. The testbench checks the attempt number itself against the reports since reset. After a successful attempt the case can read the preamble CIR window over APB, ``P`` taps, and compare every word with the model's committed CIR. In the same way it can read the STS CIR window at 0x1000 (512 words) and compare it with the model's window. That check needs a window that the model knows exactly, so it fails when the last scored attempt ended inside its window. Both checks are made after every attempt of a case that sets ``cir`` or ``sts``, except that the STS check can be turned off per segment with ``"expect": {"sts": false}``.
+
+The register image that is loaded into the model covers ``FRAME`` to ``STS_COUNTER3`` and ``STS_CFG``. Every attempt of a case is preceded by a write of ``STS_COMMIT``, unless the case sets ``"sts_commit": false``. The testbench logs each commit and replays the commits up to the arm cycle into the model before it arms it, because a commit only sets the fresh flag.
 
 Aborted attempts are not compared with the model, because the model has no abort in its pin interface. Attempts with RAM errors planted through ``inject_flip`` are not compared either, because the model does not see the RAM, and neither is an attempt that ends with the CIR-held error, because the model is not told of the hold. All of them are checked for their outcome code and state. After a CIR-held error the model keeps the committed CIR of the last compared attempt, so the held CIR is still read back against it.
 
@@ -187,6 +195,28 @@ Test plan
    * - ``registers``
      - ci
      - Read-back with byte strobes, a write with no strobe, ``pslverr`` on unlisted, read-only and window addresses
+   * - ``sts_clean``
+     - ci
+     - Two frames with a 1,024-pulse STS (L = 31) and one with 2,048 pulses (L = 63), random keys and counters, random strobes: STS CIR and preamble CIR read back, timestamp within 10 cm
+   * - ``sts_wrong_key``
+     - ci
+     - Two frames sent under a key other than the programmed one, STS CIR read back
+   * - ``sts_counter_off_by_one``
+     - ci
+     - Frames sent under the programmed counter plus one and minus one, STS CIR read back
+   * - ``sts_early_copy``
+     - ci
+     - The preamble and SFD once more, 3 m ahead at the level of the first path, STS CIR read back
+   * - ``sts_ppm_4096``
+     - ci
+     - A 4,096-pulse STS at +40 and -40 ppm with sample drift and the STS tracking events, STS CIR and preamble CIR read back, timestamp within 30 cm
+   * - ``sts_key_fresh``
+     - ``STS_STATUS`` through five attempts with commits written by the case: a commit is used up at coherent start, an acquisition timeout leaves it and the STS window unchanged, and a commit during search outlives its attempt while that attempt's own copy reads as stale. The STS window is read back after every good frame and after the timeout
+   * - ``sts_key_stale``
+     - A second attempt with no new commit ends in the STS quality error, and ``STS_STATUS.STALE`` is set
+   * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``
+     - measure
+     - Sequence integrity over 200 frames each, below
    * - ``measure_acq``
      - measure
      - Detection over 200 frames and false acquisition over 200 noise windows, below
@@ -200,7 +230,53 @@ Planned for the sequence unit and the payload. These cases need units that are n
 
 - An automatic re-arm after an error frame, with the host writing the next key and counter and ``STS_COMMIT`` during search: the next attempt must use the new set, and an attempt that reaches coherent start with no fresh set must end in the STS quality error, so that a replayed sequence is never accepted.
 - Two instances fed one generated signal that detect on different passes, whose corrected first-path phase difference must match the channel.
-- A wrong key, a counter off by one and an early preamble copy 3 m ahead, each over 200 frames for the sequence-integrity target.
+- A wrong key, a counter off by one and an early preamble copy 3 m ahead, each over 200 frames for the sequence-integrity target. The ``sts_*`` cases above check only the STS CIR of such frames, because the cross-check that turns it into an outcome is not built.
+
+Sequence polarities
+-------------------
+
+The model's AES-128 is its own implementation, and the generator's polarities come from the ``cryptography`` package, so the two are independent. Two suites check them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+   * - ``model_aes_fips197``
+     - The S-box entries of FIPS-197 Section 5.1.1, the key expansion of FIPS-197 Appendix A.1 (words ``w[4]`` and ``w[43]``), and the cipher examples of FIPS-197 Appendix B and Appendix C.1
+   * - ``model_sts_counter_mode``
+     - The four output blocks of NIST SP 800-38A Appendix F.5.1 (CTR-AES128), taken bit by bit as pulse polarities, and the counter carry from all ones to zero
+   * - ``sts_aes_random``
+     - 200 random keys and blocks, model against ``cryptography``
+   * - ``sts_polarity_crosscheck``
+     - The polarities of 23 frames of 8 to 32 blocks, model against the generator, with counters of all ones, of 64 low ones and one block from the wrap
+   * - ``sts_gen_wrong_key``, ``sts_gen_counter_offset``
+     - The generator's wrong key reaches the key registers, and an offset of 1 sends exactly blocks 1 to ``B`` of the receiver's sequence
+   * - ``sts_gen_early_copy``
+     - The early copy leads a noise-free frame by 10 samples and has no energy in the STS
+
+The first two run in the model self-test and the others in ``dv/gen/trn_sts_check.py``, which loads the model library with ``ctypes``. The same script also runs generated frames through the model's STS window and checks what the sequence unit specification implies for them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+   * - ``sts_window_rules_0`` to ``sts_window_rules_5``
+     - The window rules written out a second time in NumPy, sample by sample, against the model's sequence unit alone (``trn_unit_sts_*``), on random samples with polarities from ``cryptography``: 8 to 32 blocks, S = 4 and 16, random ``s``, ``q`` and ``d``, late and early slips before ``s``, between ``s`` and the window and inside it, the SFD taken after the pass end as the model does. Every tap, the saturation flag, the end sample, every tracking event and the middle pulse must agree. Trial 3 drives the centre column past full scale, trial 4 has tracking off, and trial 5 puts an early slip on the last window position
+   * - ``sts_window_clean``
+     - A clean frame (L = 31, one path at an integer delay, 1,024 pulses) succeeds with a final window whose largest tap is tap 128, more than 20 times the rms of the other taps of its row, and not saturated
+   * - ``sts_window_wrong_key``, ``sts_window_counter_plus_one``, ``sts_window_counter_minus_one``
+     - The same frame sent under another key or counter leaves no tap above a fifth of the clean peak, and no tap above 5 times the rms of its row
+   * - ``sts_window_early_copy``
+     - With a 0 dB copy of the preamble and SFD 3 m ahead, the STS peak is on tap 128 or 138 (the window follows whichever path the preamble peak took), the STS CIR 10 taps ahead of its peak holds less than a tenth of the peak, and the preamble CIR there more than half of its peak
+   * - ``sts_window_ppm_plus40``, ``sts_window_ppm_minus40``
+     - A 4,096-pulse STS at +40 and -40 ppm keeps its peak within one tap of 128 and more than 0.8 of the height of the same frame at 0 ppm
+
+Sequence integrity
+------------------
+
+``make measure-sts`` runs three cases of 200 frames each, in parallel: clean frames, frames sent under a wrong key, and frames with an early copy of the preamble and SFD 3 m ahead at the level of the first path. The frames are those of the timing measurement: L = 127, S = 4, 32 preamble symbols, a 1,024-pulse STS, four-path channels, 20 dB preamble CIR peak-to-noise and a carrier offset uniform in -40 to +40 ppm with its sample drift. A frame counts as flagged when its report carries the STS quality or the path mismatch error. A frame that ends in another error is not flagged, and the figure gives their number beside it. The targets are at most 1% of clean frames flagged and at least 99% of the others. Every report is also compared with the model, as in every case.
 
 Accumulated SNR and the detector
 --------------------------------
