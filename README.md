@@ -22,10 +22,11 @@ These work in this release and are tested at the top level against the bit-exact
 - Front end: per-sample DC removal, digital gain with clip counting, AGC with hold-off, settling delay, gain-step tags and freeze, NCO with three pipelined CORDIC derotators, second-order carrier tracking loop, sample-clock drift slips.
 - Acquisition: 127-tap ternary matched filter at three samples per cycle for S = 4 and 16, leaky noncoherent search sums with a pass-normalised threshold, position-stable confirmation, carrier estimate from quarter-symbol and symbol-to-symbol products.
 - Preamble accumulator: eight single-port RAM banks with SEC-DED, a 12-cycle read-modify-write pipeline at three taps per cycle, search and coherent ping-pong modes, commit or discard per pass, pending gain scale and pending slip, symbol metric, SFD detection with erasures, SFD timeout, false-SFD check, rescale pass.
+- Sequence unit: iterative AES-128 in counter mode under the key and counter of each attempt, with the shadow set and its fresh flag behind `STS_COMMIT`, the 256-tap STS window with 48 sign-weighted complex accumulations per cycle, drift slips at sample level, a carrier tracking error per 128-pulse block, and the STS CIR window at 0x1000.
 - First path: noise estimate, leading-edge search, parabolic interpolation to 1/64 sample (exactly invariant to integer scaling of the CIR), preamble timestamp with antenna delay.
 - Sequencer: APB4 registers, arm, automatic re-arm, abort, CIR hold, the acquisition timeout, SFD timeout, false SFD, RAM error, CIR-held and aborted outcomes with a fixed priority, one report per attempt, a separate report writer and a two-packet output FIFO, level interrupt.
 
-Not built yet: the sequence unit (AES-128 counter mode and the STS window), the STS first path and cross-check, and the payload decoder. Their report fields read as zero and their error codes never occur.
+Not built yet: the STS first path and cross-check, and the payload decoder. Their report fields read as zero and their error codes never occur.
 
 ## Layout
 
@@ -86,7 +87,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - `gain_step_single` fails: its second segment drops the input level itself by 10 dB in mid-accumulation. The pending scale corrects RF gain steps, not channel changes, so the attempt ends in an SFD timeout. RF gain steps during accumulation pass (`gain_step_up_accum`, `gain_step_down_accum`, `gain_step_two_close`).
 - On noise alone, an attempt that acquires falsely can still pass the SFD and false-SFD tests and report success (about 1 to 2 in 20 noise windows on the reference model). The accumulator has no absolute test that its reference holds a signal.
 - Timestamps are corrected for drift by whole slips only. The fractional drift at the reference sample against its mean over the accumulation is not corrected, which leaves up to half a sample of error at high carrier offset.
-- Not built: the sequence unit (AES-128 counter mode, the STS window, the STS CIR window at 0x1000, which reads zero), the STS first path and the path and quality cross-check, the payload decoder, and the key and counter shadow set behind `STS_COMMIT`. The STS quality, path mismatch, length and CRC errors never occur.
+- Not built: the STS first path and the path and quality cross-check, and the payload decoder. The STS quality, path mismatch, length and CRC errors never occur, so a wrong key, a counter off by one, a stale key and counter or an early preamble copy still ends in `OK` (`sts_key_stale`, `make measure-sts`).
 - Not covered by a test yet: two instances on one signal with the NCO phase correction, the 64-cycle re-arm after a CIR-held error, a window readout during search, and the 62 ms saturation point of a search left running (2 ms are simulated).
 - The AGC hunts when its window is shorter than a symbol. `doc/interface.rst` states the rule that prevents it, but nothing enforces it.
 - The design has about 358,000 cells at synthesis, most of them in the matched filter (delay line and quarter trees), which is large for a layout, and its timing is known only before placement.
