@@ -248,7 +248,7 @@ module trn_sts_ctrl (
       record_late[1] ? 3'sd1 : -3'sd1;
   assign lead_samples = s16 ? (2 * 16 + TRN_STS_GAP_SAMPLES) : (2 * 4 + TRN_STS_GAP_SAMPLES);
 
-  // Place the window: R in LOAD, the slip offset in ARM, then follow each slip
+  // Place the window after the SFD, then follow each slip
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reference <= {TRN_STS_POS_W{1'b0}};

@@ -149,7 +149,8 @@ module trn_sts_sign (
 
   assign pol_shift = |takes_next && !ctl_kill;
 
-  // Pick the column signs of each lane, one entry later when it is still on the last pulse
+  // Pick the column signs of each lane. Entry 0 is the pulse that enters at the end of this
+  // cycle, so a lane whose newest pulse is already in the register reads one entry later.
   always @(*) begin
     lane_valid = {SIGNS_W{1'b0}};
     lane_positive = {SIGNS_W{1'b0}};

@@ -143,7 +143,7 @@ module trn_sts_window (
     end
   endgenerate
 
-  // Write each row from the lane that holds it; the lanes of a cycle hold distinct rows
+  // Write each row from the lane that holds it
   generate
     for (row = 0; row < TRN_STS_ROWS; row = row + 1) begin : g_row
       reg [TRN_STS_ROW_W-1:0] taps;
@@ -177,7 +177,7 @@ module trn_sts_window (
     end
   end
 
-  // Take one read at a time while the window is quiet, the first-path read first
+  // Take one read while the window is quiet
   assign read_take = !read_first && !read_second && !ctl_busy &&
       (fpt_sts_rd_req || seq_sts_win_req);
 
