@@ -3,7 +3,7 @@
 ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(ROOT)/build
 OUT := $(BUILD)/unittb/aes
-PYTHON ?= $(BUILD)/venv/bin/python
+PYTHON ?= $(shell test -x $(BUILD)/venv/bin/python3 && echo $(BUILD)/venv/bin/python3 || echo python3)
 SEEDS ?= 1 2
 
 SOURCES := $(ROOT)/dv/unit/aes/tb_sts_aes.sv
