@@ -158,6 +158,10 @@ module trn_sts_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       sts_mid_valid |-> $signed(sts_mid_index - fe_index) >= FeLatencySamples + PinLeadSamples);
 
+  a_stop_no_accumulation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_stop || seq_start |=> sign_act == 3'b000 && !pol_shift);
+
   a_stop_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_stop && !seq_start |=> state == StIdle && !sts_done && !sts_trk_valid && !sts_mid_valid);
