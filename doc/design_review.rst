@@ -46,12 +46,12 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The quarter-symbol carrier estimate is too coarse for the SFD and the STS, and nothing tracked.
      - High
      - A second-order tracking loop in the front end, fed by the symbol metric (and later the STS block sums and the payload).
-     - ``multipath_ppm``, ``ppm_long_preamble`` and ``one_sample_200``. The 4,096-pulse STS and the payload are not built.
+     - ``multipath_ppm``, ``ppm_long_preamble`` and ``one_sample_200``. ``sts_ppm_4096`` runs a 4,096-pulse STS at +40 and -40 ppm with the STS block tracking events and compares the STS CIR with the model bit for bit. The payload is not built.
    * - R8
      - Sample-clock drift smeared the impulse responses.
      - Medium
      - A drift rate derived from the frequency word and one-sample slips applied by the accumulator at pass boundaries.
-     - ``ppm_long_preamble`` (1,024 symbols at 40 ppm) and the ``make measure-timing`` run.
+     - ``ppm_long_preamble`` (1,024 symbols at 40 ppm) and the ``make measure-timing`` run. For the STS window, ``sts_ppm_4096`` (slips inside a 4,096-pulse window) and the model tests ``sts_window_ppm_plus40`` and ``sts_window_ppm_minus40`` (peak kept on tap 128).
    * - R9
      - Re-arm waited for room for a full packet while the host held TREADY low.
      - Medium
