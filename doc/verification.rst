@@ -355,7 +355,7 @@ These results were taken once, with every case run once, on the RTL of the secon
      - On the RTL with the sequence unit, ``sts_clean``, ``sts_wrong_key``, ``sts_counter_off_by_one``, ``sts_early_copy``, ``sts_ppm_4096`` and ``sts_key_fresh`` pass: every one of the 256 STS taps read at 0x1000 equals the model after each of their 15 attempts, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, and ``STS_STATUS`` follows the fresh rule. ``sts_key_stale`` fails because the STS quality error is not built
    * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``
      - ``make measure-sts``
-     - No frame is flagged in any of the three sets (0 of 200 each), because the cross-check that raises the STS quality and path mismatch errors is not built. The clean set meets its target of at most 1% only for that reason, and the other two miss their target of 99%. 83, 85 and 80 frames end in another error (SFD timeouts at 20 dB, as in ``measure_timing``). The RTL equals the model on all 600 attempts. The three cases take about 4.5 minutes in parallel on the shared machine
+     - No frame is flagged in any of the three sets (0 of 200 each), because the cross-check that raises the STS quality and path mismatch errors is not built. The clean set meets its target of at most 1% only for that reason, and the other two miss their target of 99%. 83, 85 and 80 frames end in another error, mostly SFD timeouts (77, 78 and 75), the rest false SFDs and acquisition timeouts, as in ``measure_timing``. The RTL equals the model on all 600 attempts. The three cases take about 4.5 minutes in parallel on the shared machine
    * - Both measurements
      - ``make -f dv/tb/Makefile measure``
      - 2.8 minutes with the two in parallel
