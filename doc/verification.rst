@@ -133,6 +133,9 @@ Test plan
    * - ``search_long``
      - ci
      - A frame after 2 ms of search in noise
+   * - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``
+     - ci
+     - Ten frames each of L = 127, S = 4 at 24 dB accumulated SNR in noise, armed 0, 20 or 100 us plus up to one symbol before the preamble, detector registers at reset values: every frame ends in success with its timestamp within 15 cm
    * - ``gain_step_up_accum``
      - ci
      - Constant input level, ``INIT_GAIN`` 4 codes below the AGC target, a 256-sample window and a hold-off of 1,792 cycles: one up step in search and one after six committed passes, which freezes the AGC. Exactly two steps, bit-exact with the model, CIR read back
@@ -189,7 +192,7 @@ Test plan
      - Read-back with byte strobes, a write with no strobe, ``pslverr`` on unlisted, read-only and window addresses
    * - ``measure_acq``
      - measure
-     - Detection over 200 frames and false acquisition over 200 noise windows, below
+     - Detection over 200 frames and false acquisition over 200 noise windows for the RTL and the model, and the ideal detector on the same frames and windows, below
    * - ``measure_timing``
      - measure
      - First-path error over 200 frames, below
@@ -237,6 +240,37 @@ With signal, the peak position has mean ``2^k mu (1 + gamma)`` for a per-symbol 
 
 The calculation predicts that the detector at its reset settings misses both acquisition targets at 15 dB accumulated SNR, and the measurement below agrees. With ``--threshold 1.5`` the same run acquires 90.5% of 0 dB searches but also 84.5% of noise windows, so no threshold of this detector meets both targets. This is the case the design review expected for a noncoherent detector.
 
+Ideal detector
+~~~~~~~~~~~~~~
+
+The bound that ``make measure-acq`` sets beside the block's figures is an ideal noncoherent detector run on the same analog frames and noise windows, before quantization. It knows the code, the pulse and the noise variance. For every position ``d`` on the sample grid it correlates each of the 32 preamble symbols with the pulse-shaped code, normalised so that noise gives unit variance, and sums the squared magnitudes:
+
+``T[d] = sum over i = 0 .. 31 of |z[d + i*P]|^2 / sigma^2``
+
+On noise alone ``T`` has the Gamma(32, 1) distribution. The threshold is set for a given false-alarm rate per window of ``P`` positions, with the positions taken as independent (``P = 1016`` for L = 127 and S = 4). A noise window raises a false alarm when its largest ``T`` over the ``P`` positions crosses, and a frame is detected when a position within one sample of its true delay crosses. The generator hands the noise-free signal over separately, so the same frames can be run with the signal lowered. The implementation loss is the smallest lowering, in steps of 0.01 dB, at which the ideal detector detects no more frames than the block, at the larger of the target and the block's measured false-acquisition rate. ``dv/gen/trn_detect_calc.py`` holds this detector (``IdealBound``), and run on its own it prints the detection probability for exact timing from the noncentral chi-square distribution:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Per-symbol SNR with the pulse matched
+     - -3 dB
+     - -2 dB
+     - -1 dB
+     - 0 dB
+     - +1 dB
+     - +2 dB
+     - +3 dB
+   * - Detection, 32 symbols, 1,016 positions, 1% false alarms per window
+     - 4.8%
+     - 12.5%
+     - 29.2%
+     - 56.1%
+     - 83.2%
+     - 97.1%
+     - 99.8%
+
+At 15 dB accumulated SNR a symbol carries 0 dB, so even with exact timing an ideal noncoherent detector detects only about 56% of the frames at 1% false alarms. On the measurement frames, whose delays fall anywhere between samples, it detects fewer (see Results).
+
 Timing model
 ------------
 
@@ -270,7 +304,10 @@ These results were taken once, with every case run once, on the RTL of the secon
      - 4 cycles in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS`` (``abort_states``), and 4 cycles with the FIFO full and the writer waiting (``fifo_wait_abort``), where all 15 packets complete once ``m_axis_tready`` returns
    * - ``measure_acq``
      - ``make measure-acq``
-     - Detection 12 of 200 frames (6.0%) against the target of 99%, false acquisition 17 of 200 windows (8.5%) against the target of 1%. The RTL equals the model on all 400 attempts
+     - Detection 12 of 200 frames (6.0%) against the target of 99%, false acquisition 17 of 200 windows (8.5%) against the target of 1%. The model gives the same outcome on all 400 attempts and the RTL equals it bit for bit. The ideal detector at 1% false alarms detects 94 of the 200 frames (47.0%) and raises 2 false alarms on the 200 windows. At the block's 8.5% it detects 140 frames, and the block's implementation loss is 3.63 dB
+   * - Arm ahead of the frame
+     - ``make -f dv/tb/Makefile ci``
+     - ``arm_ahead_0us`` passes. ``arm_ahead_20us`` and ``arm_ahead_100us`` each end two of their ten attempts in an SFD timeout after a false acquisition on the noise before the frame, with the model in agreement
    * - ``measure_timing``
      - ``make measure-timing``
      - 107 of 200 frames give a timestamp, and 88 end in an SFD timeout, 3 in a false SFD and 2 in an acquisition timeout. Over those frames the RMS error is 11.19 cm against the truth (target 5 cm) and 10.54 cm against the floating-point model (target 1 cm). The RTL equals the model on all 200 attempts, and no assertion fires

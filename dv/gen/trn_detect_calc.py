@@ -1,10 +1,136 @@
 #!/usr/bin/env python3
-"""Detection and false-acquisition rates of the search detector by Monte Carlo."""
+"""Search detector calculations."""
 
 import argparse
+import os
+import sys
 
 import numpy as np
+from scipy import signal, stats
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import trn_gen  # noqa: E402
+
+
+# Ideal noncoherent detector
+
+def symbol_template(code, spread):
+    """One preamble symbol on the sample grid, pulse included, and the offset of its first sample."""
+    first = -trn_gen.PULSE_SPAN - 1
+    last = 2 * spread * (len(code) - 1) + trn_gen.PULSE_SPAN + 1
+    grid = np.arange(first, last + 1)
+    template = np.zeros(len(grid))
+    for chip, value in enumerate(code):
+        if value:
+            template += value * trn_gen.raised_cosine(grid - 2 * spread * chip)
+    return template / np.sqrt(np.sum(template ** 2)), first
+
+
+def window_threshold(symbols, positions, false_rate):
+    """Threshold on the normalised sum of one position for a false-alarm rate per window.
+
+    On noise alone the sum of ``symbols`` squared magnitudes, each normalised to the noise
+    variance, is Gamma(symbols, 1). Positions are taken as independent, which slightly
+    overstates the false-alarm rate of neighbouring positions and so lowers the bound.
+    """
+    per_position = -np.expm1(np.log1p(-false_rate) / positions)
+    return float(stats.gamma.isf(per_position, symbols))
+
+
+class IdealBound:
+    """Ideal noncoherent detector run on the frames and noise windows of a measurement.
+
+    It knows the pulse, the code and the noise variance. It sums the squared correlation of
+    every preamble symbol at every position of the symbol, so a window is ``P`` positions.
+    A frame counts as detected when a position within one sample of its true delay crosses.
+    """
+
+    def __init__(self):
+        self.config = None
+        self.frame_signal = []
+        self.frame_noise = []
+        self.window_peaks = []
+
+    def _configure(self, truth):
+        config = (tuple(truth["code"]), truth["S"], truth["preamble"], truth["P"])
+        if self.config is None:
+            self.config = config
+            self.template, self.first = symbol_template(truth["code"], truth["S"])
+        elif config != self.config:
+            raise ValueError("the ideal bound needs one frame configuration per measurement")
+
+    def _correlate(self, samples, position, noise_rms):
+        _, _, symbols, period = self.config
+        pad = len(self.template)
+        padded = np.concatenate([np.zeros(pad, dtype=np.complex128), samples,
+                                 np.zeros(pad, dtype=np.complex128)])
+        values = np.empty(symbols, dtype=np.complex128)
+        for number in range(symbols):
+            start = pad + position + number * period + self.first
+            values[number] = np.dot(padded[start:start + len(self.template)], self.template)
+        return values / noise_rms
+
+    def add_frame(self, samples, clean, truth):
+        """Correlations at the three positions around the true delay, signal and noise apart."""
+        if truth.get("ppm", 0.0) != 0.0 or len(truth["paths"]) != 1:
+            raise ValueError("the ideal bound supports one path and no carrier offset")
+        self._configure(truth)
+        centre = int(round(truth["delay"]))
+        clean = np.concatenate([clean, np.zeros(len(samples) - len(clean))])
+        noise = samples - clean
+        self.frame_signal.append([self._correlate(clean, d, truth["noise_rms"]) for d in (centre - 1, centre,
+                                                                                          centre + 1)])
+        self.frame_noise.append([self._correlate(noise, d, truth["noise_rms"]) for d in (centre - 1, centre,
+                                                                                         centre + 1)])
+
+    def add_window(self, samples, truth):
+        """Largest normalised sum over the ``P`` positions of a noise-only window."""
+        if self.config is None:
+            raise ValueError("the ideal bound needs a frame before the noise windows")
+        _, _, symbols, period = self.config
+        needed = symbols * period + len(self.template)
+        if len(samples) < needed:
+            raise ValueError("noise window of %d samples is shorter than %d" % (len(samples), needed))
+        correlation = signal.fftconvolve(samples[:needed], self.template[::-1], mode="valid")
+        power = np.abs(correlation[:symbols * period] / truth["noise_rms"]) ** 2
+        self.window_peaks.append(float(np.max(power.reshape(symbols, period).sum(axis=0))))
+
+    def threshold(self, false_rate):
+        _, _, symbols, period = self.config
+        return window_threshold(symbols, period, false_rate)
+
+    def detected(self, false_rate, loss_db=0.0):
+        """Frames detected at a false-alarm rate per window, with the signal lowered by loss_db."""
+        gain = 10 ** (-loss_db / 20)
+        sums = np.sum(np.abs(gain * np.array(self.frame_signal) + np.array(self.frame_noise)) ** 2, axis=2)
+        return int(np.sum(np.max(sums, axis=1) > self.threshold(false_rate)))
+
+    def false_alarms(self, false_rate):
+        return int(np.sum(np.array(self.window_peaks) > self.threshold(false_rate)))
+
+    def loss(self, false_rate, detected):
+        """Smallest signal loss in dB at which the ideal detector detects no more than ``detected`` frames.
+
+        Returns the loss and whether it is only a lower limit (when ``detected`` is zero).
+        """
+        if self.detected(false_rate) <= detected:
+            return 0.0, False
+        for step in range(1, 3001):
+            loss_db = 0.01 * step
+            if self.detected(false_rate, loss_db) <= detected:
+                return loss_db, detected == 0
+        raise ValueError("no loss up to 30 dB matches %d detections" % detected)
+
+
+def analytic_detection(snr_db, symbols, positions, false_rate):
+    """Detection probability of the ideal detector at a per-symbol SNR, exact pulse timing."""
+    threshold = window_threshold(symbols, positions, false_rate)
+    snr = 10 ** (snr_db / 10)
+    return float(stats.ncx2.sf(2 * threshold, 2 * symbols, 2 * symbols * snr))
+
+
+# Leaky-sum rule by Monte Carlo
 
 def acquire(rng, snr, threshold, positions, passes, leak, window, confirm):
     """One search over noise, with the signal energy at one position when snr is above zero."""
@@ -41,20 +167,33 @@ def acquire(rng, snr, threshold, positions, passes, leak, window, confirm):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Search detector rates by Monte Carlo")
+    parser = argparse.ArgumentParser(description="Search detector rates")
+    parser.add_argument("--leaky", action="store_true", help="run the leaky-sum rule by Monte Carlo")
     parser.add_argument("--trials", type=int, default=200)
     parser.add_argument("--threshold", type=float, default=2.0)
     parser.add_argument("--positions", type=int, default=1016)
     parser.add_argument("--passes", type=int, default=31)
+    parser.add_argument("--symbols", type=int, default=32)
+    parser.add_argument("--false-rate", type=float, default=0.01)
     args = parser.parse_args()
-    rng = np.random.default_rng(1)
-    for label, snr_db in (("noise only", None), ("-3 dB", -3.0), ("0 dB", 0.0), ("6 dB", 6.0)):
-        snr = 0.0 if snr_db is None else 10 ** (snr_db / 10)
-        hits = sum(acquire(rng, snr, args.threshold, args.positions, args.passes, 3, 4, 3)
-                   for _ in range(args.trials))
-        print("%-10s per-symbol SNR: %5.1f%% of %d searches acquire" % (label, 100.0 * hits / args.trials,
-                                                                        args.trials), flush=True)
+    if args.leaky:
+        rng = np.random.default_rng(1)
+        for label, snr_db in (("noise only", None), ("-3 dB", -3.0), ("0 dB", 0.0), ("6 dB", 6.0)):
+            snr = 0.0 if snr_db is None else 10 ** (snr_db / 10)
+            hits = sum(acquire(rng, snr, args.threshold, args.positions, args.passes, 3, 4, 3)
+                       for _ in range(args.trials))
+            print("%-10s per-symbol SNR: %5.1f%% of %d searches acquire" % (label, 100.0 * hits / args.trials,
+                                                                            args.trials), flush=True)
+        return 0
+    threshold = window_threshold(args.symbols, args.positions, args.false_rate)
+    print("ideal detector: %d symbols, %d positions, %.2f%% false alarms per window, threshold %.2f"
+          % (args.symbols, args.positions, 100 * args.false_rate, threshold), flush=True)
+    for snr_db in (-3.0, -2.0, -1.0, 0.0, 1.0, 2.0, 3.0):
+        print("per-symbol SNR %+5.1f dB: detection %5.1f%%"
+              % (snr_db, 100 * analytic_detection(snr_db, args.symbols, args.positions, args.false_rate)),
+              flush=True)
+    return 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

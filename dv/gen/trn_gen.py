@@ -220,8 +220,11 @@ def render(chips, polarity, delays, gains, start, ppm, length, phase0):
 
 # Segment of one attempt
 
-def build_segment(seg, seed):
-    """Analog samples of one attempt window and the truth that goes with them."""
+def build_segment(seg, seed, parts=None):
+    """Analog samples of one attempt window and the truth that goes with them.
+
+    When parts is a dict, it receives the noise-free signal under "signal".
+    """
     rng = np.random.default_rng(seed)
     delay = float(seg.get("delay", 0.0))
     noise_rms = float(seg.get("noise_rms", 0.0))
@@ -232,6 +235,8 @@ def build_segment(seg, seed):
         length = int(seg["length"])
         samples = np.zeros(length, dtype=np.complex128)
         truth["frame"] = False
+        if parts is not None:
+            parts["signal"] = samples.copy()
     else:
         chips, polarity, layout = frame_pulses(frame, rng)
         ppm = float(frame.get("ppm", 0.0))
@@ -262,6 +267,8 @@ def build_segment(seg, seed):
         elif "pnr_db" in seg:
             amplitude = noise_rms * np.sqrt(10 ** (seg["pnr_db"] / 10) / (symbols * nonzero)) / response_peak
         samples = amplitude * clean
+        if parts is not None:
+            parts["signal"] = samples.copy()
 
         marker = delay + SAMPLES_PER_CHIP * layout["marker_chip"] / (1.0 + ppm * 1e-6)
         truth.update({

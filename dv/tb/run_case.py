@@ -73,9 +73,15 @@ def generate(case, workdir):
     chunks = []
     offset = 0
     import numpy as np
+    bound = None
+    if "detect" in case.get("checks", {}):
+        import trn_detect_calc
+        bound = trn_detect_calc.IdealBound()
+        case["_bound"] = bound
     for index, segment in enumerate(segments):
         seed = segment.get("group_seed", index + 1)
-        samples, truth = trn_gen.build_segment(segment, seed)
+        parts = {}
+        samples, truth = trn_gen.build_segment(segment, seed, parts)
         truth["offset"] = offset
         truth["segment"] = index
         truth["expect"] = segment.get("expect")
@@ -83,6 +89,10 @@ def generate(case, workdir):
         if truth["frame"]:
             regs = trn_gen.frame_registers(segment["frame"], truth)
             truth["regs"] = {str(k): v for k, v in regs.items()}
+        if bound is not None and truth["frame"]:
+            bound.add_frame(samples, parts["signal"], truth)
+        elif bound is not None:
+            bound.add_window(samples, truth)
         chunks.append(trn_gen.to_stim(samples))
         offset += truth["length"]
         truths.append(truth)
@@ -314,25 +324,66 @@ def judge(case, truths, reports, log):
             failures.append("access after reset not completed")
 
     if "detect" in checks:
-        figures += measure_detection(truths, reports, checks["detect"], failures)
+        figures += measure_detection(case, truths, reports, log, checks["detect"], failures)
     if "timing" in checks:
         figures += measure_timing(case, truths, reports, errors_cm, checks["timing"], failures)
     return failures, figures
 
 
-def measure_detection(truths, reports, target, failures):
-    frames = [r for r, t in zip(reports, truths) if t["frame"]]
-    windows = [r for r, t in zip(reports, truths) if not t["frame"]]
-    detected = sum(1 for r in frames if r["code"] != CODE_NAMES["ACQ_TIMEOUT"])
-    false = sum(1 for r in windows if r["code"] != CODE_NAMES["ACQ_TIMEOUT"])
-    rate = 100.0 * detected / max(len(frames), 1)
-    false_rate = 100.0 * false / max(len(windows), 1)
+def detection_counts(truths, codes):
+    """Detected frames, frames, false acquisitions and windows from outcome codes by attempt."""
+    timeout = CODE_NAMES["ACQ_TIMEOUT"]
+    frames = [c for c, t in zip(codes, truths) if t["frame"]]
+    windows = [c for c, t in zip(codes, truths) if not t["frame"]]
+    return (sum(1 for c in frames if c != timeout), len(frames), sum(1 for c in windows if c != timeout),
+            len(windows))
+
+
+def rate_text(label, detected, frames, false, windows):
+    return "%s: detection %d of %d frames (%.1f%%), false acquisition %d of %d noise windows (%.1f%%)" % (
+        label, detected, frames, 100.0 * detected / max(frames, 1), false, windows, 100.0 * false / max(windows, 1))
+
+
+def measure_detection(case, truths, reports, log, target, failures):
+    """RTL and model rates, and the ideal noncoherent detector on the same frames and windows."""
+    figures = []
+    rtl = detection_counts(truths, [r["code"] for r in reports])
+    detected, frames, false, windows = rtl
+    figures.append(rate_text("RTL", *rtl))
+    rate = 100.0 * detected / max(frames, 1)
+    false_rate = 100.0 * false / max(windows, 1)
     if rate < target.get("min_detect", 99.0):
         failures.append("detection %.1f%% below %.1f%%" % (rate, target.get("min_detect", 99.0)))
     if false_rate > target.get("max_false", 1.0):
         failures.append("false acquisition %.1f%% above %.1f%%" % (false_rate, target.get("max_false", 1.0)))
-    return ["detection %d of %d frames (%.1f%%)" % (detected, len(frames), rate),
-            "false acquisition %d of %d noise windows (%.1f%%)" % (false, len(windows), false_rate)]
+
+    # Model outcomes on the same pins
+    model_codes = {int(a): int(c) for a, c in re.findall(r"^MODEL_CODE (\d+) (\d+)", log, re.M)}
+    if len(model_codes) != len(truths) or sorted(model_codes) != list(range(len(truths))):
+        failures.append("model outcome for %d of %d attempts" % (len(model_codes), len(truths)))
+    else:
+        codes = [model_codes[n] for n in range(len(truths))]
+        equal = sum(1 for r, c in zip(reports, codes) if r["code"] == c)
+        figures.append(rate_text("model", *detection_counts(truths, codes))
+                       + ", outcome equal to the RTL on %d of %d attempts" % (equal, len(truths)))
+
+    # Ideal detector at the target and at the measured false-acquisition rate
+    bound = case.get("_bound")
+    if bound is None or not bound.frame_signal or not bound.window_peaks:
+        failures.append("no ideal bound computed")
+        return figures
+    target_false = target.get("max_false", 1.0) / 100.0
+    ideal = bound.detected(target_false)
+    figures.append("ideal noncoherent detector at %.1f%% false acquisition per window: detection %d of %d frames "
+                   "(%.1f%%), false acquisition %d of %d noise windows"
+                   % (100 * target_false, ideal, len(bound.frame_signal), 100.0 * ideal / len(bound.frame_signal),
+                      bound.false_alarms(target_false), len(bound.window_peaks)))
+    compare_false = max(target_false, false / max(windows, 1))
+    loss, lower = bound.loss(compare_false, detected)
+    figures.append("ideal detector at %.1f%% false acquisition: detection %d of %d frames, RTL implementation loss "
+                   "%s%.2f dB" % (100 * compare_false, bound.detected(compare_false), len(bound.frame_signal),
+                                  "at least " if lower else "", loss))
+    return figures
 
 
 def measure_timing(case, truths, reports, errors_cm, target, failures):

@@ -611,6 +611,7 @@ module trn_tb_top;
     last_decision_cycle = next - 1;
     $display("MODEL %0d decided %0d cycles after the first sample, report %0d cycles after it", reports - 1,
              next - start, packet.first_cycle - start);
+    $display("MODEL_CODE %0d %0d", reports - 1, trn_model_report_word(0) & 32'hF);
 
     // Compare the report bit for bit, attempt number aside
     mismatches = 0;
