@@ -208,7 +208,7 @@ Planned for the sequence unit and the payload. These cases need units that are n
 Accumulated SNR and the detector
 --------------------------------
 
-The accumulated SNR of a frame is the matched-filter SNR of its strongest path for one symbol times the number of preamble symbols. For a path of complex gain ``g``, a code with ``Nnz`` non-zero chips, the pulse energy ``Ep`` on the sample grid (the sum of the squared pulse samples, about 1.9 for this pulse) and complex noise of variance ``sigma^2`` per sample, it is
+The accumulated SNR of a frame is the matched-filter SNR of its strongest path for one symbol times the number of preamble symbols. For a path of complex gain ``g``, a code with ``Nnz`` non-zero chips, the pulse energy ``Ep`` on the sample grid (the sum of the squared pulse samples, 1.75 for this pulse at any sample phase) and complex noise of variance ``sigma^2`` per sample, it is
 
 ``SNR_acc = Npre * |g|^2 * Nnz * Ep / sigma^2``
 
@@ -216,7 +216,25 @@ The generator takes ``noise_rms`` and ``acc_snr_db`` and sets the amplitude from
 
 The CIR peak-to-noise ratio of the timing measurement is the squared magnitude of the noise-free CIR peak over the noise variance of one CIR tap, both as the ternary matched filter gives them after the ``Npre`` preamble symbols: ``PNR = Npre * Nnz * max|h|^2 / sigma^2``, where ``h`` is the channel response on the sample grid. At 20 dB over 32 symbols of L = 127, a symbol gives 5 dB at the peak tap.
 
-The matched filter of the block correlates with the code only, not with the pulse, so its output at the peak carries ``|g|^2 * Nnz * h0^2 / sigma^2`` per symbol, where ``h0`` is the pulse sample nearest the peak. That is 2.8 dB below the ideal figure when a sample falls on the pulse centre and up to 5 dB below it halfway between. A 0 dB symbol therefore gives about -3 dB at the search magnitude.
+The matched filter of the block correlates with the code only, not with the pulse, so its output at the peak carries ``|g|^2 * Nnz * h0^2 / sigma^2`` per symbol, where ``h0`` is the pulse sample nearest the peak. That is 2.4 dB below the ideal figure when a sample falls on the pulse centre and 3.5 dB below it halfway between, 2.8 dB on average over the sample phase. A 0 dB symbol therefore gives about -3 dB at the search magnitude. A short filter over adjacent code filter outputs recovers most of the loss, because the noise of adjacent outputs is independent. ``dv/gen/trn_detect_calc.py`` computes the loss of such a filter against the whole pulse, taking for every sample phase the best of the integer alignments:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Filter over adjacent outputs
+     - Sample on the pulse centre
+     - Halfway between (worst)
+     - Mean over the sample phase
+   * - Code only (``1``)
+     - 2.43 dB
+     - 3.47 dB
+     - 2.77 dB
+   * - ``1, 2, 1``
+     - 0.11 dB
+     - 0.89 dB
+     - 0.37 dB
+
+The mean of the loss in dB and the loss of the mean SNR differ by at most 0.01 dB.
 
 The search keeps ``E' = E - E/2^k + |y|^2`` per position, with ``k = 3`` at reset, and compares the sum of ``A = 4`` adjacent positions with ``THR = 2`` times ``A`` times the previous pass's mean, scaled by the growth of the sums. Noise alone makes ``|y|^2`` exponential with mean ``mu``, and in steady state ``E`` has mean ``2^k mu`` and variance ``mu^2 / (1 - (1 - 2^-k)^2)``, so the four-position window has a spread of about 13% of its mean. A crossing of twice the mean is then more than seven standard deviations away, and steady-state noise alone almost never crosses. The first few passes are different: with only one or two passes summed, the sums are close to exponential, and a crossing of twice the mean somewhere among about a thousand positions is likely. Three crossings at the same position, one per pass, are needed for a detection.
 

@@ -123,6 +123,26 @@ class IdealBound:
         raise ValueError("no loss up to 30 dB matches %d detections" % detected)
 
 
+def pulse_filter_loss(taps, phases=1000):
+    """Loss in dB against a filter matched to the whole pulse, by sample phase of the pulse centre.
+
+    The taps run over adjacent outputs of the code filter, whose noise is white from one sample
+    to the next. Each phase takes the best alignment of the taps. Returns the mean loss in dB,
+    the loss of the mean SNR, the worst loss and the loss with a sample on the centre.
+    """
+    taps = np.asarray(taps, dtype=np.float64)
+    grid = np.arange(-trn_gen.PULSE_SPAN - 4, trn_gen.PULSE_SPAN + 5)
+    losses = []
+    for phase in np.arange(phases) / phases:
+        pulse = trn_gen.raised_cosine(grid - phase)
+        energy = np.sum(pulse ** 2)
+        gains = np.correlate(pulse, taps, mode="valid") ** 2 / np.sum(taps ** 2)
+        losses.append(10 * np.log10(energy / np.max(gains)))
+    losses = np.array(losses)
+    return (float(np.mean(losses)), float(-10 * np.log10(np.mean(10 ** (-losses / 10)))), float(np.max(losses)),
+            float(losses[0]))
+
+
 def analytic_detection(snr_db, symbols, positions, false_rate):
     """Detection probability of the ideal detector at a per-symbol SNR, exact pulse timing."""
     threshold = window_threshold(symbols, positions, false_rate)
@@ -185,6 +205,11 @@ def main():
             print("%-10s per-symbol SNR: %5.1f%% of %d searches acquire" % (label, 100.0 * hits / args.trials,
                                                                             args.trials), flush=True)
         return 0
+    print("pulse energy on the sample grid %.3f" % trn_gen.pulse_energy(0.0), flush=True)
+    for label, taps in (("code only", [1]), ("pulse filter 1, 2, 1", [1, 2, 1])):
+        mean, of_mean, worst, centred = pulse_filter_loss(taps)
+        print("%-20s loss against the whole pulse: mean %.2f dB (%.2f dB of the mean SNR), worst %.2f dB, "
+              "centred %.2f dB" % (label, mean, of_mean, worst, centred), flush=True)
     threshold = window_threshold(args.symbols, args.positions, args.false_rate)
     print("ideal detector: %d symbols, %d positions, %.2f%% false alarms per window, threshold %.2f"
           % (args.symbols, args.positions, 100 * args.false_rate, threshold), flush=True)
