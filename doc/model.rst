@@ -62,7 +62,7 @@ The shared library gives the same calls on an explicit context: ``trn_new``, ``t
     lib.trn_report_word.argtypes = [ctypes.c_void_p, ctypes.c_int]
     lib.trn_report_word.restype = ctypes.c_uint32
 
-``trn_trace(ctx, item)`` returns internal results of the last attempt (detection and peak index, carrier word, NCO load index, coherent origin, SFD index, passes, commits and others, listed in ``trn_model.h``). Setting the environment variable ``TRN_MODEL_DEBUG`` makes the model print one line per coherent pass on standard error.
+``trn_trace(ctx, item)`` returns internal results of the last attempt (detection and peak index, carrier word, NCO load index, coherent origin, SFD index, passes, commits and others, listed in ``trn_model.h``). Setting the environment variable ``TRN_MODEL_DEBUG`` makes the model print one line per search pass (largest sum, its position and index, and the threshold) and one per coherent pass on standard error.
 
 Unit functions
 --------------
@@ -84,10 +84,14 @@ The matched filter and the CIR RAM pipeline testbenches can use these functions 
      - One coherent tap update with pending scale
    * - ``trn_model_secded_encode(data)``, ``trn_model_secded_decode(word, &data)``
      - The CIR RAM code. Decode returns 0 for a clean word, 1 for a corrected one, 2 for an uncorrectable one
-   * - ``trn_model_derotate``, ``trn_model_vector_angle``, ``trn_model_acq_angle``, ``trn_model_rho``
-     - Rotation CORDIC, the two vectoring CORDICs and the search growth table
+   * - ``trn_model_derotate``, ``trn_model_vector_angle``, ``trn_model_acq_angle``
+     - Rotation CORDIC and the two vectoring CORDICs
+   * - ``trn_model_thr_factor(k, n)``
+     - Threshold factor ``H(k, n)`` of the search detector, with ``k`` of 0 read as 1 and passes from 63 on read as 63
 
 The ``trn_unit_pac_*`` calls run the accumulator alone on a context. ``trn_unit_pac_arm`` latches the register image and starts search, ``trn_unit_pac_output`` feeds one matched filter output with its index relative to ``seq_arm_index`` and its time base, and ``trn_unit_pac_coh_start``, ``trn_unit_pac_tag`` and ``trn_unit_pac_slip`` deliver the events of the other units. ``trn_unit_pac_query`` returns the last search sum, the SFD index and time, the done and error results, peak tap, symbols, slips, the last tracking vector and the freeze index, and ``trn_unit_pac_tap`` returns a committed tap.
+
+The ``trn_unit_acq_*`` calls run the search detector alone on returned sums. After ``trn_arm``, ``trn_unit_acq_sum(ctx, index, position, sum)`` takes one returned sum with its matched filter index and position and returns 1 once the attempt has detected. ``trn_unit_acq_query`` returns the completed passes, the floor ``M`` and the threshold ``T`` of the last completed pass, the confirmation count, the detection flag and the peak index.
 
 Self-test
 ---------
@@ -111,8 +115,12 @@ Self-test
      - Faint noise (0.5 ADC steps rms), whose magnitudes are almost all zero, ends in the acquisition timeout because the pass mean is floored at 4
    * - ``drift_*``, ``multipath_*``, ``agc_*``
      - Plus and minus 40 ppm with sample drift, also with noise (slips reported, timestamp within a sample), noisy multipath, and AGC steps. ``agc_steps_sfd_high_snr`` is the SFD pattern 0, +1, 0, -1, +1, 0, 0, -1 at high SNR, where the AGC must freeze at the first erased pass
-   * - ``two_contexts``, ``rho_table``, ``secded_code``
-     - Independent contexts, and the growth table and SEC-DED masks against the published values
+   * - ``two_contexts``, ``thr_table``, ``secded_code``
+     - Independent contexts, and entries of the threshold table and the SEC-DED masks against the published values
+   * - ``acq_threshold_passes``, ``acq_floor_clip``, ``acq_floor_minimum``
+     - The search detector on returned sums of ``P = 128``, with thresholds, floors and peak indices worked by hand from the detection rules: a sum equal to the threshold does not cross and one above it does, a large sum is clipped out of the floor, the floor minimum of 4, and a leak shift of 0 read as 1
+   * - ``acq_confirm_wrap``, ``acq_confirm_restart``, ``acq_first_largest``
+     - Confirmation across the pass boundary (positions ``P-1`` and 0 are near), a crossing that is not near restarts the count, and the first of two equal largest sums is the crossing element
    * - ``pac_unit_exact_sums``, ``pac_unit_peak_hold``
      - The accumulator alone: exact sums through a gain step with the peak tap moving from ``P/4`` to the impulse once four symbols are committed, and an impulse outside the metric taps of ``P/4``, which leaves one committed symbol and freezes the AGC at pass 1
    * - ``speed_200_frames``

@@ -13,7 +13,7 @@ static const struct {
     {0x000, 0x544E5201}, {0x014, 0x0008007F}, {0x040, 0x000000A1},
     {0x044, 0x00000040}, {0x048, 0x001001A0}, {0x04C, 0x0010180C},
     {0x050, 0x00100190}, {0x058, 0x00010E21}, {0x05C, 0x00002000},
-    {0x060, 0x00082338}, {0x064, 0x00000200}, {0x06C, 0x00004081},
+    {0x060, 0x0008005A}, {0x064, 0x00000100}, {0x06C, 0x00004081},
     {0x070, 0x0000202C}, {0x074, 0x0080A080}, {0x078, 0x00404040},
     {0x07C, 0x00060100}, {0x0E0, 0x00000010}};
 
@@ -107,7 +107,6 @@ static void trn_latch(trn_ctx *ctx) {
 
   c->acq_mag_shift = (int)trn_field(r[TRN_REG_ACQ_CFG >> 2], 0, 4);
   c->acq_leak_shift = (int)trn_field(r[TRN_REG_ACQ_CFG >> 2], 4, 3);
-  c->acq_win = (int)trn_field(r[TRN_REG_ACQ_CFG >> 2], 8, 3);
   c->acq_confirm = (int)trn_field(r[TRN_REG_ACQ_CFG >> 2], 12, 3);
   c->acq_cfo_symbols = (int)trn_field(r[TRN_REG_ACQ_CFG >> 2], 16, 4);
   c->acq_thr = (int)trn_field(r[TRN_REG_ACQ_THRESH >> 2], 0, 12);

@@ -62,7 +62,7 @@ void trn_model_coherent_update(int32_t committed_i, int32_t committed_q,
                                int *saturated);
 uint64_t trn_model_secded_encode(uint64_t data);
 int trn_model_secded_decode(uint64_t word, uint64_t *data);
-int trn_model_rho(int k, int n);
+int trn_model_thr_factor(int k, int n);
 void trn_model_derotate(int gi, int gq, uint32_t phase, int *out_i,
                         int *out_q);
 int trn_model_vector_angle(int32_t re, int32_t im);
@@ -77,6 +77,10 @@ void trn_unit_pac_tag(trn_ctx *ctx, int64_t index, int ratio);
 void trn_unit_pac_slip(trn_ctx *ctx, int64_t index, int late);
 int64_t trn_unit_pac_query(trn_ctx *ctx, int item);
 int trn_unit_pac_tap(trn_ctx *ctx, int tap, int quadrature);
+
+/* Search detector alone on returned sums, after trn_arm */
+int trn_unit_acq_sum(trn_ctx *ctx, int64_t index, int position, uint32_t sum);
+int64_t trn_unit_acq_query(trn_ctx *ctx, int item);
 
 enum trn_unit_item {
   TRN_UNIT_SEARCH_SUM = 0,
@@ -98,7 +102,13 @@ enum trn_unit_item {
   TRN_UNIT_FREEZE_INDEX = 16,
   TRN_UNIT_PASSES = 17,
   TRN_UNIT_REJECTS = 18,
-  TRN_UNIT_SCALE = 19
+  TRN_UNIT_SCALE = 19,
+  TRN_UNIT_ACQ_PASSES = 20,
+  TRN_UNIT_ACQ_FLOOR = 21,
+  TRN_UNIT_ACQ_THRESHOLD = 22,
+  TRN_UNIT_ACQ_CONFIRM = 23,
+  TRN_UNIT_ACQ_DETECTED = 24,
+  TRN_UNIT_ACQ_PEAK_INDEX = 25
 };
 
 /* DPI functions, one default context */

@@ -17,7 +17,11 @@
 #define TRN_AGC_LAT 6
 #define TRN_EVENT_LEAD 384
 #define TRN_NCO_LEAD 768
-#define TRN_ACQ_MEAN_FLOOR 4
+#define TRN_ACQ_FLOOR_MIN 4
+#define TRN_ACQ_CLIP 16
+#define TRN_ACQ_PULSE_DELAY 4
+#define TRN_ACQ_OUT_RING 8
+#define TRN_ACQ_THR_PASSES 63
 #define TRN_PAC_PEAK_SYMBOLS 4
 #define TRN_TIME_RING 16384
 #define TRN_X_RING 2048
@@ -112,7 +116,6 @@ typedef struct {
 
   int acq_mag_shift;
   int acq_leak_shift;
-  int acq_win;
   int acq_confirm;
   int acq_cfo_symbols;
   int acq_thr;
@@ -178,20 +181,20 @@ typedef struct {
   int tap_delay[TRN_L_MAX];
   int tap_sign[TRN_L_MAX];
   int tap_quarter[TRN_L_MAX];
-  int window;
   int leak;
   int symbols;
-  int rho[33];
 
-  uint64_t window_ring[8];
+  int32_t out_i[TRN_ACQ_OUT_RING];
+  int32_t out_q[TRN_ACQ_OUT_RING];
+  int64_t out_index[TRN_ACQ_OUT_RING];
+
   int pass_open;
-  int pass_max_valid;
-  uint64_t pass_max;
+  uint32_t pass_max;
   int pass_max_position;
-  int pass_max_offset;
   int64_t pass_max_index;
   uint64_t pass_sum;
-  uint64_t prev_sum;
+  uint64_t floor_prev;
+  uint64_t floor_prev2;
   uint64_t threshold;
   int search_pass;
   int confirm;

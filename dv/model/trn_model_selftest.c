@@ -639,20 +639,151 @@ static void test_contexts(void) {
   trn_free(b);
 }
 
-/* Check the growth table against its published entries */
-static void test_rho(void) {
-  static const int k_values[3] = {1, 3, 7};
-  static const int n_values[6] = {2, 3, 4, 5, 6, 32};
-  static const int expect[3][6] = {{1536, 1195, 1097, 1058, 1041, 1024},
-                                   {1920, 1442, 1284, 1205, 1159, 1026},
-                                   {2040, 1530, 1360, 1275, 1224, 1053}};
+/* Check the threshold table against entries of the specification */
+static void test_thr_table(void) {
+  static const int k_values[4] = {1, 3, 5, 7};
+  static const int n_values[6] = {2, 3, 11, 12, 32, 63};
+  static const int expect[4][6] = {{19603, 13265, 10092, 8081, 8077, 8077},
+                                   {20940, 11941, 4638, 3817, 3193, 3157},
+                                   {21733, 12210, 4147, 3439, 2299, 1973},
+                                   {21980, 12337, 4148, 3442, 2233, 1819}};
   int ok = 1;
   int i;
   int j;
-  for (i = 0; i < 3; i++)
+  for (i = 0; i < 4; i++)
     for (j = 0; j < 6; j++)
-      if (trn_model_rho(k_values[i], n_values[j]) != expect[i][j]) ok = 0;
-  check(ok, "rho_table", "");
+      if (trn_model_thr_factor(k_values[i], n_values[j]) != expect[i][j])
+        ok = 0;
+  if (trn_model_thr_factor(5, 64) != 1973 ||
+      trn_model_thr_factor(5, 2000) != 1973 ||
+      trn_model_thr_factor(0, 2) != 19603)
+    ok = 0;
+  check(ok, "thr_table", "");
+}
+
+/* Feed one search pass of P = 128 with every sum equal to base, apart from
+   up to two given positions */
+static int feed_pass(trn_ctx *ctx, int pass, uint32_t base, int pos_a,
+                     uint32_t sum_a, int pos_b, uint32_t sum_b) {
+  int position;
+  int detected = 0;
+  for (position = 0; position < 128; position++) {
+    uint32_t sum = base;
+    if (position == pos_a) sum = sum_a;
+    if (position == pos_b) sum = sum_b;
+    detected = trn_unit_acq_sum(ctx, 128 + 128 * (int64_t)(pass - 1) + position,
+                                position, sum);
+  }
+  return detected;
+}
+
+static trn_ctx *detector_context(uint32_t acq_cfg, uint32_t thr) {
+  trn_ctx *ctx = trn_new();
+  trn_set_reg(ctx, 0x014, 16);
+  trn_set_reg(ctx, 0x06C, 131072);
+  trn_set_reg(ctx, 0x060, acq_cfg);
+  trn_set_reg(ctx, 0x064, thr);
+  trn_arm(ctx, 0);
+  return ctx;
+}
+
+/* Thresholds, clip, floor and confirmation worked by hand from the rules */
+static void test_detector_rules(void) {
+  char detail[256];
+  trn_ctx *ctx;
+  int64_t t2;
+  int64_t t3;
+  int64_t floor3;
+  int64_t peak;
+  int d2;
+  int d3;
+  int d4;
+
+  /* M[1] = 100 gives T[2] = 100 * 256 * 21733 >> 18 = 2122, not crossed by
+     2122. M[2] = 14822 * 2^17 >> 24 = 115 gives T[3] = 1371, crossed by 1372
+     at position 90, so n_pk = 128 + 2 * 128 + 90 - 4 */
+  ctx = detector_context(0x0008005A, 256);
+  feed_pass(ctx, 1, 100, -1, 0, -1, 0);
+  d2 = feed_pass(ctx, 2, 100, 37, 2122, -1, 0);
+  t2 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD);
+  d3 = feed_pass(ctx, 3, 100, 90, 1372, -1, 0);
+  t3 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD);
+  peak = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX);
+  snprintf(detail, sizeof(detail), "T2=%lld d2=%d T3=%lld d3=%d peak=%lld",
+           (long long)t2, d2, (long long)t3, d3, (long long)peak);
+  check(t2 == 2122 && !d2 && t3 == 1371 && d3 && peak == 470 &&
+            trn_trace(ctx, TRN_TRACE_SEARCH_PASSES) == 3,
+        "acq_threshold_passes", detail);
+  trn_free(ctx);
+
+  /* THR = 4095: pass 3 clips 10000 to 16 * M[1] = 1600, so
+     M[3] = 14300 * 2^17 >> 24 = 111, below T[3] = 19073 */
+  ctx = detector_context(0x0008005A, 4095);
+  feed_pass(ctx, 1, 100, -1, 0, -1, 0);
+  d2 = feed_pass(ctx, 2, 100, -1, 0, -1, 0);
+  t2 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD);
+  d3 = feed_pass(ctx, 3, 100, 10, 10000, -1, 0);
+  t3 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD);
+  floor3 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_FLOOR);
+  snprintf(detail, sizeof(detail), "T2=%lld T3=%lld M3=%lld d=%d%d",
+           (long long)t2, (long long)t3, (long long)floor3, d2, d3);
+  check(t2 == 33949 && t3 == 19073 && floor3 == 111 && !d2 && !d3,
+        "acq_floor_clip", detail);
+  trn_free(ctx);
+
+  /* CONFIRM = 1: crossings at positions 127 and then 0 are near across the
+     pass boundary. M[2] = 15700 * 2^17 >> 24 = 122 gives T[3] = 1454 */
+  ctx = detector_context(0x0008105A, 256);
+  feed_pass(ctx, 1, 100, -1, 0, -1, 0);
+  d2 = feed_pass(ctx, 2, 100, 127, 3000, -1, 0);
+  t3 = 0;
+  d3 = feed_pass(ctx, 3, 100, 0, 3000, -1, 0);
+  t3 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD);
+  peak = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX);
+  snprintf(detail, sizeof(detail), "d2=%d d3=%d T3=%lld peak=%lld", d2, d3,
+           (long long)t3, (long long)peak);
+  check(!d2 && d3 && t3 == 1454 && peak == 380, "acq_confirm_wrap", detail);
+  trn_free(ctx);
+
+  /* CONFIRM = 1: crossings at positions 20 and 60 are not near, the count
+     restarts and the third crossing at 61 detects */
+  ctx = detector_context(0x0008105A, 256);
+  feed_pass(ctx, 1, 100, -1, 0, -1, 0);
+  d2 = feed_pass(ctx, 2, 100, 20, 3000, -1, 0);
+  d3 = feed_pass(ctx, 3, 100, 60, 3000, -1, 0);
+  d4 = feed_pass(ctx, 4, 100, 61, 3000, -1, 0);
+  snprintf(detail, sizeof(detail), "d=%d%d%d confirm=%lld", d2, d3, d4,
+           (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_CONFIRM));
+  check(!d2 && !d3 && d4, "acq_confirm_restart", detail);
+  trn_free(ctx);
+
+  /* Leak shift 0 reads k = 1, and an all-zero pass floors M at 4:
+     T[2] = 4 * 256 * 19603 >> 18 = 76, crossed by 77 */
+  ctx = detector_context(0x0008000A, 256);
+  feed_pass(ctx, 1, 0, -1, 0, -1, 0);
+  d2 = feed_pass(ctx, 2, 0, 5, 77, 6, 76);
+  t2 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD);
+  peak = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX);
+  snprintf(detail, sizeof(detail), "T2=%lld d2=%d peak=%lld", (long long)t2,
+           d2, (long long)peak);
+  check(t2 == 76 && d2 && peak == 128 + 128 + 5 - 4, "acq_floor_minimum",
+        detail);
+  trn_free(ctx);
+}
+
+/* The first of equal largest sums is the crossing element */
+static void test_detector_tie(void) {
+  char detail[128];
+  trn_ctx *ctx = detector_context(0x0008005A, 256);
+  int detected;
+  feed_pass(ctx, 1, 100, -1, 0, -1, 0);
+  detected = feed_pass(ctx, 2, 100, 50, 5000, 51, 5000);
+  snprintf(detail, sizeof(detail), "d=%d peak=%lld", detected,
+           (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX));
+  check(detected && trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX) ==
+                        128 + 128 + 50 - 4,
+        "acq_first_largest", detail);
+  trn_free(ctx);
 }
 
 /* Timing of a batch of frames */
@@ -865,7 +996,9 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 21)) test_agc("agc_steps_sfd_high_snr", 1.5, 0.3);
   printf("model self-test: contexts, tables and speed\n");
   if (selected(argc, argv, 18)) test_contexts();
-  if (selected(argc, argv, 19)) test_rho();
+  if (selected(argc, argv, 19)) test_thr_table();
+  if (selected(argc, argv, 31)) test_detector_rules();
+  if (selected(argc, argv, 32)) test_detector_tie();
   if (selected(argc, argv, 20)) test_speed();
   if (selected(argc, argv, 22)) test_secded();
   if (selected(argc, argv, 23)) test_pac_unit(33);

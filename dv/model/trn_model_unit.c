@@ -85,6 +85,35 @@ int trn_unit_pac_tap(trn_ctx *ctx, int tap, int quadrature) {
   return quadrature ? ctx->pac.cir_q[tap] : ctx->pac.cir_i[tap];
 }
 
+int trn_unit_acq_sum(trn_ctx *ctx, int64_t index, int position,
+                     uint32_t sum) {
+  int unit_mode = ctx->unit_mode;
+  ctx->unit_mode = 0;
+  trn_acq_search_result(ctx, index, position, sum & 0x0FFFFFFFu);
+  ctx->unit_mode = unit_mode;
+  return ctx->acq.detected;
+}
+
+int64_t trn_unit_acq_query(trn_ctx *ctx, int item) {
+  const trn_acq_state *a = &ctx->acq;
+  switch (item) {
+    case TRN_UNIT_ACQ_PASSES:
+      return a->search_pass;
+    case TRN_UNIT_ACQ_FLOOR:
+      return (int64_t)a->floor_prev;
+    case TRN_UNIT_ACQ_THRESHOLD:
+      return (int64_t)a->threshold;
+    case TRN_UNIT_ACQ_CONFIRM:
+      return a->confirm;
+    case TRN_UNIT_ACQ_DETECTED:
+      return a->detected;
+    case TRN_UNIT_ACQ_PEAK_INDEX:
+      return a->peak_index;
+    default:
+      return 0;
+  }
+}
+
 /* SEC-DED code of the CIR RAM */
 static int trn_hamming_position(int j) {
   int position = 3;
