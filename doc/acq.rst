@@ -3,7 +3,7 @@ Acquisition unit
 
 The acquisition unit ``trn_acq`` runs the ternary matched filter over the derotated samples of the front end, finds the preamble in the leaky search sums that the accumulator keeps, and estimates the carrier offset at the detected peak. It then loads the NCO of the front end and tells the accumulator where coherent accumulation starts.
 
-The matched filter is a shift register of derotated samples followed by six carry-save adder trees, one per lane and rail. Each tree is split into four quarter trees, so the four quarter-symbol partial sums of every output come out of the same hardware that forms the output itself. The search magnitudes go to the accumulator, which returns the updated leaky sums. The detector adds a window of adjacent returned sums, compares the largest window of every pass with a threshold derived from the mean of the previous pass, and declares a detection when the same position crosses on enough consecutive passes. The carrier estimate combines quarter products and symbol products over a few symbols after the peak and turns them into angles with one iterative vectoring CORDIC.
+The matched filter is a shift register of derotated samples followed by six carry-save adder trees, one per lane and rail. Each tree is split into four quarter trees, so the four quarter-symbol partial sums of every output come out of the same hardware that forms the output itself. A three-tap pulse filter combines the adjacent outputs of one pulse before the search magnitude is taken. The magnitudes go to the accumulator, which returns the updated leaky sums. The detector compares the largest sum of every pass with a threshold set from the noise floor of the previous pass and from the distribution that noise alone gives the sums at that pass, for a fixed false-alarm probability per position. The carrier estimate combines quarter products and symbol products over a few symbols after the peak and turns them into angles with one iterative vectoring CORDIC.
 
 Every rule below is written per sample index (see :doc:`design`, Sample index). Cycle counts are given only for latencies and margins.
 
@@ -33,9 +33,9 @@ Ports
      - in
      - 24
      - Search frequency word ``NCO_FREQ``
-   * - ``cfg_acq_mag_shift``, ``cfg_acq_leak_shift``, ``cfg_acq_win``, ``cfg_acq_confirm``, ``cfg_acq_cfo_symbols``
+   * - ``cfg_acq_mag_shift``, ``cfg_acq_leak_shift``, ``cfg_acq_confirm``, ``cfg_acq_cfo_symbols``
      - in
-     - 4, 3, 3, 3, 4
+     - 4, 3, 3, 4
      - Fields of ``ACQ_CFG``
    * - ``cfg_acq_thr``, ``cfg_recip_p``
      - in
@@ -113,9 +113,6 @@ The unit reads the configuration ports from the cycle after ``seq_start`` on, an
    * - ``c[j]``
      - ``cfg_code[2j+1:2j]``
      - Code chip ``j`` (``TRN_TERN_PLUS`` is +1, ``TRN_TERN_MINUS`` is -1, every other value is 0)
-   * - ``A``
-     - ``cfg_acq_win + 1``
-     - Window length in positions, 1 to 8
    * - ``k``
      - ``cfg_acq_leak_shift``, with 0 taken as 1
      - Leak shift of the search sums, 1 to 7
@@ -127,7 +124,7 @@ The unit reads the configuration ports from the cycle after ``seq_start`` on, an
      - Detection needs ``CONFIRM + 1`` passes
    * - ``THR``
      - ``cfg_acq_thr``
-     - Threshold factor, unsigned with 8 fraction bits
+     - Threshold scale, unsigned with 8 fraction bits
    * - ``RECIP``
      - ``cfg_recip_p``
      - ``round(2^24 / P)``, as programmed
@@ -171,16 +168,24 @@ The code chips are split into four quarters. With ``b[m] = ceil(m*L/4)`` for ``m
 
 A quarter has at most 32 chips, so ``|Q|`` is at most 4,096 per rail. The filter output is the sum of the four quarters, ``y[n] = Q[0][n] + Q[1][n] + Q[2][n] + Q[3][n]``. The quarter sums are internal and are used only by the carrier estimate.
 
-Magnitude
-~~~~~~~~~
+Pulse filter and magnitude
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The search magnitude of output ``n`` is
+A pulse covers about three samples at two samples per chip, so the search combines three adjacent outputs coherently before it takes the magnitude. Let ``u[m]`` be the output with index ``m`` as it appears on ``acq_mf_i`` and ``acq_mf_q``, that is ``y[m]`` within the attempt from ``O`` on and zero before ``O`` and while the unit is idle. The pulse filter output for the magnitude with index ``n`` is
 
 .. code-block:: text
 
-    mag[n] = min((yI[n]^2 + yQ[n]^2) >> MAG_SHIFT, 2^20 - 1)
+    z[n] = u[n-5] + 2*u[n-4] + u[n-3]
 
-with a floor shift. It goes to the accumulator on ``acq_mag``, in the same cycle and lane as ``y[n]`` on ``acq_mf_i`` and ``acq_mf_q``.
+per rail, exact in 18 bits signed (``|z|`` is at most 65,024). The search magnitude is
+
+.. code-block:: text
+
+    mag[n] = min((zI[n]^2 + zQ[n]^2) >> MAG_SHIFT, 2^20 - 1)
+
+with a floor shift. It goes to the accumulator on ``acq_mag``, in the same cycle and lane as ``y[n]`` on ``acq_mf_i`` and ``acq_mf_q``. The magnitude with index ``n`` is therefore centred on output ``n-4``, and the detector subtracts 4 from the index of a crossing. The filter reads outputs that left the unit one or two cycles earlier, which keeps the magnitude at the latency of the filter output. Because ``u`` is zero before ``O``, the magnitudes ``O`` to ``O+2`` are zero and ``O+3`` and ``O+4`` use only part of the filter.
+
+The taps (1, 2, 1) approximate the sampled raised-cosine pulse of the frame format. Against a filter matched to the whole pulse, the loss is 0.36 dB averaged over the sample phase of the pulse and at most 0.89 dB, where the code-only magnitude ``|y|^2`` loses 2.8 dB on average and 3.5 dB at worst. The verification document derives these figures in its detector calculation.
 
 Structure
 ~~~~~~~~~
@@ -189,7 +194,7 @@ The structure does not change any value above. It is given because it sets the s
 
 The three samples of a cycle are registered and then shifted into a line of 1,008 samples of 8-bit I and Q, which reaches the oldest sample of any tap (delay 1,008 for ``S = 4`` and 992 for ``S = 16``). Tap ``t = L-1-j`` of the filter sits at delay ``2*S*t``, so tap ``t`` holds chip ``c[L-1-t]``. Taps 0 to 31 select delay ``8t`` or ``32t`` with ``S``, and the taps from 32 on exist only for ``S = 4``. At the start of an attempt the code is reversed and shifted into tap order, and each tap is assigned to its quarter. Tap ``t`` is in quarter 3 when ``t <= floor(L/4) - 1``, in quarter 2 when ``t <= floor(L/2) - 1``, in quarter 1 when ``t <= floor(3L/4) - 1``, and otherwise in quarter 0. Over all allowed ``L`` the quarters 0 to 3 use at most taps 12 to 126, 8 to 94, 4 to 62 and 0 to 30, and each quarter tree has exactly those inputs.
 
-Each input is the sample, its complement or zero, as selected by the ternary chip, with the sign bit inverted so that every operand is unsigned. A correction constant per quarter restores the two's complement sum and adds one for every -1 chip. Stage 1 sums blocks of eight taps in carry-save form and resolves each block to 11 bits. Stage 2 adds the blocks and the constant of each quarter to the 16-bit quarter sum. Stage 3 adds the four quarters. Stage 4 squares both rails and stage 5 forms the magnitude.
+Each input is the sample, its complement or zero, as selected by the ternary chip, with the sign bit inverted so that every operand is unsigned. A correction constant per quarter restores the two's complement sum and adds one for every -1 chip. Stage 1 sums blocks of eight taps in carry-save form and resolves each block to 11 bits. Stage 2 adds the blocks and the constant of each quarter to the 16-bit quarter sum. Stage 3 adds the four quarters. In the cycle in which the outputs of one cycle leave stage 3, the pulse filter forms ``z`` for the magnitudes of the following cycle from them and from the two newest outputs of the cycle before, each masked to zero when its output is not yet open. Stage 4 squares both rails of ``z`` and stage 5 forms the magnitude.
 
 Detection
 ---------
@@ -201,78 +206,105 @@ The accumulator returns the updated leaky sum of every search position on ``pac_
 
 A pass ends at an element with position ``P-1``. Pass 1 consists of the elements up to the first such element, and pass ``n`` of the elements after the end of pass ``n-1`` up to the next end.
 
-Window sum
-~~~~~~~~~~
+After ``n`` passes of noise alone, the sum of a position is ``sum over i = 0 .. n-1 of a^i * mag`` with ``a = 1 - 2^-k``, a weighted sum of ``n`` independent exponential magnitudes. Its mean grows with ``n`` and its spread shrinks relative to the mean, so the detector compares each pass with its own threshold, taken from the noise floor of the pass before and from the known distribution of the sums at that pass.
 
-The window sum of element ``e`` is the sum of the last ``A`` returned sums in stream order, across pass boundaries:
+Pass statistics
+~~~~~~~~~~~~~~~
 
-.. code-block:: text
+Per pass ``n`` the unit keeps
 
-    W[e] = E[e] + E[e-1] + ... + E[e-A+1]
+- ``Emax[n]``, the largest ``E[e]`` over the elements of pass ``n``, and ``e*[n]``, the first element of the pass that has it,
+- ``S[n]``, the sum over the elements of pass ``n`` of ``min(E[e], C[n])``, exact in 38 bits,
+- the floor ``M[n] = max((S[n] * RECIP) >> 24, 4)``, 32 bits, with a floor shift.
 
-where elements before the first one of the attempt count as zero. ``W`` is at most 31 bits.
-
-Per pass the unit keeps
-
-- ``Wmax[n]``, the largest ``W[e]`` over the elements of pass ``n``, and ``e*[n]``, the first element of the pass that has it,
-- ``S[n]``, the sum of ``E[e]`` over the elements of pass ``n``, exact in 38 bits.
+The clip level is ``C[n] = 16 * M[n-2]``, 36 bits, for ``n >= 3``. Passes 1 and 2 are not clipped. The clip keeps a strong preamble out of the floor estimate, so the signal does not raise its own threshold. A clip at 16 times the floor of two passes earlier leaves the noise alone practically untouched, because the floor grows by less than a factor of 3 over two passes after arm and a noise-only sum exceeds 5 times its mean with a probability below ``10^-4`` from pass 3 on. The floor is limited to at least 4 because a weak input gives magnitudes that are almost all zero after ``MAG_SHIFT``, and a zero floor would let the first nonzero sum cross.
 
 Threshold
 ~~~~~~~~~
 
-Pass 1 has no threshold. For pass ``n >= 2`` the threshold is computed from the previous pass, in this order, with every division a floor:
+Pass 1 has no threshold. For pass ``n >= 2`` the threshold is computed from the floor of the previous pass:
 
 .. code-block:: text
 
-    M[n-1] = max((S[n-1] * RECIP) >> 24, 4)         32 bits
-    G[n]   = THR * A * rho(k, n)                    27 bits
-    T[n]   = (M[n-1] * G[n]) >> 18                  41 bits
+    G[n] = THR * H(k, min(n, 63))             27 bits
+    T[n] = (M[n-1] * G[n]) >> 18              41 bits
 
-``THR`` has 8 fraction bits and ``rho`` has 10, which the shift by 18 removes. The mean is floored at 4 because a weak input gives magnitudes that are almost all zero after ``MAG_SHIFT``, and a zero mean would let the first nonzero window cross. ``rho(k, n)`` corrects for the growth of the leaky sums after arm. A leaky sum of constant input after ``n`` passes is proportional to ``w(n) = sum over i = 0 .. n-1 of a^i`` with ``a = 1 - 2^-k``, so
+``THR`` has 8 fraction bits and ``H`` has 10, which the shift by 18 removes. ``H(k, n)`` is the level that a noise-only sum of pass ``n`` exceeds with the probability ``q(n)`` at one position, divided by the mean of the same sum at pass ``n-1``, which is what ``M[n-1]`` estimates. The false-alarm probability per position is ``q(n) = 10^-8`` for passes 2 to 11 and ``q(n) = 5 * 10^-7`` from pass 12 on. The early passes get the lower figure because a preamble has added too little to its sum by then to cross any useful threshold, while every early pass still adds its own chance of a false alarm. Passes from 63 on use the entry of pass 63. For ``k = 5`` its level is 7% above the steady-state level at ``q``, and noise alone crosses it with a probability of about ``2 * 10^-8`` per position and pass, so a long search errs towards fewer false alarms. ``THR`` scales every threshold, and its reset value of 1.0 gives the figures of ``q``.
+
+``scripts/gen_acq_tables.py`` computes ``H`` with the Lugannani-Rice saddlepoint approximation of the tail of a weighted sum of exponentials, and rounds ``1024`` times the ratio half up. The table below is the one the unit uses, and a leak shift of 0 reads the column of ``k = 1``:
 
 .. code-block:: text
 
-    rho(k, n) = floor(1024 * (1 - a^n) / (1 - a^(n-1)) + 1/2)      for n = 2 .. 32
-    rho(k, n) = 1024                                                for n > 32
+    n    k = 1   k = 2   k = 3   k = 4   k = 5   k = 6   k = 7
+    2    19603   20301   20940   21430   21733   21896   21980
+    3    13265   12083   11941   12076   12210   12292   12337
+    4    11448   9386    8901    8889    8958    9011    9042
+    5    10720   8080    7369    7264    7295    7331    7355
+    6    10391   7333    6448    6273    6276    6301    6320
+    7    10234   6865    5835    5602    5583    5600    5615
+    8    10158   6555    5400    5118    5080    5090    5102
+    9    10120   6342    5078    4750    4696    4700    4710
+    10   10101   6192    4832    4462    4393    4392    4400
+    11   10092   6084    4638    4231    4147    4141    4148
+    12   8081    4957    3817    3501    3439    3436    3442
+    13   8079    4911    3715    3372    3299    3293    3298
+    14   8078    4878    3631    3262    3180    3170    3174
+    15   8078    4853    3562    3168    3076    3064    3067
+    16   8078    4834    3504    3086    2985    2970    2972
+    17   8078    4821    3455    3015    2905    2887    2888
+    18   8078    4811    3414    2952    2834    2813    2813
+    19   8077    4803    3379    2896    2770    2746    2746
+    20   8077    4797    3349    2847    2712    2686    2685
+    21   8077    4793    3323    2803    2660    2631    2629
+    22   8077    4790    3301    2763    2612    2581    2578
+    23   8077    4787    3282    2727    2569    2535    2531
+    24   8077    4786    3265    2695    2529    2492    2488
+    25   8077    4784    3251    2665    2492    2453    2448
+    26   8077    4783    3239    2639    2458    2417    2411
+    27   8077    4782    3228    2614    2427    2383    2376
+    28   8077    4782    3219    2592    2398    2351    2344
+    29   8077    4781    3211    2572    2370    2321    2313
+    30   8077    4781    3204    2553    2345    2294    2285
+    31   8077    4781    3198    2536    2321    2268    2258
+    32   8077    4781    3193    2520    2299    2243    2233
+    33   8077    4781    3188    2505    2278    2220    2209
+    34   8077    4780    3184    2492    2258    2198    2186
+    35   8077    4780    3180    2480    2240    2177    2164
+    36   8077    4780    3177    2468    2223    2157    2144
+    37   8077    4780    3175    2458    2206    2138    2125
+    38   8077    4780    3172    2448    2191    2121    2106
+    39   8077    4780    3170    2439    2176    2104    2088
+    40   8077    4780    3168    2430    2162    2087    2071
+    41   8077    4780    3167    2422    2149    2072    2055
+    42   8077    4780    3166    2415    2136    2057    2040
+    43   8077    4780    3164    2408    2124    2043    2025
+    44   8077    4780    3163    2402    2113    2030    2011
+    45   8077    4780    3162    2396    2102    2017    1997
+    46   8077    4780    3162    2391    2092    2004    1984
+    47   8077    4780    3161    2386    2082    1992    1971
+    48   8077    4780    3160    2381    2073    1981    1959
+    49   8077    4780    3160    2376    2064    1970    1948
+    50   8077    4780    3159    2372    2055    1959    1936
+    51   8077    4780    3159    2369    2047    1949    1925
+    52   8077    4780    3159    2365    2040    1939    1915
+    53   8077    4780    3158    2362    2032    1930    1905
+    54   8077    4780    3158    2358    2025    1920    1895
+    55   8077    4780    3158    2356    2018    1912    1885
+    56   8077    4780    3158    2353    2012    1903    1876
+    57   8077    4780    3157    2350    2006    1895    1867
+    58   8077    4780    3157    2348    2000    1887    1858
+    59   8077    4780    3157    2346    1994    1879    1850
+    60   8077    4780    3157    2344    1988    1872    1842
+    61   8077    4780    3157    2342    1983    1864    1834
+    62   8077    4780    3157    2340    1978    1857    1826
+    63   8077    4780    3157    2338    1973    1851    1819
 
-evaluated exactly in rational arithmetic (round half up, with 10 fraction bits). Without this factor, the rising sums after arm cross the threshold on noise alone. The script ``scripts/gen_acq_tables.py`` generates the table, and the first entries are:
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``k``
-     - ``n`` = 2
-     - 3
-     - 4
-     - 5
-     - 6
-     - 32
-   * - 1
-     - 1536
-     - 1195
-     - 1097
-     - 1058
-     - 1041
-     - 1024
-   * - 3
-     - 1920
-     - 1442
-     - 1284
-     - 1205
-     - 1159
-     - 1026
-   * - 7
-     - 2040
-     - 1530
-     - 1360
-     - 1275
-     - 1224
-     - 1053
+With the reset settings (``k = 5``, ``THR`` = 1.0), a noise-only search of 30 tested passes of 1,016 positions crosses with a probability of about 0.5%. The detector calculation in :doc:`verification` gives this figure, the detection that goes with it and the rate of a search left running.
 
 Decision
 ~~~~~~~~
 
-Pass ``n`` crosses when ``n >= 2`` and ``Wmax[n] > T[n]``. Because ``T[n]`` is the same for every position of the pass, this is the same as testing every position as it is updated and keeping the largest crossing window. The crossing position is ``p[n] = pos[e*[n]]``.
+Pass ``n`` crosses when ``n >= 2`` and ``Emax[n] > T[n]``. Because ``T[n]`` is the same for every position of the pass, this is the same as testing every position as it is updated and keeping the largest crossing sum. The crossing position is ``p[n] = pos[e*[n]]``.
 
 A confirmation count ``C`` is zero at the start of the attempt. At the end of pass ``n``:
 
@@ -282,11 +314,11 @@ A confirmation count ``C`` is zero at the start of the attempt. At the end of pa
 
 Two positions ``a`` and ``b`` are near when ``a - b`` is -1, 0 or +1 modulo ``P``, that is when ``a - b`` is one of -1, 0, 1, ``P-1`` or ``-(P-1)``. ``C`` is not zero only when pass ``n-1`` crossed, so ``p[n-1]`` always exists when it is compared.
 
-The attempt detects at the end of the first pass where ``C`` reaches ``CONFIRM + 1``. The peak index is the largest single sum of the crossing window. Let ``i*`` be the offset ``i`` = 0 to ``A-1`` with the largest ``E[e*[n] - i]``, the largest ``i`` on a tie (the oldest element). Elements before the first element of the attempt count as zero, as for the window sum. The peak index is
+The attempt detects at the end of the first pass where ``C`` reaches ``CONFIRM + 1``. With the reset value ``CONFIRM = 0`` the first crossing detects. Confirmation buys little against noise, because the leaky sums of consecutive passes are strongly correlated and a noise crossing tends to repeat, while it delays or loses a weak preamble. The peak index is the centre of the pulse filter of the crossing element:
 
 .. code-block:: text
 
-    n_pk = idx[e*[n]] - i*        modulo 2^32
+    n_pk = idx[e*[n]] - 4        modulo 2^32
 
 ``acq_detect`` is sent with ``acq_peak_index = n_pk``. Returned sums after the detection are ignored for the rest of the attempt.
 
@@ -421,6 +453,6 @@ Latency and margins
 
 The threshold of pass ``n`` is ready before pass ``n`` ends, because the shortest pass (``P = 128``) lasts 42 or 43 cycles.
 
-The first carrier output ``t[2]`` must not have passed the capture point when the detection is made. In the worst case (``P = 128``, ``A = 8``, the peak window at position 0 with ``i* = 7``) ``t[2]`` reaches the capture point, filter stage 2, 37 cycles after the element that ends the pass leaves the filter. The first capture test comes 5 cycles after the accumulator returns that element. The accumulator must therefore return the sum of matched filter output ``n`` at most 28 cycles after ``n`` was on ``acq_mag``, which leaves 4 cycles of slack. The checker flags a capture that is missed.
+The first carrier output ``t[2]`` must not have passed the capture point when the detection is made. In the worst case (``P = 128`` and the crossing element at position 0) ``t[2]`` reaches the capture point, filter stage 2, 38 cycles after the element that ends the pass leaves the filter. The first capture test comes 5 cycles after the accumulator returns that element. The accumulator must therefore return the sum of matched filter output ``n`` at most 29 cycles after ``n`` was on ``acq_mag``, which leaves 5 cycles of slack. The checker flags a capture that is missed.
 
 The sample ``acq_nco_index`` is 768 samples, exactly 256 cycles, after ``t[N+1]``. Count from the cycle in which sample ``t[N+1]`` is on ``fe_i``. The events are sent 61 cycles later, and with the front end latency of 12 cycles the sample ``acq_nco_index`` is on the pins 244 cycles later. The load therefore reaches the front end 183 cycles before its sample is on the pins, against the 64 required. ``acq_coh_origin`` is at least ``P`` samples after the load, so the start reaches the accumulator more than 200 cycles before the origin leaves the filter, against the 32 required.

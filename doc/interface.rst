@@ -220,13 +220,13 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Ac
    * - 0x060
      - ``ACQ_CFG``
      - RW
-     - 0x00082338
-     - ``MAG_SHIFT`` [3:0], ``LEAK_SHIFT`` [6:4], ``WIN`` [10:8] (positions minus one), ``CONFIRM`` [14:12] (passes minus one), ``CFO_SYMBOLS`` [19:16]
+     - 0x0008005A
+     - ``MAG_SHIFT`` [3:0], ``LEAK_SHIFT`` [6:4], ``CONFIRM`` [14:12] (passes minus one), ``CFO_SYMBOLS`` [19:16]
    * - 0x064
      - ``ACQ_THRESH``
      - RW
-     - 0x00000200
-     - ``THR`` [11:0], unsigned, 8 fraction bits
+     - 0x00000100
+     - ``THR`` [11:0], threshold scale, unsigned, 8 fraction bits
    * - 0x068
      - ``ACQ_TIMEOUT``
      - RW

@@ -213,29 +213,36 @@ The generator takes ``noise_rms`` and ``acc_snr_db`` and sets the amplitude from
 
 The CIR peak-to-noise ratio of the timing measurement is the squared magnitude of the noise-free CIR peak over the noise variance of one CIR tap, both as the ternary matched filter gives them after the ``Npre`` preamble symbols: ``PNR = Npre * Nnz * max|h|^2 / sigma^2``, where ``h`` is the channel response on the sample grid. At 20 dB over 32 symbols of L = 127, a symbol gives 5 dB at the peak tap.
 
-The matched filter of the block correlates with the code only, not with the pulse, so its output at the peak carries ``|g|^2 * Nnz * h0^2 / sigma^2`` per symbol, where ``h0`` is the pulse sample nearest the peak. That is 2.8 dB below the ideal figure when a sample falls on the pulse centre and up to 5 dB below it halfway between. A 0 dB symbol therefore gives about -3 dB at the search magnitude.
+The ideal noncoherent detector knows the pulse and sums all 32 symbols of one position, and it tests each of the 1,016 positions once, with a threshold that noise alone crosses at one of them in 1% of windows. At 0 dB per symbol it detects 56% of frames, so the acquisition target of 99% is out of reach of any noncoherent detector at this operating point. ``make measure-acq`` also computes this bound on the measured frames themselves.
 
-The search keeps ``E' = E - E/2^k + |y|^2`` per position, with ``k = 3`` at reset, and compares the sum of ``A = 4`` adjacent positions with ``THR = 2`` times ``A`` times the previous pass's mean, scaled by the growth of the sums. Noise alone makes ``|y|^2`` exponential with mean ``mu``, and in steady state ``E`` has mean ``2^k mu`` and variance ``mu^2 / (1 - (1 - 2^-k)^2)``, so the four-position window has a spread of about 13% of its mean. A crossing of twice the mean is then more than seven standard deviations away, and steady-state noise alone almost never crosses. The first few passes are different: with only one or two passes summed, the sums are close to exponential, and a crossing of twice the mean somewhere among about a thousand positions is likely. Three crossings at the same position, one per pass, are needed for a detection.
+The block loses against that bound in three places:
 
-With signal, the peak position has mean ``2^k mu (1 + gamma)`` for a per-symbol SNR ``gamma`` at that position, so the window reaches twice its mean only when ``gamma`` is about 4 (6 dB) or more. At -3 dB the window mean rises by about 12%, well below the threshold, and a detection needs the noise to help on three passes in a row.
+- The pulse filter (1, 2, 1) behind the ternary filter loses 0.36 dB on average over the sample phase of the pulse and 0.89 dB at worst, where the code-only magnitude would lose 2.76 dB and 3.47 dB.
+- The leaky sum (``k = 5``) weights the first of 31 symbols by ``a^30 = 0.39``.
+- The detector tests every pass, not only the last, and it must keep the false-alarm rate of all those tests below the target. The threshold table sets ``10^-8`` per position for passes 2 to 11 and ``5 * 10^-7`` from pass 12 on.
 
-``dv/gen/trn_detect_calc.py`` runs this rule by Monte Carlo with independent positions, 1,016 positions, 31 passes, ``k = 3``, ``A = 4`` and three confirmations, over 200 searches:
+``dv/gen/trn_detect_calc.py`` computes the filter losses and the bound, and it runs the Pass statistics, Threshold and Decision rules of the acquisition specification by Monte Carlo, in integer arithmetic with the threshold table of ``scripts/gen_acq_tables.py``. The magnitudes are exponential with a mean of 200 and independent between positions and passes, with the signal at one position, over 1,016 positions, 31 passes, ``k = 5``, ``THR`` = 1.0, no confirmation and 2,000 searches per row:
 
 .. list-table::
    :header-rows: 1
 
    * - Per-symbol SNR at the search magnitude
-     - Searches that acquire, THR = 2.0
+     - Searches that cross
+     - Ideal bound
    * - Noise only
-     - 5.5%
-   * - -3 dB
-     - 9.0%
+     - 0.55%
+     - 1% by construction
    * - 0 dB
-     - 12.5%
-   * - 6 dB
-     - 95.0%
+     - 35.0%
+     - 56.1%
+   * - -0.4 dB
+     - 24.7%
+     - 44.5%
+   * - -0.9 dB
+     - 15.5%
+     - 31.5%
 
-The calculation predicts that the detector at its reset settings misses both acquisition targets at 15 dB accumulated SNR, and the measurement below agrees. With ``--threshold 1.5`` the same run acquires 90.5% of 0 dB searches but also 84.5% of noise windows, so no threshold of this detector meets both targets. This is the case the design review expected for a noncoherent detector.
+At -0.4 dB, the average loss of the pulse filter, the detector is 20 points below the bound of a 0 dB symbol and about 0.6 dB of SNR behind it. Most of that is the price of testing 30 passes instead of one. The same calculation with ``--passes 2000 --positions 248`` (a search left running) gives a crossing in about 0.7% of searches, because the table entry of pass 63 is kept from then on and lies above the steady-state quantile.
 
 Timing model
 ------------
