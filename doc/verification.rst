@@ -216,7 +216,7 @@ The generator takes ``noise_rms`` and ``acc_snr_db`` and sets the amplitude from
 
 The CIR peak-to-noise ratio of the timing measurement is the squared magnitude of the noise-free CIR peak over the noise variance of one CIR tap, both as the ternary matched filter gives them after the ``Npre`` preamble symbols: ``PNR = Npre * Nnz * max|h|^2 / sigma^2``, where ``h`` is the channel response on the sample grid. At 20 dB over 32 symbols of L = 127, a symbol gives 5 dB at the peak tap.
 
-The matched filter of the block correlates with the code only, not with the pulse, so its output at the peak carries ``|g|^2 * Nnz * h0^2 / sigma^2`` per symbol, where ``h0`` is the pulse sample nearest the peak. That is 2.4 dB below the ideal figure when a sample falls on the pulse centre and 3.5 dB below it halfway between, 2.8 dB on average over the sample phase. A 0 dB symbol therefore gives about -3 dB at the search magnitude. A short filter over adjacent code filter outputs recovers most of the loss, because the noise of adjacent outputs is independent. ``dv/gen/trn_detect_calc.py`` computes the loss of such a filter against the whole pulse, taking for every sample phase the best of the integer alignments:
+The ternary matched filter correlates with the code only, not with the pulse, so its output at the peak carries ``|g|^2 * Nnz * h0^2 / sigma^2`` per symbol, where ``h0`` is the pulse sample nearest the peak. That is 2.4 dB below the ideal figure when a sample falls on the pulse centre and 3.5 dB below it halfway between. The pulse filter of the search combines adjacent outputs, whose noise is independent, and recovers most of the loss. ``dv/gen/trn_detect_calc.py`` computes the loss of such a filter against the whole pulse, taking for every sample phase the best of the integer alignments:
 
 .. list-table::
    :header-rows: 1
@@ -236,36 +236,14 @@ The matched filter of the block correlates with the code only, not with the puls
 
 The mean of the loss in dB and the loss of the mean SNR differ by at most 0.01 dB.
 
-The search keeps ``E' = E - E/2^k + |y|^2`` per position, with ``k = 3`` at reset, and compares the sum of ``A = 4`` adjacent positions with ``THR = 2`` times ``A`` times the previous pass's mean, scaled by the growth of the sums. Noise alone makes ``|y|^2`` exponential with mean ``mu``, and in steady state ``E`` has mean ``2^k mu`` and variance ``mu^2 / (1 - (1 - 2^-k)^2)``, so the four-position window has a spread of about 13% of its mean. A crossing of twice the mean is then more than seven standard deviations away, and steady-state noise alone almost never crosses. The first few passes are different: with only one or two passes summed, the sums are close to exponential, and a crossing of twice the mean somewhere among about a thousand positions is likely. Three crossings at the same position, one per pass, are needed for a detection.
-
-With signal, the peak position has mean ``2^k mu (1 + gamma)`` for a per-symbol SNR ``gamma`` at that position, so the window reaches twice its mean only when ``gamma`` is about 4 (6 dB) or more. At -3 dB the window mean rises by about 12%, well below the threshold, and a detection needs the noise to help on three passes in a row.
-
-``dv/gen/trn_detect_calc.py`` runs this rule by Monte Carlo with independent positions, 1,016 positions, 31 passes, ``k = 3``, ``A = 4`` and three confirmations, over 200 searches:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Per-symbol SNR at the search magnitude
-     - Searches that acquire, THR = 2.0
-   * - Noise only
-     - 5.5%
-   * - -3 dB
-     - 9.0%
-   * - 0 dB
-     - 12.5%
-   * - 6 dB
-     - 95.0%
-
-The calculation predicts that the detector at its reset settings misses both acquisition targets at 15 dB accumulated SNR, and the measurement below agrees. With ``--threshold 1.5`` the same run acquires 90.5% of 0 dB searches but also 84.5% of noise windows, so no threshold of this detector meets both targets. This is the case the design review expected for a noncoherent detector.
-
 Ideal detector
 ~~~~~~~~~~~~~~
 
-The bound that ``make measure-acq`` sets beside the block's figures is an ideal noncoherent detector run on the same analog frames and noise windows, before quantization. It knows the code, the pulse and the noise variance. For every position ``d`` on the sample grid it correlates each of the 32 preamble symbols with the pulse-shaped code, normalised so that noise gives unit variance, and sums the squared magnitudes:
+The bound for the search is an ideal noncoherent detector. It knows the code, the pulse and the noise variance. For every position ``d`` on the sample grid it correlates each of the 32 preamble symbols with the pulse-shaped code, normalised so that noise gives unit variance, and sums the squared magnitudes:
 
 ``T[d] = sum over i = 0 .. 31 of |z[d + i*P]|^2 / sigma^2``
 
-On noise alone ``T`` has the Gamma(32, 1) distribution. The threshold is set for a given false-alarm rate per window of ``P`` positions, with the positions taken as independent (``P = 1016`` for L = 127 and S = 4). A noise window raises a false alarm when its largest ``T`` over the ``P`` positions crosses, and a frame is detected when a position within one sample of its true delay crosses. The generator hands the noise-free signal over separately, so the same frames can be run with the signal lowered. The implementation loss is the smallest lowering, in steps of 0.01 dB, at which the ideal detector detects no more frames than the block, at the larger of the target and the block's measured false-acquisition rate. ``dv/gen/trn_detect_calc.py`` holds this detector (``IdealBound``), and run on its own it prints the detection probability for exact timing from the noncentral chi-square distribution:
+On noise alone ``T`` has the Gamma(32, 1) distribution. The threshold is set for a given false-alarm rate per window of ``P`` positions, with the positions taken as independent (``P = 1016`` for L = 127 and S = 4). With exact timing, the detection probability follows from the noncentral chi-square distribution, which ``dv/gen/trn_detect_calc.py`` prints when it is run on its own:
 
 .. list-table::
    :header-rows: 1
@@ -287,7 +265,41 @@ On noise alone ``T`` has the Gamma(32, 1) distribution. The threshold is set for
      - 97.1%
      - 99.8%
 
-At 15 dB accumulated SNR a symbol carries 0 dB, so even with exact timing an ideal noncoherent detector detects only about 56% of the frames at 1% false alarms. On the measurement frames, whose delays fall anywhere between samples, it detects fewer (see Results).
+At 15 dB accumulated SNR a symbol carries 0 dB, so even an ideal noncoherent detector with exact timing detects only 56% of the frames at 1% false alarms, and the acquisition target of 99% is out of reach of any noncoherent detector at this operating point.
+
+``make measure-acq`` runs the same detector (``IdealBound`` in ``dv/gen/trn_detect_calc.py``) on the analog frames and noise windows of the measurement, before quantization. A noise window raises a false alarm when its largest ``T`` over the ``P`` positions crosses, and a frame is detected when a position within one sample of its true delay crosses. Because the frame delays fall anywhere between samples, it detects fewer frames than the table gives. The generator hands the noise-free signal over separately, so the same frames can be run with the signal lowered. The implementation loss is the smallest lowering, in steps of 0.01 dB, at which the ideal detector detects no more frames than the block, at the larger of the target and the block's measured false-acquisition rate.
+
+Search detector
+~~~~~~~~~~~~~~~
+
+The search loses against the bound in three places:
+
+- The pulse filter (1, 2, 1) behind the ternary filter loses 0.36 dB on average over the sample phase of the pulse and 0.89 dB at worst, where the code-only magnitude would lose 2.76 dB and 3.47 dB.
+- The leaky sum (``k = 5``) weights the first of 31 symbols by ``a^30 = 0.39``.
+- The detector tests every pass, not only the last, and it must keep the false-alarm rate of all those tests below the target. The threshold table sets ``10^-8`` per position for passes 2 to 11 and ``5 * 10^-7`` from pass 12 on.
+
+``dv/gen/trn_detect_calc.py --search`` runs the Pass statistics, Threshold and Decision rules of the acquisition specification by Monte Carlo, in integer arithmetic with the threshold table of ``scripts/gen_acq_tables.py``. The magnitudes are exponential with a mean of 200 and independent between positions and passes, with the signal at one position, over 1,016 positions, 31 passes, ``k = 5``, ``THR`` = 1.0, no confirmation and 2,000 searches per row:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Per-symbol SNR at the search magnitude
+     - Searches that cross
+     - Ideal bound
+   * - Noise only
+     - 0.55%
+     - 1% by construction
+   * - 0 dB
+     - 35.0%
+     - 56.1%
+   * - -0.4 dB
+     - 24.7%
+     - 44.5%
+   * - -0.9 dB
+     - 15.5%
+     - 31.5%
+
+At -0.4 dB, the average loss of the pulse filter, the detector is 20 points below the bound of a 0 dB symbol and about 0.6 dB of SNR behind it. Most of that is the price of testing 30 passes instead of one. The same calculation with ``--passes 2000 --positions 248`` (a search left running) gives a crossing in about 0.7% of searches, because the table entry of pass 63 is kept from then on and lies above the steady-state quantile.
 
 Timing model
 ------------

@@ -9,8 +9,13 @@ import numpy as np
 from scipy import signal, stats
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "scripts"))
 
+import gen_acq_tables  # noqa: E402
 import trn_gen  # noqa: E402
+
+MAG_MAX = 2**20 - 1
+ESUM_MAX = 2**28 - 1
 
 
 # Ideal noncoherent detector
@@ -150,61 +155,50 @@ def analytic_detection(snr_db, symbols, positions, false_rate):
     return float(stats.ncx2.sf(2 * threshold, 2 * symbols, 2 * symbols * snr))
 
 
-# Leaky-sum rule by Monte Carlo
+# Search detector by Monte Carlo
 
-def acquire(rng, snr, threshold, positions, passes, leak, window, confirm):
-    """One search over noise, with the signal energy at one position when snr is above zero."""
-    decay = 1.0 - 2.0 ** -leak
-    sums = np.zeros(positions)
-    weight = 0.0
-    previous_mean = 0.0
-    previous_weight = 1.0
-    count = 0
-    last = None
-    for number in range(passes):
-        power = rng.exponential(1.0, positions)
-        if snr > 0:
-            sample = np.sqrt(snr) + (rng.normal() + 1j * rng.normal()) / np.sqrt(2)
-            power[positions // 2] = abs(sample) ** 2
-        sums = power if number == 0 else sums * decay + power
-        weight = 1.0 if number == 0 else weight * decay + 1.0
-        windowed = np.convolve(sums, np.ones(window), "same")
-        if number >= 1:
-            limit = threshold * window * previous_mean * weight / previous_weight
-            crossing = np.flatnonzero(windowed > limit)
-            if crossing.size:
-                position = crossing[np.argmax(windowed[crossing])]
-                count = count + 1 if last is not None and abs(position - last) <= 1 else 1
-                last = position
-            else:
-                count = 0
-                last = None
-            if count >= confirm:
-                return True
-        previous_mean = sums.mean()
-        previous_weight = weight
-    return False
+def search(rng, trials, positions, passes, snr_db, leak, thr, table, scale=200.0):
+    """Searches that cross under the Threshold and Decision rules, with the signal at one position."""
+    sums = np.zeros((trials, positions), dtype=np.int64)
+    crossed = np.zeros(trials, dtype=bool)
+    floors = []
+    recip = int(round(2**24 / positions))
+    for number in range(1, passes + 1):
+        noise = (rng.standard_normal((trials, positions)) + 1j * rng.standard_normal((trials, positions))) / np.sqrt(2)
+        if snr_db is not None:
+            noise[:, positions // 2] += np.sqrt(10 ** (snr_db / 10)) * np.exp(2j * np.pi * rng.random(trials))
+        power = np.minimum(np.floor(np.abs(noise) ** 2 * scale), MAG_MAX).astype(np.int64)
+        sums = power if number == 1 else np.minimum(sums - (sums >> leak) + power, ESUM_MAX)
+        clipped = np.minimum(sums, 16 * floors[-2][:, None]) if number >= 3 else sums
+        floor = np.maximum((clipped.sum(axis=1) * recip) >> 24, 4)
+        if number >= 2:
+            limit = (floors[-1] * (thr * table[min(number, 63)])) >> 18
+            crossed |= sums.max(axis=1) > limit
+        floors.append(floor)
+    return crossed.mean()
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Search detector rates")
-    parser.add_argument("--leaky", action="store_true", help="run the leaky-sum rule by Monte Carlo")
-    parser.add_argument("--trials", type=int, default=200)
-    parser.add_argument("--threshold", type=float, default=2.0)
+    parser = argparse.ArgumentParser(description="Search detector figures")
+    parser.add_argument("--search", action="store_true", help="run the search detector by Monte Carlo")
+    parser.add_argument("--trials", type=int, default=2000)
     parser.add_argument("--positions", type=int, default=1016)
     parser.add_argument("--passes", type=int, default=31)
+    parser.add_argument("--leak", type=int, default=5)
+    parser.add_argument("--thr", type=int, default=256)
     parser.add_argument("--symbols", type=int, default=32)
     parser.add_argument("--false-rate", type=float, default=0.01)
     args = parser.parse_args()
-    if args.leaky:
+
+    if args.search:
+        table = {n: gen_acq_tables.thr_factor(args.leak, n) for n in range(2, 64)}
         rng = np.random.default_rng(1)
-        for label, snr_db in (("noise only", None), ("-3 dB", -3.0), ("0 dB", 0.0), ("6 dB", 6.0)):
-            snr = 0.0 if snr_db is None else 10 ** (snr_db / 10)
-            hits = sum(acquire(rng, snr, args.threshold, args.positions, args.passes, 3, 4, 3)
-                       for _ in range(args.trials))
-            print("%-10s per-symbol SNR: %5.1f%% of %d searches acquire" % (label, 100.0 * hits / args.trials,
-                                                                            args.trials), flush=True)
+        for label, snr_db in (("noise only", None), ("0 dB", 0.0), ("-0.4 dB", -0.4), ("-0.9 dB", -0.9)):
+            rate = search(rng, args.trials, args.positions, args.passes, snr_db, args.leak, args.thr, table)
+            print("%-10s per-symbol SNR: %5.2f%% of %d searches cross" % (label, 100 * rate, args.trials),
+                  flush=True)
         return 0
+
     print("pulse energy on the sample grid %.3f" % trn_gen.pulse_energy(0.0), flush=True)
     for label, taps in (("code only", [1]), ("pulse filter 1, 2, 1", [1, 2, 1])):
         mean, of_mean, worst, centred = pulse_filter_loss(taps)
@@ -213,7 +207,7 @@ def main():
     threshold = window_threshold(args.symbols, args.positions, args.false_rate)
     print("ideal detector: %d symbols, %d positions, %.2f%% false alarms per window, threshold %.2f"
           % (args.symbols, args.positions, 100 * args.false_rate, threshold), flush=True)
-    for snr_db in (-3.0, -2.0, -1.0, 0.0, 1.0, 2.0, 3.0):
+    for snr_db in (-3.0, -2.0, -1.0, -0.9, -0.4, 0.0, 1.0, 2.0, 3.0):
         print("per-symbol SNR %+5.1f dB: detection %5.1f%%"
               % (snr_db, 100 * analytic_detection(snr_db, args.symbols, args.positions, args.false_rate)),
               flush=True)
