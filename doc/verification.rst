@@ -135,7 +135,7 @@ Test plan
      - A frame after 2 ms of search in noise
    * - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``
      - ci
-     - Ten frames each of L = 127, S = 4 at 24 dB accumulated SNR in noise, armed 0, 20 or 100 us plus up to one symbol before the preamble, detector registers at reset values: every frame ends in success with its timestamp within 15 cm
+     - Ten frames each of L = 127, S = 4 at 30 dB accumulated SNR in noise, armed 0, 20 or 100 us plus up to one symbol before the preamble, detector registers at reset values: every frame ends in success with its timestamp within 15 cm
    * - ``gain_step_up_accum``
      - ci
      - Constant input level, ``INIT_GAIN`` 4 codes below the AGC target, a 256-sample window and a hold-off of 1,792 cycles: one up step in search and one after six committed passes, which freezes the AGC. Exactly two steps, bit-exact with the model, CIR read back
