@@ -133,6 +133,9 @@ Test plan
    * - ``search_long``
      - ci
      - A frame after 2 ms of search in noise
+   * - ``acq_strong_l31``
+     - ci
+     - Twelve strong frames of L = 31, S = 4 (about 33 dB per symbol) at delays spread over four symbols, so that the pass boundary falls at every part of the first symbol, detector registers at reset values: every frame ends in success with its timestamp within 15 cm
    * - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``
      - ci
      - Ten frames each of L = 127, S = 4 at 30 dB accumulated SNR in noise, armed 0, 20 or 100 us plus up to one symbol before the preamble, detector registers at reset values: every frame ends in success with its timestamp within 15 cm
