@@ -185,7 +185,7 @@ per rail, exact in 18 bits signed (``|z|`` is at most 65,024). The search magnit
 
 with a floor shift. It goes to the accumulator on ``acq_mag``, in the same cycle and lane as ``y[n]`` on ``acq_mf_i`` and ``acq_mf_q``. The magnitude with index ``n`` is therefore centred on output ``n-4``, and the detector subtracts 4 from the index of a crossing. The filter reads outputs that left the unit one or two cycles earlier, which keeps the magnitude at the latency of the filter output. Because ``u`` is zero before ``O``, the magnitudes ``O`` to ``O+2`` are zero and ``O+3`` and ``O+4`` use only part of the filter.
 
-The taps (1, 2, 1) approximate the sampled raised-cosine pulse of the frame format. Against a filter matched to the whole pulse, the loss is 0.36 dB averaged over the sample phase of the pulse and at most 0.89 dB, where the code-only magnitude ``|y|^2`` loses 2.8 dB on average and 3.5 dB at worst. The verification document derives these figures in its detector calculation.
+The taps (1, 2, 1) approximate the sampled raised-cosine pulse of the frame format. Against a filter matched to the whole pulse, the loss is 0.37 dB averaged over the sample phase of the pulse and at most 0.89 dB, where the code-only magnitude ``|y|^2`` loses 2.77 dB on average and 3.47 dB at worst. The verification document derives these figures in its detector calculation.
 
 Structure
 ~~~~~~~~~
@@ -229,7 +229,7 @@ Pass 1 has no threshold. For pass ``n >= 2`` the threshold is computed from the 
     G[n] = THR * H(k, min(n, 63))             27 bits
     T[n] = (M[n-1] * G[n]) >> 18              41 bits
 
-``THR`` has 8 fraction bits and ``H`` has 10, which the shift by 18 removes. ``H(k, n)`` is the level that a noise-only sum of pass ``n`` exceeds with the probability ``q(n)`` at one position, divided by the mean of the same sum at pass ``n-1``, which is what ``M[n-1]`` estimates. The false-alarm probability per position is ``q(n) = 10^-8`` for passes 2 to 11 and ``q(n) = 5 * 10^-7`` from pass 12 on. The early passes get the lower figure because a preamble has added too little to its sum by then to cross any useful threshold, while every early pass still adds its own chance of a false alarm. Passes from 63 on use the entry of pass 63. For ``k = 5`` its level is 7% above the steady-state level at ``q``, and noise alone crosses it with a probability of about ``2 * 10^-8`` per position and pass, so a long search errs towards fewer false alarms. ``THR`` scales every threshold, and its reset value of 1.0 gives the figures of ``q``.
+``THR`` has 8 fraction bits and ``H`` has 10, which the shift by 18 removes. ``H(k, n)`` is the level that a noise-only sum of pass ``n`` exceeds with the probability ``q(n)`` at one position, divided by the mean of the same sum at pass ``n-1``, which is what ``M[n-1]`` estimates. The false-alarm probability per position is ``q(n) = 10^-8`` for passes 2 to 11 and ``q(n) = 10^-6`` from pass 12 on. The early passes get the lower figure because a preamble has added too little to its sum by then to cross any useful threshold, while every early pass still adds its own chance of a false alarm. Passes from 63 on use the entry of pass 63. For ``k = 5`` its level is 7% above the steady-state level at ``q``, and noise alone crosses it with a probability of about ``5 * 10^-8`` per position and pass, so a long search errs towards fewer false alarms. ``THR`` scales every threshold, and its reset value of 1.0 gives the figures of ``q``.
 
 ``scripts/gen_acq_tables.py`` computes ``H`` with the Lugannani-Rice saddlepoint approximation of the tail of a weighted sum of exponentials, and rounds ``1024`` times the ratio half up. The table below is the one the unit uses, and a leak shift of 0 reads the column of ``k = 1``:
 
@@ -246,60 +246,60 @@ Pass 1 has no threshold. For pass ``n >= 2`` the threshold is computed from the 
     9    10120   6342    5078    4750    4696    4700    4710
     10   10101   6192    4832    4462    4393    4392    4400
     11   10092   6084    4638    4231    4147    4141    4148
-    12   8081    4957    3817    3501    3439    3436    3442
-    13   8079    4911    3715    3372    3299    3293    3298
-    14   8078    4878    3631    3262    3180    3170    3174
-    15   8078    4853    3562    3168    3076    3064    3067
-    16   8078    4834    3504    3086    2985    2970    2972
-    17   8078    4821    3455    3015    2905    2887    2888
-    18   8078    4811    3414    2952    2834    2813    2813
-    19   8077    4803    3379    2896    2770    2746    2746
-    20   8077    4797    3349    2847    2712    2686    2685
-    21   8077    4793    3323    2803    2660    2631    2629
-    22   8077    4790    3301    2763    2612    2581    2578
-    23   8077    4787    3282    2727    2569    2535    2531
-    24   8077    4786    3265    2695    2529    2492    2488
-    25   8077    4784    3251    2665    2492    2453    2448
-    26   8077    4783    3239    2639    2458    2417    2411
-    27   8077    4782    3228    2614    2427    2383    2376
-    28   8077    4782    3219    2592    2398    2351    2344
-    29   8077    4781    3211    2572    2370    2321    2313
-    30   8077    4781    3204    2553    2345    2294    2285
-    31   8077    4781    3198    2536    2321    2268    2258
-    32   8077    4781    3193    2520    2299    2243    2233
-    33   8077    4781    3188    2505    2278    2220    2209
-    34   8077    4780    3184    2492    2258    2198    2186
-    35   8077    4780    3180    2480    2240    2177    2164
-    36   8077    4780    3177    2468    2223    2157    2144
-    37   8077    4780    3175    2458    2206    2138    2125
-    38   8077    4780    3172    2448    2191    2121    2106
-    39   8077    4780    3170    2439    2176    2104    2088
-    40   8077    4780    3168    2430    2162    2087    2071
-    41   8077    4780    3167    2422    2149    2072    2055
-    42   8077    4780    3166    2415    2136    2057    2040
-    43   8077    4780    3164    2408    2124    2043    2025
-    44   8077    4780    3163    2402    2113    2030    2011
-    45   8077    4780    3162    2396    2102    2017    1997
-    46   8077    4780    3162    2391    2092    2004    1984
-    47   8077    4780    3161    2386    2082    1992    1971
-    48   8077    4780    3160    2381    2073    1981    1959
-    49   8077    4780    3160    2376    2064    1970    1948
-    50   8077    4780    3159    2372    2055    1959    1936
-    51   8077    4780    3159    2369    2047    1949    1925
-    52   8077    4780    3159    2365    2040    1939    1915
-    53   8077    4780    3158    2362    2032    1930    1905
-    54   8077    4780    3158    2358    2025    1920    1895
-    55   8077    4780    3158    2356    2018    1912    1885
-    56   8077    4780    3158    2353    2012    1903    1876
-    57   8077    4780    3157    2350    2006    1895    1867
-    58   8077    4780    3157    2348    2000    1887    1858
-    59   8077    4780    3157    2346    1994    1879    1850
-    60   8077    4780    3157    2344    1988    1872    1842
-    61   8077    4780    3157    2342    1983    1864    1834
-    62   8077    4780    3157    2340    1978    1857    1826
-    63   8077    4780    3157    2338    1973    1851    1819
+    12   7726    4771    3697    3403    3347    3345    3351
+    13   7724    4727    3600    3279    3213    3208    3213
+    14   7723    4695    3520    3174    3099    3091    3095
+    15   7723    4671    3454    3084    2999    2989    2992
+    16   7722    4654    3398    3005    2912    2899    2901
+    17   7722    4641    3351    2937    2835    2819    2820
+    18   7722    4631    3312    2877    2767    2748    2749
+    19   7722    4624    3278    2823    2705    2684    2684
+    20   7722    4618    3249    2776    2650    2626    2625
+    21   7722    4614    3224    2733    2600    2573    2572
+    22   7722    4611    3203    2695    2554    2525    2523
+    23   7722    4609    3185    2661    2512    2481    2478
+    24   7722    4607    3169    2630    2474    2440    2436
+    25   7722    4606    3156    2602    2439    2402    2398
+    26   7722    4605    3144    2576    2406    2367    2362
+    27   7722    4604    3134    2552    2376    2335    2329
+    28   7722    4603    3125    2531    2348    2304    2297
+    29   7722    4603    3117    2511    2321    2276    2268
+    30   7722    4603    3110    2494    2297    2249    2241
+    31   7722    4602    3104    2477    2274    2224    2215
+    32   7722    4602    3099    2462    2253    2200    2191
+    33   7722    4602    3095    2448    2233    2178    2168
+    34   7722    4602    3091    2435    2214    2157    2146
+    35   7722    4602    3088    2423    2196    2137    2125
+    36   7722    4602    3085    2412    2179    2118    2106
+    37   7722    4602    3082    2402    2163    2100    2087
+    38   7722    4602    3080    2392    2149    2083    2069
+    39   7722    4602    3078    2384    2134    2066    2052
+    40   7722    4602    3076    2376    2121    2051    2036
+    41   7722    4602    3075    2368    2108    2036    2020
+    42   7722    4602    3073    2361    2096    2022    2005
+    43   7722    4602    3072    2354    2085    2008    1991
+    44   7722    4602    3071    2348    2074    1995    1977
+    45   7722    4602    3070    2343    2063    1982    1964
+    46   7722    4602    3070    2337    2054    1971    1952
+    47   7722    4602    3069    2333    2044    1959    1939
+    48   7722    4602    3068    2328    2035    1948    1928
+    49   7722    4602    3068    2324    2027    1937    1916
+    50   7722    4602    3067    2320    2018    1927    1906
+    51   7722    4602    3067    2316    2011    1917    1895
+    52   7722    4602    3067    2313    2003    1908    1885
+    53   7722    4602    3066    2309    1996    1899    1875
+    54   7722    4602    3066    2306    1989    1890    1866
+    55   7722    4602    3066    2304    1983    1881    1856
+    56   7722    4602    3066    2301    1976    1873    1847
+    57   7722    4602    3065    2299    1970    1865    1839
+    58   7722    4602    3065    2296    1965    1857    1830
+    59   7722    4602    3065    2294    1959    1850    1822
+    60   7722    4602    3065    2292    1954    1843    1815
+    61   7722    4602    3065    2290    1949    1836    1807
+    62   7722    4602    3065    2288    1944    1829    1799
+    63   7722    4602    3065    2287    1939    1822    1792
 
-With the reset settings (``k = 5``, ``THR`` = 1.0), a noise-only search of 30 tested passes of 1,016 positions crosses with a probability of about 0.5%. The detector calculation in :doc:`verification` gives this figure, the detection that goes with it and the rate of a search left running.
+With the reset settings (``k = 5``, ``THR`` = 1.0, ``CONFIRM`` = 1), a noise-only search of 30 tested passes of 1,016 positions detects with a probability of about 0.5%. The detector calculation in :doc:`verification` gives this figure, the detection that goes with it and the rate of a search left running.
 
 Decision
 ~~~~~~~~
@@ -314,7 +314,7 @@ A confirmation count ``C`` is zero at the start of the attempt. At the end of pa
 
 Two positions ``a`` and ``b`` are near when ``a - b`` is -1, 0 or +1 modulo ``P``, that is when ``a - b`` is one of -1, 0, 1, ``P-1`` or ``-(P-1)``. ``C`` is not zero only when pass ``n-1`` crossed, so ``p[n-1]`` always exists when it is compared.
 
-The attempt detects at the end of the first pass where ``C`` reaches ``CONFIRM + 1``. With the reset value ``CONFIRM = 0`` the first crossing detects. Confirmation buys little against noise, because the leaky sums of consecutive passes are strongly correlated and a noise crossing tends to repeat, while it delays or loses a weak preamble. The peak index is the centre of the pulse filter of the crossing element:
+The attempt detects at the end of the first pass where ``C`` reaches ``CONFIRM + 1``. The reset value ``CONFIRM = 1`` asks for two passes in a row. It is needed at high SNR, because the pass that holds the partly filled first symbol of a preamble has aperiodic sidelobes that cross the threshold away from the true peak. The next pass holds the full peak, so the count restarts there and the detection is made one pass later at the right position. For a noise-free L = 31, S = 4 frame whose first full peak is in pass 13, pass 12 crosses at a sidelobe about 16 dB below the peak, and with ``CONFIRM = 0`` it would be detected at the wrong position. The confirmation also removes about half of the noise crossings, which pays for the higher ``q`` from pass 12 on. The peak index is the centre of the pulse filter of the crossing element:
 
 .. code-block:: text
 

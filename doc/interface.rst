@@ -220,7 +220,7 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Ac
    * - 0x060
      - ``ACQ_CFG``
      - RW
-     - 0x0008005A
+     - 0x0008105A
      - ``MAG_SHIFT`` [3:0], ``LEAK_SHIFT`` [6:4], ``CONFIRM`` [14:12] (passes minus one), ``CFO_SYMBOLS`` [19:16]
    * - 0x064
      - ``ACQ_THRESH``

@@ -276,21 +276,21 @@ The search loses against the bound in three places:
 
 - The pulse filter (1, 2, 1) behind the ternary filter loses 0.36 dB on average over the sample phase of the pulse and 0.89 dB at worst, where the code-only magnitude would lose 2.76 dB and 3.47 dB.
 - The leaky sum (``k = 5``) weights the first of 31 symbols by ``a^30 = 0.39``.
-- The detector tests every pass, not only the last, and it must keep the false-alarm rate of all those tests below the target. The threshold table sets ``10^-8`` per position for passes 2 to 11 and ``5 * 10^-7`` from pass 12 on.
+- The detector tests every pass, not only the last, and it must keep the false-alarm rate of all those tests below the target. The threshold table sets ``10^-8`` per position for passes 2 to 11 and ``10^-6`` from pass 12 on, and a detection needs two crossing passes at one position (``CONFIRM`` = 1).
 
-``dv/gen/trn_detect_calc.py --search`` runs the Pass statistics, Threshold and Decision rules of the acquisition specification by Monte Carlo, in integer arithmetic with the threshold table of ``scripts/gen_acq_tables.py``. The magnitudes are exponential with a mean of 200 and independent between positions and passes, with the signal at one position, over 1,016 positions, 31 passes, ``k = 5``, ``THR`` = 1.0, no confirmation and 2,000 searches per row:
+``dv/gen/trn_detect_calc.py --search`` runs the Pass statistics, Threshold and Decision rules of the acquisition specification by Monte Carlo, in integer arithmetic with the threshold table of ``scripts/gen_acq_tables.py``. The magnitudes are exponential with a mean of 200 and independent between positions and passes, with the signal at one position, over 1,016 positions, 31 passes, ``k = 5``, ``THR`` = 1.0, ``CONFIRM`` = 1 and 4,000 searches per row:
 
 .. list-table::
    :header-rows: 1
 
    * - Per-symbol SNR at the search magnitude
-     - Searches that cross
+     - Searches that detect
      - Ideal bound
    * - Noise only
-     - 0.55%
+     - 0.40%
      - 1% by construction
    * - 0 dB
-     - 35.0%
+     - 32.4%
      - 56.1%
    * - -0.4 dB
      - 24.7%
@@ -299,7 +299,7 @@ The search loses against the bound in three places:
      - 15.5%
      - 31.5%
 
-At -0.4 dB, the average loss of the pulse filter, the detector is 20 points below the bound of a 0 dB symbol and about 0.6 dB of SNR behind it. Most of that is the price of testing 30 passes instead of one. The same calculation with ``--passes 2000 --positions 248`` (a search left running) gives a crossing in about 0.7% of searches, because the table entry of pass 63 is kept from then on and lies above the steady-state quantile.
+At -0.4 dB, the average loss of the pulse filter, the detector is 31 points below the bound of a 0 dB symbol and 0.82 dB of SNR behind the bound at the same SNR (the bound reaches 24.7% at -1.22 dB). At 0 dB it is 0.86 dB behind. Most of that is the price of testing 30 passes instead of one. The same calculation with ``--trials 400 --passes 2000 --positions 248`` (a search left running for about 1.5 ms) detects on noise in 0.75% of searches (3 of 400), because the table entry of pass 63 is kept from then on and lies above the steady-state quantile.
 
 Timing model
 ------------
@@ -358,7 +358,7 @@ You run them with ``make -f dv/unit/mf/Makefile run`` and ``make -f dv/unit/cirr
 Matched filter
 ~~~~~~~~~~~~~~
 
-The bench drives ``fe_*`` with a continuous sample stream and ``seq_start`` and ``seq_stop`` with attempts. It keeps every sample by index and forms ``y[n]`` and ``mag[n]`` from the Matched filter and Magnitude rules of the acquisition specification for every lane of every cycle. Outputs before ``O = seq_arm_index + P`` and outputs while the unit is idle must be zero. ``acq_mf_index``, ``acq_mf_time`` and ``acq_mf_sync`` must follow the inputs by 6 cycles. The configuration changes in the cycle after ``seq_start``, when the unit starts to read it. Outside the detection test ``pac_srch_valid`` is low and no detection event may appear. The bound ``trn_acq_checker`` is compiled in when it exists, and a failing assertion stops the run with a ``FAIL`` line.
+The bench drives ``fe_*`` with a continuous sample stream and ``seq_start`` and ``seq_stop`` with attempts. It keeps every sample by index and forms ``y[n]`` and ``mag[n]`` from the Matched filter and Pulse filter and magnitude rules of the acquisition specification for every lane of every cycle, with the pulse filter taken over its own expected outputs, zero before ``O``. Outputs before ``O = seq_arm_index + P`` and outputs while the unit is idle must be zero. ``acq_mf_index``, ``acq_mf_time`` and ``acq_mf_sync`` must follow the inputs by 6 cycles. The configuration changes in the cycle after ``seq_start``, when the unit starts to read it. Outside the detection test ``pac_srch_valid`` is low and no detection event may appear. The bound ``trn_acq_checker`` is compiled in when it exists, and a failing assertion stops the run with a ``FAIL`` line.
 
 .. list-table::
    :header-rows: 1
@@ -376,7 +376,7 @@ The bench drives ``fe_*`` with a continuous sample stream and ``seq_start`` and 
    * - ``unit_mf_reset``
      - Reset during an attempt, then ``seq_start`` in the first cycle after reset
    * - ``unit_mf_detect``
-     - Six attempts in which the bench returns search sums four cycles after each output, with a shaped peak that gives one largest window and a tie for the largest single sum, one of them across the pass boundary. ``acq_detect`` and ``acq_peak_index`` are checked against the Detection rules, with the growth table computed exactly and checked against its published entries, and the carrier, NCO load and coherent start events against the Carrier estimate and NCO load rules, latencies included
+     - Six attempts in which the bench returns search sums four cycles after each output: noise, a cluster of strong sums held below the threshold, and a peak that grows from pass to pass, moves by up to two positions and has an equal twin in half of the attempts, with random ``k``, ``CONFIRM`` and ``THR``. ``acq_detect`` and ``acq_peak_index`` are checked against the Detection rules, with the threshold table read from its listing in the acquisition specification (``+spec=``), including the attempts in which the rules give no detection, and the carrier, NCO load and coherent start events against the Carrier estimate and NCO load rules, latencies included
    * - ``unit_mf_edges``
      - The cycle after every ``seq_start`` and ``seq_stop`` of the run, collected from the tests above
 

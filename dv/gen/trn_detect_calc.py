@@ -157,10 +157,12 @@ def analytic_detection(snr_db, symbols, positions, false_rate):
 
 # Search detector by Monte Carlo
 
-def search(rng, trials, positions, passes, snr_db, leak, thr, table, scale=200.0):
-    """Searches that cross under the Threshold and Decision rules, with the signal at one position."""
+def search(rng, trials, positions, passes, snr_db, leak, thr, confirm, table, scale=200.0):
+    """Searches that detect under the Threshold and Decision rules, with the signal at one position."""
     sums = np.zeros((trials, positions), dtype=np.int64)
-    crossed = np.zeros(trials, dtype=bool)
+    detected = np.zeros(trials, dtype=bool)
+    count = np.zeros(trials, dtype=np.int64)
+    last = np.zeros(trials, dtype=np.int64)
     floors = []
     recip = int(round(2**24 / positions))
     for number in range(1, passes + 1):
@@ -173,9 +175,15 @@ def search(rng, trials, positions, passes, snr_db, leak, thr, table, scale=200.0
         floor = np.maximum((clipped.sum(axis=1) * recip) >> 24, 4)
         if number >= 2:
             limit = (floors[-1] * (thr * table[min(number, 63)])) >> 18
-            crossed |= sums.max(axis=1) > limit
+            position = sums.argmax(axis=1)
+            crossing = sums.max(axis=1) > limit
+            step = (position - last) % positions
+            near = (step <= 1) | (step == positions - 1)
+            count = np.where(crossing, np.where((count > 0) & near, count + 1, 1), 0)
+            last = np.where(crossing, position, last)
+            detected |= count >= confirm + 1
         floors.append(floor)
-    return crossed.mean()
+    return detected.mean()
 
 
 def main():
@@ -186,6 +194,7 @@ def main():
     parser.add_argument("--passes", type=int, default=31)
     parser.add_argument("--leak", type=int, default=5)
     parser.add_argument("--thr", type=int, default=256)
+    parser.add_argument("--confirm", type=int, default=1)
     parser.add_argument("--symbols", type=int, default=32)
     parser.add_argument("--false-rate", type=float, default=0.01)
     args = parser.parse_args()
@@ -194,8 +203,9 @@ def main():
         table = {n: gen_acq_tables.thr_factor(args.leak, n) for n in range(2, 64)}
         rng = np.random.default_rng(1)
         for label, snr_db in (("noise only", None), ("0 dB", 0.0), ("-0.4 dB", -0.4), ("-0.9 dB", -0.9)):
-            rate = search(rng, args.trials, args.positions, args.passes, snr_db, args.leak, args.thr, table)
-            print("%-10s per-symbol SNR: %5.2f%% of %d searches cross" % (label, 100 * rate, args.trials),
+            rate = search(rng, args.trials, args.positions, args.passes, snr_db, args.leak, args.thr, args.confirm,
+                          table)
+            print("%-10s per-symbol SNR: %5.2f%% of %d searches detect" % (label, 100 * rate, args.trials),
                   flush=True)
         return 0
 
