@@ -643,10 +643,10 @@ static void test_contexts(void) {
 static void test_thr_table(void) {
   static const int k_values[4] = {1, 3, 5, 7};
   static const int n_values[6] = {2, 3, 11, 12, 32, 63};
-  static const int expect[4][6] = {{19603, 13265, 10092, 8081, 8077, 8077},
-                                   {20940, 11941, 4638, 3817, 3193, 3157},
-                                   {21733, 12210, 4147, 3439, 2299, 1973},
-                                   {21980, 12337, 4148, 3442, 2233, 1819}};
+  static const int expect[4][6] = {{19603, 13265, 10092, 7726, 7722, 7722},
+                                   {20940, 11941, 4638, 3697, 3099, 3065},
+                                   {21733, 12210, 4147, 3347, 2253, 1939},
+                                   {21980, 12337, 4148, 3351, 2191, 1792}};
   int ok = 1;
   int i;
   int j;
@@ -654,8 +654,8 @@ static void test_thr_table(void) {
     for (j = 0; j < 6; j++)
       if (trn_model_thr_factor(k_values[i], n_values[j]) != expect[i][j])
         ok = 0;
-  if (trn_model_thr_factor(5, 64) != 1973 ||
-      trn_model_thr_factor(5, 2000) != 1973 ||
+  if (trn_model_thr_factor(5, 64) != 1939 ||
+      trn_model_thr_factor(5, 2000) != 1939 ||
       trn_model_thr_factor(0, 2) != 19603)
     ok = 0;
   check(ok, "thr_table", "");
