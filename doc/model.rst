@@ -44,6 +44,8 @@ The DPI functions work on one default context, created on first use. A new conte
      - Code on ``rf_gain`` in the cycle of the last push
    * - ``trn_model_done()``
      - 1 when the report of the armed attempt is ready
+   * - ``trn_model_trace(item)``
+     - Internal result ``item`` of the last attempt, as ``trn_trace`` below
 
 The attempt number in report word 0 counts the arms of the context from 0. Compare it only when the testbench arms the block and the model in step, or mask it.
 

@@ -272,6 +272,8 @@ At 15 dB accumulated SNR a symbol carries 0 dB, so even an ideal noncoherent det
 
 ``make measure-acq`` runs the same detector (``IdealBound`` in ``dv/gen/trn_detect_calc.py``) on the analog frames and noise windows of the measurement, before quantization. A noise window raises a false alarm when its largest ``T`` over the ``P`` positions crosses, and a frame is detected when a position within one sample of its true delay crosses. Because the frame delays fall anywhere between samples, it detects fewer frames than the table gives. The generator hands the noise-free signal over separately, so the same frames can be run with the signal lowered. The implementation loss is the smallest lowering, in steps of 0.01 dB, at which the ideal detector detects no more frames than the block, at the larger of the target and the block's measured false-acquisition rate.
 
+A detection counts for the target whatever happens after it, but a late one leaves no preamble for the accumulator. The detected peak is repeated ``m`` symbols later in coherent pass 0, where ``m`` is the smallest integer for which ``m*P - P/4`` reaches ``(N + 2)*P + 768`` (``m = 12`` for ``P = 1016`` and ``N = 8``). The measurement therefore also reports the detections that the model makes within one sample of the true peak and early enough for coherent pass 0 to hold a preamble symbol, which the testbench reads from the model for every attempt (``MODEL_DETECT`` lines in the log). Beside them it runs the ideal detector on the first ``Npre - m`` symbols (20 of 32 here), with the loss computed the same way. It also reports how many detected frames end in success, which depends on the carrier estimate and the accumulator as well as on the detector.
+
 Search detector
 ~~~~~~~~~~~~~~~
 

@@ -43,6 +43,23 @@ def window_threshold(symbols, positions, false_rate):
     return float(stats.gamma.isf(per_position, symbols))
 
 
+def coherent_shift(period, cfo_symbols, nco_lead=768):
+    """Symbols from the detected peak to the peak of coherent pass 0.
+
+    This is the smallest integer m for which m*P - P/4 reaches (N + 2)*P + TRN_NCO_LEAD.
+    """
+    return -(-((cfo_symbols + 2) * period + nco_lead + period // 4) // period)
+
+
+def usable_symbols(preamble, period, cfo_symbols):
+    """Preamble symbols that a detection may use and still leave coherent pass 0 in the preamble.
+
+    A detection at the end of search pass n has its peak in symbol n - 1 (or n when the frame
+    starts within 2*S samples of the arm), and coherent pass 0 holds the symbol m later.
+    """
+    return preamble - coherent_shift(period, cfo_symbols)
+
+
 class IdealBound:
     """Ideal noncoherent detector run on the frames and noise windows of a measurement.
 
@@ -99,31 +116,39 @@ class IdealBound:
             raise ValueError("noise window of %d samples is shorter than %d" % (len(samples), needed))
         correlation = signal.fftconvolve(samples[:needed], self.template[::-1], mode="valid")
         power = np.abs(correlation[:symbols * period] / truth["noise_rms"]) ** 2
-        self.window_peaks.append(float(np.max(power.reshape(symbols, period).sum(axis=0))))
+        prefix = np.cumsum(power.reshape(symbols, period), axis=0)
+        self.window_peaks.append(np.max(prefix, axis=1))
 
-    def threshold(self, false_rate):
-        _, _, symbols, period = self.config
-        return window_threshold(symbols, period, false_rate)
+    def threshold(self, false_rate, symbols=None):
+        _, _, preamble, period = self.config
+        return window_threshold(symbols or preamble, period, false_rate)
 
-    def detected(self, false_rate, loss_db=0.0):
-        """Frames detected at a false-alarm rate per window, with the signal lowered by loss_db."""
+    def detected(self, false_rate, loss_db=0.0, symbols=None):
+        """Frames detected at a false-alarm rate per window, with the signal lowered by loss_db.
+
+        With ``symbols`` the detector sums only the first symbols of the preamble.
+        """
+        count = symbols or self.config[2]
         gain = 10 ** (-loss_db / 20)
-        sums = np.sum(np.abs(gain * np.array(self.frame_signal) + np.array(self.frame_noise)) ** 2, axis=2)
-        return int(np.sum(np.max(sums, axis=1) > self.threshold(false_rate)))
+        values = gain * np.array(self.frame_signal)[:, :, :count] + np.array(self.frame_noise)[:, :, :count]
+        sums = np.sum(np.abs(values) ** 2, axis=2)
+        return int(np.sum(np.max(sums, axis=1) > self.threshold(false_rate, count)))
 
-    def false_alarms(self, false_rate):
-        return int(np.sum(np.array(self.window_peaks) > self.threshold(false_rate)))
+    def false_alarms(self, false_rate, symbols=None):
+        count = symbols or self.config[2]
+        peaks = np.array([peak[count - 1] for peak in self.window_peaks])
+        return int(np.sum(peaks > self.threshold(false_rate, count)))
 
-    def loss(self, false_rate, detected):
+    def loss(self, false_rate, detected, symbols=None):
         """Smallest signal loss in dB at which the ideal detector detects no more than ``detected`` frames.
 
         Returns the loss and whether it is only a lower limit (when ``detected`` is zero).
         """
-        if self.detected(false_rate) <= detected:
+        if self.detected(false_rate, 0.0, symbols) <= detected:
             return 0.0, False
         for step in range(1, 3001):
             loss_db = 0.01 * step
-            if self.detected(false_rate, loss_db) <= detected:
+            if self.detected(false_rate, loss_db, symbols) <= detected:
                 return loss_db, detected == 0
         raise ValueError("no loss up to 30 dB matches %d detections" % detected)
 

@@ -121,6 +121,7 @@ int trn_model_cir_i(int tap);
 int trn_model_cir_q(int tap);
 int trn_model_rf_gain(void);
 int trn_model_done(void);
+long long trn_model_trace(int item);
 
 #ifdef __cplusplus
 }

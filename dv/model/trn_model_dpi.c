@@ -34,3 +34,7 @@ int trn_model_cir_q(int tap) { return trn_cir_q(trn_dpi_ctx(), tap); }
 int trn_model_rf_gain(void) { return trn_rf_gain(trn_dpi_ctx()); }
 
 int trn_model_done(void) { return trn_done(trn_dpi_ctx()); }
+
+long long trn_model_trace(int item) {
+  return (long long)trn_trace(trn_dpi_ctx(), item);
+}

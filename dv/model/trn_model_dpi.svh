@@ -20,3 +20,4 @@ import "DPI-C" function int trn_model_cir_i(input int tap);
 import "DPI-C" function int trn_model_cir_q(input int tap);
 import "DPI-C" function int trn_model_rf_gain();
 import "DPI-C" function int trn_model_done();
+import "DPI-C" function longint trn_model_trace(input int item);

@@ -331,24 +331,26 @@ def judge(case, truths, reports, log):
 
 
 def detection_counts(truths, codes):
-    """Detected frames, frames, false acquisitions and windows from outcome codes by attempt."""
+    """Detected and received frames, frames, false acquisitions and windows from outcome codes."""
     timeout = CODE_NAMES["ACQ_TIMEOUT"]
     frames = [c for c, t in zip(codes, truths) if t["frame"]]
     windows = [c for c, t in zip(codes, truths) if not t["frame"]]
-    return (sum(1 for c in frames if c != timeout), len(frames), sum(1 for c in windows if c != timeout),
-            len(windows))
+    return (sum(1 for c in frames if c != timeout), sum(1 for c in frames if c == CODE_NAMES["OK"]), len(frames),
+            sum(1 for c in windows if c != timeout), len(windows))
 
 
-def rate_text(label, detected, frames, false, windows):
-    return "%s: detection %d of %d frames (%.1f%%), false acquisition %d of %d noise windows (%.1f%%)" % (
-        label, detected, frames, 100.0 * detected / max(frames, 1), false, windows, 100.0 * false / max(windows, 1))
+def rate_text(label, detected, received, frames, false, windows):
+    return ("%s: detection %d of %d frames (%.1f%%), of which %d received, false acquisition %d of %d noise windows "
+            "(%.1f%%)" % (label, detected, frames, 100.0 * detected / max(frames, 1), received, false, windows,
+                          100.0 * false / max(windows, 1)))
 
 
 def measure_detection(case, truths, reports, log, target, failures):
     """RTL and model rates, and the ideal noncoherent detector on the same frames and windows."""
+    import trn_detect_calc
     figures = []
     rtl = detection_counts(truths, [r["code"] for r in reports])
-    detected, frames, false, windows = rtl
+    detected, received, frames, false, windows = rtl
     figures.append(rate_text("RTL", *rtl))
     rate = 100.0 * detected / max(frames, 1)
     false_rate = 100.0 * false / max(windows, 1)
@@ -367,22 +369,61 @@ def measure_detection(case, truths, reports, log, target, failures):
         figures.append(rate_text("model", *detection_counts(truths, codes))
                        + ", outcome equal to the RTL on %d of %d attempts" % (equal, len(truths)))
 
-    # Ideal detector at the target and at the measured false-acquisition rate
+    # Model detections at the true peak early enough for coherent pass 0 to fall in the preamble
+    image = dict(RESET_VALUES)
+    image.update({REGS[k]: number(v) for k, v in case.get("regs", {}).items()})
+    cfo_symbols = (image[REGS["ACQ_CFG"]] >> 16) & 0xF or 1
+    detections = {int(a): (int(n), int(p)) for a, n, p in
+                  re.findall(r"^MODEL_DETECT (\d+) passes (\d+) peak (-?\d+)", log, re.M)}
+    in_time = 0
+    on_peak = 0
+    for attempt, truth in enumerate(truths):
+        if not truth["frame"] or attempt not in detections or detections[attempt][0] == 0:
+            continue
+        period = truth["P"]
+        centre = truth["delay"] + 2 * truth["S"] * (truth["L"] - 1)
+        peak = detections[attempt][1]
+        if abs((peak - centre + period / 2) % period - period / 2) > 1:
+            continue
+        on_peak += 1
+        last = centre + (truth["preamble"] - 1) * period
+        if peak + trn_detect_calc.coherent_shift(period, cfo_symbols) * period <= last + 1:
+            in_time += 1
+    if len(detections) == len(truths):
+        figures.append("model: %d frames detected within one sample of the true peak, %d of them in time for "
+                       "coherent pass 0 to fall in the preamble" % (on_peak, in_time))
+    else:
+        failures.append("model detection trace for %d of %d attempts" % (len(detections), len(truths)))
+
+    # Ideal detector on all symbols and on the symbols before the last useful detection
     bound = case.get("_bound")
     if bound is None or not bound.frame_signal or not bound.window_peaks:
         failures.append("no ideal bound computed")
         return figures
     target_false = target.get("max_false", 1.0) / 100.0
+    count = len(bound.frame_signal)
     ideal = bound.detected(target_false)
-    figures.append("ideal noncoherent detector at %.1f%% false acquisition per window: detection %d of %d frames "
-                   "(%.1f%%), false acquisition %d of %d noise windows"
-                   % (100 * target_false, ideal, len(bound.frame_signal), 100.0 * ideal / len(bound.frame_signal),
+    figures.append("ideal noncoherent detector on all %d symbols at %.1f%% false acquisition per window: detection "
+                   "%d of %d frames (%.1f%%), false acquisition %d of %d noise windows"
+                   % (bound.config[2], 100 * target_false, ideal, count, 100.0 * ideal / count,
                       bound.false_alarms(target_false), len(bound.window_peaks)))
     compare_false = max(target_false, false / max(windows, 1))
     loss, lower = bound.loss(compare_false, detected)
-    figures.append("ideal detector at %.1f%% false acquisition: detection %d of %d frames, RTL implementation loss "
-                   "%s%.2f dB" % (100 * compare_false, bound.detected(compare_false), len(bound.frame_signal),
-                                  "at least " if lower else "", loss))
+    figures.append("ideal detector on all symbols at %.1f%% false acquisition: detection %d of %d frames, RTL "
+                   "detection loss %s%.2f dB" % (100 * compare_false, bound.detected(compare_false), count,
+                                                  "at least " if lower else "", loss))
+    usable = trn_detect_calc.usable_symbols(bound.config[2], bound.config[3], cfo_symbols)
+    if usable < 1:
+        failures.append("no preamble symbol is left for a detection that can be received")
+        return figures
+    ideal = bound.detected(target_false, 0.0, usable)
+    loss, lower = bound.loss(compare_false, in_time, usable)
+    figures.append("ideal detector on the first %d symbols, the last that leave coherent pass 0 in the preamble: "
+                   "detection %d of %d frames (%.1f%%) at %.1f%%, false acquisition %d of %d noise windows, model "
+                   "loss for detections in time %s%.2f dB at %.1f%%"
+                   % (usable, ideal, count, 100.0 * ideal / count, 100 * target_false,
+                      bound.false_alarms(target_false, usable), len(bound.window_peaks),
+                      "at least " if lower else "", loss, 100 * compare_false))
     return figures
 
 

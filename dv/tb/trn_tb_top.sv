@@ -14,6 +14,8 @@ module trn_tb_top;
   localparam int CFG_FIRST = 'h014;
   localparam int CFG_LAST = 'h0AC;
   localparam int MODEL_GRACE = 200000;
+  localparam int TRACE_PEAK_INDEX = 3;
+  localparam int TRACE_SEARCH_PASSES = 12;
 
   // Pins
   logic clk = 1'b0;
@@ -612,6 +614,8 @@ module trn_tb_top;
     $display("MODEL %0d decided %0d cycles after the first sample, report %0d cycles after it", reports - 1,
              next - start, packet.first_cycle - start);
     $display("MODEL_CODE %0d %0d", reports - 1, trn_model_report_word(0) & 32'hF);
+    $display("MODEL_DETECT %0d passes %0d peak %0d", reports - 1, trn_model_trace(TRACE_SEARCH_PASSES),
+             trn_model_trace(TRACE_PEAK_INDEX));
 
     // Compare the report bit for bit, attempt number aside
     mismatches = 0;
