@@ -49,6 +49,10 @@ Ports
      - in
      - 40, 1
      - Time base beside the front end samples
+   * - ``fe_tag_valid``, ``fe_tag_index``, ``fe_tag_ratio``
+     - in
+     - 1, 32, 16
+     - Gain step tag of the front end
    * - ``pac_srch_valid``, ``pac_srch_sum``, ``pac_srch_pos``, ``pac_srch_index``
      - in
      - 3, 84, 30, 32
@@ -215,9 +219,9 @@ Per pass ``n`` the unit keeps
 
 - ``Emax[n]``, the largest ``E[e]`` over the elements of pass ``n``, and ``e*[n]``, the first element of the pass that has it,
 - ``S[n]``, the sum over the elements of pass ``n`` of ``min(E[e], C[n])``, exact in 38 bits,
-- the floor ``M[n] = max((S[n] * RECIP) >> 24, 4)``, 32 bits, with a floor shift.
+- the floor ``M[n] = max((S[n] * RECIP) >> 24, 64)``, 32 bits, with a floor shift.
 
-The clip level is ``C[n] = 16 * M[n-2]``, 36 bits, for ``n >= 3``. Passes 1 and 2 are not clipped. The clip keeps a strong preamble out of the floor estimate, so the signal does not raise its own threshold. A clip at 16 times the floor of two passes earlier leaves the noise alone practically untouched, because the floor grows by less than a factor of 3 over two passes after arm and a noise-only sum exceeds 5 times its mean with a probability below ``10^-4`` from pass 3 on. The floor is limited to at least 4 because a weak input gives magnitudes that are almost all zero after ``MAG_SHIFT``, and a zero floor would let the first nonzero sum cross.
+The clip level is ``C[n] = 16 * M[n-2]``, 36 bits, for ``n >= 3``. Passes 1 and 2 are not clipped. The clip keeps a strong preamble out of the floor estimate, so the signal does not raise its own threshold. A clip at 16 times the floor of two passes earlier leaves the noise alone practically untouched, because the floor grows by less than a factor of 3 over two passes after arm and a noise-only sum exceeds 5 times its mean with a probability below ``10^-4`` from pass 3 on. The floor is limited to at least 64. When the mean noise magnitude falls to a few units, the magnitudes after ``MAG_SHIFT`` take only a few small integer values, and the sums no longer follow the distribution that the table assumes (with a mean magnitude of 0.7, noise alone crosses in most windows). With the limit, ``T[2]`` is at least 1,358, which any frame that can be received crosses easily. You should choose ``MAG_SHIFT`` so that the mean noise magnitude stays above 64, because below it the limit and not the noise sets the threshold. At the reset value of 10 the noise of ``make measure-acq`` gives a mean magnitude of about 410.
 
 Threshold
 ~~~~~~~~~
@@ -300,6 +304,18 @@ Pass 1 has no threshold. For pass ``n >= 2`` the threshold is computed from the 
     63   7722    4602    3065    2287    1939    1822    1792
 
 With the reset settings (``k = 5``, ``THR`` = 1.0, ``CONFIRM`` = 1), a noise-only search of 30 tested passes of 1,016 positions detects with a probability of about 0.5%. The detector calculation in :doc:`verification` gives this figure, the detection that goes with it and the rate of a search left running.
+
+Gain steps
+~~~~~~~~~~
+
+An up step of the RF gain during search raises the new magnitudes at once, while the floor and the table still describe the old level, so a step of a few dB makes noise cross within a few passes. The detector therefore restarts its pass statistics after every up step. The accumulator does not act on gain tags in search, and the sums keep their decayed old magnitudes.
+
+A gain tag is an ``fe_tag_valid`` event with index ``g = fe_tag_index``. It is an up step when ``fe_tag_ratio`` is above 16,384 (1.0 with 14 fraction bits). Other tags are ignored, because a down step only makes the threshold more conservative. An up step reaches the magnitudes from index ``g + 3`` on, and every input of the magnitudes from ``R = g + 2*S*(L-1) + 5`` on. It is counted when ``R - O`` is positive as a signed 32-bit number. Earlier steps reach only outputs before ``O``, which are zero. Index comparisons below are signed 32-bit differences.
+
+- A pass that holds an element with ``idx[e] >= g + 3`` and whose first element has ``idx[e] < R`` takes no decision. It does not cross, and ``C`` becomes 0.
+- The first pass whose first element has ``idx[e] >= R`` is numbered 1 again, and the passes after it 2, 3 and so on. The Pass statistics and Threshold rules use these numbers, so that pass takes no decision either, the next one uses ``H(k, 2)``, and the clip starts again with the third pass.
+
+A second up step before ``R`` of the first has been reached extends the range, from ``g + 3`` of the first to ``R`` of the second. After a restart the sums still hold old magnitudes of the lower level, so their mean grows more slowly than the table assumes and their spread is smaller than that of a sum of ``n`` equal terms. The threshold is then higher than needed, never lower. The front end sends a tag at least 18 cycles before the output ``g`` is on ``acq_mf_i``, which is earlier than any element it affects is returned. Tags that arrive after the detection are ignored.
 
 Decision
 ~~~~~~~~

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was raised later against the plan. Each row gives the failing case, its severity, the fix, and the test or run that covers it. A test named here is a case file in ``dv/tests/cases/`` run by ``make test`` unless the row says otherwise.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was raised later against the plan. The redesign of the search detector (pulse filter, per-pass threshold table, floor clip) got the same review of its specification before its RTL, and its rows start with A. Each row gives the failing case, its severity, the fix, and the test or run that covers it. A test named here is a case file in ``dv/tests/cases/`` run by ``make test`` unless the row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -97,3 +97,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - High
      - The threshold is scaled by the known growth ratio of the leaky sums for the pass number, from a generated table, and the pass mean has a floor of 4.
      - ``acq_timeout`` and the model self-test ``noise_floor_timeout``. ``make measure-acq`` still shows false acquisitions, listed in the known issues.
+   * - A1
+     - In the pass that holds the partly filled first symbol of a strong preamble, the aperiodic sidelobes cross the threshold away from the peak. A noise-free L = 31, S = 4 frame 3,001 samples after arm fills pass 12 partly, pass 12 crosses at position 165, and with a single crossing the peak index points 104 samples before the true peak at position 17 of pass 13.
+     - High
+     - ``CONFIRM`` is 1 at reset, so the count restarts at the true peak in pass 13 and the detection is made in pass 14. The false-alarm probability per position from pass 12 on is raised from ``5 * 10^-7`` to ``10^-6`` to keep the detection rate at the same false-acquisition rate.
+     - Model self-test ``acq_peak_L31_S4``, ``arrival_after_arm`` and ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``.

@@ -5,8 +5,8 @@ Trnava-UWB is the receive baseband of an impulse-radio UWB ranging chip, one ins
 ```
  adc 3 x 6b I/Q --> trn_fe --3 x 8b I/Q--> trn_acq --3 x MF out--> trn_pac --> CIR RAM (8 x 256 x 64, SEC-DED)
  rf_gain <------   DC, gain, AGC,          127-tap ternary MF,       search sums, coherent passes,
-                   NCO, 3 CORDICs,         leaky-sum detector,       gain rescale, slips, symbol metric,
-                   tracking, drift         carrier estimate          SFD detector
+                   NCO, 3 CORDICs,         pulse filter, per-pass    gain rescale, slips, symbol metric,
+                   tracking, drift         threshold, carrier est.   SFD detector
                         ^                        |                         |
                         +---- NCO load, tracking, AGC freeze --------------+
                                                                            v
@@ -20,7 +20,7 @@ Trnava-UWB is the receive baseband of an impulse-radio UWB ranging chip, one ins
 These work in this release and are tested at the top level against the bit-exact C reference model:
 
 - Front end: per-sample DC removal, digital gain with clip counting, AGC with hold-off, settling delay, gain-step tags and freeze, NCO with three pipelined CORDIC derotators, second-order carrier tracking loop, sample-clock drift slips.
-- Acquisition: 127-tap ternary matched filter at three samples per cycle for S = 4 and 16, leaky noncoherent search sums with a pass-normalised threshold, position-stable confirmation, carrier estimate from quarter-symbol and symbol-to-symbol products.
+- Acquisition: 127-tap ternary matched filter at three samples per cycle for S = 4 and 16, a (1, 2, 1) pulse filter before the search magnitude, leaky noncoherent search sums with a threshold per pass from a clipped noise floor and a table of the noise-only distribution at that pass, two-pass confirmation, carrier estimate from quarter-symbol and symbol-to-symbol products.
 - Preamble accumulator: eight single-port RAM banks with SEC-DED, a 12-cycle read-modify-write pipeline at three taps per cycle, search and coherent ping-pong modes, commit or discard per pass, pending gain scale and pending slip, symbol metric, SFD detection with erasures, SFD timeout, false-SFD check, rescale pass.
 - First path: noise estimate, leading-edge search, parabolic interpolation to 1/64 sample (exactly invariant to integer scaling of the CIR), preamble timestamp with antenna delay.
 - Sequencer: APB4 registers, arm, automatic re-arm, abort, CIR hold, the acquisition timeout, SFD timeout, false SFD, RAM error, CIR-held and aborted outcomes with a fixed priority, one report per attempt, a separate report writer and a two-packet output FIFO, level interrupt.
