@@ -221,7 +221,7 @@ Per pass ``n`` the unit keeps
 - ``S[n]``, the sum over the elements of pass ``n`` of ``min(E[e], C[n])``, exact in 38 bits,
 - the floor ``M[n] = max((S[n] * RECIP) >> 24, 64)``, 32 bits, with a floor shift.
 
-The clip level is ``C[n] = 16 * M[n-2]``, 36 bits, for ``n >= 3``. Passes 1 and 2 are not clipped. The clip keeps a strong preamble out of the floor estimate, so the signal does not raise its own threshold. A clip at 16 times the floor of two passes earlier leaves the noise alone practically untouched, because the floor grows by less than a factor of 3 over two passes after arm and a noise-only sum exceeds 5 times its mean with a probability below ``10^-4`` from pass 3 on. The floor is limited to at least 64. When the mean noise magnitude falls to a few units, the magnitudes after ``MAG_SHIFT`` take only a few small integer values, and the sums no longer follow the distribution that the table assumes (with a mean magnitude of 0.7, noise alone crosses in most windows). With the limit, ``T[2]`` is at least 1,358, which any frame that can be received crosses easily. You should choose ``MAG_SHIFT`` so that the mean noise magnitude stays above 64, because below it the limit and not the noise sets the threshold. At the reset value of 10 the noise of ``make measure-acq`` gives a mean magnitude of about 410.
+The clip level is ``C[n] = 16 * M[n-2]``, 36 bits, for ``n >= 3``. Passes 1 and 2 are not clipped. The clip keeps a strong preamble out of the floor estimate, so the signal does not raise its own threshold. A clip at 16 times the floor of two passes earlier leaves the noise alone practically untouched, because the floor grows by less than a factor of 3 over two passes after arm and a noise-only sum exceeds 5 times its mean with a probability below ``10^-4`` from pass 3 on. The floor is limited to at least 64. When the mean noise magnitude falls to a few units, the magnitudes after ``MAG_SHIFT`` take only a few small integer values, and the sums no longer follow the distribution that the table assumes (with a mean magnitude of 0.7, noise alone crosses in most windows). With the limit, ``T[2]`` is at least 1,052, which any frame that can be received crosses easily. You should choose ``MAG_SHIFT`` so that the mean noise magnitude stays above 64, because below it the limit and not the noise sets the threshold. At the reset value of 10 the noise of ``make measure-acq`` gives a mean magnitude of about 410.
 
 Threshold
 ~~~~~~~~~
@@ -233,23 +233,23 @@ Pass 1 has no threshold. For pass ``n >= 2`` the threshold is computed from the 
     G[n] = THR * H(k, min(n, 63))             27 bits
     T[n] = (M[n-1] * G[n]) >> 18              41 bits
 
-``THR`` has 8 fraction bits and ``H`` has 10, which the shift by 18 removes. ``H(k, n)`` is the level that a noise-only sum of pass ``n`` exceeds with the probability ``q(n)`` at one position, divided by the mean of the same sum at pass ``n-1``, which is what ``M[n-1]`` estimates. The false-alarm probability per position is ``q(n) = 10^-8`` for passes 2 to 11 and ``q(n) = 10^-6`` from pass 12 on. The early passes get the lower figure because a preamble has added too little to its sum by then to cross any useful threshold, while every early pass still adds its own chance of a false alarm. Passes from 63 on use the entry of pass 63. For ``k = 5`` its level is 7% above the steady-state level at ``q``, and noise alone crosses it with a probability of about ``5 * 10^-8`` per position and pass, so a long search errs towards fewer false alarms. ``THR`` scales every threshold, and its reset value of 1.0 gives the figures of ``q``.
+``THR`` has 8 fraction bits and ``H`` has 10, which the shift by 18 removes. ``H(k, n)`` is the level that a noise-only sum of pass ``n`` exceeds with the probability ``q`` at one position, divided by the mean of the same sum at pass ``n-1``, which is what ``M[n-1]`` estimates. The false-alarm probability per position is ``q = 10^-6`` in every pass. Passes from 63 on use the entry of pass 63. For ``k = 5`` its level is 7% above the steady-state level at ``q``, and noise alone crosses it with a probability of about ``5 * 10^-8`` per position and pass, so a long search errs towards fewer false alarms. ``THR`` scales every threshold, and its reset value of 1.0 gives the figures of ``q``.
 
 ``scripts/gen_acq_tables.py`` computes ``H`` with the Lugannani-Rice saddlepoint approximation of the tail of a weighted sum of exponentials, and rounds ``1024`` times the ratio half up. The table below is the one the unit uses, and a leak shift of 0 reads the column of ``k = 1``:
 
 .. code-block:: text
 
     n    k = 1   k = 2   k = 3   k = 4   k = 5   k = 6   k = 7
-    2    19603   20301   20940   21430   21733   21896   21980
-    3    13265   12083   11941   12076   12210   12292   12337
-    4    11448   9386    8901    8889    8958    9011    9042
-    5    10720   8080    7369    7264    7295    7331    7355
-    6    10391   7333    6448    6273    6276    6301    6320
-    7    10234   6865    5835    5602    5583    5600    5615
-    8    10158   6555    5400    5118    5080    5090    5102
-    9    10120   6342    5078    4750    4696    4700    4710
-    10   10101   6192    4832    4462    4393    4392    4400
-    11   10092   6084    4638    4231    4147    4141    4148
+    2    14882   15571   16171   16595   16839   16968   17033
+    3    10118   9378    9384    9538    9655    9723    9760
+    4    8751    7339    7080    7121    7190    7236    7261
+    5    8202    6349    5913    5883    5923    5957    5977
+    6    7955    5781    5209    5125    5144    5169    5186
+    7    7837    5425    4740    4611    4613    4632    4646
+    8    7779    5189    4406    4238    4226    4239    4251
+    9    7750    5026    4157    3954    3930    3939    3949
+    10   7736    4912    3967    3731    3695    3701    3709
+    11   7729    4830    3817    3551    3505    3507    3514
     12   7726    4771    3697    3403    3347    3345    3351
     13   7724    4727    3600    3279    3213    3208    3213
     14   7723    4695    3520    3174    3099    3091    3095
@@ -330,7 +330,7 @@ A confirmation count ``C`` is zero at the start of the attempt. At the end of pa
 
 Two positions ``a`` and ``b`` are near when ``a - b`` is -1, 0 or +1 modulo ``P``, that is when ``a - b`` is one of -1, 0, 1, ``P-1`` or ``-(P-1)``. ``C`` is not zero only when pass ``n-1`` crossed, so ``p[n-1]`` always exists when it is compared.
 
-The attempt detects at the end of the first pass where ``C`` reaches ``CONFIRM + 1``. The reset value ``CONFIRM = 1`` asks for two passes in a row. It is needed at high SNR, because the pass that holds the partly filled first symbol of a preamble has aperiodic sidelobes that cross the threshold away from the true peak. The next pass holds the full peak, so the count restarts there and the detection is made one pass later at the right position. For a noise-free L = 31, S = 4 frame whose first full peak is in pass 13, pass 12 crosses at a sidelobe about 16 dB below the peak, and with ``CONFIRM = 0`` it would be detected at the wrong position. The confirmation also removes about half of the noise crossings, which pays for the higher ``q`` from pass 12 on. The peak index is the centre of the pulse filter of the crossing element:
+The attempt detects at the end of the first pass where ``C`` reaches ``CONFIRM + 1``. The reset value ``CONFIRM = 1`` asks for two passes in a row. It is needed at high SNR, because the pass that holds the partly filled first symbol of a preamble has aperiodic sidelobes that cross the threshold away from the true peak. The next pass holds the full peak, so the count restarts there and the detection is made one pass later at the right position. For a noise-free L = 31, S = 4 frame whose first full peak is in pass 13, pass 12 crosses at a sidelobe about 16 dB below the peak, and with ``CONFIRM = 0`` it would be detected at the wrong position. The confirmation also removes most of the noise crossings of the early passes, where the sums of one position are still nearly independent from pass to pass, which pays for the same ``q`` in every pass. The peak index is the centre of the pulse filter of the crossing element:
 
 .. code-block:: text
 

@@ -100,5 +100,5 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - A1
      - In the pass that holds the partly filled first symbol of a strong preamble, the aperiodic sidelobes cross the threshold away from the peak. A noise-free L = 31, S = 4 frame 3,001 samples after arm fills pass 12 partly, pass 12 crosses at position 165, and with a single crossing the peak index points 104 samples before the true peak at position 17 of pass 13.
      - High
-     - ``CONFIRM`` is 1 at reset, so the count restarts at the true peak in pass 13 and the detection is made in pass 14. The false-alarm probability per position from pass 12 on is raised from ``5 * 10^-7`` to ``10^-6`` to keep the detection rate at the same false-acquisition rate.
+     - ``CONFIRM`` is 1 at reset, so the count restarts at the true peak in pass 13 and the detection is made in pass 14. The false-alarm probability per position is raised to ``10^-6`` in every pass to keep the detection rate at the same false-acquisition rate.
      - Model self-test ``acq_peak_L31_S4``, ``arrival_after_arm`` and ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``.

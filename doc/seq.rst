@@ -378,8 +378,8 @@ Each ``cfg_*`` port is its register field in the shadow copy. The code ports col
    * - ``cfg_drift_ratio``
      - 16
      - ``DRIFT_RATIO``
-   * - ``cfg_acq_mag_shift``, ``cfg_acq_leak_shift``, ``cfg_acq_win``, ``cfg_acq_confirm``, ``cfg_acq_cfo_symbols``
-     - 4, 3, 3, 3, 4
+   * - ``cfg_acq_mag_shift``, ``cfg_acq_leak_shift``, ``cfg_acq_confirm``, ``cfg_acq_cfo_symbols``
+     - 4, 3, 3, 4
      - ``ACQ_CFG``
    * - ``cfg_acq_thr``
      - 12

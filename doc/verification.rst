@@ -276,7 +276,7 @@ The search loses against the bound in three places:
 
 - The pulse filter (1, 2, 1) behind the ternary filter loses 0.36 dB on average over the sample phase of the pulse and 0.89 dB at worst, where the code-only magnitude would lose 2.76 dB and 3.47 dB.
 - The leaky sum (``k = 5``) weights the first of 31 symbols by ``a^30 = 0.39``.
-- The detector tests every pass, not only the last, and it must keep the false-alarm rate of all those tests below the target. The threshold table sets ``10^-8`` per position for passes 2 to 11 and ``10^-6`` from pass 12 on, and a detection needs two crossing passes at one position (``CONFIRM`` = 1).
+- The detector tests every pass, not only the last, and it must keep the false-alarm rate of all those tests below the target. The threshold table sets ``10^-6`` per position and pass, and a detection needs two crossing passes at one position (``CONFIRM`` = 1).
 
 ``dv/gen/trn_detect_calc.py --search`` runs the Pass statistics, Threshold and Decision rules of the acquisition specification by Monte Carlo, in integer arithmetic with the threshold table of ``scripts/gen_acq_tables.py``. The magnitudes are exponential with a mean of 200 and independent between positions and passes, with the signal at one position, over 1,016 positions, 31 passes, ``k = 5``, ``THR`` = 1.0, ``CONFIRM`` = 1 and 4,000 searches per row:
 

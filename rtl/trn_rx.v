@@ -157,7 +157,6 @@ module trn_rx (
   wire [15:0] cfg_drift_ratio;
   wire [TRN_ACQ_MAG_SHIFT_W-1:0] cfg_acq_mag_shift;
   wire [TRN_ACQ_LEAK_W-1:0] cfg_acq_leak_shift;
-  wire [TRN_ACQ_WIN_W-1:0] cfg_acq_win;
   wire [TRN_ACQ_CONFIRM_W-1:0] cfg_acq_confirm;
   wire [TRN_ACQ_CFO_SYM_W-1:0] cfg_acq_cfo_symbols;
   wire [11:0] cfg_acq_thr;
@@ -265,7 +264,6 @@ module trn_rx (
       .cfg_nco_freq(cfg_nco_freq),
       .cfg_acq_mag_shift(cfg_acq_mag_shift),
       .cfg_acq_leak_shift(cfg_acq_leak_shift),
-      .cfg_acq_win(cfg_acq_win),
       .cfg_acq_confirm(cfg_acq_confirm),
       .cfg_acq_cfo_symbols(cfg_acq_cfo_symbols),
       .cfg_acq_thr(cfg_acq_thr),
@@ -275,6 +273,9 @@ module trn_rx (
       .fe_index(fe_index),
       .fe_time(fe_time),
       .fe_sync(fe_sync),
+      .fe_tag_valid(fe_tag_valid),
+      .fe_tag_index(fe_tag_index),
+      .fe_tag_ratio(fe_tag_ratio),
       .pac_srch_valid(pac_srch_valid),
       .pac_srch_sum(pac_srch_sum),
       .pac_srch_pos(pac_srch_pos),
@@ -479,7 +480,6 @@ module trn_rx (
       .cfg_drift_ratio(cfg_drift_ratio),
       .cfg_acq_mag_shift(cfg_acq_mag_shift),
       .cfg_acq_leak_shift(cfg_acq_leak_shift),
-      .cfg_acq_win(cfg_acq_win),
       .cfg_acq_confirm(cfg_acq_confirm),
       .cfg_acq_cfo_symbols(cfg_acq_cfo_symbols),
       .cfg_acq_thr(cfg_acq_thr),

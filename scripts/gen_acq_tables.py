@@ -8,9 +8,7 @@ from pathlib import Path
 THR_ONE = 1024
 THR_PASSES = 63
 LEAK_SHIFTS = 8
-EARLY_PASSES = 11
-EARLY_FALSE_ALARM = 1e-8
-LATE_FALSE_ALARM = 1e-6
+FALSE_ALARM = 1e-6
 BISECTIONS = 80
 CORDIC_ITERATIONS = 15
 
@@ -53,14 +51,10 @@ def quantile(weights, probability):
     return 0.5 * (low + high)
 
 
-def false_alarm(passes):
-    return EARLY_FALSE_ALARM if passes <= EARLY_PASSES else LATE_FALSE_ALARM
-
-
 def thr_factor(leak_shift, passes):
     """Threshold of pass n over the mean of pass n-1, with 10 fraction bits."""
     weights = leak_weights(leak_shift, passes)
-    level = quantile(weights, false_alarm(passes))
+    level = quantile(weights, FALSE_ALARM)
     return math.floor(THR_ONE * level / sum(weights[:-1]) + 0.5)
 
 

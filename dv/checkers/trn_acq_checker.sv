@@ -24,6 +24,8 @@ module trn_acq_checker (
     input logic [10:0] period,
     input logic stream_gap,
     input logic thr_late,
+    input logic floor_late,
+    input logic step_restart,
     input logic capture_missed
 );
 
@@ -148,6 +150,8 @@ module trn_acq_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !stream_gap);
   a_threshold_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) !thr_late);
+  a_floor_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) !floor_late);
   a_capture_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) !capture_missed);
 
@@ -155,6 +159,8 @@ module trn_acq_checker (
   cover property (@(posedge clk) disable iff (!rst_n) acq_detect);
   c_load :
   cover property (@(posedge clk) disable iff (!rst_n) acq_nco_load);
+  c_step_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) step_restart);
   c_stop_in_carrier :
   cover property (@(posedge clk) disable iff (!rst_n) seq_stop && acq_state == StCarrier);
 
@@ -184,5 +190,7 @@ bind trn_acq trn_acq_checker u_acq_checker (
     .period(period),
     .stream_gap(stream_gap),
     .thr_late(thr_late),
+    .floor_late(floor_late),
+    .step_restart(detector.restart_s0),
     .capture_missed(capture_missed)
 );

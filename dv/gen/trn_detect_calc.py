@@ -160,7 +160,7 @@ def analytic_detection(snr_db, symbols, positions, false_rate):
 def search(rng, trials, positions, passes, snr_db, leak, thr, confirm, table, scale=200.0):
     """Searches that detect under the Threshold and Decision rules, with the signal at one position."""
     sums = np.zeros((trials, positions), dtype=np.int64)
-    detected = np.zeros(trials, dtype=bool)
+    first = np.zeros(trials, dtype=np.int64)
     count = np.zeros(trials, dtype=np.int64)
     last = np.zeros(trials, dtype=np.int64)
     floors = []
@@ -172,7 +172,7 @@ def search(rng, trials, positions, passes, snr_db, leak, thr, confirm, table, sc
         power = np.minimum(np.floor(np.abs(noise) ** 2 * scale), MAG_MAX).astype(np.int64)
         sums = power if number == 1 else np.minimum(sums - (sums >> leak) + power, ESUM_MAX)
         clipped = np.minimum(sums, 16 * floors[-2][:, None]) if number >= 3 else sums
-        floor = np.maximum((clipped.sum(axis=1) * recip) >> 24, 4)
+        floor = np.maximum((clipped.sum(axis=1) * recip) >> 24, 64)
         if number >= 2:
             limit = (floors[-1] * (thr * table[min(number, 63)])) >> 18
             position = sums.argmax(axis=1)
@@ -181,9 +181,9 @@ def search(rng, trials, positions, passes, snr_db, leak, thr, confirm, table, sc
             near = (step <= 1) | (step == positions - 1)
             count = np.where(crossing, np.where((count > 0) & near, count + 1, 1), 0)
             last = np.where(crossing, position, last)
-            detected |= count >= confirm + 1
+            first[(count >= confirm + 1) & (first == 0)] = number
         floors.append(floor)
-    return detected.mean()
+    return first
 
 
 def main():
@@ -195,6 +195,7 @@ def main():
     parser.add_argument("--leak", type=int, default=5)
     parser.add_argument("--thr", type=int, default=256)
     parser.add_argument("--confirm", type=int, default=1)
+    parser.add_argument("--deadline", type=int, default=20)
     parser.add_argument("--symbols", type=int, default=32)
     parser.add_argument("--false-rate", type=float, default=0.01)
     args = parser.parse_args()
@@ -203,10 +204,11 @@ def main():
         table = {n: gen_acq_tables.thr_factor(args.leak, n) for n in range(2, 64)}
         rng = np.random.default_rng(1)
         for label, snr_db in (("noise only", None), ("0 dB", 0.0), ("-0.4 dB", -0.4), ("-0.9 dB", -0.9)):
-            rate = search(rng, args.trials, args.positions, args.passes, snr_db, args.leak, args.thr, args.confirm,
-                          table)
-            print("%-10s per-symbol SNR: %5.2f%% of %d searches detect" % (label, 100 * rate, args.trials),
-                  flush=True)
+            first = search(rng, args.trials, args.positions, args.passes, snr_db, args.leak, args.thr, args.confirm,
+                           table)
+            print("%-10s per-symbol SNR: %5.2f%% of %d searches detect, %5.2f%% by pass %d"
+                  % (label, 100 * np.mean(first > 0), args.trials, 100 * np.mean((first > 0) & (first <= args.deadline)),
+                     args.deadline), flush=True)
         return 0
 
     print("pulse energy on the sample grid %.3f" % trn_gen.pulse_energy(0.0), flush=True)

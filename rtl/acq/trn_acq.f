@@ -10,7 +10,7 @@ rtl/acq/trn_acq_csa.v
 rtl/acq/trn_acq_detect.v
 rtl/acq/trn_acq_thresh.v
 rtl/acq/trn_acq_mul_iter.v
-rtl/acq/trn_acq_rho_rom.v
+rtl/acq/trn_acq_thr_rom.v
 rtl/acq/trn_acq_cfo.v
 rtl/acq/trn_acq_cordic.v
 rtl/acq/trn_acq_atan_rom.v

@@ -12,7 +12,6 @@ module trn_acq (
     cfg_nco_freq,
     cfg_acq_mag_shift,
     cfg_acq_leak_shift,
-    cfg_acq_win,
     cfg_acq_confirm,
     cfg_acq_cfo_symbols,
     cfg_acq_thr,
@@ -22,6 +21,9 @@ module trn_acq (
     fe_index,
     fe_time,
     fe_sync,
+    fe_tag_valid,
+    fe_tag_index,
+    fe_tag_ratio,
     pac_srch_valid,
     pac_srch_sum,
     pac_srch_pos,
@@ -61,7 +63,6 @@ module trn_acq (
   input wire [TRN_FREQ_W-1:0] cfg_nco_freq;
   input wire [TRN_ACQ_MAG_SHIFT_W-1:0] cfg_acq_mag_shift;
   input wire [TRN_ACQ_LEAK_W-1:0] cfg_acq_leak_shift;
-  input wire [TRN_ACQ_WIN_W-1:0] cfg_acq_win;
   input wire [TRN_ACQ_CONFIRM_W-1:0] cfg_acq_confirm;
   input wire [TRN_ACQ_CFO_SYM_W-1:0] cfg_acq_cfo_symbols;
   input wire [11:0] cfg_acq_thr;
@@ -71,6 +72,9 @@ module trn_acq (
   input wire [TRN_INDEX_W-1:0] fe_index;
   input wire [TRN_TIME_W-1:0] fe_time;
   input wire fe_sync;
+  input wire fe_tag_valid;
+  input wire [TRN_INDEX_W-1:0] fe_tag_index;
+  input wire [TRN_RATIO_W-1:0] fe_tag_ratio;
   input wire [TRN_LANES-1:0] pac_srch_valid;
   input wire [TRN_LANES*TRN_ESUM_W-1:0] pac_srch_sum;
   input wire [TRN_LANES*TRN_POS_W-1:0] pac_srch_pos;
@@ -128,16 +132,23 @@ module trn_acq (
   wire [ACQ_THRV_W-1:0] thr_value;
   wire [ACQ_PASS_W-1:0] thr_pass;
   wire thr_valid;
+  wire [ACQ_MEAN_W-1:0] floor_value;
+  wire [ACQ_PASS_W-1:0] floor_pass;
+  wire floor_valid;
+  wire tag_enable;
+  reg [ACQ_P_W-1:0] restart_span;
   // Only the bound checker reads these flags
   /* verilator lint_off UNUSEDSIGNAL */
   wire stream_gap;
   wire thr_late;
+  wire floor_late;
   wire capture_missed;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign attempt_clear = seq_start | seq_stop;
   assign active = (acq_state != ACQ_ST_IDLE);
   assign search = (acq_state == ACQ_ST_SEARCH);
+  assign tag_enable = (acq_state == ACQ_ST_SETUP) || (acq_state == ACQ_ST_SEARCH);
   assign open_valid = (acq_state == ACQ_ST_SEARCH) || (acq_state == ACQ_ST_CARRIER) ||
       (acq_state == ACQ_ST_DONE);
 
@@ -177,6 +188,15 @@ module trn_acq (
           end
         endcase
       end
+    end
+  end
+
+  // Distance from a gain tag to the first magnitude whose inputs all follow it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_span <= {ACQ_P_W{1'b0}};
+    end else begin
+      restart_span <= period - (s16 ? 11'd32 : 11'd8) + ACQ_RESTART_EXTRA[ACQ_P_W-1:0];
     end
   end
 
@@ -246,12 +266,20 @@ module trn_acq (
       .clear         (attempt_clear),
       .enable        (search),
       .period        (period),
-      .win           (cfg_acq_win),
+      .open_index    (open_index),
+      .restart_span  (restart_span),
       .confirm       (cfg_acq_confirm),
+      .tag_enable    (tag_enable),
+      .fe_tag_valid  (fe_tag_valid),
+      .fe_tag_index  (fe_tag_index),
+      .fe_tag_ratio  (fe_tag_ratio),
       .pac_srch_valid(pac_srch_valid),
       .pac_srch_sum  (pac_srch_sum),
       .pac_srch_pos  (pac_srch_pos),
       .pac_srch_index(pac_srch_index),
+      .floor_value   (floor_value),
+      .floor_pass    (floor_pass),
+      .floor_valid   (floor_valid),
       .thr_value     (thr_value),
       .thr_pass      (thr_pass),
       .thr_valid     (thr_valid),
@@ -261,7 +289,8 @@ module trn_acq (
       .detect        (acq_detect),
       .peak_index    (acq_peak_index),
       .stream_gap    (stream_gap),
-      .thr_late      (thr_late)
+      .thr_late      (thr_late),
+      .floor_late    (floor_late)
   );
 
   trn_acq_thresh thresh (
@@ -272,9 +301,11 @@ module trn_acq (
       .pass_sum          (pass_sum),
       .pass_number       (pass_number),
       .cfg_acq_thr       (cfg_acq_thr),
-      .cfg_acq_win       (cfg_acq_win),
       .cfg_acq_leak_shift(cfg_acq_leak_shift),
       .cfg_recip_p       (cfg_recip_p),
+      .floor_value       (floor_value),
+      .floor_pass        (floor_pass),
+      .floor_valid       (floor_valid),
       .thr_value         (thr_value),
       .thr_pass          (thr_pass),
       .thr_valid         (thr_valid)

@@ -6,12 +6,20 @@ module trn_acq_detect (
     clear,
     enable,
     period,
-    win,
+    open_index,
+    restart_span,
     confirm,
+    tag_enable,
+    fe_tag_valid,
+    fe_tag_index,
+    fe_tag_ratio,
     pac_srch_valid,
     pac_srch_sum,
     pac_srch_pos,
     pac_srch_index,
+    floor_value,
+    floor_pass,
+    floor_valid,
     thr_value,
     thr_pass,
     thr_valid,
@@ -21,7 +29,8 @@ module trn_acq_detect (
     detect,
     peak_index,
     stream_gap,
-    thr_late
+    thr_late,
+    floor_late
 );
 
   `include "trn_defs.vh"
@@ -38,12 +47,20 @@ module trn_acq_detect (
   input wire clear;
   input wire enable;
   input wire [ACQ_P_W-1:0] period;
-  input wire [TRN_ACQ_WIN_W-1:0] win;
+  input wire [TRN_INDEX_W-1:0] open_index;
+  input wire [ACQ_P_W-1:0] restart_span;
   input wire [TRN_ACQ_CONFIRM_W-1:0] confirm;
+  input wire tag_enable;
+  input wire fe_tag_valid;
+  input wire [TRN_INDEX_W-1:0] fe_tag_index;
+  input wire [TRN_RATIO_W-1:0] fe_tag_ratio;
   input wire [TRN_LANES-1:0] pac_srch_valid;
   input wire [TRN_LANES*TRN_ESUM_W-1:0] pac_srch_sum;
   input wire [TRN_LANES*TRN_POS_W-1:0] pac_srch_pos;
   input wire [TRN_INDEX_W-1:0] pac_srch_index;
+  input wire [ACQ_MEAN_W-1:0] floor_value;
+  input wire [ACQ_PASS_W-1:0] floor_pass;
+  input wire floor_valid;
   input wire [ACQ_THRV_W-1:0] thr_value;
   input wire [ACQ_PASS_W-1:0] thr_pass;
   input wire thr_valid;
@@ -54,6 +71,7 @@ module trn_acq_detect (
   output reg [TRN_INDEX_W-1:0] peak_index;
   output wire stream_gap;
   output wire thr_late;
+  output wire floor_late;
 
   // Returned sums, stage 0
   reg [TRN_LANES-1:0] valid_s0;
@@ -62,33 +80,46 @@ module trn_acq_detect (
   reg [TRN_INDEX_W-1:0] index_s0;
   reg started;
 
-  // Window sums, stage 1
-  reg [TRN_ESUM_W-1:0] history[1:ACQ_HIST];
-  wire [TRN_LANES*TRN_ESUM_W-1:0] element_s0;
-  wire [TRN_LANES*ACQ_WSUM_W-1:0] window_sum;
+  // Clipped sums, stage 1
+  reg [ACQ_PASS_W-1:0] clip_pass;
+  reg [TRN_ESUM_W-1:0] clip_run;
+  wire [TRN_ESUM_W-1:0] clip_next;
+  wire [ACQ_PASS_W-1:0] clip_pass_next;
+  wire [TRN_LANES-1:0] end_s0;
+  wire [TRN_LANES-1:0] new_s0;
+  wire [TRN_LANES*TRN_ESUM_W-1:0] clipped_s0;
   reg [TRN_LANES-1:0] valid_s1;
   reg [TRN_LANES*TRN_ESUM_W-1:0] element_s1;
-  reg [TRN_LANES*ACQ_WSUM_W-1:0] window_s1;
+  reg [TRN_LANES*TRN_ESUM_W-1:0] clipped_s1;
   reg [TRN_LANES*TRN_POS_W-1:0] pos_s1;
   reg [TRN_INDEX_W-1:0] index_s1;
-  reg [TRN_LANES*2*ACQ_KEY_W-1:0] half_key_s1;
-  reg [TRN_LANES*2*(ACQ_OFFSET_W-1)-1:0] half_offset_s1;
-  wire [TRN_LANES*2*ACQ_KEY_W-1:0] half_key;
-  wire [TRN_LANES*2*(ACQ_OFFSET_W-1)-1:0] half_offset;
-  wire [TRN_LANES*ACQ_OFFSET_W-1:0] best_offset;
 
   // Pass tracking, stage 2
   reg run_empty;
-  reg [ACQ_WSUM_W-1:0] run_max;
+  reg [TRN_ESUM_W-1:0] run_max;
   reg [TRN_POS_W-1:0] run_pos;
   reg [TRN_INDEX_W-1:0] run_index;
-  reg [ACQ_OFFSET_W-1:0] run_offset;
   reg [ACQ_PSUM_W-1:0] run_sum;
   reg [ACQ_PASS_W-1:0] pass_count;
-  reg [ACQ_WSUM_W-1:0] end_max;
+  reg [TRN_ESUM_W-1:0] end_max;
   reg [TRN_POS_W-1:0] end_pos;
   reg [TRN_INDEX_W-1:0] end_index;
-  reg [ACQ_OFFSET_W-1:0] end_offset;
+  reg end_quiet;
+
+  // Gain steps
+  reg step_pending;
+  reg [TRN_INDEX_W-1:0] step_first;
+  reg [TRN_INDEX_W-1:0] step_restart;
+  reg [TRN_INDEX_W-1:0] end_idx_s0;
+  reg quiet_s1;
+  reg restart_s1;
+  wire [TRN_INDEX_W-1:0] tag_first;
+  wire [TRN_INDEX_W-1:0] tag_restart;
+  wire [TRN_INDEX_W-1:0] start_idx_s0;
+  wire tag_up;
+  wire tag_counts;
+  wire quiet_s0;
+  wire restart_s0;
 
   // Decision, stage 3
   reg [ACQ_COUNT_W-1:0] confirm_count;
@@ -96,11 +127,7 @@ module trn_acq_detect (
   reg detected;
 
   integer lane;
-  integer hist;
   genvar lane_gen;
-  genvar slot;
-  genvar pair;
-  genvar half;
 
   // Register the returned sums
   always @(posedge clk or negedge rst_n) begin
@@ -131,149 +158,132 @@ module trn_acq_detect (
   assign stream_gap = enable && (started ? (valid_s0 != {TRN_LANES{1'b1}}) :
       ((valid_s0[0] && !valid_s0[1]) || (valid_s0[1] && !valid_s0[2])));
 
-  // Zero the lanes before the stream starts
-  generate
-    for (lane_gen = 0; lane_gen < TRN_LANES; lane_gen = lane_gen + 1) begin : g_element
-      assign element_s0[lane_gen*TRN_ESUM_W+:TRN_ESUM_W] = valid_s0[lane_gen] ?
-          sum_s0[lane_gen*TRN_ESUM_W+:TRN_ESUM_W] : {TRN_ESUM_W{1'b0}};
-    end
-  endgenerate
-
-  // Add the last A elements of each lane
-  generate
-    for (lane_gen = 0; lane_gen < TRN_LANES; lane_gen = lane_gen + 1) begin : g_window
-      wire [ACQ_WIN_MAX*ACQ_WSUM_W-1:0] operands;
-      wire [ACQ_WIN_MAX*ACQ_KEY_W-1:0] keys;
-      wire [ACQ_WSUM_W-1:0] window_carry_save;
-      wire [ACQ_WSUM_W-1:0] window_carry;
-      wire [ACQ_WIN_MAX/2-1:0] pair_older;
-      wire [ACQ_WIN_MAX/2*ACQ_KEY_W-1:0] pair_key;
-
-      for (slot = 0; slot < ACQ_WIN_MAX; slot = slot + 1) begin : g_slot
-        wire [TRN_ESUM_W-1:0] element;
-        if (slot <= lane_gen) begin : g_current
-          assign element = element_s0[(lane_gen-slot)*TRN_ESUM_W+:TRN_ESUM_W];
-        end else begin : g_history
-          assign element = history[slot-lane_gen];
-        end
-        if (slot == 0) begin : g_newest
-          assign operands[slot*ACQ_WSUM_W+:ACQ_WSUM_W] = {
-            {(ACQ_WSUM_W - TRN_ESUM_W) {1'b0}}, element
-          };
-          assign keys[slot*ACQ_KEY_W+:ACQ_KEY_W] = {1'b1, element};
-        end else begin : g_older
-          assign operands[slot*ACQ_WSUM_W+:ACQ_WSUM_W] = (win >= slot) ?
-              {{(ACQ_WSUM_W - TRN_ESUM_W) {1'b0}}, element} : {ACQ_WSUM_W{1'b0}};
-          assign keys[slot*ACQ_KEY_W+:ACQ_KEY_W] = {win >= slot, element};
-        end
-      end
-
-      // Keep the older element of each pair on a tie
-      for (pair = 0; pair < ACQ_WIN_MAX / 2; pair = pair + 1) begin : g_pair
-        assign pair_older[pair] = keys[(2*pair+1)*ACQ_KEY_W+:ACQ_KEY_W] >=
-            keys[2*pair*ACQ_KEY_W+:ACQ_KEY_W];
-        assign pair_key[pair*ACQ_KEY_W+:ACQ_KEY_W] = pair_older[pair] ?
-            keys[(2*pair+1)*ACQ_KEY_W+:ACQ_KEY_W] : keys[2*pair*ACQ_KEY_W+:ACQ_KEY_W];
-      end
-
-      // Reduce the pairs to the newer and the older half of the window
-      for (half = 0; half < 2; half = half + 1) begin : g_half
-        wire older = pair_key[(2*half+1)*ACQ_KEY_W+:ACQ_KEY_W] >=
-            pair_key[2*half*ACQ_KEY_W+:ACQ_KEY_W];
-        assign half_key[(2*lane_gen+half)*ACQ_KEY_W+:ACQ_KEY_W] = older ?
-            pair_key[(2*half+1)*ACQ_KEY_W+:ACQ_KEY_W] : pair_key[2*half*ACQ_KEY_W+:ACQ_KEY_W];
-        assign half_offset[(2*lane_gen+half)*(ACQ_OFFSET_W-1)+:(ACQ_OFFSET_W-1)] = {
-          older, older ? pair_older[2*half+1] : pair_older[2*half]
-        };
-      end
-
-      trn_acq_csa_tree #(
-          .COUNT(ACQ_WIN_MAX),
-          .WIDTH(ACQ_WSUM_W)
-      ) tree (
-          .operands(operands),
-          .sum     (window_carry_save),
-          .carry   (window_carry)
-      );
-
-      assign window_sum[lane_gen*ACQ_WSUM_W+:ACQ_WSUM_W] = window_carry_save + window_carry;
-    end
-  endgenerate
-
-  // Keep the last seven elements
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (hist = 1; hist <= ACQ_HIST; hist = hist + 1) begin
-        history[hist] <= {TRN_ESUM_W{1'b0}};
-      end
-    end else if (clear) begin
-      for (hist = 1; hist <= ACQ_HIST; hist = hist + 1) begin
-        history[hist] <= {TRN_ESUM_W{1'b0}};
-      end
-    end else if (|valid_s0) begin
-      history[1] <= element_s0[2*TRN_ESUM_W+:TRN_ESUM_W];
-      history[2] <= element_s0[1*TRN_ESUM_W+:TRN_ESUM_W];
-      history[3] <= element_s0[0*TRN_ESUM_W+:TRN_ESUM_W];
-      for (hist = 4; hist <= ACQ_HIST; hist = hist + 1) begin
-        history[hist] <= history[hist-3];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s1 <= {TRN_LANES{1'b0}};
-      element_s1 <= {(TRN_LANES * TRN_ESUM_W) {1'b0}};
-      window_s1 <= {(TRN_LANES * ACQ_WSUM_W) {1'b0}};
-      pos_s1 <= {(TRN_LANES * TRN_POS_W) {1'b0}};
-      index_s1 <= {TRN_INDEX_W{1'b0}};
-      half_key_s1 <= {(TRN_LANES * 2 * ACQ_KEY_W) {1'b0}};
-      half_offset_s1 <= {(TRN_LANES * 2 * (ACQ_OFFSET_W - 1)) {1'b0}};
-    end else begin
-      valid_s1 <= clear ? {TRN_LANES{1'b0}} : valid_s0;
-      element_s1 <= element_s0;
-      window_s1 <= window_sum;
-      pos_s1 <= pos_s0;
-      index_s1 <= index_s0;
-      half_key_s1 <= half_key;
-      half_offset_s1 <= half_offset;
-    end
-  end
-
-  // Finish the largest element of each window, oldest on a tie
-  generate
-    for (lane_gen = 0; lane_gen < TRN_LANES; lane_gen = lane_gen + 1) begin : g_best
-      wire older = half_key_s1[(2*lane_gen+1)*ACQ_KEY_W+:ACQ_KEY_W] >=
-          half_key_s1[2*lane_gen*ACQ_KEY_W+:ACQ_KEY_W];
-      assign best_offset[lane_gen*ACQ_OFFSET_W+:ACQ_OFFSET_W] = older ? {
-        1'b1, half_offset_s1[(2*lane_gen+1)*(ACQ_OFFSET_W-1)+:(ACQ_OFFSET_W-1)]
-      } : {
-        1'b0, half_offset_s1[2*lane_gen*(ACQ_OFFSET_W-1)+:(ACQ_OFFSET_W-1)]
-      };
-    end
-  endgenerate
-
-  // Compare the windows with each other and with the running maximum
-  wire [ACQ_WSUM_W-1:0] window0 = window_s1[0*ACQ_WSUM_W+:ACQ_WSUM_W];
-  wire [ACQ_WSUM_W-1:0] window1 = window_s1[1*ACQ_WSUM_W+:ACQ_WSUM_W];
-  wire [ACQ_WSUM_W-1:0] window2 = window_s1[2*ACQ_WSUM_W+:ACQ_WSUM_W];
-  wire above0_run = window0 > run_max;
-  wire above1_run = window1 > run_max;
-  wire above2_run = window2 > run_max;
-  wire above1_0 = window1 > window0;
-  wire above2_0 = window2 > window0;
-  wire above2_1 = window2 > window1;
+  // Find the lane that ends a pass and the lanes after it
   wire [ACQ_P_W-1:0] last_position = period - {{(ACQ_P_W - 1) {1'b0}}, 1'b1};
-  wire [TRN_LANES-1:0] lane_end;
 
   generate
     for (lane_gen = 0; lane_gen < TRN_LANES; lane_gen = lane_gen + 1) begin : g_end
+      assign end_s0[lane_gen] = valid_s0[lane_gen] &&
+          ({1'b0, pos_s0[lane_gen*TRN_POS_W+:TRN_POS_W]} == last_position);
+    end
+  endgenerate
+
+  assign new_s0[0] = 1'b0;
+  assign new_s0[1] = end_s0[0];
+  assign new_s0[2] = end_s0[0] | end_s0[1];
+
+  // Keep the range of an up step, from its first magnitude to the start of a clean pass
+  assign tag_up = fe_tag_ratio > ACQ_RATIO_ONE;
+  assign tag_first = fe_tag_index + ACQ_STEP_FIRST;
+  assign tag_restart = fe_tag_index + {{(TRN_INDEX_W - ACQ_P_W) {1'b0}}, restart_span};
+  assign tag_counts = fe_tag_valid && tag_up && tag_enable && !clear &&
+      ($signed(tag_restart - open_index) > 0);
+
+  always @(*) begin
+    case (end_s0)
+      3'b010:  end_idx_s0 = index_s0 + 32'd1;
+      3'b100:  end_idx_s0 = index_s0 + 32'd2;
+      default: end_idx_s0 = index_s0;
+    endcase
+  end
+
+  // Quiet a pass that holds a stepped magnitude and starts before the clean one, then restart
+  assign start_idx_s0 = end_idx_s0 - {{(TRN_INDEX_W - ACQ_P_W) {1'b0}}, period} + 32'd1;
+  assign quiet_s0 = step_pending && ($signed(end_idx_s0 - step_first) >= 0) &&
+      ($signed(start_idx_s0 - step_restart) < 0);
+  assign restart_s0 = (|end_s0) && step_pending && ($signed(end_idx_s0 + 32'd1 - step_restart) >= 0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_pending <= 1'b0;
+      step_first   <= {TRN_INDEX_W{1'b0}};
+      step_restart <= {TRN_INDEX_W{1'b0}};
+      quiet_s1     <= 1'b0;
+      restart_s1   <= 1'b0;
+    end else begin
+      quiet_s1   <= quiet_s0 && !clear;
+      restart_s1 <= restart_s0 && !clear;
+      if (clear) begin
+        step_pending <= 1'b0;
+      end else if (tag_counts) begin
+        step_pending <= 1'b1;
+        step_restart <= tag_restart;
+        if (!step_pending || restart_s0) begin
+          step_first <= tag_first;
+        end
+      end else if (restart_s0) begin
+        step_pending <= 1'b0;
+      end
+    end
+  end
+
+  // Clip at 16 times the floor of two passes before, not in the first two passes
+  assign clip_pass_next = (clip_pass == {ACQ_PASS_W{1'b1}}) ? clip_pass : clip_pass + 1'b1;
+  assign clip_next = (clip_pass_next < ACQ_CLIP_FIRST) ? {TRN_ESUM_W{1'b1}} :
+      (floor_value >= ACQ_CLIP_OPEN) ? {TRN_ESUM_W{1'b1}} :
+      {floor_value[TRN_ESUM_W-ACQ_CLIP_SHIFT-1:0], {ACQ_CLIP_SHIFT{1'b0}}};
+
+  generate
+    for (lane_gen = 0; lane_gen < TRN_LANES; lane_gen = lane_gen + 1) begin : g_clip
+      wire [TRN_ESUM_W-1:0] element = sum_s0[lane_gen*TRN_ESUM_W+:TRN_ESUM_W];
+      wire [TRN_ESUM_W-1:0] clip = new_s0[lane_gen] ? clip_next : clip_run;
+      assign clipped_s0[lane_gen*TRN_ESUM_W+:TRN_ESUM_W] = (element > clip) ? clip : element;
+    end
+  endgenerate
+
+  // The floor of the pass before the ending one must be known when the clip moves on
+  assign floor_late = (|end_s0) && (clip_pass_next >= ACQ_CLIP_FIRST) &&
+      !(floor_valid && ((floor_pass + 1'b1 == clip_pass) || (clip_pass == {ACQ_PASS_W{1'b1}})));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clip_pass <= 6'd1;
+      clip_run  <= {TRN_ESUM_W{1'b1}};
+    end else if (clear || restart_s0) begin
+      clip_pass <= 6'd1;
+      clip_run  <= {TRN_ESUM_W{1'b1}};
+    end else if (|end_s0) begin
+      clip_pass <= clip_pass_next;
+      clip_run  <= clip_next;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1   <= {TRN_LANES{1'b0}};
+      element_s1 <= {(TRN_LANES * TRN_ESUM_W) {1'b0}};
+      clipped_s1 <= {(TRN_LANES * TRN_ESUM_W) {1'b0}};
+      pos_s1     <= {(TRN_LANES * TRN_POS_W) {1'b0}};
+      index_s1   <= {TRN_INDEX_W{1'b0}};
+    end else begin
+      valid_s1   <= clear ? {TRN_LANES{1'b0}} : valid_s0;
+      element_s1 <= sum_s0;
+      clipped_s1 <= clipped_s0;
+      pos_s1     <= pos_s0;
+      index_s1   <= index_s0;
+    end
+  end
+
+  // Compare the elements with each other and with the running maximum
+  wire [TRN_ESUM_W-1:0] element0 = element_s1[0*TRN_ESUM_W+:TRN_ESUM_W];
+  wire [TRN_ESUM_W-1:0] element1 = element_s1[1*TRN_ESUM_W+:TRN_ESUM_W];
+  wire [TRN_ESUM_W-1:0] element2 = element_s1[2*TRN_ESUM_W+:TRN_ESUM_W];
+  wire above0_run = element0 > run_max;
+  wire above1_run = element1 > run_max;
+  wire above2_run = element2 > run_max;
+  wire above1_0 = element1 > element0;
+  wire above2_0 = element2 > element0;
+  wire above2_1 = element2 > element1;
+  wire [TRN_LANES-1:0] lane_end;
+
+  generate
+    for (lane_gen = 0; lane_gen < TRN_LANES; lane_gen = lane_gen + 1) begin : g_lane_end
       assign lane_end[lane_gen] = valid_s1[lane_gen] &&
           ({1'b0, pos_s1[lane_gen*TRN_POS_W+:TRN_POS_W]} == last_position);
     end
   endgenerate
 
-  // Fold the three lanes into the running and the ended pass
+  // Fold the three lanes into the running and the ended pass, the first on a tie
   reg fold_empty;
   reg [1:0] fold_select;
   reg [1:0] end_select;
@@ -318,71 +328,61 @@ module trn_acq_detect (
   end
 
   // Select values by lane
-  reg [ACQ_WSUM_W-1:0] end_value;
+  reg [TRN_ESUM_W-1:0] end_value;
   reg [TRN_POS_W-1:0] end_position;
   reg [TRN_INDEX_W-1:0] end_idx;
-  reg [ACQ_OFFSET_W-1:0] ended_offset;
-  reg [ACQ_WSUM_W-1:0] next_value;
+  reg [TRN_ESUM_W-1:0] next_value;
   reg [TRN_POS_W-1:0] next_position;
   reg [TRN_INDEX_W-1:0] next_idx;
-  reg [ACQ_OFFSET_W-1:0] next_offset;
 
   always @(*) begin
     case (end_select)
       SEL_LANE0: begin
-        end_value = window0;
+        end_value = element0;
         end_position = pos_s1[0*TRN_POS_W+:TRN_POS_W];
         end_idx = index_s1;
-        ended_offset = best_offset[0*ACQ_OFFSET_W+:ACQ_OFFSET_W];
       end
       SEL_LANE1: begin
-        end_value = window1;
+        end_value = element1;
         end_position = pos_s1[1*TRN_POS_W+:TRN_POS_W];
         end_idx = index_s1 + 32'd1;
-        ended_offset = best_offset[1*ACQ_OFFSET_W+:ACQ_OFFSET_W];
       end
       SEL_LANE2: begin
-        end_value = window2;
+        end_value = element2;
         end_position = pos_s1[2*TRN_POS_W+:TRN_POS_W];
         end_idx = index_s1 + 32'd2;
-        ended_offset = best_offset[2*ACQ_OFFSET_W+:ACQ_OFFSET_W];
       end
       default: begin
         end_value = run_max;
         end_position = run_pos;
         end_idx = run_index;
-        ended_offset = run_offset;
       end
     endcase
     case (fold_select)
       SEL_LANE0: begin
-        next_value = window0;
+        next_value = element0;
         next_position = pos_s1[0*TRN_POS_W+:TRN_POS_W];
         next_idx = index_s1;
-        next_offset = best_offset[0*ACQ_OFFSET_W+:ACQ_OFFSET_W];
       end
       SEL_LANE1: begin
-        next_value = window1;
+        next_value = element1;
         next_position = pos_s1[1*TRN_POS_W+:TRN_POS_W];
         next_idx = index_s1 + 32'd1;
-        next_offset = best_offset[1*ACQ_OFFSET_W+:ACQ_OFFSET_W];
       end
       SEL_LANE2: begin
-        next_value = window2;
+        next_value = element2;
         next_position = pos_s1[2*TRN_POS_W+:TRN_POS_W];
         next_idx = index_s1 + 32'd2;
-        next_offset = best_offset[2*ACQ_OFFSET_W+:ACQ_OFFSET_W];
       end
       default: begin
         next_value = run_max;
         next_position = run_pos;
         next_idx = run_index;
-        next_offset = run_offset;
       end
     endcase
   end
 
-  // Add the elements of the ended and of the running pass
+  // Add the clipped elements of the ended and of the running pass
   wire [4*ACQ_PSUM_W-1:0] old_operands;
   wire [3*ACQ_PSUM_W-1:0] new_operands;
   wire [  ACQ_PSUM_W-1:0] old_carry_save;
@@ -395,10 +395,10 @@ module trn_acq_detect (
   generate
     for (lane_gen = 0; lane_gen < TRN_LANES; lane_gen = lane_gen + 1) begin : g_sum
       assign old_operands[lane_gen*ACQ_PSUM_W+:ACQ_PSUM_W] = in_old[lane_gen] ? {
-        {(ACQ_PSUM_W - TRN_ESUM_W) {1'b0}}, element_s1[lane_gen*TRN_ESUM_W+:TRN_ESUM_W]
+        {(ACQ_PSUM_W - TRN_ESUM_W) {1'b0}}, clipped_s1[lane_gen*TRN_ESUM_W+:TRN_ESUM_W]
       } : {ACQ_PSUM_W{1'b0}};
       assign new_operands[lane_gen*ACQ_PSUM_W+:ACQ_PSUM_W] = in_new[lane_gen] ? {
-        {(ACQ_PSUM_W - TRN_ESUM_W) {1'b0}}, element_s1[lane_gen*TRN_ESUM_W+:TRN_ESUM_W]
+        {(ACQ_PSUM_W - TRN_ESUM_W) {1'b0}}, clipped_s1[lane_gen*TRN_ESUM_W+:TRN_ESUM_W]
       } : {ACQ_PSUM_W{1'b0}};
     end
   endgenerate
@@ -430,22 +430,21 @@ module trn_acq_detect (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_empty <= 1'b1;
-      run_max <= {ACQ_WSUM_W{1'b0}};
+      run_max <= {TRN_ESUM_W{1'b0}};
       run_pos <= {TRN_POS_W{1'b0}};
       run_index <= {TRN_INDEX_W{1'b0}};
-      run_offset <= {ACQ_OFFSET_W{1'b0}};
       run_sum <= {ACQ_PSUM_W{1'b0}};
       pass_count <= {ACQ_PASS_W{1'b0}};
       pass_end <= 1'b0;
       pass_sum <= {ACQ_PSUM_W{1'b0}};
       pass_number <= {ACQ_PASS_W{1'b0}};
-      end_max <= {ACQ_WSUM_W{1'b0}};
+      end_max <= {TRN_ESUM_W{1'b0}};
       end_pos <= {TRN_POS_W{1'b0}};
       end_index <= {TRN_INDEX_W{1'b0}};
-      end_offset <= {ACQ_OFFSET_W{1'b0}};
+      end_quiet <= 1'b0;
     end else if (clear) begin
       run_empty <= 1'b1;
-      run_max <= {ACQ_WSUM_W{1'b0}};
+      run_max <= {TRN_ESUM_W{1'b0}};
       run_sum <= {ACQ_PSUM_W{1'b0}};
       pass_count <= {ACQ_PASS_W{1'b0}};
       pass_end <= 1'b0;
@@ -455,7 +454,6 @@ module trn_acq_detect (
         run_max <= next_value;
         run_pos <= next_position;
         run_index <= next_idx;
-        run_offset <= next_offset;
       end
       run_empty <= fold_empty;
       if (fold_ended) begin
@@ -464,13 +462,13 @@ module trn_acq_detect (
         end_max <= end_value;
         end_pos <= end_position;
         end_index <= end_idx;
-        end_offset <= ended_offset;
-        if (pass_count != {ACQ_PASS_W{1'b1}}) begin
-          pass_count  <= pass_count + 1'b1;
-          pass_number <= pass_count + 1'b1;
-        end else begin
-          pass_number <= pass_count;
+        end_quiet <= quiet_s1;
+        if (restart_s1) begin
+          pass_count <= {ACQ_PASS_W{1'b0}};
+        end else if (pass_count != {ACQ_PASS_W{1'b1}}) begin
+          pass_count <= pass_count + 1'b1;
         end
+        pass_number <= (pass_count != {ACQ_PASS_W{1'b1}}) ? pass_count + 1'b1 : pass_count;
       end else begin
         run_sum <= old_total;
       end
@@ -479,8 +477,8 @@ module trn_acq_detect (
 
   // Test the ended pass against its threshold
   wire threshold_ready = thr_valid && (thr_pass == pass_number);
-  wire crossing = (pass_number >= 6'd2) && threshold_ready &&
-      ({{(ACQ_THRV_W - ACQ_WSUM_W) {1'b0}}, end_max} > thr_value);
+  wire crossing = (pass_number >= 6'd2) && !end_quiet && threshold_ready &&
+      ({{(ACQ_THRV_W - TRN_ESUM_W) {1'b0}}, end_max} > thr_value);
   wire [TRN_POS_W:0] pos_step = {1'b0, end_pos} - {1'b0, last_pos};
   wire [ACQ_P_W-1:0] wrap_up = period - {{(ACQ_P_W - 1) {1'b0}}, 1'b1};
   wire [ACQ_P_W-1:0] wrap_down = {{(ACQ_P_W - 1) {1'b0}}, 1'b1} - period;
@@ -490,9 +488,8 @@ module trn_acq_detect (
       ((confirm_count != {ACQ_COUNT_W{1'b0}}) && near) ? confirm_count + 1'b1 :
       {{(ACQ_COUNT_W - 1) {1'b0}}, 1'b1};
   wire [ACQ_COUNT_W-1:0] confirm_passes = {1'b0, confirm} + 1'b1;
-  wire [TRN_INDEX_W-1:0] peak_offset = {{(TRN_INDEX_W - ACQ_OFFSET_W) {1'b0}}, end_offset};
 
-  assign thr_late = pass_end && (pass_number >= 6'd2) && !threshold_ready;
+  assign thr_late = pass_end && (pass_number >= 6'd2) && !end_quiet && !threshold_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -515,7 +512,7 @@ module trn_acq_detect (
         if (crossing && (count_next == confirm_passes)) begin
           detected <= 1'b1;
           detect <= 1'b1;
-          peak_index <= end_index - peak_offset;
+          peak_index <= end_index - ACQ_PEAK_LAG;
         end
       end
     end

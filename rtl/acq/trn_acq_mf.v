@@ -43,7 +43,9 @@ module trn_acq_mf (
   localparam integer LANE_BITS = TRN_LANES * TRN_SMP_W;
   localparam integer TAP_BITS = ACQ_TAPS * TRN_SMP_W;
   localparam integer QUARTER_BITS = ACQ_QUARTERS * TRN_QSUM_W;
-  localparam integer SQUARE_W = 2 * TRN_MF_W;
+  localparam integer PULSE_W = TRN_MF_W + 2;
+  localparam integer SQUARE_W = 2 * PULSE_W;
+  localparam integer POWER_W = SQUARE_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -89,9 +91,15 @@ module trn_acq_mf (
   reg [TRN_LANES*SQUARE_W-1:0] square_i_s4;
   reg [TRN_LANES*SQUARE_W-1:0] square_q_s4;
   reg [TRN_LANES-1:0] lane_open_s4;
+  reg [TRN_LANES-1:0] lane_open_next;
   reg open_flag;
+  reg open_flag_next;
   wire [TRN_INDEX_W-1:0] open_distance;
   wire [TRN_LANES-1:0] lane_reached;
+  wire [(TRN_LANES+2)*TRN_MF_W-1:0] port_i;
+  wire [(TRN_LANES+2)*TRN_MF_W-1:0] port_q;
+  reg [TRN_LANES*PULSE_W-1:0] pulse_i_s3;
+  reg [TRN_LANES*PULSE_W-1:0] pulse_q_s3;
 
   integer stage;
   genvar lane;
@@ -166,30 +174,47 @@ module trn_acq_mf (
           .mf_s3      (mf_q_s3[lane*TRN_MF_W+:TRN_MF_W])
       );
 
+      // Pulse filter on the outputs as they will leave, for the magnitudes of the next cycle
+      wire [TRN_MF_W-1:0] older_i = port_i[lane*TRN_MF_W+:TRN_MF_W];
+      wire [TRN_MF_W-1:0] middle_i = port_i[(lane+1)*TRN_MF_W+:TRN_MF_W];
+      wire [TRN_MF_W-1:0] newer_i = port_i[(lane+2)*TRN_MF_W+:TRN_MF_W];
+      wire [TRN_MF_W-1:0] older_q = port_q[lane*TRN_MF_W+:TRN_MF_W];
+      wire [TRN_MF_W-1:0] middle_q = port_q[(lane+1)*TRN_MF_W+:TRN_MF_W];
+      wire [TRN_MF_W-1:0] newer_q = port_q[(lane+2)*TRN_MF_W+:TRN_MF_W];
+
+      always @(posedge clk) begin
+        pulse_i_s3[lane*PULSE_W+:PULSE_W] <= {{2{older_i[TRN_MF_W-1]}}, older_i} +
+            {middle_i[TRN_MF_W-1], middle_i, 1'b0} + {{2{newer_i[TRN_MF_W-1]}}, newer_i};
+        pulse_q_s3[lane*PULSE_W+:PULSE_W] <= {{2{older_q[TRN_MF_W-1]}}, older_q} +
+            {middle_q[TRN_MF_W-1], middle_q, 1'b0} + {{2{newer_q[TRN_MF_W-1]}}, newer_q};
+      end
+
       // Square both rails
       always @(posedge clk) begin
         mf_i_s4[lane*TRN_MF_W+:TRN_MF_W] <= mf_i_s3[lane*TRN_MF_W+:TRN_MF_W];
         mf_q_s4[lane*TRN_MF_W+:TRN_MF_W] <= mf_q_s3[lane*TRN_MF_W+:TRN_MF_W];
         square_i_s4[lane*SQUARE_W+:SQUARE_W] <= $signed(
-            mf_i_s3[lane*TRN_MF_W+:TRN_MF_W]
+            pulse_i_s3[lane*PULSE_W+:PULSE_W]
         ) * $signed(
-            mf_i_s3[lane*TRN_MF_W+:TRN_MF_W]
+            pulse_i_s3[lane*PULSE_W+:PULSE_W]
         );
         square_q_s4[lane*SQUARE_W+:SQUARE_W] <= $signed(
-            mf_q_s3[lane*TRN_MF_W+:TRN_MF_W]
+            pulse_q_s3[lane*PULSE_W+:PULSE_W]
         ) * $signed(
-            mf_q_s3[lane*TRN_MF_W+:TRN_MF_W]
+            pulse_q_s3[lane*PULSE_W+:PULSE_W]
         );
       end
 
       // Form the magnitude, zero until the lane opens
-      wire [ SQUARE_W-1:0] power;
-      wire [ SQUARE_W-1:0] power_shifted;
+      wire [ POWER_W-1:0] power;
+      wire [ POWER_W-1:0] power_shifted;
       wire [TRN_MAG_W-1:0] magnitude;
 
-      assign power = square_i_s4[lane*SQUARE_W+:SQUARE_W] + square_q_s4[lane*SQUARE_W+:SQUARE_W];
+      assign power = {1'b0, square_i_s4[lane*SQUARE_W+:SQUARE_W]} +
+          {1'b0, square_q_s4[lane*SQUARE_W+:SQUARE_W]};
       assign power_shifted = power >> mag_shift;
-      assign magnitude = (power_shifted > ACQ_MAG_MAX) ? ACQ_MAG_MAX[TRN_MAG_W-1:0] :
+      assign magnitude = (power_shifted > {{(POWER_W - TRN_MAG_W) {1'b0}}, ACQ_MAG_MAX}) ?
+          ACQ_MAG_MAX[TRN_MAG_W-1:0] :
           power_shifted[TRN_MAG_W-1:0];
 
       always @(posedge clk or negedge rst_n) begin
@@ -216,21 +241,47 @@ module trn_acq_mf (
   assign lane_reached[1] = lane_reached[0] | (open_distance == {TRN_INDEX_W{1'b1}});
   assign lane_reached[2] = lane_reached[1] | (open_distance == {{(TRN_INDEX_W - 1) {1'b1}}, 1'b0});
 
+  always @(*) begin
+    if (open_clear) begin
+      open_flag_next = 1'b0;
+      lane_open_next = {TRN_LANES{1'b0}};
+    end else if (open_flag) begin
+      open_flag_next = 1'b1;
+      lane_open_next = {TRN_LANES{1'b1}};
+    end else if (open_valid) begin
+      open_flag_next = lane_reached[2];
+      lane_open_next = lane_reached;
+    end else begin
+      open_flag_next = 1'b0;
+      lane_open_next = {TRN_LANES{1'b0}};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_flag <= 1'b0;
       lane_open_s4 <= {TRN_LANES{1'b0}};
-    end else if (open_clear) begin
-      open_flag <= 1'b0;
-      lane_open_s4 <= {TRN_LANES{1'b0}};
-    end else if (open_flag) begin
-      lane_open_s4 <= {TRN_LANES{1'b1}};
-    end else if (open_valid) begin
-      open_flag <= lane_reached[2];
-      lane_open_s4 <= lane_reached;
     end else begin
-      lane_open_s4 <= {TRN_LANES{1'b0}};
+      open_flag <= open_flag_next;
+      lane_open_s4 <= lane_open_next;
     end
   end
+
+  // Mask the outputs that will not leave the unit. The two newest outputs of the cycle before
+  // are already masked as they leave, the current ones by the open state they will get.
+  generate
+    for (lane = 0; lane < TRN_LANES; lane = lane + 1) begin : g_port
+      assign port_i[(lane+2)*TRN_MF_W+:TRN_MF_W] = lane_open_next[lane] ?
+          mf_i_s3[lane*TRN_MF_W+:TRN_MF_W] : {TRN_MF_W{1'b0}};
+      assign port_q[(lane+2)*TRN_MF_W+:TRN_MF_W] = lane_open_next[lane] ?
+          mf_q_s3[lane*TRN_MF_W+:TRN_MF_W] : {TRN_MF_W{1'b0}};
+    end
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_port_before
+      assign port_i[lane*TRN_MF_W+:TRN_MF_W] = (lane_open_s4[lane+1] && !open_clear) ?
+          mf_i_s4[(lane+1)*TRN_MF_W+:TRN_MF_W] : {TRN_MF_W{1'b0}};
+      assign port_q[lane*TRN_MF_W+:TRN_MF_W] = (lane_open_s4[lane+1] && !open_clear) ?
+          mf_q_s4[(lane+1)*TRN_MF_W+:TRN_MF_W] : {TRN_MF_W{1'b0}};
+    end
+  endgenerate
 
 endmodule

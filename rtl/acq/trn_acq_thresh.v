@@ -8,9 +8,11 @@ module trn_acq_thresh (
     pass_sum,
     pass_number,
     cfg_acq_thr,
-    cfg_acq_win,
     cfg_acq_leak_shift,
     cfg_recip_p,
+    floor_value,
+    floor_pass,
+    floor_valid,
     thr_value,
     thr_pass,
     thr_valid
@@ -31,19 +33,24 @@ module trn_acq_thresh (
   input wire [ACQ_PSUM_W-1:0] pass_sum;
   input wire [ACQ_PASS_W-1:0] pass_number;
   input wire [11:0] cfg_acq_thr;
-  input wire [TRN_ACQ_WIN_W-1:0] cfg_acq_win;
   input wire [TRN_ACQ_LEAK_W-1:0] cfg_acq_leak_shift;
   input wire [RECIP_W-1:0] cfg_recip_p;
+  output reg [ACQ_MEAN_W-1:0] floor_value;
+  output reg [ACQ_PASS_W-1:0] floor_pass;
+  output reg floor_valid;
   output reg [ACQ_THRV_W-1:0] thr_value;
   output reg [ACQ_PASS_W-1:0] thr_pass;
   output reg thr_valid;
 
-  reg [ACQ_GAIN0_W-1:0] base_gain;
   reg [ACQ_GAIN_W-1:0] pass_gain;
   reg [ACQ_PASS_W-1:0] target_pass;
+  reg [ACQ_PASS_W-1:0] source_pass;
   wire [ACQ_PASS_W-1:0] next_pass;
-  wire [ACQ_RHO_W-1:0] rho;
-  wire [TRN_ACQ_WIN_W:0] window_length;
+  wire [ACQ_FACTOR_W-1:0] factor;
+  // The table keeps the product below 2^27
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ACQ_FACTOR_W+11:0] gain_product;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire mean_done;
   wire [ACQ_MEAN_W-1:0] mean;
   wire [ACQ_MEAN_W-1:0] mean_floored;
@@ -54,33 +61,26 @@ module trn_acq_thresh (
   /* verilator lint_on UNUSEDSIGNAL */
   wire thr_done;
 
-  // Threshold factor times window length, fixed for the attempt
-  assign window_length = {1'b0, cfg_acq_win} + 1'b1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      base_gain <= {ACQ_GAIN0_W{1'b0}};
-    end else begin
-      base_gain <= cfg_acq_thr * window_length;
-    end
-  end
-
-  // Growth factor of the pass that follows
+  // Table factor of the pass that follows
   assign next_pass = (pass_number == {ACQ_PASS_W{1'b1}}) ? pass_number : pass_number + 1'b1;
 
-  trn_acq_rho_rom rho_rom (
+  trn_acq_thr_rom thr_rom (
       .leak_shift (cfg_acq_leak_shift),
       .pass_number(next_pass),
-      .rho        (rho)
+      .factor     (factor)
   );
+
+  assign gain_product = cfg_acq_thr * factor;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pass_gain   <= {ACQ_GAIN_W{1'b0}};
       target_pass <= {ACQ_PASS_W{1'b0}};
+      source_pass <= {ACQ_PASS_W{1'b0}};
     end else if (start) begin
-      pass_gain   <= base_gain * rho;
+      pass_gain   <= gain_product[ACQ_GAIN_W-1:0];
       target_pass <= next_pass;
+      source_pass <= pass_number;
     end
   end
 
@@ -99,7 +99,7 @@ module trn_acq_thresh (
       .product(mean_product)
   );
 
-  // Floor the pass mean at 4
+  // Limit the floor from below
   assign mean = mean_product[MEAN_PRODUCT_W-1:ACQ_MEAN_SHIFT];
   assign mean_floored = (mean < ACQ_MEAN_FLOOR) ? ACQ_MEAN_FLOOR : mean;
 
@@ -117,6 +117,21 @@ module trn_acq_thresh (
       .done   (thr_done),
       .product(thr_product)
   );
+
+  // Hand the floor to the clip of the detector
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_value <= {ACQ_MEAN_W{1'b0}};
+      floor_pass  <= {ACQ_PASS_W{1'b0}};
+      floor_valid <= 1'b0;
+    end else if (clear) begin
+      floor_valid <= 1'b0;
+    end else if (mean_done) begin
+      floor_value <= mean_floored;
+      floor_pass  <= source_pass;
+      floor_valid <= 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

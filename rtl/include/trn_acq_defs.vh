@@ -24,8 +24,6 @@ localparam integer ACQ_Q3_TAPS = ACQ_Q3_HI - ACQ_Q3_LO + 1;
 
 // Filter arithmetic
 localparam integer ACQ_BSUM_W = 11;
-localparam integer ACQ_SQ_W = 28;
-localparam integer ACQ_PWR_W = 29;
 localparam [19:0] ACQ_MAG_MAX = 20'hFFFFF;
 localparam integer ACQ_MF_LAT = 6;
 
@@ -35,24 +33,23 @@ localparam integer ACQ_P_W = 11;
 localparam integer ACQ_NEG_W = 7;
 
 // Detection
-localparam integer ACQ_WIN_MAX = 8;
-localparam integer ACQ_HIST = ACQ_WIN_MAX - 1;
-localparam integer ACQ_OFFSET_W = 3;
-localparam integer ACQ_KEY_W = TRN_ESUM_W + 1;
-localparam integer ACQ_WSUM_W = 31;
 localparam integer ACQ_PSUM_W = 38;
 localparam integer ACQ_PASS_W = 6;
 localparam integer ACQ_COUNT_W = 4;
 localparam integer ACQ_MEAN_W = 32;
-localparam integer ACQ_GAIN0_W = 15;
 localparam integer ACQ_GAIN_W = 27;
 localparam integer ACQ_THRV_W = 41;
 localparam integer ACQ_MEAN_SHIFT = 24;
-localparam [ACQ_MEAN_W-1:0] ACQ_MEAN_FLOOR = 32'd4;
+localparam [ACQ_MEAN_W-1:0] ACQ_MEAN_FLOOR = 32'd64;
 localparam integer ACQ_THR_SHIFT = 18;
-localparam integer ACQ_RHO_W = 12;
-localparam integer ACQ_RHO_PASSES = 32;
-localparam integer ACQ_RHO_ONE = 1024;
+localparam integer ACQ_FACTOR_W = 16;
+localparam integer ACQ_CLIP_SHIFT = 4;
+localparam [5:0] ACQ_CLIP_FIRST = 6'd3;
+localparam [31:0] ACQ_CLIP_OPEN = 32'h0100_0000;
+localparam [15:0] ACQ_RATIO_ONE = 16'd16384;
+localparam [31:0] ACQ_STEP_FIRST = 32'd3;
+localparam [31:0] ACQ_PEAK_LAG = 32'd4;
+localparam integer ACQ_RESTART_EXTRA = 5;
 
 // Carrier estimate
 localparam integer ACQ_ZQ_W = 32;

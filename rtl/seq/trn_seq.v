@@ -83,7 +83,6 @@ module trn_seq (
     cfg_drift_ratio,
     cfg_acq_mag_shift,
     cfg_acq_leak_shift,
-    cfg_acq_win,
     cfg_acq_confirm,
     cfg_acq_cfo_symbols,
     cfg_acq_thr,
@@ -188,7 +187,6 @@ module trn_seq (
   output wire [15:0] cfg_drift_ratio;
   output wire [TRN_ACQ_MAG_SHIFT_W-1:0] cfg_acq_mag_shift;
   output wire [TRN_ACQ_LEAK_W-1:0] cfg_acq_leak_shift;
-  output wire [TRN_ACQ_WIN_W-1:0] cfg_acq_win;
   output wire [TRN_ACQ_CONFIRM_W-1:0] cfg_acq_confirm;
   output wire [TRN_ACQ_CFO_SYM_W-1:0] cfg_acq_cfo_symbols;
   output wire [11:0] cfg_acq_thr;
@@ -343,7 +341,6 @@ module trn_seq (
       .cfg_drift_ratio(cfg_drift_ratio),
       .cfg_acq_mag_shift(cfg_acq_mag_shift),
       .cfg_acq_leak_shift(cfg_acq_leak_shift),
-      .cfg_acq_win(cfg_acq_win),
       .cfg_acq_confirm(cfg_acq_confirm),
       .cfg_acq_cfo_symbols(cfg_acq_cfo_symbols),
       .cfg_acq_thr(cfg_acq_thr),

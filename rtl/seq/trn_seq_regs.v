@@ -62,7 +62,6 @@ module trn_seq_regs (
     cfg_drift_ratio,
     cfg_acq_mag_shift,
     cfg_acq_leak_shift,
-    cfg_acq_win,
     cfg_acq_confirm,
     cfg_acq_cfo_symbols,
     cfg_acq_thr,
@@ -146,7 +145,6 @@ module trn_seq_regs (
   output reg [15:0] cfg_drift_ratio;
   output reg [TRN_ACQ_MAG_SHIFT_W-1:0] cfg_acq_mag_shift;
   output reg [TRN_ACQ_LEAK_W-1:0] cfg_acq_leak_shift;
-  output reg [TRN_ACQ_WIN_W-1:0] cfg_acq_win;
   output reg [TRN_ACQ_CONFIRM_W-1:0] cfg_acq_confirm;
   output reg [TRN_ACQ_CFO_SYM_W-1:0] cfg_acq_cfo_symbols;
   output reg [11:0] cfg_acq_thr;
@@ -425,7 +423,6 @@ module trn_seq_regs (
       cfg_drift_ratio <= TRN_SEQ_RESET_DRIFT[15:0];
       cfg_acq_mag_shift <= TRN_SEQ_RESET_ACQ_CFG[TRN_ACQ_MAG_SHIFT_LSB+:TRN_ACQ_MAG_SHIFT_W];
       cfg_acq_leak_shift <= TRN_SEQ_RESET_ACQ_CFG[TRN_ACQ_LEAK_LSB+:TRN_ACQ_LEAK_W];
-      cfg_acq_win <= TRN_SEQ_RESET_ACQ_CFG[TRN_ACQ_WIN_LSB+:TRN_ACQ_WIN_W];
       cfg_acq_confirm <= TRN_SEQ_RESET_ACQ_CFG[TRN_ACQ_CONFIRM_LSB+:TRN_ACQ_CONFIRM_W];
       cfg_acq_cfo_symbols <= TRN_SEQ_RESET_ACQ_CFG[TRN_ACQ_CFO_SYM_LSB+:TRN_ACQ_CFO_SYM_W];
       cfg_acq_thr <= TRN_SEQ_RESET_ACQ_THRESH[11:0];
@@ -471,7 +468,6 @@ module trn_seq_regs (
       cfg_drift_ratio <= reg_drift_ratio[15:0];
       cfg_acq_mag_shift <= reg_acq_cfg[TRN_ACQ_MAG_SHIFT_LSB+:TRN_ACQ_MAG_SHIFT_W];
       cfg_acq_leak_shift <= reg_acq_cfg[TRN_ACQ_LEAK_LSB+:TRN_ACQ_LEAK_W];
-      cfg_acq_win <= reg_acq_cfg[TRN_ACQ_WIN_LSB+:TRN_ACQ_WIN_W];
       cfg_acq_confirm <= reg_acq_cfg[TRN_ACQ_CONFIRM_LSB+:TRN_ACQ_CONFIRM_W];
       cfg_acq_cfo_symbols <= reg_acq_cfg[TRN_ACQ_CFO_SYM_LSB+:TRN_ACQ_CFO_SYM_W];
       cfg_acq_thr <= reg_acq_thresh[11:0];

@@ -17,7 +17,7 @@ build: $(OUT)/Vtb_acq_mf
 run: $(OUT)/Vtb_acq_mf
 	@for seed in $(SEEDS); do \
 		echo "running matched filter testbench, seed $$seed"; \
-		$(OUT)/Vtb_acq_mf +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+		$(OUT)/Vtb_acq_mf +seed=$$seed +spec=$(ROOT)/doc/acq.rst +verilator+seed+$$seed +verilator+rand+reset+2 \
 			|| { echo "FAIL unit_mf_run_s$$seed simulation exited with an error"; }; \
 	done
 

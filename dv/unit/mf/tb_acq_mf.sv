@@ -33,7 +33,6 @@ module tb_acq_mf;
   logic [23:0] cfg_nco_freq;
   logic [3:0] cfg_acq_mag_shift;
   logic [2:0] cfg_acq_leak_shift;
-  logic [2:0] cfg_acq_win;
   logic [2:0] cfg_acq_confirm;
   logic [3:0] cfg_acq_cfo_symbols;
   logic [11:0] cfg_acq_thr;
@@ -43,6 +42,9 @@ module tb_acq_mf;
   logic [31:0] fe_index;
   logic [39:0] fe_time;
   logic fe_sync;
+  logic fe_tag_valid;
+  logic [31:0] fe_tag_index;
+  logic [15:0] fe_tag_ratio;
   logic [2:0] pac_srch_valid;
   logic [83:0] pac_srch_sum;
   logic [29:0] pac_srch_pos;
@@ -76,7 +78,6 @@ module tb_acq_mf;
       .cfg_nco_freq       (cfg_nco_freq),
       .cfg_acq_mag_shift  (cfg_acq_mag_shift),
       .cfg_acq_leak_shift (cfg_acq_leak_shift),
-      .cfg_acq_win        (cfg_acq_win),
       .cfg_acq_confirm    (cfg_acq_confirm),
       .cfg_acq_cfo_symbols(cfg_acq_cfo_symbols),
       .cfg_acq_thr        (cfg_acq_thr),
@@ -86,6 +87,9 @@ module tb_acq_mf;
       .fe_index           (fe_index),
       .fe_time            (fe_time),
       .fe_sync            (fe_sync),
+      .fe_tag_valid       (fe_tag_valid),
+      .fe_tag_index       (fe_tag_index),
+      .fe_tag_ratio       (fe_tag_ratio),
       .pac_srch_valid     (pac_srch_valid),
       .pac_srch_sum       (pac_srch_sum),
       .pac_srch_pos       (pac_srch_pos),
@@ -138,7 +142,6 @@ module tb_acq_mf;
   bit detect_on;
   bit detect_next;
   int detect_p;
-  int detect_width;
   int detect_leak;
   int detect_k;
   int detect_confirm;
@@ -149,13 +152,23 @@ module tb_acq_mf;
   int detect_nco;
   int detect_peak_pass;
   int detect_position;
+  int detect_step;
+  int detect_tie;
+  int detect_cluster;
+  int detect_cluster_level;
+  int detect_wobble[64];
+  int detect_tag_pass[2];
+  int detect_tag_up[2];
+  int detect_tag_sent;
   int angle_step[15];
 
+  // Threshold table, read from the specification
+  int thr_table[8][64];
+
   // Detector model
-  int detector_window[8];
-  int detector_best_sums[8];
   longint detector_sum;
-  longint detector_previous_sum;
+  longint detector_floor;
+  longint detector_floor_before;
   longint detector_max;
   logic [31:0] detector_best_index;
   int detector_best_position;
@@ -163,6 +176,9 @@ module tb_acq_mf;
   int detector_pass;
   int detector_count;
   bit detector_done;
+  bit step_pending;
+  logic [31:0] step_first;
+  logic [31:0] step_restart;
   logic [31:0] expect_peak;
   longint detect_due;
   int detect_events;
@@ -186,6 +202,7 @@ module tb_acq_mf;
   longint start_cycle;
   longint stop_cycle;
   int seed;
+  string spec_path;
   stim_e stim;
   int impulse_lane;
   int impulse_gap;
@@ -289,7 +306,6 @@ module tb_acq_mf;
     if (detect_next) begin
       cfg_nco_freq <= 24'(detect_nco);
       cfg_acq_leak_shift <= 3'(detect_leak);
-      cfg_acq_win <= 3'(detect_width - 1);
       cfg_acq_confirm <= 3'(detect_confirm);
       cfg_acq_cfo_symbols <= 4'(detect_symbols_field);
       cfg_acq_thr <= 12'(detect_thr);
@@ -297,7 +313,6 @@ module tb_acq_mf;
     end else begin
       cfg_nco_freq <= 24'($urandom());
       cfg_acq_leak_shift <= 3'($urandom());
-      cfg_acq_win <= 3'($urandom());
       cfg_acq_confirm <= 3'($urandom());
       cfg_acq_cfo_symbols <= 4'($urandom());
       cfg_acq_thr <= 12'($urandom());
@@ -344,11 +359,9 @@ module tb_acq_mf;
     return value;
   endfunction
 
-  // Compute the filter output and magnitude of one index
-  task automatic expected_output(logic [31:0] index, output int y_i, output int y_q,
-                                 output int magnitude);
+  // Compute the ternary filter output of one index
+  task automatic filter_output(logic [31:0] index, output int y_i, output int y_q);
     logic [31:0] sample;
-    longint power;
     y_i = 0;
     y_q = 0;
     for (int j = 0; j < code_length; j++) begin
@@ -356,63 +369,97 @@ module tb_acq_mf;
       y_i += code_chip[j] * hist_i[sample[15:0]];
       y_q += code_chip[j] * hist_q[sample[15:0]];
     end
-    power = longint'(y_i) * y_i + longint'(y_q) * y_q;
+  endtask
+
+  // Output as it leaves the unit, zero before the attempt opens
+  task automatic port_output(logic [31:0] index, output int u_i, output int u_q);
+    if (attempt_on && $signed(index - open_index) >= 0) begin
+      filter_output(index, u_i, u_q);
+    end else begin
+      u_i = 0;
+      u_q = 0;
+    end
+  endtask
+
+  // Compute the filter output and the pulse-filtered magnitude of one index
+  task automatic expected_output(logic [31:0] index, output int y_i, output int y_q,
+                                 output int magnitude);
+    int u_i;
+    int u_q;
+    longint z_i;
+    longint z_q;
+    longint power;
+    filter_output(index, y_i, y_q);
+    z_i = 0;
+    z_q = 0;
+    for (int tap = 0; tap < 3; tap++) begin
+      port_output(index - 32'(5 - tap), u_i, u_q);
+      z_i += (tap == 1) ? 2 * u_i : u_i;
+      z_q += (tap == 1) ? 2 * u_q : u_q;
+    end
+    power = z_i * z_i + z_q * z_q;
     power = power >>> mag_shift;
     magnitude = (power > longint'(MagMax)) ? MagMax : int'(power);
   endtask
 
-  // Growth factor of the leaky sums, exact in wide integers
-  function automatic int rho(int k, int n);
-    logic [511:0] full;
-    logic [511:0] base;
-    logic [511:0] power_n;
-    logic [511:0] power_m;
-    logic [511:0] numerator;
-    logic [511:0] denominator;
-    if (n > 32) return 1024;
-    full = 512'd1 << (k * n);
-    base = (512'd1 << k) - 1;
-    power_n = 1;
-    for (int i = 0; i < n; i++) power_n = power_n * base;
-    power_m = 1;
-    for (int i = 0; i < n - 1; i++) power_m = power_m * base;
-    numerator   = 512'd2048 * (full - power_n);
-    denominator = (512'd1 << k) * ((512'd1 << (k * (n - 1))) - power_m);
-    return int'((numerator + denominator) / (512'd2 * denominator));
+  // Read the threshold table from the listing in the acquisition specification
+  function automatic bit load_thr_table(string path);
+    int file;
+    int rows;
+    int passes;
+    int fields;
+    int value[7];
+    string line;
+    bit in_listing;
+    file = $fopen(path, "r");
+    if (file == 0) return 1'b0;
+    rows = 0;
+    in_listing = 1'b0;
+    while (!$feof(file) && rows < 62) begin
+      void'($fgets(line, file));
+      if (!in_listing) begin
+        in_listing = (line.len() > 12 && line.substr(0, 12) == "    n    k = ");
+        continue;
+      end
+      fields = $sscanf(line, "%d %d %d %d %d %d %d %d", passes, value[0], value[1], value[2],
+                       value[3], value[4], value[5], value[6]);
+      if (fields != 8 || passes != rows + 2) break;
+      for (int k = 1; k < 8; k++) thr_table[k][passes] = value[k-1];
+      thr_table[0][passes] = value[0];
+      rows++;
+    end
+    $fclose(file);
+    return rows == 62;
   endfunction
 
   // Follow the detector over one returned element
   function automatic void detector_element(logic [31:0] index, int sum, int position);
-    longint window_sum;
-    longint mean;
-    longint gain;
+    longint clip;
     longint threshold;
+    longint gain;
     bit crossing;
-    int offset;
     int delta;
-    mean = 0;
+    bit quiet;
+    bit restart;
     threshold = 0;
     if (detector_done) return;
-    for (int i = 7; i > 0; i--) detector_window[i] = detector_window[i-1];
-    detector_window[0] = sum;
-    window_sum = 0;
-    for (int i = 0; i < detect_width; i++) window_sum += detector_window[i];
-    if (window_sum > detector_max) begin
-      detector_max = window_sum;
+    if (sum > detector_max) begin
+      detector_max = sum;
       detector_best_index = index;
       detector_best_position = position;
-      for (int i = 0; i < 8; i++) detector_best_sums[i] = detector_window[i];
     end
-    detector_sum += sum;
+    clip = (detector_pass >= 3) ? 16 * detector_floor_before : longint'(1) << 40;
+    detector_sum += (sum > clip) ? clip : sum;
     if (position != detect_p - 1) return;
 
-    // Decide the pass that ends here
+    // Decide the pass that ends here, no decision in a pass reached by an up step
     crossing = 1'b0;
-    if (detector_pass >= 2) begin
-      mean = (detector_previous_sum * detect_recip) >>> 24;
-      if (mean < 4) mean = 4;
-      gain = longint'(detect_thr) * detect_width * rho(detect_k, detector_pass);
-      threshold = (mean * gain) >>> 18;
+    quiet = step_pending && $signed(index - step_first) >= 0 &&
+        $signed(index - 32'(detect_p - 1) - step_restart) < 0;
+    restart = step_pending && $signed(index + 32'd1 - step_restart) >= 0;
+    if (detector_pass >= 2 && !quiet) begin
+      gain = longint'(detect_thr) * thr_table[detect_leak][(detector_pass > 63) ? 63 : detector_pass];
+      threshold = (detector_floor * gain) >>> 18;
       crossing = detector_max > threshold;
     end
     delta = (detector_best_position - detector_previous_position + detect_p) % detect_p;
@@ -424,30 +471,34 @@ module tb_acq_mf;
       detector_count = 0;
     end
     if (crossing) detector_previous_position = detector_best_position;
-    if (trace_on) begin
-      $display("mf:   model: pass %0d mean %0d threshold %0d max %0d at %0d, count %0d",
-               detector_pass, mean, threshold, detector_max, detector_best_position,
-               detector_count);
+    if (trace_on || crossing || quiet) begin
+      $display("mf:   model: pass %0d floor %0d threshold %0d max %0d at %0d, count %0d%s",
+               detector_pass, detector_floor, threshold, detector_max, detector_best_position,
+               detector_count, quiet ? ", quiet" : "");
     end
 
-    // Detect, with the peak at the largest single sum of the window
+    // Detect at the centre of the pulse filter
     if (detector_count == detect_confirm + 1) begin
-      offset = 0;
-      for (int i = 0; i < detect_width; i++) begin
-        if (detector_best_sums[i] >= detector_best_sums[offset]) offset = i;
-      end
       detector_done = 1'b1;
-      expect_peak = detector_best_index - 32'(offset);
+      expect_peak = detector_best_index - 32'd4;
       detect_due = cycle + 4;
       carrier_last = expect_peak + 32'((detect_symbols + 1) * detect_p);
-      $display(
-          "mf:   model: detection at pass %0d, peak index %h (window position %0d, offset %0d)",
-          detector_pass, expect_peak, detector_best_position, offset);
+      $display("mf:   model: detection at pass %0d, peak index %h (position %0d)", detector_pass,
+               expect_peak, detector_best_position);
     end
-    detector_previous_sum = detector_sum;
+
+    // Keep the floors of this pass and the one before
+    detector_floor_before = detector_floor;
+    detector_floor = (detector_sum * detect_recip) >>> 24;
+    if (detector_floor < 64) detector_floor = 64;
     detector_sum = 0;
     detector_max = -1;
     detector_pass++;
+    if (restart) begin
+      step_pending  = 1'b0;
+      detector_pass = 1;
+      $display("mf:   model: restart after the gain step, next pass is pass 1");
+    end
   endfunction
 
   // Vectoring CORDIC in units of 2^-16 turn
@@ -628,6 +679,12 @@ module tb_acq_mf;
     int keep_length;
     int keep_spread;
     int keep_shift;
+    bit keep_on;
+    logic [31:0] keep_open;
+    keep_on = attempt_on;
+    keep_open = open_index;
+    attempt_on = previous_on;
+    open_index = previous_open;
     keep_length = code_length;
     keep_spread = spread;
     keep_shift  = mag_shift;
@@ -645,6 +702,8 @@ module tb_acq_mf;
     code_length = keep_length;
     spread = keep_spread;
     mag_shift = keep_shift;
+    attempt_on = keep_on;
+    open_index = keep_open;
     for (int j = 0; j < TRN_L_MAX; j++) code_chip[j] = keep_chip[j];
   endtask
 
@@ -725,7 +784,9 @@ module tb_acq_mf;
     logic [31:0] offset;
     int sum;
     int position;
-    int step_from_peak;
+    int pass;
+    int peak;
+    int step_from_cluster;
     pac_srch_valid <= 3'd0;
     if (!(detect_on && attempt_on)) return;
     base = index_at[(cycle-Latency-4)%16];
@@ -735,17 +796,49 @@ module tb_acq_mf;
       if ($signed(index - open_index) < 0) continue;
       offset = index - open_index;
       position = int'(offset % 32'(detect_p));
-      // Shape the peak so that one window is largest, with a tie for the largest sum
-      step_from_peak = (position - detect_position + detect_p) % detect_p;
-      if (offset >= 32'((detect_peak_pass - 1) * detect_p) && step_from_peak < detect_width) begin
-        sum = (step_from_peak <= 1) ? 45000 : 45000 - 4000 * step_from_peak;
-      end else begin
-        sum = 1000 + rand_range(0, 100);
+      pass = int'(offset / 32'(detect_p)) + 1;
+
+      // Noise, a cluster of strong sums held below the threshold, and a peak that grows
+      sum = 1000 + rand_range(0, 100);
+      step_from_cluster = (position - detect_cluster + detect_p) % detect_p;
+      if (step_from_cluster < 6) sum = detect_cluster_level + rand_range(0, 50);
+      if (pass >= detect_peak_pass) begin
+        peak = (detect_position + detect_wobble[(pass > 63) ? 63 : pass] + detect_p) % detect_p;
+        if (position == peak || (detect_tie != 0 && position == (peak + detect_tie) % detect_p)) begin
+          sum = 1000 + detect_step * (pass - detect_peak_pass + 1);
+          if (sum > (1 << 28) - 1) sum = (1 << 28) - 1;
+        end
       end
       pac_srch_valid[lane] <= 1'b1;
       pac_srch_sum[28*lane+:28] <= 28'(sum);
       pac_srch_pos[10*lane+:10] <= 10'(position);
       detector_element(index, sum, position);
+    end
+  endtask
+
+  // Send the gain tags of the detection test well ahead of their samples
+  task automatic drive_tag(logic [31:0] index);
+    logic [31:0] tag;
+    logic [31:0] restart;
+    int offset;
+    int number;
+    fe_tag_valid <= 1'b0;
+    number = detect_tag_sent;
+    if (!(detect_on && attempt_on) || number >= 2 || detect_tag_pass[number] == 0) return;
+    offset = int'($signed(index - open_index));
+    if (offset < (detect_tag_pass[number] - 1) * detect_p - 200) return;
+    tag = index + 32'(3 * rand_range(20, 60));
+    fe_tag_valid <= 1'b1;
+    fe_tag_index <= tag;
+    fe_tag_ratio <= detect_tag_up[number] ? 16'(rand_range(16385, 65535)) : 16'(rand_range(0, 16384));
+    detect_tag_sent++;
+    restart = tag + 32'(2 * spread * (code_length - 1) + 5);
+    $display("mf:   tag %0s at %h, restart at %h", detect_tag_up[number] ? "up" : "down", tag,
+             restart);
+    if (detect_tag_up[number] && !detector_done && $signed(restart - open_index) > 0) begin
+      if (!step_pending) step_first = tag + 32'd3;
+      step_pending = 1'b1;
+      step_restart = restart;
     end
   endtask
 
@@ -774,6 +867,7 @@ module tb_acq_mf;
     end
     fe_sync <= sync_at[cycle%16];
     fe_time <= time_at[cycle%16];
+    drive_tag(index);
     drive_sums();
   endtask
 
@@ -871,28 +965,56 @@ module tb_acq_mf;
   // Detection from synthetic search sums, then the carrier events
   task automatic run_detection(int length, bit s16, int position);
     int wait_cycles;
+    int scale;
+    int estimate;
     set_config(length, s16, rand_range(0, 15), 0);
     detect_p = 2 * (s16 ? 16 : 4) * length;
-    detect_width = rand_range(1, 8);
     detect_leak = rand_range(0, 7);
     detect_k = (detect_leak == 0) ? 1 : detect_leak;
-    detect_confirm = rand_range(0, 3);
+    detect_confirm = rand_range(0, 2);
     detect_symbols_field = rand_range(0, 6);
     detect_symbols = (detect_symbols_field == 0) ? 1 : detect_symbols_field;
-    detect_thr = rand_range(400, 600);
+    detect_thr = $urandom_range(1) ? rand_range(128, 1024) : rand_range(1024, 4095);
     detect_recip = ((1 << 24) + detect_p / 2) / detect_p;
     detect_nco = int'($urandom_range(24'hFFFFFF));
-    detect_peak_pass = rand_range(2, 3);
+    detect_peak_pass = rand_range(1, 3);
     detect_position = position;
+    detect_tie = $urandom_range(1) ? rand_range(1, detect_p - 1) : 0;
+    for (int number = 0; number < 2; number++) begin
+      detect_tag_pass[number] = 0;
+      detect_tag_up[number] = $urandom_range(3) != 0;
+    end
+    if ($urandom_range(1)) detect_tag_pass[0] = rand_range(1, detect_peak_pass + 4);
+    if (detect_tag_pass[0] != 0 && $urandom_range(2) == 0) begin
+      detect_tag_pass[1] = detect_tag_pass[0] + rand_range(0, 2);
+    end
+    for (int pass = 0; pass < 64; pass++) begin
+      case ($urandom_range(19))
+        0: detect_wobble[pass] = -2;
+        1: detect_wobble[pass] = 2;
+        2, 3, 4: detect_wobble[pass] = -1;
+        5, 6, 7: detect_wobble[pass] = 1;
+        default: detect_wobble[pass] = 0;
+      endcase
+    end
+
+    // Hold the cluster at about half the lowest threshold, and let the peak cross in a few passes
+    scale = (detect_thr >= 256) ? detect_thr / 256 : 1;
+    detect_cluster = rand_range(0, detect_p - 1);
+    detect_cluster_level = 1050 + rand_range(0, 1050 * scale);
+    estimate = int'((longint'(1100) * thr_table[detect_leak][6] * detect_thr) >>> 18);
+    detect_step = estimate / rand_range(2, 6) + 1;
     $display(
-        "mf:   detection L=%0d S=%0d A=%0d k=%0d confirm %0d N=%0d THR %0d, peak at %0d from pass %0d",
-        length, s16 ? 16 : 4, detect_width, detect_k, detect_confirm, detect_symbols, detect_thr,
-        position, detect_peak_pass);
+        "mf:   detection L=%0d S=%0d k=%0d confirm %0d N=%0d THR %0d, peak at %0d from pass %0d, step %0d, tie %0d, cluster %0d at %0d",
+        length, s16 ? 16 : 4, detect_k, detect_confirm, detect_symbols, detect_thr, position,
+        detect_peak_pass, detect_step, detect_tie, detect_cluster_level, detect_cluster);
 
     // Clear the detector model
-    for (int i = 0; i < 8; i++) detector_window[i] = 0;
     detector_sum = 0;
-    detector_previous_sum = 0;
+    detector_floor = 64;
+    detector_floor_before = 64;
+    step_pending = 1'b0;
+    detect_tag_sent = 0;
     detector_max = -1;
     detector_previous_position = 0;
     detector_pass = 1;
@@ -909,15 +1031,16 @@ module tb_acq_mf;
     start_attempt(rand_range(0, 20));
     detect_next = 1'b0;
     stim = StimRandom;
-    wait_cycles = (detect_peak_pass + detect_confirm + detect_symbols + 4) * (detect_p / 3 + 1) + 400;
+    wait_cycles = (detect_peak_pass + 24 + detect_symbols + 4) * (detect_p / 3 + 1) + 400;
     for (int i = 0; i < wait_cycles && carrier_events == 0; i++) step();
     run_cycles(20);
-    check(detector_done && detect_events == 1 && carrier_events == 1, $sformatf(
+    check(detect_events == (detector_done ? 1 : 0) && carrier_events == detect_events, $sformatf(
           "detection model %0d, acq_detect %0d, carrier events %0d",
           detector_done,
           detect_events,
           carrier_events
           ));
+    if (!detector_done) $display("mf:   model: no detection in %0d passes", detector_pass - 1);
     stop_attempt();
     detect_on = 1'b0;
   endtask
@@ -934,6 +1057,11 @@ module tb_acq_mf;
     static int lengths[4] = '{16, 31, 64, 127};
     static int s16_lengths[3] = '{16, 31, 32};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("spec=%s", spec_path)) spec_path = "doc/acq.rst";
+    if (!load_thr_table(spec_path)) begin
+      $display("FAIL unit_mf_table_s%0d threshold table not found in %s", seed, spec_path);
+      $finish;
+    end
     void'($urandom(seed));
     $display("mf: matched filter testbench, seed %0d", seed);
 
@@ -959,6 +1087,9 @@ module tb_acq_mf;
     seq_stop = 1'b0;
     seq_arm_index = 32'd0;
     pac_srch_valid = 3'd0;
+    fe_tag_valid = 1'b0;
+    fe_tag_index = 32'd0;
+    fe_tag_ratio = 16'd0;
     pac_srch_sum = 84'd0;
     pac_srch_pos = 30'd0;
     pac_srch_index = 32'd0;
@@ -1050,16 +1181,16 @@ module tb_acq_mf;
 
     // Detection and carrier estimate from returned sums
     test_begin($sformatf("unit_mf_detect_s%0d", seed));
-    check(rho(1, 2) == 1536 && rho(1, 3) == 1195 && rho(1, 6) == 1041 && rho(1, 32) == 1024 && rho(
-          3, 2) == 1920 && rho(3, 4) == 1284 && rho(3, 32) == 1026 && rho(7, 2) == 2040 && rho(7, 5
-          ) == 1275 && rho(7, 32) == 1053 && rho(7, 33) == 1024,
-          "growth table differs from the published entries");
     run_detection(16, 1'b0, rand_range(0, 120));
     run_detection(31, 1'b0, 247);
     run_detection(64, 1'b0, rand_range(0, 500));
     run_detection(127, 1'b0, rand_range(0, 1000));
     run_detection(16, 1'b1, 511);
     run_detection(32, 1'b1, rand_range(0, 1020));
+    run_detection(127, 1'b0, 0);
+    run_detection(127, 1'b0, 1015);
+    run_detection(rand_range(16, 127), 1'b0, rand_range(0, 127));
+    run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511));
     test_end();
 
     // Report the cycles right after seq_start and seq_stop

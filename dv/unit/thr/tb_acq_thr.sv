@@ -1,86 +1,80 @@
-// Growth table testbench
+// Threshold table testbench
 
-module tb_acq_rho;
+module tb_acq_thr;
 
   logic [ 2:0] leak_shift;
   logic [ 5:0] pass_number;
-  logic [11:0] rho;
+  logic [15:0] factor;
 
-  trn_acq_rho_rom dut (
+  trn_acq_thr_rom dut (
       .leak_shift (leak_shift),
       .pass_number(pass_number),
-      .rho        (rho)
+      .factor     (factor)
   );
 
-  // Exact rho(k, n) = floor(1024 * (1 - a^n) / (1 - a^(n-1)) + 1/2), a = 1 - 2^-k
-  function automatic int unsigned expected_rho(int k, int n);
-    logic [511:0] whole;
-    logic [511:0] part;
-    logic [511:0] whole_prev;
-    logic [511:0] part_prev;
-    logic [511:0] numerator;
-    logic [511:0] denominator;
-    if (n > 32) return 1024;
-    whole = 512'd1;
-    part  = 512'd1;
-    for (int i = 0; i < n - 1; i++) begin
-      whole = whole << k;
-      part  = part * ((512'd1 << k) - 512'd1);
-    end
-    whole_prev = whole;
-    part_prev = part;
-    whole = whole << k;
-    part = part * ((512'd1 << k) - 512'd1);
-    numerator = whole - part;
-    denominator = (whole_prev - part_prev) << k;
-    return int'((2048 * numerator + denominator) / (2 * denominator));
-  endfunction
-
+  int table_entry[8][64];
   int checks = 0;
   int errors = 0;
-  int k;
-  int unsigned want;
+  int rows = 0;
+  string spec_path;
+
+  // Read the listing of the acquisition specification, columns k = 1 to 7
+  task automatic read_listing(string path);
+    int file;
+    int passes;
+    int fields;
+    int value[7];
+    string line;
+    bit in_listing;
+    file = $fopen(path, "r");
+    if (file == 0) return;
+    in_listing = 1'b0;
+    while (!$feof(file) && rows < 62) begin
+      void'($fgets(line, file));
+      if (!in_listing) begin
+        in_listing = (line.len() > 12 && line.substr(0, 12) == "    n    k = ");
+        continue;
+      end
+      fields = $sscanf(line, "%d %d %d %d %d %d %d %d", passes, value[0], value[1], value[2],
+                       value[3], value[4], value[5], value[6]);
+      if (fields != 8 || passes != rows + 2) break;
+      for (int k = 1; k < 8; k++) table_entry[k][passes] = value[k-1];
+      table_entry[0][passes] = value[0];
+      rows++;
+    end
+    $fclose(file);
+  endtask
 
   initial begin
-    $display("rho: checking the growth table against the exact rule");
+    if (!$value$plusargs("spec=%s", spec_path)) spec_path = "doc/acq.rst";
+    $display("thr: checking the threshold table against the listing in %s", spec_path);
+    read_listing(spec_path);
+    if (rows != 62) begin
+      $display("FAIL unit_thr_table listing has %0d of 62 rows", rows);
+      $finish;
+    end
 
-    // Sweep every leak shift and every pass from 2 on
+    // Sweep every leak shift and every pass from 2 on, a shift of 0 reads as 1
     for (int shift = 0; shift < 8; shift++) begin
-      k = (shift == 0) ? 1 : shift;
       for (int n = 2; n < 64; n++) begin
         leak_shift  = 3'(shift);
         pass_number = 6'(n);
         #1;
-        want = expected_rho(k, n);
         checks++;
-        if (int'(rho) != want) begin
+        if (int'(factor) != table_entry[shift][n]) begin
           errors++;
           if (errors <= 10)
-            $display("rho: k %0d n %0d: table %0d, expected %0d", shift, n, rho, want);
+            $display("thr: k %0d n %0d: table %0d, listed %0d", shift, n, factor,
+                     table_entry[shift][n]);
         end
       end
     end
 
-    // Compare with the entries printed in the acquisition specification
-    if (expected_rho(
-            1, 2
-        ) != 1536 || expected_rho(
-            1, 3
-        ) != 1195 || expected_rho(
-            1, 6
-        ) != 1041 || expected_rho(
-            3, 2
-        ) != 1920 || expected_rho(
-            3, 3
-        ) != 1442 || expected_rho(
-            3, 4
-        ) != 1284) begin
-      errors++;
-      $display("rho: the exact rule disagrees with the published entries");
+    if (errors == 0) begin
+      $display("PASS unit_thr_table (%0d entries)", checks);
+    end else begin
+      $display("FAIL unit_thr_table (%0d of %0d entries differ)", errors, checks);
     end
-
-    if (errors == 0) $display("PASS unit_rho_table (%0d entries)", checks);
-    else $display("FAIL unit_rho_table (%0d of %0d entries wrong)", errors, checks);
     $finish;
   end
 
