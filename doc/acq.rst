@@ -467,7 +467,7 @@ Latency and margins
    * - Output ``t[N+1]`` on ``acq_mf_i`` to the load and start events
      - 55 (34 when ``N = 1``)
 
-The threshold of pass ``n`` is ready before pass ``n`` ends, because the shortest pass (``P = 128``) lasts 42 or 43 cycles.
+The threshold of pass ``n`` is ready before pass ``n`` ends, because the shortest pass (``P = 128``) lasts 42 or 43 cycles. The floor ``M[n-1]`` comes out of the same pipeline about 15 cycles after the end of pass ``n-1``, so it is ready when the clip of pass ``n+1`` is set at the end of pass ``n``. The checker flags a threshold or a floor that is late.
 
 The first carrier output ``t[2]`` must not have passed the capture point when the detection is made. In the worst case (``P = 128`` and the crossing element at position 0) ``t[2]`` reaches the capture point, filter stage 2, 38 cycles after the element that ends the pass leaves the filter. The first capture test comes 5 cycles after the accumulator returns that element. The accumulator must therefore return the sum of matched filter output ``n`` at most 29 cycles after ``n`` was on ``acq_mag``, which leaves 5 cycles of slack. The checker flags a capture that is missed.
 

@@ -16,7 +16,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Plain noncoherent search sums never forget. Armed 100 us before a 32-symbol preamble, the noise already summed buries the true peak, and the sums saturate after about 62 ms.
      - High
      - Leaky sums ``E - E/2^k + |y|^2`` and a threshold that follows the mean of the previous pass.
-     - ``search_long`` (2 ms of search) passes. ``arrival_after_arm`` (frames 0, 20 and 100 us after arm) fails at 20 us, listed in the known issues.
+     - ``search_long`` (2 ms of search) and ``arrival_after_arm`` (frames 0, 20 and 100 us after arm) pass since the per-pass threshold table (rows A1 to A4). ``arm_ahead_0us``, ``arm_ahead_20us`` and ``arm_ahead_100us`` repeat the case at 10 frames each.
    * - R2
      - The gain-step ratio was inverted and only the last ratio was applied, so a down-step mid-accumulation made every later pass fail the symbol test.
      - High
@@ -95,10 +95,26 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - S6
      - After every arm the growing search sums crossed a threshold set from the previous pass's mean on noise alone.
      - High
-     - The threshold is scaled by the known growth ratio of the leaky sums for the pass number, from a generated table, and the pass mean has a floor of 4.
+     - The threshold is scaled by the known growth ratio of the leaky sums for the pass number, from a generated table, and the pass mean has a floor of 4. The table now also holds the noise-only quantile of each pass (rows A1 to A4).
      - ``acq_timeout`` and the model self-test ``noise_floor_timeout``. ``make measure-acq`` still shows false acquisitions, listed in the known issues.
    * - A1
      - In the pass that holds the partly filled first symbol of a strong preamble, the aperiodic sidelobes cross the threshold away from the peak. A noise-free L = 31, S = 4 frame 3,001 samples after arm fills pass 12 partly, pass 12 crosses at position 165, and with a single crossing the peak index points 104 samples before the true peak at position 17 of pass 13.
      - High
      - ``CONFIRM`` is 1 at reset, so the count restarts at the true peak in pass 13 and the detection is made in pass 14. The false-alarm probability per position is raised to ``10^-6`` in every pass to keep the detection rate at the same false-acquisition rate.
      - Model self-test ``acq_peak_L31_S4``, ``arrival_after_arm`` and ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``.
+   * - A2
+     - An up step of the AGC during search multiplies the new magnitudes while the threshold still comes from the floor of the pass before and a table made for a steady level. With the reset AGC band, noise of 2.0 rms at the ADC and no frame, the AGC steps up six times by 2 dB in the first 12,540 samples after arm, and 67% of noise-only windows of 31 passes detect. One 6 dB step at pass 14 gives 78%.
+     - High
+     - The detector follows the gain tags of the front end. A pass that holds a magnitude reached by an up step and starts before the first magnitude whose inputs all follow the step takes no decision, and the first pass after that is pass 1 again. Down steps only raise the threshold and are ignored.
+     - Detection test of ``dv/unit/mf`` (up and down tags, two tags in one range, against the Gain steps rules), ``search_long``, ``arrival_after_arm`` and ``clean_l127_s4_agc`` with the AGC on. A noise-only case with the six-step AGC ramp is not in the test plan yet.
+   * - A3
+     - At a low input level the magnitudes take only a few small integer values, and their sums do not follow the distribution of the table. With every register at reset, L = 127 and 0.25 rms at the ADC (mean magnitude 0.68), 78% of noise-only windows detect, and the floor limit of 4 only protected passes 2 and 3.
+     - Medium
+     - The floor is limited to at least 64, so ``T[2]`` is at least 1,052 at the reset settings. The specification asks for a ``MAG_SHIFT`` that keeps the mean noise magnitude above 64.
+     - Detection test of ``dv/unit/mf`` (floors at the limit). The low-level noise-only windows are not in the test plan yet.
+   * - A4
+     - Most detections at the operating point come too late for the frame to be received. With ``CFO_SYMBOLS`` = 8 the coherent start is 11 to 12 symbols after the detection, so a detection after pass 20 of a 32-symbol preamble starts accumulation in the SFD, yet ``make measure-acq`` counted it as a detection.
+     - High
+     - ``make measure-acq`` also reports the successes and the detections in time for coherent accumulation, and the ideal bound on the 20 usable symbols. The false-alarm probability is the same ``10^-6`` in every pass, which raised the detections by pass 20 from 9.7% to 11.9% of 0 dB searches in the detector calculation. The miss against the target stays in the known issues.
+     - ``make measure-acq`` and the detector calculation of ``doc/verification.rst``.
+
