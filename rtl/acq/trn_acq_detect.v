@@ -107,16 +107,17 @@ module trn_acq_detect (
   reg end_quiet;
 
   // Gain steps
+  reg tag_valid_r;
+  reg [TRN_INDEX_W-1:0] tag_index_r;
+  reg [TRN_INDEX_W-1:0] tag_restart_r;
   reg step_pending;
   reg [TRN_INDEX_W-1:0] step_first;
-  reg [TRN_INDEX_W-1:0] step_restart;
-  reg [TRN_INDEX_W-1:0] end_idx_s0;
+  reg [TRN_INDEX_W-1:0] step_last;
+  reg [TRN_INDEX_W-1:0] step_quiet_end;
   reg quiet_s1;
   reg restart_s1;
-  wire [TRN_INDEX_W-1:0] tag_first;
-  wire [TRN_INDEX_W-1:0] tag_restart;
-  wire [TRN_INDEX_W-1:0] start_idx_s0;
-  wire tag_up;
+  wire [TRN_LANES-1:0] lane_quiet;
+  wire [TRN_LANES-1:0] lane_restart;
   wire tag_counts;
   wire quiet_s0;
   wire restart_s0;
@@ -172,44 +173,57 @@ module trn_acq_detect (
   assign new_s0[1] = end_s0[0];
   assign new_s0[2] = end_s0[0] | end_s0[1];
 
-  // Keep the range of an up step, from its first magnitude to the start of a clean pass
-  assign tag_up = fe_tag_ratio > ACQ_RATIO_ONE;
-  assign tag_first = fe_tag_index + ACQ_STEP_FIRST;
-  assign tag_restart = fe_tag_index + {{(TRN_INDEX_W - ACQ_P_W) {1'b0}}, restart_span};
-  assign tag_counts = fe_tag_valid && tag_up && tag_enable && !clear &&
-      ($signed(tag_restart - open_index) > 0);
-
-  always @(*) begin
-    case (end_s0)
-      3'b010:  end_idx_s0 = index_s0 + 32'd1;
-      3'b100:  end_idx_s0 = index_s0 + 32'd2;
-      default: end_idx_s0 = index_s0;
-    endcase
+  // Register the up steps and the index where their clean magnitudes start
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_r   <= 1'b0;
+      tag_index_r   <= {TRN_INDEX_W{1'b0}};
+      tag_restart_r <= {TRN_INDEX_W{1'b0}};
+    end else begin
+      tag_valid_r   <= fe_tag_valid && (fe_tag_ratio > ACQ_RATIO_ONE) && !clear;
+      tag_index_r   <= fe_tag_index;
+      tag_restart_r <= fe_tag_index + {{(TRN_INDEX_W - ACQ_P_W) {1'b0}}, restart_span};
+    end
   end
 
+  assign tag_counts = tag_valid_r && tag_enable && !clear &&
+      ($signed(tag_restart_r - open_index) > 0);
+
+  // Compare the index of each lane with the range, one add per compare
+  generate
+    for (lane_gen = 0; lane_gen < TRN_LANES; lane_gen = lane_gen + 1) begin : g_range
+      wire [TRN_INDEX_W-1:0] from_first = index_s0 - step_first + lane_gen;
+      wire [TRN_INDEX_W-1:0] from_quiet_end = index_s0 - step_quiet_end + lane_gen;
+      wire [TRN_INDEX_W-1:0] from_last = index_s0 - step_last + lane_gen;
+      assign lane_quiet[lane_gen] = end_s0[lane_gen] && !from_first[TRN_INDEX_W-1] &&
+          from_quiet_end[TRN_INDEX_W-1];
+      assign lane_restart[lane_gen] = end_s0[lane_gen] && !from_last[TRN_INDEX_W-1];
+    end
+  endgenerate
+
   // Quiet a pass that holds a stepped magnitude and starts before the clean one, then restart
-  assign start_idx_s0 = end_idx_s0 - {{(TRN_INDEX_W - ACQ_P_W) {1'b0}}, period} + 32'd1;
-  assign quiet_s0 = step_pending && ($signed(end_idx_s0 - step_first) >= 0) &&
-      ($signed(start_idx_s0 - step_restart) < 0);
-  assign restart_s0 = (|end_s0) && step_pending && ($signed(end_idx_s0 + 32'd1 - step_restart) >= 0);
+  assign quiet_s0 = step_pending && (|lane_quiet);
+  assign restart_s0 = step_pending && (|lane_restart);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_pending <= 1'b0;
-      step_first   <= {TRN_INDEX_W{1'b0}};
-      step_restart <= {TRN_INDEX_W{1'b0}};
-      quiet_s1     <= 1'b0;
-      restart_s1   <= 1'b0;
+      step_pending   <= 1'b0;
+      step_first     <= {TRN_INDEX_W{1'b0}};
+      step_last      <= {TRN_INDEX_W{1'b0}};
+      step_quiet_end <= {TRN_INDEX_W{1'b0}};
+      quiet_s1       <= 1'b0;
+      restart_s1     <= 1'b0;
     end else begin
       quiet_s1   <= quiet_s0 && !clear;
       restart_s1 <= restart_s0 && !clear;
       if (clear) begin
         step_pending <= 1'b0;
       end else if (tag_counts) begin
-        step_pending <= 1'b1;
-        step_restart <= tag_restart;
+        step_pending   <= 1'b1;
+        step_last      <= tag_restart_r - 32'd1;
+        step_quiet_end <= tag_restart_r + {{(TRN_INDEX_W - ACQ_P_W) {1'b0}}, period} - 32'd1;
         if (!step_pending || restart_s0) begin
-          step_first <= tag_first;
+          step_first <= tag_index_r + ACQ_STEP_FIRST;
         end
       end else if (restart_s0) begin
         step_pending <= 1'b0;
