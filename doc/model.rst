@@ -93,7 +93,7 @@ The matched filter and the CIR RAM pipeline testbenches can use these functions 
 
 The ``trn_unit_pac_*`` calls run the accumulator alone on a context. ``trn_unit_pac_arm`` latches the register image and starts search, ``trn_unit_pac_output`` feeds one matched filter output with its index relative to ``seq_arm_index`` and its time base, and ``trn_unit_pac_coh_start``, ``trn_unit_pac_tag`` and ``trn_unit_pac_slip`` deliver the events of the other units. ``trn_unit_pac_query`` returns the last search sum, the SFD index and time, the done and error results, peak tap, symbols, slips, the last tracking vector and the freeze index, and ``trn_unit_pac_tap`` returns a committed tap.
 
-The ``trn_unit_acq_*`` calls run the search detector alone on returned sums. After ``trn_arm``, ``trn_unit_acq_sum(ctx, index, position, sum)`` takes one returned sum with its matched filter index and position and returns 1 once the attempt has detected. ``trn_unit_acq_query`` returns the completed passes, the floor ``M`` and the threshold ``T`` of the last completed pass, the confirmation count, the detection flag and the peak index.
+The ``trn_unit_acq_*`` calls run the search detector alone on returned sums. After ``trn_arm``, ``trn_unit_acq_sum(ctx, index, position, sum)`` takes one returned sum with its matched filter index and position and returns 1 once the attempt has detected. ``trn_unit_acq_tag(ctx, index, ratio)`` delivers a gain tag of the front end. ``trn_unit_acq_query`` returns the completed passes, the floor ``M`` and the threshold ``T`` of the last completed pass, the confirmation count, the detection flag, the peak index and the number of the current pass as the threshold rules count it.
 
 Self-test
 ---------
@@ -120,9 +120,11 @@ Self-test
    * - ``two_contexts``, ``thr_table``, ``secded_code``
      - Independent contexts, and entries of the threshold table and the SEC-DED masks against the published values
    * - ``acq_threshold_passes``, ``acq_floor_clip``, ``acq_floor_minimum``
-     - The search detector on returned sums of ``P = 128``, with thresholds, floors and peak indices worked by hand from the detection rules: a sum equal to the threshold does not cross and one above it does, a large sum is clipped out of the floor, the floor minimum of 4, and a leak shift of 0 read as 1
+     - The search detector on returned sums of ``P = 128``, with thresholds, floors and peak indices worked by hand from the detection rules: a sum equal to the threshold does not cross and one above it does, a large sum is clipped out of the floor, the floor minimum of 64, and a leak shift of 0 read as 1
    * - ``acq_confirm_wrap``, ``acq_confirm_restart``, ``acq_first_largest``
      - Confirmation across the pass boundary (positions ``P-1`` and 0 are near), a crossing that is not near restarts the count, and the first of two equal largest sums is the crossing element
+   * - ``acq_gain_restart``, ``acq_gain_ignored``, ``acq_gain_extend``
+     - Gain tags in search: an up step blocks the decision of the passes that mix gain levels and numbers the next pass 1 again, a down step and an up step that reaches no output of the attempt change nothing, and a second up step before the restart extends the blocked range
    * - ``pac_unit_exact_sums``, ``pac_unit_peak_hold``
      - The accumulator alone: exact sums through a gain step with the peak tap moving from ``P/4`` to the impulse once four symbols are committed, and an impulse outside the metric taps of ``P/4``, which leaves one committed symbol and freezes the AGC at pass 1
    * - ``speed_200_frames``

@@ -80,6 +80,7 @@ int trn_unit_pac_tap(trn_ctx *ctx, int tap, int quadrature);
 
 /* Search detector alone on returned sums, after trn_arm */
 int trn_unit_acq_sum(trn_ctx *ctx, int64_t index, int position, uint32_t sum);
+void trn_unit_acq_tag(trn_ctx *ctx, int64_t index, int ratio);
 int64_t trn_unit_acq_query(trn_ctx *ctx, int item);
 
 enum trn_unit_item {
@@ -108,7 +109,8 @@ enum trn_unit_item {
   TRN_UNIT_ACQ_THRESHOLD = 22,
   TRN_UNIT_ACQ_CONFIRM = 23,
   TRN_UNIT_ACQ_DETECTED = 24,
-  TRN_UNIT_ACQ_PEAK_INDEX = 25
+  TRN_UNIT_ACQ_PEAK_INDEX = 25,
+  TRN_UNIT_ACQ_NUMBER = 26
 };
 
 /* DPI functions, one default context */

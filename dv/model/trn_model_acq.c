@@ -10,16 +10,16 @@ static const int trn_acq_atan[15] = {8192, 4836, 2555, 1297, 651, 326, 163, 81,
 /* Threshold factors H(k, n) for n = 2 .. 63, 10 fraction bits, as listed in
    the acquisition specification */
 static const uint16_t trn_acq_thr_table[TRN_ACQ_THR_PASSES - 1][7] = {
-    {19603, 20301, 20940, 21430, 21733, 21896, 21980},
-    {13265, 12083, 11941, 12076, 12210, 12292, 12337},
-    {11448,  9386,  8901,  8889,  8958,  9011,  9042},
-    {10720,  8080,  7369,  7264,  7295,  7331,  7355},
-    {10391,  7333,  6448,  6273,  6276,  6301,  6320},
-    {10234,  6865,  5835,  5602,  5583,  5600,  5615},
-    {10158,  6555,  5400,  5118,  5080,  5090,  5102},
-    {10120,  6342,  5078,  4750,  4696,  4700,  4710},
-    {10101,  6192,  4832,  4462,  4393,  4392,  4400},
-    {10092,  6084,  4638,  4231,  4147,  4141,  4148},
+    {14882, 15571, 16171, 16595, 16839, 16968, 17033},
+    {10118,  9378,  9384,  9538,  9655,  9723,  9760},
+    { 8751,  7339,  7080,  7121,  7190,  7236,  7261},
+    { 8202,  6349,  5913,  5883,  5923,  5957,  5977},
+    { 7955,  5781,  5209,  5125,  5144,  5169,  5186},
+    { 7837,  5425,  4740,  4611,  4613,  4632,  4646},
+    { 7779,  5189,  4406,  4238,  4226,  4239,  4251},
+    { 7750,  5026,  4157,  3954,  3930,  3939,  3949},
+    { 7736,  4912,  3967,  3731,  3695,  3701,  3709},
+    { 7729,  4830,  3817,  3551,  3505,  3507,  3514},
     { 7726,  4771,  3697,  3403,  3347,  3345,  3351},
     { 7724,  4727,  3600,  3279,  3213,  3208,  3213},
     { 7723,  4695,  3520,  3174,  3099,  3091,  3095},
@@ -185,6 +185,25 @@ void trn_acq_arm(trn_ctx *ctx) {
   }
 }
 
+/* Take one gain tag of the front end */
+void trn_acq_tag(trn_ctx *ctx, int64_t index, int ratio) {
+  trn_acq_state *a = &ctx->acq;
+  const trn_cfg *c = &ctx->cfg;
+  int64_t reach = index + 2 * (int64_t)c->spread * (c->length - 1) +
+                  TRN_ACQ_PULSE_DELAY + 1;
+
+  /* Restart only for up steps that reach an output of the attempt */
+  if (a->detected || ratio <= TRN_ACQ_UNITY_RATIO || reach <= c->period)
+    return;
+  if (a->restart_pending) {
+    a->restart_at = reach;
+    return;
+  }
+  a->restart_pending = 1;
+  a->restart_from = index + 3;
+  a->restart_at = reach;
+}
+
 /* Take one returned search sum */
 void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
                            uint32_t sum) {
@@ -203,9 +222,16 @@ void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
   }
   if (a->detected) return;
 
-  /* Keep the largest sum, the first on a tie */
+  /* Open a pass, numbered 1 again after an up step */
   if (!a->pass_open) {
     a->pass_open = 1;
+    a->pass_first_index = n;
+    a->pass_blocked = 0;
+    a->pass_number++;
+    if (a->restart_pending && n >= a->restart_at) {
+      a->restart_pending = 0;
+      a->pass_number = 1;
+    }
     a->pass_max = sum;
     a->pass_max_position = position;
     a->pass_max_index = n;
@@ -216,8 +242,13 @@ void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
     a->pass_max_index = n;
   }
 
+  /* Block the decision of a pass that mixes gain levels */
+  if (a->restart_pending && n >= a->restart_from &&
+      a->pass_first_index < a->restart_at)
+    a->pass_blocked = 1;
+
   /* Sum the clipped floor from pass 3 on */
-  pass = a->search_pass + 1;
+  pass = a->pass_number;
   if (pass >= 3 && clipped > TRN_ACQ_CLIP * a->floor_prev2)
     clipped = TRN_ACQ_CLIP * a->floor_prev2;
   a->pass_sum += clipped;
@@ -225,17 +256,20 @@ void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
 
   /* End of a search pass */
   a->pass_open = 0;
-  a->search_pass = pass;
-  if (pass >= 2) {
+  a->search_pass++;
+  if (pass >= 2 && !a->pass_blocked) {
     uint64_t g = (uint64_t)c->acq_thr *
                  (uint64_t)trn_model_thr_factor(a->leak, pass);
     a->threshold = (a->floor_prev * g) >> 18;
     crosses = a->pass_max > a->threshold;
   }
   if (ctx->debug)
-    fprintf(stderr, "acq: pass %d largest %u at %d index %lld threshold %llu\n",
-            pass, a->pass_max, a->pass_max_position,
-            (long long)a->pass_max_index, (unsigned long long)a->threshold);
+    fprintf(stderr,
+            "acq: pass %d number %d%s largest %u at %d index %lld "
+            "threshold %llu\n",
+            a->search_pass, pass, a->pass_blocked ? " blocked" : "",
+            a->pass_max, a->pass_max_position, (long long)a->pass_max_index,
+            (unsigned long long)a->threshold);
   floor = (a->pass_sum * (uint64_t)c->recip_p) >> 24;
   if (floor < TRN_ACQ_FLOOR_MIN) floor = TRN_ACQ_FLOOR_MIN;
   a->floor_prev2 = a->floor_prev;
@@ -259,7 +293,7 @@ void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
     a->detect_index = n;
     ctx->trace[TRN_TRACE_DETECT_INDEX] = n;
     ctx->trace[TRN_TRACE_PEAK_INDEX] = a->peak_index;
-    ctx->trace[TRN_TRACE_SEARCH_PASSES] = pass;
+    ctx->trace[TRN_TRACE_SEARCH_PASSES] = a->search_pass;
     trn_seq_detect(ctx);
   }
 }

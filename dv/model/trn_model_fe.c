@@ -190,6 +190,7 @@ static void trn_fe_window_end(trn_ctx *ctx, int64_t n) {
     int64_t cycle = n / 3 + TRN_AGC_LAT;
     int64_t tag = 3 * cycle + 3 * (int64_t)c->agc_settle;
     trn_pac_tag(ctx, tag, trn_ratio[code - fe->gain_next + 3]);
+    trn_acq_tag(ctx, tag, trn_ratio[code - fe->gain_next + 3]);
     fe->gain_pending = code;
     fe->gain_next = code;
     fe->gain_change_cycle = cycle;

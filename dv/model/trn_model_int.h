@@ -17,7 +17,8 @@
 #define TRN_AGC_LAT 6
 #define TRN_EVENT_LEAD 384
 #define TRN_NCO_LEAD 768
-#define TRN_ACQ_FLOOR_MIN 4
+#define TRN_ACQ_FLOOR_MIN 64
+#define TRN_ACQ_UNITY_RATIO 16384
 #define TRN_ACQ_CLIP 16
 #define TRN_ACQ_PULSE_DELAY 4
 #define TRN_ACQ_OUT_RING 8
@@ -189,6 +190,12 @@ typedef struct {
   int64_t out_index[TRN_ACQ_OUT_RING];
 
   int pass_open;
+  int pass_number;
+  int pass_blocked;
+  int64_t pass_first_index;
+  int restart_pending;
+  int64_t restart_from;
+  int64_t restart_at;
   uint32_t pass_max;
   int pass_max_position;
   int64_t pass_max_index;
@@ -363,6 +370,7 @@ int32_t trn_fe_final_freq(trn_ctx *ctx);
 
 void trn_acq_arm(trn_ctx *ctx);
 void trn_acq_sample(trn_ctx *ctx, int64_t n, int x_i, int x_q);
+void trn_acq_tag(trn_ctx *ctx, int64_t index, int ratio);
 void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
                            uint32_t sum);
 

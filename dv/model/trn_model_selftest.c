@@ -643,10 +643,10 @@ static void test_contexts(void) {
 static void test_thr_table(void) {
   static const int k_values[4] = {1, 3, 5, 7};
   static const int n_values[6] = {2, 3, 11, 12, 32, 63};
-  static const int expect[4][6] = {{19603, 13265, 10092, 7726, 7722, 7722},
-                                   {20940, 11941, 4638, 3697, 3099, 3065},
-                                   {21733, 12210, 4147, 3347, 2253, 1939},
-                                   {21980, 12337, 4148, 3351, 2191, 1792}};
+  static const int expect[4][6] = {{14882, 10118, 7729, 7726, 7722, 7722},
+                                   {16171, 9384, 3817, 3697, 3099, 3065},
+                                   {16839, 9655, 3505, 3347, 2253, 1939},
+                                   {17033, 9760, 3514, 3351, 2191, 1792}};
   int ok = 1;
   int i;
   int j;
@@ -656,7 +656,7 @@ static void test_thr_table(void) {
         ok = 0;
   if (trn_model_thr_factor(5, 64) != 1939 ||
       trn_model_thr_factor(5, 2000) != 1939 ||
-      trn_model_thr_factor(0, 2) != 19603)
+      trn_model_thr_factor(0, 2) != 14882)
     ok = 0;
   check(ok, "thr_table", "");
 }
@@ -699,25 +699,25 @@ static void test_detector_rules(void) {
   int d3;
   int d4;
 
-  /* M[1] = 100 gives T[2] = 100 * 256 * 21733 >> 18 = 2122, not crossed by
-     2122. M[2] = 14822 * 2^17 >> 24 = 115 gives T[3] = 1371, crossed by 1372
+  /* M[1] = 100 gives T[2] = 100 * 256 * 16839 >> 18 = 1644, not crossed by
+     1644. M[2] = 14344 * 2^17 >> 24 = 112 gives T[3] = 1056, crossed by 1057
      at position 90, so n_pk = 128 + 2 * 128 + 90 - 4 */
   ctx = detector_context(0x0008005A, 256);
   feed_pass(ctx, 1, 100, -1, 0, -1, 0);
-  d2 = feed_pass(ctx, 2, 100, 37, 2122, -1, 0);
+  d2 = feed_pass(ctx, 2, 100, 37, 1644, -1, 0);
   t2 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD);
-  d3 = feed_pass(ctx, 3, 100, 90, 1372, -1, 0);
+  d3 = feed_pass(ctx, 3, 100, 90, 1057, -1, 0);
   t3 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD);
   peak = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX);
   snprintf(detail, sizeof(detail), "T2=%lld d2=%d T3=%lld d3=%d peak=%lld",
            (long long)t2, d2, (long long)t3, d3, (long long)peak);
-  check(t2 == 2122 && !d2 && t3 == 1371 && d3 && peak == 470 &&
+  check(t2 == 1644 && !d2 && t3 == 1056 && d3 && peak == 470 &&
             trn_trace(ctx, TRN_TRACE_SEARCH_PASSES) == 3,
         "acq_threshold_passes", detail);
   trn_free(ctx);
 
   /* THR = 4095: pass 3 clips 10000 to 16 * M[1] = 1600, so
-     M[3] = 14300 * 2^17 >> 24 = 111, below T[3] = 19073 */
+     M[3] = 14300 * 2^17 >> 24 = 111, and 10000 stays below T[3] = 15082 */
   ctx = detector_context(0x0008005A, 4095);
   feed_pass(ctx, 1, 100, -1, 0, -1, 0);
   d2 = feed_pass(ctx, 2, 100, -1, 0, -1, 0);
@@ -727,47 +727,116 @@ static void test_detector_rules(void) {
   floor3 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_FLOOR);
   snprintf(detail, sizeof(detail), "T2=%lld T3=%lld M3=%lld d=%d%d",
            (long long)t2, (long long)t3, (long long)floor3, d2, d3);
-  check(t2 == 33949 && t3 == 19073 && floor3 == 111 && !d2 && !d3,
+  check(t2 == 26304 && t3 == 15082 && floor3 == 111 && !d2 && !d3,
         "acq_floor_clip", detail);
   trn_free(ctx);
 
   /* CONFIRM = 1: crossings at positions 127 and then 0 are near across the
-     pass boundary. M[2] = 15700 * 2^17 >> 24 = 122 gives T[3] = 1454 */
+     pass boundary. M[2] = 15700 * 2^17 >> 24 = 122 gives T[3] = 1150 */
   ctx = detector_context(0x0008105A, 256);
   feed_pass(ctx, 1, 100, -1, 0, -1, 0);
   d2 = feed_pass(ctx, 2, 100, 127, 3000, -1, 0);
-  t3 = 0;
   d3 = feed_pass(ctx, 3, 100, 0, 3000, -1, 0);
   t3 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD);
   peak = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX);
   snprintf(detail, sizeof(detail), "d2=%d d3=%d T3=%lld peak=%lld", d2, d3,
            (long long)t3, (long long)peak);
-  check(!d2 && d3 && t3 == 1454 && peak == 380, "acq_confirm_wrap", detail);
+  check(!d2 && d3 && t3 == 1150 && peak == 380, "acq_confirm_wrap", detail);
   trn_free(ctx);
 
   /* CONFIRM = 1: crossings at positions 20 and 60 are not near, the count
-     restarts and the third crossing at 61 detects */
+     restarts and the third crossing at 61 detects against T[4] = 779 */
   ctx = detector_context(0x0008105A, 256);
   feed_pass(ctx, 1, 100, -1, 0, -1, 0);
   d2 = feed_pass(ctx, 2, 100, 20, 3000, -1, 0);
   d3 = feed_pass(ctx, 3, 100, 60, 3000, -1, 0);
   d4 = feed_pass(ctx, 4, 100, 61, 3000, -1, 0);
-  snprintf(detail, sizeof(detail), "d=%d%d%d confirm=%lld", d2, d3, d4,
-           (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_CONFIRM));
-  check(!d2 && !d3 && d4, "acq_confirm_restart", detail);
+  snprintf(detail, sizeof(detail), "d=%d%d%d T4=%lld", d2, d3, d4,
+           (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD));
+  check(!d2 && !d3 && d4 &&
+            trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD) == 779,
+        "acq_confirm_restart", detail);
   trn_free(ctx);
 
-  /* Leak shift 0 reads k = 1, and an all-zero pass floors M at 4:
-     T[2] = 4 * 256 * 19603 >> 18 = 76, crossed by 77 */
+  /* Leak shift 0 reads k = 1, and an all-zero pass floors M at 64:
+     T[2] = 64 * 256 * 14882 >> 18 = 930, crossed by 931 */
   ctx = detector_context(0x0008000A, 256);
   feed_pass(ctx, 1, 0, -1, 0, -1, 0);
-  d2 = feed_pass(ctx, 2, 0, 5, 77, 6, 76);
+  d2 = feed_pass(ctx, 2, 0, 5, 931, 6, 930);
   t2 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD);
   peak = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX);
   snprintf(detail, sizeof(detail), "T2=%lld d2=%d peak=%lld", (long long)t2,
            d2, (long long)peak);
-  check(t2 == 76 && d2 && peak == 128 + 128 + 5 - 4, "acq_floor_minimum",
+  check(t2 == 930 && d2 && peak == 128 + 128 + 5 - 4, "acq_floor_minimum",
         detail);
+  trn_free(ctx);
+}
+
+/* Up steps restart the pass statistics, worked by hand for P = 128, where
+   an up step at g reaches every magnitude input from R = g + 125 */
+static void test_detector_gain(void) {
+  char detail[256];
+  trn_ctx *ctx;
+  int d2;
+  int d3;
+  int d4;
+  int d5;
+  int64_t number4;
+
+  /* Up step at g = 300: passes 2 and 3 hold indices from 303 and start
+     before R = 425, so they take no decision. Pass 4 starts at 512 and is
+     pass 1 again, M = 62700 * 2^17 >> 24 = 489, and pass 5 is pass 2 with
+     T = 489 * 256 * 16839 >> 18 = 8041, crossed by 8042 at position 7 */
+  ctx = detector_context(0x0008005A, 256);
+  feed_pass(ctx, 1, 100, -1, 0, -1, 0);
+  trn_unit_acq_tag(ctx, 300, 20626);
+  d2 = feed_pass(ctx, 2, 100, 100, 50000, -1, 0);
+  d3 = feed_pass(ctx, 3, 100, 100, 50000, -1, 0);
+  d4 = feed_pass(ctx, 4, 100, 100, 50000, -1, 0);
+  number4 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER);
+  d5 = feed_pass(ctx, 5, 100, 7, 8042, -1, 0);
+  snprintf(detail, sizeof(detail),
+           "d=%d%d%d%d number4=%lld T=%lld peak=%lld", d2, d3, d4, d5,
+           (long long)number4,
+           (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD),
+           (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX));
+  check(!d2 && !d3 && !d4 && d5 && number4 == 1 &&
+            trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD) == 8041 &&
+            trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX) ==
+                128 + 4 * 128 + 7 - 4,
+        "acq_gain_restart", detail);
+  trn_free(ctx);
+
+  /* A down step, and an up step whose R = 125 is not after O = 128, leave
+     the statistics alone, so pass 2 crosses T[2] = 1644 */
+  ctx = detector_context(0x0008005A, 256);
+  feed_pass(ctx, 1, 100, -1, 0, -1, 0);
+  trn_unit_acq_tag(ctx, 300, 13014);
+  trn_unit_acq_tag(ctx, 0, 32690);
+  d2 = feed_pass(ctx, 2, 100, 40, 1645, -1, 0);
+  snprintf(detail, sizeof(detail), "d2=%d number=%lld", d2,
+           (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER));
+  check(d2 && trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER) == 2,
+        "acq_gain_ignored", detail);
+  trn_free(ctx);
+
+  /* A second up step at 400 before R = 425 of the first extends the range
+     to R = 525: pass 4 (512 to 639) takes no decision, pass 5 is pass 1 */
+  ctx = detector_context(0x0008005A, 256);
+  feed_pass(ctx, 1, 100, -1, 0, -1, 0);
+  trn_unit_acq_tag(ctx, 300, 20626);
+  feed_pass(ctx, 2, 100, -1, 0, -1, 0);
+  trn_unit_acq_tag(ctx, 400, 20626);
+  d3 = feed_pass(ctx, 3, 100, -1, 0, -1, 0);
+  d4 = feed_pass(ctx, 4, 100, 100, 50000, -1, 0);
+  number4 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER);
+  d5 = feed_pass(ctx, 5, 100, 100, 50000, -1, 0);
+  snprintf(detail, sizeof(detail), "d=%d%d%d number4=%lld number5=%lld", d3,
+           d4, d5, (long long)number4,
+           (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER));
+  check(!d3 && !d4 && !d5 && number4 == 4 &&
+            trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER) == 1,
+        "acq_gain_extend", detail);
   trn_free(ctx);
 }
 
@@ -999,6 +1068,7 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 19)) test_thr_table();
   if (selected(argc, argv, 31)) test_detector_rules();
   if (selected(argc, argv, 32)) test_detector_tie();
+  if (selected(argc, argv, 33)) test_detector_gain();
   if (selected(argc, argv, 20)) test_speed();
   if (selected(argc, argv, 22)) test_secded();
   if (selected(argc, argv, 23)) test_pac_unit(33);

@@ -94,6 +94,10 @@ int trn_unit_acq_sum(trn_ctx *ctx, int64_t index, int position,
   return ctx->acq.detected;
 }
 
+void trn_unit_acq_tag(trn_ctx *ctx, int64_t index, int ratio) {
+  trn_acq_tag(ctx, index, ratio);
+}
+
 int64_t trn_unit_acq_query(trn_ctx *ctx, int item) {
   const trn_acq_state *a = &ctx->acq;
   switch (item) {
@@ -109,6 +113,8 @@ int64_t trn_unit_acq_query(trn_ctx *ctx, int item) {
       return a->detected;
     case TRN_UNIT_ACQ_PEAK_INDEX:
       return a->peak_index;
+    case TRN_UNIT_ACQ_NUMBER:
+      return a->pass_number;
     default:
       return 0;
   }
