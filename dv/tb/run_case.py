@@ -319,6 +319,13 @@ def judge(case, truths, reports, log):
                 failures.append("segment %d: %d gain steps, the case needs %d" % (truth["segment"], steps,
                                                                                   checks["min_gain_steps"]))
 
+    if "search_gain_steps" in checks:
+        steps = [(r["words"][1] >> 8) & 0xFF for r in reports]
+        figures.append("gain steps per attempt %s" % sorted(set(steps)))
+        if not steps or min(steps) < checks["search_gain_steps"]:
+            failures.append("fewest gain steps %s, the case needs %d in every attempt"
+                            % (min(steps) if steps else None, checks["search_gain_steps"]))
+
     if checks.get("reset_access"):
         if not re.search(r"^RESET_ACCESS", log, re.M):
             failures.append("access after reset not completed")
