@@ -34,3 +34,4 @@ import "DPI-C" function int unsigned trn_model_aes_word(
   input int unsigned in3,
   input int word
 );
+import "DPI-C" function longint trn_model_trace(input int item);

@@ -17,7 +17,12 @@
 #define TRN_AGC_LAT 6
 #define TRN_EVENT_LEAD 384
 #define TRN_NCO_LEAD 768
-#define TRN_ACQ_MEAN_FLOOR 4
+#define TRN_ACQ_FLOOR_MIN 64
+#define TRN_ACQ_UNITY_RATIO 16384
+#define TRN_ACQ_CLIP 16
+#define TRN_ACQ_PULSE_DELAY 4
+#define TRN_ACQ_OUT_RING 8
+#define TRN_ACQ_THR_PASSES 63
 #define TRN_PAC_PEAK_SYMBOLS 4
 #define TRN_TIME_RING 16384
 #define TRN_X_RING 2048
@@ -117,7 +122,6 @@ typedef struct {
 
   int acq_mag_shift;
   int acq_leak_shift;
-  int acq_win;
   int acq_confirm;
   int acq_cfo_symbols;
   int acq_thr;
@@ -183,20 +187,26 @@ typedef struct {
   int tap_delay[TRN_L_MAX];
   int tap_sign[TRN_L_MAX];
   int tap_quarter[TRN_L_MAX];
-  int window;
   int leak;
   int symbols;
-  int rho[33];
 
-  uint64_t window_ring[8];
+  int32_t out_i[TRN_ACQ_OUT_RING];
+  int32_t out_q[TRN_ACQ_OUT_RING];
+  int64_t out_index[TRN_ACQ_OUT_RING];
+
   int pass_open;
-  int pass_max_valid;
-  uint64_t pass_max;
+  int pass_number;
+  int pass_blocked;
+  int64_t pass_first_index;
+  int restart_pending;
+  int64_t restart_from;
+  int64_t restart_at;
+  uint32_t pass_max;
   int pass_max_position;
-  int pass_max_offset;
   int64_t pass_max_index;
   uint64_t pass_sum;
-  uint64_t prev_sum;
+  uint64_t floor_prev;
+  uint64_t floor_prev2;
   uint64_t threshold;
   int search_pass;
   int confirm;
@@ -420,6 +430,7 @@ int32_t trn_fe_final_freq(trn_ctx *ctx);
 
 void trn_acq_arm(trn_ctx *ctx);
 void trn_acq_sample(trn_ctx *ctx, int64_t n, int x_i, int x_q);
+void trn_acq_tag(trn_ctx *ctx, int64_t index, int ratio);
 void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
                            uint32_t sum);
 
