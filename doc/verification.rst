@@ -63,8 +63,12 @@ The generator builds frames as the frame format specification defines them, with
      - Chip ``m`` is sent at sample ``2m/(1 + ppm*1e-6)``, the same ``ppm`` as the carrier
    * - Noise
      - Complex white Gaussian noise of ``noise_rms`` ADC steps per complex sample
+   * - Residual carrier offset
+     - ``residual_hz`` added to the carrier offset from preamble symbol ``residual_symbol`` on, phase-continuous, with the sample drift unchanged. A residual placed after the coarse estimate is an error of that estimate as the tracking loop sees it
    * - Level steps
      - The whole input, signal and noise, scaled from a given sample on, which makes the AGC step
+   * - Noise window
+     - A segment with ``"signal": false`` carries the registers of its frame but noise alone, so the receiver searches for that code in a window with no frame
 
 The stimulus file holds the analog complex samples at the ADC input before the RF gain stage, as little-endian 16-bit pairs with 256 counts per ADC step. The truth file gives for every segment the first-path delay, the ranging marker's position in samples from the segment start, and the frame registers to program.
 
@@ -147,7 +151,7 @@ Test plan
      - Constant input level with the AGC on target through the preamble and a hold-off of one cycle. The two empty symbols that open the SFD pattern 0,0,+1,-1,+1,-1,-1,+1 give two up steps 300 samples (1.2 P) apart after 23 commits, so both ratios meet in the pending scale of the next commit
    * - ``gain_step_single``, ``gain_step_double``
      - ci
-     - Steps made by a change of the input level itself: +6 dB and -10 dB in mid-accumulation, and two +5 dB changes 1.2 P apart. The pending scale corrects RF gain steps only, so the -10 dB drop, which the frozen AGC cannot follow, is expected to fail
+     - Steps made by a change of the input level itself: +6 dB and -10 dB in mid-accumulation, and two +5 dB changes 1.2 P apart. This is how an AGC step during the preamble happens on air, and every frame must be received, so the commit test and the SFD detector must not depend on the level of new passes against the reference
    * - ``sfd_pattern_agc``
      - ci
      - SFD pattern 0,+1,0,-1,+1,0,0,-1 at high SNR with the AGC on
@@ -157,6 +161,21 @@ Test plan
    * - ``ppm_long_preamble``
      - ci
      - +40 and -40 ppm with a 1,024-symbol preamble
+   * - ``carrier_residual_sweep``
+     - ci
+     - 96-symbol preambles at 5 dB per symbol and random offsets in +-40 ppm, with a residual of -160 to +160 kHz in steps of 40 kHz added at symbol 48. The residual that the loop must pull in is the true offset less the estimate of report word 3. Every frame whose residual lies within the pull-in range of 100 kHz must acquire and give a timestamp within 30 cm of the truth
+   * - ``carrier_ppm_extremes``
+     - ci
+     - Four-path channels at exactly +40 and -40 ppm, four frames each, at the operating point of ``measure_timing``: every frame gives a timestamp within 30 cm
+   * - ``drift_fraction``
+     - ci
+     - Noise-free single-path frames at +15, -15, +40 and -40 ppm with 64-symbol preambles, three delays each: every timestamp within 3 cm of the truth, which needs the fractional drift over the accumulation corrected
+   * - ``noise_forced_acq``
+     - ci
+     - 200 noise-only windows of 24,000 samples with the registers of an L = 31 frame, and acquisition forced through by ``THR`` 1.0 and one confirmation pass: at least 190 windows acquire and none reports success
+   * - ``agc_window_short``
+     - ci
+     - ``WIN_LOG2`` 8 (256 samples) with ``P`` = 1,016 and an m-sequence of L = 127 whose chips 60 to 109 are zero, so that a 256-sample window sees from 0 to 32 pulses. With the window held at ``P`` samples or more, each of the four frames takes at most two gain steps and gives a timestamp within 15 cm
    * - ``sfd_timeout``, ``acq_timeout``, ``false_sfd``
      - ci
      - The three error outcomes with their report state
@@ -211,7 +230,18 @@ The accumulated SNR of a frame is the matched-filter SNR of its strongest path f
 
 The generator takes ``noise_rms`` and ``acc_snr_db`` and sets the amplitude from this formula. At 15 dB over 32 symbols a symbol carries 0 dB.
 
-The CIR peak-to-noise ratio of the timing measurement is the squared magnitude of the noise-free CIR peak over the noise variance of one CIR tap, both as the ternary matched filter gives them after the ``Npre`` preamble symbols: ``PNR = Npre * Nnz * max|h|^2 / sigma^2``, where ``h`` is the channel response on the sample grid. At 20 dB over 32 symbols of L = 127, a symbol gives 5 dB at the peak tap.
+A case sets the signal level in one of three ways, each for the strongest or first path of the frame and for complex noise of ``noise_rms`` ADC steps per sample: ``acc_snr_db`` (the accumulated SNR above), ``symbol_snr_db`` (the same for one symbol, ``SNR_acc / Npre``) or ``pnr_db`` (the CIR peak-to-noise ratio below).
+
+CIR peak-to-noise ratio
+-----------------------
+
+The timing target holds at a CIR peak-to-noise ratio (PNR) of 20 dB, and that is the PNR of the CIR that the first-path search reads: the committed preamble CIR, the coherent sum of the ``N`` passes that the accumulator committed (report word 9). Its peak is ``N * Nnz * A * max|h|`` and the noise of one tap has variance ``N * Nnz * sigma^2``, where ``A`` is the signal amplitude, ``h`` the channel response on the sample grid (the sum of the raised-cosine pulses of every path at its fractional delay, first path of unit gain), ``Nnz`` the non-zero chips of the code and ``sigma^2`` the noise variance per sample. So
+
+``PNR = N * Nnz * A^2 * max|h|^2 / sigma^2``
+
+grows by 3 dB for every doubling of ``N``. The generator cannot know ``N``, because it depends on when the block detects the frame, so a case gives ``pnr_db`` together with ``pnr_symbols`` and the generator sets ``A`` for that PNR at ``N = pnr_symbols``. ``measure_timing`` uses 48-symbol preambles of L = 127 with ``pnr_db`` 20 at ``pnr_symbols`` 32, which leaves about 15 symbols for detection, the carrier estimate and the refill symbol. A symbol then carries 4.9 dB at the peak tap.
+
+For every frame, ``make measure-timing`` prints the PNR that the generator set at the ``N`` that the block reported (``pnr_db + 10*log10(N / pnr_symbols)``) beside the PNR that the block reports in word 6. The block's figure is an amplitude ratio, the ``|I| + |Q|`` of the peak tap over the mean ``|I| + |Q|`` of the noise window, and it is printed as ``20*log10`` of that ratio. For complex Gaussian noise the mean of ``|I| + |Q|`` is ``2/sqrt(pi)`` times the noise RMS, while the peak's ``|I| + |Q|`` lies between 1 and ``sqrt(2)`` times its magnitude, depending on its phase. At a true PNR of 20 dB the block's figure therefore reads between 19 and 22 dB, about 21 dB on average, less what drift and carrier residual take from the peak.
 
 The matched filter of the block correlates with the code only, not with the pulse, so its output at the peak carries ``|g|^2 * Nnz * h0^2 / sigma^2`` per symbol, where ``h0`` is the pulse sample nearest the peak. That is 2.8 dB below the ideal figure when a sample falls on the pulse centre and up to 5 dB below it halfway between. A 0 dB symbol therefore gives about -3 dB at the search magnitude.
 

@@ -200,8 +200,12 @@ def pulse_energy(offset):
     return float(np.sum(raised_cosine(grid) ** 2))
 
 
-def render(chips, polarity, delays, gains, start, ppm, length, phase0):
-    """Received baseband samples of the pulses, with carrier offset and clock drift."""
+def render(chips, polarity, delays, gains, start, ppm, length, phase0, residual=None):
+    """Received baseband samples of the pulses, with carrier offset and clock drift.
+
+    A residual is a (sample, hz) pair: from that sample on, the carrier offset
+    grows by hz, phase-continuously, while the sample clock keeps its drift.
+    """
     out = np.zeros(length, dtype=np.complex128)
     drift = 1.0 + ppm * 1e-6
     centres = start + SAMPLES_PER_CHIP * chips / drift
@@ -215,7 +219,12 @@ def render(chips, polarity, delays, gains, start, ppm, length, phase0):
             value = polarity[keep] * raised_cosine(index[keep] - position[keep])
             np.add.at(out, index[keep], gain * value)
     rotation = 2 * np.pi * ppm * 1e-6 * CARRIER / SAMPLE_RATE
-    return out * np.exp(1j * (phase0 + rotation * (np.arange(length) - start)))
+    phase = phase0 + rotation * (np.arange(length) - start)
+    if residual is not None:
+        step_sample, step_hz = residual
+        after = np.maximum(np.arange(length) - step_sample, 0.0)
+        phase = phase + 2 * np.pi * step_hz / SAMPLE_RATE * after
+    return out * np.exp(1j * phase)
 
 
 # Segment of one attempt
@@ -242,7 +251,12 @@ def build_segment(seg, seed):
         if "length" in seg:
             length = int(seg["length"])
         phase0 = 2 * np.pi * rng.random() if frame.get("random_phase", True) else 0.0
-        clean = render(chips, polarity, delays, gains, delay, ppm, length, phase0)
+        residual = None
+        if "residual_hz" in frame:
+            step_symbol = float(frame.get("residual_symbol", 0))
+            step_sample = delay + step_symbol * layout["P"] / (1.0 + ppm * 1e-6)
+            residual = (step_sample, float(frame["residual_hz"]))
+        clean = render(chips, polarity, delays, gains, delay, ppm, length, phase0, residual)
 
         # Response of the channel on the sample grid near the first path
         grid = np.arange(-8, 48)
@@ -256,12 +270,23 @@ def build_segment(seg, seed):
         symbols = int(frame["preamble"])
         nonzero = layout["nonzero"]
         amplitude = float(seg.get("amplitude", 8.0))
+        energy = abs(gains[strongest]) ** 2 * nonzero * pulse_energy(fraction + delays[strongest])
         if "acc_snr_db" in seg:
-            energy = abs(gains[strongest]) ** 2 * nonzero * pulse_energy(fraction + delays[strongest])
             amplitude = noise_rms * np.sqrt(10 ** (seg["acc_snr_db"] / 10) / (symbols * energy))
+        elif "symbol_snr_db" in seg:
+            amplitude = noise_rms * np.sqrt(10 ** (seg["symbol_snr_db"] / 10) / energy)
         elif "pnr_db" in seg:
-            amplitude = noise_rms * np.sqrt(10 ** (seg["pnr_db"] / 10) / (symbols * nonzero)) / response_peak
+            pnr_symbols = int(seg.get("pnr_symbols", symbols))
+            amplitude = noise_rms * np.sqrt(10 ** (seg["pnr_db"] / 10) / (pnr_symbols * nonzero)) / response_peak
+        if not seg.get("signal", True):
+            amplitude = 0.0
         samples = amplitude * clean
+
+        # Ratios per accumulated symbol, for the measurements
+        if noise_rms > 0 and amplitude > 0:
+            truth["symbol_pnr_db"] = float(10 * np.log10(amplitude ** 2 * nonzero * response_peak ** 2
+                                                         / noise_rms ** 2))
+            truth["symbol_snr_db"] = float(10 * np.log10(amplitude ** 2 * energy / noise_rms ** 2))
 
         marker = delay + SAMPLES_PER_CHIP * layout["marker_chip"] / (1.0 + ppm * 1e-6)
         truth.update({
@@ -273,6 +298,7 @@ def build_segment(seg, seed):
             "sfd": layout["sfd"],
             "preamble": symbols,
             "ppm": ppm,
+            "residual_hz": float(frame.get("residual_hz", 0.0)),
             "amplitude": amplitude,
             "paths": [[float(d), float(abs(g)), float(np.angle(g))] for d, g in zip(delays, gains)],
             "first_path": delay,
@@ -280,6 +306,11 @@ def build_segment(seg, seed):
             "marker_chip": layout["marker_chip"],
             "end_sample": delay + SAMPLES_PER_CHIP * layout["end_chip"] / (1.0 + ppm * 1e-6),
         })
+
+        # A window with the frame's registers but noise alone counts as no frame
+        if not seg.get("signal", True):
+            truth["frame"] = False
+            truth["noise_window"] = True
 
     # Noise and level steps
     if noise_rms > 0:
@@ -335,6 +366,15 @@ def to_stim(samples):
 
 # Case expansion
 
+FRAME_KEYS = ("ppm", "residual_hz")
+
+
+def set_field(segment, key, value):
+    """Put a random or swept value in the segment, or in its frame for a frame field."""
+    target = segment["frame"] if key in FRAME_KEYS else segment
+    target[key] = value
+
+
 def expand_segments(case):
     """Unroll repeat, sweep and random fields of the segment list."""
     rng = np.random.default_rng(int(case.get("seed", 1)) + 7)
@@ -346,9 +386,7 @@ def expand_segments(case):
         for number_in_group in range(repeat):
             base = copy.deepcopy({k: v for k, v in entry.items() if k not in ("repeat", "sweep", "random")})
             for key, (low, high) in entry.get("random", {}).items():
-                value = float(rng.uniform(low, high))
-                target = base["frame"] if key in ("ppm",) else base
-                target[key] = value
+                set_field(base, key, float(rng.uniform(low, high)))
             if "frame" in base and base["frame"] is not None:
                 base["frame"].setdefault("key", [int(b) for b in rng.integers(0, 256, 16)])
                 base["frame"].setdefault("counter", [int(b) for b in rng.integers(0, 256, 16)])
@@ -359,7 +397,7 @@ def expand_segments(case):
                 segment["group_seed"] = group_seed
                 segment["group"] = len(segments) if value is None else number_in_group
                 if sweep_key:
-                    segment[sweep_key] = value
+                    set_field(segment, sweep_key, value)
                 segments.append(segment)
     return segments
 
@@ -376,7 +414,7 @@ def generate(case, outdir):
         truth["segment"] = number
         truth["group"] = segment.get("group")
         truth["expect"] = segment.get("expect")
-        if truth["frame"]:
+        if segment.get("frame") is not None:
             truth["regs"] = {str(a): v for a, v in frame_registers(segment["frame"], truth).items()}
         chunks.append(to_stim(samples))
         truths.append(truth)

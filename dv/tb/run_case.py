@@ -80,7 +80,7 @@ def generate(case, workdir):
         truth["segment"] = index
         truth["expect"] = segment.get("expect")
         truth["group"] = segment.get("group")
-        if truth["frame"]:
+        if segment.get("frame") is not None:
             regs = trn_gen.frame_registers(segment["frame"], truth)
             truth["regs"] = {str(k): v for k, v in regs.items()}
         chunks.append(trn_gen.to_stim(samples))
@@ -205,6 +205,24 @@ def arm_time(words):
     return ((words[3] & 0xFF) << 32) | words[2]
 
 
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def truth_error_cm(words, truth):
+    """Timestamp error of a report against the generator's ranging marker."""
+    truth_ts = arm_time(words) + 64 * truth["marker"]
+    return (wrap40(timestamp(words) - int(math.floor(truth_ts))) - (truth_ts - math.floor(truth_ts))) * TIME_UNIT_CM
+
+
+def carrier_residual_hz(words, truth):
+    """Carrier offset left after the coarse estimate of report word 3, in Hz."""
+    offset = truth["ppm"] * 1e-6 * trn_gen.CARRIER + truth.get("residual_hz", 0.0)
+    estimate = signed(words[3] >> 8, 24) / float(1 << 24) * trn_gen.SAMPLE_RATE
+    return offset - estimate
+
+
 def wrap40(value):
     value %= 1 << 40
     return value - (1 << 40) if value >= 1 << 39 else value
@@ -236,9 +254,7 @@ def judge(case, truths, reports, log):
                 failures.append("segment %d: code %d, expected %s" % (truth["segment"], report["code"], codes))
             if report["code"] != 0 or not truth["frame"] or (truth.get("expect") or {}).get("timestamp") is False:
                 continue
-            truth_ts = arm_time(report["words"]) + 64 * truth["marker"]
-            error = wrap40(timestamp(report["words"]) - int(math.floor(truth_ts))) - (truth_ts - math.floor(truth_ts))
-            errors_cm.append(error * TIME_UNIT_CM)
+            errors_cm.append(truth_error_cm(report["words"], truth))
             by_group.setdefault(truth.get("group"), []).append((truth["delay"], timestamp(report["words"]),
                                                                  arm_time(report["words"])))
 
@@ -302,6 +318,14 @@ def judge(case, truths, reports, log):
                 failures.append("segment %d: %d gain steps, the case needs %d" % (truth["segment"], steps,
                                                                                   checks["gain_steps"]))
 
+    if "max_gain_steps" in checks:
+        for report, truth in zip(reports, truths):
+            steps = (report["words"][1] >> 8) & 0xFF
+            figures.append("segment %d: %d gain steps" % (truth["segment"], steps))
+            if steps > checks["max_gain_steps"]:
+                failures.append("segment %d: %d gain steps, at most %d allowed" % (truth["segment"], steps,
+                                                                                  checks["max_gain_steps"]))
+
     if "min_gain_steps" in checks:
         for report, truth in zip(reports, truths):
             steps = (report["words"][1] >> 8) & 0xFF
@@ -313,6 +337,10 @@ def judge(case, truths, reports, log):
         if not re.search(r"^RESET_ACCESS", log, re.M):
             failures.append("access after reset not completed")
 
+    if "pull_in_hz" in checks:
+        figures += measure_pull_in(truths, reports, checks["pull_in_hz"], checks.get("pull_in_cm", 30.0), failures)
+    if "noise_success" in checks:
+        figures += measure_noise_success(truths, reports, checks["noise_success"], failures)
     if "detect" in checks:
         figures += measure_detection(truths, reports, checks["detect"], failures)
     if "timing" in checks:
@@ -335,43 +363,136 @@ def measure_detection(truths, reports, target, failures):
             "false acquisition %d of %d noise windows (%.1f%%)" % (false, len(windows), false_rate)]
 
 
+def measure_pull_in(truths, reports, limit, limit_cm, failures):
+    """Every frame whose carrier residual after the estimate is inside the pull-in range must give a timestamp."""
+    figures = []
+    inside = 0
+    missed = 0
+    for report, truth in zip(reports, truths):
+        if not truth["frame"]:
+            continue
+        words = report["words"]
+        if report["code"] == CODE_NAMES["ACQ_TIMEOUT"]:
+            figures.append("segment %d: injected %+.1f kHz, no detection" % (truth["segment"],
+                                                                          truth["residual_hz"] / 1e3))
+            failures.append("segment %d: no detection" % truth["segment"])
+            continue
+        residual = carrier_residual_hz(words, truth)
+        stamped = report["code"] == 0 and words[1] & 1
+        figures.append("segment %d: injected %+.1f kHz, residual after the estimate %+.1f kHz, code %d%s"
+                       % (truth["segment"], truth["residual_hz"] / 1e3, residual / 1e3, report["code"],
+                          ", error %.2f cm" % truth_error_cm(words, truth) if stamped else ""))
+        if abs(residual) <= limit:
+            inside += 1
+            if stamped and abs(truth_error_cm(words, truth)) > limit_cm:
+                missed += 1
+                failures.append("segment %d: residual %+.1f kHz, timestamp %.2f cm from the truth"
+                                % (truth["segment"], residual / 1e3, truth_error_cm(words, truth)))
+            elif not stamped:
+                missed += 1
+                failures.append("segment %d: residual %+.1f kHz inside the pull-in range of %.0f kHz, code %d"
+                                % (truth["segment"], residual / 1e3, limit / 1e3, report["code"]))
+    figures.append("%d of %d frames inside the pull-in range of %.0f kHz gave a timestamp"
+                   % (inside - missed, inside, limit / 1e3))
+    if inside == 0:
+        failures.append("no frame inside the pull-in range")
+    return figures
+
+
+def measure_noise_success(truths, reports, rule, failures):
+    """Noise windows with acquisition forced through must never report success."""
+    windows = [r for r, t in zip(reports, truths) if not t["frame"]]
+    acquired = sum(1 for r in windows if r["code"] != CODE_NAMES["ACQ_TIMEOUT"])
+    success = sum(1 for r in windows if r["code"] == 0)
+    codes = {}
+    for r in windows:
+        codes[r["code"]] = codes.get(r["code"], 0) + 1
+    figures = ["%d of %d noise windows acquired, %d reported success, outcome codes %s"
+               % (acquired, len(windows), success, dict(sorted(codes.items())))]
+    if success > rule.get("max_success", 0):
+        failures.append("%d success reports on noise alone" % success)
+    if acquired < rule.get("min_acquired", len(windows)):
+        failures.append("only %d of %d windows acquired, acquisition was not forced through"
+                        % (acquired, len(windows)))
+    return figures
+
+
 def measure_timing(case, truths, reports, errors_cm, target, failures):
+    """First-path error of every frame against the truth and the floating-point model."""
     import numpy as np
     import trn_timing_model
     figures = []
-    if not errors_cm:
-        failures.append("no timestamp to measure")
-        return figures
-    rms = float(np.sqrt(np.mean(np.square(errors_cm))))
-    figures.append("timestamp RMS error against truth %.2f cm over %d frames (mean %.2f cm)"
-                   % (rms, len(errors_cm), float(np.mean(errors_cm))))
-    if rms > target.get("max_rms_cm", 5.0):
-        failures.append("RMS error %.2f cm above %.2f cm" % (rms, target.get("max_rms_cm", 5.0)))
     workdir = case["_workdir"]
-    differences = []
     regs = {REGS[k]: number(v) for k, v in case.get("regs", {}).items()}
-    for index, (report, truth) in enumerate(zip(reports, truths)):
-        if report["code"] != 0 or not truth["frame"]:
-            continue
-        analog = np.load(os.path.join(workdir, "analog_%d.npy" % index))
-        symbols = (report["words"][9] >> 16) & 0xFFFF
+    frames = [(index, report, truth) for index, (report, truth) in enumerate(zip(reports, truths)) if truth["frame"]]
+    truth_errors = []
+    model_errors = []
+    block_pnr_db = []
+    cir_pnr_db = []
+    outcomes = {}
+    figures.append("frame  code  symbols  PNR set (dB)  PNR block (dB)  error truth (cm)  error model (cm)")
+    for index, report, truth in frames:
         words = report["words"]
-        reference = complex(words[7] - (1 << 32) * (words[7] >> 31), words[8] - (1 << 32) * (words[8] >> 31))
-        marker = trn_timing_model.marker_estimate(analog, truth, symbols, regs, reference)
-        if marker is None:
-            continue
-        model_ts = arm_time(report["words"]) + 64 * marker
-        differences.append((wrap40(timestamp(report["words"]) - int(math.floor(model_ts)))
-                            - (model_ts - math.floor(model_ts))) * TIME_UNIT_CM)
-    if differences:
-        rms_model = float(np.sqrt(np.mean(np.square(differences))))
-        figures.append("RMS difference from the floating-point model %.2f cm over %d frames"
-                       % (rms_model, len(differences)))
+        stamped = report["code"] == 0 and words[1] & 1
+        outcomes[report["code"]] = outcomes.get(report["code"], 0) + 1
+        symbols = (words[9] >> 16) & 0xFFFF
+        pnr_set = "-"
+        if symbols and "symbol_pnr_db" in truth:
+            value = truth["symbol_pnr_db"] + 10 * math.log10(symbols)
+            cir_pnr_db.append(value)
+            pnr_set = "%.1f" % value
+        pnr_block = "-"
+        if words[6] >> 16:
+            value = 20 * math.log10((words[6] >> 16) / 256.0)
+            block_pnr_db.append(value)
+            pnr_block = "%.1f" % value
+        truth_text = model_text = "-"
+        if stamped:
+            error = truth_error_cm(words, truth)
+            truth_errors.append(error)
+            truth_text = "%+.2f" % error
+            analog = np.load(os.path.join(workdir, "analog_%d.npy" % index))
+            reference = complex(signed(words[7], 32), signed(words[8], 32))
+            marker = trn_timing_model.marker_estimate(analog, truth, symbols, regs, reference)
+            if marker is not None:
+                model_ts = arm_time(words) + 64 * marker
+                difference = (wrap40(timestamp(words) - int(math.floor(model_ts)))
+                              - (model_ts - math.floor(model_ts))) * TIME_UNIT_CM
+                model_errors.append(difference)
+                model_text = "%+.2f" % difference
+        figures.append("%5d  %4d  %7d  %12s  %14s  %16s  %16s" % (truth["segment"], report["code"], symbols, pnr_set,
+                                                                  pnr_block, truth_text, model_text))
+
+    total = sum(1 for truth in truths if truth["frame"])
+    figures.append("%d of %d frames gave a timestamp, outcome codes %s" % (len(truth_errors), total,
+                                                                           dict(sorted(outcomes.items()))))
+    if cir_pnr_db:
+        figures.append("CIR peak-to-noise set by the generator at the accumulated symbols: mean %.1f dB, %.1f to %.1f dB"
+                       % (float(np.mean(cir_pnr_db)), min(cir_pnr_db), max(cir_pnr_db)))
+    if block_pnr_db:
+        figures.append("peak-to-noise reported by the block (20 log10 of word 6): mean %.1f dB" % float(np.mean(block_pnr_db)))
+    if len(truth_errors) < total:
+        failures.append("%d of %d frames gave no timestamp" % (total - len(truth_errors), total))
+    if truth_errors:
+        rms = float(np.sqrt(np.mean(np.square(truth_errors))))
+        figures.append("RMS error against the truth %.2f cm (target %.1f cm) over %d of %d frames, mean %+.2f cm"
+                       % (rms, target.get("max_rms_cm", 5.0), len(truth_errors), total, float(np.mean(truth_errors))))
+        if rms > target.get("max_rms_cm", 5.0):
+            failures.append("RMS error %.2f cm above %.1f cm" % (rms, target.get("max_rms_cm", 5.0)))
+    else:
+        failures.append("no timestamp to measure")
+    if model_errors:
+        rms_model = float(np.sqrt(np.mean(np.square(model_errors))))
+        figures.append("RMS difference from the floating-point model %.2f cm (target %.1f cm) over %d of %d frames"
+                       % (rms_model, target.get("max_model_cm", 1.0), len(model_errors), total))
         if rms_model > target.get("max_model_cm", 1.0):
-            failures.append("RMS difference from the model %.2f cm above %.2f cm"
+            failures.append("RMS difference from the model %.2f cm above %.1f cm"
                             % (rms_model, target.get("max_model_cm", 1.0)))
     else:
         failures.append("no frame for the floating-point comparison")
+    if len(model_errors) < len(truth_errors):
+        failures.append("%d frames with a timestamp had no floating-point model result"
+                        % (len(truth_errors) - len(model_errors)))
     return figures
 
 
