@@ -172,7 +172,7 @@ Test plan
      - Noise-free single-path frames at +15, -15, +40 and -40 ppm with 64-symbol preambles, three delays each: every timestamp within 3 cm of the truth, which needs the fractional drift over the accumulation corrected
    * - ``noise_forced_acq``
      - ci
-     - 200 noise-only windows of 24,000 samples with the registers of an L = 31 frame, and acquisition forced through by ``THR`` 1.0 and one confirmation pass: at least 190 windows acquire and none reports success
+     - 200 noise-only windows of 24,000 samples with the registers of an L = 31 frame, and acquisition forced through by ``THR`` 1/256 and one confirmation pass: at least 190 windows acquire and none reports success
    * - ``agc_window_short``
      - ci
      - ``WIN_LOG2`` 8 (256 samples) with ``P`` = 1,016 and an m-sequence of L = 127 whose chips 60 to 109 are zero, so that a 256-sample window sees from 0 to 32 pulses. With the window held at ``P`` samples or more, each of the four frames takes at most two gain steps and gives a timestamp within 15 cm
@@ -303,7 +303,7 @@ These results were taken once, with every case run once, on the RTL of the secon
      - Detection 12 of 200 frames (6.0%) against the target of 99%, false acquisition 17 of 200 windows (8.5%) against the target of 1%. The RTL equals the model on all 400 attempts
    * - ``measure_timing``
      - ``make measure-timing``
-     - 107 of 200 frames give a timestamp, and 88 end in an SFD timeout, 3 in a false SFD and 2 in an acquisition timeout. Over those frames the RMS error is 11.19 cm against the truth (target 5 cm) and 10.54 cm against the floating-point model (target 1 cm). The RTL equals the model on all 200 attempts, and no assertion fires
+     - With 48-symbol preambles and 20 dB at 32 symbols, 124 of 200 frames give a timestamp, 71 end in an SFD timeout and 5 in a false SFD. The target fails on the 76 frames alone. The blocks committed 11 to 35 symbols, so the PNR set at the accumulated symbols was 14.5 to 20.4 dB (mean 19.2 dB), and the block reported 20.5 dB on average. Over the 124 frames the RMS error is 114.13 cm against the truth (target 5 cm) and 114.08 cm against the floating-point model (target 1 cm). One frame, whose first path both find 42 samples early, gives -12.66 m, and without it the RMS error of the other 123 frames is 9.79 cm against the truth and 8.80 cm against the model. The RTL equals the model on all 200 attempts
    * - Both measurements
      - ``make -f dv/tb/Makefile measure``
      - 2.8 minutes with the two in parallel
