@@ -248,6 +248,20 @@ typedef struct {
   int slip_late[TRN_PAC_SLIPS];
   int slip_count;
 
+  int level_due;
+  int level_pass;
+  int wait_pass;
+  int prev_level;
+  int level_r;
+  int gain_erased;
+  int commits_at_start;
+  int64_t drift_event_index;
+  int drift_event_frac;
+  int drift_event_valid;
+  int drift_frac;
+  int drift_ref;
+  uint32_t drift_sum;
+
   int history_r[16];
   int history_d[16];
   int history_erased[16];
@@ -371,6 +385,7 @@ void trn_pac_coh_start(trn_ctx *ctx, int64_t origin);
 int trn_pac_wants(trn_ctx *ctx, int64_t n);
 void trn_pac_tag(trn_ctx *ctx, int64_t index, int ratio);
 void trn_pac_slip(trn_ctx *ctx, int64_t index, int late);
+void trn_pac_drift(trn_ctx *ctx, int64_t index, int frac);
 
 void trn_fpt_run(trn_ctx *ctx);
 void trn_model_first_path(const int32_t *cir_i, const int32_t *cir_q,

@@ -129,6 +129,14 @@ void trn_pac_slip(trn_ctx *ctx, int64_t index, int late) {
   p->slip_count++;
 }
 
+/* Hold the last drift event of the front end */
+void trn_pac_drift(trn_ctx *ctx, int64_t index, int frac) {
+  trn_pac_state *p = &ctx->pac;
+  p->drift_event_valid = 1;
+  p->drift_event_index = index;
+  p->drift_event_frac = frac;
+}
+
 void trn_pac_coh_start(trn_ctx *ctx, int64_t origin) {
   trn_pac_state *p = &ctx->pac;
   int period = ctx->cfg.period;
@@ -139,6 +147,8 @@ void trn_pac_coh_start(trn_ctx *ctx, int64_t origin) {
   p->pass_boundary = origin - period;
   p->pass_number = 0;
   p->scale = TRN_UNITY;
+  p->level_due = 0;
+  p->prev_level = 0;
 }
 
 /* Whether a tag lies in the open range (low, high) */
@@ -199,6 +209,12 @@ static void trn_pac_commit(trn_ctx *ctx, int count_symbol) {
   int period = ctx->cfg.period;
   memcpy(p->cir_i, p->new_i, sizeof(p->cir_i[0]) * (size_t)period);
   memcpy(p->cir_q, p->new_q, sizeof(p->cir_q[0]) * (size_t)period);
+
+  /* Move the older passes one tap later when an early slip is applied */
+  if (p->slip_pending)
+    p->drift_sum += (uint32_t)p->commits << 14;
+  if (count_symbol) p->drift_sum += (uint32_t)(int32_t)p->drift_frac;
+
   if (count_symbol && p->commits < 65535) p->commits++;
   p->scale = TRN_UNITY;
   if (p->slip_pending) {
@@ -258,6 +274,7 @@ static void trn_pac_sfd_check(trn_ctx *ctx, int j) {
       p->sfd_pass = j;
       p->sfd_index = p->pass_start;
       p->sfd_time = trn_time_of(ctx, p->pass_start);
+      p->drift_ref = p->drift_frac;
       ctx->trace[TRN_TRACE_SFD_INDEX] = p->pass_start;
     } else {
       p->rejects++;
@@ -306,9 +323,14 @@ static int trn_pac_take_slip(trn_pac_state *p, int64_t limit) {
 static void trn_pac_finish(trn_ctx *ctx) {
   trn_pac_state *p = &ctx->pac;
   int period = ctx->cfg.period;
-  int64_t final_scale =
-      trn_pac_fold_range(p, p->scale, p->pass_boundary,
-                         p->pass_start + period - 1, p->origin - period);
+  int64_t final_scale = trn_pac_fold_range(p, p->scale, p->pass_boundary,
+                                            p->pass_start, p->origin - period);
+
+  /* Fold the level ratio of the SFD pass between the two tag ranges */
+  if (p->prev_level) final_scale = trn_fold(final_scale, p->level_r);
+  final_scale = trn_pac_fold_range(p, final_scale, p->pass_start,
+                                   p->pass_start + period - 1,
+                                   p->origin - period);
 
   if (final_scale != TRN_UNITY || p->slip_pending) {
     int t;
@@ -341,7 +363,11 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
   int64_t start = p->pass_start;
   int64_t boundary = p->pass_boundary;
   int j = p->pass_number;
-  int erased = trn_pac_tag_between(p, boundary, start + period, floor_index);
+  int gain_erased =
+      trn_pac_tag_between(p, boundary, start + period, floor_index);
+  int level = 0;
+  int wait = 0;
+  int erased = gain_erased;
   int r = trn_pac_metric(p);
   int d = r > c->sfd_plus ? 1 : (r < -c->sfd_plus ? -1 : 0);
   int had_reference = p->commits > 0;
@@ -357,6 +383,15 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
             j, (long long)start, erased, p->commits, r, d, (long long)p->m_re,
             (long long)p->m_im, (long long)p->scale, p->slip_pending,
             p->peak_tap, ctx->fe.freq);
+
+  /* Classify level and wait passes after a gain step */
+  if (p->mode != TRN_PAC_TEST) {
+    level = p->level_due && !gain_erased;
+    wait = p->prev_level;
+    erased = gain_erased || level || wait;
+    if (gain_erased && p->commits > 0) p->level_due = 1;
+    if (level) p->level_due = 0;
+  }
 
   /* Test the pass after the SFD */
   if (p->mode == TRN_PAC_TEST) {
@@ -396,11 +431,18 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
     return;
   }
 
-  /* Carry the pending scale */
-  if (!erased && d == 1)
+  /* Carry the pending scale, then the level ratio of the pass before */
+  if (!erased && d == 1) {
     p->scale = TRN_UNITY;
-  else
+  } else {
     p->scale = trn_pac_fold_range(p, p->scale, boundary, start, floor_index);
+    if (p->prev_level) p->scale = trn_fold(p->scale, p->level_r);
+  }
+  p->prev_level = level;
+  if (level) {
+    int magnitude = r < 0 ? -r : r;
+    p->level_r = 64 * (magnitude < 16 ? 16 : (magnitude > 512 ? 512 : magnitude));
+  }
 
   /* Move to the next pass */
   late = trn_pac_take_slip(p, start + period);
@@ -450,6 +492,10 @@ void trn_pac_mf(trn_ctx *ctx, int64_t n, int32_t y_i, int32_t y_q,
     int t = (int)(n - p->pass_start);
     int clipped = 0;
     if (t == 0) {
+      p->drift_frac = p->drift_event_valid &&
+                              p->drift_event_index == p->pass_start
+                          ? p->drift_event_frac
+                          : 0;
       p->m_re = 0;
       p->m_im = 0;
       p->e_c = 0;

@@ -759,8 +759,9 @@ static void test_pac_unit(int impulse_tap) {
       break;
   }
 
-  /* Passes 6 and 7 are erased, later ones add the scaled impulse */
-  committed_after = preamble - passes_before - 2 + 2;
+  /* Passes 6 and 7 are erased, 8 measures the level, 9 waits for it, and
+     later ones add the scaled impulse */
+  committed_after = preamble - passes_before - 4 + 2;
   expect_i = (((int64_t)passes_before * amplitude) * ratio + 8192) >> 14;
   expect_i += (int64_t)committed_after * scaled;
   got = trn_unit_pac_tap(ctx, impulse_tap, 0);
@@ -824,6 +825,79 @@ static void test_pac_peak_hold(void) {
 }
 
 /* Run every test, or only the numbers given */
+/* A level drop of 10 dB with a 6 dB gain step, worked from the accumulator
+   specification: two gain-erased passes, one level pass, one wait pass */
+static void test_pac_level(void) {
+  static const int pattern[8] = {0, 1, 0, -1, 1, 0, 0, -1};
+  trn_ctx *ctx = trn_new();
+  int period = 2 * 16 * 4;
+  int tap = 33;
+  int64_t origin = 5 * period + 32;
+  int ratio = 8211;
+  int before = 300;
+  int after = 95;
+  int passes_before = 6;
+  int preamble = 14;
+  int64_t tag = origin + (int64_t)passes_before * period + 10;
+  int64_t committed = (int64_t)passes_before * before;
+  int64_t scaled;
+  int64_t r;
+  int64_t level;
+  int64_t scale;
+  int64_t expect;
+  int64_t n;
+  int later;
+  int j;
+  unsigned code = 0;
+  char detail[256];
+
+  for (j = 0; j < 8; j++)
+    code |= (pattern[j] > 0 ? 1u : (pattern[j] < 0 ? 3u : 0u)) << (2 * j);
+  trn_set_reg(ctx, 0x014, 16u | (8u << 16));
+  trn_set_reg(ctx, 0x018, code);
+  trn_unit_pac_arm(ctx);
+  trn_unit_pac_coh_start(ctx, origin);
+  trn_unit_pac_tag(ctx, tag, ratio);
+  for (n = period; n < origin + (int64_t)(preamble + 12) * period; n++) {
+    int64_t pass = (n - origin) / period;
+    int t = (int)((n - origin) % period);
+    int value = 0;
+    int sign = 1;
+    if (n >= origin && pass < preamble + 8) {
+      if (pass >= preamble) sign = pattern[pass - preamble];
+      if (t == tap) value = sign * (n >= tag ? after : before);
+    }
+    trn_unit_pac_output(ctx, n, value, 0, 0, (uint64_t)n * 64u);
+    if (trn_unit_pac_query(ctx, TRN_UNIT_DONE) || trn_unit_pac_query(ctx, TRN_UNIT_ERROR))
+      break;
+  }
+
+  /* Level pass 8 reads the reference at the tag ratio alone */
+  scaled = (committed * ratio + 8192) >> 14;
+  r = 256 * (int64_t)after * passes_before / scaled;
+  level = 64 * (r < 16 ? 16 : (r > 512 ? 512 : r));
+
+  /* Wait pass 9 folds the level ratio, pass 10 commits with both */
+  scale = (ratio * level + 8192) >> 14;
+  later = (preamble - passes_before - 4) + 2;
+  expect = ((committed * scale + 8192) >> 14) + (int64_t)later * after;
+  snprintf(detail, sizeof(detail),
+           "r=%lld level=%lld scale=%lld value=%d expect=%lld symbols=%lld "
+           "sfd_index=%lld",
+           (long long)r, (long long)level, (long long)scale,
+           trn_unit_pac_tap(ctx, tap, 0), (long long)expect,
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_SYMBOLS),
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_SFD_INDEX));
+  check(trn_unit_pac_query(ctx, TRN_UNIT_DONE) == 1 &&
+            trn_unit_pac_tap(ctx, tap, 0) == expect &&
+            trn_unit_pac_query(ctx, TRN_UNIT_SYMBOLS) ==
+                passes_before + later &&
+            trn_unit_pac_query(ctx, TRN_UNIT_SFD_INDEX) ==
+                origin + (int64_t)(preamble + 7) * period,
+        "pac_unit_level_drop", detail);
+  trn_free(ctx);
+}
+
 static int selected(int argc, char **argv, int number) {
   int k;
   if (argc < 2) return 1;
@@ -870,6 +944,8 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 22)) test_secded();
   if (selected(argc, argv, 23)) test_pac_unit(33);
   if (selected(argc, argv, 26)) test_pac_peak_hold();
+  printf("model self-test: level and drift\n");
+  if (selected(argc, argv, 41)) test_pac_level();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
