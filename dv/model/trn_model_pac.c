@@ -193,7 +193,7 @@ static int trn_pac_peak(const int32_t *cir_i, const int32_t *cir_q,
   int64_t best = -1;
   int peak = 0;
   int t;
-  for (t = 2; t <= period - 64; t++) {
+  for (t = period / 4 - 16; t <= period / 4 + 16; t++) {
     int64_t m = trn_abs64(cir_i[t]) + trn_abs64(cir_q[t]);
     if (m > best) {
       best = m;
