@@ -115,6 +115,10 @@ Self-test
      - Independent contexts, and the growth table and SEC-DED masks against the published values
    * - ``pac_unit_exact_sums``, ``pac_unit_peak_hold``
      - The accumulator alone: exact sums through a gain step with the peak tap moving from ``P/4`` to the impulse once four symbols are committed, and an impulse outside the metric taps of ``P/4``, which leaves one committed symbol and freezes the AGC at pass 1
+   * - ``pac_unit_level_drop``
+     - The accumulator alone, with a 6 dB gain tag while the input falls by 10 dB: two gain-erased passes, a level pass whose ratio ``lambda`` is worked out by hand from its metric, a wait pass, and then the committed tap equal to the hand-computed sum
+   * - ``pac_unit_peak_window``
+     - A path 56 taps after ``P/4`` that is stronger than the path at ``P/4 + 1``: once four symbols are committed the peak tap moves to ``P/4 + 1``, because the peak is searched only within 16 taps of ``P/4``
    * - ``speed_200_frames``
      - 200 frames of 60,000 samples in under 20 s
 

@@ -898,6 +898,50 @@ static void test_pac_level(void) {
   trn_free(ctx);
 }
 
+/* A stronger path 56 taps after P/4 lies outside the peak window */
+static void test_pac_peak_window(void) {
+  static const int pattern[8] = {0, 1, 0, -1, 1, 0, 0, -1};
+  trn_ctx *ctx = trn_new();
+  int period = 2 * 32 * 4;
+  int64_t origin = 3 * period + 32;
+  int preamble = 10;
+  int near_tap = period / 4 + 1;
+  int far_tap = period / 4 + 56;
+  int64_t n;
+  int j;
+  unsigned code = 0;
+  char detail[160];
+
+  for (j = 0; j < 8; j++)
+    code |= (pattern[j] > 0 ? 1u : (pattern[j] < 0 ? 3u : 0u)) << (2 * j);
+  trn_set_reg(ctx, 0x014, 32u | (8u << 16));
+  trn_set_reg(ctx, 0x018, code);
+  trn_unit_pac_arm(ctx);
+  trn_unit_pac_coh_start(ctx, origin);
+  for (n = period; n < origin + (int64_t)(preamble + 12) * period; n++) {
+    int64_t pass = (n - origin) / period;
+    int t = (int)((n - origin) % period);
+    int value = 0;
+    int sign = 1;
+    if (n >= origin && pass < preamble + 8) {
+      if (pass >= preamble) sign = pattern[pass - preamble];
+      if (t == near_tap) value = 300 * sign;
+      if (t == far_tap) value = 500 * sign;
+    }
+    trn_unit_pac_output(ctx, n, value, 0, 0, (uint64_t)n * 64u);
+    if (trn_unit_pac_query(ctx, TRN_UNIT_DONE) || trn_unit_pac_query(ctx, TRN_UNIT_ERROR))
+      break;
+  }
+  snprintf(detail, sizeof(detail), "done=%lld peak=%lld expect=%d symbols=%lld",
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_DONE),
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_PEAK_TAP), near_tap,
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_SYMBOLS));
+  check(trn_unit_pac_query(ctx, TRN_UNIT_DONE) == 1 &&
+            trn_unit_pac_query(ctx, TRN_UNIT_PEAK_TAP) == near_tap,
+        "pac_unit_peak_window", detail);
+  trn_free(ctx);
+}
+
 static int selected(int argc, char **argv, int number) {
   int k;
   if (argc < 2) return 1;
@@ -946,6 +990,7 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 26)) test_pac_peak_hold();
   printf("model self-test: level and drift\n");
   if (selected(argc, argv, 41)) test_pac_level();
+  if (selected(argc, argv, 42)) test_pac_peak_window();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
