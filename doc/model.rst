@@ -117,6 +117,8 @@ Self-test
      - The accumulator alone: exact sums through a gain step with the peak tap moving from ``P/4`` to the impulse once four symbols are committed, and an impulse outside the metric taps of ``P/4``, which leaves one committed symbol and freezes the AGC at pass 1
    * - ``pac_unit_level_drop``
      - The accumulator alone, with a 6 dB gain tag while the input falls by 10 dB: two gain-erased passes, a level pass whose ratio ``lambda`` is worked out by hand from its metric, a wait pass, and then the committed tap equal to the hand-computed sum
+   * - ``pac_unit_level_no_tag``
+     - The same 10 dB drop with no gain tag: three passes in band, the pass that sets the level flag, the level pass and the wait pass, then the hand-computed sum
    * - ``pac_unit_peak_window``
      - A path 56 taps after ``P/4`` that is stronger than the path at ``P/4 + 1``: once four symbols are committed the peak tap moves to ``P/4 + 1``, because the peak is searched only within 16 taps of ``P/4``
    * - ``speed_200_frames``

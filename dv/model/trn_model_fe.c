@@ -164,6 +164,39 @@ void trn_fe_freeze(trn_ctx *ctx, int64_t index) {
   if (fe->freeze_index == INT64_MAX) fe->freeze_index = index;
 }
 
+/* Follow the accumulator's pass starts for the drift events */
+void trn_fe_coh_start(trn_ctx *ctx, int64_t origin) {
+  trn_fe_state *fe = &ctx->fe;
+  fe->pass_active = 1;
+  fe->pass_next = origin;
+  fe->pass_boundary = -1;
+  fe->late_slips = 0;
+}
+
+static void trn_fe_pass_events(trn_ctx *ctx, int64_t n) {
+  trn_fe_state *fe = &ctx->fe;
+  int j;
+
+  if (!fe->pass_active) return;
+
+  /* Move a pass start by the first late slip not yet counted */
+  if (n == fe->pass_boundary) {
+    fe->pass_next = fe->pass_boundary;
+    if (fe->late_slips > 0 && fe->late_slip[0] < fe->pass_boundary) {
+      fe->pass_next++;
+      for (j = 1; j < fe->late_slips; j++)
+        fe->late_slip[j - 1] = fe->late_slip[j];
+      fe->late_slips--;
+    }
+  }
+
+  /* Send the fraction held just before the pass start */
+  if (n == fe->pass_next) {
+    trn_pac_drift(ctx, n, (int)trn_sext((uint64_t)trn_asr(fe->drift, 26), 16));
+    fe->pass_boundary = n + ctx->cfg.period;
+  }
+}
+
 /* Close an AGC window and decide the step */
 static void trn_fe_window_end(trn_ctx *ctx, int64_t n) {
   trn_fe_state *fe = &ctx->fe;
@@ -267,6 +300,7 @@ void trn_fe_sample(trn_ctx *ctx, int64_t n, int raw_i, int raw_q, int *out_i,
   trn_model_derotate(g_i, g_q, fe->phase, out_i, out_q);
 
   /* Accumulate drift and issue slips */
+  trn_fe_pass_events(ctx, n);
   if (fe->drift_active && c->drift_en) {
     if (fe->drift_start) {
       fe->drift_start = 0;
@@ -276,6 +310,8 @@ void trn_fe_sample(trn_ctx *ctx, int64_t n, int raw_i, int raw_q, int *out_i,
       if (fe->drift >= 3 * ((int64_t)1 << 38)) {
         fe->drift -= (int64_t)1 << 40;
         trn_pac_slip(ctx, n, 1);
+        if (fe->pass_active && fe->late_slips < 8)
+          fe->late_slip[fe->late_slips++] = n;
       } else if (fe->drift < -3 * ((int64_t)1 << 38)) {
         fe->drift += (int64_t)1 << 40;
         trn_pac_slip(ctx, n, 0);

@@ -169,6 +169,12 @@ typedef struct {
   int drift_active;
   int drift_start;
   int64_t drift;
+
+  int pass_active;
+  int64_t pass_next;
+  int64_t pass_boundary;
+  int64_t late_slip[8];
+  int late_slips;
 } trn_fe_state;
 
 typedef struct {
@@ -249,6 +255,7 @@ typedef struct {
   int slip_count;
 
   int level_due;
+  int band_count;
   int level_pass;
   int wait_pass;
   int prev_level;
@@ -369,6 +376,7 @@ void trn_fe_sample(trn_ctx *ctx, int64_t n, int raw_i, int raw_q, int *out_i,
 void trn_fe_nco_load(trn_ctx *ctx, int64_t index, int32_t freq);
 void trn_fe_track(trn_ctx *ctx, int64_t index, int32_t re, int32_t im);
 void trn_fe_freeze(trn_ctx *ctx, int64_t index);
+void trn_fe_coh_start(trn_ctx *ctx, int64_t origin);
 int32_t trn_fe_final_freq(trn_ctx *ctx);
 
 

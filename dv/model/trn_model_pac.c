@@ -141,6 +141,7 @@ void trn_pac_coh_start(trn_ctx *ctx, int64_t origin) {
   trn_pac_state *p = &ctx->pac;
   int period = ctx->cfg.period;
   if (p->mode != TRN_PAC_SEARCH || ctx->cir_held) return;
+  trn_fe_coh_start(ctx, origin);
   p->mode = TRN_PAC_WAIT;
   p->origin = origin;
   p->pass_start = origin;
@@ -149,6 +150,7 @@ void trn_pac_coh_start(trn_ctx *ctx, int64_t origin) {
   p->scale = TRN_UNITY;
   p->level_due = 0;
   p->prev_level = 0;
+  p->band_count = 0;
 }
 
 /* Whether a tag lies in the open range (low, high) */
@@ -210,9 +212,6 @@ static void trn_pac_commit(trn_ctx *ctx, int count_symbol) {
   memcpy(p->cir_i, p->new_i, sizeof(p->cir_i[0]) * (size_t)period);
   memcpy(p->cir_q, p->new_q, sizeof(p->cir_q[0]) * (size_t)period);
 
-  /* Move the older passes one tap later when an early slip is applied */
-  if (p->slip_pending)
-    p->drift_sum += (uint32_t)p->commits << 14;
   if (count_symbol) p->drift_sum += (uint32_t)(int32_t)p->drift_frac;
 
   if (count_symbol && p->commits < 65535) p->commits++;
@@ -384,13 +383,18 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
             (long long)p->m_im, (long long)p->scale, p->slip_pending,
             p->peak_tap, ctx->fe.freq);
 
-  /* Classify level and wait passes after a gain step */
+  /* Classify level and wait passes, and decide whether a level is due */
   if (p->mode != TRN_PAC_TEST) {
+    int in_band;
     level = p->level_due && !gain_erased;
     wait = p->prev_level;
     erased = gain_erased || level || wait;
+    in_band = !erased && p->commits > 0 && r > c->sfd_plus / 4 &&
+              r <= c->sfd_plus;
     if (gain_erased && p->commits > 0) p->level_due = 1;
-    if (level) p->level_due = 0;
+    if (p->band_count >= 3) p->level_due = 1;
+    if ((!erased && d == 1) || level) p->level_due = 0;
+    p->band_count = in_band ? p->band_count + 1 : 0;
   }
 
   /* Test the pass after the SFD */

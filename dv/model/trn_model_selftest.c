@@ -898,6 +898,71 @@ static void test_pac_level(void) {
   trn_free(ctx);
 }
 
+/* A level drop of 10 dB with no gain step: three passes in band, then a
+   level pass and a wait pass, worked from the accumulator specification */
+static void test_pac_level_no_tag(void) {
+  static const int pattern[8] = {0, 1, 0, -1, 1, 0, 0, -1};
+  trn_ctx *ctx = trn_new();
+  int period = 2 * 16 * 4;
+  int tap = 33;
+  int64_t origin = 5 * period + 32;
+  int before = 300;
+  int after = 95;
+  int passes_before = 6;
+  int preamble = 14;
+  int64_t drop = origin + (int64_t)passes_before * period;
+  int64_t committed = (int64_t)passes_before * before;
+  int64_t r;
+  int64_t level;
+  int64_t scale;
+  int64_t expect;
+  int64_t n;
+  int later;
+  int j;
+  unsigned code = 0;
+  char detail[256];
+
+  for (j = 0; j < 8; j++)
+    code |= (pattern[j] > 0 ? 1u : (pattern[j] < 0 ? 3u : 0u)) << (2 * j);
+  trn_set_reg(ctx, 0x014, 16u | (8u << 16));
+  trn_set_reg(ctx, 0x018, code);
+  trn_unit_pac_arm(ctx);
+  trn_unit_pac_coh_start(ctx, origin);
+  for (n = period; n < origin + (int64_t)(preamble + 12) * period; n++) {
+    int64_t pass = (n - origin) / period;
+    int t = (int)((n - origin) % period);
+    int value = 0;
+    int sign = 1;
+    if (n >= origin && pass < preamble + 8) {
+      if (pass >= preamble) sign = pattern[pass - preamble];
+      if (t == tap) value = sign * (n >= drop ? after : before);
+    }
+    trn_unit_pac_output(ctx, n, value, 0, 0, (uint64_t)n * 64u);
+    if (trn_unit_pac_query(ctx, TRN_UNIT_DONE) || trn_unit_pac_query(ctx, TRN_UNIT_ERROR))
+      break;
+  }
+
+  /* Passes 6 to 8 are in band, 9 sets the flag, 10 measures the level */
+  r = 256 * (int64_t)after * passes_before / committed;
+  level = 64 * (r < 16 ? 16 : (r > 512 ? 512 : r));
+
+  /* Wait pass 11 folds the level ratio, pass 12 commits with it */
+  scale = level;
+  later = (preamble - passes_before - 6) + 2;
+  expect = ((committed * scale + 8192) >> 14) + (int64_t)later * after;
+  snprintf(detail, sizeof(detail),
+           "r=%lld level=%lld value=%d expect=%lld symbols=%lld",
+           (long long)r, (long long)level, trn_unit_pac_tap(ctx, tap, 0),
+           (long long)expect,
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_SYMBOLS));
+  check(trn_unit_pac_query(ctx, TRN_UNIT_DONE) == 1 &&
+            trn_unit_pac_tap(ctx, tap, 0) == expect &&
+            trn_unit_pac_query(ctx, TRN_UNIT_SYMBOLS) ==
+                passes_before + later,
+        "pac_unit_level_no_tag", detail);
+  trn_free(ctx);
+}
+
 /* A stronger path 56 taps after P/4 lies outside the peak window */
 static void test_pac_peak_window(void) {
   static const int pattern[8] = {0, 1, 0, -1, 1, 0, 0, -1};
@@ -991,6 +1056,7 @@ int main(int argc, char **argv) {
   printf("model self-test: level and drift\n");
   if (selected(argc, argv, 41)) test_pac_level();
   if (selected(argc, argv, 42)) test_pac_peak_window();
+  if (selected(argc, argv, 43)) test_pac_level_no_tag();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
