@@ -116,7 +116,7 @@ Self-test
    * - ``pac_unit_exact_sums``, ``pac_unit_peak_hold``
      - The accumulator alone: exact sums through a gain step with the peak tap moving from ``P/4`` to the impulse once four symbols are committed, and an impulse outside the metric taps of ``P/4``, which leaves one committed symbol and freezes the AGC at pass 1
    * - ``pac_unit_level_drop``
-     - The accumulator alone, with a 6 dB gain tag while the input falls by 10 dB: two gain-erased passes, a level pass whose ratio ``lambda`` is worked out by hand from its metric, a wait pass, and then the committed tap equal to the hand-computed sum
+     - The accumulator alone, with a 6 dB gain tag while the input falls by 16 dB: two erased passes, a level pass whose ratio ``lambda`` is worked out by hand from its metric, a wait pass, and then the committed tap equal to the hand-computed sum
    * - ``pac_unit_level_no_tag``
      - The same 10 dB drop with no gain tag: three passes in band, the pass that sets the level flag, the level pass and the wait pass, then the hand-computed sum
    * - ``pac_unit_peak_window``

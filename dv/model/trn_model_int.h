@@ -256,10 +256,9 @@ typedef struct {
 
   int level_due;
   int band_count;
-  int level_pass;
-  int wait_pass;
   int prev_level;
-  int level_r;
+  int level_m;
+  int slip_before_test;
   int gain_erased;
   int commits_at_start;
   int64_t drift_event_index;

@@ -326,7 +326,7 @@ static void trn_pac_finish(trn_ctx *ctx) {
                                             p->pass_start, p->origin - period);
 
   /* Fold the level ratio of the SFD pass between the two tag ranges */
-  if (p->prev_level) final_scale = trn_fold(final_scale, p->level_r);
+  if (p->prev_level) final_scale = trn_fold(final_scale, 64 * p->level_m);
   final_scale = trn_pac_fold_range(p, final_scale, p->pass_start,
                                    p->pass_start + period - 1,
                                    p->origin - period);
@@ -354,6 +354,18 @@ static void trn_pac_finish(trn_ctx *ctx) {
 }
 
 /* Close a coherent pass */
+static int trn_pac_decision(const trn_cfg *c, int r) {
+  return r > c->sfd_plus ? 1 : (r < -c->sfd_plus ? -1 : 0);
+}
+
+/* Metric of a wait pass brought to the measured level */
+static int trn_pac_wait_metric(int r, int level_m) {
+  int64_t magnitude = r < 0 ? -(int64_t)r : r;
+  int64_t v = magnitude * 256 / level_m;
+  if (r >= 0) return v > 511 ? 511 : (int)v;
+  return v > 512 ? -512 : -(int)v;
+}
+
 static void trn_pac_pass_end(trn_ctx *ctx) {
   trn_pac_state *p = &ctx->pac;
   const trn_cfg *c = &ctx->cfg;
@@ -362,13 +374,14 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
   int64_t start = p->pass_start;
   int64_t boundary = p->pass_boundary;
   int j = p->pass_number;
-  int gain_erased =
-      trn_pac_tag_between(p, boundary, start + period, floor_index);
+  int erased = trn_pac_tag_between(p, boundary, start + period, floor_index);
   int level = 0;
-  int wait = 0;
-  int erased = gain_erased;
-  int r = trn_pac_metric(p);
-  int d = r > c->sfd_plus ? 1 : (r < -c->sfd_plus ? -1 : 0);
+  int wait = p->prev_level;
+  int commit = 0;
+  int r_raw = trn_pac_metric(p);
+  int r = r_raw;
+  int d = trn_pac_decision(c, r);
+  int magnitude = r_raw < 0 ? -r_raw : r_raw;
   int had_reference = p->commits > 0;
   int64_t event_index = start + period + TRN_EVENT_LEAD;
   int late;
@@ -378,23 +391,15 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
   if (ctx->debug)
     fprintf(stderr,
             "pac: pass %d start %lld erased %d N %d r %d d %d m %lld %lld "
-            "scale %lld slip %d peak %d freq %d\n",
+            "scale %lld slip %d peak %d freq %d due %d wait %d\n",
             j, (long long)start, erased, p->commits, r, d, (long long)p->m_re,
             (long long)p->m_im, (long long)p->scale, p->slip_pending,
-            p->peak_tap, ctx->fe.freq);
+            p->peak_tap, ctx->fe.freq, p->level_due, wait);
 
-  /* Classify level and wait passes, and decide whether a level is due */
-  if (p->mode != TRN_PAC_TEST) {
-    int in_band;
-    level = p->level_due && !gain_erased;
-    wait = p->prev_level;
-    erased = gain_erased || level || wait;
-    in_band = !erased && p->commits > 0 && r > c->sfd_plus / 4 &&
-              r <= c->sfd_plus;
-    if (gain_erased && p->commits > 0) p->level_due = 1;
-    if (p->band_count >= 3) p->level_due = 1;
-    if ((!erased && d == 1) || level) p->level_due = 0;
-    p->band_count = in_band ? p->band_count + 1 : 0;
+  /* Bring a wait pass to the measured level */
+  if (wait) {
+    r = trn_pac_wait_metric(r_raw, p->level_m);
+    d = trn_pac_decision(c, r);
   }
 
   /* Test the pass after the SFD */
@@ -404,9 +409,27 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
       trn_seq_finish(ctx, TRN_ERR_FALSE_SFD);
       return;
     }
+    p->slip_pending = p->slip_before_test;
     trn_pac_finish(ctx);
     return;
   }
+
+  /* Classify a level pass, then decide whether a level is due */
+  if (p->level_due && !erased && d != 1 && magnitude > c->sfd_plus / 4) {
+    level = 1;
+    p->level_m = magnitude < 16 ? 16 : (magnitude > 512 ? 512 : magnitude);
+    r = r_raw > 0 ? 256 : -256;
+    d = r_raw > 0 ? 1 : -1;
+  }
+  commit = !erased && !level && !wait && d == 1;
+  if (erased && had_reference) p->level_due = 1;
+  if (p->band_count >= 3) p->level_due = 1;
+  if (commit || level) p->level_due = 0;
+  p->band_count = !erased && !level && !wait && had_reference &&
+                          magnitude > c->sfd_plus / 4 &&
+                          magnitude <= c->sfd_plus
+                      ? p->band_count + 1
+                      : 0;
 
   /* Track, freeze and commit */
   if (had_reference && !erased && d != 0) trn_pac_track(ctx, d, event_index);
@@ -414,7 +437,7 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
     p->freeze_sent = 1;
     trn_fe_freeze(ctx, event_index);
   }
-  if (!erased && d == 1) trn_pac_commit(ctx, 1);
+  if (commit) trn_pac_commit(ctx, 1);
 
   /* Look for the SFD */
   trn_pac_history(p, r, d, erased);
@@ -436,19 +459,16 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
   }
 
   /* Carry the pending scale, then the level ratio of the pass before */
-  if (!erased && d == 1) {
+  if (commit) {
     p->scale = TRN_UNITY;
   } else {
     p->scale = trn_pac_fold_range(p, p->scale, boundary, start, floor_index);
-    if (p->prev_level) p->scale = trn_fold(p->scale, p->level_r);
+    if (wait) p->scale = trn_fold(p->scale, 64 * p->level_m);
   }
   p->prev_level = level;
-  if (level) {
-    int magnitude = r < 0 ? -r : r;
-    p->level_r = 64 * (magnitude < 16 ? 16 : (magnitude > 512 ? 512 : magnitude));
-  }
 
-  /* Move to the next pass */
+  /* Move to the next pass, keeping the slip state for the test pass */
+  p->slip_before_test = p->slip_pending;
   late = trn_pac_take_slip(p, start + period);
   p->pass_boundary = start;
   p->pass_start = start + period + late;

@@ -759,9 +759,8 @@ static void test_pac_unit(int impulse_tap) {
       break;
   }
 
-  /* Passes 6 and 7 are erased, 8 measures the level, 9 waits for it, and
-     later ones add the scaled impulse */
-  committed_after = preamble - passes_before - 4 + 2;
+  /* Passes 6 and 7 are erased, later ones add the scaled impulse */
+  committed_after = preamble - passes_before - 2 + 2;
   expect_i = (((int64_t)passes_before * amplitude) * ratio + 8192) >> 14;
   expect_i += (int64_t)committed_after * scaled;
   got = trn_unit_pac_tap(ctx, impulse_tap, 0);
@@ -825,8 +824,8 @@ static void test_pac_peak_hold(void) {
 }
 
 /* Run every test, or only the numbers given */
-/* A level drop of 10 dB with a 6 dB gain step, worked from the accumulator
-   specification: two gain-erased passes, one level pass, one wait pass */
+/* A level drop of 16 dB with a 6 dB gain step, worked from the accumulator
+   specification: two erased passes, one level pass, one wait pass */
 static void test_pac_level(void) {
   static const int pattern[8] = {0, 1, 0, -1, 1, 0, 0, -1};
   trn_ctx *ctx = trn_new();
@@ -835,7 +834,7 @@ static void test_pac_level(void) {
   int64_t origin = 5 * period + 32;
   int ratio = 8211;
   int before = 300;
-  int after = 95;
+  int after = 48;
   int passes_before = 6;
   int preamble = 14;
   int64_t tag = origin + (int64_t)passes_before * period + 10;
