@@ -15,7 +15,8 @@ static const struct {
     {0x050, 0x00100190}, {0x058, 0x00010E21}, {0x05C, 0x00002000},
     {0x060, 0x00082338}, {0x064, 0x00000200}, {0x06C, 0x00004081},
     {0x070, 0x0000202C}, {0x074, 0x0080A080}, {0x078, 0x00404040},
-    {0x07C, 0x00060100}, {0x0E0, 0x00000010}};
+    {0x07C, 0x00060100}, {0x0E0, 0x00000010}, {0x08C, 0x00000600},
+    {0x0B8, 0x00030C01}, {0x0BC, 0x00000800}};
 
 static int trn_ternary(uint32_t bits) {
   if (bits == 1u) return 1;
@@ -104,6 +105,10 @@ static void trn_latch(trn_ctx *ctx) {
   c->trk_ki_shift = (int)trn_field(r[TRN_REG_TRK_CFG >> 2], 8, 5);
   c->drift_en = (int)trn_field(r[TRN_REG_TRK_CFG >> 2], 16, 1);
   c->drift_ratio = (int)trn_field(r[TRN_REG_DRIFT_RATIO >> 2], 0, 16);
+  c->trk_kp_start = (int)trn_field(r[TRN_REG_TRK_STEP >> 2], 0, 4);
+  c->trk_ki_start = (int)trn_field(r[TRN_REG_TRK_STEP >> 2], 8, 5);
+  c->trk_events = (int)trn_field(r[TRN_REG_TRK_STEP >> 2], 16, 4);
+  c->trk_limit = (int)trn_field(r[TRN_REG_TRK_LIMIT >> 2], 0, 16);
 
   c->acq_mag_shift = (int)trn_field(r[TRN_REG_ACQ_CFG >> 2], 0, 4);
   c->acq_leak_shift = (int)trn_field(r[TRN_REG_ACQ_CFG >> 2], 4, 3);
@@ -126,6 +131,7 @@ static void trn_latch(trn_ctx *ctx) {
   c->fp_noise_offset = (int)trn_field(r[TRN_REG_FP_NOISE >> 2], 0, 10);
   c->fp_noise_log2 = (int)trn_field(r[TRN_REG_FP_NOISE >> 2], 16, 4);
   c->ant_delay = (int32_t)trn_sext(r[TRN_REG_ANT_DELAY >> 2], 16);
+  c->fp_pnr_min = (int)trn_field(r[TRN_REG_FP_QUALITY >> 2], 0, 16);
 
   c->auto_rearm = (int)trn_field(r[TRN_REG_CTRL >> 2], 8, 1);
   c->cir_hold = (int)trn_field(r[TRN_REG_CTRL >> 2], 9, 1);

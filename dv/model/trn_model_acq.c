@@ -293,19 +293,40 @@ static void trn_acq_cfo_finish(trn_ctx *ctx) {
   trn_acq_state *a = &ctx->acq;
   const trn_cfg *c = &ctx->cfg;
   int64_t period = c->period;
-  int theta_q = trn_model_acq_angle(a->zq_i, a->zq_q);
   int64_t f;
   int64_t origin;
   int64_t m;
 
   if (a->symbols == 1) {
+    int theta_q = trn_model_acq_angle(a->zq_i, a->zq_q);
     f = trn_asr(4 * (int64_t)theta_q * c->recip_p, 16);
   } else {
-    int theta_s = trn_model_acq_angle(a->zs_i, a->zs_q);
-    int64_t d = 4 * (int64_t)theta_q - theta_s;
-    int64_t wrap = trn_asr(d + 32768, 16);
-    int64_t theta_t = theta_s + wrap * 65536;
-    f = trn_asr(theta_t * c->recip_p, 16);
+    int64_t unwrapped = 0;
+    int lag;
+    int lag_log2 = 0;
+
+    /* Unwrap each lag with the estimate of the lag before it */
+    for (lag = 1; lag <= a->symbols - 1 && lag <= 8; lag *= 2) {
+      int64_t z_i = 0;
+      int64_t z_q = 0;
+      int64_t theta;
+      int i;
+      for (i = 2 + lag; i <= a->symbols + 1; i++) {
+        z_i += (int64_t)a->cap_i[i] * a->cap_i[i - lag] +
+               (int64_t)a->cap_q[i] * a->cap_q[i - lag];
+        z_q += (int64_t)a->cap_q[i] * a->cap_i[i - lag] -
+               (int64_t)a->cap_i[i] * a->cap_q[i - lag];
+      }
+      theta = trn_model_acq_angle(z_i, z_q);
+      if (lag == 1) {
+        unwrapped = theta;
+      } else {
+        int64_t e = 2 * unwrapped - theta;
+        unwrapped = theta + trn_asr(e + 32768, 16) * 65536;
+        lag_log2++;
+      }
+    }
+    f = trn_asr(unwrapped * c->recip_p, 16 + lag_log2);
   }
   a->cfo_freq = (int32_t)trn_sext((uint64_t)((int64_t)c->nco_freq + f), 24);
   a->nco_index = a->peak_index + (int64_t)(a->symbols + 1) * period + TRN_NCO_LEAD;
@@ -390,12 +411,8 @@ void trn_acq_sample(trn_ctx *ctx, int64_t n, int x_i, int x_q) {
       a->zq_q += (int64_t)quarter_q[m + 1] * quarter_i[m] -
                  (int64_t)quarter_i[m + 1] * quarter_q[m];
     }
-    if (capture >= 3) {
-      a->zs_i += (int64_t)y_i * a->prev_y_i + (int64_t)y_q * a->prev_y_q;
-      a->zs_q += (int64_t)y_q * a->prev_y_i - (int64_t)y_i * a->prev_y_q;
-    }
-    a->prev_y_i = y_i;
-    a->prev_y_q = y_q;
+    a->cap_i[capture] = y_i;
+    a->cap_q[capture] = y_q;
     if (capture == a->symbols + 1) trn_acq_cfo_finish(ctx);
   }
 }

@@ -109,6 +109,9 @@ void trn_fe_arm(trn_ctx *ctx) {
   fe->gain_next = c->agc_init_gain;
   fe->gain_change_cycle = -1;
   fe->win_log2 = trn_clamp_int(c->agc_win_log2, 8, 12);
+
+  /* Hold a window of at least one symbol */
+  while (((int64_t)1 << fe->win_log2) < c->period) fe->win_log2++;
   fe->win_start = 0;
   fe->win_end = ((int64_t)1 << fe->win_log2) - 1;
   fe->freeze_index = INT64_MAX;
@@ -133,12 +136,20 @@ void trn_fe_nco_load(trn_ctx *ctx, int64_t index, int32_t freq) {
   fe->load_pending = 1;
   fe->load_index = index;
   fe->load_freq = (int32_t)trn_sext((uint64_t)freq, 24);
+  fe->track_correction = 0;
 }
 
 void trn_fe_track(trn_ctx *ctx, int64_t index, int32_t re, int32_t im) {
   trn_fe_state *fe = &ctx->fe;
+  const trn_cfg *c = &ctx->cfg;
   int theta;
+  int kp;
+  int ki;
   int64_t a;
+  int64_t dp;
+  int64_t df;
+  int64_t corrected;
+  int64_t dc;
 
   if (ctx->unit_mode) {
     ctx->unit.track_count++;
@@ -147,15 +158,38 @@ void trn_fe_track(trn_ctx *ctx, int64_t index, int32_t re, int32_t im) {
     ctx->unit.track_im = im;
     return;
   }
-  if (!ctx->cfg.trk_en || (re == 0 && im == 0)) return;
-  if (fe->track_count >= 4) return;
+  if (!c->trk_en || (re == 0 && im == 0)) return;
   theta = trn_model_vector_angle(re, im);
   a = (int64_t)theta * 256;
+
+  /* Step the gains down by gears of EVENTS events */
+  if (c->trk_events == 0) {
+    kp = c->trk_kp_shift;
+    ki = c->trk_ki_shift;
+  } else {
+    int gear = fe->track_events / c->trk_events;
+    kp = c->trk_kp_start + gear < c->trk_kp_shift ? c->trk_kp_start + gear
+                                                   : c->trk_kp_shift;
+    ki = c->trk_ki_start + 2 * gear < c->trk_ki_shift
+             ? c->trk_ki_start + 2 * gear
+             : c->trk_ki_shift;
+  }
+  dp = trn_asr(a, kp);
+  df = trn_asr(a, ki);
+
+  /* Limit the frequency correction since the load */
+  corrected = trn_sat(fe->track_correction + df, -(int64_t)c->trk_limit,
+                      c->trk_limit);
+  dc = corrected - fe->track_correction;
+  fe->track_correction = (int32_t)corrected;
+  if (fe->track_events < 255) fe->track_events++;
+
+  /* Drop a fifth waiting update from the NCO only */
+  if (fe->track_count >= 4) return;
   fe->track_index[fe->track_count] = index;
-  fe->track_dp[fe->track_count] = (int32_t)trn_asr(a, ctx->cfg.trk_kp_shift);
-  fe->track_df[fe->track_count] = (int32_t)trn_asr(a, ctx->cfg.trk_ki_shift);
+  fe->track_dp[fe->track_count] = (int32_t)dp;
+  fe->track_df[fe->track_count] = (int32_t)dc;
   fe->track_count++;
-  fe->track_events++;
 }
 
 void trn_fe_freeze(trn_ctx *ctx, int64_t index) {
@@ -168,33 +202,54 @@ void trn_fe_freeze(trn_ctx *ctx, int64_t index) {
 void trn_fe_coh_start(trn_ctx *ctx, int64_t origin) {
   trn_fe_state *fe = &ctx->fe;
   fe->pass_active = 1;
-  fe->pass_next = origin;
-  fe->pass_boundary = -1;
-  fe->late_slips = 0;
+  fe->pass_start = origin;
+  fe->pass_origin = origin;
+  fe->slip_count = 0;
+}
+
+/* Take the first waiting slip of a pass boundary, as the accumulator does */
+static int trn_fe_boundary_slip(trn_fe_state *fe, int64_t limit) {
+  int late;
+  int j;
+  if (fe->slip_count == 0 || fe->slip_index[0] >= limit) return 0;
+  late = fe->slip_late[0];
+  for (j = 1; j < fe->slip_count; j++) {
+    fe->slip_index[j - 1] = fe->slip_index[j];
+    fe->slip_late[j - 1] = fe->slip_late[j];
+  }
+  fe->slip_count--;
+  return late;
 }
 
 static void trn_fe_pass_events(trn_ctx *ctx, int64_t n) {
   trn_fe_state *fe = &ctx->fe;
-  int j;
+  int64_t period = ctx->cfg.period;
 
   if (!fe->pass_active) return;
 
-  /* Move a pass start by the first late slip not yet counted */
-  if (n == fe->pass_boundary) {
-    fe->pass_next = fe->pass_boundary;
-    if (fe->late_slips > 0 && fe->late_slip[0] < fe->pass_boundary) {
-      fe->pass_next++;
-      for (j = 1; j < fe->late_slips; j++)
-        fe->late_slip[j - 1] = fe->late_slip[j];
-      fe->late_slips--;
-    }
+  /* Move to the next pass start once the pass has ended */
+  if (n == fe->pass_start + period && n > fe->pass_origin) {
+    fe->pass_start += period + trn_fe_boundary_slip(fe, fe->pass_start + period);
   }
 
   /* Send the fraction held just before the pass start */
-  if (n == fe->pass_next) {
+  if (n == fe->pass_start)
     trn_pac_drift(ctx, n, (int)trn_sext((uint64_t)trn_asr(fe->drift, 26), 16));
-    fe->pass_boundary = n + ctx->cfg.period;
-  }
+}
+
+static void trn_fe_queue_slip(trn_fe_state *fe, int64_t index, int late) {
+  if (!fe->pass_active || index < fe->pass_origin || fe->slip_count >= 8)
+    return;
+  fe->slip_index[fe->slip_count] = index;
+  fe->slip_late[fe->slip_count] = late;
+  fe->slip_count++;
+}
+
+/* Hold a phase capture request until its sample */
+void trn_fe_mid_request(trn_ctx *ctx, int64_t index) {
+  trn_fe_state *fe = &ctx->fe;
+  fe->mid_pending = 1;
+  fe->mid_index = index;
 }
 
 /* Close an AGC window and decide the step */
@@ -296,8 +351,15 @@ void trn_fe_sample(trn_ctx *ctx, int64_t n, int raw_i, int raw_q, int *out_i,
     fe->track_count--;
   }
 
-  /* Derotate */
+  /* Derotate, and capture the phase of a requested sample */
   trn_model_derotate(g_i, g_q, fe->phase, out_i, out_q);
+  if (fe->mid_pending && n >= fe->mid_index) {
+    fe->mid_pending = 0;
+    if (n == fe->mid_index) {
+      fe->mid_valid = 1;
+      fe->mid_phase = (int)((fe->phase & 0xFFFFFFu) >> 8);
+    }
+  }
 
   /* Accumulate drift and issue slips */
   trn_fe_pass_events(ctx, n);
@@ -310,11 +372,11 @@ void trn_fe_sample(trn_ctx *ctx, int64_t n, int raw_i, int raw_q, int *out_i,
       if (fe->drift >= 3 * ((int64_t)1 << 38)) {
         fe->drift -= (int64_t)1 << 40;
         trn_pac_slip(ctx, n, 1);
-        if (fe->pass_active && fe->late_slips < 8)
-          fe->late_slip[fe->late_slips++] = n;
+        trn_fe_queue_slip(fe, n, 1);
       } else if (fe->drift < -3 * ((int64_t)1 << 38)) {
         fe->drift += (int64_t)1 << 40;
         trn_pac_slip(ctx, n, 0);
+        trn_fe_queue_slip(fe, n, 0);
       }
     }
   } else if (fe->drift_active) {

@@ -111,26 +111,36 @@ void trn_model_first_path(const int32_t *cir_i, const int32_t *cir_q,
 }
 
 /* Drift inside the accumulation, in time base units */
-static int64_t trn_fpt_drift(int ref, uint32_t sum, int symbols) {
-  int64_t numerator;
-  int64_t denominator;
+static int trn_fpt_drift(int ref, uint32_t sum, int symbols) {
+  int64_t v;
+  int64_t u;
+  int64_t q;
   if (symbols == 0) return 0;
-  numerator = 64 * ((int64_t)ref * symbols - (int64_t)(int32_t)sum);
-  denominator = (int64_t)symbols << 14;
-  return trn_asr(numerator + denominator / 2, 0) >= 0
-             ? (numerator + denominator / 2) / denominator
-             : -((-(numerator + denominator / 2) + denominator - 1) / denominator);
+  v = 64 * ((int64_t)symbols * ref - (int64_t)(int32_t)sum);
+  u = (int64_t)symbols << 14;
+  q = (2 * trn_abs64(v) + u) / (2 * u);
+  if (q > 32767) q = 32767;
+  return (int)(v >= 0 ? q : -q);
 }
 
 void trn_fpt_run(trn_ctx *ctx) {
   const trn_cfg *c = &ctx->cfg;
-  int64_t drift;
   trn_model_first_path(ctx->pac.cir_i, ctx->pac.cir_q, c->period, c->s16,
                        c->fp_noise_mult, c->fp_peak_frac, c->fp_back,
                        c->fp_noise_offset, c->fp_noise_log2, c->ant_delay,
                        ctx->pac.sfd_time, ctx->pac.done_symbols,
                        ctx->pac.done_slip_pending, &ctx->fpt);
-  drift = trn_fpt_drift(ctx->pac.drift_ref, ctx->pac.drift_sum,
-                        ctx->pac.done_symbols);
-  ctx->fpt.ts = (ctx->fpt.ts + (uint64_t)drift) & 0xFFFFFFFFFFull;
+
+  /* Move the timestamp from the mean drift of the passes to the SFD pass */
+  ctx->fpt.drift = trn_fpt_drift(ctx->pac.drift_ref, ctx->pac.drift_sum,
+                                 ctx->pac.done_symbols);
+  ctx->fpt.ts = (ctx->fpt.ts + (uint64_t)(int64_t)ctx->fpt.drift) &
+                0xFFFFFFFFFFull;
+  ctx->fpt.mid_phase = ctx->fe.mid_valid ? ctx->fe.mid_phase : 0;
+
+  /* Reject a CIR whose peak-to-noise ratio is too low */
+  if (c->fp_pnr_min != 0 && ctx->fpt.pnr < c->fp_pnr_min) {
+    ctx->fpt.done = 0;
+    ctx->fpt.error = TRN_ERR_PRE_QUALITY;
+  }
 }

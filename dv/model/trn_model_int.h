@@ -34,6 +34,7 @@
 #define TRN_ERR_CRC 8
 #define TRN_ERR_CIR_HELD 9
 #define TRN_ERR_ABORTED 10
+#define TRN_ERR_PRE_QUALITY 11
 
 /* Sequencer states */
 #define TRN_ST_IDLE 0
@@ -74,6 +75,9 @@
 #define TRN_REG_FP_CFG 0x078
 #define TRN_REG_FP_NOISE 0x07C
 #define TRN_REG_ANT_DELAY 0x080
+#define TRN_REG_FP_QUALITY 0x08C
+#define TRN_REG_TRK_STEP 0x0B8
+#define TRN_REG_TRK_LIMIT 0x0BC
 
 /* Latched configuration */
 typedef struct {
@@ -109,6 +113,10 @@ typedef struct {
   int trk_ki_shift;
   int drift_en;
   int drift_ratio;
+  int trk_kp_start;
+  int trk_ki_start;
+  int trk_events;
+  int trk_limit;
 
   int acq_mag_shift;
   int acq_leak_shift;
@@ -131,6 +139,7 @@ typedef struct {
   int fp_noise_offset;
   int fp_noise_log2;
   int32_t ant_delay;
+  int fp_pnr_min;
 
   int auto_rearm;
   int cir_hold;
@@ -165,16 +174,22 @@ typedef struct {
   int32_t track_df[4];
   int track_count;
   int track_events;
+  int32_t track_correction;
+  int mid_pending;
+  int64_t mid_index;
+  int mid_valid;
+  int mid_phase;
 
   int drift_active;
   int drift_start;
   int64_t drift;
 
   int pass_active;
-  int64_t pass_next;
-  int64_t pass_boundary;
-  int64_t late_slip[8];
-  int late_slips;
+  int64_t pass_start;
+  int64_t pass_origin;
+  int64_t slip_index[8];
+  int slip_late[8];
+  int slip_count;
 } trn_fe_state;
 
 typedef struct {
@@ -208,10 +223,8 @@ typedef struct {
   int64_t peak_index;
   int64_t zq_i;
   int64_t zq_q;
-  int64_t zs_i;
-  int64_t zs_q;
-  int32_t prev_y_i;
-  int32_t prev_y_q;
+  int32_t cap_i[17];
+  int32_t cap_q[17];
   int cfo_done;
   int32_t cfo_freq;
   int64_t nco_index;
@@ -287,6 +300,9 @@ typedef struct {
 
 typedef struct {
   int done;
+  int error;
+  int drift;
+  int mid_phase;
   uint64_t ts;
   int fp;
   int pnr;
@@ -376,6 +392,7 @@ void trn_fe_nco_load(trn_ctx *ctx, int64_t index, int32_t freq);
 void trn_fe_track(trn_ctx *ctx, int64_t index, int32_t re, int32_t im);
 void trn_fe_freeze(trn_ctx *ctx, int64_t index);
 void trn_fe_coh_start(trn_ctx *ctx, int64_t origin);
+void trn_fe_mid_request(trn_ctx *ctx, int64_t index);
 int32_t trn_fe_final_freq(trn_ctx *ctx);
 
 

@@ -63,6 +63,10 @@ void trn_seq_build_report(trn_ctx *ctx) {
     w[9] |= (uint32_t)f->amp & 0xFFFFu;
   }
 
+  /* Show how far a rejected CIR was below the quality limit */
+  if (ctx->outcome == TRN_ERR_PRE_QUALITY)
+    w[6] = (uint32_t)f->pnr << 16;
+
   /* Committed CIR seen by the read window */
   if (ctx->pac.committed_in_attempt) {
     for (tap = 0; tap < TRN_P_MAX; tap++) {
@@ -101,5 +105,9 @@ void trn_seq_pac_done(trn_ctx *ctx) {
   }
   if (ctx->finished) return;
   trn_fpt_run(ctx);
+  if (ctx->fpt.error) {
+    trn_seq_finish(ctx, ctx->fpt.error);
+    return;
+  }
   if (ctx->state == TRN_ST_STS) trn_seq_finish(ctx, TRN_OK);
 }
