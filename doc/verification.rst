@@ -64,7 +64,7 @@ The generator builds frames as the frame format specification defines them, with
    * - Noise
      - Complex white Gaussian noise of ``noise_rms`` ADC steps per complex sample
    * - Residual carrier offset
-     - ``residual_hz`` added to the carrier offset from preamble symbol ``residual_symbol`` on, phase-continuous, with the sample drift unchanged. A residual placed after the coarse estimate is an error of that estimate as the tracking loop sees it
+     - ``residual_hz`` added to the carrier offset from preamble symbol ``residual_symbol`` on, phase-continuous, with the sample drift unchanged. With ``"residual_at": "nco_load"`` the residual starts at the sample where the block loads its NCO with the carrier estimate, so the tracking loop sees it exactly as an error of that estimate. ``dv/tb/run_case.py`` finds that sample by running the reference model on the frame without the residual, because every sample before the load is the same with or without it
    * - Level steps
      - The whole input, signal and noise, scaled from a given sample on, which makes the AGC step
    * - Noise window
@@ -163,10 +163,10 @@ Test plan
      - +40 and -40 ppm with a 1,024-symbol preamble
    * - ``carrier_residual_sweep``
      - ci
-     - 96-symbol preambles at 5 dB per symbol and random offsets in +-40 ppm, with a residual of -160 to +160 kHz in steps of 40 kHz added at symbol 48. The residual that the loop must pull in is the true offset less the estimate of report word 3. Every frame whose residual lies within the pull-in range of 100 kHz must acquire and give a timestamp within 30 cm of the truth
+     - Single-path frames with 64-symbol preambles at 5 dB per symbol and random offsets in +-40 ppm, with a residual of -60 to +60 kHz added from the NCO load sample on (11 values, two frames each). The residual that the loop must pull in is the true offset less the estimate of report word 3. Every frame whose residual lies within the pull-in range of +-30 kHz of the front-end specification must acquire and give a timestamp within 30 cm of the truth
    * - ``carrier_ppm_extremes``
      - ci
-     - Four-path channels at exactly +40 and -40 ppm, four frames each, at the operating point of ``measure_timing``: every frame gives a timestamp within 30 cm
+     - Four-path channels at exactly +40 and -40 ppm, four frames each, at the operating point of ``measure_timing`` (32-symbol preambles, 20 dB over 16 symbols): every frame gives a timestamp within 30 cm
    * - ``drift_fraction``
      - ci
      - Noise-free single-path frames at +15, -15, +40 and -40 ppm with 64-symbol preambles, three delays each: every timestamp within 3 cm of the truth, which needs the fractional drift over the accumulation corrected
@@ -175,7 +175,7 @@ Test plan
      - 200 noise-only windows of 24,000 samples with the registers of an L = 31 frame, and acquisition forced through by ``THR`` 1/256 and one confirmation pass: at least 190 windows acquire and none reports success
    * - ``agc_window_short``
      - ci
-     - ``WIN_LOG2`` 8 (256 samples) with ``P`` = 1,016 and an m-sequence of L = 127 whose chips 60 to 109 are zero, so that a 256-sample window sees from 0 to 32 pulses. With the window held at ``P`` samples or more, each of the four frames takes at most two gain steps and gives a timestamp within 15 cm
+     - ``WIN_LOG2`` 8 (256 samples) with ``P`` = 1,016 and an m-sequence of L = 127 whose chips 60 to 109 are zero, so that a 256-sample window sees from 0 to 32 pulses. The front end must lengthen the window to 1,024 samples, and then each of the four frames takes at most two gain steps and gives a timestamp within 15 cm
    * - ``sfd_timeout``, ``acq_timeout``, ``false_sfd``
      - ci
      - The three error outcomes with their report state
@@ -239,7 +239,7 @@ The timing target holds at a CIR peak-to-noise ratio (PNR) of 20 dB, and that is
 
 ``PNR = N * Nnz * A^2 * max|h|^2 / sigma^2``
 
-grows by 3 dB for every doubling of ``N``. The generator cannot know ``N``, because it depends on when the block detects the frame, so a case gives ``pnr_db`` together with ``pnr_symbols`` and the generator sets ``A`` for that PNR at ``N = pnr_symbols``. ``measure_timing`` uses 48-symbol preambles of L = 127 with ``pnr_db`` 20 at ``pnr_symbols`` 32, which leaves about 15 symbols for detection, the carrier estimate and the refill symbol. A symbol then carries 4.9 dB at the peak tap.
+grows by 3 dB for every doubling of ``N``. The generator cannot know ``N``, because it depends on when the block detects the frame, so a case gives ``pnr_db`` together with ``pnr_symbols`` and the generator sets ``A`` for that PNR at ``N = pnr_symbols``. ``measure_timing`` uses 32-symbol preambles of L = 127 with ``pnr_db`` 20 at ``pnr_symbols`` 16, the number of passes that such a preamble commits after detection, the carrier estimate and the refill symbol. A symbol then carries 8.0 dB at the peak tap.
 
 For every frame, ``make measure-timing`` prints the PNR that the generator set at the ``N`` that the block reported (``pnr_db + 10*log10(N / pnr_symbols)``) beside the PNR that the block reports in word 6. The block's figure is an amplitude ratio, the ``|I| + |Q|`` of the peak tap over the mean ``|I| + |Q|`` of the noise window, and it is printed as ``20*log10`` of that ratio. For complex Gaussian noise the mean of ``|I| + |Q|`` is ``2/sqrt(pi)`` times the noise RMS, while the peak's ``|I| + |Q|`` lies between 1 and ``sqrt(2)`` times its magnitude, depending on its phase. At a true PNR of 20 dB the block's figure therefore reads between 19 and 22 dB, about 21 dB on average, less what drift and carrier residual take from the peak.
 

@@ -252,7 +252,9 @@ def build_segment(seg, seed):
             length = int(seg["length"])
         phase0 = 2 * np.pi * rng.random() if frame.get("random_phase", True) else 0.0
         residual = None
-        if "residual_hz" in frame:
+        if "residual_hz" in frame and "residual_sample" in frame:
+            residual = (float(frame["residual_sample"]), float(frame["residual_hz"]))
+        elif "residual_hz" in frame:
             step_symbol = float(frame.get("residual_symbol", 0))
             step_sample = delay + step_symbol * layout["P"] / (1.0 + ppm * 1e-6)
             residual = (step_sample, float(frame["residual_hz"]))

@@ -65,6 +65,55 @@ def code_number(value):
     return CODE_NAMES[value] if isinstance(value, str) else int(value)
 
 
+def model_library():
+    """The reference model as a shared library, for the few cases that place stimulus by a model event."""
+    import ctypes
+    lib = ctypes.CDLL(os.path.join(BUILD, "model", "libtrn_model.so"))
+    lib.trn_new.restype = ctypes.c_void_p
+    lib.trn_free.argtypes = [ctypes.c_void_p]
+    lib.trn_set_reg.argtypes = [ctypes.c_void_p, ctypes.c_uint32, ctypes.c_uint32]
+    lib.trn_arm.argtypes = [ctypes.c_void_p, ctypes.c_uint64]
+    lib.trn_push.argtypes = [ctypes.c_void_p] + [ctypes.c_int] * 7 + [ctypes.c_uint64]
+    lib.trn_rf_gain.argtypes = [ctypes.c_void_p]
+    lib.trn_trace.argtypes = [ctypes.c_void_p, ctypes.c_int]
+    lib.trn_trace.restype = ctypes.c_int64
+    return lib
+
+
+def model_nco_load_index(case, samples, truth):
+    """Sample of the NCO load for a segment, from the reference model with the testbench's RF stage and ADC.
+
+    The samples before that sample are the same with or without a residual
+    stepped in there, so the block loads its NCO at the same sample.
+    """
+    import numpy as np
+    lib = model_library()
+    context = lib.trn_new()
+    image = dict(RESET_VALUES)
+    for name, value in case.get("regs", {}).items():
+        image[REGS[name]] = number(value)
+    for addr, value in truth.get("regs", {}).items():
+        image[int(addr)] = value
+    for addr, value in sorted(image.items()):
+        lib.trn_set_reg(context, addr, value & 0xFFFFFFFF)
+    settle = (image[REGS["AGC_TIMING"]] >> 16) & 0xFF
+    lib.trn_arm(context, 0)
+    stim = trn_gen.to_stim(samples).astype(np.float64) / trn_gen.STIM_SCALE
+    gains = []
+    index = -1
+    for cycle in range(len(stim) // 3):
+        gain = gains[cycle - settle] if cycle >= settle else lib.trn_rf_gain(context)
+        level = np.floor(stim[3 * cycle:3 * cycle + 3] * 10 ** ((gain - 16) / 10.0) + 0.5)
+        pins = [int(v) for v in np.clip(level, -32, 31).reshape(-1)]
+        lib.trn_push(context, *pins, 0, 192 * cycle)
+        gains.append(lib.trn_rf_gain(context))
+        index = lib.trn_trace(context, 5)
+        if index > 0:
+            break
+    lib.trn_free(context)
+    return index
+
+
 def generate(case, workdir):
     """Generate stim.bin and truth.json, one segment per attempt."""
     os.makedirs(workdir, exist_ok=True)
@@ -75,6 +124,16 @@ def generate(case, workdir):
     import numpy as np
     for index, segment in enumerate(segments):
         seed = segment.get("group_seed", index + 1)
+        frame = segment.get("frame") or {}
+        if frame.get("residual_at") == "nco_load":
+            plain = {k: v for k, v in segment.items() if k != "frame"}
+            plain["frame"] = {k: v for k, v in frame.items() if k != "residual_hz"}
+            samples, truth = trn_gen.build_segment(plain, seed)
+            truth["regs"] = {str(k): v for k, v in trn_gen.frame_registers(plain["frame"], truth).items()}
+            load = model_nco_load_index(case, samples, truth)
+            if load <= 0:
+                raise ValueError("segment %d: the reference model made no NCO load" % index)
+            frame["residual_sample"] = load
         samples, truth = trn_gen.build_segment(segment, seed)
         truth["offset"] = offset
         truth["segment"] = index
