@@ -121,6 +121,16 @@ Self-test
      - The same 10 dB drop with no gain tag: three passes in band, the pass that sets the level flag, the level pass and the wait pass, then the hand-computed sum
    * - ``pac_unit_peak_window``
      - A path 56 taps after ``P/4`` that is stronger than the path at ``P/4 + 1``: once four symbols are committed the peak tap moves to ``P/4 + 1``, because the peak is searched only within 16 taps of ``P/4``
+   * - ``cfo_lags_*``
+     - Noise-free frames with a carrier of 0.1 to 0.45 turn per symbol and ``CFO_SYMBOLS`` of 2, 4, 8 and 15, so that every longest lag ``D*`` is used and lags 2 to 8 must be unwrapped: the loaded word is within 4 of the true one
+   * - ``track_limit``
+     - With ``TRK_LIMIT`` zero the final frequency word equals the loaded word, and with the reset limit it does not
+   * - ``agc_window_rule``
+     - A frame with the AGC on gives the same report with ``WIN_LOG2`` 8 as with 10, because the window is lengthened to 1,024 samples for ``P`` = 1,016
+   * - ``pre_quality``
+     - With ``FP_QUALITY`` at 0xFFFF a good frame ends in ``TRN_ERR_PRE_QUALITY`` in ``STS``, with its peak-to-noise ratio in word 6, the timestamp and taps zero and the valid flag clear, and with ``FP_QUALITY`` zero the same frame succeeds with the same ratio
+   * - ``drift_fraction_*``
+     - Noise-free frames with 64-symbol preambles at +15, -15, +40 and -40 ppm: the timestamp with its drift correction is within 8 time base units (3.8 cm) of the true marker
    * - ``speed_200_frames``
      - 200 frames of 60,000 samples in under 20 s
 

@@ -177,6 +177,7 @@ typedef struct {
   int done;
   unsigned words[16];
   double gain_code;
+  int64_t freq;
 } run_result;
 
 /* Push a frame through the model with an RF gain stage */
@@ -207,6 +208,7 @@ static void run_frame(trn_ctx *ctx, const frame_cfg *c, const frame *f,
     time += 192;
   }
   for (k = 0; k < 16; k++) result->words[k] = trn_report_word(ctx, k);
+  result->freq = trn_trace(ctx, TRN_TRACE_FREQ);
   if (getenv("TRN_MODEL_TRACE")) {
     for (k = 0; k < TRN_TRACE_ITEMS; k++)
       printf("  trace %d = %lld\n", k, (long long)trn_trace(ctx, k));
@@ -962,6 +964,125 @@ static void test_pac_level_no_tag(void) {
   trn_free(ctx);
 }
 
+static int report_freq(const run_result *r) {
+  return (int)((int32_t)r->words[3] >> 8);
+}
+
+/* The lagged estimate of a noise-free frame is within 4 of the true word */
+static void test_cfo_lags(int symbols, double turns_per_symbol) {
+  frame_cfg c;
+  run_result r;
+  trn_ctx *probe = trn_new();
+  uint32_t acq_cfg = (trn_get_reg(probe, 0x060) & ~0xF0000u) |
+                     ((uint32_t)symbols << 16);
+  double expect;
+  char name[64];
+  char detail[160];
+  trn_free(probe);
+  default_frame(&c, 127, 0, 31u);
+  c.cfo = turns_per_symbol / (2.0 * 127 * 4);
+  run_case(&c, 20000, 0x060, acq_cfg, &r, NULL);
+  expect = c.cfo * 16777216.0;
+  snprintf(name, sizeof(name), "cfo_lags_n%d_%gturn", symbols, turns_per_symbol);
+  snprintf(detail, sizeof(detail), "code=%u freq=%d expect=%.1f", r.words[0] & 0xF,
+           report_freq(&r), expect);
+  check(r.done && (r.words[0] & 0xF) == 0 && fabs(report_freq(&r) - expect) <= 4.0,
+        name, detail);
+}
+
+/* A tracking limit of zero leaves the loaded word, the reset limit does not */
+static void test_track_limit(void) {
+  frame_cfg c;
+  run_result limited;
+  run_result free_run;
+  char detail[160];
+  default_frame(&c, 127, 0, 32u);
+  c.noise = 2.0;
+  c.ppm = 25.0;
+  run_case(&c, 20000, 0x0BC, 0, &limited, NULL);
+  default_frame(&c, 127, 0, 32u);
+  c.noise = 2.0;
+  c.ppm = 25.0;
+  run_case(&c, 20000, 0, 0, &free_run, NULL);
+  snprintf(detail, sizeof(detail),
+           "limit 0: loaded %d final %lld, reset limit: loaded %d final %lld",
+           report_freq(&limited), (long long)limited.freq, report_freq(&free_run),
+           (long long)free_run.freq);
+  check(limited.done && free_run.done && limited.freq == report_freq(&limited) &&
+            free_run.freq != report_freq(&free_run),
+        "track_limit", detail);
+}
+
+/* A window programmed shorter than a symbol acts as 2^ceil(log2 P) */
+static void test_agc_window_rule(void) {
+  frame_cfg c;
+  run_result programmed;
+  run_result lengthened;
+  int same = 1;
+  int k;
+  char detail[160];
+  for (k = 0; k < 2; k++) {
+    default_frame(&c, 127, 0, 33u);
+    c.agc = 1;
+    c.amplitude = 4.0;
+    c.noise = 0.5;
+    run_case(&c, 20000, 0x048, k ? 0x001001A1u : 0x00100181u,
+             k ? &lengthened : &programmed, NULL);
+  }
+  for (k = 0; k < 16; k++) same &= programmed.words[k] == lengthened.words[k];
+  snprintf(detail, sizeof(detail), "code=%u steps=%u same=%d",
+           programmed.words[0] & 0xF, (programmed.words[1] >> 8) & 0xFF, same);
+  check(programmed.done && same && ((programmed.words[1] >> 8) & 0xFF) > 0,
+        "agc_window_rule", detail);
+}
+
+/* A CIR below FP_QUALITY ends in the preamble quality error */
+static void test_quality(void) {
+  frame_cfg c;
+  run_result low;
+  run_result off;
+  char detail[200];
+  default_frame(&c, 63, 0, 34u);
+  c.noise = 1.0;
+  run_case(&c, 20000, 0x08C, 0xFFFFu, &low, NULL);
+  default_frame(&c, 63, 0, 34u);
+  c.noise = 1.0;
+  run_case(&c, 20000, 0x08C, 0u, &off, NULL);
+  snprintf(detail, sizeof(detail),
+           "code=%u state=%u word1=%08x word4=%08x word6=%08x, off: code=%u word6=%08x",
+           low.words[0] & 0xF, (low.words[0] >> 4) & 0xF, low.words[1],
+           low.words[4], low.words[6], off.words[0] & 0xF, off.words[6]);
+  check(low.done && (low.words[0] & 0xF) == 11 && (low.words[1] & 1) == 0 &&
+            low.words[4] == 0 && low.words[7] == 0 && low.words[6] != 0 &&
+            low.words[6] == (off.words[6] & 0xFFFF0000u) &&
+            (off.words[0] & 0xF) == 0,
+        "pre_quality", detail);
+}
+
+/* The drift correction keeps a noise-free frame within 8 units */
+static void test_drift_fraction(double ppm) {
+  frame_cfg c;
+  run_result r;
+  double marker;
+  char name[64];
+  char detail[200];
+  int64_t expect;
+  int64_t got;
+  default_frame(&c, 127, 0, 35u);
+  c.symbols = 64;
+  c.ppm = ppm;
+  c.delay = 3000.3;
+  run_case(&c, 20000, 0, 0, &r, &marker);
+  expect = 7777 + (int64_t)llround(marker * 64.0);
+  got = (int64_t)report_ts(&r);
+  snprintf(name, sizeof(name), "drift_fraction_%+gppm", ppm);
+  snprintf(detail, sizeof(detail), "code=%u slips=%d ts=%lld expect=%lld error=%lld",
+           r.words[0] & 0xF, (int8_t)(r.words[1] >> 24), (long long)got,
+           (long long)expect, (long long)(got - expect));
+  check(r.done && (r.words[0] & 0xF) == 0 && llabs((long long)(got - expect)) <= 8,
+        name, detail);
+}
+
 /* A stronger path 56 taps after P/4 lies outside the peak window */
 static void test_pac_peak_window(void) {
   static const int pattern[8] = {0, 1, 0, -1, 1, 0, 0, -1};
@@ -1056,6 +1177,18 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 41)) test_pac_level();
   if (selected(argc, argv, 42)) test_pac_peak_window();
   if (selected(argc, argv, 43)) test_pac_level_no_tag();
+  printf("model self-test: carrier, loop, AGC window and quality\n");
+  if (selected(argc, argv, 44)) test_cfo_lags(2, 0.1);
+  if (selected(argc, argv, 45)) test_cfo_lags(4, -0.3);
+  if (selected(argc, argv, 46)) test_cfo_lags(8, 0.45);
+  if (selected(argc, argv, 47)) test_cfo_lags(15, -0.45);
+  if (selected(argc, argv, 48)) test_track_limit();
+  if (selected(argc, argv, 49)) test_agc_window_rule();
+  if (selected(argc, argv, 50)) test_quality();
+  if (selected(argc, argv, 51)) test_drift_fraction(15.0);
+  if (selected(argc, argv, 52)) test_drift_fraction(-15.0);
+  if (selected(argc, argv, 53)) test_drift_fraction(40.0);
+  if (selected(argc, argv, 54)) test_drift_fraction(-40.0);
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
