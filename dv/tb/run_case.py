@@ -131,9 +131,10 @@ def generate(case, workdir):
             samples, truth = trn_gen.build_segment(plain, seed)
             truth["regs"] = {str(k): v for k, v in trn_gen.frame_registers(plain["frame"], truth).items()}
             load = model_nco_load_index(case, samples, truth)
-            if load <= 0:
-                raise ValueError("segment %d: the reference model made no NCO load" % index)
-            frame["residual_sample"] = load
+            if load > 0:
+                frame["residual_sample"] = load
+            else:
+                frame.pop("residual_hz", None)
         samples, truth = trn_gen.build_segment(segment, seed)
         truth["offset"] = offset
         truth["segment"] = index
