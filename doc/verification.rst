@@ -160,6 +160,9 @@ Test plan
    * - ``gain_step_single``, ``gain_step_double``
      - ci
      - Steps made by a change of the input level itself: +6 dB and -10 dB in mid-accumulation, and two +5 dB changes 1.2 P apart. This is how an AGC step during the preamble happens on air, and every frame must be received, so the commit test and the SFD detector must not depend on the level of new passes against the reference
+   * - ``level_drop_late``
+     - ci
+     - The -10 dB drop of ``gain_step_single``, which the AGC does not step on, at the start of the second-last preamble symbol, with the SFD pattern 0,0,+1,-1,+1,-1,-1,+1: the frame must be received
    * - ``sfd_pattern_agc``
      - ci
      - SFD pattern 0,+1,0,-1,+1,0,0,-1 at high SNR with the AGC on
