@@ -102,6 +102,11 @@ module trn_rx (
   wire [7:0] pac_slips;
   wire pac_corrected;
   wire pac_reject;
+  wire fe_drift_valid;
+  wire [15:0] fe_drift_frac;
+  wire [TRN_INDEX_W-1:0] fe_drift_index;
+  wire fe_mid_valid;
+  wire [15:0] fe_mid_phase;
   wire pac_freeze;
   wire [TRN_INDEX_W-1:0] pac_freeze_index;
   wire pac_trk_valid;
@@ -123,6 +128,9 @@ module trn_rx (
   wire [TRN_CIR_W-1:0] fpt_tap_i;
   wire [TRN_CIR_W-1:0] fpt_tap_q;
   wire [15:0] fpt_amp;
+  wire fpt_error;
+  wire [TRN_CODE_W-1:0] fpt_error_code;
+  wire [15:0] fpt_mid_phase;
   wire seq_start;
   wire [TRN_INDEX_W-1:0] seq_arm_index;
   wire seq_stop;
@@ -154,6 +162,10 @@ module trn_rx (
   wire [TRN_TRK_KP_W-1:0] cfg_trk_kp_shift;
   wire [TRN_TRK_KI_W-1:0] cfg_trk_ki_shift;
   wire cfg_trk_drift_en;
+  wire [TRN_TRK_KP_W-1:0] cfg_trk_kp_start;
+  wire [TRN_TRK_KI_W-1:0] cfg_trk_ki_start;
+  wire [TRN_TRK_EVENTS_W-1:0] cfg_trk_events;
+  wire [TRN_TRK_LIMIT_W-1:0] cfg_trk_limit;
   wire [15:0] cfg_drift_ratio;
   wire [TRN_ACQ_MAG_SHIFT_W-1:0] cfg_acq_mag_shift;
   wire [TRN_ACQ_LEAK_W-1:0] cfg_acq_leak_shift;
@@ -174,10 +186,13 @@ module trn_rx (
   wire [TRN_POS_W-1:0] cfg_fp_noise_offset;
   wire [TRN_FP_NOISE_LOG2_W-1:0] cfg_fp_noise_log2;
   wire [15:0] cfg_ant_delay;
+  wire [TRN_FP_PNR_MIN_W-1:0] cfg_fp_pnr_min;
 
   // Tie off the sequence and payload tracking inputs
   localparam [TRN_INDEX_W-1:0] NoIndex = {TRN_INDEX_W{1'b0}};
   localparam [31:0] NoError = 32'd0;
+  localparam [TRN_FP_DRIFT_W-1:0] NoDrift = {TRN_FP_DRIFT_W{1'b0}};
+  wire [TRN_FP_DRIFT_W-1:0] fpt_drift = NoDrift;
 
   wire unused_outputs;
 
@@ -203,6 +218,8 @@ module trn_rx (
       .cfg_fe_dc_en(cfg_fe_dc_en),
       .cfg_fe_dc_shift(cfg_fe_dc_shift),
       .cfg_fe_dgain(cfg_fe_dgain),
+      .cfg_frame_l(cfg_frame_l),
+      .cfg_frame_s16(cfg_frame_s16),
       .cfg_agc_en(cfg_agc_en),
       .cfg_agc_win_log2(cfg_agc_win_log2),
       .cfg_agc_step(cfg_agc_step),
@@ -233,6 +250,10 @@ module trn_rx (
       .pld_trk_re(NoError),
       .pld_trk_im(NoError),
       .pld_trk_index(NoIndex),
+      .acq_coh_start(acq_coh_start),
+      .acq_coh_origin(acq_coh_origin),
+      .sts_mid_valid(1'b0),
+      .sts_mid_index(NoIndex),
       .pac_freeze(pac_freeze),
       .pac_freeze_index(pac_freeze_index),
       .fe_i(fe_i),
@@ -247,6 +268,11 @@ module trn_rx (
       .fe_slip_valid(fe_slip_valid),
       .fe_slip_late(fe_slip_late),
       .fe_slip_index(fe_slip_index),
+      .fe_drift_valid(fe_drift_valid),
+      .fe_drift_frac(fe_drift_frac),
+      .fe_drift_index(fe_drift_index),
+      .fe_mid_valid(fe_mid_valid),
+      .fe_mid_phase(fe_mid_phase),
       .fe_freq(fe_freq),
       .fe_gain_step(fe_gain_step),
       .fe_sat_window(fe_sat_window)
@@ -376,23 +402,29 @@ module trn_rx (
       .cfg_fp_noise_offset(cfg_fp_noise_offset),
       .cfg_fp_noise_log2(cfg_fp_noise_log2),
       .cfg_ant_delay(cfg_ant_delay),
+      .cfg_fp_pnr_min(cfg_fp_pnr_min),
       .pac_sfd(pac_sfd),
       .pac_sfd_time(pac_sfd_time),
       .pac_done(pac_done),
       .pac_symbols(pac_symbols),
       .pac_slip_pending(pac_slip_pending),
+      .fe_mid_valid(fe_mid_valid),
+      .fe_mid_phase(fe_mid_phase),
       .pac_rd_valid(pac_rd_valid),
       .pac_rd_data(pac_rd_data),
       .pac_rd_error(pac_rd_error),
       .fpt_rd_req(fpt_rd_req),
       .fpt_rd_tap(fpt_rd_tap),
       .fpt_done(fpt_done),
+      .fpt_error(fpt_error),
+      .fpt_error_code(fpt_error_code),
       .fpt_ts(fpt_ts),
       .fpt_fp(fpt_fp),
       .fpt_pnr(fpt_pnr),
       .fpt_tap_i(fpt_tap_i),
       .fpt_tap_q(fpt_tap_q),
-      .fpt_amp(fpt_amp)
+      .fpt_amp(fpt_amp),
+      .fpt_mid_phase(fpt_mid_phase)
   );
 
   // Sequencer, registers and ports
@@ -445,6 +477,9 @@ module trn_rx (
       .fpt_tap_i(fpt_tap_i),
       .fpt_tap_q(fpt_tap_q),
       .fpt_amp(fpt_amp),
+      .fpt_error(fpt_error),
+      .fpt_error_code(fpt_error_code),
+      .fpt_drift(fpt_drift),
       .seq_start(seq_start),
       .seq_arm_index(seq_arm_index),
       .seq_stop(seq_stop),
@@ -476,6 +511,10 @@ module trn_rx (
       .cfg_trk_kp_shift(cfg_trk_kp_shift),
       .cfg_trk_ki_shift(cfg_trk_ki_shift),
       .cfg_trk_drift_en(cfg_trk_drift_en),
+      .cfg_trk_kp_start(cfg_trk_kp_start),
+      .cfg_trk_ki_start(cfg_trk_ki_start),
+      .cfg_trk_events(cfg_trk_events),
+      .cfg_trk_limit(cfg_trk_limit),
       .cfg_drift_ratio(cfg_drift_ratio),
       .cfg_acq_mag_shift(cfg_acq_mag_shift),
       .cfg_acq_leak_shift(cfg_acq_leak_shift),
@@ -495,11 +534,20 @@ module trn_rx (
       .cfg_fp_back(cfg_fp_back),
       .cfg_fp_noise_offset(cfg_fp_noise_offset),
       .cfg_fp_noise_log2(cfg_fp_noise_log2),
-      .cfg_ant_delay(cfg_ant_delay)
+      .cfg_ant_delay(cfg_ant_delay),
+      .cfg_fp_pnr_min(cfg_fp_pnr_min)
   );
 
   // Collect outputs that no unit of this release reads
   assign unused_outputs = ^{
+    fe_drift_valid,
+    fe_drift_frac,
+    fe_drift_index,
+    fpt_mid_phase,
+    cfg_trk_kp_start,
+    cfg_trk_ki_start,
+    cfg_trk_events,
+    cfg_trk_limit,
     acq_mf_sync,
     acq_peak_index,
     pac_sfd_index,

@@ -10,6 +10,9 @@ module trn_fe_checker (
     input logic [39:0] tb_time,
     input logic [4:0] cfg_agc_init_gain,
     input logic [7:0] cfg_agc_settle,
+    input logic [6:0] cfg_frame_l,
+    input logic cfg_frame_s16,
+    input logic [3:0] agc_win_bits,
     input logic [4:0] rf_gain,
     input logic acq_nco_load,
     input logic [31:0] acq_nco_index,
@@ -112,6 +115,12 @@ module trn_fe_checker (
       rf_gain
   )));
 
+  // Keep every AGC window at least one symbol long
+  wire [11:0] period = cfg_frame_s16 ? {cfg_frame_l, 5'd0} : {2'b00, cfg_frame_l, 3'd0};
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && period != 12'd0 |-> (32'd1 << agc_win_bits) >= {20'd0, period});
+
   // Check the drift slips
   assert property (@(posedge clk) disable iff (!rst_n) fe_slip_valid |-> active);
 
@@ -165,6 +174,9 @@ bind trn_fe trn_fe_checker u_fe_checker (
     .tb_time(tb_time),
     .cfg_agc_init_gain(cfg_agc_init_gain),
     .cfg_agc_settle(cfg_agc_settle),
+    .cfg_frame_l(cfg_frame_l),
+    .cfg_frame_s16(cfg_frame_s16),
+    .agc_win_bits(u_agc.win_bits),
     .rf_gain(rf_gain),
     .acq_nco_load(acq_nco_load),
     .acq_nco_index(acq_nco_index),

@@ -14,6 +14,8 @@ module trn_fe (
     input  wire        cfg_fe_dc_en,
     input  wire [ 3:0] cfg_fe_dc_shift,
     input  wire [ 7:0] cfg_fe_dgain,
+    input  wire [ 6:0] cfg_frame_l,
+    input  wire        cfg_frame_s16,
     input  wire        cfg_agc_en,
     input  wire [ 3:0] cfg_agc_win_log2,
     input  wire [ 1:0] cfg_agc_step,
@@ -44,6 +46,10 @@ module trn_fe (
     input  wire [31:0] pld_trk_re,
     input  wire [31:0] pld_trk_im,
     input  wire [31:0] pld_trk_index,
+    input  wire        acq_coh_start,
+    input  wire [31:0] acq_coh_origin,
+    input  wire        sts_mid_valid,
+    input  wire [31:0] sts_mid_index,
     input  wire        pac_freeze,
     input  wire [31:0] pac_freeze_index,
     output wire [23:0] fe_i,
@@ -58,6 +64,11 @@ module trn_fe (
     output wire        fe_slip_valid,
     output wire        fe_slip_late,
     output wire [31:0] fe_slip_index,
+    output wire        fe_drift_valid,
+    output wire [15:0] fe_drift_frac,
+    output wire [31:0] fe_drift_index,
+    output wire        fe_mid_valid,
+    output wire [15:0] fe_mid_phase,
     output wire [23:0] fe_freq,
     output wire        fe_gain_step,
     output wire        fe_sat_window
@@ -74,6 +85,36 @@ module trn_fe (
     if (!rst_n) active <= 1'b0;
     else if (seq_start) active <= 1'b1;
     else if (seq_stop) active <= 1'b0;
+  end
+
+  // Find the smallest power of two that holds a symbol
+  function automatic [3:0] period_bits;
+    input [6:0] length;
+    input s16;
+    reg [3:0] length_bits;
+    begin
+      if (length > 7'd64) length_bits = 4'd7;
+      else if (length > 7'd32) length_bits = 4'd6;
+      else if (length > 7'd16) length_bits = 4'd5;
+      else if (length > 7'd8) length_bits = 4'd4;
+      else if (length > 7'd4) length_bits = 4'd3;
+      else if (length > 7'd2) length_bits = 4'd2;
+      else if (length > 7'd1) length_bits = 4'd1;
+      else length_bits = 4'd0;
+      period_bits = length_bits + (s16 ? 4'd5 : 4'd3);
+    end
+  endfunction
+
+  reg [ 3:0] period_log2;
+  reg [11:0] period;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_log2 <= 4'd0;
+      period      <= 12'd0;
+    end else begin
+      period_log2 <= period_bits(cfg_frame_l, cfg_frame_s16);
+      period      <= cfg_frame_s16 ? {cfg_frame_l, 5'd0} : {2'b00, cfg_frame_l, 3'd0};
+    end
   end
 
   // Count samples at the pins
@@ -217,6 +258,7 @@ module trn_fe (
       .clip_s4     (clip_i_s4 | clip_q_s4),
       .agc_en      (cfg_agc_en),
       .win_log2    (cfg_agc_win_log2),
+      .period_log2 (period_log2),
       .step        (cfg_agc_step),
       .init_gain   (cfg_agc_init_gain),
       .target_lo   (cfg_agc_target_lo),
@@ -294,6 +336,21 @@ module trn_fe (
       .freq_target(fe_freq)
   );
 
+  // Capture the phase at the middle STS pulse, s4 to s12
+  trn_fe_mid u_mid (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (seq_start),
+      .stop         (seq_stop),
+      .active       (active),
+      .mid_valid    (sts_mid_valid),
+      .mid_index    (sts_mid_index),
+      .index_s4     (index_pipe[4]),
+      .angle_s4     (angle_s4),
+      .mid_valid_s12(fe_mid_valid),
+      .mid_phase_s12(fe_mid_phase)
+  );
+
   // Accumulate drift, slips in s12
   trn_fe_drift u_drift (
       .clk           (clk),
@@ -306,9 +363,15 @@ module trn_fe (
       .freq_s4       (freq_s4),
       .load_s4       (load_s4),
       .index_s7      (index_pipe[7]),
+      .coh_start     (acq_coh_start),
+      .coh_origin    (acq_coh_origin),
+      .period        (period),
       .slip_valid_s12(fe_slip_valid),
       .slip_late_s12 (fe_slip_late),
-      .slip_index_s12(fe_slip_index)
+      .slip_index_s12(fe_slip_index),
+      .frac_valid_s12(fe_drift_valid),
+      .frac_s12      (fe_drift_frac),
+      .frac_index_s12(fe_drift_index)
   );
 
   // Derotate, s5 to s12

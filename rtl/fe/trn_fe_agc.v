@@ -13,6 +13,7 @@ module trn_fe_agc (
     input  wire [ 2:0] clip_s4,
     input  wire        agc_en,
     input  wire [ 3:0] win_log2,
+    input  wire [ 3:0] period_log2,
     input  wire [ 1:0] step,
     input  wire [ 4:0] init_gain,
     input  wire [ 7:0] target_lo,
@@ -125,12 +126,14 @@ module trn_fe_agc (
     else frozen_s4 <= frozen_next;
   end
 
-  // Clamp the window length
+  // Clamp the window length, never below one symbol
+  reg [3:0] win_clamped;
   reg [3:0] win_bits;
   always @* begin
-    if (win_log2 < TRN_FE_WIN_MIN[3:0]) win_bits = TRN_FE_WIN_MIN[3:0];
-    else if (win_log2 > TRN_FE_WIN_MAX[3:0]) win_bits = TRN_FE_WIN_MAX[3:0];
-    else win_bits = win_log2;
+    if (win_log2 < TRN_FE_WIN_MIN[3:0]) win_clamped = TRN_FE_WIN_MIN[3:0];
+    else if (win_log2 > TRN_FE_WIN_MAX[3:0]) win_clamped = TRN_FE_WIN_MAX[3:0];
+    else win_clamped = win_log2;
+    win_bits = (period_log2 > win_clamped) ? period_log2 : win_clamped;
   end
   wire [31:0] win_last = (32'd1 << win_bits) - 32'd1;
 
