@@ -11,9 +11,15 @@ module trn_fe_drift (
     input  wire [71:0] freq_s4,
     input  wire [ 2:0] load_s4,
     input  wire [31:0] index_s7,
+    input  wire        coh_start,
+    input  wire [31:0] coh_origin,
+    input  wire [11:0] period,
     output reg         slip_valid_s12,
     output reg         slip_late_s12,
-    output reg  [31:0] slip_index_s12
+    output reg  [31:0] slip_index_s12,
+    output wire        frac_valid_s12,
+    output wire [15:0] frac_s12,
+    output wire [31:0] frac_index_s12
 );
 
   `include "trn_defs.vh"
@@ -174,6 +180,152 @@ module trn_fe_drift (
       slip_index_pipe <= {slip_index_pipe[95:0], slip_index_s8};
     end
   end
+
+  // Take the fraction of each lane, wraps included
+  localparam integer FRW = TRN_FE_FRAC_W;
+  localparam integer FRLSB = DW - FRW;
+  localparam [FRW-1:0] FRAC_ONE = {2'b01, {(FRW - 2) {1'b0}}};
+
+  reg [3*FRW-1:0] frac_next;
+  integer frac_lane;
+  always @* begin
+    for (frac_lane = 0; frac_lane < TRN_LANES; frac_lane = frac_lane + 1) begin
+      frac_next[frac_lane*FRW+:FRW] = cand[frac_lane*DW+FRLSB+:FRW];
+      if (!run) frac_next[frac_lane*FRW+:FRW] = {FRW{1'b0}};
+      else if ((crossed != 3'd0) && (first <= frac_lane[1:0]))
+        frac_next[frac_lane*FRW+:FRW] = frac_next[frac_lane*FRW+:FRW] +
+            (first_late ? -FRAC_ONE : FRAC_ONE);
+    end
+  end
+
+  reg [3*FRW-1:0] frac_s8;
+  reg [FRW-1:0] frac_before_s8;
+  reg [1:0] slip_lane_s8;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frac_s8        <= {3 * FRW{1'b0}};
+      frac_before_s8 <= {FRW{1'b0}};
+      slip_lane_s8   <= 2'd0;
+    end else begin
+      frac_s8        <= frac_next;
+      frac_before_s8 <= run ? frac_s8[2*FRW+:FRW] : {FRW{1'b0}};
+      slip_lane_s8   <= first;
+    end
+  end
+
+  // Follow the pass starts of the accumulator, s8
+  reg        pass_on;
+  reg        pass_started;
+  reg        pass_emit;
+  reg [31:0] pass_next;
+  reg [31:0] pass_diff;
+  reg [ 1:0] wait_count;
+  reg [ 1:0] wait_late;
+
+  wire       pass_here = pass_on && (pass_diff < 32'd3);
+  wire [1:0] pass_lane = pass_diff[1:0];
+  wire       slip_here = slip_valid_s8 && run;
+  wire       slip_counted = slip_here && (pass_started ||
+      (pass_here && pass_emit && slip_lane_s8 >= pass_lane));
+  wire       slip_before = slip_here && (slip_lane_s8 < pass_lane);
+  wire       boundary = pass_here && !pass_emit;
+  wire       take_wait = boundary && (wait_count != 2'd0);
+  wire       take_new = boundary && !take_wait && slip_counted && slip_before;
+  wire       take_late = take_wait ? wait_late[0] : (take_new && slip_late_s8);
+  wire [2:0] emit_lane = {1'b0, pass_lane} + {2'b00, boundary && take_late};
+  wire       emit_now = pass_here && (pass_emit || !emit_lane[2]);
+  wire       emit_next = boundary && emit_lane[2];
+  wire       slip_queued = slip_counted && !take_new;
+
+  reg [FRW-1:0] emit_frac;
+  always @* begin
+    case (emit_lane[1:0])
+      2'd0: emit_frac = frac_before_s8;
+      2'd1: emit_frac = frac_s8[0+:FRW];
+      default: emit_frac = frac_s8[FRW+:FRW];
+    endcase
+  end
+
+  wire [31:0] boundary_index = pass_next + {31'd0, boundary && take_late};
+
+  reg frac_valid_s9;
+  reg [FRW-1:0] frac_s9;
+  reg [31:0] frac_index_s9;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_on       <= 1'b0;
+      pass_started  <= 1'b0;
+      pass_emit     <= 1'b0;
+      pass_next     <= 32'd0;
+      pass_diff     <= 32'd0;
+      wait_count    <= 2'd0;
+      wait_late     <= 2'd0;
+      frac_valid_s9 <= 1'b0;
+      frac_s9       <= {FRW{1'b0}};
+      frac_index_s9 <= 32'd0;
+    end else if (start || stop) begin
+      pass_on       <= 1'b0;
+      pass_started  <= 1'b0;
+      wait_count    <= 2'd0;
+      frac_valid_s9 <= 1'b0;
+    end else if (coh_start && active && !pass_on) begin
+      pass_on       <= 1'b1;
+      pass_emit     <= 1'b1;
+      pass_next     <= coh_origin;
+      pass_diff     <= coh_origin - index_s7;
+      frac_valid_s9 <= 1'b0;
+    end else begin
+      frac_valid_s9 <= emit_now;
+      frac_s9       <= emit_frac;
+      frac_index_s9 <= boundary_index;
+      if (emit_now) begin
+        pass_started <= 1'b1;
+        pass_emit    <= 1'b0;
+        pass_next    <= boundary_index + {20'd0, period};
+        pass_diff    <= {30'd0, emit_lane[1:0]} + {20'd0, period} - 32'd3;
+      end else if (emit_next) begin
+        pass_emit <= 1'b1;
+        pass_next <= boundary_index;
+        pass_diff <= 32'd0;
+      end else begin
+        pass_diff <= pass_diff - 32'd3;
+      end
+
+      // Queue the slips that wait for a later boundary
+      if (take_wait) begin
+        wait_late <= {1'b0, wait_late[1]};
+        if (slip_queued) begin
+          if (wait_count == 2'd2) wait_late[1] <= slip_late_s8;
+          else wait_late[0] <= slip_late_s8;
+        end else begin
+          wait_count <= wait_count - 2'd1;
+        end
+      end else if (slip_queued && wait_count != 2'd2) begin
+        wait_count <= wait_count + 2'd1;
+        wait_late[wait_count[0]] <= slip_late_s8;
+      end
+    end
+  end
+
+  // Carry the fraction beside its sample
+  reg [2:0] frac_valid_pipe;
+  reg [3*FRW-1:0] frac_pipe;
+  reg [95:0] frac_index_pipe;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frac_valid_pipe <= 3'd0;
+      frac_pipe       <= {3 * FRW{1'b0}};
+      frac_index_pipe <= 96'd0;
+    end else begin
+      frac_valid_pipe <= {frac_valid_pipe[1:0], frac_valid_s9 && !start && !stop};
+      frac_pipe       <= {frac_pipe[2*FRW-1:0], frac_s9};
+      frac_index_pipe <= {frac_index_pipe[63:0], frac_index_s9};
+    end
+  end
+
+  assign frac_valid_s12 = frac_valid_pipe[2] && active && !stop;
+  assign frac_s12 = frac_pipe[3*FRW-1-:FRW];
+  assign frac_index_s12 = frac_index_pipe[95:64];
 
   // Send the slip beside its sample
   always @* begin

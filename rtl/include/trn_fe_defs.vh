@@ -40,3 +40,4 @@ localparam integer TRN_FE_TRK_DEPTH = 4;
 // Drift accumulator
 localparam integer TRN_FE_DRIFT_W = 42;
 localparam integer TRN_FE_RATE_LIMIT_LOG2 = 37;
+localparam integer TRN_FE_FRAC_W = 16;
