@@ -13,6 +13,9 @@ module trn_fpt_checker #(
     input logic fpt_rd_req,
     input logic [9:0] fpt_rd_tap,
     input logic fpt_done,
+    input logic fpt_error,
+    input logic [3:0] fpt_error_code,
+    input logic [15:0] pnr_min,
     input logic [39:0] fpt_ts,
     input logic [15:0] fpt_fp,
     input logic [15:0] fpt_pnr,
@@ -44,7 +47,7 @@ module trn_fpt_checker #(
       done_seen <= 1'b0;
       cir_ready <= 1'b0;
     end else begin
-      if (fpt_done) begin
+      if (fpt_done || fpt_error) begin
         done_seen <= 1'b1;
       end
       if (pac_done) begin
@@ -95,8 +98,25 @@ module trn_fpt_checker #(
   a_done_once :
   assert property (@(posedge clk) disable iff (!rst_n) fpt_done |-> !done_seen && cir_ready);
 
+  // Quality error in place of the done pulse
+  a_error_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) fpt_error |=> !fpt_error);
+
+  a_error_or_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fpt_error && fpt_done));
+
+  a_error_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fpt_error |-> !done_seen && cir_ready);
+
+  a_error_quality :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fpt_error |-> fpt_error_code == 4'd11 && fpt_pnr < pnr_min);
+
+  a_done_quality :
+  assert property (@(posedge clk) disable iff (!rst_n) fpt_done |-> fpt_pnr >= pnr_min);
+
   a_results_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !fpt_done && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) !fpt_done && !fpt_error && !$past(
       seq_start
   ) |-> $stable(
       {fpt_ts, fpt_fp, fpt_pnr, fpt_tap_i, fpt_tap_q, fpt_amp}
@@ -129,6 +149,7 @@ module trn_fpt_checker #(
 
   c_done :
   cover property (@(posedge clk) disable iff (!rst_n) fpt_done);
+  cover property (@(posedge clk) disable iff (!rst_n) fpt_error);
   c_first_negative :
   cover property (@(posedge clk) disable iff (!rst_n) fpt_done && first < 0);
   c_fraction_limit :
@@ -151,6 +172,9 @@ bind trn_fpt trn_fpt_checker #(
     .fpt_rd_req(fpt_rd_req),
     .fpt_rd_tap(fpt_rd_tap),
     .fpt_done(fpt_done),
+    .fpt_error(fpt_error),
+    .fpt_error_code(fpt_error_code),
+    .pnr_min(pnr_min_r),
     .fpt_ts(fpt_ts),
     .fpt_fp(fpt_fp),
     .fpt_pnr(fpt_pnr),

@@ -13,23 +13,29 @@ module trn_fpt (
     cfg_fp_noise_offset,
     cfg_fp_noise_log2,
     cfg_ant_delay,
+    cfg_fp_pnr_min,
     pac_sfd,
     pac_sfd_time,
     pac_done,
     pac_symbols,
     pac_slip_pending,
+    fe_mid_valid,
+    fe_mid_phase,
     pac_rd_valid,
     pac_rd_data,
     pac_rd_error,
     fpt_rd_req,
     fpt_rd_tap,
     fpt_done,
+    fpt_error,
+    fpt_error_code,
     fpt_ts,
     fpt_fp,
     fpt_pnr,
     fpt_tap_i,
     fpt_tap_q,
-    fpt_amp
+    fpt_amp,
+    fpt_mid_phase
 );
 
   `include "trn_defs.vh"
@@ -77,23 +83,29 @@ module trn_fpt (
   input wire [TRN_FP_BACK_W-1:0] cfg_fp_noise_offset;
   input wire [TRN_FP_NOISE_LOG2_W-1:0] cfg_fp_noise_log2;
   input wire [TRN_FPT_ANT_W-1:0] cfg_ant_delay;
+  input wire [TRN_FPT_PNR_W-1:0] cfg_fp_pnr_min;
   input wire pac_sfd;
   input wire [TIME_W-1:0] pac_sfd_time;
   input wire pac_done;
   input wire [TRN_FPT_SYM_W-1:0] pac_symbols;
   input wire [TRN_FPT_SLIP_W-1:0] pac_slip_pending;
+  input wire fe_mid_valid;
+  input wire [TRN_FPT_PHASE_W-1:0] fe_mid_phase;
   input wire pac_rd_valid;
   input wire [DATA_W-1:0] pac_rd_data;
   input wire pac_rd_error;
   output wire fpt_rd_req;
   output wire [TAP_W-1:0] fpt_rd_tap;
   output reg fpt_done;
+  output reg fpt_error;
+  output reg [TRN_CODE_W-1:0] fpt_error_code;
   output reg [TIME_W-1:0] fpt_ts;
   output reg [FP_W-1:0] fpt_fp;
   output reg [TRN_FPT_PNR_W-1:0] fpt_pnr;
   output reg [TRN_CIR_W-1:0] fpt_tap_i;
   output reg [TRN_CIR_W-1:0] fpt_tap_q;
   output reg [TRN_FPT_AMP_W-1:0] fpt_amp;
+  output reg [TRN_FPT_PHASE_W-1:0] fpt_mid_phase;
 
   // Attempt settings
   reg [LEN_W-1:0] len_r;
@@ -105,6 +117,7 @@ module trn_fpt (
   reg [TRN_FP_BACK_W-1:0] offset_r;
   reg [SHIFT_W-1:0] log2_r;
   reg [TRN_FPT_ANT_W-1:0] ant_r;
+  reg [TRN_FPT_PNR_W-1:0] pnr_min_r;
 
   // Captured from the accumulator
   reg [TIME_W-1:0] sfd_time_r;
@@ -277,6 +290,7 @@ module trn_fpt (
       offset_r <= {TRN_FP_BACK_W{1'b0}};
       log2_r <= {SHIFT_W{1'b0}};
       ant_r <= {TRN_FPT_ANT_W{1'b0}};
+      pnr_min_r <= {TRN_FPT_PNR_W{1'b0}};
     end else if (seq_start) begin
       len_r <= len_next;
       s16_r <= cfg_frame_s16;
@@ -287,6 +301,18 @@ module trn_fpt (
       log2_r <= (cfg_fp_noise_log2 > LOG2_MAX) ? LOG2_MAX[SHIFT_W-1:0] :
           cfg_fp_noise_log2[SHIFT_W-1:0];
       ant_r <= cfg_ant_delay;
+      pnr_min_r <= cfg_fp_pnr_min;
+    end
+  end
+
+  // Capture the NCO phase at the middle STS pulse
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fpt_mid_phase <= {TRN_FPT_PHASE_W{1'b0}};
+    end else if (seq_start) begin
+      fpt_mid_phase <= {TRN_FPT_PHASE_W{1'b0}};
+    end else if (fe_mid_valid && state_r != TRN_FPT_ST_IDLE) begin
+      fpt_mid_phase <= fe_mid_phase;
     end
   end
 
@@ -326,6 +352,8 @@ module trn_fpt (
       mul_start_r <= 1'b0;
       div_start_r <= 1'b0;
       fpt_done <= 1'b0;
+      fpt_error <= 1'b0;
+      fpt_error_code <= TRN_OK;
       fpt_ts <= {TIME_W{1'b0}};
       fpt_fp <= {FP_W{1'b0}};
       fpt_pnr <= {TRN_FPT_PNR_W{1'b0}};
@@ -340,6 +368,7 @@ module trn_fpt (
       mul_start_r <= 1'b0;
       div_start_r <= 1'b0;
       fpt_done <= 1'b0;
+      fpt_error <= 1'b0;
 
       if (stop) begin
         state_r <= TRN_FPT_ST_IDLE;
@@ -512,7 +541,12 @@ module trn_fpt (
             fpt_tap_i <= tap_i_r;
             fpt_tap_q <= tap_q_r;
             fpt_amp <= amp_r;
-            fpt_done <= 1'b1;
+            if (pnr_r < pnr_min_r) begin
+              fpt_error <= 1'b1;
+              fpt_error_code <= TRN_ERR_PRE_QUALITY;
+            end else begin
+              fpt_done <= 1'b1;
+            end
             state_r <= TRN_FPT_ST_IDLE;
           end
 

@@ -34,6 +34,9 @@ localparam integer TRN_FPT_AMP_W = 16;
 localparam integer TRN_FPT_SYM_W = 16;
 localparam integer TRN_FPT_SLIP_W = 2;
 localparam integer TRN_FPT_ANT_W = 16;
+localparam integer TRN_FPT_DRIFT_W = 16;
+localparam integer TRN_FPT_DSUM_W = 32;
+localparam integer TRN_FPT_PHASE_W = 16;
 
 // Engine states
 localparam integer TRN_FPT_ST_W = 5;

@@ -132,6 +132,13 @@ localparam integer TRN_TRK_KI_LSB = 8;
 localparam integer TRN_TRK_KI_W = 5;
 localparam integer TRN_TRK_DRIFT_EN = 16;
 
+// TRK_STEP and TRK_LIMIT fields
+localparam integer TRN_TRK_KP_START_LSB = 0;
+localparam integer TRN_TRK_KI_START_LSB = 8;
+localparam integer TRN_TRK_EVENTS_LSB = 16;
+localparam integer TRN_TRK_EVENTS_W = 4;
+localparam integer TRN_TRK_LIMIT_W = 16;
+
 // ACQ_CFG fields
 localparam integer TRN_ACQ_MAG_SHIFT_LSB = 0;
 localparam integer TRN_ACQ_MAG_SHIFT_W = 4;
@@ -165,3 +172,7 @@ localparam integer TRN_FP_BACK_W = 10;
 localparam integer TRN_FP_NOISE_OFFSET_LSB = 0;
 localparam integer TRN_FP_NOISE_LOG2_LSB = 16;
 localparam integer TRN_FP_NOISE_LOG2_W = 4;
+
+// FP_QUALITY and FP_DRIFT fields
+localparam integer TRN_FP_PNR_MIN_W = 16;
+localparam integer TRN_FP_DRIFT_W = 16;

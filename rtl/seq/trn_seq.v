@@ -49,6 +49,9 @@ module trn_seq (
     fpt_tap_i,
     fpt_tap_q,
     fpt_amp,
+    fpt_error,
+    fpt_error_code,
+    fpt_drift,
     seq_start,
     seq_arm_index,
     seq_stop,
@@ -80,6 +83,10 @@ module trn_seq (
     cfg_trk_kp_shift,
     cfg_trk_ki_shift,
     cfg_trk_drift_en,
+    cfg_trk_kp_start,
+    cfg_trk_ki_start,
+    cfg_trk_events,
+    cfg_trk_limit,
     cfg_drift_ratio,
     cfg_acq_mag_shift,
     cfg_acq_leak_shift,
@@ -99,7 +106,8 @@ module trn_seq (
     cfg_fp_back,
     cfg_fp_noise_offset,
     cfg_fp_noise_log2,
-    cfg_ant_delay
+    cfg_ant_delay,
+    cfg_fp_pnr_min
 );
 
   `include "trn_defs.vh"
@@ -154,6 +162,9 @@ module trn_seq (
   input wire [TRN_CIR_W-1:0] fpt_tap_i;
   input wire [TRN_CIR_W-1:0] fpt_tap_q;
   input wire [15:0] fpt_amp;
+  input wire fpt_error;
+  input wire [TRN_CODE_W-1:0] fpt_error_code;
+  input wire [TRN_FP_DRIFT_W-1:0] fpt_drift;
   output wire seq_start;
   output wire [TRN_INDEX_W-1:0] seq_arm_index;
   output wire seq_stop;
@@ -185,6 +196,10 @@ module trn_seq (
   output wire [TRN_TRK_KP_W-1:0] cfg_trk_kp_shift;
   output wire [TRN_TRK_KI_W-1:0] cfg_trk_ki_shift;
   output wire cfg_trk_drift_en;
+  output wire [TRN_TRK_KP_W-1:0] cfg_trk_kp_start;
+  output wire [TRN_TRK_KI_W-1:0] cfg_trk_ki_start;
+  output wire [TRN_TRK_EVENTS_W-1:0] cfg_trk_events;
+  output wire [TRN_TRK_LIMIT_W-1:0] cfg_trk_limit;
   output wire [15:0] cfg_drift_ratio;
   output wire [TRN_ACQ_MAG_SHIFT_W-1:0] cfg_acq_mag_shift;
   output wire [TRN_ACQ_LEAK_W-1:0] cfg_acq_leak_shift;
@@ -205,6 +220,7 @@ module trn_seq (
   output wire [TRN_POS_W-1:0] cfg_fp_noise_offset;
   output wire [TRN_FP_NOISE_LOG2_W-1:0] cfg_fp_noise_log2;
   output wire [15:0] cfg_ant_delay;
+  output wire [TRN_FP_PNR_MIN_W-1:0] cfg_fp_pnr_min;
 
   wire [TRN_APB_DW-1:0] reg_rd_data;
   wire reg_rd_hit;
@@ -309,6 +325,7 @@ module trn_seq (
       .fifo_words(fifo_words),
       .rf_gain(rf_gain),
       .fe_freq(fe_freq),
+      .fpt_drift(fpt_drift),
       .fe_gain_step(fe_gain_step),
       .fe_sat_window(fe_sat_window),
       .pac_corrected(pac_corrected),
@@ -340,6 +357,10 @@ module trn_seq (
       .cfg_trk_kp_shift(cfg_trk_kp_shift),
       .cfg_trk_ki_shift(cfg_trk_ki_shift),
       .cfg_trk_drift_en(cfg_trk_drift_en),
+      .cfg_trk_kp_start(cfg_trk_kp_start),
+      .cfg_trk_ki_start(cfg_trk_ki_start),
+      .cfg_trk_events(cfg_trk_events),
+      .cfg_trk_limit(cfg_trk_limit),
       .cfg_drift_ratio(cfg_drift_ratio),
       .cfg_acq_mag_shift(cfg_acq_mag_shift),
       .cfg_acq_leak_shift(cfg_acq_leak_shift),
@@ -359,7 +380,8 @@ module trn_seq (
       .cfg_fp_back(cfg_fp_back),
       .cfg_fp_noise_offset(cfg_fp_noise_offset),
       .cfg_fp_noise_log2(cfg_fp_noise_log2),
-      .cfg_ant_delay(cfg_ant_delay)
+      .cfg_ant_delay(cfg_ant_delay),
+      .cfg_fp_pnr_min(cfg_fp_pnr_min)
   );
 
   // Frame state machine
@@ -392,6 +414,8 @@ module trn_seq (
       .pac_slips(pac_slips),
       .pac_corrected(pac_corrected),
       .fpt_done(fpt_done),
+      .fpt_error(fpt_error),
+      .fpt_error_code(fpt_error_code),
       .fpt_ts(fpt_ts),
       .fpt_fp(fpt_fp),
       .fpt_pnr(fpt_pnr),

@@ -29,6 +29,8 @@ module trn_seq_fsm (
     pac_slips,
     pac_corrected,
     fpt_done,
+    fpt_error,
+    fpt_error_code,
     fpt_ts,
     fpt_fp,
     fpt_pnr,
@@ -81,6 +83,8 @@ module trn_seq_fsm (
   input wire [7:0] pac_slips;
   input wire pac_corrected;
   input wire fpt_done;
+  input wire fpt_error;
+  input wire [TRN_CODE_W-1:0] fpt_error_code;
   input wire [TRN_TIME_W-1:0] fpt_ts;
   input wire [15:0] fpt_fp;
   input wire [15:0] fpt_pnr;
@@ -142,6 +146,7 @@ module trn_seq_fsm (
   wire req_timeout;
   wire req_sfd_timeout;
   wire req_false_sfd;
+  wire req_pre_quality;
   wire req_ok;
   wire outcome;
   reg [TRN_CODE_W-1:0] outcome_code;
@@ -168,9 +173,11 @@ module trn_seq_fsm (
   assign req_timeout = timeout_hit && in_search;
   assign req_sfd_timeout = pac_error && (pac_error_code == TRN_ERR_SFD_TIMEOUT);
   assign req_false_sfd = pac_error && (pac_error_code == TRN_ERR_FALSE_SFD);
+  assign req_pre_quality = fpt_error && (fpt_error_code != TRN_ERR_STS_QUALITY) &&
+      (fpt_error_code != TRN_ERR_PATH_MISMATCH);
   assign req_ok = fpt_done && (fsm_state == TRN_ST_STS);
   assign outcome = running && (req_abort || req_ram || req_held || req_timeout ||
-      req_sfd_timeout || req_false_sfd || req_ok);
+      req_sfd_timeout || req_false_sfd || req_pre_quality || req_ok);
 
   // Pick the code by priority
   always @(*) begin
@@ -186,6 +193,8 @@ module trn_seq_fsm (
       outcome_code = TRN_ERR_SFD_TIMEOUT;
     end else if (req_false_sfd) begin
       outcome_code = TRN_ERR_FALSE_SFD;
+    end else if (req_pre_quality) begin
+      outcome_code = TRN_ERR_PRE_QUALITY;
     end else begin
       outcome_code = TRN_OK;
     end
@@ -401,6 +410,8 @@ module trn_seq_fsm (
       rep_tap_i <= fpt_tap_i;
       rep_tap_q <= fpt_tap_q;
       rep_amp <= fpt_amp;
+    end else if (outcome && (outcome_code == TRN_ERR_PRE_QUALITY)) begin
+      rep_pnr <= fpt_pnr;
     end
   end
 

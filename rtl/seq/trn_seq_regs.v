@@ -28,6 +28,7 @@ module trn_seq_regs (
     fifo_words,
     rf_gain,
     fe_freq,
+    fpt_drift,
     fe_gain_step,
     fe_sat_window,
     pac_corrected,
@@ -59,6 +60,10 @@ module trn_seq_regs (
     cfg_trk_kp_shift,
     cfg_trk_ki_shift,
     cfg_trk_drift_en,
+    cfg_trk_kp_start,
+    cfg_trk_ki_start,
+    cfg_trk_events,
+    cfg_trk_limit,
     cfg_drift_ratio,
     cfg_acq_mag_shift,
     cfg_acq_leak_shift,
@@ -78,7 +83,8 @@ module trn_seq_regs (
     cfg_fp_back,
     cfg_fp_noise_offset,
     cfg_fp_noise_log2,
-    cfg_ant_delay
+    cfg_ant_delay,
+    cfg_fp_pnr_min
 );
 
   `include "trn_defs.vh"
@@ -112,6 +118,7 @@ module trn_seq_regs (
   input wire [TRN_SEQ_WORDS_W-1:0] fifo_words;
   input wire [TRN_GAIN_W-1:0] rf_gain;
   input wire [TRN_FREQ_W-1:0] fe_freq;
+  input wire [TRN_FP_DRIFT_W-1:0] fpt_drift;
   input wire fe_gain_step;
   input wire fe_sat_window;
   input wire pac_corrected;
@@ -143,6 +150,10 @@ module trn_seq_regs (
   output reg [TRN_TRK_KP_W-1:0] cfg_trk_kp_shift;
   output reg [TRN_TRK_KI_W-1:0] cfg_trk_ki_shift;
   output reg cfg_trk_drift_en;
+  output reg [TRN_TRK_KP_W-1:0] cfg_trk_kp_start;
+  output reg [TRN_TRK_KI_W-1:0] cfg_trk_ki_start;
+  output reg [TRN_TRK_EVENTS_W-1:0] cfg_trk_events;
+  output reg [TRN_TRK_LIMIT_W-1:0] cfg_trk_limit;
   output reg [15:0] cfg_drift_ratio;
   output reg [TRN_ACQ_MAG_SHIFT_W-1:0] cfg_acq_mag_shift;
   output reg [TRN_ACQ_LEAK_W-1:0] cfg_acq_leak_shift;
@@ -163,6 +174,7 @@ module trn_seq_regs (
   output reg [TRN_POS_W-1:0] cfg_fp_noise_offset;
   output reg [TRN_FP_NOISE_LOG2_W-1:0] cfg_fp_noise_log2;
   output reg [15:0] cfg_ant_delay;
+  output reg [TRN_FP_PNR_MIN_W-1:0] cfg_fp_pnr_min;
 
   // Live registers
   reg [31:0] reg_ctrl;
@@ -190,6 +202,9 @@ module trn_seq_regs (
   reg [31:0] reg_ant_delay;
   reg [31:0] reg_sts_limits;
   reg [31:0] reg_path_limit;
+  reg [31:0] reg_fp_quality;
+  reg [31:0] reg_trk_step;
+  reg [31:0] reg_trk_limit;
   reg [31:0] reg_sts_key[0:TRN_KEY_REGS-1];
   reg [31:0] reg_sts_counter[0:TRN_KEY_REGS-1];
   reg [TRN_CODE_W-1:0] reg_last_code;
@@ -272,6 +287,9 @@ module trn_seq_regs (
       reg_ant_delay <= 32'd0;
       reg_sts_limits <= 32'd0;
       reg_path_limit <= 32'd0;
+      reg_fp_quality <= TRN_SEQ_RESET_FP_QUALITY;
+      reg_trk_step <= TRN_SEQ_RESET_TRK_STEP;
+      reg_trk_limit <= TRN_SEQ_RESET_TRK_LIMIT;
       for (index = 0; index < TRN_KEY_REGS; index = index + 1) begin
         reg_sts_key[index] <= 32'd0;
         reg_sts_counter[index] <= 32'd0;
@@ -314,6 +332,12 @@ module trn_seq_regs (
         reg_sts_limits <= merge(reg_sts_limits, wr_data, wr_bytes, TRN_SEQ_MASK_FULL);
         TRN_REG_PATH_LIMIT:
         reg_path_limit <= merge(reg_path_limit, wr_data, wr_bytes, TRN_SEQ_MASK_FULL);
+        TRN_REG_FP_QUALITY:
+        reg_fp_quality <= merge(reg_fp_quality, wr_data, wr_bytes, TRN_SEQ_MASK_FP_QUALITY);
+        TRN_REG_TRK_STEP:
+        reg_trk_step <= merge(reg_trk_step, wr_data, wr_bytes, TRN_SEQ_MASK_TRK_STEP);
+        TRN_REG_TRK_LIMIT:
+        reg_trk_limit <= merge(reg_trk_limit, wr_data, wr_bytes, TRN_SEQ_MASK_TRK_LIMIT);
         default: begin
           if (wr_word[TRN_APB_AW-1:5] == TRN_REG_CODE0[TRN_APB_AW-1:5]) begin
             reg_code[wr_word[4:2]] <= merge(
@@ -422,6 +446,10 @@ module trn_seq_regs (
       cfg_trk_kp_shift <= TRN_SEQ_RESET_TRK_CFG[TRN_TRK_KP_LSB+:TRN_TRK_KP_W];
       cfg_trk_ki_shift <= TRN_SEQ_RESET_TRK_CFG[TRN_TRK_KI_LSB+:TRN_TRK_KI_W];
       cfg_trk_drift_en <= TRN_SEQ_RESET_TRK_CFG[TRN_TRK_DRIFT_EN];
+      cfg_trk_kp_start <= TRN_SEQ_RESET_TRK_STEP[TRN_TRK_KP_START_LSB+:TRN_TRK_KP_W];
+      cfg_trk_ki_start <= TRN_SEQ_RESET_TRK_STEP[TRN_TRK_KI_START_LSB+:TRN_TRK_KI_W];
+      cfg_trk_events <= TRN_SEQ_RESET_TRK_STEP[TRN_TRK_EVENTS_LSB+:TRN_TRK_EVENTS_W];
+      cfg_trk_limit <= TRN_SEQ_RESET_TRK_LIMIT[TRN_TRK_LIMIT_W-1:0];
       cfg_drift_ratio <= TRN_SEQ_RESET_DRIFT[15:0];
       cfg_acq_mag_shift <= TRN_SEQ_RESET_ACQ_CFG[TRN_ACQ_MAG_SHIFT_LSB+:TRN_ACQ_MAG_SHIFT_W];
       cfg_acq_leak_shift <= TRN_SEQ_RESET_ACQ_CFG[TRN_ACQ_LEAK_LSB+:TRN_ACQ_LEAK_W];
@@ -442,6 +470,7 @@ module trn_seq_regs (
       cfg_fp_noise_offset <= TRN_SEQ_RESET_FP_NOISE[TRN_FP_NOISE_OFFSET_LSB+:TRN_POS_W];
       cfg_fp_noise_log2 <= TRN_SEQ_RESET_FP_NOISE[TRN_FP_NOISE_LOG2_LSB+:TRN_FP_NOISE_LOG2_W];
       cfg_ant_delay <= 16'd0;
+      cfg_fp_pnr_min <= TRN_SEQ_RESET_FP_QUALITY[TRN_FP_PNR_MIN_W-1:0];
     end else if (arm_go) begin
       cfg_code <= code_image;
       cfg_frame_l <= reg_frame[TRN_FRAME_L_LSB+:TRN_L_W];
@@ -468,6 +497,10 @@ module trn_seq_regs (
       cfg_trk_kp_shift <= reg_trk_cfg[TRN_TRK_KP_LSB+:TRN_TRK_KP_W];
       cfg_trk_ki_shift <= reg_trk_cfg[TRN_TRK_KI_LSB+:TRN_TRK_KI_W];
       cfg_trk_drift_en <= reg_trk_cfg[TRN_TRK_DRIFT_EN];
+      cfg_trk_kp_start <= reg_trk_step[TRN_TRK_KP_START_LSB+:TRN_TRK_KP_W];
+      cfg_trk_ki_start <= reg_trk_step[TRN_TRK_KI_START_LSB+:TRN_TRK_KI_W];
+      cfg_trk_events <= reg_trk_step[TRN_TRK_EVENTS_LSB+:TRN_TRK_EVENTS_W];
+      cfg_trk_limit <= reg_trk_limit[TRN_TRK_LIMIT_W-1:0];
       cfg_drift_ratio <= reg_drift_ratio[15:0];
       cfg_acq_mag_shift <= reg_acq_cfg[TRN_ACQ_MAG_SHIFT_LSB+:TRN_ACQ_MAG_SHIFT_W];
       cfg_acq_leak_shift <= reg_acq_cfg[TRN_ACQ_LEAK_LSB+:TRN_ACQ_LEAK_W];
@@ -488,6 +521,7 @@ module trn_seq_regs (
       cfg_fp_noise_offset <= reg_fp_noise[TRN_FP_NOISE_OFFSET_LSB+:TRN_POS_W];
       cfg_fp_noise_log2 <= reg_fp_noise[TRN_FP_NOISE_LOG2_LSB+:TRN_FP_NOISE_LOG2_W];
       cfg_ant_delay <= reg_ant_delay[15:0];
+      cfg_fp_pnr_min <= reg_fp_quality[TRN_FP_PNR_MIN_W-1:0];
     end
   end
 
@@ -533,6 +567,9 @@ module trn_seq_regs (
       TRN_REG_ANT_DELAY: rd_data = reg_ant_delay;
       TRN_REG_STS_LIMITS: rd_data = reg_sts_limits;
       TRN_REG_PATH_LIMIT: rd_data = reg_path_limit;
+      TRN_REG_FP_QUALITY: rd_data = reg_fp_quality;
+      TRN_REG_TRK_STEP: rd_data = reg_trk_step;
+      TRN_REG_TRK_LIMIT: rd_data = reg_trk_limit;
       TRN_REG_STS_COMMIT: rd_data = 32'd0;
       TRN_REG_CNT_RAM_CORR: begin
         rd_data = cnt_ram_corr;
@@ -560,6 +597,10 @@ module trn_seq_regs (
       end
       TRN_REG_NCO_STATUS: begin
         rd_data = {{(32 - TRN_FREQ_W) {1'b0}}, fe_freq};
+        rd_readonly = 1'b1;
+      end
+      TRN_REG_FP_DRIFT: begin
+        rd_data = {{(32 - TRN_FP_DRIFT_W) {fpt_drift[TRN_FP_DRIFT_W-1]}}, fpt_drift};
         rd_readonly = 1'b1;
       end
       default: begin
