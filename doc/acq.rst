@@ -296,14 +296,14 @@ Carrier estimate
 Products
 ~~~~~~~~
 
-The estimate uses the matched filter outputs with indices ``t[i] = n_pk + i*P`` for ``i = 2 .. N+1``. The outputs with ``i = 1`` are not used, because for short symbols they have already passed when the detection is made. At each ``t[i]`` the unit takes the four quarter sums ``Q[m][t[i]]`` and the output ``y[t[i]]``, and it forms two complex sums:
+The estimate uses the matched filter outputs with indices ``t[i] = n_pk + i*P`` for ``i = 2 .. N+1``. The outputs with ``i = 1`` are not used, because for short symbols they have already passed when the detection is made. At each ``t[i]`` the unit takes the four quarter sums ``Q[m][t[i]]`` and the output ``y[t[i]]``, and it forms the quarter sum and one symbol sum per lag ``D``:
 
 .. code-block:: text
 
-    Zq = sum over i = 2 .. N+1, m = 0 .. 2 of  Q[m+1][t[i]] * conj(Q[m][t[i]])
-    Zs = sum over i = 3 .. N+1 of  y[t[i]] * conj(y[t[i-1]])
+    Zq   = sum over i = 2 .. N+1, m = 0 .. 2 of  Q[m+1][t[i]] * conj(Q[m][t[i]])
+    Z[D] = sum over i = 2+D .. N+1 of  y[t[i]] * conj(y[t[i-D]])
 
-Both are exact. ``Zq`` has 32-bit signed components and ``Zs`` 34-bit signed components, which hold the largest possible sums. ``Zs`` is zero when ``N`` is 1. The product of ``u`` with the conjugate of ``v`` is ``(uI*vI + uQ*vQ) + j*(uQ*vI - uI*vQ)``.
+The lags are ``D`` = 1, 2, 4 and 8, and a lag is used when ``D <= N - 1``. ``D*`` is the largest lag used (1 for ``N`` = 2, 2 for ``N`` = 3 and 4, 4 for ``N`` = 5 to 8, 8 for ``N`` = 9 to 15). Every sum is exact. ``Zq`` has 32-bit signed components and each ``Z[D]`` 34-bit signed components, which hold the largest possible sums. The product of ``u`` with the conjugate of ``v`` is ``(uI*vI + uQ*vQ) + j*(uQ*vI - uI*vQ)``.
 
 Angles
 ~~~~~~
@@ -352,25 +352,27 @@ The constants are ``a[i] = round(2^16 * atan(2^-i) / (2*pi))``:
      - 1
      - 1
 
-``theta_q`` is the angle of ``Zq``, and for ``N >= 2``, ``theta_s`` is the angle of ``Zs``. The unit runs the two one after the other on the same CORDIC.
+``theta_q`` is the angle of ``Zq`` and ``theta[D]`` the angle of ``Z[D]``. The unit runs them one after the other on the same CORDIC: ``theta_q`` only when ``N = 1``, otherwise ``theta[1]``, ``theta[2]``, ``theta[4]`` and ``theta[8]`` as far as ``D*``.
 
 Frequency word
 ~~~~~~~~~~~~~~
 
-Adjacent quarters are ``P/4`` samples apart, so ``theta_q`` is the phase advance over a quarter symbol, and ``theta_s`` is the advance over a whole symbol modulo one turn. The quarter estimate resolves the ambiguity of the symbol estimate. With ``N = 1``:
+Adjacent quarters are ``P/4`` samples apart, so ``theta_q`` is the phase advance over a quarter symbol, and ``theta[D]`` is the advance over ``D`` symbols modulo one turn. With ``N = 1`` the quarter estimate is the estimate:
 
 .. code-block:: text
 
     f = (4 * theta_q * RECIP) >> 16
 
-With ``N >= 2``:
+With ``N >= 2`` the lag-1 angle is taken as it is, and each longer lag is unwrapped with the estimate of the lag before it:
 
 .. code-block:: text
 
-    d       = 4 * theta_q - theta_s                    19-bit signed
-    m       = (d + 2^15) >> 16                         -2 .. 2, round half up
-    theta_t = theta_s + m * 2^16                       19-bit signed
-    f       = (theta_t * RECIP) >> 16                  21-bit signed
+    u[1] = theta[1]                                    16-bit signed
+    for D = 2, 4, 8 while D <= D*:
+        e    = 2 * u[D/2] - theta[D]                   20-bit signed
+        m    = (e + 2^15) >> 16                        round half up
+        u[D] = theta[D] + m * 2^16                     20-bit signed
+    f = (u[D*] * RECIP) >> (16 + log2(D*))            21-bit signed
 
 All shifts are floor shifts of signed values. ``f`` is the residual frequency in the units of the frequency word (turns per sample times ``2^24``), measured against the search frequency. The word loaded into the NCO adds the search frequency back:
 
@@ -378,7 +380,40 @@ All shifts are floor shifts of signed values. ``f`` is the residual frequency in
 
     acq_nco_freq = acq_cfo_freq = (NCO_FREQ + f) modulo 2^24
 
-The symbol estimate alone covers plus or minus half a turn per symbol, which is at least plus or minus 487 kHz for every allowed ``P`` and so covers the capture range of plus or minus 320 kHz.
+The lag-1 angle covers plus or minus half a turn per symbol, which is at least plus or minus 487 kHz for every allowed ``P`` and so covers the capture range of plus or minus 320 kHz without help. The quarter estimate is therefore not used to unwrap it. At 5 dB per symbol, unwrapping with ``4 * theta_q`` picked the wrong turn in 11 of 200 frames (``N`` = 8), and the tracking loop can never pull in a whole turn per symbol. The longer lags reduce the error, because the phase noise of one product stays the same while the advance it measures grows with ``D``. Each unwrap step fails only when the error of the previous estimate exceeds a quarter turn per ``D`` symbols, which is more than six times its RMS error at that operating point.
+
+The table gives the error of the estimate against the true carrier offset, measured with a copy of the C reference model changed to each rule, over the multipath frames of ``measure_timing`` (up to 40 ppm). Frames whose error exceeds 120 kHz, a wrong turn or a false detection, are counted apart and left out of the RMS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - ``N``
+     - Per symbol
+     - RMS error
+     - Beyond 120 kHz
+   * - Lag 1, unwrapped with the quarters
+     - 8
+     - 5 dB
+     - 27 kHz
+     - 21 of 200
+   * - Lags 1 to 4
+     - 8
+     - 5 dB
+     - 15.9 kHz
+     - 2 of 100
+   * - Lags 1 to 8
+     - 12
+     - 5 dB
+     - 8.2 kHz
+     - 4 of 100
+   * - Lags 1 to 4
+     - 8
+     - 8 dB
+     - 9.5 kHz
+     - 0 of 100
+
+The last row is the timing operating point (20 dB peak-to-noise over the 16 symbols that a 32-symbol preamble commits). A larger ``N`` delays the coherent start by ``N - 8`` symbols, which a 32-symbol preamble cannot spare.
 
 NCO load and coherent start
 ---------------------------
@@ -417,10 +452,10 @@ Latency and margins
    * - End of pass ``n-1`` (returned) to ``T[n]`` ready
      - 29
    * - Output ``t[N+1]`` on ``acq_mf_i`` to the load and start events
-     - 55 (34 when ``N = 1``)
+     - at most 110 (34 when ``N = 1``)
 
 The threshold of pass ``n`` is ready before pass ``n`` ends, because the shortest pass (``P = 128``) lasts 42 or 43 cycles.
 
 The first carrier output ``t[2]`` must not have passed the capture point when the detection is made. In the worst case (``P = 128``, ``A = 8``, the peak window at position 0 with ``i* = 7``) ``t[2]`` reaches the capture point, filter stage 2, 37 cycles after the element that ends the pass leaves the filter. The first capture test comes 5 cycles after the accumulator returns that element. The accumulator must therefore return the sum of matched filter output ``n`` at most 28 cycles after ``n`` was on ``acq_mag``, which leaves 4 cycles of slack. The checker flags a capture that is missed.
 
-The sample ``acq_nco_index`` is 768 samples, exactly 256 cycles, after ``t[N+1]``. Count from the cycle in which sample ``t[N+1]`` is on ``fe_i``. The events are sent 61 cycles later, and with the front end latency of 12 cycles the sample ``acq_nco_index`` is on the pins 244 cycles later. The load therefore reaches the front end 183 cycles before its sample is on the pins, against the 64 required. ``acq_coh_origin`` is at least ``P`` samples after the load, so the start reaches the accumulator more than 200 cycles before the origin leaves the filter, against the 32 required.
+The sample ``acq_nco_index`` is 768 samples, exactly 256 cycles, after ``t[N+1]``. Count from the cycle in which sample ``t[N+1]`` is on ``fe_i``. The events are sent at most 116 cycles later, and with the front end latency of 12 cycles the sample ``acq_nco_index`` is on the pins 244 cycles later. The load therefore reaches the front end at least 128 cycles before its sample is on the pins, against the 64 required. ``acq_coh_origin`` is at least ``P`` samples after the load, so the start reaches the accumulator more than 200 cycles before the origin leaves the filter, against the 32 required.

@@ -51,6 +51,18 @@ Ports
      - in
      - 16, 2
      - Committed passes and the signed pending slip, sampled with ``pac_done``
+   * - ``pac_drift_ref``, ``pac_drift_sum``
+     - in
+     - 16, 32
+     - Drift fraction of the SFD pass and the sum over the committed passes, signed with 14 fraction bits, sampled with ``pac_done``
+   * - ``cfg_fp_pnr_min``
+     - in
+     - 16
+     - ``FP_QUALITY`` field
+   * - ``fe_mid_valid``, ``fe_mid_phase``
+     - in
+     - 1, 16
+     - NCO phase at the middle STS pulse
    * - ``pac_rd_valid``, ``pac_rd_data``, ``pac_rd_error``
      - in
      - 1, 448, 1
@@ -63,6 +75,10 @@ Ports
      - out
      - 1
      - One-cycle pulse, results valid
+   * - ``fpt_error``, ``fpt_error_code``
+     - out
+     - 1, 4
+     - One-cycle pulse in place of ``fpt_done``, the CIR failed its quality test
    * - ``fpt_ts``
      - out
      - 40
@@ -83,6 +99,14 @@ Ports
      - out
      - 16
      - First-path amplitude per committed symbol
+   * - ``fpt_drift``
+     - out
+     - 16
+     - Drift correction added to ``fpt_ts``, signed, 1/64 sample
+   * - ``fpt_mid_phase``
+     - out
+     - 16
+     - ``fe_mid_phase`` of the attempt
 
 The unit does not use ``seq_arm_index`` or ``pac_peak_tap``. It finds the peak itself, so the two can never disagree about ties.
 
@@ -114,11 +138,13 @@ The unit registers its configuration at ``seq_start`` and derives these values f
      - Unsigned, taps after the peak where the noise window starts
    * - ``ANT_DELAY``
      - Signed 16 bits, sign-extended to 40 bits
+   * - ``PNR_MIN``
+     - ``cfg_fp_pnr_min``, unsigned with 8 fraction bits, the units of ``fpt_pnr``
 
 Operation
 ---------
 
-The unit waits for ``pac_done`` after ``seq_start``. It captures ``pac_sfd_time`` at every ``pac_sfd`` pulse of the attempt (zero if none came) and ``pac_symbols`` and ``pac_slip_pending`` with ``pac_done``. It then computes the results below and asserts ``fpt_done`` for one cycle. All arithmetic is on integers. Floor means rounding toward minus infinity, as an arithmetic shift right does.
+The unit waits for ``pac_done`` after ``seq_start``. It captures ``pac_sfd_time`` at every ``pac_sfd`` pulse of the attempt (zero if none came), ``fe_mid_phase`` at every ``fe_mid_valid`` pulse of the attempt (zero if none came), and ``pac_symbols``, ``pac_slip_pending``, ``pac_drift_ref`` and ``pac_drift_sum`` with ``pac_done``. It then computes the results below and asserts ``fpt_done``, or ``fpt_error`` when the quality test fails, for one cycle. All arithmetic is on integers. Floor means rounding toward minus infinity, as an arithmetic shift right does.
 
 In the rules, ``I(t)`` and ``Q(t)`` are the 28-bit signed parts of CIR tap ``t``. A tap number ``t`` outside 0 to ``P - 1`` stands for tap ``t mod P`` (the mathematical modulo, always in 0 to ``P - 1``), because the CIR is periodic.
 
@@ -188,22 +214,52 @@ Results
    * - ``fpt_fp``
      - ``(64*F + frac) mod 64P``, in 0 to ``64P - 1``
    * - ``fpt_ts``
-     - ``(pac_sfd_time + 64*(F + pac_slip_pending) + frac + 128*(S + 512) + ANT_DELAY) mod 2^40``
+     - ``(pac_sfd_time + 64*(F + pac_slip_pending) + frac + drift + 128*(S + 512) + ANT_DELAY) mod 2^40``
+   * - ``fpt_drift``
+     - ``drift`` (see Drift correction)
    * - ``fpt_pnr``
      - ``min(floor(Mpk * 2^(G+8) / Nsum), 65535)``, and 65535 when ``Nsum`` is zero
    * - ``fpt_amp``
      - ``min(floor(b / pac_symbols), 65535)``, and 65535 when ``pac_symbols`` is zero
    * - ``fpt_tap_i``, ``fpt_tap_q``
      - ``I(F)`` and ``Q(F)``, that is tap ``F mod P``
+   * - ``fpt_mid_phase``
+     - The captured ``fe_mid_phase``
 
 ``pac_slip_pending`` is taken as a two's-complement value (-2 to 1). The results stay on the outputs from ``fpt_done`` until the next ``seq_start``, which clears them to zero.
+
+Drift correction
+~~~~~~~~~~~~~~~~
+
+The slips keep every pass aligned to the signal to within a fraction of a sample, and that fraction moves from pass to pass at the sample clock drift. The committed CIR sits at the mean fraction of its passes, while the timestamp is taken at the SFD pass. The correction adds the difference, in 1/64 sample:
+
+.. code-block:: text
+
+    N = pac_symbols, R = pac_drift_ref, T = pac_drift_sum     (R and T signed)
+    v = 64 * (N*R - T)                                        exact, 40-bit signed
+    u = N * 2^14
+    q = floor((2*|v| + u) / (2*u))                            round half away from zero
+    drift = 0                            when N = 0
+            min(q, 32767)                when v >= 0
+            -min(q, 32767)               when v < 0
+
+``R`` is the fraction of the SFD pass, one sample (``2^14``) more when an early slip was taken at the start of the test pass, and ``T`` the sum of the fractions of the committed passes (see the front end and accumulator specifications). The raw fractions can be summed across slips. A late slip starts the next pass one sample later and lowers the fraction by one sample, and the shift that applies an early slip moves every older pass by the same sample that the fraction jumped at the slip. Only an early slip taken after the SFD pass moves the final CIR against ``s_J``, which the extra sample in ``R`` corrects.
+
+``drift`` is zero with ``DRIFT_EN`` clear. At 40 ppm and 20 committed passes of 1,016 samples it reaches about 26, that is 12 cm. On a copy of the C reference model with this correction, the RMS error against the truth over 60 multipath frames at the timing operating point fell from 10.3 cm to 3.3 cm.
+
+Quality test
+~~~~~~~~~~~~
+
+An attempt that acquired on noise can still pass the SFD tests, because the accumulator commits the passes whose noise agrees with its reference and so builds a false peak. Its CIR has a low peak-to-noise ratio. When ``fpt_pnr < PNR_MIN``, the unit asserts ``fpt_error`` with ``fpt_error_code = TRN_ERR_PRE_QUALITY`` in the cycle in which it would assert ``fpt_done``, and does not assert ``fpt_done`` in this attempt. The results stay on the outputs as for a completed run. ``PNR_MIN = 0`` turns the test off.
+
+The reset value of ``PNR_MIN`` is 6.0. A floating-point simulation of the commit rule of the accumulator on 2,000 noise-only CIRs of 1,016 taps (40 passes each, ``PLUS`` at its reset value) gave ``fpt_pnr`` values with a median of 3.3 and a largest value of 5.84, whatever the number of committed passes. Frames at the timing operating point gave a median of 11.4 on the reference model.
 
 Timestamp
 ~~~~~~~~~
 
 The timestamp is the time base of the ranging marker, the centre of the first-path pulse of STS chip 0 (see the frame format specification). The matched filter output with index ``n`` peaks when a pulse centred on sample ``n`` is at the last code chip of a symbol. Tap ``t`` of the pass that holds the last SFD symbol is matched filter output ``pac_sfd_index + t``, so the first path of that symbol's last code chip is centred on sample ``pac_sfd_index + F + frac/64``. Its time base is ``pac_sfd_time + 64*F + frac``, because the time base advances 64 per sample.
 
-The last code chip is chip ``(L-1)*S`` of the symbol, and the symbol ends at chip ``L*S``. The STS starts 512 chips after the end, so STS chip 0 follows the last code chip by ``S + 512`` chips, that is ``2*S + 1024`` samples or ``128*(S + 512)`` time base units. The pending slip moves the committed CIR against the last SFD pass by ``pac_slip_pending`` samples, and the antenna delay is added last.
+The last code chip is chip ``(L-1)*S`` of the symbol, and the symbol ends at chip ``L*S``. The STS starts 512 chips after the end, so STS chip 0 follows the last code chip by ``S + 512`` chips, that is ``2*S + 1024`` samples or ``128*(S + 512)`` time base units. The pending slip moves the committed CIR against the last SFD pass by ``pac_slip_pending`` samples, the drift correction moves the CIR position from the mean of its passes to the SFD pass, and the antenna delay is added last.
 
 A time base sync during the attempt makes the timestamp invalid. The sequencer tracks that, not this unit.
 
@@ -233,15 +289,15 @@ The reads go in these sweeps, each in increasing tap order, wrapping from ``P - 
      - ``F mod P``
      - 1
 
-Between the sweeps the unit runs short sequential steps, one operation per cycle: a reduction of ``pk + OFFSET`` modulo ``P`` by repeated subtraction (at most 16 cycles for any ``P`` of 128 or more), two shift-and-add multiplies for the thresholds (9 cycles each) and three divisions with a 16-bit quotient (18 cycles each, 2 when the quotient saturates). With a read latency of ``R`` cycles from request to valid pulse, a read takes ``R + 1`` cycles, and ``fpt_done`` follows ``pac_done`` after fewer than ``(R + 1) * (P/8 + W/8 + B/8 + 5) + 150`` cycles.
+Between the sweeps the unit runs short sequential steps, one operation per cycle: a reduction of ``pk + OFFSET`` modulo ``P`` by repeated subtraction (at most 16 cycles for any ``P`` of 128 or more), two shift-and-add multiplies for the thresholds (9 cycles each), one for ``N*R`` (17 cycles), and four divisions with a 16-bit quotient (18 cycles each, 2 when the quotient saturates). With a read latency of ``R`` cycles from request to valid pulse, a read takes ``R + 1`` cycles, and ``fpt_done`` or ``fpt_error`` follows ``pac_done`` after fewer than ``(R + 1) * (P/8 + W/8 + B/8 + 5) + 200`` cycles.
 
 Stop, errors and reset
 ----------------------
 
-``seq_start`` clears the results and the captured values and makes the unit wait for ``pac_done``. A ``pac_done`` pulse while the unit is not waiting is ignored, so the unit runs at most once per attempt.
+``seq_start`` clears the results, ``fpt_drift``, ``fpt_mid_phase`` and the captured values and makes the unit wait for ``pac_done``. A ``pac_done`` pulse while the unit is not waiting is ignored, so the unit runs at most once per attempt.
 
-A ``pac_rd_valid`` pulse with ``pac_rd_error`` high stops the unit. It lowers ``fpt_rd_req`` in the next cycle, discards the partial results and does not assert ``fpt_done`` in this attempt. The accumulator reports the RAM error itself.
+A ``pac_rd_valid`` pulse with ``pac_rd_error`` high stops the unit. It lowers ``fpt_rd_req`` in the next cycle, discards the partial results and asserts neither ``fpt_done`` nor ``fpt_error`` in this attempt. The accumulator reports the RAM error itself.
 
 ``seq_stop`` returns the unit to idle in the next cycle. ``fpt_rd_req`` falls in that cycle, any later ``pac_rd_valid`` pulse is ignored, and ``fpt_done`` is not asserted until the next ``seq_start``. The results of a completed run stay on the outputs. A ``seq_stop`` and a ``pac_done`` in the same cycle leave the unit idle, and so do a ``seq_stop`` and a ``seq_start`` in the same cycle.
 
-While ``rst_n`` is low the unit is idle, ``fpt_rd_req`` and ``fpt_done`` are low and every result is zero.
+While ``rst_n`` is low the unit is idle, ``fpt_rd_req``, ``fpt_done`` and ``fpt_error`` are low and every result is zero.

@@ -272,6 +272,11 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Ac
      - RW
      - 0x00000000
      - Reserved for the sequence unit
+   * - 0x08C
+     - ``FP_QUALITY``
+     - RW
+     - 0x00000600
+     - ``PNR_MIN`` [15:0], unsigned, 8 fraction bits, the least preamble peak-to-noise ratio of a frame, 0 disables
    * - 0x090 - 0x09C
      - ``STS_KEY0`` - ``STS_KEY3``
      - RW
@@ -287,6 +292,16 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Ac
      - W1P
      - 0x00000000
      - ``COMMIT`` [0], marks the key and counter as fresh (see STS key and counter)
+   * - 0x0B8
+     - ``TRK_STEP``
+     - RW
+     - 0x00030C01
+     - ``KP_START`` [3:0], ``KI_START`` [12:8], ``EVENTS`` [19:16] per gear, 0 disables the schedule
+   * - 0x0BC
+     - ``TRK_LIMIT``
+     - RW
+     - 0x00000800
+     - ``LIMIT`` [15:0], largest frequency correction of the tracking loop, frequency word units
    * - 0x0C0
      - ``CNT_RAM_CORR``
      - RO
@@ -322,8 +337,13 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Ac
      - RO
      - 0x00000000
      - ``FREQ`` [23:0], the current NCO frequency word
+   * - 0x0F8
+     - ``FP_DRIFT``
+     - RO
+     - 0x00000000
+     - ``DRIFT`` [15:0], signed, drift correction of the last preamble timestamp in time base units
 
-The unit specifications give the exact meaning of each configuration field. The reset values suit a 127-chip code with ``S = 4``. Two rules keep a configuration usable: the AGC window ``2^WIN_LOG2`` must be at least ``P`` samples, because a shorter window sees a varying share of the sparse pulses and makes the AGC hunt, and the first-path noise window (``FP_NOISE.OFFSET`` plus ``2^LOG2`` taps after the peak) must stay clear of the channel within the ``P`` taps, so for short symbols you must lower ``OFFSET`` and ``LOG2``. A configuration register may be written at any time, and it is sampled by the receiver when an attempt starts, so a write during an attempt takes effect at the next attempt.
+The unit specifications give the exact meaning of each configuration field. The reset values suit a 127-chip code with ``S = 4``. The front end lengthens the AGC window to at least ``P`` samples whatever ``WIN_LOG2`` holds, because a shorter window sees a varying share of the sparse pulses and makes the AGC hunt. One rule keeps a configuration usable: the first-path noise window (``FP_NOISE.OFFSET`` plus ``2^LOG2`` taps after the peak) must stay clear of the channel within the ``P`` taps, so for short symbols you must lower ``OFFSET`` and ``LOG2``. A configuration register may be written at any time, and it is sampled by the receiver when an attempt starts, so a write during an attempt takes effect at the next attempt.
 
 Commands
 --------

@@ -134,7 +134,7 @@ In each cycle of a running state the sequencer collects these outcome requests:
      - ``TRN_OK``
      - ``fpt_done`` in ``STS``
 
-When one or more requests are present, the one with the smallest priority number is the outcome of the attempt, and that cycle is the outcome cycle ``E``. ``pac_error`` is taken in every running state. A ``pac_error`` with any other code is taken as ``TRN_ERR_RAM``.
+When one or more requests are present, the one with the smallest priority number is the outcome of the attempt, and that cycle is the outcome cycle ``E``. ``pac_error`` and ``fpt_error`` are taken in every running state. A ``pac_error`` with any other code is taken as ``TRN_ERR_RAM``, and an ``fpt_error`` with a code that the table does not list is taken as ``TRN_ERR_PRE_QUALITY``.
 
 In the outcome cycle the sequencer records the code and the state, and ``seq_stop`` is high in cycle ``E+1``, while the state is ``REPORT``. Every other unit returns to idle within 8 cycles of ``seq_stop``, and the sequencer ignores their events from ``E+1`` until the next ``seq_start``.
 
@@ -450,6 +450,10 @@ Besides the configuration ports, the unit has the APB and AXI4-Stream ports and 
      - in
      - 1, 40, 16, 16, 28, 28, 16
      - From the first-path unit
+   * - ``fpt_error``, ``fpt_error_code``, ``fpt_drift``
+     - in
+     - 1, 4, 16
+     - Quality error of the first-path unit, and the drift correction read in ``FP_DRIFT``
    * - ``seq_start``, ``seq_arm_index``, ``seq_stop``
      - out
      - 1, 32, 1
@@ -477,4 +481,5 @@ Special cases
 - When the attempt ends in the first-sample cycle ``F`` or later, the arm time is reported. When it ends earlier (only an abort can), the arm time and the sync flag read zero.
 - A ``pac_done`` and an error in the same cycle capture the ``pac_done`` fields, and the error is the outcome.
 - An ``fpt_done`` in the same cycle as an error request loses, and the first-path fields read zero.
+- An attempt that ends with ``TRN_ERR_PRE_QUALITY`` reports ``fpt_pnr`` in word 6, so that you can see how far the CIR was below ``FP_QUALITY``. Its other first-path fields read zero.
 - ``RELEASE`` in ``HOLD`` makes the state read ``IDLE`` from the next cycle.
