@@ -32,8 +32,12 @@ module trn_acq_cfo (
   localparam integer QUARTER_BITS = ACQ_QUARTERS * TRN_QSUM_W;
   localparam integer RECIP_W = 18;
   localparam integer HALF_RECIP_W = RECIP_W / 2;
-  localparam integer PARTIAL_W = ACQ_THETA_W + HALF_RECIP_W;
   localparam integer MUL_W = 2 * TRN_MF_W;
+  localparam integer LAGS = 4;
+  localparam integer HIST = 8;
+  localparam integer UNWRAP_W = 20;
+  localparam integer PARTIAL_W = UNWRAP_W + HALF_RECIP_W + 1;
+  localparam integer FPROD_W = UNWRAP_W + RECIP_W + 2;
   localparam [2:0] PHASE_IDLE = 3'd0;
   localparam [2:0] PHASE_CAPTURE = 3'd1;
   localparam [2:0] PHASE_ANGLE_Q = 3'd2;
@@ -67,38 +71,41 @@ module trn_acq_cfo (
 
   reg [2:0] phase;
   reg [ACQ_SYM_W-1:0] symbols;
+  reg [1:0] last_lag;
   wire [TRN_INDEX_W-1:0] period_ext;
+  wire quarter_mode = (symbols == 4'd1);
 
   // Capture state
   reg [TRN_INDEX_W-1:0] target;
   reg [ACQ_SYM_W-1:0] captures_left;
-  reg first_capture;
+  reg [ACQ_SYM_W-1:0] taken;
   reg y_pending;
   reg [1:0] y_lane;
   reg [QUARTER_BITS-1:0] capture_i;
   reg [QUARTER_BITS-1:0] capture_q;
   reg [TRN_MF_W-1:0] y_now_i;
   reg [TRN_MF_W-1:0] y_now_q;
-  reg [TRN_MF_W-1:0] y_last_i;
-  reg [TRN_MF_W-1:0] y_last_q;
+  reg [HIST*TRN_MF_W-1:0] hist_i;
+  reg [HIST*TRN_MF_W-1:0] hist_q;
   wire [TRN_INDEX_W-1:0] target_distance;
   wire capture_hit;
 
   // Product state
   reg product_busy;
-  reg product_symbol;
   reg [ACQ_STEP_W-1:0] step;
+  reg [ACQ_STEP_W-1:0] step_last;
   reg [TRN_MF_W-1:0] factor_a;
   reg [TRN_MF_W-1:0] factor_b;
   reg product_valid;
-  reg product_to_symbol;
+  reg product_quarter;
+  reg [1:0] product_lag;
   reg product_imag;
   reg product_negate;
   reg [MUL_W-1:0] product;
   reg [ACQ_ZQ_W-1:0] zq_re;
   reg [ACQ_ZQ_W-1:0] zq_im;
-  reg [ACQ_ZS_W-1:0] zs_re;
-  reg [ACQ_ZS_W-1:0] zs_im;
+  reg [LAGS*ACQ_ZS_W-1:0] zs_re;
+  reg [LAGS*ACQ_ZS_W-1:0] zs_im;
 
   // Angle and frequency state
   reg cordic_start;
@@ -106,21 +113,22 @@ module trn_acq_cfo (
   reg [ACQ_CORDIC_W-1:0] cordic_y;
   wire cordic_done;
   wire [TRN_ANGLE_W-1:0] cordic_angle;
-  reg [TRN_ANGLE_W-1:0] theta_q;
-  reg [ACQ_THETA_W-1:0] theta_use;
+  reg [1:0] angle_lag;
+  wire [1:0] next_lag = angle_lag + 2'd1;
+  reg [UNWRAP_W-1:0] unwrapped;
   reg [PARTIAL_W-1:0] partial_low;
   reg [PARTIAL_W-1:0] partial_high;
+  reg [FPROD_W-1:0] freq_product;
   reg [1:0] freq_step;
-  wire [ACQ_THETA_W-1:0] theta_q4;
-  wire [ACQ_THETA_W-1:0] theta_s;
-  wire [ACQ_THETA_W-1:0] theta_gap;
-  // Rounding and floor shifts drop the low bits
+  wire [UNWRAP_W-1:0] theta;
+  wire [UNWRAP_W-1:0] unwrap_gap;
+  wire [UNWRAP_W-1:0] unwrap_next;
+  // The floor shift and the turn count drop low bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ACQ_THETA_W-1:0] theta_round;
-  wire [ACQ_THETA_W-1:0] theta_unwrapped;
-  wire [ACQ_PROD_W-1:0] freq_product;
+  wire [FPROD_W-1:0] freq_scaled;
+  wire [UNWRAP_W-1:0] unwrap_round;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ACQ_RESID_W-1:0] residual;
+  wire [TRN_FREQ_W-1:0] residual;
 
   // Origin state
   reg origin_busy;
@@ -137,41 +145,43 @@ module trn_acq_cfo (
   assign capture_missed = (phase == PHASE_CAPTURE) && (captures_left != {ACQ_SYM_W{1'b0}}) &&
       target_distance[TRN_INDEX_W-1];
 
-  // Order the products of one capture
+  // Pick the factors of one product step
   wire [1:0] pair = step[3:2];
   wire [1:0] term = step[1:0];
+  wire [1:0] pair_next = pair + 2'd1;
   reg [TRN_MF_W-1:0] u_i;
   reg [TRN_MF_W-1:0] u_q;
   reg [TRN_MF_W-1:0] v_i;
   reg [TRN_MF_W-1:0] v_q;
 
   always @(*) begin
-    case (pair)
-      2'd0: begin
-        u_i = capture_i[1*TRN_QSUM_W+:TRN_QSUM_W];
-        u_q = capture_q[1*TRN_QSUM_W+:TRN_QSUM_W];
-        v_i = capture_i[0*TRN_QSUM_W+:TRN_QSUM_W];
-        v_q = capture_q[0*TRN_QSUM_W+:TRN_QSUM_W];
-      end
-      2'd1: begin
-        u_i = capture_i[2*TRN_QSUM_W+:TRN_QSUM_W];
-        u_q = capture_q[2*TRN_QSUM_W+:TRN_QSUM_W];
-        v_i = capture_i[1*TRN_QSUM_W+:TRN_QSUM_W];
-        v_q = capture_q[1*TRN_QSUM_W+:TRN_QSUM_W];
-      end
-      2'd2: begin
-        u_i = capture_i[3*TRN_QSUM_W+:TRN_QSUM_W];
-        u_q = capture_q[3*TRN_QSUM_W+:TRN_QSUM_W];
-        v_i = capture_i[2*TRN_QSUM_W+:TRN_QSUM_W];
-        v_q = capture_q[2*TRN_QSUM_W+:TRN_QSUM_W];
-      end
-      default: begin
-        u_i = y_now_i;
-        u_q = y_now_q;
-        v_i = y_last_i;
-        v_q = y_last_q;
-      end
-    endcase
+    if (quarter_mode) begin
+      u_i = capture_i[pair_next*TRN_QSUM_W+:TRN_QSUM_W];
+      u_q = capture_q[pair_next*TRN_QSUM_W+:TRN_QSUM_W];
+      v_i = capture_i[pair*TRN_QSUM_W+:TRN_QSUM_W];
+      v_q = capture_q[pair*TRN_QSUM_W+:TRN_QSUM_W];
+    end else begin
+      u_i = y_now_i;
+      u_q = y_now_q;
+      case (pair)
+        2'd0: begin
+          v_i = hist_i[0*TRN_MF_W+:TRN_MF_W];
+          v_q = hist_q[0*TRN_MF_W+:TRN_MF_W];
+        end
+        2'd1: begin
+          v_i = hist_i[1*TRN_MF_W+:TRN_MF_W];
+          v_q = hist_q[1*TRN_MF_W+:TRN_MF_W];
+        end
+        2'd2: begin
+          v_i = hist_i[3*TRN_MF_W+:TRN_MF_W];
+          v_q = hist_q[3*TRN_MF_W+:TRN_MF_W];
+        end
+        default: begin
+          v_i = hist_i[7*TRN_MF_W+:TRN_MF_W];
+          v_q = hist_q[7*TRN_MF_W+:TRN_MF_W];
+        end
+      endcase
+    end
     case (term)
       2'd0: begin
         factor_a = u_i;
@@ -192,25 +202,32 @@ module trn_acq_cfo (
     endcase
   end
 
-  // Unwrap the symbol angle against the quarter angle
-  assign theta_q4 = {theta_q[TRN_ANGLE_W-1], theta_q, 2'b00};
-  assign theta_s = {{(ACQ_THETA_W - TRN_ANGLE_W) {cordic_angle[TRN_ANGLE_W-1]}}, cordic_angle};
-  assign theta_gap = theta_q4 - theta_s;
-  assign theta_round = theta_gap + {{(ACQ_THETA_W - TRN_ANGLE_W) {1'b0}}, 1'b1, {(TRN_ANGLE_W - 1) {1'b0}}};
-  assign theta_unwrapped = theta_s + {theta_round[ACQ_THETA_W-1:TRN_ANGLE_W], {TRN_ANGLE_W{1'b0}}};
+  // Count the lag products of a capture, lags 1, 2, 4 and 8 behind it
+  reg [ACQ_STEP_W-1:0] lag_steps;
+  always @(*) begin
+    if (quarter_mode) lag_steps = 4'd11;
+    else if (taken >= 4'd8) lag_steps = 4'd15;
+    else if (taken >= 4'd4) lag_steps = 4'd11;
+    else if (taken >= 4'd2) lag_steps = 4'd7;
+    else lag_steps = 4'd3;
+  end
+  wire capture_products = quarter_mode || (taken != {ACQ_SYM_W{1'b0}});
 
-  // Scale the angle by the reciprocal symbol length
-  assign freq_product = {{(ACQ_PROD_W - PARTIAL_W) {partial_low[PARTIAL_W-1]}}, partial_low} + {
-    {(ACQ_PROD_W - PARTIAL_W - HALF_RECIP_W) {partial_high[PARTIAL_W-1]}},
-    partial_high,
-    {HALF_RECIP_W{1'b0}}
-  };
-  assign residual = freq_product[ACQ_PROD_W-1:TRN_ANGLE_W];
+  // Unwrap the angle of a longer lag with twice the estimate of the shorter one
+  assign theta = {{(UNWRAP_W - TRN_ANGLE_W) {cordic_angle[TRN_ANGLE_W-1]}}, cordic_angle};
+  assign unwrap_gap = {unwrapped[UNWRAP_W-2:0], 1'b0} - theta;
+  assign unwrap_round = unwrap_gap + {{(UNWRAP_W - TRN_ANGLE_W) {1'b0}}, 1'b1, {(TRN_ANGLE_W - 1) {1'b0}}};
+  assign unwrap_next = theta + {unwrap_round[UNWRAP_W-1:TRN_ANGLE_W], {TRN_ANGLE_W{1'b0}}};
+
+  // Scale by the reciprocal symbol length and the lag
+  wire [4:0] freq_shift = TRN_ANGLE_W[4:0] + {3'd0, last_lag};
+  assign freq_scaled = $signed(freq_product) >>> freq_shift;
+  assign residual = freq_scaled[TRN_FREQ_W-1:0];
 
   // Test the origin against one symbol after the load
   assign origin_margin = origin - acq_nco_index - period_ext;
 
-  // Angle unit for both sums
+  // Angle unit for every sum
   trn_acq_cordic cordic (
       .clk  (clk),
       .rst_n(rst_n),
@@ -227,36 +244,39 @@ module trn_acq_cfo (
     if (!rst_n) begin
       phase <= PHASE_IDLE;
       symbols <= {ACQ_SYM_W{1'b0}};
+      last_lag <= 2'd0;
       target <= {TRN_INDEX_W{1'b0}};
       captures_left <= {ACQ_SYM_W{1'b0}};
-      first_capture <= 1'b0;
+      taken <= {ACQ_SYM_W{1'b0}};
       y_pending <= 1'b0;
       y_lane <= 2'd0;
       capture_i <= {QUARTER_BITS{1'b0}};
       capture_q <= {QUARTER_BITS{1'b0}};
       y_now_i <= {TRN_MF_W{1'b0}};
       y_now_q <= {TRN_MF_W{1'b0}};
-      y_last_i <= {TRN_MF_W{1'b0}};
-      y_last_q <= {TRN_MF_W{1'b0}};
+      hist_i <= {HIST * TRN_MF_W{1'b0}};
+      hist_q <= {HIST * TRN_MF_W{1'b0}};
       product_busy <= 1'b0;
-      product_symbol <= 1'b0;
       step <= {ACQ_STEP_W{1'b0}};
+      step_last <= {ACQ_STEP_W{1'b0}};
       product_valid <= 1'b0;
-      product_to_symbol <= 1'b0;
+      product_quarter <= 1'b0;
+      product_lag <= 2'd0;
       product_imag <= 1'b0;
       product_negate <= 1'b0;
       product <= {MUL_W{1'b0}};
       zq_re <= {ACQ_ZQ_W{1'b0}};
       zq_im <= {ACQ_ZQ_W{1'b0}};
-      zs_re <= {ACQ_ZS_W{1'b0}};
-      zs_im <= {ACQ_ZS_W{1'b0}};
+      zs_re <= {LAGS * ACQ_ZS_W{1'b0}};
+      zs_im <= {LAGS * ACQ_ZS_W{1'b0}};
       cordic_start <= 1'b0;
       cordic_x <= {ACQ_CORDIC_W{1'b0}};
       cordic_y <= {ACQ_CORDIC_W{1'b0}};
-      theta_q <= {TRN_ANGLE_W{1'b0}};
-      theta_use <= {ACQ_THETA_W{1'b0}};
+      angle_lag <= 2'd0;
+      unwrapped <= {UNWRAP_W{1'b0}};
       partial_low <= {PARTIAL_W{1'b0}};
       partial_high <= {PARTIAL_W{1'b0}};
+      freq_product <= {FPROD_W{1'b0}};
       freq_step <= 2'd0;
       origin_busy <= 1'b0;
       origin_ready <= 1'b0;
@@ -292,12 +312,16 @@ module trn_acq_cfo (
         symbols <= (cfg_acq_cfo_symbols == {TRN_ACQ_CFO_SYM_W{1'b0}}) ? 4'd1 : cfg_acq_cfo_symbols;
         captures_left <= (cfg_acq_cfo_symbols == {TRN_ACQ_CFO_SYM_W{1'b0}}) ? 4'd1 :
             cfg_acq_cfo_symbols;
+        if (cfg_acq_cfo_symbols >= 4'd9) last_lag <= 2'd3;
+        else if (cfg_acq_cfo_symbols >= 4'd5) last_lag <= 2'd2;
+        else if (cfg_acq_cfo_symbols >= 4'd3) last_lag <= 2'd1;
+        else last_lag <= 2'd0;
         target <= peak_index + {period_ext[TRN_INDEX_W-2:0], 1'b0};
-        first_capture <= 1'b1;
+        taken <= {ACQ_SYM_W{1'b0}};
         zq_re <= {ACQ_ZQ_W{1'b0}};
         zq_im <= {ACQ_ZQ_W{1'b0}};
-        zs_re <= {ACQ_ZS_W{1'b0}};
-        zs_im <= {ACQ_ZS_W{1'b0}};
+        zs_re <= {LAGS * ACQ_ZS_W{1'b0}};
+        zs_im <= {LAGS * ACQ_ZS_W{1'b0}};
       end
 
       // Take the quarter sums of the target lane
@@ -317,48 +341,50 @@ module trn_acq_cfo (
         target <= target + period_ext;
       end
 
-      // Take the filter output of the same lane one stage later
+      // Take the filter output of the same lane one stage later, keep the last eight
       if (y_pending) begin
         y_pending <= 1'b0;
-        y_last_i <= y_now_i;
-        y_last_q <= y_now_q;
+        hist_i <= {hist_i[(HIST-1)*TRN_MF_W-1:0], y_now_i};
+        hist_q <= {hist_q[(HIST-1)*TRN_MF_W-1:0], y_now_q};
         y_now_i <= mf_i_s3[y_lane*TRN_MF_W+:TRN_MF_W];
         y_now_q <= mf_q_s3[y_lane*TRN_MF_W+:TRN_MF_W];
-        product_busy <= 1'b1;
-        product_symbol <= !first_capture;
-        first_capture <= 1'b0;
+        product_busy <= capture_products;
+        step_last <= lag_steps;
         step <= {ACQ_STEP_W{1'b0}};
+        taken <= taken + 1'b1;
       end
 
       // Multiply one pair of rails per cycle
       product_valid <= product_busy;
       if (product_busy) begin
         product <= $signed(factor_a) * $signed(factor_b);
-        product_to_symbol <= (pair == 2'd3);
+        product_quarter <= quarter_mode;
+        product_lag <= pair;
         product_imag <= term[1];
         product_negate <= (term == 2'd3);
         step <= step + 1'b1;
-        if ((step == 4'd11 && !product_symbol) || step == 4'd15) begin
+        if (step == step_last) begin
           product_busy <= 1'b0;
         end
       end
 
       // Accumulate the products
       if (product_valid) begin
-        if (product_to_symbol) begin
-          if (product_imag) begin
-            zs_im <= product_negate ?
-                zs_im - {{(ACQ_ZS_W - MUL_W) {product[MUL_W-1]}}, product} :
-                zs_im + {{(ACQ_ZS_W - MUL_W) {product[MUL_W-1]}}, product};
-          end else begin
-            zs_re <= zs_re + {{(ACQ_ZS_W - MUL_W) {product[MUL_W-1]}}, product};
-          end
-        end else begin
+        if (product_quarter) begin
           if (product_imag) begin
             zq_im <= product_negate ? zq_im - product : zq_im + product;
           end else begin
             zq_re <= zq_re + product;
           end
+        end else if (product_imag) begin
+          zs_im[product_lag*ACQ_ZS_W+:ACQ_ZS_W] <= product_negate ?
+              zs_im[product_lag*ACQ_ZS_W+:ACQ_ZS_W] -
+              {{(ACQ_ZS_W - MUL_W) {product[MUL_W-1]}}, product} :
+              zs_im[product_lag*ACQ_ZS_W+:ACQ_ZS_W] +
+              {{(ACQ_ZS_W - MUL_W) {product[MUL_W-1]}}, product};
+        end else begin
+          zs_re[product_lag*ACQ_ZS_W+:ACQ_ZS_W] <= zs_re[product_lag*ACQ_ZS_W+:ACQ_ZS_W] +
+              {{(ACQ_ZS_W - MUL_W) {product[MUL_W-1]}}, product};
         end
       end
 
@@ -374,50 +400,69 @@ module trn_acq_cfo (
 
       case (phase)
         PHASE_CAPTURE: begin
-          // Turn the quarter sum into an angle once every product is in
+          // Turn the first sum into an angle once every product is in
           if ((captures_left == {ACQ_SYM_W{1'b0}}) && !y_pending && !product_busy &&
               !product_valid) begin
             cordic_start <= 1'b1;
-            cordic_x <= {{(ACQ_CORDIC_W - ACQ_ZQ_W) {zq_re[ACQ_ZQ_W-1]}}, zq_re};
-            cordic_y <= {{(ACQ_CORDIC_W - ACQ_ZQ_W) {zq_im[ACQ_ZQ_W-1]}}, zq_im};
-            phase <= PHASE_ANGLE_Q;
-          end
-        end
-        PHASE_ANGLE_Q: begin
-          if (cordic_done) begin
-            theta_q <= cordic_angle;
-            if (symbols == 4'd1) begin
-              theta_use <= {cordic_angle[TRN_ANGLE_W-1], cordic_angle, 2'b00};
-              freq_step <= 2'd0;
-              phase <= PHASE_FREQ;
+            angle_lag <= 2'd0;
+            if (quarter_mode) begin
+              cordic_x <= {{(ACQ_CORDIC_W - ACQ_ZQ_W) {zq_re[ACQ_ZQ_W-1]}}, zq_re};
+              cordic_y <= {{(ACQ_CORDIC_W - ACQ_ZQ_W) {zq_im[ACQ_ZQ_W-1]}}, zq_im};
+              phase <= PHASE_ANGLE_Q;
             end else begin
-              cordic_start <= 1'b1;
-              cordic_x <= {{(ACQ_CORDIC_W - ACQ_ZS_W) {zs_re[ACQ_ZS_W-1]}}, zs_re};
-              cordic_y <= {{(ACQ_CORDIC_W - ACQ_ZS_W) {zs_im[ACQ_ZS_W-1]}}, zs_im};
+              cordic_x <= {{(ACQ_CORDIC_W - ACQ_ZS_W) {zs_re[ACQ_ZS_W-1]}}, zs_re[0+:ACQ_ZS_W]};
+              cordic_y <= {{(ACQ_CORDIC_W - ACQ_ZS_W) {zs_im[ACQ_ZS_W-1]}}, zs_im[0+:ACQ_ZS_W]};
               phase <= PHASE_ANGLE_S;
             end
           end
         end
-        PHASE_ANGLE_S: begin
+        PHASE_ANGLE_Q: begin
           if (cordic_done) begin
-            theta_use <= theta_unwrapped;
+            unwrapped <= {theta[UNWRAP_W-3:0], 2'b00};
             freq_step <= 2'd0;
             phase <= PHASE_FREQ;
           end
         end
+        PHASE_ANGLE_S: begin
+          // Take lag 1 as it is, then unwrap each longer lag and start the next
+          if (cordic_done) begin
+            unwrapped <= (angle_lag == 2'd0) ? theta : unwrap_next;
+            if (angle_lag == last_lag) begin
+              freq_step <= 2'd0;
+              phase <= PHASE_FREQ;
+            end else begin
+              cordic_start <= 1'b1;
+              angle_lag <= angle_lag + 1'b1;
+              cordic_x <= {
+                {(ACQ_CORDIC_W - ACQ_ZS_W) {zs_re[next_lag*ACQ_ZS_W+ACQ_ZS_W-1]}},
+                zs_re[next_lag*ACQ_ZS_W+:ACQ_ZS_W]
+              };
+              cordic_y <= {
+                {(ACQ_CORDIC_W - ACQ_ZS_W) {zs_im[next_lag*ACQ_ZS_W+ACQ_ZS_W-1]}},
+                zs_im[next_lag*ACQ_ZS_W+:ACQ_ZS_W]
+              };
+            end
+          end
+        end
         PHASE_FREQ: begin
-          // Multiply in two halves, then add the search frequency
+          // Multiply in two halves, sum, then scale and add the search frequency
           freq_step <= freq_step + 1'b1;
           if (freq_step == 2'd0) begin
-            partial_low <= $signed(theta_use) * $signed({1'b0, cfg_recip_p[HALF_RECIP_W-1:0]});
+            partial_low <= $signed(unwrapped) * $signed({1'b0, cfg_recip_p[HALF_RECIP_W-1:0]});
             partial_high <= $signed(
-                theta_use
+                unwrapped
             ) * $signed(
                 {1'b0, cfg_recip_p[RECIP_W-1:HALF_RECIP_W]}
             );
+          end else if (freq_step == 2'd1) begin
+            freq_product <= {{(FPROD_W - PARTIAL_W) {partial_low[PARTIAL_W-1]}}, partial_low} + {
+              {(FPROD_W - PARTIAL_W - HALF_RECIP_W) {partial_high[PARTIAL_W-1]}},
+              partial_high,
+              {HALF_RECIP_W{1'b0}}
+            };
           end else begin
-            acq_nco_freq <= cfg_nco_freq + {{(TRN_FREQ_W - ACQ_RESID_W) {residual[ACQ_RESID_W-1]}}, residual};
-            acq_cfo_freq <= cfg_nco_freq + {{(TRN_FREQ_W - ACQ_RESID_W) {residual[ACQ_RESID_W-1]}}, residual};
+            acq_nco_freq <= cfg_nco_freq + residual;
+            acq_cfo_freq <= cfg_nco_freq + residual;
             phase <= PHASE_ISSUE;
           end
         end
