@@ -13,6 +13,8 @@ module trn_fe_checker (
     input logic [6:0] cfg_frame_l,
     input logic cfg_frame_s16,
     input logic [3:0] agc_win_bits,
+    input logic nco_push,
+    input logic [3:0] nco_push_at,
     input logic [4:0] rf_gain,
     input logic acq_nco_load,
     input logic [31:0] acq_nco_index,
@@ -40,7 +42,7 @@ module trn_fe_checker (
   localparam int EventLead = 3 * 64;
   localparam int StartLead = 3 * 2;
   localparam int FreezeLead = 3 * 8;
-  localparam int TrackSpacing = 19;
+  localparam int TrackSpacing = 20;
   localparam int SlipSpacing = 5;
 
   logic [3:0] filled;
@@ -121,6 +123,9 @@ module trn_fe_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       active && period != 12'd0 |-> (32'd1 << agc_win_bits) >= {20'd0, period});
 
+  // Never drop a tracking update for a full queue
+  assert property (@(posedge clk) disable iff (!rst_n) nco_push |-> nco_push_at != 4'd0);
+
   // Check the drift slips
   assert property (@(posedge clk) disable iff (!rst_n) fe_slip_valid |-> active);
 
@@ -177,6 +182,8 @@ bind trn_fe trn_fe_checker u_fe_checker (
     .cfg_frame_l(cfg_frame_l),
     .cfg_frame_s16(cfg_frame_s16),
     .agc_win_bits(u_agc.win_bits),
+    .nco_push(u_nco.trk_push),
+    .nco_push_at(u_nco.push_at),
     .rf_gain(rf_gain),
     .acq_nco_load(acq_nco_load),
     .acq_nco_index(acq_nco_index),

@@ -9,6 +9,11 @@ module trn_fe_trk (
     input  wire        trk_en,
     input  wire [ 3:0] kp_shift,
     input  wire [ 4:0] ki_shift,
+    input  wire [ 3:0] kp_start,
+    input  wire [ 4:0] ki_start,
+    input  wire [ 3:0] gear_events,
+    input  wire [15:0] freq_limit,
+    input  wire        nco_load,
     input  wire        pac_trk_valid,
     input  wire [31:0] pac_trk_re,
     input  wire [31:0] pac_trk_im,
@@ -37,6 +42,10 @@ module trn_fe_trk (
   localparam [CW-1:0] CNT_FIRST = 5'd2;
   localparam [CW-1:0] CNT_LAST = CNT_FIRST + TRN_FE_VEC_ITER[CW-1:0] - 5'd1;
   localparam [CW-1:0] CNT_UPDATE = CNT_LAST + 5'd1;
+  localparam [CW-1:0] CNT_LIMIT = CNT_UPDATE + 5'd1;
+  localparam integer CORR_W = TRN_FE_CORR_W;
+  localparam integer GEAR_W = TRN_FE_GEAR_W;
+  localparam [GEAR_W-1:0] GEAR_MAX = {GEAR_W{1'b1}};
 
   // Pick one source, accumulator first
   reg        src_valid;
@@ -84,6 +93,28 @@ module trn_fe_trk (
   // Scale the angle into loop updates
   wire signed [23:0] angle_wide = {vec_z, 8'd0};
 
+  // Step the gains down one gear every EVENTS events
+  reg [7:0] events_taken;
+  reg [3:0] gear_count;
+  reg [GEAR_W-1:0] gear;
+  wire [GEAR_W:0] kp_geared = {1'b0, gear} + {{(GEAR_W - 3) {1'b0}}, kp_start};
+  wire [GEAR_W+1:0] ki_geared = {1'b0, gear, 1'b0} + {{(GEAR_W - 3) {1'b0}}, ki_start};
+  wire [3:0] kp_use = (gear_events == 4'd0 || kp_geared >= {{(GEAR_W - 3) {1'b0}}, kp_shift}) ?
+      kp_shift : kp_geared[3:0];
+  wire [4:0] ki_use = (gear_events == 4'd0 || ki_geared >= {{(GEAR_W - 3) {1'b0}}, ki_shift}) ?
+      ki_shift : ki_geared[4:0];
+
+  // Hold the frequency correction within the limit
+  reg signed [23:0] df_raw;
+  reg signed [CORR_W-1:0] corr;
+  wire signed [CORR_W:0] limit_pos = {2'b00, freq_limit};
+  wire signed [24:0] corr_sum = {{(25 - CORR_W) {corr[CORR_W-1]}}, corr} + {df_raw[23], df_raw};
+  wire signed [24:0] limit_high = {{(24 - CORR_W) {1'b0}}, limit_pos};
+  wire signed [24:0] limit_low = -limit_high;
+  wire signed [CORR_W-1:0] corr_next = (corr_sum > limit_high) ? limit_pos[CORR_W-1:0] :
+      (corr_sum < limit_low) ? -limit_pos[CORR_W-1:0] : corr_sum[CORR_W-1:0];
+  wire signed [CORR_W:0] corr_step = {corr_next[CORR_W-1], corr_next} - {corr[CORR_W-1], corr};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count     <= {CW{1'b0}};
@@ -96,6 +127,7 @@ module trn_fe_trk (
       upd_index <= 32'd0;
       upd_phase <= 24'd0;
       upd_freq  <= 24'd0;
+      df_raw    <= 24'd0;
     end else if (start || stop) begin
       count     <= {CW{1'b0}};
       upd_valid <= 1'b0;
@@ -130,12 +162,43 @@ module trn_fe_trk (
         end
       end else if (count == CNT_UPDATE) begin
         count     <= count + 5'd1;
-        upd_phase <= angle_wide >>> kp_shift;
-        upd_freq  <= angle_wide >>> ki_shift;
+        upd_phase <= angle_wide >>> kp_use;
+        df_raw    <= angle_wide >>> ki_use;
+      end else if (count == CNT_LIMIT) begin
+        count    <= count + 5'd1;
+        upd_freq <= {{(23 - CORR_W) {corr_step[CORR_W]}}, corr_step};
       end else if (busy) begin
         count     <= {CW{1'b0}};
         upd_valid <= 1'b1;
       end
+    end
+  end
+
+  // Count the events and keep the correction since the load
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_taken <= 8'd0;
+      gear_count   <= 4'd0;
+      gear         <= {GEAR_W{1'b0}};
+      corr         <= {CORR_W{1'b0}};
+    end else if (start) begin
+      events_taken <= 8'd0;
+      gear_count   <= 4'd0;
+      gear         <= {GEAR_W{1'b0}};
+      corr         <= {CORR_W{1'b0}};
+    end else if (count == CNT_LIMIT && !stop) begin
+      corr <= nco_load ? {CORR_W{1'b0}} : corr_next;
+      if (events_taken != 8'hff) begin
+        events_taken <= events_taken + 8'd1;
+        if (gear_count + 4'd1 >= gear_events) begin
+          gear_count <= 4'd0;
+          if (gear != GEAR_MAX) gear <= gear + 1'b1;
+        end else begin
+          gear_count <= gear_count + 4'd1;
+        end
+      end
+    end else if (nco_load) begin
+      corr <= {CORR_W{1'b0}};
     end
   end
 

@@ -36,6 +36,8 @@ localparam integer TRN_FE_VEC_W = 34;
 localparam integer TRN_FE_VEC_ITER = 15;
 localparam integer TRN_FE_TRK_CNT_W = 5;
 localparam integer TRN_FE_TRK_DEPTH = 4;
+localparam integer TRN_FE_CORR_W = 17;
+localparam integer TRN_FE_GEAR_W = 5;
 
 // Drift accumulator
 localparam integer TRN_FE_DRIFT_W = 42;
