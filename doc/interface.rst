@@ -295,7 +295,7 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Ac
    * - 0x0B8
      - ``TRK_STEP``
      - RW
-     - 0x00030C01
+     - 0x00030D01
      - ``KP_START`` [3:0], ``KI_START`` [12:8], ``EVENTS`` [19:16] per gear, 0 disables the schedule
    * - 0x0BC
      - ``TRK_LIMIT``

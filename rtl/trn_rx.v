@@ -191,8 +191,11 @@ module trn_rx (
   // Tie off the sequence and payload tracking inputs
   localparam [TRN_INDEX_W-1:0] NoIndex = {TRN_INDEX_W{1'b0}};
   localparam [31:0] NoError = 32'd0;
-  localparam [TRN_FP_DRIFT_W-1:0] NoDrift = {TRN_FP_DRIFT_W{1'b0}};
-  wire [TRN_FP_DRIFT_W-1:0] fpt_drift = NoDrift;
+  wire [TRN_FP_DRIFT_W-1:0] fpt_drift;
+
+  // Tie off the drift fraction sums until the accumulator sends them
+  wire [15:0] pac_drift_ref = 16'd0;
+  wire [31:0] pac_drift_sum = 32'd0;
 
   wire unused_outputs;
 
@@ -412,6 +415,8 @@ module trn_rx (
       .pac_done(pac_done),
       .pac_symbols(pac_symbols),
       .pac_slip_pending(pac_slip_pending),
+      .pac_drift_ref(pac_drift_ref),
+      .pac_drift_sum(pac_drift_sum),
       .fe_mid_valid(fe_mid_valid),
       .fe_mid_phase(fe_mid_phase),
       .pac_rd_valid(pac_rd_valid),
@@ -428,6 +433,7 @@ module trn_rx (
       .fpt_tap_i(fpt_tap_i),
       .fpt_tap_q(fpt_tap_q),
       .fpt_amp(fpt_amp),
+      .fpt_drift(fpt_drift),
       .fpt_mid_phase(fpt_mid_phase)
   );
 

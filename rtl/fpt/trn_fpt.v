@@ -19,6 +19,8 @@ module trn_fpt (
     pac_done,
     pac_symbols,
     pac_slip_pending,
+    pac_drift_ref,
+    pac_drift_sum,
     fe_mid_valid,
     fe_mid_phase,
     pac_rd_valid,
@@ -35,6 +37,7 @@ module trn_fpt (
     fpt_tap_i,
     fpt_tap_q,
     fpt_amp,
+    fpt_drift,
     fpt_mid_phase
 );
 
@@ -89,6 +92,8 @@ module trn_fpt (
   input wire pac_done;
   input wire [TRN_FPT_SYM_W-1:0] pac_symbols;
   input wire [TRN_FPT_SLIP_W-1:0] pac_slip_pending;
+  input wire [TRN_FPT_DRIFT_W-1:0] pac_drift_ref;
+  input wire [TRN_FPT_DSUM_W-1:0] pac_drift_sum;
   input wire fe_mid_valid;
   input wire [TRN_FPT_PHASE_W-1:0] fe_mid_phase;
   input wire pac_rd_valid;
@@ -105,6 +110,7 @@ module trn_fpt (
   output reg [TRN_CIR_W-1:0] fpt_tap_i;
   output reg [TRN_CIR_W-1:0] fpt_tap_q;
   output reg [TRN_FPT_AMP_W-1:0] fpt_amp;
+  output reg [TRN_FPT_DRIFT_W-1:0] fpt_drift;
   output reg [TRN_FPT_PHASE_W-1:0] fpt_mid_phase;
 
   // Attempt settings
@@ -123,6 +129,16 @@ module trn_fpt (
   reg [TIME_W-1:0] sfd_time_r;
   reg [TRN_FPT_SYM_W-1:0] symbols_r;
   reg [TRN_FPT_SLIP_W-1:0] slip_r;
+  reg [TRN_FPT_DRIFT_W-1:0] drift_ref_r;
+  reg [TRN_FPT_DSUM_W-1:0] drift_sum_r;
+
+  // Drift correction
+  localparam integer DPROD_W = TRN_FPT_DPROD_W;
+  localparam integer DV_W = TRN_FPT_DV_W;
+  reg signed [DPROD_W-1:0] drift_prod_r;
+  reg [DV_W-1:0] drift_abs_r;
+  reg drift_neg_r;
+  reg [TRN_FPT_DRIFT_W-1:0] drift_r;
 
   // Intermediate results
   reg [TRN_FPT_ST_W-1:0] state_r;
@@ -210,6 +226,15 @@ module trn_fpt (
   wire signed [OFFSET_W-1:0] frac_ext;
   wire [FP_W-1:0] len_fine;
 
+  // Drift step operands: N*R - T, its magnitude times 64, and the rounded quotient
+  wire signed [DPROD_W-1:0] drift_prod_next = $signed({1'b0, symbols_r}) * $signed(drift_ref_r);
+  wire signed [DPROD_W-1:0] drift_diff = drift_prod_r -
+      $signed({{(DPROD_W - TRN_FPT_DSUM_W) {drift_sum_r[TRN_FPT_DSUM_W-1]}}, drift_sum_r});
+  wire [DPROD_W-1:0] drift_mag = drift_diff[DPROD_W-1] ? -drift_diff : drift_diff;
+  wire [QUO_W-1:0] drift_quo = (div_quo > TRN_FPT_DRIFT_MAX[QUO_W-1:0]) ?
+      TRN_FPT_DRIFT_MAX[QUO_W-1:0] : div_quo;
+  wire [TIME_W-1:0] drift_ext = {{(TIME_W - TRN_FPT_DRIFT_W) {drift_r[TRN_FPT_DRIFT_W-1]}}, drift_r};
+
   assign stop = seq_stop || rd_error;
   assign rd_clear = stop || seq_start;
 
@@ -260,6 +285,13 @@ module trn_fpt (
         div_num = {{(NUM_W - MAG_W - TRN_FPT_FRAC_BITS) {1'b0}}, slope_r, {TRN_FPT_FRAC_BITS{1'b0}}} +
             {{(NUM_W - MAG_W - 3) {1'b0}}, curve_r};
         div_den = {{(DEN_W - MAG_W - 4) {1'b0}}, curve_r, 1'b0};
+      end
+      TRN_FPT_ST_DRIFT_DIV: begin
+        div_num = {{(NUM_W - DV_W - 1) {1'b0}}, drift_abs_r, 1'b0} +
+            {{(NUM_W - TRN_FPT_SYM_W - TRN_FPT_DRIFT_FRAC) {1'b0}}, symbols_r,
+            {TRN_FPT_DRIFT_FRAC{1'b0}}};
+        div_den = {{(DEN_W - TRN_FPT_SYM_W - TRN_FPT_DRIFT_FRAC - 1) {1'b0}}, symbols_r,
+            {(TRN_FPT_DRIFT_FRAC + 1) {1'b0}}};
       end
       default: begin
         div_num = {{(NUM_W - MAG_W) {1'b0}}, mid_r};
@@ -324,6 +356,13 @@ module trn_fpt (
       sfd_time_r <= {TIME_W{1'b0}};
       symbols_r <= {TRN_FPT_SYM_W{1'b0}};
       slip_r <= {TRN_FPT_SLIP_W{1'b0}};
+      drift_ref_r <= {TRN_FPT_DRIFT_W{1'b0}};
+      drift_sum_r <= {TRN_FPT_DSUM_W{1'b0}};
+      drift_prod_r <= {DPROD_W{1'b0}};
+      drift_abs_r <= {DV_W{1'b0}};
+      drift_neg_r <= 1'b0;
+      drift_r <= {TRN_FPT_DRIFT_W{1'b0}};
+      fpt_drift <= {TRN_FPT_DRIFT_W{1'b0}};
       peak_tap_r <= {TAP_W{1'b0}};
       peak_mag_r <= {MAG_W{1'b0}};
       wrap_r <= {LEN_W{1'b0}};
@@ -377,6 +416,9 @@ module trn_fpt (
         sfd_time_r <= {TIME_W{1'b0}};
         symbols_r <= {TRN_FPT_SYM_W{1'b0}};
         slip_r <= {TRN_FPT_SLIP_W{1'b0}};
+        drift_ref_r <= {TRN_FPT_DRIFT_W{1'b0}};
+        drift_sum_r <= {TRN_FPT_DSUM_W{1'b0}};
+        fpt_drift <= {TRN_FPT_DRIFT_W{1'b0}};
         fpt_ts <= {TIME_W{1'b0}};
         fpt_fp <= {FP_W{1'b0}};
         fpt_pnr <= {TRN_FPT_PNR_W{1'b0}};
@@ -394,6 +436,8 @@ module trn_fpt (
             if (pac_done) begin
               symbols_r <= pac_symbols;
               slip_r <= pac_slip_pending;
+              drift_ref_r <= pac_drift_ref;
+              drift_sum_r <= pac_drift_sum;
               back_r <= back_limit;
               rd_start_r <= 1'b1;
               rd_first_r <= {POS_W{1'b0}};
@@ -530,6 +574,32 @@ module trn_fpt (
 
           TRN_FPT_ST_STAMP: begin
             stamp_r <= stamp_r + (s16_r ? MARKER_S16 : MARKER_S4);
+            drift_prod_r <= drift_prod_next;
+            state_r <= TRN_FPT_ST_DRIFT_MUL;
+          end
+
+          // Drift correction, 64 (N R - T) / (N 2^14) rounded half away from zero
+          TRN_FPT_ST_DRIFT_MUL: begin
+            drift_abs_r <= {drift_mag, 6'd0};
+            drift_neg_r <= drift_diff[DPROD_W-1];
+            if (symbols_r == {TRN_FPT_SYM_W{1'b0}}) begin
+              drift_r <= {TRN_FPT_DRIFT_W{1'b0}};
+              state_r <= TRN_FPT_ST_SUM;
+            end else begin
+              div_start_r <= 1'b1;
+              state_r <= TRN_FPT_ST_DRIFT_DIV;
+            end
+          end
+
+          TRN_FPT_ST_DRIFT_DIV: begin
+            if (div_done) begin
+              drift_r <= drift_neg_r ? -drift_quo : drift_quo;
+              state_r <= TRN_FPT_ST_DRIFT_ADD;
+            end
+          end
+
+          TRN_FPT_ST_DRIFT_ADD: begin
+            stamp_r <= stamp_r + drift_ext;
             state_r <= TRN_FPT_ST_SUM;
           end
 
@@ -541,6 +611,7 @@ module trn_fpt (
             fpt_tap_i <= tap_i_r;
             fpt_tap_q <= tap_q_r;
             fpt_amp <= amp_r;
+            fpt_drift <= drift_r;
             if (pnr_r < pnr_min_r) begin
               fpt_error <= 1'b1;
               fpt_error_code <= TRN_ERR_PRE_QUALITY;

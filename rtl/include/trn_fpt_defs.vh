@@ -37,6 +37,10 @@ localparam integer TRN_FPT_ANT_W = 16;
 localparam integer TRN_FPT_DRIFT_W = 16;
 localparam integer TRN_FPT_DSUM_W = 32;
 localparam integer TRN_FPT_PHASE_W = 16;
+localparam integer TRN_FPT_DPROD_W = 34;
+localparam integer TRN_FPT_DV_W = 40;
+localparam integer TRN_FPT_DRIFT_FRAC = 14;
+localparam integer TRN_FPT_DRIFT_MAX = 32767;
 
 // Engine states
 localparam integer TRN_FPT_ST_W = 5;
@@ -57,3 +61,6 @@ localparam [4:0] TRN_FPT_ST_AMP = 5'd13;
 localparam [4:0] TRN_FPT_ST_FETCH = 5'd14;
 localparam [4:0] TRN_FPT_ST_STAMP = 5'd15;
 localparam [4:0] TRN_FPT_ST_SUM = 5'd16;
+localparam [4:0] TRN_FPT_ST_DRIFT_MUL = 5'd17;
+localparam [4:0] TRN_FPT_ST_DRIFT_DIV = 5'd18;
+localparam [4:0] TRN_FPT_ST_DRIFT_ADD = 5'd19;
