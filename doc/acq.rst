@@ -413,7 +413,7 @@ The table gives the error of the estimate against the true carrier offset, measu
      - 9.5 kHz
      - 0 of 100
 
-The last row is the timing operating point (20 dB peak-to-noise over the 16 symbols that a 32-symbol preamble commits). A larger ``N`` delays the coherent start by ``N - 8`` symbols, which a 32-symbol preamble cannot spare.
+The last row is the timing operating point, 8 dB per symbol at the matched filter peak, at which a 32-symbol preamble commits about 19 passes and so reaches about 20.8 dB CIR peak-to-noise. A larger ``N`` delays the coherent start by ``N - 8`` symbols, which a 32-symbol preamble cannot spare.
 
 NCO load and coherent start
 ---------------------------

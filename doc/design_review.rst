@@ -97,3 +97,13 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - High
      - The threshold is scaled by the known growth ratio of the leaky sums for the pass number, from a generated table, and the pass mean has a floor of 4.
      - ``acq_timeout`` and the model self-test ``noise_floor_timeout``. ``make measure-acq`` still shows false acquisitions, listed in the known issues.
+   * - T1
+     - The carrier loop was stated to pull in plus or minus 30 kHz at 5 dB per symbol from 10 frames per point. A pass-level model with 400 frames per point loses 8% of frames at a zero residual and 25% at 30 kHz, because a first-gear event with ``KI_START`` 12 moves the frequency by about 17 kHz RMS on the angle noise of a one-symbol reference.
+     - Medium
+     - ``KI_START`` is 13 at reset, and the pull-in range is stated as the residual at which 99% of frames converge: plus or minus 20 kHz at 8 dB per symbol, about twice the RMS error of the carrier estimate there, and short of the three times asked for. The shortfall is a known issue.
+     - The top-level residual sweep of the verification specification, and ``make measure-timing`` for the frames that give no timestamp.
+   * - T2
+     - The timing operating point assumed that a 32-symbol preamble commits 16 passes, but the chain commits about 19 at 8 dB per symbol, so the CIR is measured near 20.8 dB, not 20 dB.
+     - Low
+     - The operating point is stated as 8 dB per symbol at the matched filter peak, and ``make measure-timing`` prints the mean peak-to-noise ratio that the block reports beside the errors.
+     - ``make measure-timing``.
