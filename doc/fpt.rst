@@ -243,7 +243,7 @@ The slips keep every pass aligned to the signal to within a fraction of a sample
             min(q, 32767)                when v >= 0
             -min(q, 32767)               when v < 0
 
-``R`` is the fraction of the SFD pass, one sample (``2^14``) more when an early slip was taken at the start of the test pass, and ``T`` the sum of the fractions of the committed passes (see the front end and accumulator specifications). The raw fractions can be summed across slips. A late slip starts the next pass one sample later and lowers the fraction by one sample, and the shift that applies an early slip moves every older pass by the same sample that the fraction jumped at the slip. Only an early slip taken after the SFD pass moves the final CIR against ``s_J``, which the extra sample in ``R`` corrects.
+``R`` is the fraction of the SFD pass and ``T`` the sum of the fractions of the committed passes (see the front end and accumulator specifications). The raw fractions can be summed across slips. A late slip starts the next pass one sample later and lowers the fraction by one sample, and the shift that applies an early slip moves every older pass by the same sample that the fraction jumped at the slip. The accumulator drops an early slip taken at the start of the test pass, so the final CIR always lies in the frame of the SFD pass.
 
 ``drift`` is zero with ``DRIFT_EN`` clear. At 40 ppm and 20 committed passes of 1,016 samples it reaches about 26, that is 12 cm. On a copy of the C reference model with this correction, the RMS error against the truth over 60 multipath frames at the timing operating point fell from 10.3 cm to 3.3 cm.
 
