@@ -69,6 +69,10 @@ Ports
      - in
      - 1, 1, 32
      - Drift slip
+   * - ``fe_drift_valid``, ``fe_drift_frac``, ``fe_drift_index``
+     - in
+     - 1, 16, 32
+     - Drift fraction of a pass start
    * - ``fpt_rd_req``, ``fpt_rd_tap``
      - in
      - 1, 10
@@ -105,6 +109,10 @@ Ports
      - out
      - 1 each
      - Counter events
+   * - ``pac_drift_ref``, ``pac_drift_sum``
+     - out
+     - 16, 32
+     - Drift fraction of the SFD pass and sum over the committed passes
    * - ``pac_freeze``, ``pac_freeze_index``
      - out
      - 1, 32
@@ -224,7 +232,7 @@ A pass with ``N = 0`` has ``r = 256``. The decision is ``d = +1`` when ``r > PLU
 Commit and discard
 ~~~~~~~~~~~~~~~~~~
 
-A pass is erased when a gain tag ``T`` (below) lies in ``b_j < T < s_j + P``. A pass commits when it is not erased, ``d = +1``, and it is neither the pass after the SFD nor later. Every other pass is discarded, which leaves the committed set and all committed state as they were.
+A pass is gain-erased when a gain tag ``T`` (below) lies in ``b_j < T < s_j + P``. A pass is erased when it is gain-erased, a level pass or a wait pass (see Level passes). A pass commits when it is not erased, ``d = +1``, and it is neither the pass after the SFD nor later. Every other pass is discarded, which leaves the committed set and all committed state as they were.
 
 When pass ``j`` commits, in this order:
 
@@ -233,7 +241,8 @@ When pass ``j`` commits, in this order:
 3. the pending scale returns to ``2^14``,
 4. a pending slip ``d = -1`` is applied: ``pac_slips`` decreases by one and ``d`` returns to 0,
 5. the peak tap is updated (see Peak tap),
-6. if the pass saturated, the saturation flag is set.
+6. if the pass saturated, the saturation flag is set,
+7. its drift fraction is added to the drift sum (see Drift sums).
 
 Gain tags and pending scale
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -243,11 +252,33 @@ A gain tag is an ``fe_tag_valid`` event with index ``T = fe_tag_index`` and rati
 .. code-block:: text
 
     g_0 = 2^14
-    g_{j+1} = 2^14                                    if pass j commits
-    g_{j+1} = fold(g_j, every tag with b_j < T <= s_j) otherwise
-    fold(g, R) = min((g * R + 2^13) >> 14, 2^18 - 1), applied tag by tag in index order
+    g_{j+1} = 2^14            if pass j commits
+    g_{j+1} = fold(g_j, F_j)  otherwise
+    fold(g, R) = min((g * R + 2^13) >> 14, 2^18 - 1), applied ratio by ratio in list order
 
-so the pending scale holds the product of the ratios of every tag since the last commit that lies at least ``P`` outputs before the pass. A tag that lies closer erases the pass. Tags with ``T <= o - P`` are ignored.
+The fold list ``F_j`` of pass ``j`` holds the ratios of every tag with ``b_j < T <= s_j`` in index order, followed by the level ratio ``lambda_{j-1}`` when pass ``j - 1`` is a level pass. The pending scale thus holds the product of the ratios of every tag since the last commit that lies at least ``P`` outputs before the pass, and of the level ratios measured since then. A tag that lies closer erases the pass. Tags with ``T <= o - P`` are ignored.
+
+Level passes
+~~~~~~~~~~~~
+
+A gain step follows a change of the channel level, and the tag ratio corrects only the gain. The level of the passes after the step can still differ from the level of the committed CIR by the part of the change that the step did not cancel (a level that falls by 10 dB with a 6 dB step leaves the new passes 4 dB below the reference). The metric ``r`` measures the level of a pass against the reference, so such a pass would fail the commit test and the SFD correlation at any signal-to-noise ratio. The unit therefore measures the level of the first clean pass after a gain step and scales the reference to it before it decides again.
+
+The flag ``D`` (level due) is cleared at coherent start. At the end of each pass ``j``, from pass 0 up to the SFD pass ``J``:
+
+- ``D`` is set when pass ``j`` is gain-erased and ``N > 0`` at its start,
+- ``D`` is cleared when pass ``j`` is a level pass.
+
+Pass ``j <= J`` is a level pass when ``D`` is set at its start and it is not gain-erased. Pass ``j <= J`` is a wait pass when pass ``j - 1`` is a level pass. The test pass ``J + 1`` is never a level or wait pass. A level pass and a wait pass run as coherent passes (reads, metric, writes) but never commit, and they are erasures in the SFD history.
+
+The level ratio of level pass ``v`` is taken from its metric ``r_v`` (see Symbol metric and decision):
+
+.. code-block:: text
+
+    lambda_v = 64 * min(max(|r_v|, 16), 512)       (unsigned, 14 fraction bits)
+
+It is folded into the pending scale after the tags of pass ``v + 1`` (fold list ``F_{v+1}``). The wait pass exists because ``r_v`` is known only after pass ``v + 1`` has started with its own scale. From pass ``v + 2`` on, the reference is read at the level of the new passes, so the commit test and the SFD correlation measure the symbol and the noise and no longer the level step. The bounds on ``|r_v|`` keep the pending scale between 1/16 and 2 of its value when the level pass lands on an empty SFD symbol or on noise.
+
+A level change that does not step the AGC is not measured. The decision still passes while the level of the new passes stays above ``PLUS/256`` of the reference level.
 
 Drift slips
 ~~~~~~~~~~~
@@ -282,6 +313,20 @@ A pass with ``N > 0`` that is not erased, has ``d != 0`` and is not the test pas
 
 ``pac_freeze`` is sent once per attempt, for the first of these passes: a pass with ``N > 0`` that is erased or has ``d != +1``, or the SFD pass ``J``. ``pac_freeze_index = s_j + P + TRN_EVENT_LEAD`` of that pass. An erased pass freezes the AGC because a gain step that erases every later pass would otherwise keep the freeze from ever being sent.
 
+Drift sums
+~~~~~~~~~~
+
+The front end sends one drift event per coherent pass, with ``fe_drift_index = s_j`` and ``fe_drift_frac`` the fraction of a sample that its drift accumulator holds just before sample ``s_j`` (signed, 14 fraction bits). The unit holds the last event it received. The drift fraction ``f_j`` of pass ``j`` is the ``fe_drift_frac`` of the held event at the start of pass ``j`` when its ``fe_drift_index`` equals ``s_j``, and 0 otherwise.
+
+.. code-block:: text
+
+    pac_drift_ref = f_J                                     (the SFD pass, committed or not)
+    pac_drift_sum = sum of f_j over the committed passes
+                  + 2^14 * N  at every commit that applies a pending early slip (N before that commit)
+                  + 2^14 * N  when the rescale pass applies d = -1
+
+``pac_drift_sum`` is a signed 32-bit value modulo ``2^32``. Applying an early slip moves every pass committed before it one tap later in the committed CIR, which the ``2^14 * N`` term accounts for. Late slips need no term, because the pass start follows them. Both outputs are cleared by ``seq_start``, and both hold their final values from ``pac_done`` until the next ``seq_start``. The first-path unit forms the drift correction from them and ``pac_symbols``.
+
 SFD detection
 -------------
 
@@ -308,7 +353,7 @@ Otherwise, at the end of the test pass, the final scale is
 
 .. code-block:: text
 
-    g_R = fold(g_{J+1}, every tag with b_{J+1} < T < s_{J+1} + P)
+    g_R = fold(g_{J+1}, F_{J+1} followed by every tag with s_{J+1} < T < s_{J+1} + P in index order)
 
 If ``g_R != 2^14`` or ``d != 0``, one rescale pass runs. It reads the committed set, writes the other set with
 
@@ -316,7 +361,7 @@ If ``g_R != 2^14`` or ``d != 0``, one rescale pass runs. It reads the committed 
 
     new(t) = sat((c(t - d) * g_R + 2^13) >> 14)      for t = 0 .. P-1
 
-and commits (steps 1 and 3 to 6 of Commit, ``N`` unchanged). ``pac_done`` follows, with ``pac_slip_pending`` then always zero. Tags with ``T >= s_{J+1} + P`` are not applied to the CIR.
+and commits (steps 1 and 3 to 6 of Commit, ``N`` unchanged, and with ``d = -1`` it adds ``2^14 * N`` to the drift sum). ``pac_done`` follows, with ``pac_slip_pending`` then always zero. Tags with ``T >= s_{J+1} + P`` are not applied to the CIR.
 
 Errors
 ------
@@ -370,7 +415,9 @@ Timing
 
 With the front-end and matched filter latencies (18 cycles from the pins to ``acq_mf_i``), an event with index ``s_j + P + TRN_EVENT_LEAD`` reaches the front end at least 90 cycles before its sample is on the pins.
 
-The unit needs every tag and slip event at least 4 cycles before the output with its index is presented on ``acq_mf_*``, and ``acq_coh_start`` at least 32 cycles before the output ``o``. The front end gives 18 cycles for tags and 6 for slips.
+The unit needs every tag and slip event at least 4 cycles before the output with its index is presented on ``acq_mf_*``, every drift event at least 1 cycle before, and ``acq_coh_start`` at least 32 cycles before the output ``o``. The front end gives 18 cycles for tags and 6 for slips and drift events. A drift event for ``s_{j+1}`` must not come before pass ``j`` has started.
+
+The level ratio of a level pass is folded into the pending scale at most 24 cycles after the last output of the level pass was on ``acq_mf_i``, after the tags of the wait pass. A pass lasts at least 42 cycles, so the ratio is always in the pending scale before the wait pass ends.
 
 ``seq_stop`` stops the pipeline in the next cycle, and no further event is sent until the next ``seq_start``. A pass whose last output was on ``acq_mf_i`` at most 7 cycles before ``seq_stop`` does not commit, because some of its reads are not yet decoded. Its writes and those of every later pass are dropped. The writes of a pass that has committed are completed, so the committed set stays whole. A ``seq_start`` during an attempt acts on the passes in flight in the same way. ``seq_start`` starts a new attempt from search. It clears ``N``, the pending scale, the pending slip, ``pac_slips``, ``pac_saturated``, the SFD history and the tag and slip queues, and it sets the peak tap to ``P/4`` of the new configuration.
 
