@@ -293,7 +293,7 @@ At a boundary the commit of the ending pass acts before the slip is taken. ``pac
 Peak tap
 ~~~~~~~~
 
-The peak of a committed pass is the smallest tap ``t`` in ``2 <= t <= P - 64`` with the largest ``|new_re(t)| + |new_im(t)|``. The range keeps the metric taps away from the pass end, because the decision must be known before the next pass starts.
+The peak of a committed pass is the smallest tap ``t`` in ``P/4 - 16 <= t <= P/4 + 16`` with the largest ``|new_re(t)| + |new_im(t)|``. The window stays on the path that the acquisition unit detected, because the largest of all ``P`` taps of a CIR of four symbols at a low signal level is often a noise tap, and a metric on noise discards every later pass. Slips keep the path within a tap or two of ``P/4``. The window also keeps the metric taps at least 62 taps before the pass end, because the decision must be known before the next pass starts.
 
 While ``N < 4`` the peak tap is ``P/4``. From the commit that brings ``N`` to 4 on, the peak tap is the peak of the committed pass as defined above. ``P/4 = L*S/2`` is exact, and it is where the acquisition unit places the detected peak (``acq_coh_origin``), so the metric stays on the acquisition peak until the reference holds four symbols. A few symbols alone are too noisy to locate the peak at a low signal level. The rescale pass leaves ``N`` unchanged, so it moves the peak tap only when ``N >= 4``.
 
