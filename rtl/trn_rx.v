@@ -108,6 +108,12 @@ module trn_rx (
   wire [31:0] pac_trk_re;
   wire [31:0] pac_trk_im;
   wire [TRN_INDEX_W-1:0] pac_trk_index;
+
+  // The first-path unit does not take the drift correction yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] pac_drift_ref;
+  wire [31:0] pac_drift_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire pac_rd_valid;
   wire [TRN_FPT_TAPS*TRN_CIR_DATA_W-1:0] pac_rd_data;
   wire pac_rd_error;
@@ -327,6 +333,9 @@ module trn_rx (
       .fe_slip_valid(fe_slip_valid),
       .fe_slip_late(fe_slip_late),
       .fe_slip_index(fe_slip_index),
+      .fe_drift_valid(1'b0),
+      .fe_drift_frac(16'd0),
+      .fe_drift_index({TRN_INDEX_W{1'b0}}),
       .fpt_rd_req(fpt_rd_req),
       .fpt_rd_tap(fpt_rd_tap),
       .seq_win_req(seq_win_req),
@@ -350,6 +359,8 @@ module trn_rx (
       .pac_reject(pac_reject),
       .pac_freeze(pac_freeze),
       .pac_freeze_index(pac_freeze_index),
+      .pac_drift_ref(pac_drift_ref),
+      .pac_drift_sum(pac_drift_sum),
       .pac_trk_valid(pac_trk_valid),
       .pac_trk_re(pac_trk_re),
       .pac_trk_im(pac_trk_im),

@@ -30,6 +30,9 @@ module trn_pac (
     fe_slip_valid,
     fe_slip_late,
     fe_slip_index,
+    fe_drift_valid,
+    fe_drift_frac,
+    fe_drift_index,
     fpt_rd_req,
     fpt_rd_tap,
     seq_win_req,
@@ -53,6 +56,8 @@ module trn_pac (
     pac_reject,
     pac_freeze,
     pac_freeze_index,
+    pac_drift_ref,
+    pac_drift_sum,
     pac_trk_valid,
     pac_trk_re,
     pac_trk_im,
@@ -97,6 +102,9 @@ module trn_pac (
   input wire fe_slip_valid;
   input wire fe_slip_late;
   input wire [TRN_INDEX_W-1:0] fe_slip_index;
+  input wire fe_drift_valid;
+  input wire [TRN_PAC_DRIFT_W-1:0] fe_drift_frac;
+  input wire [TRN_INDEX_W-1:0] fe_drift_index;
   input wire fpt_rd_req;
   input wire [TRN_POS_W-1:0] fpt_rd_tap;
   input wire seq_win_req;
@@ -120,6 +128,8 @@ module trn_pac (
   output wire pac_reject;
   output wire pac_freeze;
   output wire [TRN_INDEX_W-1:0] pac_freeze_index;
+  output wire [TRN_PAC_DRIFT_W-1:0] pac_drift_ref;
+  output wire [TRN_PAC_DRIFT_SUM_W-1:0] pac_drift_sum;
   output wire pac_trk_valid;
   output wire [TRN_INDEX_W-1:0] pac_trk_re;
   output wire [TRN_INDEX_W-1:0] pac_trk_im;
@@ -304,6 +314,9 @@ module trn_pac (
       .fe_slip_valid   (fe_slip_valid),
       .fe_slip_late    (fe_slip_late),
       .fe_slip_index   (fe_slip_index),
+      .fe_drift_valid  (fe_drift_valid),
+      .fe_drift_frac   (fe_drift_frac),
+      .fe_drift_index  (fe_drift_index),
       .tag_scale       (tag_scale),
       .tag_fold_hit    (tag_fold_hit),
       .tag_fold_busy   (tag_fold_busy),
@@ -376,6 +389,8 @@ module trn_pac (
       .pac_reject      (pac_reject),
       .pac_freeze      (pac_freeze),
       .pac_freeze_index(pac_freeze_index),
+      .pac_drift_ref   (pac_drift_ref),
+      .pac_drift_sum   (pac_drift_sum),
       .pac_trk_valid   (pac_trk_valid),
       .pac_trk_re      (pac_trk_re),
       .pac_trk_im      (pac_trk_im),

@@ -20,6 +20,9 @@ module trn_pac_ctrl (
     fe_slip_valid,
     fe_slip_late,
     fe_slip_index,
+    fe_drift_valid,
+    fe_drift_frac,
+    fe_drift_index,
     tag_scale,
     tag_fold_hit,
     tag_fold_busy,
@@ -92,6 +95,8 @@ module trn_pac_ctrl (
     pac_reject,
     pac_freeze,
     pac_freeze_index,
+    pac_drift_ref,
+    pac_drift_sum,
     pac_trk_valid,
     pac_trk_re,
     pac_trk_im,
@@ -120,6 +125,9 @@ module trn_pac_ctrl (
   input wire fe_slip_valid;
   input wire fe_slip_late;
   input wire [TRN_INDEX_W-1:0] fe_slip_index;
+  input wire fe_drift_valid;
+  input wire [TRN_PAC_DRIFT_W-1:0] fe_drift_frac;
+  input wire [TRN_INDEX_W-1:0] fe_drift_index;
   input wire [TRN_PAC_SCALE_W-1:0] tag_scale;
   input wire tag_fold_hit;
   input wire tag_fold_busy;
@@ -195,6 +203,8 @@ module trn_pac_ctrl (
   output wire pac_reject;
   output wire pac_freeze;
   output wire [TRN_INDEX_W-1:0] pac_freeze_index;
+  output wire [TRN_PAC_DRIFT_W-1:0] pac_drift_ref;
+  output wire [TRN_PAC_DRIFT_SUM_W-1:0] pac_drift_sum;
   output wire pac_trk_valid;
   output wire [TRN_INDEX_W-1:0] pac_trk_re;
   output wire [TRN_INDEX_W-1:0] pac_trk_im;
@@ -228,6 +238,7 @@ module trn_pac_ctrl (
   wire [TRN_INDEX_W-1:0] pass_start;
   wire [TRN_INDEX_W-1:0] pass_end;
   wire [TRN_TIME_W-1:0] pass_time;
+  wire [TRN_PAC_DRIFT_W-1:0] pass_drift;
   wire sfd_found;
   wire step_test;
   wire ram_error;
@@ -269,6 +280,9 @@ module trn_pac_ctrl (
       .fe_slip_valid  (fe_slip_valid),
       .fe_slip_late   (fe_slip_late),
       .fe_slip_index  (fe_slip_index),
+      .fe_drift_valid (fe_drift_valid),
+      .fe_drift_frac  (fe_drift_frac),
+      .fe_drift_index (fe_drift_index),
       .tag_scale      (tag_scale),
       .tag_fold_hit   (tag_fold_hit),
       .tag_before_end (tag_before_end),
@@ -316,6 +330,7 @@ module trn_pac_ctrl (
       .pass_start     (pass_start),
       .pass_end       (pass_end),
       .pass_time      (pass_time),
+      .pass_drift     (pass_drift),
       .tag_fold_run   (tag_fold_run),
       .tag_fold_limit (tag_fold_limit),
       .tag_fold_floor (tag_fold_floor),
@@ -334,7 +349,8 @@ module trn_pac_ctrl (
       .pac_peak_tap   (pac_peak_tap),
       .pac_symbols    (pac_symbols),
       .pac_saturated  (pac_saturated),
-      .pac_slips      (pac_slips)
+      .pac_slips      (pac_slips),
+      .pac_drift_sum  (pac_drift_sum)
   );
 
   trn_pac_issue u_issue (
@@ -389,6 +405,7 @@ module trn_pac_ctrl (
       .pass_start      (pass_start),
       .pass_end        (pass_end),
       .pass_time       (pass_time),
+      .pass_drift      (pass_drift),
       .post_flush      (post_flush),
       .met_dec_valid   (met_dec_valid),
       .met_res_valid   (met_res_valid),
@@ -430,7 +447,8 @@ module trn_pac_ctrl (
       .pac_trk_valid   (pac_trk_valid),
       .pac_trk_re      (pac_trk_re),
       .pac_trk_im      (pac_trk_im),
-      .pac_trk_index   (pac_trk_index)
+      .pac_trk_index   (pac_trk_index),
+      .pac_drift_ref   (pac_drift_ref)
   );
 
   trn_pac_post u_post (

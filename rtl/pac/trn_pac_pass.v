@@ -16,6 +16,9 @@ module trn_pac_pass (
     fe_slip_valid,
     fe_slip_late,
     fe_slip_index,
+    fe_drift_valid,
+    fe_drift_frac,
+    fe_drift_index,
     tag_scale,
     tag_fold_hit,
     tag_before_end,
@@ -63,6 +66,7 @@ module trn_pac_pass (
     pass_start,
     pass_end,
     pass_time,
+    pass_drift,
     tag_fold_run,
     tag_fold_limit,
     tag_fold_floor,
@@ -81,7 +85,8 @@ module trn_pac_pass (
     pac_peak_tap,
     pac_symbols,
     pac_saturated,
-    pac_slips
+    pac_slips,
+    pac_drift_sum
 );
 
   `include "trn_defs.vh"
@@ -102,6 +107,9 @@ module trn_pac_pass (
   input wire fe_slip_valid;
   input wire fe_slip_late;
   input wire [TRN_INDEX_W-1:0] fe_slip_index;
+  input wire fe_drift_valid;
+  input wire [TRN_PAC_DRIFT_W-1:0] fe_drift_frac;
+  input wire [TRN_INDEX_W-1:0] fe_drift_index;
   input wire [TRN_PAC_SCALE_W-1:0] tag_scale;
   input wire tag_fold_hit;
   input wire tag_before_end;
@@ -149,6 +157,7 @@ module trn_pac_pass (
   output reg [TRN_INDEX_W-1:0] pass_start;
   output reg [TRN_INDEX_W-1:0] pass_end;
   output reg [TRN_TIME_W-1:0] pass_time;
+  output reg [TRN_PAC_DRIFT_W-1:0] pass_drift;
   output reg tag_fold_run;
   output reg [TRN_INDEX_W-1:0] tag_fold_limit;
   output reg [TRN_INDEX_W-1:0] tag_fold_floor;
@@ -168,6 +177,7 @@ module trn_pac_pass (
   output reg [TRN_PAC_N_W-1:0] pac_symbols;
   output reg pac_saturated;
   output reg [TRN_PAC_SLIPS_W-1:0] pac_slips;
+  output reg [TRN_PAC_DRIFT_SUM_W-1:0] pac_drift_sum;
 
   localparam [TRN_PAC_SLIPS_W-1:0] SLIPS_MAX = 8'sd127;
   localparam [TRN_PAC_SLIPS_W-1:0] SLIPS_MIN = -8'sd128;
@@ -177,6 +187,10 @@ module trn_pac_pass (
   reg pass_begun;
   reg erased_hit;
   reg [TRN_POS_W-1:0] peak;
+
+  // Last drift event
+  reg [TRN_PAC_DRIFT_W-1:0] drift_hold_frac;
+  reg [TRN_INDEX_W-1:0] drift_hold_index;
 
   // Writes of the last commit still in flight
   reg keep_valid;
@@ -212,6 +226,10 @@ module trn_pac_pass (
   wire [TRN_POS_W-1:0] quarter_tap;
   wire [TRN_POS_W-1:0] start_quarter;
   wire peak_follows;
+  wire [TRN_PAC_DRIFT_W-1:0] drift_first;
+  wire [TRN_PAC_DRIFT_W-1:0] drift_next;
+  wire [TRN_PAC_DRIFT_SUM_W-1:0] drift_add;
+  wire [TRN_PAC_DRIFT_SUM_W-1:0] slip_term;
 
   assign stream_mode = (mode == TRN_MODE_SEARCH) || (mode == TRN_MODE_COHERENT);
   assign v_diff = in_index - pass_start;
@@ -249,6 +267,19 @@ module trn_pac_pass (
   assign quarter_tap = {1'b0, pass_len[TRN_PAC_LEN_W-1:2]};
   assign start_quarter = {1'b0, start_len[TRN_PAC_LEN_W-1:2]};
   assign peak_follows = commit && (next_count >= TRN_PAC_PEAK_SYMBOLS);
+
+  // Drift fraction at the start of pass 0 and of the next pass
+  assign drift_first = (drift_hold_index == pass_start) ? drift_hold_frac : {TRN_PAC_DRIFT_W{1'b0}};
+  assign drift_next = (drift_hold_index == next_start) ? drift_hold_frac : {TRN_PAC_DRIFT_W{1'b0}};
+
+  // Early slip applied to the committed passes moves each of them one tap
+  assign slip_term = {
+    {(TRN_PAC_DRIFT_SUM_W - TRN_PAC_N_W - TRN_PAC_DRIFT_FRAC) {1'b0}},
+    ref_count,
+    {TRN_PAC_DRIFT_FRAC{1'b0}}
+  };
+  assign drift_add = {{(TRN_PAC_DRIFT_SUM_W - TRN_PAC_DRIFT_W) {pass_drift[TRN_PAC_DRIFT_W-1]}}, pass_drift} +
+      (cur_shift ? slip_term : {TRN_PAC_DRIFT_SUM_W{1'b0}});
 
   assign rmw_keep = keep_valid & ~undo_stop;
 
@@ -289,6 +320,7 @@ module trn_pac_pass (
       pass_end <= {TRN_INDEX_W{1'b0}};
       origin <= {TRN_INDEX_W{1'b0}};
       pass_time <= {TRN_TIME_W{1'b0}};
+      pass_drift <= {TRN_PAC_DRIFT_W{1'b0}};
       pass_begun <= 1'b0;
       srch_first <= 1'b0;
       cur_par <= 1'b0;
@@ -323,6 +355,7 @@ module trn_pac_pass (
       pac_symbols <= {TRN_PAC_N_W{1'b0}};
       pac_saturated <= 1'b0;
       pac_slips <= {TRN_PAC_SLIPS_W{1'b0}};
+      pac_drift_sum <= {TRN_PAC_DRIFT_SUM_W{1'b0}};
     end else begin
       tag_scale_load <= 1'b0;
       met_pass_start <= 1'b0;
@@ -346,6 +379,7 @@ module trn_pac_pass (
         pac_symbols <= {TRN_PAC_N_W{1'b0}};
         pac_saturated <= 1'b0;
         pac_slips <= {TRN_PAC_SLIPS_W{1'b0}};
+        pac_drift_sum <= {TRN_PAC_DRIFT_SUM_W{1'b0}};
         if (undo_stop) begin
           read_set <= prev_read_set;
         end
@@ -402,6 +436,7 @@ module trn_pac_pass (
         if (first_begin) begin
           pass_begun <= 1'b1;
           pass_time  <= in_time + {32'd0, (pass_start[1:0] - in_index[1:0]), 6'd0};
+          pass_drift <= drift_first;
         end
 
         // Search pass boundary
@@ -421,6 +456,7 @@ module trn_pac_pass (
           pass_start <= next_start;
           pass_end <= next_start + {21'd0, pass_len};
           pass_time <= in_time + {32'd0, lead_lanes, 6'd0};
+          pass_drift <= drift_next;
           pass_count <= (pass_count == {TRN_PAC_PASS_W{1'b1}}) ? pass_count : pass_count + 1'b1;
           cur_par <= ~cur_par;
           cur_read <= (next_count != {TRN_PAC_N_W{1'b0}});
@@ -457,7 +493,8 @@ module trn_pac_pass (
             met_peak <= peak;
           end
           if (commit) begin
-            pac_symbols <= next_count;
+            pac_symbols   <= next_count;
+            pac_drift_sum <= pac_drift_sum + drift_add;
           end
           if (commit && cur_shift && !take_late) begin
             pac_slips <= sat_slips(pac_slips, 1'b1);
@@ -491,6 +528,7 @@ module trn_pac_pass (
           pending_shift <= 1'b0;
           if (pending_shift) begin
             pac_slips <= sat_slips(pac_slips, 1'b1);
+            pac_drift_sum <= pac_drift_sum + slip_term;
           end
           if (post_sat) begin
             pac_saturated <= 1'b1;
@@ -533,6 +571,17 @@ module trn_pac_pass (
       pac_slips <= prev_slips;
     end
   endtask
+
+  // Hold the last drift event
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drift_hold_frac  <= {TRN_PAC_DRIFT_W{1'b0}};
+      drift_hold_index <= {TRN_INDEX_W{1'b0}};
+    end else if (fe_drift_valid) begin
+      drift_hold_frac  <= fe_drift_frac;
+      drift_hold_index <= fe_drift_index;
+    end
+  end
 
   // Keep the writes of a committed pass through a flush until its last lane is written
   always @(posedge clk or negedge rst_n) begin

@@ -16,6 +16,7 @@ module trn_pac_result (
     pass_start,
     pass_end,
     pass_time,
+    pass_drift,
     post_flush,
     met_dec_valid,
     met_res_valid,
@@ -57,7 +58,8 @@ module trn_pac_result (
     pac_trk_valid,
     pac_trk_re,
     pac_trk_im,
-    pac_trk_index
+    pac_trk_index,
+    pac_drift_ref
 );
 
   `include "trn_defs.vh"
@@ -78,6 +80,7 @@ module trn_pac_result (
   input wire [TRN_INDEX_W-1:0] pass_start;
   input wire [TRN_INDEX_W-1:0] pass_end;
   input wire [TRN_TIME_W-1:0] pass_time;
+  input wire [TRN_PAC_DRIFT_W-1:0] pass_drift;
   input wire post_flush;
   input wire met_dec_valid;
   input wire met_res_valid;
@@ -120,6 +123,7 @@ module trn_pac_result (
   output reg [TRN_INDEX_W-1:0] pac_trk_re;
   output reg [TRN_INDEX_W-1:0] pac_trk_im;
   output reg [TRN_INDEX_W-1:0] pac_trk_index;
+  output reg [TRN_PAC_DRIFT_W-1:0] pac_drift_ref;
 
   reg error_sent;
   reg freeze_sent;
@@ -137,11 +141,13 @@ module trn_pac_result (
   reg [TRN_INDEX_W-1:0] rec_start;
   reg [TRN_INDEX_W-1:0] rec_end;
   reg [TRN_TIME_W-1:0] rec_time;
+  reg [TRN_PAC_DRIFT_W-1:0] rec_drift;
 
   // SFD candidate
   reg [TRN_INDEX_W-1:0] cand_start;
   reg [TRN_INDEX_W-1:0] cand_end;
   reg [TRN_TIME_W-1:0] cand_time;
+  reg [TRN_PAC_DRIFT_W-1:0] cand_drift;
 
   wire coh_boundary;
   wire step;
@@ -190,9 +196,11 @@ module trn_pac_result (
       rec_start <= {TRN_INDEX_W{1'b0}};
       rec_end <= {TRN_INDEX_W{1'b0}};
       rec_time <= {TRN_TIME_W{1'b0}};
+      rec_drift <= {TRN_PAC_DRIFT_W{1'b0}};
       cand_start <= {TRN_INDEX_W{1'b0}};
       cand_end <= {TRN_INDEX_W{1'b0}};
       cand_time <= {TRN_TIME_W{1'b0}};
+      cand_drift <= {TRN_PAC_DRIFT_W{1'b0}};
       sfd_push <= 1'b0;
       sfd_push_ratio <= {TRN_PAC_R_W{1'b0}};
       sfd_push_dec <= 2'b00;
@@ -211,6 +219,7 @@ module trn_pac_result (
       pac_trk_re <= {TRN_INDEX_W{1'b0}};
       pac_trk_im <= {TRN_INDEX_W{1'b0}};
       pac_trk_index <= {TRN_INDEX_W{1'b0}};
+      pac_drift_ref <= {TRN_PAC_DRIFT_W{1'b0}};
     end else begin
       sfd_push <= 1'b0;
       dec_missing <= 1'b0;
@@ -229,6 +238,7 @@ module trn_pac_result (
         error_wait <= 1'b0;
         pac_sfd_index <= {TRN_INDEX_W{1'b0}};
         pac_sfd_time <= {TRN_TIME_W{1'b0}};
+        pac_drift_ref <= {TRN_PAC_DRIFT_W{1'b0}};
       end else if (seq_stop) begin
         rec_valid  <= 1'b0;
         error_wait <= 1'b0;
@@ -271,6 +281,7 @@ module trn_pac_result (
           rec_start <= pass_start;
           rec_end <= pass_end;
           rec_time <= pass_time;
+          rec_drift <= pass_drift;
           dec_missing <= has_ref & ~met_dec_valid & ~sfd_found;
         end
 
@@ -298,6 +309,7 @@ module trn_pac_result (
               cand_start <= rec_start;
               cand_end <= rec_end;
               cand_time <= rec_time;
+              cand_drift <= rec_drift;
             end
           end
         end
@@ -308,6 +320,7 @@ module trn_pac_result (
           pac_sfd <= 1'b1;
           pac_sfd_index <= cand_start;
           pac_sfd_time <= cand_time;
+          pac_drift_ref <= cand_drift;
           if (!freeze_sent) begin
             freeze_sent <= 1'b1;
             pac_freeze <= 1'b1;

@@ -90,6 +90,9 @@ module tb_pac_cirram;
   logic fe_slip_valid;
   logic fe_slip_late;
   logic [31:0] fe_slip_index;
+  logic fe_drift_valid;
+  logic [15:0] fe_drift_frac;
+  logic [31:0] fe_drift_index;
   logic fpt_rd_req;
   logic [9:0] fpt_rd_tap;
   logic seq_win_req;
@@ -114,6 +117,8 @@ module tb_pac_cirram;
   logic pac_reject;
   logic pac_freeze;
   logic [31:0] pac_freeze_index;
+  logic [15:0] pac_drift_ref;
+  logic [31:0] pac_drift_sum;
   logic pac_trk_valid;
   logic [31:0] pac_trk_re;
   logic [31:0] pac_trk_im;
@@ -155,6 +160,9 @@ module tb_pac_cirram;
       .fe_slip_valid       (fe_slip_valid),
       .fe_slip_late        (fe_slip_late),
       .fe_slip_index       (fe_slip_index),
+      .fe_drift_valid      (fe_drift_valid),
+      .fe_drift_frac       (fe_drift_frac),
+      .fe_drift_index      (fe_drift_index),
       .fpt_rd_req          (fpt_rd_req),
       .fpt_rd_tap          (fpt_rd_tap),
       .seq_win_req         (seq_win_req),
@@ -178,6 +186,8 @@ module tb_pac_cirram;
       .pac_reject          (pac_reject),
       .pac_freeze          (pac_freeze),
       .pac_freeze_index    (pac_freeze_index),
+      .pac_drift_ref       (pac_drift_ref),
+      .pac_drift_sum       (pac_drift_sum),
       .pac_trk_valid       (pac_trk_valid),
       .pac_trk_re          (pac_trk_re),
       .pac_trk_im          (pac_trk_im),
@@ -287,6 +297,14 @@ module tb_pac_cirram;
   bit plant_pending;
   logic [31:0] plant_when;
   bit plant_committed;
+  logic [31:0] drift_sent_index;
+  bit drift_sent_any;
+  logic [15:0] drift_held_frac;
+  logic [31:0] drift_held_index;
+  int pass_drift;
+  bit pass_opened;
+  int drift_sum;
+  int drift_ref;
   int plant_tap;
   int plant_count;
 
@@ -523,6 +541,7 @@ module tb_pac_cirram;
     if (pending_slip != 0) begin
       slips_net--;
       pending_slip = 0;
+      drift_sum += symbols << 14;
     end
     if (symbols >= 4) peak_tap = best_at;
     if (clipped) saturated = 1'b1;
@@ -587,6 +606,7 @@ module tb_pac_cirram;
     // Commit or discard
     if (commit) begin
       committed_set = 1 - committed_set;
+      drift_sum += pass_drift + ((pending_slip != 0) ? (symbols << 14) : 0);
       if (symbols < 65535) symbols++;
       scale = ScaleOne;
       if (symbols >= 4) peak_tap = best_tap;
@@ -617,6 +637,7 @@ module tb_pac_cirram;
       if (correlation >= cfg_corr * nonzero) begin
         if (mismatches <= cfg_mm_max) begin
           sfd_pass = pass_number;
+          drift_ref = pass_drift;
           expect_event(EvSfd, result_due, pass_start, 0, 0, time_of(pass_start), 0);
           $display("cirram:   model: SFD at pass %0d, index %h", pass_number, pass_start);
         end else begin
@@ -644,8 +665,8 @@ module tb_pac_cirram;
       end
       expect_event(EvDone, result_due + cfg_p + 100, 32'd0, 0, 0, 40'd0, 0);
       mode = ModeEnded;
-      $display("cirram:   model: done after %0d passes, %0d committed, peak tap %0d",
-               pass_number + 1, symbols, peak_tap);
+      $display("cirram:   model: done after %0d passes, %0d committed, peak tap %0d, drift %0d %0d",
+               pass_number + 1, symbols, peak_tap, drift_sum, drift_ref);
       return;
     end
 
@@ -657,9 +678,23 @@ module tb_pac_cirram;
 
     // Start the next pass, taking at most one slip at the boundary
     pass_number++;
+    pass_opened = 1'b0;
     previous_start = pass_start;
     pass_start = pass_start + 32'(cfg_p) + 32'(take_slip(previous_start + 32'(cfg_p)));
     if (pass_number >= MaxPasses) mode = ModeEnded;
+  endfunction
+
+  // Start of the pass that opens next, with the slip that its boundary will take
+  function automatic logic [31:0] next_pass_start();
+    logic [31:0] boundary;
+    if (mode == ModeSearch || !pass_opened) return pass_start;
+    boundary = pass_start + 32'(cfg_p);
+    for (int i = 0; i < slip_count; i++) begin
+      if (slip_done[i] || earlier(slip_index[i], origin_index)) continue;
+      if (!earlier(slip_index[i], boundary)) continue;
+      return boundary + (slip_late[i] ? 32'd1 : 32'd0);
+    end
+    return boundary;
   endfunction
 
   // Take the lowest waiting slip below the boundary, return 1 for a late one
@@ -708,7 +743,9 @@ module tb_pac_cirram;
     // Open the pass
     if (tap == 1) skip_first_read = 1'b0;
     if (tap == 0) begin
+      pass_opened = 1'b1;
       pass_reads = (symbols > 0);
+      pass_drift = (drift_held_index == pass_start) ? int'($signed(drift_held_frac)) : 0;
       pass_saturated = 1'b0;
       metric_re = 0;
       metric_im = 0;
@@ -980,18 +1017,23 @@ module tb_pac_cirram;
       first_read_after_done = 1'b1;
       check(
           int'(pac_symbols) == symbols && int'(pac_peak_tap) == peak_tap &&
-            pac_slip_pending == 2'd0 && pac_slips == 8'(slips_net) && pac_saturated == saturated,
+            pac_slip_pending == 2'd0 && pac_slips == 8'(slips_net) && pac_saturated == saturated &&
+            pac_drift_sum == 32'(drift_sum) && pac_drift_ref == 16'(drift_ref),
           $sformatf(
-          "at done symbols %0d peak %0d slip %0d slips %0d saturated %0d, expected %0d %0d 0 %0d %0d",
+          "at done symbols %0d peak %0d slip %0d slips %0d saturated %0d drift %0d %0d, expected %0d %0d 0 %0d %0d %0d %0d",
           pac_symbols,
           pac_peak_tap,
           pac_slip_pending,
           pac_slips,
           pac_saturated,
+          $signed(pac_drift_sum),
+          $signed(pac_drift_ref),
           symbols,
           peak_tap,
           slips_net,
-          saturated
+          saturated,
+          drift_sum,
+          drift_ref
           ));
     end
     if (pac_error) begin
@@ -1012,6 +1054,7 @@ module tb_pac_cirram;
     acq_coh_start <= 1'b0;
     fe_tag_valid <= 1'b0;
     fe_slip_valid <= 1'b0;
+    fe_drift_valid <= 1'b0;
   endtask
 
   // Present the next three outputs and the scheduled events
@@ -1038,6 +1081,7 @@ module tb_pac_cirram;
         coh_cycle = cycle;
         pass_start = coh_origin;
         pass_number = 0;
+        pass_opened = 1'b0;
         origin_index = coh_origin;
         previous_start = coh_origin - 32'(cfg_p);
         $display("cirram:   coherent start at cycle %0d, origin %h", cycle, coh_origin);
@@ -1068,6 +1112,22 @@ module tb_pac_cirram;
         fe_slip_index <= slip_index[i];
         fe_slip_late  <= slip_late[i];
         break;
+      end
+    end
+
+    // Send the drift event of the next pass start, now and then with a wrong index
+    if (mode == ModeCoherent || (coh_cycle >= 0 && mode == ModeSearch)) begin
+      logic [31:0] next_start;
+      next_start = next_pass_start();
+      if ((!drift_sent_any || drift_sent_index != next_start) &&
+          $signed(next_start - index) < 30) begin
+        drift_sent_any = 1'b1;
+        drift_sent_index = next_start;
+        drift_held_frac = 16'($urandom());
+        drift_held_index = ($urandom_range(0, 7) == 0) ? next_start + 32'd1 : next_start;
+        fe_drift_valid <= 1'b1;
+        fe_drift_frac <= drift_held_frac;
+        fe_drift_index <= drift_held_index;
       end
     end
 
@@ -1218,6 +1278,9 @@ module tb_pac_cirram;
     slips_net = 0;
     early_shift = 0;
     skip_first_read = 1'b0;
+    drift_sum = 0;
+    drift_ref = 0;
+    drift_sent_any = 1'b0;
     corrections = 0;
     dut_corrections = 0;
     done_seen = 1'b0;
@@ -1428,6 +1491,8 @@ module tb_pac_cirram;
     step();
     rst_n <= 1'b0;
     committed_set = 0;
+    drift_held_frac = 16'd0;
+    drift_held_index = 32'd0;
     mode = ModeIdle;
     clear_expected();
     repeat (length) step();
@@ -1593,6 +1658,7 @@ module tb_pac_cirram;
     run_to_outcome(30 * cfg_p / 3 + 400);
     check(done_seen, "no pac_done after a step in the test pass");
     read_cir(1'b1);
+
     check_corrections();
     test_end();
   endtask
@@ -2003,6 +2069,11 @@ module tb_pac_cirram;
     fe_slip_valid = 1'b0;
     fe_slip_late = 1'b0;
     fe_slip_index = 32'd0;
+    fe_drift_valid = 1'b0;
+    fe_drift_frac = 16'd0;
+    fe_drift_index = 32'd0;
+    drift_held_frac = 16'd0;
+    drift_held_index = 32'd0;
     fpt_rd_req = 1'b0;
     fpt_rd_tap = 10'd0;
     seq_win_req = 1'b0;
