@@ -261,12 +261,17 @@ The fold list ``F_j`` of pass ``j`` holds the ratios of every tag with ``b_j < T
 Level passes
 ~~~~~~~~~~~~
 
-A gain step follows a change of the channel level, and the tag ratio corrects only the gain. The level of the passes after the step can still differ from the level of the committed CIR by the part of the change that the step did not cancel (a level that falls by 10 dB with a 6 dB step leaves the new passes 4 dB below the reference). The metric ``r`` measures the level of a pass against the reference, so such a pass would fail the commit test and the SFD correlation at any signal-to-noise ratio. The unit therefore measures the level of the first clean pass after a gain step and scales the reference to it before it decides again.
+A gain step follows a change of the channel level, and the tag ratio corrects only the gain. The level of the passes after the step can still differ from the level of the committed CIR by the part of the change that the step did not cancel (a level that falls by 10 dB with a 6 dB step leaves the new passes 4 dB below the reference). The metric ``r`` measures the level of a pass against the reference, so such a pass would fail the commit test and the SFD correlation at any signal-to-noise ratio. A level can also change without a gain step, when the AGC window holds the new level. The unit therefore measures the level of a clean pass after a gain step, or after three passes that look like weak preamble symbols, and scales the reference to it before it decides again.
 
-The flag ``D`` (level due) is cleared at coherent start. At the end of each pass ``j``, from pass 0 up to the SFD pass ``J``:
+A pass is in band when it is not erased, ``N > 0`` at its start, and ``PLUS/4 < r <= PLUS`` (``PLUS/4`` rounded down). Such a pass has the sign of a preamble symbol but fails the commit test, which is what a level drop without a gain step looks like. ``B_j`` is the number of consecutive passes in band that end with pass ``j`` (0 when pass ``j`` is not in band).
+
+The flag ``D`` (level due) is cleared at coherent start. At the end of each pass ``j``, from pass 0 up to the SFD pass ``J``, in this order:
 
 - ``D`` is set when pass ``j`` is gain-erased and ``N > 0`` at its start,
-- ``D`` is cleared when pass ``j`` is a level pass.
+- ``D`` is set when ``B_{j-1} >= 3``,
+- ``D`` is cleared when pass ``j`` commits or is a level pass.
+
+The second rule looks at ``B_{j-1}`` because the metric of a pass is known only after the next pass has started. Three passes in band are needed so that noise at a low signal level does not start a level pass, which would scale the reference down and raise the noise of every later metric.
 
 Pass ``j <= J`` is a level pass when ``D`` is set at its start and it is not gain-erased. Pass ``j <= J`` is a wait pass when pass ``j - 1`` is a level pass. The test pass ``J + 1`` is never a level or wait pass. A level pass and a wait pass run as coherent passes (reads, metric, writes) but never commit, and they are erasures in the SFD history.
 
@@ -278,7 +283,7 @@ The level ratio of level pass ``v`` is taken from its metric ``r_v`` (see Symbol
 
 It is folded into the pending scale after the tags of pass ``v + 1`` (fold list ``F_{v+1}``). The wait pass exists because ``r_v`` is known only after pass ``v + 1`` has started with its own scale. From pass ``v + 2`` on, the reference is read at the level of the new passes, so the commit test and the SFD correlation measure the symbol and the noise and no longer the level step. The bounds on ``|r_v|`` keep the pending scale between 1/16 and 2 of its value when the level pass lands on an empty SFD symbol or on noise.
 
-A level change that does not step the AGC is not measured. The decision still passes while the level of the new passes stays above ``PLUS/256`` of the reference level.
+A gain step costs four passes (two gain-erased passes, the level pass and the wait pass), and a level drop without a gain step costs six or seven (the pass in which the level changes, three passes in band, the pass in which ``D`` is set, the level pass and the wait pass). A level change is not measured when the new level lies below ``PLUS/1024`` of the reference, or when noise keeps the passes from three consecutive results in band.
 
 Drift slips
 ~~~~~~~~~~~
@@ -322,10 +327,8 @@ The front end sends one drift event per coherent pass, with ``fe_drift_index = s
 
     pac_drift_ref = f_J                                     (the SFD pass, committed or not)
     pac_drift_sum = sum of f_j over the committed passes
-                  + 2^14 * N  at every commit that applies a pending early slip (N before that commit)
-                  + 2^14 * N  when the rescale pass applies d = -1
 
-``pac_drift_sum`` is a signed 32-bit value modulo ``2^32``. Applying an early slip moves every pass committed before it one tap later in the committed CIR, which the ``2^14 * N`` term accounts for. Late slips need no term, because the pass start follows them. Both outputs are cleared by ``seq_start``, and both hold their final values from ``pac_done`` until the next ``seq_start``. The first-path unit forms the drift correction from them and ``pac_symbols``.
+``pac_drift_sum`` is a signed 32-bit value modulo ``2^32``. Slips need no term. An early slip applied at a commit moves the older passes one tap earlier in the committed CIR, and the drift accumulator of the front end moves by one sample at the same slip, so every committed pass is already in the frame of its own fraction. Both outputs are cleared by ``seq_start``, and both hold their final values from ``pac_done`` until the next ``seq_start``. The first-path unit forms the drift correction from them and ``pac_symbols``.
 
 SFD detection
 -------------
@@ -361,7 +364,7 @@ If ``g_R != 2^14`` or ``d != 0``, one rescale pass runs. It reads the committed 
 
     new(t) = sat((c(t - d) * g_R + 2^13) >> 14)      for t = 0 .. P-1
 
-and commits (steps 1 and 3 to 6 of Commit, ``N`` unchanged, and with ``d = -1`` it adds ``2^14 * N`` to the drift sum). ``pac_done`` follows, with ``pac_slip_pending`` then always zero. Tags with ``T >= s_{J+1} + P`` are not applied to the CIR.
+and commits (steps 1 and 3 to 6 of Commit, ``N`` unchanged). ``pac_done`` follows, with ``pac_slip_pending`` then always zero. Tags with ``T >= s_{J+1} + P`` are not applied to the CIR.
 
 Errors
 ------
