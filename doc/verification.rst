@@ -554,13 +554,13 @@ Results
      - ``unit_cirram_saturation_s1``
      - Killed
    * - M027
-     - ``trn_pac_pass.v:253``
+     - ``trn_pac_pass.v:252``
      - data
      - ``drop_term``
      - ``unit_cirram_gain_s1``
      - Killed
    * - M028
-     - ``trn_pac_pass.v:438``
+     - ``trn_pac_pass.v:432``
      - data
      - ``swap_add_sub``
      - ``unit_cirram_random_s1``

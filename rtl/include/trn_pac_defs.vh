@@ -21,9 +21,8 @@ localparam integer TRN_PAC_N_W = 16;
 localparam integer TRN_PAC_TRK_BITS = 30;
 localparam [9:0] TRN_PAC_R_ONE = 10'd256;
 
-// Drift fraction (14 fraction bits) and drift sum
+// Drift fraction, signed with 14 fraction bits, and drift sum
 localparam integer TRN_PAC_DRIFT_W = 16;
-localparam integer TRN_PAC_DRIFT_FRAC = 14;
 localparam integer TRN_PAC_DRIFT_SUM_W = 32;
 
 // Pass length and counters

@@ -229,7 +229,6 @@ module trn_pac_pass (
   wire [TRN_PAC_DRIFT_W-1:0] drift_first;
   wire [TRN_PAC_DRIFT_W-1:0] drift_next;
   wire [TRN_PAC_DRIFT_SUM_W-1:0] drift_add;
-  wire [TRN_PAC_DRIFT_SUM_W-1:0] slip_term;
 
   assign stream_mode = (mode == TRN_MODE_SEARCH) || (mode == TRN_MODE_COHERENT);
   assign v_diff = in_index - pass_start;
@@ -272,14 +271,9 @@ module trn_pac_pass (
   assign drift_first = (drift_hold_index == pass_start) ? drift_hold_frac : {TRN_PAC_DRIFT_W{1'b0}};
   assign drift_next = (drift_hold_index == next_start) ? drift_hold_frac : {TRN_PAC_DRIFT_W{1'b0}};
 
-  // Early slip applied to the committed passes moves each of them one tap
-  assign slip_term = {
-    {(TRN_PAC_DRIFT_SUM_W - TRN_PAC_N_W - TRN_PAC_DRIFT_FRAC) {1'b0}},
-    ref_count,
-    {TRN_PAC_DRIFT_FRAC{1'b0}}
+  assign drift_add = {
+    {(TRN_PAC_DRIFT_SUM_W - TRN_PAC_DRIFT_W) {pass_drift[TRN_PAC_DRIFT_W-1]}}, pass_drift
   };
-  assign drift_add = {{(TRN_PAC_DRIFT_SUM_W - TRN_PAC_DRIFT_W) {pass_drift[TRN_PAC_DRIFT_W-1]}}, pass_drift} +
-      (cur_shift ? slip_term : {TRN_PAC_DRIFT_SUM_W{1'b0}});
 
   assign rmw_keep = keep_valid & ~undo_stop;
 
@@ -528,7 +522,6 @@ module trn_pac_pass (
           pending_shift <= 1'b0;
           if (pending_shift) begin
             pac_slips <= sat_slips(pac_slips, 1'b1);
-            pac_drift_sum <= pac_drift_sum + slip_term;
           end
           if (post_sat) begin
             pac_saturated <= 1'b1;

@@ -541,7 +541,6 @@ module tb_pac_cirram;
     if (pending_slip != 0) begin
       slips_net--;
       pending_slip = 0;
-      drift_sum += symbols << 14;
     end
     if (symbols >= 4) peak_tap = best_at;
     if (clipped) saturated = 1'b1;
@@ -606,7 +605,7 @@ module tb_pac_cirram;
     // Commit or discard
     if (commit) begin
       committed_set = 1 - committed_set;
-      drift_sum += pass_drift + ((pending_slip != 0) ? (symbols << 14) : 0);
+      drift_sum += pass_drift;
       if (symbols < 65535) symbols++;
       scale = ScaleOne;
       if (symbols >= 4) peak_tap = best_tap;
