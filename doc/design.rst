@@ -286,13 +286,13 @@ Front end outputs for the timestamps
    * - ``fe_drift_valid``, ``fe_drift_frac``, ``fe_drift_index``
      - 1, 16, 32
      - pac
-     - Fraction of a sample that the drift accumulator holds at sample ``fe_drift_index``, signed with 16 fraction bits
+     - Fraction of a sample that the drift accumulator holds at sample ``fe_drift_index``, signed with 14 fraction bits, one event per coherent pass
    * - ``fe_mid_valid``, ``fe_mid_phase``
      - 1, 16
      - fpt
      - NCO phase at sample ``sts_mid_index``, in units of 2^-16 turn
 
-The accumulator turns the drift fractions of its committed passes into ``pac_drift_ref`` and ``pac_drift_sum`` (16 and 32 bits, to fpt), the fraction at the last committed pass and the sum over every committed pass, from which the first-path unit corrects the preamble timestamp for the drift inside the accumulation. The first-path unit ends an attempt whose preamble CIR fails its quality limit with ``fpt_error`` and ``fpt_error_code`` (to seq), which also carry the STS quality and path mismatch errors.
+The accumulator turns the drift fractions of its passes into ``pac_drift_ref`` and ``pac_drift_sum`` (16 and 32 bits, to fpt), the fraction at the SFD pass and the sum over every committed pass, as the accumulator specification defines them, from which the first-path unit corrects the preamble timestamp for the drift inside the accumulation. The first-path unit ends an attempt whose preamble CIR fails its quality limit with ``fpt_error`` and ``fpt_error_code`` (to seq), which also carry the STS quality and path mismatch errors.
 
 First path outputs
 ~~~~~~~~~~~~~~~~~~

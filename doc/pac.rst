@@ -232,7 +232,7 @@ A pass with ``N = 0`` has ``r = 256``. The decision is ``d = +1`` when ``r > PLU
 Commit and discard
 ~~~~~~~~~~~~~~~~~~
 
-A pass is gain-erased when a gain tag ``T`` (below) lies in ``b_j < T < s_j + P``. A pass is erased when it is gain-erased, a level pass or a wait pass (see Level passes). A pass commits when it is not erased, ``d = +1``, and it is neither the pass after the SFD nor later. Every other pass is discarded, which leaves the committed set and all committed state as they were.
+A pass is erased when a gain tag ``T`` (below) lies in ``b_j < T < s_j + P``. A pass commits when it is not erased, ``d = +1``, it is not a wait pass (see Level passes), and it is neither the pass after the SFD nor later. Every other pass is discarded, which leaves the committed set and all committed state as they were.
 
 When pass ``j`` commits, in this order:
 
@@ -261,29 +261,40 @@ The fold list ``F_j`` of pass ``j`` holds the ratios of every tag with ``b_j < T
 Level passes
 ~~~~~~~~~~~~
 
-A gain step follows a change of the channel level, and the tag ratio corrects only the gain. The level of the passes after the step can still differ from the level of the committed CIR by the part of the change that the step did not cancel (a level that falls by 10 dB with a 6 dB step leaves the new passes 4 dB below the reference). The metric ``r`` measures the level of a pass against the reference, so such a pass would fail the commit test and the SFD correlation at any signal-to-noise ratio. A level can also change without a gain step, when the AGC window holds the new level. The unit therefore measures the level of a clean pass after a gain step, or after three passes that look like weak preamble symbols, and scales the reference to it before it decides again.
+A gain step follows a change of the channel level, and the tag ratio corrects only the gain. The passes after the step can still differ from the level of the committed CIR by the part of the change that the step did not cancel, and a level can also change with no gain step at all while the AGC window holds it. The metric ``r`` measures the level of a pass against the reference, so a pass 10 dB below the reference gives ``r`` near 81 and fails the commit test at any signal-to-noise ratio. The unit therefore measures the level on one pass, scales the reference to it, and reports that pass and the next one to the SFD detector in units of the new level.
 
-A pass is in band when it is not erased, ``N > 0`` at its start, and ``PLUS/4 < r <= PLUS`` (``PLUS/4`` rounded down). Such a pass has the sign of a preamble symbol but fails the commit test, which is what a level drop without a gain step looks like. ``B_j`` is the number of consecutive passes in band that end with pass ``j`` (0 when pass ``j`` is not in band).
+These rules apply to the passes ``j <= J``. A pass is in band when it is not erased, is neither a level pass nor a wait pass, has ``N > 0`` at its start, and has ``PLUS/4 < |r| <= PLUS`` (``PLUS/4`` rounded down). ``B_j`` is the number of consecutive passes in band that end with pass ``j``.
 
-The flag ``D`` (level due) is cleared at coherent start. At the end of each pass ``j``, from pass 0 up to the SFD pass ``J``, in this order:
+The flag ``D`` (level due) is cleared at coherent start. At the end of each pass ``j``, in this order:
 
-- ``D`` is set when pass ``j`` is gain-erased and ``N > 0`` at its start,
+- ``D`` is set when pass ``j`` is erased and ``N > 0`` at its start,
 - ``D`` is set when ``B_{j-1} >= 3``,
 - ``D`` is cleared when pass ``j`` commits or is a level pass.
 
-The second rule looks at ``B_{j-1}`` because the metric of a pass is known only after the next pass has started. Three passes in band are needed so that noise at a low signal level does not start a level pass, which would scale the reference down and raise the noise of every later metric.
+A pass that starts with ``D`` set and is not erased is a level candidate. A level candidate with ``d != +1`` and ``|r| > PLUS/4`` is a level pass. A candidate with ``d = +1`` is an ordinary pass and commits, because its level matches the reference. A candidate with ``|r| <= PLUS/4`` is an ordinary pass too (an empty SFD symbol, for example), and ``D`` stays set for the next pass. The pass after a level pass is a wait pass.
 
-Pass ``j <= J`` is a level pass when ``D`` is set at its start and it is not gain-erased. Pass ``j <= J`` is a wait pass when pass ``j - 1`` is a level pass. The test pass ``J + 1`` is never a level or wait pass. A level pass and a wait pass run as coherent passes (reads, metric, writes) but never commit, and they are erasures in the SFD history.
-
-The level ratio of level pass ``v`` is taken from its metric ``r_v`` (see Symbol metric and decision):
+A level pass measures the level ratio
 
 .. code-block:: text
 
-    lambda_v = 64 * min(max(|r_v|, 16), 512)       (unsigned, 14 fraction bits)
+    m_v      = min(max(|r_v|, 16), 512)
+    lambda_v = 64 * m_v                             (unsigned, 14 fraction bits)
 
-It is folded into the pending scale after the tags of pass ``v + 1`` (fold list ``F_{v+1}``). The wait pass exists because ``r_v`` is known only after pass ``v + 1`` has started with its own scale. From pass ``v + 2`` on, the reference is read at the level of the new passes, so the commit test and the SFD correlation measure the symbol and the noise and no longer the level step. The bounds on ``|r_v|`` keep the pending scale between 1/16 and 2 of its value when the level pass lands on an empty SFD symbol or on noise.
+which is folded into the pending scale after the tags of the wait pass (fold list ``F_{v+1}``), so the reference is read at the new level from pass ``v + 2`` on. The level pass does not commit, because ``d != +1``. It enters the SFD history, the mismatch count, the tracking rule and the freeze rule with ``r = +256, d = +1`` when ``r_v > 0`` and ``r = -256, d = -1`` otherwise, because its magnitude is the level and its sign the symbol.
 
-A gain step costs four passes (two gain-erased passes, the level pass and the wait pass), and a level drop without a gain step costs six or seven (the pass in which the level changes, three passes in band, the pass in which ``D`` is set, the level pass and the wait pass). A level change is not measured when the new level lies below ``PLUS/1024`` of the reference, or when noise keeps the passes from three consecutive results in band.
+The wait pass started before ``lambda_v`` was known, so its writes hold the reference at the old level and it never commits. Its metric is brought to the new level, and the result replaces ``r`` and ``d`` everywhere (SFD history, mismatch count, tracking, freeze, and the false-SFD test when the wait pass is the test pass):
+
+.. code-block:: text
+
+    r' = min(floor(|r| * 256 / m_v), 511)     when r >= 0
+    r' = -min(floor(|r| * 256 / m_v), 512)    when r < 0
+    d' = +1 when r' > PLUS, -1 when r' < -PLUS, 0 otherwise
+
+The test pass ``J + 1`` is never a level candidate. It is a wait pass when pass ``J`` is a level pass.
+
+The second rule of ``D`` looks at ``B_{j-1}`` because the metric of a pass is known only after the next pass has started. It needs three passes in band so that noise at a low signal level does not start a level pass, which would scale the reference down and raise the noise of every later metric. Empty SFD symbols do not count, because their ``|r|`` stays below ``PLUS/4`` at a fair signal level.
+
+A gain step costs the two erased passes, and a level change makes the level pass and the wait pass count at the new level. A level drop with no gain step needs about seven passes before it is measured (the pass in which it happens, three passes in band, the pass in which ``D`` is set, the level pass and the wait pass), and the passes in band enter the SFD history at the old level. A drop in the last seven passes before the end of the SFD can therefore still lose the SFD. A level below ``PLUS/1024`` of the reference is not measured.
 
 Drift slips
 ~~~~~~~~~~~
@@ -294,6 +305,8 @@ A slip is an ``fe_slip_valid`` event with index ``X = fe_slip_index``, late when
 - An early slip sets the pending slip ``d = -1`` from pass ``j+1`` on. Each pass then reads the committed tap ``t + 1`` for its tap ``t``, until a pass commits and applies it. An early slip taken while ``d = -1`` is dropped.
 
 At a boundary the commit of the ending pass acts before the slip is taken. ``pac_slip_pending`` gives ``d`` as a 2-bit signed value. Slips are ignored in search, and no slip is taken after the start of the pass after the SFD.
+
+An early slip taken at the start of the test pass ``J + 1`` is dropped at the end of that pass: ``d`` returns to its value before that slip, for the rescale pass and for ``pac_slip_pending``, and ``pac_slips`` does not count it. Such a slip lies inside the SFD pass (``s_J <= X < s_J + P``), so the drift fraction ``f_J`` at the start of pass ``J`` does not include it, and applying it would move the final CIR one tap against ``pac_drift_ref``. A late slip taken there only moves the start of the test pass.
 
 Peak tap
 ~~~~~~~~
@@ -333,7 +346,7 @@ The front end sends one drift event per coherent pass, with ``fe_drift_index = s
 SFD detection
 -------------
 
-Every coherent pass up to the SFD, erased or not, enters a history of its result ``(r_j, d_j)``, or an erasure when it is erased. The correlation and the mismatch count of pass ``j`` are
+Every coherent pass up to the SFD, erased or not, enters a history of its result ``(r_j, d_j)``, or an erasure when it is erased. Level and wait passes enter with the values of Level passes. The correlation and the mismatch count of pass ``j`` are
 
 .. code-block:: text
 
@@ -412,7 +425,7 @@ Timing
    * - Output on ``acq_mag`` to its sum on ``pac_srch_*``
      - at most 12
    * - Output ``s_j + P`` on ``acq_mf_i`` to the tracking, freeze, SFD, timeout and false-SFD results of pass ``j``
-     - at most 20
+     - at most 20, at most 31 for a wait pass
    * - ``seq_stop`` to idle
      - 1
 
@@ -420,7 +433,7 @@ With the front-end and matched filter latencies (18 cycles from the pins to ``ac
 
 The unit needs every tag and slip event at least 4 cycles before the output with its index is presented on ``acq_mf_*``, every drift event at least 1 cycle before, and ``acq_coh_start`` at least 32 cycles before the output ``o``. The front end gives 18 cycles for tags and 6 for slips and drift events. A drift event for ``s_{j+1}`` must not come before pass ``j`` has started.
 
-The level ratio of a level pass is folded into the pending scale at most 24 cycles after the last output of the level pass was on ``acq_mf_i``, after the tags of the wait pass. A pass lasts at least 42 cycles, so the ratio is always in the pending scale before the wait pass ends.
+The level ratio of a level pass is folded into the pending scale at most 24 cycles after the last output of the level pass was on ``acq_mf_i``, after the tags of the wait pass. A pass lasts at least 42 cycles, so the ratio is always in the pending scale before the wait pass ends, and the wait pass is known as such before its own commit decision.
 
 ``seq_stop`` stops the pipeline in the next cycle, and no further event is sent until the next ``seq_start``. A pass whose last output was on ``acq_mf_i`` at most 7 cycles before ``seq_stop`` does not commit, because some of its reads are not yet decoded. Its writes and those of every later pass are dropped. The writes of a pass that has committed are completed, so the committed set stays whole. A ``seq_start`` during an attempt acts on the passes in flight in the same way. ``seq_start`` starts a new attempt from search. It clears ``N``, the pending scale, the pending slip, ``pac_slips``, ``pac_saturated``, the SFD history and the tag and slip queues, and it sets the peak tap to ``P/4`` of the new configuration.
 
