@@ -554,13 +554,13 @@ Results
      - ``unit_cirram_saturation_s1``
      - Killed
    * - M027
-     - ``trn_pac_pass.v:252``
+     - ``trn_pac_pass.v:263``
      - data
      - ``drop_term``
      - ``unit_cirram_gain_s1``
      - Killed
    * - M028
-     - ``trn_pac_pass.v:432``
+     - ``trn_pac_pass.v:453``
      - data
      - ``swap_add_sub``
      - ``unit_cirram_random_s1``

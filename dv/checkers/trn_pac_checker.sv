@@ -35,6 +35,8 @@ module trn_pac_checker (
     input logic [9:0] pac_peak_tap,
     input logic [15:0] pac_symbols,
     input logic [10:0] pass_len,
+    input logic tag_scale_load,
+    input logic level_pending,
     input logic fpt_rd_req,
     input logic pac_rd_valid,
     input logic seq_win_req,
@@ -153,6 +155,10 @@ module trn_pac_checker (
   a_one_freeze :
   assert property (@(posedge clk) disable iff (!rst_n) pac_freeze |-> !freeze_seen);
 
+  // A measured level is in the pending scale before the next pass loads it
+  a_level_folded :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_scale_load |-> !level_pending);
+
   // The peak tap stays at P/4 until four symbols are committed
   a_peak_quarter :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -217,6 +223,8 @@ bind trn_pac trn_pac_checker u_pac_checker (
     .pac_peak_tap  (pac_peak_tap),
     .pac_symbols   (pac_symbols),
     .pass_len      (pass_len),
+    .tag_scale_load(tag_scale_load),
+    .level_pending (u_tagq.level_pending),
     .fpt_rd_req    (fpt_rd_req),
     .pac_rd_valid  (pac_rd_valid),
     .seq_win_req   (seq_win_req),

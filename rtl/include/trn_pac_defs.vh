@@ -1,8 +1,7 @@
 // Accumulator unit constants
 
 // Peak search range and metric window
-localparam integer TRN_PAC_PEAK_LO = 2;
-localparam integer TRN_PAC_PEAK_GUARD = 64;
+localparam integer TRN_PAC_PEAK_WIN = 16;
 localparam integer TRN_PAC_MET_TAPS = 5;
 localparam [15:0] TRN_PAC_PEAK_SYMBOLS = 16'd4;
 

@@ -13,5 +13,6 @@ rtl/pac/trn_pac_pass.v
 rtl/pac/trn_pac_issue.v
 rtl/pac/trn_pac_result.v
 rtl/pac/trn_pac_post.v
+rtl/pac/trn_pac_norm.v
 rtl/pac/trn_pac_ctrl.v
 rtl/pac/trn_pac.v

@@ -167,6 +167,8 @@ module trn_pac (
   wire [TRN_INDEX_W-1:0] tag_end_index;
   wire tag_scale_load;
   wire [TRN_PAC_SCALE_W-1:0] tag_scale_value;
+  wire tag_level_valid;
+  wire [TRN_RATIO_W-1:0] tag_level_ratio;
   wire [TRN_PAC_SCALE_W-1:0] tag_scale;
   wire tag_fold_hit;
   wire tag_fold_busy;
@@ -303,6 +305,7 @@ module trn_pac (
       .seq_cir_hold    (seq_cir_hold),
       .pass_len        (pass_len),
       .start_len       (start_len),
+      .plus_thr        (sfd_plus),
       .false_thr       (sfd_false),
       .in_index        (in_index),
       .in_time         (in_time),
@@ -328,6 +331,8 @@ module trn_pac (
       .tag_end_index   (tag_end_index),
       .tag_scale_load  (tag_scale_load),
       .tag_scale_value (tag_scale_value),
+      .tag_level_valid (tag_level_valid),
+      .tag_level_ratio (tag_level_ratio),
       .met_dec_valid   (met_dec_valid),
       .met_dec_plus    (met_dec_plus),
       .met_res_valid   (met_res_valid),
@@ -410,6 +415,8 @@ module trn_pac (
       .end_index      (tag_end_index),
       .scale_load     (tag_scale_load),
       .scale_value    (tag_scale_value),
+      .level_valid    (tag_level_valid),
+      .level_ratio    (tag_level_ratio),
       .scale          (tag_scale),
       .fold_hit       (tag_fold_hit),
       .fold_busy      (tag_fold_busy),

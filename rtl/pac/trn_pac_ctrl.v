@@ -9,6 +9,7 @@ module trn_pac_ctrl (
     seq_cir_hold,
     pass_len,
     start_len,
+    plus_thr,
     false_thr,
     in_index,
     in_time,
@@ -34,6 +35,8 @@ module trn_pac_ctrl (
     tag_end_index,
     tag_scale_load,
     tag_scale_value,
+    tag_level_valid,
+    tag_level_ratio,
     met_dec_valid,
     met_dec_plus,
     met_res_valid,
@@ -114,6 +117,7 @@ module trn_pac_ctrl (
   input wire seq_cir_hold;
   input wire [TRN_PAC_LEN_W-1:0] pass_len;
   input wire [TRN_PAC_LEN_W-1:0] start_len;
+  input wire [7:0] plus_thr;
   input wire [7:0] false_thr;
   input wire [TRN_INDEX_W-1:0] in_index;
   input wire [TRN_TIME_W-1:0] in_time;
@@ -139,6 +143,8 @@ module trn_pac_ctrl (
   output wire [TRN_INDEX_W-1:0] tag_end_index;
   output wire tag_scale_load;
   output wire [TRN_PAC_SCALE_W-1:0] tag_scale_value;
+  output wire tag_level_valid;
+  output wire [TRN_RATIO_W-1:0] tag_level_ratio;
   input wire met_dec_valid;
   input wire met_dec_plus;
   input wire met_res_valid;
@@ -232,6 +238,10 @@ module trn_pac_ctrl (
   wire cur_wset;
   wire cur_shift;
   wire cur_fwd;
+  wire cur_level;
+  wire cur_wait;
+  wire level_hit;
+  wire band_full;
   wire pending_shift;
   wire [TRN_PAC_PASS_W-1:0] pass_count;
   wire [TRN_PAC_N_W-1:0] ref_count;
@@ -263,6 +273,7 @@ module trn_pac_ctrl (
   assign tag_clear = seq_start;
   assign sfd_clear = seq_start | ~attempt;
   assign rmw_flush = seq_start | seq_stop | flush_hold;
+  assign tag_level_valid = level_hit;
 
   trn_pac_pass u_pass (
       .clk            (clk),
@@ -292,6 +303,8 @@ module trn_pac_ctrl (
       .rmw_srch_sat   (rmw_srch_sat),
       .rmw_peak_tap   (rmw_peak_tap),
       .sfd_found      (sfd_found),
+      .level_hit      (level_hit),
+      .band_full      (band_full),
       .ram_error      (ram_error),
       .expire_now     (expire_now),
       .false_now      (false_now),
@@ -324,6 +337,8 @@ module trn_pac_ctrl (
       .cur_wset       (cur_wset),
       .cur_shift      (cur_shift),
       .cur_fwd        (cur_fwd),
+      .cur_level      (cur_level),
+      .cur_wait       (cur_wait),
       .pending_shift  (pending_shift),
       .pass_count     (pass_count),
       .ref_count      (ref_count),
@@ -394,6 +409,7 @@ module trn_pac_ctrl (
       .rst_n           (rst_n),
       .seq_start       (seq_start),
       .seq_stop        (seq_stop),
+      .plus_thr        (plus_thr),
       .false_thr       (false_thr),
       .attempt         (attempt),
       .mode            (mode),
@@ -401,6 +417,8 @@ module trn_pac_ctrl (
       .has_ref         (has_ref),
       .erased_now      (erased_now),
       .cur_par         (cur_par),
+      .cur_level       (cur_level),
+      .cur_wait        (cur_wait),
       .pass_count      (pass_count),
       .pass_start      (pass_start),
       .pass_end        (pass_end),
@@ -423,6 +441,9 @@ module trn_pac_ctrl (
       .sfd_busy        (sfd_busy),
       .port_double     (port_double),
       .sfd_found       (sfd_found),
+      .level_hit       (level_hit),
+      .level_ratio     (tag_level_ratio),
+      .band_full       (band_full),
       .step_test       (step_test),
       .ram_error       (ram_error),
       .expire_now      (expire_now),

@@ -28,6 +28,8 @@ module trn_pac_pass (
     rmw_srch_sat,
     rmw_peak_tap,
     sfd_found,
+    level_hit,
+    band_full,
     ram_error,
     expire_now,
     false_now,
@@ -60,6 +62,8 @@ module trn_pac_pass (
     cur_wset,
     cur_shift,
     cur_fwd,
+    cur_level,
+    cur_wait,
     pending_shift,
     pass_count,
     ref_count,
@@ -119,6 +123,8 @@ module trn_pac_pass (
   input wire rmw_srch_sat;
   input wire [TRN_POS_W-1:0] rmw_peak_tap;
   input wire sfd_found;
+  input wire level_hit;
+  input wire band_full;
   input wire ram_error;
   input wire expire_now;
   input wire false_now;
@@ -151,6 +157,8 @@ module trn_pac_pass (
   output reg cur_wset;
   output reg cur_shift;
   output reg cur_fwd;
+  output reg cur_level;
+  output reg cur_wait;
   output reg pending_shift;
   output reg [TRN_PAC_PASS_W-1:0] pass_count;
   output reg [TRN_PAC_N_W-1:0] ref_count;
@@ -186,6 +194,8 @@ module trn_pac_pass (
   reg [TRN_INDEX_W-1:0] origin;
   reg pass_begun;
   reg erased_hit;
+  reg level_due;
+  reg base_shift;
   reg [TRN_POS_W-1:0] peak;
 
   // Last drift event
@@ -226,6 +236,7 @@ module trn_pac_pass (
   wire [TRN_POS_W-1:0] quarter_tap;
   wire [TRN_POS_W-1:0] start_quarter;
   wire peak_follows;
+  wire level_next;
   wire [TRN_PAC_DRIFT_W-1:0] drift_first;
   wire [TRN_PAC_DRIFT_W-1:0] drift_next;
   wire [TRN_PAC_DRIFT_SUM_W-1:0] drift_add;
@@ -250,7 +261,7 @@ module trn_pac_pass (
   assign has_ref = cur_read;
   assign plus = has_ref ? (met_dec_valid & met_dec_plus) : 1'b1;
   assign erased_now = erased_hit | tag_before_end;
-  assign commit = coh_boundary & ~sfd_found & plus & ~erased_now;
+  assign commit = coh_boundary & ~sfd_found & plus & ~erased_now & ~cur_wait;
   assign shift_after_commit = commit ? 1'b0 : cur_shift;
   assign take_late = coh_boundary & ~sfd_found & slip_due & slip_head_late;
   assign take_early = coh_boundary & ~sfd_found & slip_due & ~slip_head_late;
@@ -261,6 +272,9 @@ module trn_pac_pass (
   assign next_scale = commit ? TRN_PAC_SCALE_ONE : tag_scale;
   assign lead_lanes = (pass_end[1:0] - in_index[1:0]) + {1'b0, take_late};
   assign commit_taken = commit & ~seq_start & ~seq_stop & ~ram_error & ~expire_now & ~false_now;
+
+  // Level due for the next pass, a level pass found later in that pass clears it
+  assign level_next = (level_due | (erased_now & has_ref) | band_full) & ~commit;
 
   // Hold the peak on the acquisition peak until four symbols are committed
   assign quarter_tap = {1'b0, pass_len[TRN_PAC_LEN_W-1:2]};
@@ -323,6 +337,10 @@ module trn_pac_pass (
       cur_wset <= 1'b0;
       cur_shift <= 1'b0;
       cur_fwd <= 1'b0;
+      cur_level <= 1'b0;
+      cur_wait <= 1'b0;
+      level_due <= 1'b0;
+      base_shift <= 1'b0;
       erased_hit <= 1'b0;
       pass_count <= {TRN_PAC_PASS_W{1'b0}};
       ref_count <= {TRN_PAC_N_W{1'b0}};
@@ -408,6 +426,9 @@ module trn_pac_pass (
           cur_wset <= ~read_set;
           cur_shift <= 1'b0;
           cur_fwd <= 1'b0;
+          cur_level <= 1'b0;
+          cur_wait <= 1'b0;
+          level_due <= 1'b0;
           erased_hit <= 1'b0;
           pass_count <= {TRN_PAC_PASS_W{1'b0}};
           tag_scale_load <= 1'b1;
@@ -446,6 +467,7 @@ module trn_pac_pass (
           // The test pass ends, fold the tags up to its end
           mode <= TRN_MODE_FROZEN;
           tag_fold_limit <= pass_end - 1'b1;
+          pending_shift <= base_shift;
         end else if (coh_boundary) begin
           pass_start <= next_start;
           pass_end <= next_start + {21'd0, pass_len};
@@ -458,6 +480,10 @@ module trn_pac_pass (
           cur_wset <= ~next_set;
           cur_shift <= next_shift;
           cur_fwd <= commit & cur_shift & ~next_shift;
+          cur_level <= level_next;
+          cur_wait <= 1'b0;
+          level_due <= level_next;
+          base_shift <= shift_after_commit;
           erased_hit <= 1'b0;
           prev_read_set <= read_set;
           prev_count <= ref_count;
@@ -495,6 +521,13 @@ module trn_pac_pass (
           end else if (take_late && !(commit && cur_shift)) begin
             pac_slips <= sat_slips(pac_slips, 1'b0);
           end
+        end
+
+        // A level pass makes the running pass its wait pass
+        if (level_hit) begin
+          level_due <= 1'b0;
+          cur_level <= 1'b0;
+          cur_wait  <= 1'b1;
         end
 
         // Load the final scale for the rescale pass

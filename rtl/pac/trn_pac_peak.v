@@ -19,7 +19,10 @@ module trn_pac_peak (
   input wire clk;
   input wire rst_n;
   input wire flush;
+  // P is a multiple of 8, so the window needs only P/4
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [TRN_PAC_LEN_W-1:0] pass_len;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [TRN_LANES-1:0] lane_valid;
   input wire [TRN_POS_W*TRN_LANES-1:0] lane_tap;
   input wire [TRN_LANES-1:0] lane_par;
@@ -43,8 +46,13 @@ module trn_pac_peak (
   integer lane_0;
   integer lane_1;
 
+  // Search window around the acquisition peak at P/4
+  wire [TRN_PAC_LEN_W-1:0] quarter;
+  wire [TRN_PAC_LEN_W-1:0] tap_first;
   wire [TRN_PAC_LEN_W-1:0] tap_last;
-  assign tap_last = pass_len - TRN_PAC_PEAK_GUARD[TRN_PAC_LEN_W-1:0];
+  assign quarter   = {2'b00, pass_len[TRN_PAC_LEN_W-1:2]};
+  assign tap_first = quarter - TRN_PAC_PEAK_WIN[TRN_PAC_LEN_W-1:0];
+  assign tap_last  = quarter + TRN_PAC_PEAK_WIN[TRN_PAC_LEN_W-1:0];
 
   // Form |I| + |Q| of the candidate taps
   always @(posedge clk or negedge rst_n) begin
@@ -56,7 +64,7 @@ module trn_pac_peak (
     end else begin
       for (lane_0 = 0; lane_0 < TRN_LANES; lane_0 = lane_0 + 1) begin
         cand_s10[lane_0] <= lane_valid[lane_0] & ~flush &
-            ({1'b0, lane_tap[TRN_POS_W*lane_0+:TRN_POS_W]} >= TRN_PAC_PEAK_LO[TRN_PAC_LEN_W-1:0]) &
+            ({1'b0, lane_tap[TRN_POS_W*lane_0+:TRN_POS_W]} >= tap_first) &
             ({1'b0, lane_tap[TRN_POS_W*lane_0+:TRN_POS_W]} <= tap_last);
         tap_s10[TRN_POS_W*lane_0+:TRN_POS_W] <= lane_tap[TRN_POS_W*lane_0+:TRN_POS_W];
         par_s10[lane_0] <= lane_par[lane_0];

@@ -5,6 +5,7 @@ module trn_pac_result (
     rst_n,
     seq_start,
     seq_stop,
+    plus_thr,
     false_thr,
     attempt,
     mode,
@@ -12,6 +13,8 @@ module trn_pac_result (
     has_ref,
     erased_now,
     cur_par,
+    cur_level,
+    cur_wait,
     pass_count,
     pass_start,
     pass_end,
@@ -34,6 +37,9 @@ module trn_pac_result (
     sfd_busy,
     port_double,
     sfd_found,
+    level_hit,
+    level_ratio,
+    band_full,
     step_test,
     ram_error,
     expire_now,
@@ -69,6 +75,7 @@ module trn_pac_result (
   input wire rst_n;
   input wire seq_start;
   input wire seq_stop;
+  input wire [7:0] plus_thr;
   input wire [7:0] false_thr;
   input wire attempt;
   input wire [TRN_MODE_W-1:0] mode;
@@ -76,6 +83,8 @@ module trn_pac_result (
   input wire has_ref;
   input wire erased_now;
   input wire cur_par;
+  input wire cur_level;
+  input wire cur_wait;
   input wire [TRN_PAC_PASS_W-1:0] pass_count;
   input wire [TRN_INDEX_W-1:0] pass_start;
   input wire [TRN_INDEX_W-1:0] pass_end;
@@ -98,6 +107,9 @@ module trn_pac_result (
   input wire sfd_busy;
   input wire port_double;
   output reg sfd_found;
+  output reg level_hit;
+  output reg [TRN_RATIO_W-1:0] level_ratio;
+  output wire band_full;
   output wire step_test;
   output wire ram_error;
   output wire expire_now;
@@ -137,6 +149,8 @@ module trn_pac_result (
   reg rec_ref;
   reg rec_erased;
   reg rec_par;
+  reg rec_level;
+  reg rec_wait;
   reg [TRN_PAC_PASS_W-1:0] rec_pass;
   reg [TRN_INDEX_W-1:0] rec_start;
   reg [TRN_INDEX_W-1:0] rec_end;
@@ -149,8 +163,27 @@ module trn_pac_result (
   reg [TRN_TIME_W-1:0] cand_time;
   reg [TRN_PAC_DRIFT_W-1:0] cand_drift;
 
+  // Level measured by the last level pass, and the passes in band before it
+  reg [TRN_PAC_R_W:0] level_mag;
+  reg [1:0] band_run;
+
+  // Wait pass metric at the new level
+  reg norm_busy;
+  reg norm_ready;
+  wire norm_start;
+  wire norm_done;
+  wire signed [TRN_PAC_R_W-1:0] norm_ratio;
+
   wire coh_boundary;
   wire step;
+  wire metric_ready;
+  wire signed [TRN_PAC_R_W-1:0] raw_ratio;
+  wire [1:0] raw_dec;
+  wire [TRN_PAC_R_W:0] raw_mag;
+  wire faint;
+  wire is_level;
+  wire in_band;
+  wire [TRN_PAC_R_W:0] level_next;
   wire signed [TRN_PAC_R_W-1:0] step_ratio;
   wire [1:0] step_dec;
   wire step_false;
@@ -161,10 +194,31 @@ module trn_pac_result (
   assign coh_boundary = boundary & (mode == TRN_MODE_COHERENT);
 
   // Result step of a pass once its metric is ready and every read of the pass is decoded
-  assign step = rec_valid & ~rmw_read_wait[rec_par] &
-      (~rec_ref | (met_res_valid & (met_res_par == rec_par)));
-  assign step_ratio = rec_ref ? met_res_ratio : $signed(TRN_PAC_R_ONE);
-  assign step_dec = rec_ref ? met_res_dec : TRN_TERN_PLUS;
+  assign metric_ready = ~rec_ref | (met_res_valid & (met_res_par == rec_par));
+  assign step = rec_valid & ~rmw_read_wait[rec_par] & metric_ready & (~rec_wait | norm_ready);
+  assign norm_start = rec_valid & rec_wait & metric_ready & ~norm_busy & ~norm_ready;
+
+  // Classify the pass by its own metric
+  assign raw_ratio = rec_ref ? met_res_ratio : $signed(TRN_PAC_R_ONE);
+  assign raw_dec = rec_ref ? met_res_dec : TRN_TERN_PLUS;
+  assign raw_mag = raw_ratio[TRN_PAC_R_W-1] ? (~{raw_ratio[TRN_PAC_R_W-1], raw_ratio} + 1'b1) :
+      {1'b0, raw_ratio};
+  assign faint = (raw_mag <= {5'd0, plus_thr[7:2]});
+  assign is_level = rec_level & rec_ref & ~rec_erased & (raw_dec != TRN_TERN_PLUS) & ~faint;
+  assign in_band = rec_ref & ~rec_erased & ~is_level & ~rec_wait & ~faint &
+      (raw_mag <= {3'd0, plus_thr});
+  assign level_next = (raw_mag < 11'd16) ? 11'd16 : ((raw_mag > 11'd512) ? 11'd512 : raw_mag);
+  assign band_full = (band_run == 2'd3);
+
+  // A level pass counts as a full symbol, a wait pass at the new level
+  assign step_ratio = rec_wait ? norm_ratio : (is_level ? (raw_ratio[TRN_PAC_R_W-1] ? -$signed(
+      TRN_PAC_R_ONE
+  ) : $signed(
+      TRN_PAC_R_ONE
+  )) : raw_ratio);
+  assign step_dec = rec_wait ? decide(
+      norm_ratio
+  ) : (is_level ? (raw_ratio[TRN_PAC_R_W-1] ? TRN_TERN_MINUS : TRN_TERN_PLUS) : raw_dec);
   assign step_false = step & rec_test & ~rec_erased & (step_ratio > $signed({2'b00, false_thr}));
   assign step_test = step & rec_test;
 
@@ -192,6 +246,12 @@ module trn_pac_result (
       rec_ref <= 1'b0;
       rec_erased <= 1'b0;
       rec_par <= 1'b0;
+      rec_level <= 1'b0;
+      rec_wait <= 1'b0;
+      level_hit <= 1'b0;
+      level_ratio <= {TRN_RATIO_W{1'b0}};
+      level_mag <= 11'd256;
+      band_run <= 2'd0;
       rec_pass <= {TRN_PAC_PASS_W{1'b0}};
       rec_start <= {TRN_INDEX_W{1'b0}};
       rec_end <= {TRN_INDEX_W{1'b0}};
@@ -222,6 +282,7 @@ module trn_pac_result (
       pac_drift_ref <= {TRN_PAC_DRIFT_W{1'b0}};
     end else begin
       sfd_push <= 1'b0;
+      level_hit <= 1'b0;
       dec_missing <= 1'b0;
       pac_sfd <= 1'b0;
       pac_error <= 1'b0;
@@ -235,6 +296,7 @@ module trn_pac_result (
         sfd_found <= 1'b0;
         freeze_sent <= 1'b0;
         rec_valid <= 1'b0;
+        band_run <= 2'd0;
         error_wait <= 1'b0;
         pac_sfd_index <= {TRN_INDEX_W{1'b0}};
         pac_sfd_time <= {TRN_TIME_W{1'b0}};
@@ -277,6 +339,8 @@ module trn_pac_result (
           rec_ref <= has_ref;
           rec_erased <= erased_now;
           rec_par <= cur_par;
+          rec_level <= cur_level & ~sfd_found;
+          rec_wait <= cur_wait;
           rec_pass <= pass_count;
           rec_start <= pass_start;
           rec_end <= pass_end;
@@ -289,6 +353,12 @@ module trn_pac_result (
         if (step) begin
           rec_valid <= 1'b0;
           if (!rec_test) begin
+            band_run <= in_band ? ((band_run == 2'd3) ? band_run : band_run + 2'd1) : 2'd0;
+            if (is_level) begin
+              level_hit   <= 1'b1;
+              level_mag   <= level_next;
+              level_ratio <= {level_next[TRN_PAC_R_W-1:0], 6'd0};
+            end
             if (rec_ref && !rec_erased && (step_dec != 2'b00)) begin
               pac_trk_valid <= 1'b1;
               pac_trk_re <= met_trk_re;
@@ -338,5 +408,48 @@ module trn_pac_result (
       end
     end
   end
+
+  // Wait pass normaliser, held until its pass reports
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_busy  <= 1'b0;
+      norm_ready <= 1'b0;
+    end else if (seq_start || seq_stop || ram_error || expire_now || false_now) begin
+      norm_busy  <= 1'b0;
+      norm_ready <= 1'b0;
+    end else if (step) begin
+      norm_ready <= 1'b0;
+    end else if (norm_start) begin
+      norm_busy <= 1'b1;
+    end else if (norm_done) begin
+      norm_busy  <= 1'b0;
+      norm_ready <= 1'b1;
+    end
+  end
+
+  trn_pac_norm u_norm (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (seq_start | seq_stop | ram_error | expire_now | false_now),
+      .start (norm_start),
+      .ratio (raw_ratio),
+      .level (level_mag),
+      .done  (norm_done),
+      .result(norm_ratio)
+  );
+
+  // Decision of a metric value
+  function automatic [1:0] decide;
+    input signed [TRN_PAC_R_W-1:0] value;
+    begin
+      if (value > $signed({2'b00, plus_thr})) begin
+        decide = TRN_TERN_PLUS;
+      end else if (value < -$signed({2'b00, plus_thr})) begin
+        decide = TRN_TERN_MINUS;
+      end else begin
+        decide = TRN_TERN_ZERO;
+      end
+    end
+  endfunction
 
 endmodule

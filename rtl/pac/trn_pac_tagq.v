@@ -13,6 +13,8 @@ module trn_pac_tagq (
     end_index,
     scale_load,
     scale_value,
+    level_valid,
+    level_ratio,
     scale,
     fold_hit,
     fold_busy,
@@ -34,6 +36,8 @@ module trn_pac_tagq (
   input wire [TRN_INDEX_W-1:0] end_index;
   input wire scale_load;
   input wire [TRN_PAC_SCALE_W-1:0] scale_value;
+  input wire level_valid;
+  input wire [TRN_RATIO_W-1:0] level_ratio;
   output reg [TRN_PAC_SCALE_W-1:0] scale;
   output reg fold_hit;
   output wire fold_busy;
@@ -45,6 +49,8 @@ module trn_pac_tagq (
   reg [TRN_RATIO_W-1:0] tag_ratio[0:TRN_PAC_TAG_DEPTH-1];
   reg [TRN_PAC_TAG_DEPTH-1:0] tag_valid;
   reg mult_busy;
+  reg level_pending;
+  reg [TRN_RATIO_W-1:0] level_value;
   reg [PROD_W-1:0] product;
   integer slot_0;
 
@@ -54,6 +60,7 @@ module trn_pac_tagq (
   wire head_due;
   wire pop;
   wire full;
+  wire level_fold;
   // The fraction bits of the rounded product are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PROD_W:0] rounded;
@@ -70,7 +77,10 @@ module trn_pac_tagq (
   assign head_due = tag_valid[0] & (head_minus_limit[TRN_INDEX_W-1] | (head_minus_limit == {TRN_INDEX_W{1'b0}}));
   assign pop = fold_run & head_due & ~mult_busy & ~scale_load;
   assign full = tag_valid[TRN_PAC_TAG_DEPTH-1];
-  assign fold_busy = head_due | mult_busy;
+  assign fold_busy = head_due | mult_busy | level_pending;
+
+  // Fold a measured level once the due tags are folded
+  assign level_fold = fold_run & level_pending & ~head_due & ~mult_busy & ~scale_load;
   assign rounded = {1'b0, product} + (1 << (TRN_PAC_SCALE_FRAC - 1));
 
   // Queue the tags in arrival order, a full queue loses its oldest
@@ -136,7 +146,25 @@ module trn_pac_tagq (
         mult_busy <= 1'b1;
         product   <= scale * tag_ratio[0];
         fold_hit  <= 1'b1;
+      end else if (level_fold) begin
+        mult_busy <= 1'b1;
+        product   <= scale * level_value;
       end
+    end
+  end
+
+  // Hold a measured level until it is folded
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_pending <= 1'b0;
+      level_value   <= {TRN_RATIO_W{1'b0}};
+    end else if (clear) begin
+      level_pending <= 1'b0;
+    end else if (level_valid) begin
+      level_pending <= 1'b1;
+      level_value   <= level_ratio;
+    end else if (level_fold) begin
+      level_pending <= 1'b0;
     end
   end
 

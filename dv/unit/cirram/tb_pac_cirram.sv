@@ -12,6 +12,7 @@ module tb_pac_cirram;
   localparam int SumMax = (1 << 28) - 1;
   localparam int TapMax = (1 << 27) - 1;
   localparam int TapMin = -(1 << 27);
+  localparam int PeakWindow = 16;
   localparam int SearchLatency = 12;
   localparam int ResultLatency = 20;
   localparam int ErrorLatency = 40;
@@ -57,6 +58,7 @@ module tb_pac_cirram;
   typedef struct {
     logic [31:0] index;
     int ratio;
+    real level;
     bit sent;
   } tag_t;
 
@@ -302,6 +304,15 @@ module tb_pac_cirram;
   logic [15:0] drift_held_frac;
   logic [31:0] drift_held_index;
   int pass_drift;
+  bit level_due;
+  bit level_before;
+  int band_count;
+  int level_size;
+  int slip_base;
+  bit level_step_on;
+  logic [31:0] level_step_index;
+  real level_step_factor;
+  int level_ratio;
   bit pass_opened;
   int drift_sum;
   int drift_ref;
@@ -530,7 +541,7 @@ module tb_pac_cirram;
       value_i = scale_tap(ram_i[committed_set][source], gain, clipped);
       value_q = scale_tap(ram_q[committed_set][source], gain, clipped);
       write_word(1 - committed_set, tap, value_i, value_q);
-      if (tap >= 2 && tap <= cfg_p - 64 && ((value_i < 0 ? -value_i : value_i) +
+      if (tap >= cfg_p / 4 - PeakWindow && tap <= cfg_p / 4 + PeakWindow && ((value_i < 0 ? -value_i : value_i) +
                                              (value_q < 0 ? -value_q : value_q)) > best) begin
         best = (value_i < 0 ? -value_i : value_i) + (value_q < 0 ? -value_q : value_q);
         best_at = tap;
@@ -564,6 +575,11 @@ module tb_pac_cirram;
     int nonzero;
     int used_scale;
     int final_scale;
+    bit level_pass;
+    bit wait_pass;
+    bit faint;
+    int r_size;
+    int normalised;
 
     // Form the normalised metric
     if (!pass_reads) begin
@@ -580,13 +596,43 @@ module tb_pac_cirram;
     decision = (r > cfg_plus) ? 1 : ((r < -cfg_plus) ? -1 : 0);
     erased = erased_by_tag(previous_start, pass_start + 32'(cfg_p));
     test_pass = (sfd_pass >= 0) && (pass_number == sfd_pass + 1);
-    commit = !erased && decision == 1 && !test_pass;
+    r_size = (r < 0) ? -r : r;
+    faint = r_size <= cfg_plus / 4;
+    level_pass = !test_pass && level_due && !erased && pass_reads && decision != 1 && !faint;
+    wait_pass = level_before;
+    commit = !erased && decision == 1 && !test_pass && !wait_pass;
     used_scale = scale;
     if (trace_on) begin
       $display(
-          "cirram:   model: pass %0d start %h r %0d d %0d erased %0d commit %0d N %0d scale %0d",
-          pass_number, pass_start, r, decision, erased, commit, symbols, scale);
+          "cirram:   model: pass %0d start %h r %0d d %0d erased %0d level %0d%0d commit %0d N %0d scale %0d",
+          pass_number, pass_start, r, decision, erased, level_pass, wait_pass, commit, symbols,
+          scale);
     end
+
+    // Count the passes in band and update the level due flag
+    if (!test_pass) begin
+      if (erased && pass_reads) level_due = 1'b1;
+      if (band_count >= 3) level_due = 1'b1;
+      if (commit || level_pass) level_due = 1'b0;
+      band_count = (pass_reads && !erased && !level_pass && !wait_pass && !faint &&
+                    r_size <= cfg_plus) ? band_count + 1 : 0;
+    end
+
+    // Report a level pass as a full symbol and a wait pass at the new level
+    if (wait_pass) begin
+      normalised = (r_size * 256) / level_size;
+      r = (r >= 0) ? ((normalised > 511) ? 511 : normalised) :
+          ((normalised > 512) ? -512 : -normalised);
+      decision = (r > cfg_plus) ? 1 : ((r < -cfg_plus) ? -1 : 0);
+    end
+    if (level_pass) begin
+      level_size = (r_size < 16) ? 16 : ((r_size > 512) ? 512 : r_size);
+      level_ratio = 64 * level_size;
+      $display("cirram:   model: level pass %0d, r %0d, ratio %0d", pass_number, r, level_ratio);
+      r = (r > 0) ? 256 : -256;
+      decision = (r > 0) ? 1 : -1;
+    end
+    level_before = level_pass;
 
     // Send the tracking vector
     if (pass_reads && !erased && decision != 0 && !test_pass) begin
@@ -617,6 +663,7 @@ module tb_pac_cirram;
       if (pass_saturated) saturated = 1'b1;
     end else begin
       scale = fold_tags(scale, previous_start, pass_start, 1'b1);
+      if (wait_pass) scale = fold(scale, level_ratio);
     end
 
     // Look for the SFD
@@ -657,7 +704,13 @@ module tb_pac_cirram;
         end_attempt_error(TRN_ERR_FALSE_SFD, result_due);
         return;
       end
-      final_scale = fold_tags(used_scale, previous_start, pass_start + 32'(cfg_p), 1'b0);
+      final_scale = fold_tags(used_scale, previous_start, pass_start, 1'b1);
+      if (wait_pass) final_scale = fold(final_scale, level_ratio);
+      if (pending_slip != slip_base) begin
+        $display("cirram:   model: early slip of the test pass dropped");
+        pending_slip = slip_base;
+      end
+      final_scale = fold_tags(final_scale, pass_start, pass_start + 32'(cfg_p), 1'b0);
       if (final_scale != ScaleOne || pending_slip != 0) begin
         $display("cirram:   model: rescale pass with scale %0d", final_scale);
         if (!rescale_pass(final_scale, result_due + cfg_p + ErrorLatency)) return;
@@ -679,6 +732,7 @@ module tb_pac_cirram;
     pass_number++;
     pass_opened = 1'b0;
     previous_start = pass_start;
+    slip_base = pending_slip;
     pass_start = pass_start + 32'(cfg_p) + 32'(take_slip(previous_start + 32'(cfg_p)));
     if (pass_number >= MaxPasses) mode = ModeEnded;
   endfunction
@@ -780,7 +834,7 @@ module tb_pac_cirram;
 
     // Track the peak of the pass
     value = (new_i < 0 ? -new_i : new_i) + (new_q < 0 ? -new_q : new_q);
-    if (tap >= 2 && tap <= cfg_p - 64 && value > best_value) begin
+    if (tap >= cfg_p / 4 - PeakWindow && tap <= cfg_p / 4 + PeakWindow && value > best_value) begin
       best_value = value;
       best_tap   = tap;
     end
@@ -811,8 +865,11 @@ module tb_pac_cirram;
     real gain;
     gain = 1.0;
     for (int i = 0; i < tag_count; i++) begin
-      if (!earlier(index, tags[i].index)) gain = gain * real'(tags[i].ratio) / 16384.0;
+      if (!earlier(index, tags[i].index)) begin
+        gain = gain * tags[i].level * real'(tags[i].ratio) / 16384.0;
+      end
     end
+    if (level_step_on && !earlier(index, level_step_index)) gain = gain * level_step_factor;
     return gain;
   endfunction
 
@@ -1081,6 +1138,10 @@ module tb_pac_cirram;
         pass_start = coh_origin;
         pass_number = 0;
         pass_opened = 1'b0;
+        level_due = 1'b0;
+        level_before = 1'b0;
+        slip_base = 0;
+        band_count = 0;
         origin_index = coh_origin;
         previous_start = coh_origin - 32'(cfg_p);
         $display("cirram:   coherent start at cycle %0d, origin %h", cycle, coh_origin);
@@ -1277,6 +1338,7 @@ module tb_pac_cirram;
     slips_net = 0;
     early_shift = 0;
     skip_first_read = 1'b0;
+    level_step_on = 1'b0;
     drift_sum = 0;
     drift_ref = 0;
     drift_sent_any = 1'b0;
@@ -1360,8 +1422,15 @@ module tb_pac_cirram;
   function automatic void add_tag(logic [31:0] index, int ratio);
     tags[tag_count].index = index;
     tags[tag_count].ratio = ratio;
+    tags[tag_count].level = 1.0;
     tags[tag_count].sent  = 1'b0;
     tag_count++;
+  endfunction
+
+  // A gain step whose ratio cancels only part of a change of the channel level
+  function automatic void add_level_tag(logic [31:0] index, int ratio, real level);
+    add_tag(index, ratio);
+    tags[tag_count-1].level = level;
   endfunction
 
   // Read ports
@@ -1658,6 +1727,40 @@ module tb_pac_cirram;
     check(done_seen, "no pac_done after a step in the test pass");
     read_cir(1'b1);
 
+    // The channel falls by 10 dB and the gain steps up by 6 dB
+    config_value = default_config(31, 1'b0);
+    start_attempt(config_value, 4);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 6000, 20);
+    frame_symbols(14, 0);
+    add_level_tag(coh_origin + 32'(5 * cfg_p + 101), 32690, 0.316);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done after a level change");
+    read_cir(1'b0);
+
+    // The channel rises by 10 dB and the gain steps down by 6 dB
+    config_value = default_config(31, 1'b0);
+    start_attempt(config_value, 4);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 2000, 20);
+    frame_symbols(14, 0);
+    add_level_tag(coh_origin + 32'(6 * cfg_p + 3), 8211, 3.16);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done after a level rise");
+    read_cir(1'b0);
+
+    // The channel falls by 10 dB and the gain stays
+    config_value = default_config(31, 1'b0);
+    start_attempt(config_value, 4);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 6000, 20);
+    frame_symbols(20, 0);
+    level_step_on = 1'b1;
+    level_step_index = coh_origin + 32'(6 * cfg_p + 50);
+    level_step_factor = 0.316;
+    run_to_outcome(40 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done after a level drop without a gain step");
+    read_cir(1'b0);
     check_corrections();
     test_end();
   endtask
@@ -2120,7 +2223,7 @@ module tb_pac_cirram;
     test_clean(127, 1'b0, 4, 0);
     test_clean(32, 1'b1, 6, 0);
     test_clean(24, 1'b0, 9, 17);
-    test_clean(20, 1'b1, 7, -60);
+    test_clean(20, 1'b1, 7, -16);
     test_gain();
     test_outcomes();
     test_random(8);
