@@ -1805,6 +1805,16 @@ module tb_pac_cirram;
     run_to_outcome(40 * cfg_p / 3 + 400);
     check(done_seen, "no pac_done with a pending slip");
     read_cir(1'b1);
+
+    // An early slip inside the SFD pass, taken at the test pass and dropped
+    start_attempt(config_value, 0);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 6000, 30);
+    frame_symbols(10, 0);
+    add_slip(coh_origin + 32'(17 * cfg_p + 30), 1'b0);
+    run_to_outcome(40 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done with a slip in the SFD pass");
+    read_cir(1'b1);
     test_end();
   endtask
 
