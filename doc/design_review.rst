@@ -97,3 +97,28 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - High
      - The threshold is scaled by the known growth ratio of the leaky sums for the pass number, from a generated table, and the pass mean has a floor of 4.
      - ``acq_timeout`` and the model self-test ``noise_floor_timeout``. ``make measure-acq`` still shows false acquisitions, listed in the known issues.
+   * - P1
+     - The first level rule made the level pass and the pass after it erasures. With both gain steps of ``gain_step_two_close`` inside the SFD (SFD 0,0,+1,-1,+1,-1,-1,+1, tags at about ``s_j0 - 39`` and ``s_j0 + 261``), SFD symbols 0 to 4 were erased and ``C_J = 768`` stayed below ``CORR * Z = 960``, so the attempt ended in an SFD timeout although the level never changed.
+     - High
+     - Only a gain tag erases a pass. A level candidate that decides +1 commits as before. A level pass enters the SFD history as a full symbol of its sign, and the wait pass enters with its metric divided by the measured level.
+     - ``gain_step_two_close``, ``sfd_pattern_agc`` and ``gain_step_single`` bit-exact against the model, and the CIR RAM unit testbench (``make -f dv/unit/cirram/Makefile run``, ``unit_cirram_gain`` with a 10 dB drop and a 10 dB rise behind 6 dB gain steps)
+   * - P2
+     - A level pass on an empty SFD symbol measured noise, the level ratio fell to its bound of 1/16, and every later metric grew 16 times. With one gain tag two passes before SFD 0,+1,0,-1,+1,0,0,-1, the test pass on the gap then exceeded ``FALSE`` in a third of the frames at 20 dB.
+     - Medium
+     - A level candidate with ``|r| <= PLUS/4`` is an ordinary pass and leaves the level due for the next pass.
+     - ``sfd_pattern_agc``, and the CIR RAM unit testbench case with a gain step and a 10 dB drop two passes before an SFD that starts with an empty symbol (``unit_cirram_gain``)
+   * - P3
+     - A 10 dB level drop with no gain step in the second-last preamble symbol is never measured, because the SFD symbols break the run of passes in band. Every non-empty symbol gives ``|r|`` near 81, so ``C_J = 486 < 960`` and the attempt ends in an SFD timeout.
+     - Medium
+     - Partly fixed. The band now uses ``|r|``, so -1 symbols count. A drop in the last seven passes before the end of the SFD still loses the SFD, which the specification states. Deciding the SFD relative to the level of its own window would also change its behaviour on noise, and it is not done in this release.
+     - Not covered by a passing test. The CIR RAM unit testbench covers a drop with no gain step in mid-preamble.
+   * - P4
+     - An early slip inside the SFD pass (``s_J <= X < s_J + P``) was taken at the start of the test pass and applied by the rescale pass, so the final CIR moved one tap against ``pac_drift_ref`` and the timestamp came out 64 units early in about 1% of frames at 40 ppm.
+     - High
+     - An early slip taken at the start of the test pass is dropped at its end, for the rescale pass, ``pac_slip_pending`` and ``pac_slips``.
+     - CIR RAM unit testbench case with an early slip inside the SFD pass (``unit_cirram_slip_rescale``)
+   * - P5
+     - The design overview gave ``fe_drift_frac`` 16 fraction bits and ``pac_drift_ref`` at the last committed pass, the accumulator specification 14 bits and the SFD pass. They differ by a factor of 4 and by the drift of a pass when the SFD ends in a -1 symbol.
+     - Low
+     - The design overview now states 14 fraction bits and the SFD pass, and refers to the accumulator specification for the definitions.
+     - Document change, no test

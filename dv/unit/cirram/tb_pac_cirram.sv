@@ -1761,6 +1761,17 @@ module tb_pac_cirram;
     run_to_outcome(40 * cfg_p / 3 + 400);
     check(done_seen, "no pac_done after a level drop without a gain step");
     read_cir(1'b0);
+
+    // A gain step and a level drop two passes before an SFD that starts empty
+    config_value = default_config(31, 1'b0);
+    start_attempt(config_value, 4);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 6000, 20);
+    frame_symbols(10, 0);
+    add_level_tag(coh_origin + 32'(8 * cfg_p + 40), 32690, 0.316);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done after a level drop before an empty SFD symbol");
+    read_cir(1'b0);
     check_corrections();
     test_end();
   endtask
