@@ -114,6 +114,12 @@ module trn_rx (
   wire [31:0] pac_trk_re;
   wire [31:0] pac_trk_im;
   wire [TRN_INDEX_W-1:0] pac_trk_index;
+
+  // The first-path unit does not take the drift correction yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] pac_drift_ref;
+  wire [31:0] pac_drift_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire pac_rd_valid;
   wire [TRN_FPT_TAPS*TRN_CIR_DATA_W-1:0] pac_rd_data;
   wire pac_rd_error;
@@ -213,10 +219,6 @@ module trn_rx (
   localparam [TRN_INDEX_W-1:0] NoIndex = {TRN_INDEX_W{1'b0}};
   localparam [31:0] NoError = 32'd0;
   wire [TRN_FP_DRIFT_W-1:0] fpt_drift;
-
-  // Tie off the drift fraction sums until the accumulator sends them
-  wire [15:0] pac_drift_ref = 16'd0;
-  wire [31:0] pac_drift_sum = 32'd0;
   localparam [TRN_STS_ROW_AW-1:0] NoRow = {TRN_STS_ROW_AW{1'b0}};
 
   wire unused_outputs;
@@ -382,6 +384,9 @@ module trn_rx (
       .fe_slip_valid(fe_slip_valid),
       .fe_slip_late(fe_slip_late),
       .fe_slip_index(fe_slip_index),
+      .fe_drift_valid(fe_drift_valid),
+      .fe_drift_frac(fe_drift_frac),
+      .fe_drift_index(fe_drift_index),
       .fpt_rd_req(fpt_rd_req),
       .fpt_rd_tap(fpt_rd_tap),
       .seq_win_req(seq_win_req),
@@ -405,6 +410,8 @@ module trn_rx (
       .pac_reject(pac_reject),
       .pac_freeze(pac_freeze),
       .pac_freeze_index(pac_freeze_index),
+      .pac_drift_ref(pac_drift_ref),
+      .pac_drift_sum(pac_drift_sum),
       .pac_trk_valid(pac_trk_valid),
       .pac_trk_re(pac_trk_re),
       .pac_trk_im(pac_trk_im),
@@ -628,9 +635,6 @@ module trn_rx (
 
   // Collect outputs that no unit of this release reads
   assign unused_outputs = ^{
-    fe_drift_valid,
-    fe_drift_frac,
-    fe_drift_index,
     fpt_mid_phase,
     acq_mf_sync,
     acq_peak_index,
