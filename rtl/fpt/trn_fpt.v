@@ -13,23 +13,32 @@ module trn_fpt (
     cfg_fp_noise_offset,
     cfg_fp_noise_log2,
     cfg_ant_delay,
+    cfg_fp_pnr_min,
     pac_sfd,
     pac_sfd_time,
     pac_done,
     pac_symbols,
     pac_slip_pending,
+    pac_drift_ref,
+    pac_drift_sum,
+    fe_mid_valid,
+    fe_mid_phase,
     pac_rd_valid,
     pac_rd_data,
     pac_rd_error,
     fpt_rd_req,
     fpt_rd_tap,
     fpt_done,
+    fpt_error,
+    fpt_error_code,
     fpt_ts,
     fpt_fp,
     fpt_pnr,
     fpt_tap_i,
     fpt_tap_q,
-    fpt_amp
+    fpt_amp,
+    fpt_drift,
+    fpt_mid_phase
 );
 
   `include "trn_defs.vh"
@@ -77,23 +86,32 @@ module trn_fpt (
   input wire [TRN_FP_BACK_W-1:0] cfg_fp_noise_offset;
   input wire [TRN_FP_NOISE_LOG2_W-1:0] cfg_fp_noise_log2;
   input wire [TRN_FPT_ANT_W-1:0] cfg_ant_delay;
+  input wire [TRN_FPT_PNR_W-1:0] cfg_fp_pnr_min;
   input wire pac_sfd;
   input wire [TIME_W-1:0] pac_sfd_time;
   input wire pac_done;
   input wire [TRN_FPT_SYM_W-1:0] pac_symbols;
   input wire [TRN_FPT_SLIP_W-1:0] pac_slip_pending;
+  input wire [TRN_FPT_DRIFT_W-1:0] pac_drift_ref;
+  input wire [TRN_FPT_DSUM_W-1:0] pac_drift_sum;
+  input wire fe_mid_valid;
+  input wire [TRN_FPT_PHASE_W-1:0] fe_mid_phase;
   input wire pac_rd_valid;
   input wire [DATA_W-1:0] pac_rd_data;
   input wire pac_rd_error;
   output wire fpt_rd_req;
   output wire [TAP_W-1:0] fpt_rd_tap;
   output reg fpt_done;
+  output reg fpt_error;
+  output reg [TRN_CODE_W-1:0] fpt_error_code;
   output reg [TIME_W-1:0] fpt_ts;
   output reg [FP_W-1:0] fpt_fp;
   output reg [TRN_FPT_PNR_W-1:0] fpt_pnr;
   output reg [TRN_CIR_W-1:0] fpt_tap_i;
   output reg [TRN_CIR_W-1:0] fpt_tap_q;
   output reg [TRN_FPT_AMP_W-1:0] fpt_amp;
+  output reg [TRN_FPT_DRIFT_W-1:0] fpt_drift;
+  output reg [TRN_FPT_PHASE_W-1:0] fpt_mid_phase;
 
   // Attempt settings
   reg [LEN_W-1:0] len_r;
@@ -105,11 +123,22 @@ module trn_fpt (
   reg [TRN_FP_BACK_W-1:0] offset_r;
   reg [SHIFT_W-1:0] log2_r;
   reg [TRN_FPT_ANT_W-1:0] ant_r;
+  reg [TRN_FPT_PNR_W-1:0] pnr_min_r;
 
   // Captured from the accumulator
   reg [TIME_W-1:0] sfd_time_r;
   reg [TRN_FPT_SYM_W-1:0] symbols_r;
   reg [TRN_FPT_SLIP_W-1:0] slip_r;
+  reg [TRN_FPT_DRIFT_W-1:0] drift_ref_r;
+  reg [TRN_FPT_DSUM_W-1:0] drift_sum_r;
+
+  // Drift correction
+  localparam integer DPROD_W = TRN_FPT_DPROD_W;
+  localparam integer DV_W = TRN_FPT_DV_W;
+  reg signed [DPROD_W-1:0] drift_prod_r;
+  reg [DV_W-1:0] drift_abs_r;
+  reg drift_neg_r;
+  reg [TRN_FPT_DRIFT_W-1:0] drift_r;
 
   // Intermediate results
   reg [TRN_FPT_ST_W-1:0] state_r;
@@ -197,6 +226,15 @@ module trn_fpt (
   wire signed [OFFSET_W-1:0] frac_ext;
   wire [FP_W-1:0] len_fine;
 
+  // Drift step operands: N*R - T, its magnitude times 64, and the rounded quotient
+  wire signed [DPROD_W-1:0] drift_prod_next = $signed({1'b0, symbols_r}) * $signed(drift_ref_r);
+  wire signed [DPROD_W-1:0] drift_diff = drift_prod_r -
+      $signed({{(DPROD_W - TRN_FPT_DSUM_W) {drift_sum_r[TRN_FPT_DSUM_W-1]}}, drift_sum_r});
+  wire [DPROD_W-1:0] drift_mag = drift_diff[DPROD_W-1] ? -drift_diff : drift_diff;
+  wire [QUO_W-1:0] drift_quo = (div_quo > TRN_FPT_DRIFT_MAX[QUO_W-1:0]) ?
+      TRN_FPT_DRIFT_MAX[QUO_W-1:0] : div_quo;
+  wire [TIME_W-1:0] drift_ext = {{(TIME_W - TRN_FPT_DRIFT_W) {drift_r[TRN_FPT_DRIFT_W-1]}}, drift_r};
+
   assign stop = seq_stop || rd_error;
   assign rd_clear = stop || seq_start;
 
@@ -248,6 +286,13 @@ module trn_fpt (
             {{(NUM_W - MAG_W - 3) {1'b0}}, curve_r};
         div_den = {{(DEN_W - MAG_W - 4) {1'b0}}, curve_r, 1'b0};
       end
+      TRN_FPT_ST_DRIFT_DIV: begin
+        div_num = {{(NUM_W - DV_W - 1) {1'b0}}, drift_abs_r, 1'b0} +
+            {{(NUM_W - TRN_FPT_SYM_W - TRN_FPT_DRIFT_FRAC) {1'b0}}, symbols_r,
+            {TRN_FPT_DRIFT_FRAC{1'b0}}};
+        div_den = {{(DEN_W - TRN_FPT_SYM_W - TRN_FPT_DRIFT_FRAC - 1) {1'b0}}, symbols_r,
+            {(TRN_FPT_DRIFT_FRAC + 1) {1'b0}}};
+      end
       default: begin
         div_num = {{(NUM_W - MAG_W) {1'b0}}, mid_r};
         div_den = {{(DEN_W - TRN_FPT_SYM_W) {1'b0}}, symbols_r};
@@ -277,6 +322,7 @@ module trn_fpt (
       offset_r <= {TRN_FP_BACK_W{1'b0}};
       log2_r <= {SHIFT_W{1'b0}};
       ant_r <= {TRN_FPT_ANT_W{1'b0}};
+      pnr_min_r <= {TRN_FPT_PNR_W{1'b0}};
     end else if (seq_start) begin
       len_r <= len_next;
       s16_r <= cfg_frame_s16;
@@ -287,6 +333,18 @@ module trn_fpt (
       log2_r <= (cfg_fp_noise_log2 > LOG2_MAX) ? LOG2_MAX[SHIFT_W-1:0] :
           cfg_fp_noise_log2[SHIFT_W-1:0];
       ant_r <= cfg_ant_delay;
+      pnr_min_r <= cfg_fp_pnr_min;
+    end
+  end
+
+  // Capture the NCO phase at the middle STS pulse
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fpt_mid_phase <= {TRN_FPT_PHASE_W{1'b0}};
+    end else if (seq_start) begin
+      fpt_mid_phase <= {TRN_FPT_PHASE_W{1'b0}};
+    end else if (fe_mid_valid && state_r != TRN_FPT_ST_IDLE) begin
+      fpt_mid_phase <= fe_mid_phase;
     end
   end
 
@@ -298,6 +356,13 @@ module trn_fpt (
       sfd_time_r <= {TIME_W{1'b0}};
       symbols_r <= {TRN_FPT_SYM_W{1'b0}};
       slip_r <= {TRN_FPT_SLIP_W{1'b0}};
+      drift_ref_r <= {TRN_FPT_DRIFT_W{1'b0}};
+      drift_sum_r <= {TRN_FPT_DSUM_W{1'b0}};
+      drift_prod_r <= {DPROD_W{1'b0}};
+      drift_abs_r <= {DV_W{1'b0}};
+      drift_neg_r <= 1'b0;
+      drift_r <= {TRN_FPT_DRIFT_W{1'b0}};
+      fpt_drift <= {TRN_FPT_DRIFT_W{1'b0}};
       peak_tap_r <= {TAP_W{1'b0}};
       peak_mag_r <= {MAG_W{1'b0}};
       wrap_r <= {LEN_W{1'b0}};
@@ -326,6 +391,8 @@ module trn_fpt (
       mul_start_r <= 1'b0;
       div_start_r <= 1'b0;
       fpt_done <= 1'b0;
+      fpt_error <= 1'b0;
+      fpt_error_code <= TRN_OK;
       fpt_ts <= {TIME_W{1'b0}};
       fpt_fp <= {FP_W{1'b0}};
       fpt_pnr <= {TRN_FPT_PNR_W{1'b0}};
@@ -340,6 +407,7 @@ module trn_fpt (
       mul_start_r <= 1'b0;
       div_start_r <= 1'b0;
       fpt_done <= 1'b0;
+      fpt_error <= 1'b0;
 
       if (stop) begin
         state_r <= TRN_FPT_ST_IDLE;
@@ -348,6 +416,9 @@ module trn_fpt (
         sfd_time_r <= {TIME_W{1'b0}};
         symbols_r <= {TRN_FPT_SYM_W{1'b0}};
         slip_r <= {TRN_FPT_SLIP_W{1'b0}};
+        drift_ref_r <= {TRN_FPT_DRIFT_W{1'b0}};
+        drift_sum_r <= {TRN_FPT_DSUM_W{1'b0}};
+        fpt_drift <= {TRN_FPT_DRIFT_W{1'b0}};
         fpt_ts <= {TIME_W{1'b0}};
         fpt_fp <= {FP_W{1'b0}};
         fpt_pnr <= {TRN_FPT_PNR_W{1'b0}};
@@ -365,6 +436,8 @@ module trn_fpt (
             if (pac_done) begin
               symbols_r <= pac_symbols;
               slip_r <= pac_slip_pending;
+              drift_ref_r <= pac_drift_ref;
+              drift_sum_r <= pac_drift_sum;
               back_r <= back_limit;
               rd_start_r <= 1'b1;
               rd_first_r <= {POS_W{1'b0}};
@@ -501,6 +574,32 @@ module trn_fpt (
 
           TRN_FPT_ST_STAMP: begin
             stamp_r <= stamp_r + (s16_r ? MARKER_S16 : MARKER_S4);
+            drift_prod_r <= drift_prod_next;
+            state_r <= TRN_FPT_ST_DRIFT_MUL;
+          end
+
+          // Drift correction, 64 (N R - T) / (N 2^14) rounded half away from zero
+          TRN_FPT_ST_DRIFT_MUL: begin
+            drift_abs_r <= {drift_mag, 6'd0};
+            drift_neg_r <= drift_diff[DPROD_W-1];
+            if (symbols_r == {TRN_FPT_SYM_W{1'b0}}) begin
+              drift_r <= {TRN_FPT_DRIFT_W{1'b0}};
+              state_r <= TRN_FPT_ST_SUM;
+            end else begin
+              div_start_r <= 1'b1;
+              state_r <= TRN_FPT_ST_DRIFT_DIV;
+            end
+          end
+
+          TRN_FPT_ST_DRIFT_DIV: begin
+            if (div_done) begin
+              drift_r <= drift_neg_r ? -drift_quo : drift_quo;
+              state_r <= TRN_FPT_ST_DRIFT_ADD;
+            end
+          end
+
+          TRN_FPT_ST_DRIFT_ADD: begin
+            stamp_r <= stamp_r + drift_ext;
             state_r <= TRN_FPT_ST_SUM;
           end
 
@@ -512,7 +611,13 @@ module trn_fpt (
             fpt_tap_i <= tap_i_r;
             fpt_tap_q <= tap_q_r;
             fpt_amp <= amp_r;
-            fpt_done <= 1'b1;
+            fpt_drift <= drift_r;
+            if (pnr_r < pnr_min_r) begin
+              fpt_error <= 1'b1;
+              fpt_error_code <= TRN_ERR_PRE_QUALITY;
+            end else begin
+              fpt_done <= 1'b1;
+            end
             state_r <= TRN_FPT_ST_IDLE;
           end
 
