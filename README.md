@@ -55,8 +55,8 @@ Every figure below was measured on this release with the make target named besid
 | --- | --- | --- | --- |
 | Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 6.0% (12 of 200) | `make measure-acq` |
 | False acquisition, 200 noise-only windows of equal length | at most 1% | 8.5% (17 of 200) | `make measure-acq` |
-| Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm | at most 5 cm | 11.2 cm over the 107 of 200 frames that reached a timestamp | `make measure-timing` |
-| Same frames against the floating-point NumPy timing model | within 1 cm RMS | 10.5 cm | `make measure-timing` |
+| Preamble first-path RMS error at 20 dB CIR peak-to-noise (set over the accumulated symbols, 21.3 dB mean as reported by the block), multipath, up to 40 ppm | at most 5 cm, every frame | 3.96 cm over the 197 of 200 frames that gave a timestamp | `make measure-timing` |
+| Same frames against the floating-point NumPy timing model | within 1 cm RMS | 7.30 cm (2.4 cm without segment 56, where the NumPy model is 97 cm off) | `make measure-timing` |
 | Timestamp moves by exactly 64 per sample of delay, noise-free frames, AGC and carrier offset on | every frame | 170 of 170 delayed frames | `make test` (case `one_sample_200`) |
 | Re-arm after every error path | within 64 cycles | 14 to 18 cycles | `make test` (cases `rearm_errors`, `rearm_fifo_room`) |
 | Abort to idle, every state | within 16 cycles | 4 cycles | `make test` (cases `abort_states`, `fifo_wait_abort`) |
@@ -82,7 +82,7 @@ The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one confi
 Each line is a missed target, a failing test that stays in the suite, a feature not built yet, or a weakness found by reasoning or a probe. The failing tests are listed in `dv/known_failures.txt`, so they run and report but do not fail `make test`.
 
 - Acquisition misses its target: 6.0% detection and 8.5% false acquisition at 15 dB accumulated SNR (`make measure-acq`). At 0 dB per symbol even an ideal noncoherent detector reaches only about 64% at 1% false acquisition (see the detector calculation in `doc/verification.rst`), and a sweep of the detector's settings on the reference model found no setting near the target.
-- First-path accuracy misses its target: 11.2 cm RMS against the truth and 10.5 cm against the NumPy model (`make measure-timing`), and 88 of the 200 frames end in an SFD timeout at 20 dB CIR peak-to-noise. The remaining SFD failures come from carrier estimates more than about 30 kHz off, which the tracking loop does not pull in before the SFD.
+- First-path accuracy misses its target as counted: 3 of the 200 frames give no timestamp (two SFD timeouts and one false SFD), while the 197 others give 3.96 cm RMS against the truth (`make measure-timing`). Against the NumPy model the RMS difference is 7.30 cm, against 1 cm. Most of it is segment 56, where the NumPy model is 97 cm off a timestamp that is 3.4 cm off the truth. Without it the difference is about 2.4 cm, and on a copy of the reference model about 1.3 cm of that was traced to the carrier residual across the accumulation (the NumPy model removes the true carrier) and the rest to ADC quantization, the AGC and the passes that the block does not commit.
 - The carrier loop pulls in plus or minus 20 kHz in 99% of frames at 8 dB per symbol, about twice the 9.5 kHz RMS error of the carrier estimate there, short of the three times asked for. At 5 dB per symbol only a residual near zero converges in 99% of frames (the table in `doc/fe.rst`, from a pass-level model).
 - `arrival_after_arm` fails: the attempt armed 20 us before its frame acquires on noise and ends in an SFD timeout before the frame arrives. The same false acquisitions appear in `make measure-acq`.
 - `gain_step_single` fails: its second segment drops the input level itself by 10 dB in mid-accumulation. The pending scale corrects RF gain steps, not channel changes, so the attempt ends in an SFD timeout. RF gain steps during accumulation pass (`gain_step_up_accum`, `gain_step_down_accum`, `gain_step_two_close`).
