@@ -9,6 +9,7 @@ module trn_pac_ctrl (
     seq_cir_hold,
     pass_len,
     start_len,
+    plus_thr,
     false_thr,
     in_index,
     in_time,
@@ -20,6 +21,9 @@ module trn_pac_ctrl (
     fe_slip_valid,
     fe_slip_late,
     fe_slip_index,
+    fe_drift_valid,
+    fe_drift_frac,
+    fe_drift_index,
     tag_scale,
     tag_fold_hit,
     tag_fold_busy,
@@ -31,6 +35,8 @@ module trn_pac_ctrl (
     tag_end_index,
     tag_scale_load,
     tag_scale_value,
+    tag_level_valid,
+    tag_level_ratio,
     met_dec_valid,
     met_dec_plus,
     met_res_valid,
@@ -92,6 +98,8 @@ module trn_pac_ctrl (
     pac_reject,
     pac_freeze,
     pac_freeze_index,
+    pac_drift_ref,
+    pac_drift_sum,
     pac_trk_valid,
     pac_trk_re,
     pac_trk_im,
@@ -109,6 +117,7 @@ module trn_pac_ctrl (
   input wire seq_cir_hold;
   input wire [TRN_PAC_LEN_W-1:0] pass_len;
   input wire [TRN_PAC_LEN_W-1:0] start_len;
+  input wire [7:0] plus_thr;
   input wire [7:0] false_thr;
   input wire [TRN_INDEX_W-1:0] in_index;
   input wire [TRN_TIME_W-1:0] in_time;
@@ -120,6 +129,9 @@ module trn_pac_ctrl (
   input wire fe_slip_valid;
   input wire fe_slip_late;
   input wire [TRN_INDEX_W-1:0] fe_slip_index;
+  input wire fe_drift_valid;
+  input wire [TRN_PAC_DRIFT_W-1:0] fe_drift_frac;
+  input wire [TRN_INDEX_W-1:0] fe_drift_index;
   input wire [TRN_PAC_SCALE_W-1:0] tag_scale;
   input wire tag_fold_hit;
   input wire tag_fold_busy;
@@ -131,6 +143,8 @@ module trn_pac_ctrl (
   output wire [TRN_INDEX_W-1:0] tag_end_index;
   output wire tag_scale_load;
   output wire [TRN_PAC_SCALE_W-1:0] tag_scale_value;
+  output wire tag_level_valid;
+  output wire [TRN_RATIO_W-1:0] tag_level_ratio;
   input wire met_dec_valid;
   input wire met_dec_plus;
   input wire met_res_valid;
@@ -195,6 +209,8 @@ module trn_pac_ctrl (
   output wire pac_reject;
   output wire pac_freeze;
   output wire [TRN_INDEX_W-1:0] pac_freeze_index;
+  output wire [TRN_PAC_DRIFT_W-1:0] pac_drift_ref;
+  output wire [TRN_PAC_DRIFT_SUM_W-1:0] pac_drift_sum;
   output wire pac_trk_valid;
   output wire [TRN_INDEX_W-1:0] pac_trk_re;
   output wire [TRN_INDEX_W-1:0] pac_trk_im;
@@ -222,12 +238,17 @@ module trn_pac_ctrl (
   wire cur_wset;
   wire cur_shift;
   wire cur_fwd;
+  wire cur_level;
+  wire cur_wait;
+  wire level_hit;
+  wire band_full;
   wire pending_shift;
   wire [TRN_PAC_PASS_W-1:0] pass_count;
   wire [TRN_PAC_N_W-1:0] ref_count;
   wire [TRN_INDEX_W-1:0] pass_start;
   wire [TRN_INDEX_W-1:0] pass_end;
   wire [TRN_TIME_W-1:0] pass_time;
+  wire [TRN_PAC_DRIFT_W-1:0] pass_drift;
   wire sfd_found;
   wire step_test;
   wire ram_error;
@@ -252,6 +273,7 @@ module trn_pac_ctrl (
   assign tag_clear = seq_start;
   assign sfd_clear = seq_start | ~attempt;
   assign rmw_flush = seq_start | seq_stop | flush_hold;
+  assign tag_level_valid = level_hit;
 
   trn_pac_pass u_pass (
       .clk            (clk),
@@ -269,6 +291,9 @@ module trn_pac_ctrl (
       .fe_slip_valid  (fe_slip_valid),
       .fe_slip_late   (fe_slip_late),
       .fe_slip_index  (fe_slip_index),
+      .fe_drift_valid (fe_drift_valid),
+      .fe_drift_frac  (fe_drift_frac),
+      .fe_drift_index (fe_drift_index),
       .tag_scale      (tag_scale),
       .tag_fold_hit   (tag_fold_hit),
       .tag_before_end (tag_before_end),
@@ -278,6 +303,8 @@ module trn_pac_ctrl (
       .rmw_srch_sat   (rmw_srch_sat),
       .rmw_peak_tap   (rmw_peak_tap),
       .sfd_found      (sfd_found),
+      .level_hit      (level_hit),
+      .band_full      (band_full),
       .ram_error      (ram_error),
       .expire_now     (expire_now),
       .false_now      (false_now),
@@ -310,12 +337,15 @@ module trn_pac_ctrl (
       .cur_wset       (cur_wset),
       .cur_shift      (cur_shift),
       .cur_fwd        (cur_fwd),
+      .cur_level      (cur_level),
+      .cur_wait       (cur_wait),
       .pending_shift  (pending_shift),
       .pass_count     (pass_count),
       .ref_count      (ref_count),
       .pass_start     (pass_start),
       .pass_end       (pass_end),
       .pass_time      (pass_time),
+      .pass_drift     (pass_drift),
       .tag_fold_run   (tag_fold_run),
       .tag_fold_limit (tag_fold_limit),
       .tag_fold_floor (tag_fold_floor),
@@ -334,7 +364,8 @@ module trn_pac_ctrl (
       .pac_peak_tap   (pac_peak_tap),
       .pac_symbols    (pac_symbols),
       .pac_saturated  (pac_saturated),
-      .pac_slips      (pac_slips)
+      .pac_slips      (pac_slips),
+      .pac_drift_sum  (pac_drift_sum)
   );
 
   trn_pac_issue u_issue (
@@ -378,6 +409,7 @@ module trn_pac_ctrl (
       .rst_n           (rst_n),
       .seq_start       (seq_start),
       .seq_stop        (seq_stop),
+      .plus_thr        (plus_thr),
       .false_thr       (false_thr),
       .attempt         (attempt),
       .mode            (mode),
@@ -385,10 +417,13 @@ module trn_pac_ctrl (
       .has_ref         (has_ref),
       .erased_now      (erased_now),
       .cur_par         (cur_par),
+      .cur_level       (cur_level),
+      .cur_wait        (cur_wait),
       .pass_count      (pass_count),
       .pass_start      (pass_start),
       .pass_end        (pass_end),
       .pass_time       (pass_time),
+      .pass_drift      (pass_drift),
       .post_flush      (post_flush),
       .met_dec_valid   (met_dec_valid),
       .met_res_valid   (met_res_valid),
@@ -406,6 +441,9 @@ module trn_pac_ctrl (
       .sfd_busy        (sfd_busy),
       .port_double     (port_double),
       .sfd_found       (sfd_found),
+      .level_hit       (level_hit),
+      .level_ratio     (tag_level_ratio),
+      .band_full       (band_full),
       .step_test       (step_test),
       .ram_error       (ram_error),
       .expire_now      (expire_now),
@@ -430,7 +468,8 @@ module trn_pac_ctrl (
       .pac_trk_valid   (pac_trk_valid),
       .pac_trk_re      (pac_trk_re),
       .pac_trk_im      (pac_trk_im),
-      .pac_trk_index   (pac_trk_index)
+      .pac_trk_index   (pac_trk_index),
+      .pac_drift_ref   (pac_drift_ref)
   );
 
   trn_pac_post u_post (
