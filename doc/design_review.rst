@@ -21,7 +21,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The gain-step ratio was inverted and only the last ratio was applied, so a down-step mid-accumulation made every later pass fail the symbol test.
      - High
      - The tag carries new over old gain, and a pending scale holds the product of every ratio since the last commit until a pass that applied it commits.
-     - ``gain_step_up_accum``, ``gain_step_down_accum``, ``gain_step_refill``, ``gain_step_two_close`` and ``gain_step_double``, bit-exact against the model. ``gain_step_single`` drops the input level itself and is a listed known failure.
+     - ``gain_step_up_accum``, ``gain_step_down_accum``, ``gain_step_refill``, ``gain_step_two_close`` and ``gain_step_double``, bit-exact against the model. ``gain_step_single`` drops the channel level itself by 10 dB and passes through the level passes (row P1).
    * - R3
      - AGC steps during the SFD were never compensated, because every pass after the tag is an SFD symbol and is discarded.
      - Medium
@@ -111,7 +111,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - A 10 dB level drop with no gain step in the second-last preamble symbol is never measured, because the SFD symbols break the run of passes in band. Every non-empty symbol gives ``|r|`` near 81, so ``C_J = 486 < 960`` and the attempt ends in an SFD timeout.
      - Medium
      - Partly fixed. The band now uses ``|r|``, so -1 symbols count. A drop in the last seven passes before the end of the SFD still loses the SFD, which the specification states. Deciding the SFD relative to the level of its own window would also change its behaviour on noise, and it is not done in this release.
-     - Not covered by a passing test. The CIR RAM unit testbench covers a drop with no gain step in mid-preamble.
+     - ``level_drop_late`` (this case, listed in the known issues). The CIR RAM unit testbench covers a drop with no gain step in mid-preamble.
    * - P4
      - An early slip inside the SFD pass (``s_J <= X < s_J + P``) was taken at the start of the test pass and applied by the rescale pass, so the final CIR moved one tap against ``pac_drift_ref`` and the timestamp came out 64 units early in about 1% of frames at 40 ppm.
      - High
