@@ -80,7 +80,7 @@ The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one confi
 
 Each line is a missed target, a failing test that stays in the suite, a feature not built yet, or a weakness found by reasoning or a probe. The failing tests are listed in `dv/known_failures.txt`, so they run and report but do not fail `make test`.
 
-- Acquisition misses its detection target: 23.5% of frames at 15 dB accumulated SNR against 99%, with 0.5% false acquisition (`make measure-acq`). An ideal noncoherent detector that knows the pulse and sums all 32 symbols detects 47.0% of the same frames at 1% false acquisition, so no noncoherent detector reaches the target at 0 dB per symbol, and the block is 1.10 dB behind that bound. Most detections come late in the preamble: 13 of the 47 leave coherent pass 0 inside the preamble with `CFO_SYMBOLS` = 8, and none of the 200 frames is received at this SNR.
+- Acquisition misses its detection target: 23.5% of frames at 15 dB accumulated SNR against 99%, with 0.5% false acquisition (`make measure-acq`). An ideal noncoherent detector that knows the pulse and sums all 32 symbols detects 47.0% of the same frames at 1% false acquisition, so no noncoherent detector reaches the target at 0 dB per symbol, and the block is 1.10 dB behind that bound. Most detections come late in the preamble: 14 of the 47 leave coherent pass 0 inside the preamble with `CFO_SYMBOLS` = 8, and none of the 200 frames is received at this SNR.
 - First-path accuracy misses its target: 11.2 cm RMS against the truth and 10.5 cm against the NumPy model (`make measure-timing`), and 88 of the 200 frames end in an SFD timeout at 20 dB CIR peak-to-noise. The remaining SFD failures come from carrier estimates more than about 30 kHz off, which the tracking loop does not pull in before the SFD.
 - `gain_step_single` fails: its second segment drops the input level itself by 10 dB in mid-accumulation. The pending scale corrects RF gain steps, not channel changes, so the attempt ends in an SFD timeout. RF gain steps during accumulation pass (`gain_step_up_accum`, `gain_step_down_accum`, `gain_step_two_close`).
 - On noise alone, an attempt that acquires falsely can still pass the SFD and false-SFD tests and report success (about 1 to 2 in 20 noise windows on the reference model). The accumulator has no absolute test that its reference holds a signal.
