@@ -315,7 +315,7 @@ A gain tag is an ``fe_tag_valid`` event with index ``g = fe_tag_index``. It is a
 - A pass that holds an element with ``idx[e] >= g + 3`` and whose first element has ``idx[e] < R`` takes no decision. It does not cross, and ``C`` becomes 0.
 - The first pass whose first element has ``idx[e] >= R`` is numbered 1 again, and the passes after it 2, 3 and so on. The Pass statistics and Threshold rules use these numbers, so that pass takes no decision either, the next one uses ``H(k, 2)``, and the clip starts again with the third pass.
 
-A second up step before ``R`` of the first has been reached extends the range, from ``g + 3`` of the first to ``R`` of the second. After a restart the sums still hold old magnitudes of the lower level, so their mean grows more slowly than the table assumes and their spread is smaller than that of a sum of ``n`` equal terms. The threshold is then higher than needed, never lower. The front end sends a tag at least 18 cycles before the output ``g`` is on ``acq_mf_i``, which is earlier than any element it affects is returned. Tags that arrive after the detection are ignored.
+A second up step before ``R`` of the first has been reached extends the range, from ``g + 3`` of the first to ``R`` of the second. After a restart the sums still hold old magnitudes of the lower level, so their mean grows more slowly than the table assumes and their spread is smaller than that of a sum of ``n`` equal terms. The threshold is then higher than needed, never lower. The front end sends a tag at least 18 cycles before the output ``g`` is on ``acq_mf_i``, which is earlier than any element it affects is returned. The unit takes tags from the cycle after ``seq_start`` until the detection and ignores the others.
 
 Decision
 ~~~~~~~~
