@@ -162,8 +162,9 @@ module tb_acq_mf;
   int detect_tag_sent;
   int angle_step[15];
 
-  // Threshold table, read from the specification
+  // Threshold table and carrier rule, read from the specification
   int thr_table[8][64];
+  bit carrier_lags;
 
   // Detector model
   longint detector_sum;
@@ -402,6 +403,24 @@ module tb_acq_mf;
     magnitude = (power > longint'(MagMax)) ? MagMax : int'(power);
   endtask
 
+  // Find which carrier rule the acquisition specification gives
+  function automatic bit spec_has_lags(string path);
+    int file;
+    string line;
+    bit found;
+    file = $fopen(path, "r");
+    found = 1'b0;
+    if (file == 0) return 1'b0;
+    while (!$feof(file) && !found) begin
+      void'($fgets(line, file));
+      for (int i = 0; i + 15 <= line.len() && !found; i++) begin
+        found = (line.substr(i, i + 14) == "u[1] = theta[1]");
+      end
+    end
+    $fclose(file);
+    return found;
+  endfunction
+
   // Read the threshold table from the listing in the acquisition specification
   function automatic bit load_thr_table(string path);
     int file;
@@ -549,6 +568,42 @@ module tb_acq_mf;
     end
   endtask
 
+  // Frequency from the symbol products at lags 1, 2, 4 and 8, each unwrapped by the lag before
+  task automatic lag_frequency(output longint frequency);
+    longint out_i[16];
+    longint out_q[16];
+    longint quarter_i[4];
+    longint quarter_q[4];
+    longint z_re;
+    longint z_im;
+    longint unwrapped;
+    longint error;
+    int lag_shift;
+    for (int i = 2; i <= detect_symbols + 1; i++) begin
+      quarter_sums(expect_peak + 32'(i * detect_p), quarter_i, quarter_q);
+      out_i[i] = quarter_i[0] + quarter_i[1] + quarter_i[2] + quarter_i[3];
+      out_q[i] = quarter_q[0] + quarter_q[1] + quarter_q[2] + quarter_q[3];
+    end
+    unwrapped = 0;
+    lag_shift = 0;
+    for (int lag = 1; lag <= 8 && lag <= detect_symbols - 1; lag = lag * 2) begin
+      z_re = 0;
+      z_im = 0;
+      for (int i = 2 + lag; i <= detect_symbols + 1; i++) begin
+        z_re += out_i[i] * out_i[i-lag] + out_q[i] * out_q[i-lag];
+        z_im += out_q[i] * out_i[i-lag] - out_i[i] * out_q[i-lag];
+      end
+      if (lag == 1) begin
+        unwrapped = vector_angle(z_re, z_im);
+      end else begin
+        error = 2 * unwrapped - vector_angle(z_re, z_im);
+        unwrapped = vector_angle(z_re, z_im) + ((error + 32768) >>> 16) * 65536;
+        lag_shift++;
+      end
+    end
+    frequency = (unwrapped * detect_recip) >>> (16 + lag_shift);
+  endtask
+
   // Carrier word, NCO load index and coherent origin
   task automatic expected_carrier();
     longint quarter_i[4];
@@ -591,6 +646,8 @@ module tb_acq_mf;
     theta_q = vector_angle(zq_re, zq_im);
     if (detect_symbols == 1) begin
       frequency = (4 * longint'(theta_q) * detect_recip) >>> 16;
+    end else if (carrier_lags) begin
+      lag_frequency(frequency);
     end else begin
       theta_s = vector_angle(zs_re, zs_im);
       turn = (4 * longint'(theta_q) - theta_s + 32768) >>> 16;
@@ -635,7 +692,7 @@ module tb_acq_mf;
         ) >= 0) begin
       expected_carrier();
       carrier_ready = 1'b1;
-      carrier_due   = cycle + ((detect_symbols == 1) ? 34 : 55);
+      carrier_due   = cycle + ((detect_symbols == 1) ? 34 : carrier_lags ? 110 : 55);
     end
     if (acq_cfo_done || acq_nco_load || acq_coh_start) begin
       carrier_events++;
@@ -1062,6 +1119,9 @@ module tb_acq_mf;
       $display("FAIL unit_mf_table_s%0d threshold table not found in %s", seed, spec_path);
       $finish;
     end
+    carrier_lags = spec_has_lags(spec_path);
+    $display("mf: carrier estimate %0s", carrier_lags ? "from symbol lags 1 to 8" :
+             "from lag 1 unwrapped by the quarters");
     void'($urandom(seed));
     $display("mf: matched filter testbench, seed %0d", seed);
 
