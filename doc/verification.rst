@@ -317,7 +317,7 @@ Timing model
 Results
 -------
 
-These results were taken once, with every case run once, on the RTL of the second landing (peak at the largest single sum, floored search mean, metric tap held at ``P/4``, AGC freeze on an erased pass) and on a machine of 8 cores that was running a synthesis job at the same time. The tests that fail are listed in ``dv/known_failures.txt``.
+These results were taken once, with every case run once, on the RTL of the second landing (peak at the largest single sum, floored search mean, metric tap held at ``P/4``, AGC freeze on an erased pass) and on a machine of 8 cores that was running a synthesis job at the same time. The rows ``measure_acq`` and Arm ahead of the frame were taken later, on the search detector with the pulse filter and the per-pass threshold. The tests that fail are listed in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -327,7 +327,7 @@ These results were taken once, with every case run once, on the RTL of the secon
      - Result
    * - ``ci`` set, 29 cases
      - ``make -f dv/tb/Makefile ci``
-     - 27 pass, in 36 s with four cases in parallel after a build of about a minute. ``gain_step_single`` fails because its second frame drops the input level by 10 dB, which the pending scale does not correct, and ends in an SFD timeout. ``arrival_after_arm`` fails because its second attempt acquires on noise 20 us before the frame and ends in an SFD timeout. The model agrees with the RTL on both
+     - 27 pass, in 36 s with four cases in parallel after a build of about a minute. ``gain_step_single`` fails because its second frame drops the input level by 10 dB, which the pending scale does not correct, and ends in an SFD timeout. ``arrival_after_arm`` failed on that detector because its second attempt acquired on noise 20 us before the frame, and it passes on the present one (see Arm ahead of the frame). The model agrees with the RTL on every case
    * - One-sample property
      - ``make -f dv/tb/Makefile ci``
      - Held on all 170 delayed frames of ``one_sample_200``
@@ -342,10 +342,10 @@ These results were taken once, with every case run once, on the RTL of the secon
      - 4 cycles in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS`` (``abort_states``), and 4 cycles with the FIFO full and the writer waiting (``fifo_wait_abort``), where all 15 packets complete once ``m_axis_tready`` returns
    * - ``measure_acq``
      - ``make measure-acq``
-     - Detection 12 of 200 frames (6.0%) against the target of 99%, false acquisition 17 of 200 windows (8.5%) against the target of 1%. The model gives the same outcome on all 400 attempts and the RTL equals it bit for bit. The ideal detector at 1% false alarms detects 94 of the 200 frames (47.0%) and raises 2 false alarms on the 200 windows. At the block's 8.5% it detects 140 frames, and the block's implementation loss is 3.63 dB
+     - Detection 47 of 200 frames (23.5%) against the target of 99%, false acquisition 1 of 200 windows (0.5%) against the target of 1%. The model gives the same outcome on all 400 attempts and the RTL equals it bit for bit. The ideal detector on all 32 symbols at 1% false alarms detects 94 of the 200 frames (47.0%) and raises 2 false alarms on the 200 windows, so the detection loss of the block is 1.10 dB. 46 of the model's detections fall within one sample of the true peak, and 14 of them come in time for coherent pass 0 to hold a preamble symbol, against 42 for the ideal detector on the first 20 symbols (a loss of 1.26 dB). None of the 47 detected frames ends in success, because at 0 dB per symbol even the early detections end in an SFD timeout
    * - Arm ahead of the frame
      - ``make -f dv/tb/Makefile ci``
-     - ``arm_ahead_0us`` passes. ``arm_ahead_20us`` and ``arm_ahead_100us`` each end two of their ten attempts in an SFD timeout after a false acquisition on the noise before the frame, with the model in agreement
+     - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``, ``arrival_after_arm`` and ``search_long`` pass, every frame with its timestamp within 15 cm, and ``acq_strong_l31`` passes all 12 frames. ``acq_agc_steps_noise`` ends all 20 windows in the acquisition timeout with 8 gain steps each
    * - ``measure_timing``
      - ``make measure-timing``
      - 107 of 200 frames give a timestamp, and 88 end in an SFD timeout, 3 in a false SFD and 2 in an acquisition timeout. Over those frames the RMS error is 11.19 cm against the truth (target 5 cm) and 10.54 cm against the floating-point model (target 1 cm). The RTL equals the model on all 200 attempts, and no assertion fires

@@ -52,8 +52,8 @@ Every figure below was measured on this release with the make target named besid
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 6.0% (12 of 200) | `make measure-acq` |
-| False acquisition, 200 noise-only windows of equal length | at most 1% | 8.5% (17 of 200) | `make measure-acq` |
+| Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 23.5% (47 of 200), where an ideal noncoherent detector on the same frames reaches 47.0% (1.10 dB better) | `make measure-acq` |
+| False acquisition, 200 noise-only windows of equal length | at most 1% | 0.5% (1 of 200) | `make measure-acq` |
 | Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm | at most 5 cm | 11.2 cm over the 107 of 200 frames that reached a timestamp | `make measure-timing` |
 | Same frames against the floating-point NumPy timing model | within 1 cm RMS | 10.5 cm | `make measure-timing` |
 | Timestamp moves by exactly 64 per sample of delay, noise-free frames, AGC and carrier offset on | every frame | 170 of 170 delayed frames | `make test` (case `one_sample_200`) |
@@ -80,9 +80,8 @@ The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one confi
 
 Each line is a missed target, a failing test that stays in the suite, a feature not built yet, or a weakness found by reasoning or a probe. The failing tests are listed in `dv/known_failures.txt`, so they run and report but do not fail `make test`.
 
-- Acquisition misses its target: 6.0% detection and 8.5% false acquisition at 15 dB accumulated SNR (`make measure-acq`). At 0 dB per symbol even an ideal noncoherent detector reaches only about 64% at 1% false acquisition (see the detector calculation in `doc/verification.rst`), and a sweep of the detector's settings on the reference model found no setting near the target.
+- Acquisition misses its detection target: 23.5% at 15 dB accumulated SNR (`make measure-acq`), against 47.0% for an ideal noncoherent detector that sums all 32 symbols of the same frames with the pulse known, at the same 1% false-alarm rate. At 0 dB per symbol no noncoherent detector can reach 99% (see the detector calculation in `doc/verification.rst`). Only 14 of the block's detections come early enough for coherent accumulation to start within the preamble, and none of the detected frames is received, because at this SNR the attempts end in an SFD timeout after the carrier estimate.
 - First-path accuracy misses its target: 11.2 cm RMS against the truth and 10.5 cm against the NumPy model (`make measure-timing`), and 88 of the 200 frames end in an SFD timeout at 20 dB CIR peak-to-noise. The remaining SFD failures come from carrier estimates more than about 30 kHz off, which the tracking loop does not pull in before the SFD.
-- `arrival_after_arm` fails: the attempt armed 20 us before its frame acquires on noise and ends in an SFD timeout before the frame arrives. The same false acquisitions appear in `make measure-acq`.
 - `gain_step_single` fails: its second segment drops the input level itself by 10 dB in mid-accumulation. The pending scale corrects RF gain steps, not channel changes, so the attempt ends in an SFD timeout. RF gain steps during accumulation pass (`gain_step_up_accum`, `gain_step_down_accum`, `gain_step_two_close`).
 - On noise alone, an attempt that acquires falsely can still pass the SFD and false-SFD tests and report success (about 1 to 2 in 20 noise windows on the reference model). The accumulator has no absolute test that its reference holds a signal.
 - Timestamps are corrected for drift by whole slips only. The fractional drift at the reference sample against its mean over the accumulation is not corrected, which leaves up to half a sample of error at high carrier offset.
