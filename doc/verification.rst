@@ -139,6 +139,9 @@ Test plan
    * - ``acq_agc_steps_noise``
      - ci
      - Twenty noise-only windows of the measurement length at 2.0 rms with the AGC on at its reset band, so that the gain steps up at least four times in every search (eight in this case): every window ends in the acquisition timeout. Without the restart of the pass statistics after an up step, the model acquires falsely in 19 of the 20 windows
+   * - ``acq_quiet_noise_l127``, ``acq_quiet_noise_l31``
+     - ci
+     - Twenty noise-only windows each at 0.35 rms with L = 127 and at 0.4 rms with L = 31, AGC off and detector registers at reset, where the mean search magnitude is below one: every window ends in the acquisition timeout. With a floor limit of 4 instead of 64, the model acquires falsely in all 40 windows
    * - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``
      - ci
      - Ten frames each of L = 127, S = 4 at 30 dB accumulated SNR in noise, armed 0, 20 or 100 us plus up to one symbol before the preamble, detector registers at reset values: every frame ends in success with its timestamp within 15 cm
@@ -345,7 +348,7 @@ These results were taken once, with every case run once, on the RTL of the secon
      - Detection 47 of 200 frames (23.5%) against the target of 99%, false acquisition 1 of 200 windows (0.5%) against the target of 1%. The model gives the same outcome on all 400 attempts and the RTL equals it bit for bit. The ideal detector on all 32 symbols at 1% false alarms detects 94 of the 200 frames (47.0%) and raises 2 false alarms on the 200 windows, so the detection loss of the block is 1.10 dB. 46 of the model's detections fall within one sample of the true peak, and 14 of them come in time for coherent pass 0 to hold a preamble symbol, against 42 for the ideal detector on the first 20 symbols (a loss of 1.26 dB). None of the 47 detected frames ends in success, because at 0 dB per symbol even the early detections end in an SFD timeout
    * - Arm ahead of the frame
      - ``make -f dv/tb/Makefile ci``
-     - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``, ``arrival_after_arm`` and ``search_long`` pass, every frame with its timestamp within 15 cm, and ``acq_strong_l31`` passes all 12 frames. ``acq_agc_steps_noise`` ends all 20 windows in the acquisition timeout with 8 gain steps each
+     - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``, ``arrival_after_arm`` and ``search_long`` pass, every frame with its timestamp within 15 cm, and ``acq_strong_l31`` passes all 12 frames. ``acq_agc_steps_noise`` ends all 20 windows in the acquisition timeout with 8 gain steps each, and so do ``acq_quiet_noise_l127`` and ``acq_quiet_noise_l31``
    * - ``measure_timing``
      - ``make measure-timing``
      - 107 of 200 frames give a timestamp, and 88 end in an SFD timeout, 3 in a false SFD and 2 in an acquisition timeout. Over those frames the RMS error is 11.19 cm against the truth (target 5 cm) and 10.54 cm against the floating-point model (target 1 cm). The RTL equals the model on all 200 attempts, and no assertion fires
