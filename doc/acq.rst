@@ -218,10 +218,10 @@ Pass statistics
 Per pass ``n`` the unit keeps
 
 - ``Emax[n]``, the largest ``E[e]`` over the elements of pass ``n``, and ``e*[n]``, the first element of the pass that has it,
-- ``S[n]``, the sum over the elements of pass ``n`` of ``min(E[e], C[n])``, exact in 38 bits,
+- ``S[n]``, the sum over the elements of pass ``n`` of ``min(E[e], V[n])``, exact in 38 bits,
 - the floor ``M[n] = max((S[n] * RECIP) >> 24, 64)``, 32 bits, with a floor shift.
 
-The clip level is ``C[n] = 16 * M[n-2]``, 36 bits, for ``n >= 3``. Passes 1 and 2 are not clipped. The clip keeps a strong preamble out of the floor estimate, so the signal does not raise its own threshold. A clip at 16 times the floor of two passes earlier leaves the noise alone practically untouched, because the floor grows by less than a factor of 3 over two passes after arm and a noise-only sum exceeds 5 times its mean with a probability below ``10^-4`` from pass 3 on. The floor is limited to at least 64. When the mean noise magnitude falls to a few units, the magnitudes after ``MAG_SHIFT`` take only a few small integer values, and the sums no longer follow the distribution that the table assumes (with a mean magnitude of 0.7, noise alone crosses in most windows). With the limit, ``T[2]`` is at least 1,052, which any frame that can be received crosses easily. You should choose ``MAG_SHIFT`` so that the mean noise magnitude stays above 64, because below it the limit and not the noise sets the threshold. At the reset value of 10 the noise of ``make measure-acq`` gives a mean magnitude of about 410.
+The clip level is ``V[n] = 16 * M[n-2]``, 36 bits, for ``n >= 3``. Passes 1 and 2 are not clipped. The clip keeps a strong preamble out of the floor estimate, so the signal does not raise its own threshold. A clip at 16 times the floor of two passes earlier leaves the noise alone practically untouched, because the floor grows by less than a factor of 3 over two passes after arm and a noise-only sum exceeds 5 times its mean with a probability below ``10^-4`` from pass 3 on. The floor is limited to at least 64. When the mean noise magnitude falls to a few units, the magnitudes after ``MAG_SHIFT`` take only a few small integer values, and the sums no longer follow the distribution that the table assumes (with a mean magnitude of 0.7, noise alone crosses in most windows). With the limit, ``T[2]`` is at least 1,052, which any frame that can be received crosses easily. You should choose ``MAG_SHIFT`` so that the mean noise magnitude stays above 64, because below it the limit and not the noise sets the threshold. At the reset value of 10 the noise of ``make measure-acq`` gives a mean magnitude of about 410.
 
 Threshold
 ~~~~~~~~~
