@@ -63,12 +63,12 @@ The DPI functions work on one default context, created on first use. A new conte
      - Code on ``rf_gain`` in the cycle of the last push
    * - ``trn_model_done()``
      - 1 when the report of the armed attempt is ready
-   * - ``trn_model_trace(item)``
-     - Internal result ``item`` of the last attempt, as ``trn_trace`` below
    * - ``trn_model_sts_cir_i(tap)``, ``trn_model_sts_cir_q(tap)``
      - STS CIR tap (0 to 255) as the STS window returns it
    * - ``trn_model_sts_query(item)``
      - STS window result, items as for ``trn_sts_query`` below
+   * - ``trn_model_trace(item)``
+     - Internal result ``item`` of the last attempt, as ``trn_trace`` below
 
 The attempt number in report word 0 counts the arms of the context from 0. Compare it only when the testbench arms the block and the model in step, or mask it.
 

@@ -170,7 +170,6 @@ int trn_model_cir_i(int tap);
 int trn_model_cir_q(int tap);
 int trn_model_rf_gain(void);
 int trn_model_done(void);
-long long trn_model_trace(int item);
 int trn_model_sts_cir_i(int tap);
 int trn_model_sts_cir_q(int tap);
 long long trn_model_sts_query(int item);
@@ -178,6 +177,7 @@ unsigned int trn_model_aes_word(unsigned int key0, unsigned int key1,
                                 unsigned int key2, unsigned int key3,
                                 unsigned int in0, unsigned int in1,
                                 unsigned int in2, unsigned int in3, int word);
+long long trn_model_trace(int item);
 
 #ifdef __cplusplus
 }

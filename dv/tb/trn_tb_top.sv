@@ -14,8 +14,6 @@ module trn_tb_top;
   localparam int CFG_FIRST = 'h014;
   localparam int CFG_LAST = 'h0AC;
   localparam int MODEL_GRACE = 200000;
-  localparam int TRACE_PEAK_INDEX = 3;
-  localparam int TRACE_SEARCH_PASSES = 12;
   localparam int TRN_MODEL_STS_TAPS = 256;
   localparam int TRN_MODEL_STS_REFERENCE = 1;
   localparam int TRN_MODEL_STS_DONE_INDEX = 3;
@@ -23,6 +21,8 @@ module trn_tb_top;
   localparam int TRN_MODEL_STS_WINDOW = 11;
   localparam longint TRN_MODEL_STS_PARTIAL = 1;
   localparam longint TRN_MODEL_STS_FINAL = 2;
+  localparam int TRACE_PEAK_INDEX = 3;
+  localparam int TRACE_SEARCH_PASSES = 12;
 
   // Pins
   logic clk = 1'b0;
