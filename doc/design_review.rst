@@ -106,12 +106,12 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - An up step of the AGC during search multiplies the new magnitudes while the threshold still comes from the floor of the pass before and a table made for a steady level. With the reset AGC band, noise of 2.0 rms at the ADC and no frame, the AGC steps up six times by 2 dB in the first 12,540 samples after arm, and 67% of noise-only windows of 31 passes detect. One 6 dB step at pass 14 gives 78%.
      - High
      - The detector follows the gain tags of the front end. A pass that holds a magnitude reached by an up step and starts before the first magnitude whose inputs all follow the step takes no decision, and the first pass after that is pass 1 again. Down steps only raise the threshold and are ignored.
-     - Detection test of ``dv/unit/mf`` (up and down tags, two tags in one range, against the Gain steps rules), ``search_long``, ``arrival_after_arm`` and ``clean_l127_s4_agc`` with the AGC on. A noise-only case with the six-step AGC ramp is not in the test plan yet.
+     - Detection test of ``dv/unit/mf`` (up and down tags, two tags in one range, against the Gain steps rules), ``search_long``, ``arrival_after_arm`` and ``clean_l127_s4_agc`` with the AGC on. ``acq_agc_steps_noise`` runs 20 noise-only windows with the AGC ramping up from its reset band, and none acquires.
    * - A3
      - At a low input level the magnitudes take only a few small integer values, and their sums do not follow the distribution of the table. With every register at reset, L = 127 and 0.25 rms at the ADC (mean magnitude 0.68), 78% of noise-only windows detect, and the floor limit of 4 only protected passes 2 and 3.
      - Medium
      - The floor is limited to at least 64, so ``T[2]`` is at least 1,052 at the reset settings. The specification asks for a ``MAG_SHIFT`` that keeps the mean noise magnitude above 64.
-     - Detection test of ``dv/unit/mf`` (floors at the limit). The low-level noise-only windows are not in the test plan yet.
+     - Detection test of ``dv/unit/mf`` (floors at the limit), and ``acq_quiet_noise_l127`` and ``acq_quiet_noise_l31``, 20 low-level noise-only windows each, none of which acquires.
    * - A4
      - Most detections at the operating point come too late for the frame to be received. With ``CFO_SYMBOLS`` = 8 the coherent start is 11 to 12 symbols after the detection, so a detection after pass 20 of a 32-symbol preamble starts accumulation in the SFD, yet ``make measure-acq`` counted it as a detection.
      - High
