@@ -151,6 +151,9 @@ Test plan
    * - ``acq_agc_steps_noise``
      - ci
      - Twenty noise-only windows of the measurement length at 2.0 rms with the AGC on at its reset band, so that the gain steps up at least four times in every search (eight in this case): every window ends in the acquisition timeout. Without the restart of the pass statistics after an up step, the model acquires falsely in 19 of the 20 windows
+   * - ``acq_quiet_noise_l127``, ``acq_quiet_noise_l31``
+     - ci
+     - Twenty noise-only windows each at 0.35 rms with L = 127 and at 0.4 rms with L = 31, AGC off and detector registers at reset, where the mean search magnitude is below one: every window ends in the acquisition timeout. With a floor limit of 4 instead of 64, the model acquires falsely in all 40 windows
    * - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``
      - ci
      - Ten frames each of L = 127, S = 4 at 30 dB accumulated SNR in noise, armed 0, 20 or 100 us plus up to one symbol before the preamble, detector registers at reset values: every frame ends in success with its timestamp within 15 cm
@@ -429,7 +432,7 @@ Timing model
 Results
 -------
 
-These results were taken once, with every case run once, on the RTL of the second landing (peak at the largest single sum, floored search mean, metric tap held at ``P/4``, AGC freeze on an erased pass) and on a machine of 8 cores that was running a synthesis job at the same time. The tests that fail are listed in ``dv/known_failures.txt``.
+These results were taken once, with every case run once, on the RTL of the second landing (peak at the largest single sum, floored search mean, metric tap held at ``P/4``, AGC freeze on an erased pass) and on a machine of 8 cores that was running a synthesis job at the same time. The rows ``measure_acq`` and Arm ahead of the frame were taken later, on the search detector with the pulse filter and the per-pass threshold. The tests that fail are listed in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -439,7 +442,7 @@ These results were taken once, with every case run once, on the RTL of the secon
      - Result
    * - ``ci`` set, 29 cases
      - ``make -f dv/tb/Makefile ci``
-     - 27 pass, in 36 s with four cases in parallel after a build of about a minute. ``gain_step_single`` fails because its second frame drops the input level by 10 dB, which the pending scale does not correct, and ends in an SFD timeout. ``arrival_after_arm`` fails because its second attempt acquires on noise 20 us before the frame and ends in an SFD timeout. The model agrees with the RTL on both
+     - 27 pass, in 36 s with four cases in parallel after a build of about a minute. ``gain_step_single`` fails because its second frame drops the input level by 10 dB, which the pending scale does not correct, and ends in an SFD timeout. ``arrival_after_arm`` failed on that detector because its second attempt acquired on noise 20 us before the frame, and it passes on the present one (see Arm ahead of the frame). The model agrees with the RTL on every case
    * - One-sample property
      - ``make -f dv/tb/Makefile ci``
      - Held on all 170 delayed frames of ``one_sample_200``
@@ -454,10 +457,10 @@ These results were taken once, with every case run once, on the RTL of the secon
      - 4 cycles in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS`` (``abort_states``), and 4 cycles with the FIFO full and the writer waiting (``fifo_wait_abort``), where all 15 packets complete once ``m_axis_tready`` returns
    * - ``measure_acq``
      - ``make measure-acq``
-     - Detection 12 of 200 frames (6.0%) against the target of 99%, false acquisition 17 of 200 windows (8.5%) against the target of 1%. The model gives the same outcome on all 400 attempts and the RTL equals it bit for bit. The ideal detector at 1% false alarms detects 94 of the 200 frames (47.0%) and raises 2 false alarms on the 200 windows. At the block's 8.5% it detects 140 frames, and the block's implementation loss is 3.63 dB
+     - Detection 47 of 200 frames (23.5%) against the target of 99%, false acquisition 1 of 200 windows (0.5%) against the target of 1%. The model gives the same outcome on all 400 attempts and the RTL equals it bit for bit. The ideal detector on all 32 symbols at 1% false alarms detects 94 of the 200 frames (47.0%) and raises 2 false alarms on the 200 windows, so the detection loss of the block is 1.10 dB. 46 of the model's detections fall within one sample of the true peak, and 14 of them come in time for coherent pass 0 to hold a preamble symbol, against 42 for the ideal detector on the first 20 symbols (a loss of 1.26 dB). None of the 47 detected frames ends in success, because at 0 dB per symbol even the early detections end in an SFD timeout
    * - Arm ahead of the frame
      - ``make -f dv/tb/Makefile ci``
-     - ``arm_ahead_0us`` passes. ``arm_ahead_20us`` and ``arm_ahead_100us`` each end two of their ten attempts in an SFD timeout after a false acquisition on the noise before the frame, with the model in agreement
+     - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``, ``arrival_after_arm`` and ``search_long`` pass, every frame with its timestamp within 15 cm, and ``acq_strong_l31`` passes all 12 frames. ``acq_agc_steps_noise`` ends all 20 windows in the acquisition timeout with 8 gain steps each, and so do ``acq_quiet_noise_l127`` and ``acq_quiet_noise_l31``
    * - ``measure_timing``
      - ``make measure-timing``
      - With 48-symbol preambles and 20 dB at 32 symbols, 124 of 200 frames give a timestamp, 71 end in an SFD timeout and 5 in a false SFD. The target fails on the 76 frames alone. The blocks committed 11 to 35 symbols, so the PNR set at the accumulated symbols was 14.5 to 20.4 dB (mean 19.2 dB), and the block reported 20.5 dB on average. Over the 124 frames the RMS error is 114.13 cm against the truth (target 5 cm) and 114.08 cm against the floating-point model (target 1 cm). One frame, whose first path both find 42 samples early, gives -12.66 m, and without it the RMS error of the other 123 frames is 9.79 cm against the truth and 8.80 cm against the model. The RTL equals the model on all 200 attempts
@@ -502,7 +505,7 @@ The bench drives ``fe_*`` with a continuous sample stream and ``seq_start`` and 
    * - ``unit_mf_reset``
      - Reset during an attempt, then ``seq_start`` in the first cycle after reset
    * - ``unit_mf_detect``
-     - Six attempts in which the bench returns search sums four cycles after each output: noise, a cluster of strong sums held below the threshold, and a peak that grows from pass to pass, moves by up to two positions and has an equal twin in half of the attempts, with random ``k``, ``CONFIRM`` and ``THR``. ``acq_detect`` and ``acq_peak_index`` are checked against the Detection rules, with the threshold table read from its listing in the acquisition specification (``+spec=``), including the attempts in which the rules give no detection, and the carrier, NCO load and coherent start events against the Carrier estimate and NCO load rules, latencies included
+     - Six attempts in which the bench returns search sums four cycles after each output: noise, a cluster of strong sums held below the threshold, and a peak that grows from pass to pass, moves by up to two positions and has an equal twin in half of the attempts, with random ``k``, ``CONFIRM`` and ``THR``. ``acq_detect`` and ``acq_peak_index`` are checked against the Detection rules, with the threshold table read from its listing in the acquisition specification (``+spec=``), including the attempts in which the rules give no detection, and the carrier rule that the same document gives (lag 1 unwrapped by the quarters, or lags 1 to 8), and the carrier, NCO load and coherent start events against the Carrier estimate and NCO load rules, latencies included
    * - ``unit_mf_edges``
      - The cycle after every ``seq_start`` and ``seq_stop`` of the run, collected from the tests above
 
