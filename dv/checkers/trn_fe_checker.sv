@@ -14,6 +14,11 @@ module trn_fe_checker (
     input logic cfg_frame_s16,
     input logic [3:0] agc_win_bits,
     input logic nco_push,
+    input logic fe_drift_valid,
+    input logic [31:0] fe_drift_index,
+    input logic fe_mid_valid,
+    input logic signed [16:0] trk_corr,
+    input logic [15:0] trk_limit,
     input logic [3:0] nco_push_at,
     input logic [4:0] rf_gain,
     input logic acq_nco_load,
@@ -126,6 +131,40 @@ module trn_fe_checker (
   // Never drop a tracking update for a full queue
   assert property (@(posedge clk) disable iff (!rst_n) nco_push |-> nco_push_at != 4'd0);
 
+  // Keep the loop's frequency correction inside TRK_LIMIT
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $signed(trk_corr) <= $signed({1'b0, trk_limit}) && $signed(trk_corr) >= -$signed({1'b0, trk_limit}));
+
+  // Send each drift fraction beside its pass start, one pass apart
+  logic [31:0] last_drift_index;
+  logic drift_seen;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drift_seen <= 1'b0;
+      last_drift_index <= '0;
+    end else if (seq_start) begin
+      drift_seen <= 1'b0;
+    end else if (fe_drift_valid) begin
+      drift_seen <= 1'b1;
+      last_drift_index <= fe_drift_index;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) fe_drift_valid |-> active);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_drift_valid |-> fe_drift_index - fe_index < 32'd3)
+  else $error("drift fraction for sample %0d beside samples %0d to %0d", fe_drift_index, fe_index,
+              fe_index + 32'd2);
+
+  assert property (@(posedge clk) disable iff (!rst_n) fe_drift_valid && drift_seen |-> (fe_drift_index -
+      last_drift_index == {20'd0, period}) || (fe_drift_index - last_drift_index == {20'd0, period} + 32'd1));
+
+  assert property (@(posedge clk) disable iff (!rst_n) fe_mid_valid |-> active);
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fe_drift_valid && drift_seen && fe_drift_index - last_drift_index == {20'd0, period} + 32'd1);
+
   // Check the drift slips
   assert property (@(posedge clk) disable iff (!rst_n) fe_slip_valid |-> active);
 
@@ -183,6 +222,11 @@ bind trn_fe trn_fe_checker u_fe_checker (
     .cfg_frame_s16(cfg_frame_s16),
     .agc_win_bits(u_agc.win_bits),
     .nco_push(u_nco.trk_push),
+    .fe_drift_valid(fe_drift_valid),
+    .fe_drift_index(fe_drift_index),
+    .fe_mid_valid(fe_mid_valid),
+    .trk_corr(u_trk.corr),
+    .trk_limit(cfg_trk_limit),
     .nco_push_at(u_nco.push_at),
     .rf_gain(rf_gain),
     .acq_nco_load(acq_nco_load),

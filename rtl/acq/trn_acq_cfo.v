@@ -121,13 +121,13 @@ module trn_acq_cfo (
   reg [FPROD_W-1:0] freq_product;
   reg [1:0] freq_step;
   wire [UNWRAP_W-1:0] theta;
-  wire [UNWRAP_W-1:0] unwrap_gap;
   wire [UNWRAP_W-1:0] unwrap_next;
   // The floor shift and the turn count drop low bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire [FPROD_W-1:0] freq_scaled;
-  wire [UNWRAP_W-1:0] unwrap_round;
+  wire [UNWRAP_W-1:0] unwrap_gap;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [UNWRAP_W-TRN_ANGLE_W-1:0] unwrap_turns;
   wire [TRN_FREQ_W-1:0] residual;
 
   // Origin state
@@ -215,9 +215,11 @@ module trn_acq_cfo (
 
   // Unwrap the angle of a longer lag with twice the estimate of the shorter one
   assign theta = {{(UNWRAP_W - TRN_ANGLE_W) {cordic_angle[TRN_ANGLE_W-1]}}, cordic_angle};
+  // Only the turn count above bit 15 needs a carry, so the rounding adds the half-turn bit there
   assign unwrap_gap = {unwrapped[UNWRAP_W-2:0], 1'b0} - theta;
-  assign unwrap_round = unwrap_gap + {{(UNWRAP_W - TRN_ANGLE_W) {1'b0}}, 1'b1, {(TRN_ANGLE_W - 1) {1'b0}}};
-  assign unwrap_next = theta + {unwrap_round[UNWRAP_W-1:TRN_ANGLE_W], {TRN_ANGLE_W{1'b0}}};
+  assign unwrap_turns = unwrap_gap[UNWRAP_W-1:TRN_ANGLE_W] +
+      {{(UNWRAP_W - TRN_ANGLE_W - 1) {1'b0}}, unwrap_gap[TRN_ANGLE_W-1]};
+  assign unwrap_next = {theta[UNWRAP_W-1:TRN_ANGLE_W] + unwrap_turns, theta[TRN_ANGLE_W-1:0]};
 
   // Scale by the reciprocal symbol length and the lag
   wire [4:0] freq_shift = TRN_ANGLE_W[4:0] + {3'd0, last_lag};

@@ -233,8 +233,9 @@ module trn_fe_drift (
   wire       take_new = boundary && !take_wait && slip_counted && slip_before;
   wire       take_late = take_wait ? wait_late[0] : (take_new && slip_late_s8);
   wire [2:0] emit_lane = {1'b0, pass_lane} + {2'b00, boundary && take_late};
-  wire       emit_now = pass_here && (pass_emit || !emit_lane[2]);
-  wire       emit_next = boundary && emit_lane[2];
+  wire       emit_after = (emit_lane == 3'd3);
+  wire       emit_now = pass_here && (pass_emit || !emit_after);
+  wire       emit_next = boundary && emit_after;
   wire       slip_queued = slip_counted && !take_new;
 
   reg [FRW-1:0] emit_frac;
@@ -246,7 +247,14 @@ module trn_fe_drift (
     endcase
   end
 
-  wire [31:0] boundary_index = pass_next + {31'd0, boundary && take_late};
+  // Form both candidates of the next start ahead, so no adder sits behind the slip decision
+  reg [31:0] pass_next_late;
+  reg [31:0] start_plain;
+  reg [31:0] start_late;
+  wire late_now = boundary && take_late;
+  wire [31:0] boundary_index = late_now ? pass_next_late : pass_next;
+  reg deferred;
+  wire [31:0] following = (late_now || deferred) ? start_late : start_plain;
 
   reg frac_valid_s9;
   reg [FRW-1:0] frac_s9;
@@ -258,6 +266,7 @@ module trn_fe_drift (
       pass_emit     <= 1'b0;
       pass_next     <= 32'd0;
       pass_diff     <= 32'd0;
+      deferred      <= 1'b0;
       wait_count    <= 2'd0;
       wait_late     <= 2'd0;
       frac_valid_s9 <= 1'b0;
@@ -270,6 +279,7 @@ module trn_fe_drift (
       frac_valid_s9 <= 1'b0;
     end else if (coh_start && active && !pass_on) begin
       pass_on       <= 1'b1;
+      deferred      <= 1'b0;
       pass_emit     <= 1'b1;
       pass_next     <= coh_origin;
       pass_diff     <= coh_origin - index_s7;
@@ -281,10 +291,12 @@ module trn_fe_drift (
       if (emit_now) begin
         pass_started <= 1'b1;
         pass_emit    <= 1'b0;
-        pass_next    <= boundary_index + {20'd0, period};
+        deferred     <= 1'b0;
+        pass_next    <= following;
         pass_diff    <= {30'd0, emit_lane[1:0]} + {20'd0, period} - 32'd3;
       end else if (emit_next) begin
         pass_emit <= 1'b1;
+        deferred  <= 1'b1;
         pass_next <= boundary_index;
         pass_diff <= 32'd0;
       end else begin
@@ -304,6 +316,18 @@ module trn_fe_drift (
         wait_count <= wait_count + 2'd1;
         wait_late[wait_count[0]] <= slip_late_s8;
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_next_late <= 32'd0;
+      start_plain    <= 32'd0;
+      start_late     <= 32'd0;
+    end else begin
+      pass_next_late <= pass_next + 32'd1;
+      start_plain    <= pass_next + {20'd0, period};
+      start_late     <= pass_next + {20'd0, period} + 32'd1;
     end
   end
 

@@ -105,15 +105,28 @@ module trn_fe_trk (
       ki_shift : ki_geared[4:0];
 
   // Hold the frequency correction within the limit
+  // The room above and below the correction is registered while the next event converts, so the
+  // limit step is one compare and one add.
   reg signed [23:0] df_raw;
   reg signed [CORR_W-1:0] corr;
+  reg signed [CORR_W:0] room_up;
+  reg signed [CORR_W:0] room_down;
   wire signed [CORR_W:0] limit_pos = {2'b00, freq_limit};
-  wire signed [24:0] corr_sum = {{(25 - CORR_W) {corr[CORR_W-1]}}, corr} + {df_raw[23], df_raw};
-  wire signed [24:0] limit_high = {{(24 - CORR_W) {1'b0}}, limit_pos};
-  wire signed [24:0] limit_low = -limit_high;
-  wire signed [CORR_W-1:0] corr_next = (corr_sum > limit_high) ? limit_pos[CORR_W-1:0] :
-      (corr_sum < limit_low) ? -limit_pos[CORR_W-1:0] : corr_sum[CORR_W-1:0];
-  wire signed [CORR_W:0] corr_step = {corr_next[CORR_W-1], corr_next} - {corr[CORR_W-1], corr};
+  wire signed [23:0] room_up_wide = {{(23 - CORR_W) {room_up[CORR_W]}}, room_up};
+  wire signed [23:0] room_down_wide = {{(23 - CORR_W) {room_down[CORR_W]}}, room_down};
+  wire signed [CORR_W:0] corr_step = (df_raw > room_up_wide) ? room_up :
+      (df_raw < room_down_wide) ? room_down : df_raw[CORR_W:0];
+  wire signed [CORR_W-1:0] corr_next = corr + corr_step[CORR_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_up   <= {(CORR_W + 1) {1'b0}};
+      room_down <= {(CORR_W + 1) {1'b0}};
+    end else begin
+      room_up   <= limit_pos - {corr[CORR_W-1], corr};
+      room_down <= -limit_pos - {corr[CORR_W-1], corr};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
