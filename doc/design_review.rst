@@ -101,12 +101,12 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The carrier loop was stated to pull in plus or minus 30 kHz at 5 dB per symbol from 10 frames per point. A pass-level model with 400 frames per point loses 8% of frames at a zero residual and 25% at 30 kHz, because a first-gear event with ``KI_START`` 12 moves the frequency by about 17 kHz RMS on the angle noise of a one-symbol reference.
      - Medium
      - ``KI_START`` is 13 at reset, and the pull-in range is stated as the residual at which 99% of frames converge: plus or minus 20 kHz at 8 dB per symbol, about twice the RMS error of the carrier estimate there, and short of the three times asked for. The shortfall is a known issue.
-     - The top-level residual sweep of the verification specification, and ``make measure-timing`` for the frames that give no timestamp.
+     - ``carrier_residual_sweep``, a known failure while it still expects the earlier 30 kHz range at 5 dB per symbol, and ``make measure-timing``, where 197 of 200 frames give a timestamp.
    * - T2
      - The timing operating point assumed that a 32-symbol preamble commits 16 passes, but the chain commits about 19 at 8 dB per symbol, so the CIR is measured near 20.8 dB, not 20 dB.
      - Low
-     - The operating point is stated as 8 dB per symbol at the matched filter peak, and ``make measure-timing`` prints the mean peak-to-noise ratio that the block reports beside the errors.
-     - ``make measure-timing``.
+     - The operating point is stated as 8 dB per symbol at the matched filter peak, and ``make measure-timing`` prints the peak-to-noise ratio that the block reports beside the errors of every frame.
+     - ``make measure-timing``, which reports a mean of 21.3 dB from the block.
    * - P1
      - The first level rule made the level pass and the pass after it erasures. With both gain steps of ``gain_step_two_close`` inside the SFD (SFD 0,0,+1,-1,+1,-1,-1,+1, tags at about ``s_j0 - 39`` and ``s_j0 + 261``), SFD symbols 0 to 4 were erased and ``C_J = 768`` stayed below ``CORR * Z = 960``, so the attempt ended in an SFD timeout although the level never changed.
      - High
