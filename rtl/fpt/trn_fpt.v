@@ -337,14 +337,18 @@ module trn_fpt (
     end
   end
 
-  // Capture the NCO phase at the middle STS pulse
+  // Capture the NCO phase at the middle STS pulse, which comes long after the preamble run
+  reg attempt_r;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      attempt_r <= 1'b0;
       fpt_mid_phase <= {TRN_FPT_PHASE_W{1'b0}};
     end else if (seq_start) begin
+      attempt_r <= 1'b1;
       fpt_mid_phase <= {TRN_FPT_PHASE_W{1'b0}};
-    end else if (fe_mid_valid && state_r != TRN_FPT_ST_IDLE) begin
-      fpt_mid_phase <= fe_mid_phase;
+    end else begin
+      if (seq_stop) attempt_r <= 1'b0;
+      if (fe_mid_valid && attempt_r) fpt_mid_phase <= fe_mid_phase;
     end
   end
 
