@@ -357,6 +357,25 @@ Timing model
 
 ``dv/gen/trn_timing_model.py`` is the floating-point model of the preamble timing. It takes the analog samples of the frame (before quantization and AGC), removes the true carrier offset, and sums the matched filter outputs of the last ``N`` preamble and +1 SFD symbols, where ``N`` is the symbol count of the block's report. Each symbol is aligned to the nearest whole sample of its drifted position, and the leftover fraction is added back exactly, so the model follows the drift without error. It then applies the rules of the first-path specification in floating point: ``|I| + |Q|`` magnitudes, the noise window, the two thresholds, the leading edge, the walk to the first local maximum and the parabolic fit. Because ``|I| + |Q|`` depends on the carrier phase, the model first turns its CIR until its first-path tap has the phase of the tap in the report. The ranging marker is the first path of the last SFD symbol plus ``2S + 1024`` samples.
 
+Differences from the block
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The last ``make measure-timing`` run gives a difference of 7.38 cm RMS between the block and this model over 196 frames, against the target of 1 cm. It splits as follows, measured on the analog samples and reports of that run with variants of the model that are not part of the project:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Share
+   * - A leading-edge decision that differs by whole samples. In segment 56 a tap three samples before the first path lies at 3.7 times the noise mean, close to the threshold of 4, and the two CIRs decide differently, 97 cm apart
+     - 7.0 cm of the 7.38 cm (one frame)
+   * - The other 195 frames: carrier residual across the accumulation, the passes that the block commits against the last ``N`` symbols that the model sums, and noise on the interpolation
+     - 2.44 cm
+   * - ADC quantization (the model run on the quantized pin samples instead of the analog ones)
+     - under 0.5 cm (2.44 to 2.40 cm)
+
+Without the phase turn of the model CIR to the reported first-path tap, the decision in segment 56 agrees, but the other frames differ by 3.32 cm RMS, because ``|I| + |Q|`` then sees a different carrier phase. The fractional drift, which gave most of the earlier 10.5 cm, is now corrected in the block (see the first-path specification), and the model follows the drift exactly.
+
 Results
 -------
 
@@ -388,7 +407,13 @@ These results were taken once, with every case run once, on the RTL of the secon
      - Detection 12 of 200 frames (6.0%) against the target of 99%, false acquisition 17 of 200 windows (8.5%) against the target of 1%. The RTL equals the model on all 400 attempts
    * - ``measure_timing``
      - ``make measure-timing``
-     - With 48-symbol preambles and 20 dB at 32 symbols, 124 of 200 frames give a timestamp, 71 end in an SFD timeout and 5 in a false SFD. The target fails on the 76 frames alone. The blocks committed 11 to 35 symbols, so the PNR set at the accumulated symbols was 14.5 to 20.4 dB (mean 19.2 dB), and the block reported 20.5 dB on average. Over the 124 frames the RMS error is 114.13 cm against the truth (target 5 cm) and 114.08 cm against the floating-point model (target 1 cm). One frame, whose first path both find 42 samples early, gives -12.66 m, and without it the RMS error of the other 123 frames is 9.79 cm against the truth and 8.80 cm against the model. The RTL equals the model on all 200 attempts
+     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 196 of 200 frames give a timestamp, 3 end in an SFD timeout and 1 in a false SFD, so the target fails on those 4 frames alone. The frames committed 10 to 20 symbols (mean 17.5), the PNR set at the reported symbols was 17.4 to 20.5 dB (mean 19.9 dB), and the block reported 20.7 dB on average. Over the 196 frames the RMS error is 3.97 cm against the truth (target 5 cm) and 7.38 cm against the floating-point model (target 1 cm). One frame (segment 56) carries most of the difference, see Timing model, and without it the difference is 2.44 cm RMS. The RTL equals the model on all 200 attempts
+   * - Carrier pull-in
+     - ``make -f dv/tb/Makefile ci``
+     - ``carrier_residual_sweep`` (5 dB per symbol) and ``carrier_residual_sweep_8db``: every frame whose residual against the estimate lies within +-20 kHz gives a timestamp (10 of 10 and 11 of 11), within 9 cm of the truth. Outside the range, most frames at 5 dB still give a timestamp (residuals to -63 kHz), and one frame at 8 dB with +54 kHz reports success with a timestamp three symbols early. ``carrier_ppm_extremes``: all 8 frames at +40 and -40 ppm give a timestamp, the worst 7.55 cm from the truth
+   * - Drift, level changes, quality and AGC window
+     - ``make -f dv/tb/Makefile ci``
+     - ``drift_fraction``: all 12 frames at +-15 and +-40 ppm within 3 cm of the truth. ``gain_step_single`` passes bit-exact with its -10 dB drop. ``noise_forced_acq``: 200 of 200 windows acquire and none reports success. ``agc_window_short``: each frame takes at most two gain steps with ``WIN_LOG2`` 8. ``level_drop_late`` fails as the accumulator specification predicts
    * - STS window
      - ``make -f dv/tb/Makefile ci``
      - On the RTL with the sequence unit, ``sts_clean``, ``sts_wrong_key``, ``sts_counter_off_by_one``, ``sts_early_copy``, ``sts_ppm_4096`` and ``sts_key_fresh`` pass: every one of the 256 STS taps read at 0x1000 equals the model after each of their 15 attempts, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, and ``STS_STATUS`` follows the fresh rule. ``sts_key_stale`` fails because the STS quality error is not built

@@ -55,8 +55,8 @@ Every figure below was measured on this release with the make target named besid
 | --- | --- | --- | --- |
 | Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 6.0% (12 of 200) | `make measure-acq` |
 | False acquisition, 200 noise-only windows of equal length | at most 1% | 8.5% (17 of 200) | `make measure-acq` |
-| Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm | at most 5 cm | 11.2 cm over the 107 of 200 frames that reached a timestamp | `make measure-timing` |
-| Same frames against the floating-point NumPy timing model | within 1 cm RMS | 10.5 cm | `make measure-timing` |
+| Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm, every frame counted | at most 5 cm | 3.97 cm over the 196 of 200 frames that gave a timestamp, so missed on the other 4 | `make measure-timing` |
+| Same frames against the floating-point NumPy timing model | within 1 cm RMS | 7.38 cm (2.44 cm without one frame whose leading edge differs by 3 samples) | `make measure-timing` |
 | Timestamp moves by exactly 64 per sample of delay, noise-free frames, AGC and carrier offset on | every frame | 170 of 170 delayed frames | `make test` (case `one_sample_200`) |
 | Re-arm after every error path | within 64 cycles | 14 to 18 cycles | `make test` (cases `rearm_errors`, `rearm_fifo_room`) |
 | Abort to idle, every state | within 16 cycles | 4 cycles | `make test` (cases `abort_states`, `fifo_wait_abort`) |
@@ -82,10 +82,11 @@ The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one confi
 Each line is a missed target, a failing test that stays in the suite, a feature not built yet, or a weakness found by reasoning or a probe. The failing tests are listed in `dv/known_failures.txt`, so they run and report but do not fail `make test`.
 
 - Acquisition misses its target: 6.0% detection and 8.5% false acquisition at 15 dB accumulated SNR (`make measure-acq`). At 0 dB per symbol even an ideal noncoherent detector reaches only about 64% at 1% false acquisition (see the detector calculation in `doc/verification.rst`), and a sweep of the detector's settings on the reference model found no setting near the target.
-- First-path accuracy misses its target: 11.2 cm RMS against the truth and 10.5 cm against the NumPy model (`make measure-timing`), and 88 of the 200 frames end in an SFD timeout at 20 dB CIR peak-to-noise. The remaining SFD failures come from carrier estimates more than about 30 kHz off, which the tracking loop does not pull in before the SFD.
+- First-path accuracy misses its target on the frames without a timestamp: at 20 dB CIR peak-to-noise, 4 of 200 frames end in 3 SFD timeouts and a false SFD, while the other 196 give 3.97 cm RMS against the truth (`make measure-timing`). The difference from the NumPy model is 7.38 cm RMS against 1 cm, most of it one frame whose leading-edge decision differs by 3 samples, and 2.44 cm without it (the split is in `doc/verification.rst`).
+- A frame whose carrier residual is outside the pull-in range can still report success with a wrong timestamp: one frame of `carrier_residual_sweep_8db` at +54 kHz gives `OK` three symbols early.
 - The carrier loop pulls in plus or minus 20 kHz in 99% of frames at 8 dB per symbol, about twice the 9.5 kHz RMS error of the carrier estimate there, short of the three times asked for. At 5 dB per symbol only a residual near zero converges in 99% of frames (the table in `doc/fe.rst`, from a pass-level model).
 - `arrival_after_arm` fails: the attempt armed 20 us before its frame acquires on noise and ends in an SFD timeout before the frame arrives. The same false acquisitions appear in `make measure-acq`.
-- `gain_step_single` fails: its second segment drops the input level itself by 10 dB in mid-accumulation. The pending scale corrects RF gain steps, not channel changes, so the attempt ends in an SFD timeout. RF gain steps during accumulation pass (`gain_step_up_accum`, `gain_step_down_accum`, `gain_step_two_close`).
+- `level_drop_late` fails: a 10 dB level drop that the AGC does not step on, in the second-last preamble symbol, is measured only after three weak passes, which enter the SFD history at the old level, so the SFD is lost. The accumulator specification states this limit for a drop in the last seven passes before the end of the SFD.
 - Not built: the STS first path and the path and quality cross-check, and the payload decoder. The STS quality, path mismatch, length and CRC errors never occur, so a wrong key, a counter off by one, a stale key and counter or an early preamble copy still ends in `OK` (`sts_key_stale`, `make measure-sts`).
 - Not covered by a test yet: two instances on one signal with the NCO phase correction, the 64-cycle re-arm after a CIR-held error, a window readout during search, and the 62 ms saturation point of a search left running (2 ms are simulated).
 - The design has about 358,000 cells at synthesis, most of them in the matched filter (delay line and quarter trees), which is large for a layout, and its timing is known only before placement.
