@@ -145,6 +145,15 @@ Test plan
    * - ``search_long``
      - ci
      - A frame after 2 ms of search in noise
+   * - ``acq_strong_l31``
+     - ci
+     - Twelve strong frames of L = 31, S = 4 (about 33 dB per symbol) at delays spread over four symbols, so that the pass boundary falls at every part of the first symbol, detector registers at reset values: every frame ends in success with its timestamp within 15 cm
+   * - ``acq_agc_steps_noise``
+     - ci
+     - Twenty noise-only windows of the measurement length at 2.0 rms with the AGC on at its reset band, so that the gain steps up at least four times in every search (eight in this case): every window ends in the acquisition timeout. Without the restart of the pass statistics after an up step, the model acquires falsely in 19 of the 20 windows
+   * - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``
+     - ci
+     - Ten frames each of L = 127, S = 4 at 30 dB accumulated SNR in noise, armed 0, 20 or 100 us plus up to one symbol before the preamble, detector registers at reset values: every frame ends in success with its timestamp within 15 cm
    * - ``gain_step_up_accum``
      - ci
      - Constant input level, ``INIT_GAIN`` 4 codes below the AGC target, a 256-sample window and a hold-off of 1,792 cycles: one up step in search and one after six committed passes, which freezes the AGC. Exactly two steps, bit-exact with the model, CIR read back
@@ -247,7 +256,7 @@ Test plan
      - Sequence integrity over 200 frames each, below
    * - ``measure_acq``
      - measure
-     - Detection over 200 frames and false acquisition over 200 noise windows, below
+     - Detection over 200 frames and false acquisition over 200 noise windows for the RTL and the model, and the ideal detector on the same frames and windows, below
    * - ``measure_timing``
      - measure
      - First-path error over 200 frames, below
@@ -309,35 +318,98 @@ Sequence integrity
 Accumulated SNR and the detector
 --------------------------------
 
-The accumulated SNR of a frame is the matched-filter SNR of its strongest path for one symbol times the number of preamble symbols. For a path of complex gain ``g``, a code with ``Nnz`` non-zero chips, the pulse energy ``Ep`` on the sample grid (the sum of the squared pulse samples, about 1.9 for this pulse) and complex noise of variance ``sigma^2`` per sample, it is
+The accumulated SNR of a frame is the matched-filter SNR of its strongest path for one symbol times the number of preamble symbols. For a path of complex gain ``g``, a code with ``Nnz`` non-zero chips, the pulse energy ``Ep`` on the sample grid (the sum of the squared pulse samples, 1.75 for this pulse at any sample phase) and complex noise of variance ``sigma^2`` per sample, it is
 
 ``SNR_acc = Npre * |g|^2 * Nnz * Ep / sigma^2``
 
 The generator takes ``noise_rms`` and ``acc_snr_db`` and sets the amplitude from this formula. At 15 dB over 32 symbols a symbol carries 0 dB.
 
-The matched filter of the block correlates with the code only, not with the pulse, so its output at the peak carries ``|g|^2 * Nnz * h0^2 / sigma^2`` per symbol, where ``h0`` is the pulse sample nearest the peak. That is 2.8 dB below the ideal figure when a sample falls on the pulse centre and up to 5 dB below it halfway between. A 0 dB symbol therefore gives about -3 dB at the search magnitude.
+The ternary matched filter correlates with the code only, not with the pulse, so its output at the peak carries ``|g|^2 * Nnz * h0^2 / sigma^2`` per symbol, where ``h0`` is the pulse sample nearest the peak. That is 2.4 dB below the ideal figure when a sample falls on the pulse centre and 3.5 dB below it halfway between. The pulse filter of the search combines adjacent outputs, whose noise is independent, and recovers most of the loss. ``dv/gen/trn_detect_calc.py`` computes the loss of such a filter against the whole pulse, taking for every sample phase the best of the integer alignments:
 
-The search keeps ``E' = E - E/2^k + |y|^2`` per position, with ``k = 3`` at reset, and compares the sum of ``A = 4`` adjacent positions with ``THR = 2`` times ``A`` times the previous pass's mean, scaled by the growth of the sums. Noise alone makes ``|y|^2`` exponential with mean ``mu``, and in steady state ``E`` has mean ``2^k mu`` and variance ``mu^2 / (1 - (1 - 2^-k)^2)``, so the four-position window has a spread of about 13% of its mean. A crossing of twice the mean is then more than seven standard deviations away, and steady-state noise alone almost never crosses. The first few passes are different: with only one or two passes summed, the sums are close to exponential, and a crossing of twice the mean somewhere among about a thousand positions is likely. Three crossings at the same position, one per pass, are needed for a detection.
+.. list-table::
+   :header-rows: 1
 
-With signal, the peak position has mean ``2^k mu (1 + gamma)`` for a per-symbol SNR ``gamma`` at that position, so the window reaches twice its mean only when ``gamma`` is about 4 (6 dB) or more. At -3 dB the window mean rises by about 12%, well below the threshold, and a detection needs the noise to help on three passes in a row.
+   * - Filter over adjacent outputs
+     - Sample on the pulse centre
+     - Halfway between (worst)
+     - Mean over the sample phase
+   * - Code only (``1``)
+     - 2.43 dB
+     - 3.47 dB
+     - 2.77 dB
+   * - ``1, 2, 1``
+     - 0.11 dB
+     - 0.89 dB
+     - 0.37 dB
 
-``dv/gen/trn_detect_calc.py`` runs this rule by Monte Carlo with independent positions, 1,016 positions, 31 passes, ``k = 3``, ``A = 4`` and three confirmations, over 200 searches:
+The mean of the loss in dB and the loss of the mean SNR differ by at most 0.01 dB.
+
+Ideal detector
+~~~~~~~~~~~~~~
+
+The bound for the search is an ideal noncoherent detector. It knows the code, the pulse and the noise variance. For every position ``d`` on the sample grid it correlates each of the 32 preamble symbols with the pulse-shaped code, normalised so that noise gives unit variance, and sums the squared magnitudes:
+
+``T[d] = sum over i = 0 .. 31 of |z[d + i*P]|^2 / sigma^2``
+
+On noise alone ``T`` has the Gamma(32, 1) distribution. The threshold is set for a given false-alarm rate per window of ``P`` positions, with the positions taken as independent (``P = 1016`` for L = 127 and S = 4). With exact timing, the detection probability follows from the noncentral chi-square distribution, which ``dv/gen/trn_detect_calc.py`` prints when it is run on its own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Per-symbol SNR with the pulse matched
+     - -3 dB
+     - -2 dB
+     - -1 dB
+     - 0 dB
+     - +1 dB
+     - +2 dB
+     - +3 dB
+   * - Detection, 32 symbols, 1,016 positions, 1% false alarms per window
+     - 4.8%
+     - 12.5%
+     - 29.2%
+     - 56.1%
+     - 83.2%
+     - 97.1%
+     - 99.8%
+
+At 15 dB accumulated SNR a symbol carries 0 dB, so even an ideal noncoherent detector with exact timing detects only 56% of the frames at 1% false alarms, and the acquisition target of 99% is out of reach of any noncoherent detector at this operating point.
+
+``make measure-acq`` runs the same detector (``IdealBound`` in ``dv/gen/trn_detect_calc.py``) on the analog frames and noise windows of the measurement, before quantization. A noise window raises a false alarm when its largest ``T`` over the ``P`` positions crosses, and a frame is detected when a position within one sample of its true delay crosses. Because the frame delays fall anywhere between samples, it detects fewer frames than the table gives. The generator hands the noise-free signal over separately, so the same frames can be run with the signal lowered. The implementation loss is the smallest lowering, in steps of 0.01 dB, at which the ideal detector detects no more frames than the block, at the larger of the target and the block's measured false-acquisition rate.
+
+A detection counts for the target whatever happens after it, but a late one leaves no preamble for the accumulator. The detected peak is repeated ``m`` symbols later in coherent pass 0, where ``m`` is the smallest integer for which ``m*P - P/4`` reaches ``(N + 2)*P + 768`` (``m = 12`` for ``P = 1016`` and ``N = 8``). The measurement therefore also reports the detections that the model makes within one sample of the true peak and early enough for coherent pass 0 to hold a preamble symbol, which the testbench reads from the model for every attempt (``MODEL_DETECT`` lines in the log). Beside them it runs the ideal detector on the first ``Npre - m`` symbols (20 of 32 here), with the loss computed the same way. It also reports how many detected frames end in success, which depends on the carrier estimate and the accumulator as well as on the detector.
+
+Search detector
+~~~~~~~~~~~~~~~
+
+The search loses against the bound in three places:
+
+- The pulse filter (1, 2, 1) behind the ternary filter loses 0.36 dB on average over the sample phase of the pulse and 0.89 dB at worst, where the code-only magnitude would lose 2.76 dB and 3.47 dB.
+- The leaky sum (``k = 5``) weights the first of 31 symbols by ``a^30 = 0.39``.
+- The detector tests every pass, not only the last, and it must keep the false-alarm rate of all those tests below the target. The threshold table sets ``10^-6`` per position and pass, and a detection needs two crossing passes at one position (``CONFIRM`` = 1).
+
+``dv/gen/trn_detect_calc.py --search`` runs the Pass statistics, Threshold and Decision rules of the acquisition specification by Monte Carlo, in integer arithmetic with the threshold table of ``scripts/gen_acq_tables.py``. The magnitudes are exponential with a mean of 200 and independent between positions and passes, with the signal at one position, over 1,016 positions, 31 passes, ``k = 5``, ``THR`` = 1.0, ``CONFIRM`` = 1 and 4,000 searches per row:
 
 .. list-table::
    :header-rows: 1
 
    * - Per-symbol SNR at the search magnitude
-     - Searches that acquire, THR = 2.0
+     - Searches that detect
+     - Ideal bound
    * - Noise only
-     - 5.5%
-   * - -3 dB
-     - 9.0%
+     - 0.40%
+     - 1% by construction
    * - 0 dB
-     - 12.5%
-   * - 6 dB
-     - 95.0%
+     - 32.4%
+     - 56.1%
+   * - -0.4 dB
+     - 24.7%
+     - 44.5%
+   * - -0.9 dB
+     - 15.5%
+     - 31.5%
 
-The calculation predicts that the detector at its reset settings misses both acquisition targets at 15 dB accumulated SNR, and the measurement below agrees. With ``--threshold 1.5`` the same run acquires 90.5% of 0 dB searches but also 84.5% of noise windows, so no threshold of this detector meets both targets. This is the case the design review expected for a noncoherent detector.
+At -0.4 dB, the average loss of the pulse filter, the detector is 31 points below the bound of a 0 dB symbol and 0.82 dB of SNR behind the bound at the same SNR (the bound reaches 24.7% at -1.22 dB). At 0 dB it is 0.86 dB behind. Most of that is the price of testing 30 passes instead of one. The same calculation with ``--trials 400 --passes 2000 --positions 248`` (a search left running for about 1.5 ms) detects on noise in 0.75% of searches (3 of 400), because the table entry of pass 63 is kept from then on and lies above the steady-state quantile.
 
 A case sets the signal level in one of three ways, each for the strongest or first path of the frame and for complex noise of ``noise_rms`` ADC steps per sample: ``acc_snr_db`` (the accumulated SNR above), ``symbol_snr_db`` (the same for one symbol, ``SNR_acc / Npre``) or ``pnr_db`` (the CIR peak-to-noise ratio below).
 
@@ -404,7 +476,10 @@ These results were taken once, with every case run once, on the RTL of the secon
      - 4 cycles in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS`` (``abort_states``), and 4 cycles with the FIFO full and the writer waiting (``fifo_wait_abort``), where all 15 packets complete once ``m_axis_tready`` returns
    * - ``measure_acq``
      - ``make measure-acq``
-     - Detection 12 of 200 frames (6.0%) against the target of 99%, false acquisition 17 of 200 windows (8.5%) against the target of 1%. The RTL equals the model on all 400 attempts
+     - Detection 12 of 200 frames (6.0%) against the target of 99%, false acquisition 17 of 200 windows (8.5%) against the target of 1%. The model gives the same outcome on all 400 attempts and the RTL equals it bit for bit. The ideal detector at 1% false alarms detects 94 of the 200 frames (47.0%) and raises 2 false alarms on the 200 windows. At the block's 8.5% it detects 140 frames, and the block's implementation loss is 3.63 dB
+   * - Arm ahead of the frame
+     - ``make -f dv/tb/Makefile ci``
+     - ``arm_ahead_0us`` passes. ``arm_ahead_20us`` and ``arm_ahead_100us`` each end two of their ten attempts in an SFD timeout after a false acquisition on the noise before the frame, with the model in agreement
    * - ``measure_timing``
      - ``make measure-timing``
      - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 196 of 200 frames give a timestamp, 3 end in an SFD timeout and 1 in a false SFD, so the target fails on those 4 frames alone. The frames committed 10 to 20 symbols (mean 17.5), the PNR set at the reported symbols was 17.4 to 20.5 dB (mean 19.9 dB), and the block reported 20.7 dB on average. Over the 196 frames the RMS error is 3.97 cm against the truth (target 5 cm) and 7.38 cm against the floating-point model (target 1 cm). One frame (segment 56) carries most of the difference, see Timing model, and without it the difference is 2.44 cm RMS. The RTL equals the model on all 200 attempts
@@ -437,7 +512,7 @@ You run them with ``make -f dv/unit/mf/Makefile run`` and ``make -f dv/unit/cirr
 Matched filter
 ~~~~~~~~~~~~~~
 
-The bench drives ``fe_*`` with a continuous sample stream and ``seq_start`` and ``seq_stop`` with attempts. It keeps every sample by index and forms ``y[n]`` and ``mag[n]`` from the Matched filter and Magnitude rules of the acquisition specification for every lane of every cycle. Outputs before ``O = seq_arm_index + P`` and outputs while the unit is idle must be zero. ``acq_mf_index``, ``acq_mf_time`` and ``acq_mf_sync`` must follow the inputs by 6 cycles. The configuration changes in the cycle after ``seq_start``, when the unit starts to read it. Outside the detection test ``pac_srch_valid`` is low and no detection event may appear. The bound ``trn_acq_checker`` is compiled in when it exists, and a failing assertion stops the run with a ``FAIL`` line.
+The bench drives ``fe_*`` with a continuous sample stream and ``seq_start`` and ``seq_stop`` with attempts. It keeps every sample by index and forms ``y[n]`` and ``mag[n]`` from the Matched filter and Pulse filter and magnitude rules of the acquisition specification for every lane of every cycle, with the pulse filter taken over its own expected outputs, zero before ``O``. Outputs before ``O = seq_arm_index + P`` and outputs while the unit is idle must be zero. ``acq_mf_index``, ``acq_mf_time`` and ``acq_mf_sync`` must follow the inputs by 6 cycles. The configuration changes in the cycle after ``seq_start``, when the unit starts to read it. Outside the detection test ``pac_srch_valid`` is low and no detection event may appear. The bound ``trn_acq_checker`` is compiled in when it exists, and a failing assertion stops the run with a ``FAIL`` line.
 
 .. list-table::
    :header-rows: 1
@@ -455,7 +530,7 @@ The bench drives ``fe_*`` with a continuous sample stream and ``seq_start`` and 
    * - ``unit_mf_reset``
      - Reset during an attempt, then ``seq_start`` in the first cycle after reset
    * - ``unit_mf_detect``
-     - Six attempts in which the bench returns search sums four cycles after each output, with a shaped peak that gives one largest window and a tie for the largest single sum, one of them across the pass boundary. ``acq_detect`` and ``acq_peak_index`` are checked against the Detection rules, with the growth table computed exactly and checked against its published entries, and the carrier, NCO load and coherent start events against the Carrier estimate and NCO load rules, latencies included
+     - Six attempts in which the bench returns search sums four cycles after each output: noise, a cluster of strong sums held below the threshold, and a peak that grows from pass to pass, moves by up to two positions and has an equal twin in half of the attempts, with random ``k``, ``CONFIRM`` and ``THR``. ``acq_detect`` and ``acq_peak_index`` are checked against the Detection rules, with the threshold table read from its listing in the acquisition specification (``+spec=``), including the attempts in which the rules give no detection, and the carrier, NCO load and coherent start events against the Carrier estimate and NCO load rules, latencies included
    * - ``unit_mf_edges``
      - The cycle after every ``seq_start`` and ``seq_stop`` of the run, collected from the tests above
 

@@ -21,6 +21,8 @@ module trn_tb_top;
   localparam int TRN_MODEL_STS_WINDOW = 11;
   localparam longint TRN_MODEL_STS_PARTIAL = 1;
   localparam longint TRN_MODEL_STS_FINAL = 2;
+  localparam int TRACE_PEAK_INDEX = 3;
+  localparam int TRACE_SEARCH_PASSES = 12;
 
   // Pins
   logic clk = 1'b0;
@@ -633,6 +635,9 @@ module trn_tb_top;
     last_decision_cycle = next - 1;
     $display("MODEL %0d decided %0d cycles after the first sample, report %0d cycles after it", reports - 1,
              next - start, packet.first_cycle - start);
+    $display("MODEL_CODE %0d %0d", reports - 1, trn_model_report_word(0) & 32'hF);
+    $display("MODEL_DETECT %0d passes %0d peak %0d", reports - 1, trn_model_trace(TRACE_SEARCH_PASSES),
+             trn_model_trace(TRACE_PEAK_INDEX));
 
     // Compare the report bit for bit, attempt number aside
     mismatches = 0;

@@ -5,8 +5,8 @@ Trnava-UWB is the receive baseband of an impulse-radio UWB ranging chip, one ins
 ```
  adc 3 x 6b I/Q --> trn_fe --3 x 8b I/Q--> trn_acq --3 x MF out--> trn_pac --> CIR RAM (8 x 256 x 64, SEC-DED)
  rf_gain <------   DC, gain, AGC,          127-tap ternary MF,       search sums, coherent passes,
-                   NCO, 3 CORDICs,         leaky-sum detector,       gain rescale, slips, symbol metric,
-                   tracking, drift         carrier estimate          SFD detector
+                   NCO, 3 CORDICs,         pulse filter, per-pass    gain rescale, slips, symbol metric,
+                   tracking, drift         threshold, carrier est.   SFD detector
                         ^                        |                         |
                         +---- NCO load, tracking, AGC freeze --------------+
                                                                            v
@@ -20,7 +20,7 @@ Trnava-UWB is the receive baseband of an impulse-radio UWB ranging chip, one ins
 These work in this release and are tested at the top level against the bit-exact C reference model:
 
 - Front end: per-sample DC removal, digital gain with clip counting, AGC with hold-off, settling delay, gain-step tags and freeze and a window of at least one symbol, NCO with three pipelined CORDIC derotators, second-order carrier tracking loop with gains stepped from wide to narrow and a frequency limit, sample-clock drift slips and the drift fraction at every pass start, NCO phase capture at the middle STS pulse.
-- Acquisition: 127-tap ternary matched filter at three samples per cycle for S = 4 and 16, leaky noncoherent search sums with a pass-normalised threshold, position-stable confirmation, carrier estimate from symbol products at lags 1, 2, 4 and 8 (quarter-symbol products for a one-symbol estimate).
+- Acquisition: 127-tap ternary matched filter at three samples per cycle for S = 4 and 16, a (1, 2, 1) pulse filter before the search magnitude, leaky noncoherent search sums with a threshold per pass from a clipped noise floor and a table of the noise-only distribution at that pass, two-pass confirmation, carrier estimate from quarter-symbol and symbol-to-symbol products.
 - Preamble accumulator: eight single-port RAM banks with SEC-DED, a 12-cycle read-modify-write pipeline at three taps per cycle, search and coherent ping-pong modes, commit or discard per pass, pending gain scale and pending slip, level measurement after a gain step or a level drop, symbol metric on a peak window around the acquisition peak, SFD detection with erasures, SFD timeout, false-SFD check, rescale pass.
 - Sequence unit: iterative AES-128 in counter mode under the key and counter of each attempt, with the shadow set and its fresh flag behind `STS_COMMIT`, the 256-tap STS window with 48 sign-weighted complex accumulations per cycle, drift slips at sample level, a carrier tracking error per 128-pulse block, and the STS CIR window at 0x1000.
 - First path: noise estimate, leading-edge search, parabolic interpolation to 1/64 sample (exactly invariant to integer scaling of the CIR), preamble timestamp with antenna delay and the fractional drift correction, preamble quality test (`TRN_ERR_PRE_QUALITY` below `FP_QUALITY`).
@@ -53,8 +53,8 @@ Every figure below was measured on this release with the make target named besid
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 6.0% (12 of 200) | `make measure-acq` |
-| False acquisition, 200 noise-only windows of equal length | at most 1% | 8.5% (17 of 200) | `make measure-acq` |
+| Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 23.5% (47 of 200), against 47.0% for an ideal noncoherent detector on the same frames (1.10 dB loss) | `make measure-acq` |
+| False acquisition, 200 noise-only windows of equal length | at most 1% | 0.5% (1 of 200) | `make measure-acq` |
 | Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm, every frame counted | at most 5 cm | 3.97 cm over the 196 of 200 frames that gave a timestamp, so missed on the other 4 | `make measure-timing` |
 | Same frames against the floating-point NumPy timing model | within 1 cm RMS | 7.38 cm (2.44 cm without one frame whose leading edge differs by 3 samples) | `make measure-timing` |
 | Timestamp moves by exactly 64 per sample of delay, noise-free frames, AGC and carrier offset on | every frame | 170 of 170 delayed frames | `make test` (case `one_sample_200`) |
@@ -81,12 +81,11 @@ The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one confi
 
 Each line is a missed target, a failing test that stays in the suite, a feature not built yet, or a weakness found by reasoning or a probe. The failing tests are listed in `dv/known_failures.txt`, so they run and report but do not fail `make test`.
 
-- Acquisition misses its target: 6.0% detection and 8.5% false acquisition at 15 dB accumulated SNR (`make measure-acq`). At 0 dB per symbol even an ideal noncoherent detector reaches only about 64% at 1% false acquisition (see the detector calculation in `doc/verification.rst`), and a sweep of the detector's settings on the reference model found no setting near the target.
+- Acquisition misses its detection target: 23.5% of frames at 15 dB accumulated SNR against 99%, with 0.5% false acquisition (`make measure-acq`). An ideal noncoherent detector that knows the pulse and sums all 32 symbols detects 47.0% of the same frames at 1% false acquisition, so no noncoherent detector reaches the target at 0 dB per symbol, and the block is 1.10 dB behind that bound. Most detections come late in the preamble: 13 of the 47 leave coherent pass 0 inside the preamble with `CFO_SYMBOLS` = 8, and none of the 200 frames is received at this SNR.
 - First-path accuracy misses its target on the frames without a timestamp: at 20 dB CIR peak-to-noise, 4 of 200 frames end in 3 SFD timeouts and a false SFD, while the other 196 give 3.97 cm RMS against the truth (`make measure-timing`). The difference from the NumPy model is 7.38 cm RMS against 1 cm, most of it one frame whose leading-edge decision differs by 3 samples, and 2.44 cm without it (the split is in `doc/verification.rst`).
 - A frame whose carrier residual is outside the pull-in range can still report success with a wrong timestamp: one frame of `carrier_residual_sweep_8db` at +54 kHz gives `OK` three symbols early.
 - The carrier loop pulls in plus or minus 20 kHz in 99% of frames at 8 dB per symbol, about twice the 9.5 kHz RMS error of the carrier estimate there, short of the three times asked for. At 5 dB per symbol only a residual near zero converges in 99% of frames (the table in `doc/fe.rst`, from a pass-level model).
-- `arrival_after_arm` fails: the attempt armed 20 us before its frame acquires on noise and ends in an SFD timeout before the frame arrives. The same false acquisitions appear in `make measure-acq`.
-- `level_drop_late` fails: a 10 dB level drop that the AGC does not step on, in the second-last preamble symbol, is measured only after three weak passes, which enter the SFD history at the old level, so the SFD is lost. The accumulator specification states this limit for a drop in the last seven passes before the end of the SFD.
+- `level_drop_late` fails: a 10 dB drop of the channel level that the AGC does not step on, in the second-last preamble symbol, is measured only after three weak passes, so the SFD symbols before it count at the old level and the attempt ends in an SFD timeout. A drop earlier in the preamble, with or without a gain step, is measured and passes (`gain_step_single`).
 - Not built: the STS first path and the path and quality cross-check, and the payload decoder. The STS quality, path mismatch, length and CRC errors never occur, so a wrong key, a counter off by one, a stale key and counter or an early preamble copy still ends in `OK` (`sts_key_stale`, `make measure-sts`).
 - Not covered by a test yet: two instances on one signal with the NCO phase correction, the 64-cycle re-arm after a CIR-held error, a window readout during search, and the 62 ms saturation point of a search left running (2 ms are simulated).
 - The design has about 358,000 cells at synthesis, most of them in the matched filter (delay line and quarter trees), which is large for a layout, and its timing is known only before placement.
