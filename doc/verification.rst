@@ -432,7 +432,7 @@ Timing model
 Differences from the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The last ``make measure-timing`` run gives a difference of 7.38 cm RMS between the block and this model over 196 frames, against the target of 1 cm. It splits as follows, measured on the analog samples and reports of that run with variants of the model that are not part of the project:
+A ``make measure-timing`` run before the new search detector gave a difference of 7.38 cm RMS between the block and this model over 196 frames, against the target of 1 cm. It splits as follows, measured on the analog samples and reports of that run with variants of the model that are not part of the project. The last run, with the new detector, shows the same pattern (7.55 cm, two decision flips, 2.53 cm for the rest):
 
 .. list-table::
    :header-rows: 1
@@ -482,7 +482,7 @@ These results were taken once, with every case run once, on the RTL of the secon
      - ``arm_ahead_0us`` passes. ``arm_ahead_20us`` and ``arm_ahead_100us`` each end two of their ten attempts in an SFD timeout after a false acquisition on the noise before the frame, with the model in agreement
    * - ``measure_timing``
      - ``make measure-timing``
-     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 196 of 200 frames give a timestamp, 3 end in an SFD timeout and 1 in a false SFD, so the target fails on those 4 frames alone. The frames committed 10 to 20 symbols (mean 17.5), the PNR set at the reported symbols was 17.4 to 20.5 dB (mean 19.9 dB), and the block reported 20.7 dB on average. Over the 196 frames the RMS error is 3.97 cm against the truth (target 5 cm) and 7.38 cm against the floating-point model (target 1 cm). One frame (segment 56) carries most of the difference, see Timing model, and without it the difference is 2.44 cm RMS. The RTL equals the model on all 200 attempts
+     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 195 of 200 frames give a timestamp, 3 end in an SFD timeout and 2 in a false SFD. The frames committed 12 to 21 symbols (mean 18.4), the PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and the block reported 21.0 dB on average. One of the 195 (segment 199, +40 ppm) reports success with a timestamp 20,318 samples (6.1 km) late: it missed its SFD, and a false SFD was declared in the STS at the timeout pass. With it the RMS error is 437 m, without it 4.05 cm over 194 frames against the truth (target 5 cm) and 7.55 cm against the floating-point model (target 1 cm), or 2.53 cm without the two frames whose leading-edge decisions differ (segments 54 and 56, see Timing model). The RTL equals the model on all 200 attempts
    * - Carrier pull-in
      - ``make -f dv/tb/Makefile ci``
      - ``carrier_residual_sweep`` (5 dB per symbol) and ``carrier_residual_sweep_8db``: every frame whose residual against the estimate lies within +-20 kHz gives a timestamp (10 of 10 and 11 of 11), within 9 cm of the truth. Outside the range, most frames at 5 dB still give a timestamp (residuals to -63 kHz), and one frame at 8 dB with +54 kHz reports success with a timestamp three symbols early. ``carrier_ppm_extremes``: all 8 frames at +40 and -40 ppm give a timestamp, the worst 7.55 cm from the truth

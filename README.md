@@ -55,8 +55,8 @@ Every figure below was measured on this release with the make target named besid
 | --- | --- | --- | --- |
 | Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 23.5% (47 of 200), against 47.0% for an ideal noncoherent detector on the same frames (1.10 dB loss) | `make measure-acq` |
 | False acquisition, 200 noise-only windows of equal length | at most 1% | 0.5% (1 of 200) | `make measure-acq` |
-| Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm, every frame counted | at most 5 cm | 3.97 cm over the 196 of 200 frames that gave a timestamp, so missed on the other 4 | `make measure-timing` |
-| Same frames against the floating-point NumPy timing model | within 1 cm RMS | 7.38 cm (2.44 cm without one frame whose leading edge differs by 3 samples) | `make measure-timing` |
+| Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm, every frame counted | at most 5 cm | missed: 5 of 200 frames give no timestamp and one reports success 6.1 km late (437 m RMS over 195), 4.05 cm over the other 194 | `make measure-timing` |
+| Same frames against the floating-point NumPy timing model | within 1 cm RMS | 7.55 cm over those 194 (2.53 cm without two frames whose leading-edge decisions differ) | `make measure-timing` |
 | Timestamp moves by exactly 64 per sample of delay, noise-free frames, AGC and carrier offset on | every frame | 170 of 170 delayed frames | `make test` (case `one_sample_200`) |
 | Re-arm after every error path | within 64 cycles | 14 to 18 cycles | `make test` (cases `rearm_errors`, `rearm_fifo_room`) |
 | Abort to idle, every state | within 16 cycles | 4 cycles | `make test` (cases `abort_states`, `fifo_wait_abort`) |
@@ -82,7 +82,7 @@ The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one confi
 Each line is a missed target, a failing test that stays in the suite, a feature not built yet, or a weakness found by reasoning or a probe. The failing tests are listed in `dv/known_failures.txt`, so they run and report but do not fail `make test`.
 
 - Acquisition misses its detection target: 23.5% of frames at 15 dB accumulated SNR against 99%, with 0.5% false acquisition (`make measure-acq`). An ideal noncoherent detector that knows the pulse and sums all 32 symbols detects 47.0% of the same frames at 1% false acquisition, so no noncoherent detector reaches the target at 0 dB per symbol, and the block is 1.10 dB behind that bound. Most detections come late in the preamble: 13 of the 47 leave coherent pass 0 inside the preamble with `CFO_SYMBOLS` = 8, and none of the 200 frames is received at this SNR.
-- First-path accuracy misses its target on the frames without a timestamp: at 20 dB CIR peak-to-noise, 4 of 200 frames end in 3 SFD timeouts and a false SFD, while the other 196 give 3.97 cm RMS against the truth (`make measure-timing`). The difference from the NumPy model is 7.38 cm RMS against 1 cm, most of it one frame whose leading-edge decision differs by 3 samples, and 2.44 cm without it (the split is in `doc/verification.rst`).
+- First-path accuracy misses its target: at 20 dB CIR peak-to-noise, 5 of 200 frames end in 3 SFD timeouts and 2 false SFDs, and one frame misses its SFD and reports success with a false SFD in the STS, 6.1 km late (`make measure-timing`). The other 194 give 4.05 cm RMS against the truth, and 7.55 cm against the NumPy model, 2.53 cm without two frames whose leading-edge decisions differ (the split is in `doc/verification.rst`).
 - A frame whose carrier residual is outside the pull-in range can still report success with a wrong timestamp: one frame of `carrier_residual_sweep_8db` at +54 kHz gives `OK` three symbols early.
 - The carrier loop pulls in plus or minus 20 kHz in 99% of frames at 8 dB per symbol, about twice the 9.5 kHz RMS error of the carrier estimate there, short of the three times asked for. At 5 dB per symbol only a residual near zero converges in 99% of frames (the table in `doc/fe.rst`, from a pass-level model).
 - `level_drop_late` fails: a 10 dB drop of the channel level that the AGC does not step on, in the second-last preamble symbol, is measured only after three weak passes, so the SFD symbols before it count at the old level and the attempt ends in an SFD timeout. A drop earlier in the preamble, with or without a gain step, is measured and passes (`gain_step_single`).
