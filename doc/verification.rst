@@ -485,7 +485,7 @@ These results were taken once, with every case run once, on the RTL of the secon
      - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 195 of 200 frames give a timestamp, 3 end in an SFD timeout and 2 in a false SFD. The frames committed 12 to 21 symbols (mean 18.4), the PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and the block reported 21.0 dB on average. One of the 195 (segment 199, +40 ppm) reports success with a timestamp 20,318 samples (6.1 km) late: it missed its SFD, and a false SFD was declared in the STS at the timeout pass. With it the RMS error is 437 m, without it 4.05 cm over 194 frames against the truth (target 5 cm) and 7.55 cm against the floating-point model (target 1 cm), or 2.53 cm without the two frames whose leading-edge decisions differ (segments 54 and 56, see Timing model). The RTL equals the model on all 200 attempts
    * - Carrier pull-in
      - ``make -f dv/tb/Makefile ci``
-     - ``carrier_residual_sweep`` (5 dB per symbol) and ``carrier_residual_sweep_8db``: every frame whose residual against the estimate lies within +-20 kHz gives a timestamp (10 of 10 and 11 of 11), within 9 cm of the truth. Outside the range, most frames at 5 dB still give a timestamp (residuals to -63 kHz), and one frame at 8 dB with +54 kHz reports success with a timestamp three symbols early. ``carrier_ppm_extremes``: all 8 frames at +40 and -40 ppm give a timestamp, the worst 7.55 cm from the truth
+     - ``carrier_residual_sweep`` (5 dB per symbol) and ``carrier_residual_sweep_8db``: every frame whose residual against the estimate lies within +-20 kHz gives a timestamp (11 of 11 at 5 dB and 10 of 10 at 8 dB), within 7.1 cm of the truth. Outside the range many frames still give a timestamp, and in a run before the new search detector one frame at 8 dB with +54 kHz reported success with a timestamp three symbols early. ``carrier_ppm_extremes``: all 8 frames at +40 and -40 ppm give a timestamp, the worst 7.55 cm from the truth
    * - Drift, level changes, quality and AGC window
      - ``make -f dv/tb/Makefile ci``
      - ``drift_fraction``: all 12 frames at +-15 and +-40 ppm within 3 cm of the truth. ``gain_step_single`` passes bit-exact with its -10 dB drop. ``noise_forced_acq``: 200 of 200 windows acquire and none reports success. ``agc_window_short``: each frame takes at most two gain steps with ``WIN_LOG2`` 8. ``level_drop_late`` fails as the accumulator specification predicts
