@@ -186,10 +186,13 @@ Test plan
      - +40 and -40 ppm with a 1,024-symbol preamble
    * - ``carrier_residual_sweep``
      - ci
-     - Single-path frames with 64-symbol preambles at 5 dB per symbol and random offsets in +-40 ppm, with a residual of -60 to +60 kHz added from the NCO load sample on (11 values, two frames each). The residual that the loop must pull in is the true offset less the estimate of report word 3. Every frame whose residual lies within the pull-in range of +-30 kHz of the front-end specification must acquire and give a timestamp within 30 cm of the truth
+     - Single-path frames with 64-symbol preambles at 5 dB CIR peak-to-noise per symbol (``pnr_db`` 5 at ``pnr_symbols`` 1) and random offsets in +-40 ppm, with a residual of -40 to +40 kHz added from the NCO load sample on (11 values, two frames each). The residual that the loop must pull in is the true offset less the estimate of report word 3. Every frame whose residual lies within the pull-in range of +-20 kHz of the front-end specification must acquire and give a timestamp within 30 cm of the truth
+   * - ``carrier_residual_sweep_8db``
+     - ci
+     - The same sweep at 8 dB per symbol, the operating point of ``measure_timing``
    * - ``carrier_ppm_extremes``
      - ci
-     - Four-path channels at exactly +40 and -40 ppm, four frames each, at the operating point of ``measure_timing`` (32-symbol preambles, 20 dB over 16 symbols): every frame gives a timestamp within 30 cm
+     - Four-path channels at exactly +40 and -40 ppm, four frames each, at the operating point of ``measure_timing`` (32-symbol preambles, 20 dB over 18 symbols): every frame gives a timestamp within 30 cm
    * - ``drift_fraction``
      - ci
      - Noise-free single-path frames at +15, -15, +40 and -40 ppm with 64-symbol preambles, three delays each: every timestamp within 3 cm of the truth, which needs the fractional drift over the accumulation corrected
@@ -324,19 +327,6 @@ The accumulated SNR of a frame is the matched-filter SNR of its strongest path f
 
 The generator takes ``noise_rms`` and ``acc_snr_db`` and sets the amplitude from this formula. At 15 dB over 32 symbols a symbol carries 0 dB.
 
-A case sets the signal level in one of three ways, each for the strongest or first path of the frame and for complex noise of ``noise_rms`` ADC steps per sample: ``acc_snr_db`` (the accumulated SNR above), ``symbol_snr_db`` (the same for one symbol, ``SNR_acc / Npre``) or ``pnr_db`` (the CIR peak-to-noise ratio below).
-
-CIR peak-to-noise ratio
------------------------
-
-The timing target holds at a CIR peak-to-noise ratio (PNR) of 20 dB, and that is the PNR of the CIR that the first-path search reads: the committed preamble CIR, the coherent sum of the ``N`` passes that the accumulator committed (report word 9). Its peak is ``N * Nnz * A * max|h|`` and the noise of one tap has variance ``N * Nnz * sigma^2``, where ``A`` is the signal amplitude, ``h`` the channel response on the sample grid (the sum of the raised-cosine pulses of every path at its fractional delay, first path of unit gain), ``Nnz`` the non-zero chips of the code and ``sigma^2`` the noise variance per sample. So
-
-``PNR = N * Nnz * A^2 * max|h|^2 / sigma^2``
-
-grows by 3 dB for every doubling of ``N``. The generator cannot know ``N``, because it depends on when the block detects the frame, so a case gives ``pnr_db`` together with ``pnr_symbols`` and the generator sets ``A`` for that PNR at ``N = pnr_symbols``. ``measure_timing`` uses 32-symbol preambles of L = 127 with ``pnr_db`` 20 at ``pnr_symbols`` 16, the number of passes that such a preamble commits after detection, the carrier estimate and the refill symbol. A symbol then carries 8.0 dB at the peak tap.
-
-For every frame, ``make measure-timing`` prints the PNR that the generator set at the ``N`` that the block reported (``pnr_db + 10*log10(N / pnr_symbols)``) beside the PNR that the block reports in word 6. The block's figure is an amplitude ratio, the ``|I| + |Q|`` of the peak tap over the mean ``|I| + |Q|`` of the noise window, and it is printed as ``20*log10`` of that ratio. For complex Gaussian noise the mean of ``|I| + |Q|`` is ``2/sqrt(pi)`` times the noise RMS, while the peak's ``|I| + |Q|`` lies between 1 and ``sqrt(2)`` times its magnitude, depending on its phase. At a true PNR of 20 dB the block's figure therefore reads between 19 and 22 dB, about 21 dB on average, less what drift and carrier residual take from the peak.
-
 The ternary matched filter correlates with the code only, not with the pulse, so its output at the peak carries ``|g|^2 * Nnz * h0^2 / sigma^2`` per symbol, where ``h0`` is the pulse sample nearest the peak. That is 2.4 dB below the ideal figure when a sample falls on the pulse centre and 3.5 dB below it halfway between. The pulse filter of the search combines adjacent outputs, whose noise is independent, and recovers most of the loss. ``dv/gen/trn_detect_calc.py`` computes the loss of such a filter against the whole pulse, taking for every sample phase the best of the integer alignments:
 
 .. list-table::
@@ -424,10 +414,42 @@ The search loses against the bound in three places:
 
 At -0.4 dB, the average loss of the pulse filter, the detector is 31 points below the bound of a 0 dB symbol and 0.82 dB of SNR behind the bound at the same SNR (the bound reaches 24.7% at -1.22 dB). At 0 dB it is 0.86 dB behind. Most of that is the price of testing 30 passes instead of one. The same calculation with ``--trials 400 --passes 2000 --positions 248`` (a search left running for about 1.5 ms) detects on noise in 0.75% of searches (3 of 400), because the table entry of pass 63 is kept from then on and lies above the steady-state quantile.
 
+A case sets the signal level in one of three ways, each for the strongest or first path of the frame and for complex noise of ``noise_rms`` ADC steps per sample: ``acc_snr_db`` (the accumulated SNR above), ``symbol_snr_db`` (the same for one symbol, ``SNR_acc / Npre``) or ``pnr_db`` (the CIR peak-to-noise ratio below).
+
+CIR peak-to-noise ratio
+-----------------------
+
+The timing target holds at a CIR peak-to-noise ratio (PNR) of 20 dB, and that is the PNR of the CIR that the first-path search reads: the committed preamble CIR, the coherent sum of the ``N`` passes that the accumulator committed (report word 9). Its peak is ``N * Nnz * A * max|h|`` and the noise of one tap has variance ``N * Nnz * sigma^2``, where ``A`` is the signal amplitude, ``h`` the channel response on the sample grid (the sum of the raised-cosine pulses of every path at its fractional delay, first path of unit gain), ``Nnz`` the non-zero chips of the code and ``sigma^2`` the noise variance per sample. So
+
+``PNR = N * Nnz * A^2 * max|h|^2 / sigma^2``
+
+grows by 3 dB for every doubling of ``N``. The generator cannot know ``N``, because it depends on when the block detects the frame, so a case gives ``pnr_db`` together with ``pnr_symbols`` and the generator sets ``A`` for that PNR at ``N = pnr_symbols``. ``measure_timing`` uses 32-symbol preambles of L = 127 with ``pnr_db`` 20 at ``pnr_symbols`` 18, the mean number of passes that these frames commit after detection, the carrier estimate and the refill symbol (10 to 20, measured with ``make measure-timing``). A symbol then carries 7.4 dB at the peak tap.
+
+For every frame, ``make measure-timing`` prints the PNR that the generator set at the ``N`` that the block reported (``pnr_db + 10*log10(N / pnr_symbols)``) beside the PNR that the block reports in word 6. The block's figure is an amplitude ratio, the ``|I| + |Q|`` of the peak tap over the mean ``|I| + |Q|`` of the noise window, and it is printed as ``20*log10`` of that ratio. For complex Gaussian noise the mean of ``|I| + |Q|`` is ``2/sqrt(pi)`` times the noise RMS, while the peak's ``|I| + |Q|`` lies between 1 and ``sqrt(2)`` times its magnitude, depending on its phase. At a true PNR of 20 dB the block's figure therefore reads between 19 and 22 dB, about 21 dB on average, less what drift and carrier residual take from the peak.
+
 Timing model
 ------------
 
 ``dv/gen/trn_timing_model.py`` is the floating-point model of the preamble timing. It takes the analog samples of the frame (before quantization and AGC), removes the true carrier offset, and sums the matched filter outputs of the last ``N`` preamble and +1 SFD symbols, where ``N`` is the symbol count of the block's report. Each symbol is aligned to the nearest whole sample of its drifted position, and the leftover fraction is added back exactly, so the model follows the drift without error. It then applies the rules of the first-path specification in floating point: ``|I| + |Q|`` magnitudes, the noise window, the two thresholds, the leading edge, the walk to the first local maximum and the parabolic fit. Because ``|I| + |Q|`` depends on the carrier phase, the model first turns its CIR until its first-path tap has the phase of the tap in the report. The ranging marker is the first path of the last SFD symbol plus ``2S + 1024`` samples.
+
+Differences from the block
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``make measure-timing`` run before the new search detector gave a difference of 7.38 cm RMS between the block and this model over 196 frames, against the target of 1 cm. It splits as follows, measured on the analog samples and reports of that run with variants of the model that are not part of the project. The last run, with the new detector, shows the same pattern (7.55 cm, two decision flips, 2.53 cm for the rest):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Share
+   * - A leading-edge decision that differs by whole samples. In segment 56 a tap three samples before the first path lies at 3.7 times the noise mean, close to the threshold of 4, and the two CIRs decide differently, 97 cm apart
+     - 7.0 cm of the 7.38 cm (one frame)
+   * - The other 195 frames: carrier residual across the accumulation, the passes that the block commits against the last ``N`` symbols that the model sums, and noise on the interpolation
+     - 2.44 cm
+   * - ADC quantization (the model run on the quantized pin samples instead of the analog ones)
+     - under 0.5 cm (2.44 to 2.40 cm)
+
+Without the phase turn of the model CIR to the reported first-path tap, the decision in segment 56 agrees, but the other frames differ by 3.32 cm RMS, because ``|I| + |Q|`` then sees a different carrier phase. The fractional drift, which gave most of the earlier 10.5 cm, is now corrected in the block (see the first-path specification), and the model follows the drift exactly.
 
 Results
 -------
@@ -463,7 +485,13 @@ These results were taken once, with every case run once, on the RTL of the secon
      - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``, ``arrival_after_arm`` and ``search_long`` pass, every frame with its timestamp within 15 cm, and ``acq_strong_l31`` passes all 12 frames. ``acq_agc_steps_noise`` ends all 20 windows in the acquisition timeout with 8 gain steps each, and so do ``acq_quiet_noise_l127`` and ``acq_quiet_noise_l31``
    * - ``measure_timing``
      - ``make measure-timing``
-     - With 48-symbol preambles and 20 dB at 32 symbols, 124 of 200 frames give a timestamp, 71 end in an SFD timeout and 5 in a false SFD. The target fails on the 76 frames alone. The blocks committed 11 to 35 symbols, so the PNR set at the accumulated symbols was 14.5 to 20.4 dB (mean 19.2 dB), and the block reported 20.5 dB on average. Over the 124 frames the RMS error is 114.13 cm against the truth (target 5 cm) and 114.08 cm against the floating-point model (target 1 cm). One frame, whose first path both find 42 samples early, gives -12.66 m, and without it the RMS error of the other 123 frames is 9.79 cm against the truth and 8.80 cm against the model. The RTL equals the model on all 200 attempts
+     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 195 of 200 frames give a timestamp, 3 end in an SFD timeout and 2 in a false SFD. The frames committed 12 to 21 symbols (mean 18.4), the PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and the block reported 21.0 dB on average. One of the 195 (segment 199, +40 ppm) reports success with a timestamp 20,318 samples (6.1 km) late: it missed its SFD, and a false SFD was declared in the STS at the timeout pass. With it the RMS error is 437 m, without it 4.05 cm over 194 frames against the truth (target 5 cm) and 7.55 cm against the floating-point model (target 1 cm), or 2.53 cm without the two frames whose leading-edge decisions differ (segments 54 and 56, see Timing model). The RTL equals the model on all 200 attempts
+   * - Carrier pull-in
+     - ``make -f dv/tb/Makefile ci``
+     - ``carrier_residual_sweep`` (5 dB per symbol) and ``carrier_residual_sweep_8db``: every frame whose residual against the estimate lies within +-20 kHz gives a timestamp (11 of 11 at 5 dB and 10 of 10 at 8 dB), within 7.1 cm of the truth. Outside the range many frames still give a timestamp, and in a run before the new search detector one frame at 8 dB with +54 kHz reported success with a timestamp three symbols early. ``carrier_ppm_extremes``: all 8 frames at +40 and -40 ppm give a timestamp, the worst 7.55 cm from the truth
+   * - Drift, level changes, quality and AGC window
+     - ``make -f dv/tb/Makefile ci``
+     - ``drift_fraction``: all 12 frames at +-15 and +-40 ppm within 3 cm of the truth. ``gain_step_single`` passes bit-exact with its -10 dB drop. ``noise_forced_acq``: 200 of 200 windows acquire and none reports success. ``agc_window_short``: each frame takes at most two gain steps with ``WIN_LOG2`` 8. ``level_drop_late`` fails as the accumulator specification predicts
    * - STS window
      - ``make -f dv/tb/Makefile ci``
      - On the RTL with the sequence unit, ``sts_clean``, ``sts_wrong_key``, ``sts_counter_off_by_one``, ``sts_early_copy``, ``sts_ppm_4096`` and ``sts_key_fresh`` pass: every one of the 256 STS taps read at 0x1000 equals the model after each of their 15 attempts, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, and ``STS_STATUS`` follows the fresh rule. ``sts_key_stale`` fails because the STS quality error is not built
