@@ -63,8 +63,12 @@ The generator builds frames as the frame format specification defines them, with
      - Chip ``m`` is sent at sample ``2m/(1 + ppm*1e-6)``, the same ``ppm`` as the carrier
    * - Noise
      - Complex white Gaussian noise of ``noise_rms`` ADC steps per complex sample
+   * - Residual carrier offset
+     - ``residual_hz`` added to the carrier offset from preamble symbol ``residual_symbol`` on, phase-continuous, with the sample drift unchanged. With ``"residual_at": "nco_load"`` the residual starts at the sample where the block loads its NCO with the carrier estimate, so the tracking loop sees it exactly as an error of that estimate. ``dv/tb/run_case.py`` finds that sample by running the reference model on the frame without the residual, because every sample before the load is the same with or without it
    * - Level steps
      - The whole input, signal and noise, scaled from a given sample on, which makes the AGC step
+   * - Noise window
+     - A segment with ``"signal": false`` carries the registers of its frame but noise alone, so the receiver searches for that code in a window with no frame
    * - Wrong key
      - ``wrong_key`` programs the receiver with a random key that differs from the one the frame was sent under (``rx_key`` gives it explicitly)
    * - Counter offset
@@ -167,7 +171,10 @@ Test plan
      - Constant input level with the AGC on target through the preamble and a hold-off of one cycle. The two empty symbols that open the SFD pattern 0,0,+1,-1,+1,-1,-1,+1 give two up steps 300 samples (1.2 P) apart after 23 commits, so both ratios meet in the pending scale of the next commit
    * - ``gain_step_single``, ``gain_step_double``
      - ci
-     - Steps made by a change of the input level itself: +6 dB and -10 dB in mid-accumulation, and two +5 dB changes 1.2 P apart. The pending scale corrects RF gain steps only, so the -10 dB drop, which the frozen AGC cannot follow, is expected to fail
+     - Steps made by a change of the input level itself: +6 dB and -10 dB in mid-accumulation, and two +5 dB changes 1.2 P apart. This is how an AGC step during the preamble happens on air, and every frame must be received, so the commit test and the SFD detector must not depend on the level of new passes against the reference
+   * - ``level_drop_late``
+     - ci
+     - The -10 dB drop of ``gain_step_single``, which the AGC does not step on, at the start of the second-last preamble symbol, with the SFD pattern 0,0,+1,-1,+1,-1,-1,+1: the frame must be received
    * - ``sfd_pattern_agc``
      - ci
      - SFD pattern 0,+1,0,-1,+1,0,0,-1 at high SNR with the AGC on
@@ -177,6 +184,21 @@ Test plan
    * - ``ppm_long_preamble``
      - ci
      - +40 and -40 ppm with a 1,024-symbol preamble
+   * - ``carrier_residual_sweep``
+     - ci
+     - Single-path frames with 64-symbol preambles at 5 dB per symbol and random offsets in +-40 ppm, with a residual of -60 to +60 kHz added from the NCO load sample on (11 values, two frames each). The residual that the loop must pull in is the true offset less the estimate of report word 3. Every frame whose residual lies within the pull-in range of +-30 kHz of the front-end specification must acquire and give a timestamp within 30 cm of the truth
+   * - ``carrier_ppm_extremes``
+     - ci
+     - Four-path channels at exactly +40 and -40 ppm, four frames each, at the operating point of ``measure_timing`` (32-symbol preambles, 20 dB over 16 symbols): every frame gives a timestamp within 30 cm
+   * - ``drift_fraction``
+     - ci
+     - Noise-free single-path frames at +15, -15, +40 and -40 ppm with 64-symbol preambles, three delays each: every timestamp within 3 cm of the truth, which needs the fractional drift over the accumulation corrected
+   * - ``noise_forced_acq``
+     - ci
+     - 200 noise-only windows of 24,000 samples with the registers of an L = 31 frame, and acquisition forced through by ``THR`` 1/256 and one confirmation pass: at least 190 windows acquire and none reports success
+   * - ``agc_window_short``
+     - ci
+     - ``WIN_LOG2`` 8 (256 samples) with ``P`` = 1,016 and an m-sequence of L = 127 whose chips 60 to 109 are zero, so that a 256-sample window sees from 0 to 32 pulses. The front end must lengthen the window to 1,024 samples, and then each of the four frames takes at most two gain steps and gives a timestamp within 15 cm
    * - ``sfd_timeout``, ``acq_timeout``, ``false_sfd``
      - ci
      - The three error outcomes with their report state
@@ -302,7 +324,18 @@ The accumulated SNR of a frame is the matched-filter SNR of its strongest path f
 
 The generator takes ``noise_rms`` and ``acc_snr_db`` and sets the amplitude from this formula. At 15 dB over 32 symbols a symbol carries 0 dB.
 
-The CIR peak-to-noise ratio of the timing measurement is the squared magnitude of the noise-free CIR peak over the noise variance of one CIR tap, both as the ternary matched filter gives them after the ``Npre`` preamble symbols: ``PNR = Npre * Nnz * max|h|^2 / sigma^2``, where ``h`` is the channel response on the sample grid. At 20 dB over 32 symbols of L = 127, a symbol gives 5 dB at the peak tap.
+A case sets the signal level in one of three ways, each for the strongest or first path of the frame and for complex noise of ``noise_rms`` ADC steps per sample: ``acc_snr_db`` (the accumulated SNR above), ``symbol_snr_db`` (the same for one symbol, ``SNR_acc / Npre``) or ``pnr_db`` (the CIR peak-to-noise ratio below).
+
+CIR peak-to-noise ratio
+-----------------------
+
+The timing target holds at a CIR peak-to-noise ratio (PNR) of 20 dB, and that is the PNR of the CIR that the first-path search reads: the committed preamble CIR, the coherent sum of the ``N`` passes that the accumulator committed (report word 9). Its peak is ``N * Nnz * A * max|h|`` and the noise of one tap has variance ``N * Nnz * sigma^2``, where ``A`` is the signal amplitude, ``h`` the channel response on the sample grid (the sum of the raised-cosine pulses of every path at its fractional delay, first path of unit gain), ``Nnz`` the non-zero chips of the code and ``sigma^2`` the noise variance per sample. So
+
+``PNR = N * Nnz * A^2 * max|h|^2 / sigma^2``
+
+grows by 3 dB for every doubling of ``N``. The generator cannot know ``N``, because it depends on when the block detects the frame, so a case gives ``pnr_db`` together with ``pnr_symbols`` and the generator sets ``A`` for that PNR at ``N = pnr_symbols``. ``measure_timing`` uses 32-symbol preambles of L = 127 with ``pnr_db`` 20 at ``pnr_symbols`` 16, the number of passes that such a preamble commits after detection, the carrier estimate and the refill symbol. A symbol then carries 8.0 dB at the peak tap.
+
+For every frame, ``make measure-timing`` prints the PNR that the generator set at the ``N`` that the block reported (``pnr_db + 10*log10(N / pnr_symbols)``) beside the PNR that the block reports in word 6. The block's figure is an amplitude ratio, the ``|I| + |Q|`` of the peak tap over the mean ``|I| + |Q|`` of the noise window, and it is printed as ``20*log10`` of that ratio. For complex Gaussian noise the mean of ``|I| + |Q|`` is ``2/sqrt(pi)`` times the noise RMS, while the peak's ``|I| + |Q|`` lies between 1 and ``sqrt(2)`` times its magnitude, depending on its phase. At a true PNR of 20 dB the block's figure therefore reads between 19 and 22 dB, about 21 dB on average, less what drift and carrier residual take from the peak.
 
 The ternary matched filter correlates with the code only, not with the pulse, so its output at the peak carries ``|g|^2 * Nnz * h0^2 / sigma^2`` per symbol, where ``h0`` is the pulse sample nearest the peak. That is 2.4 dB below the ideal figure when a sample falls on the pulse centre and 3.5 dB below it halfway between. The pulse filter of the search combines adjacent outputs, whose noise is independent, and recovers most of the loss. ``dv/gen/trn_detect_calc.py`` computes the loss of such a filter against the whole pulse, taking for every sample phase the best of the integer alignments:
 
@@ -430,7 +463,7 @@ These results were taken once, with every case run once, on the RTL of the secon
      - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``, ``arrival_after_arm`` and ``search_long`` pass, every frame with its timestamp within 15 cm, and ``acq_strong_l31`` passes all 12 frames. ``acq_agc_steps_noise`` ends all 20 windows in the acquisition timeout with 8 gain steps each, and so do ``acq_quiet_noise_l127`` and ``acq_quiet_noise_l31``
    * - ``measure_timing``
      - ``make measure-timing``
-     - 107 of 200 frames give a timestamp, and 88 end in an SFD timeout, 3 in a false SFD and 2 in an acquisition timeout. Over those frames the RMS error is 11.19 cm against the truth (target 5 cm) and 10.54 cm against the floating-point model (target 1 cm). The RTL equals the model on all 200 attempts, and no assertion fires
+     - With 48-symbol preambles and 20 dB at 32 symbols, 124 of 200 frames give a timestamp, 71 end in an SFD timeout and 5 in a false SFD. The target fails on the 76 frames alone. The blocks committed 11 to 35 symbols, so the PNR set at the accumulated symbols was 14.5 to 20.4 dB (mean 19.2 dB), and the block reported 20.5 dB on average. Over the 124 frames the RMS error is 114.13 cm against the truth (target 5 cm) and 114.08 cm against the floating-point model (target 1 cm). One frame, whose first path both find 42 samples early, gives -12.66 m, and without it the RMS error of the other 123 frames is 9.79 cm against the truth and 8.80 cm against the model. The RTL equals the model on all 200 attempts
    * - STS window
      - ``make -f dv/tb/Makefile ci``
      - On the RTL with the sequence unit, ``sts_clean``, ``sts_wrong_key``, ``sts_counter_off_by_one``, ``sts_early_copy``, ``sts_ppm_4096`` and ``sts_key_fresh`` pass: every one of the 256 STS taps read at 0x1000 equals the model after each of their 15 attempts, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, and ``STS_STATUS`` follows the fresh rule. ``sts_key_stale`` fails because the STS quality error is not built
@@ -717,13 +750,13 @@ Results
      - ``unit_cirram_saturation_s1``
      - Killed
    * - M027
-     - ``trn_pac_pass.v:235``
+     - ``trn_pac_pass.v:263``
      - data
      - ``drop_term``
      - ``unit_cirram_gain_s1``
      - Killed
    * - M028
-     - ``trn_pac_pass.v:404``
+     - ``trn_pac_pass.v:453``
      - data
      - ``swap_add_sub``
      - ``unit_cirram_random_s1``

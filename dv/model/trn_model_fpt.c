@@ -110,6 +110,19 @@ void trn_model_first_path(const int32_t *cir_i, const int32_t *cir_q,
   out->peak = (int)pk;
 }
 
+/* Drift inside the accumulation, in time base units */
+static int trn_fpt_drift(int ref, uint32_t sum, int symbols) {
+  int64_t v;
+  int64_t u;
+  int64_t q;
+  if (symbols == 0) return 0;
+  v = 64 * ((int64_t)symbols * ref - (int64_t)(int32_t)sum);
+  u = (int64_t)symbols << 14;
+  q = (2 * trn_abs64(v) + u) / (2 * u);
+  if (q > 32767) q = 32767;
+  return (int)(v >= 0 ? q : -q);
+}
+
 void trn_fpt_run(trn_ctx *ctx) {
   const trn_cfg *c = &ctx->cfg;
   trn_model_first_path(ctx->pac.cir_i, ctx->pac.cir_q, c->period, c->s16,
@@ -117,4 +130,17 @@ void trn_fpt_run(trn_ctx *ctx) {
                        c->fp_noise_offset, c->fp_noise_log2, c->ant_delay,
                        ctx->pac.sfd_time, ctx->pac.done_symbols,
                        ctx->pac.done_slip_pending, &ctx->fpt);
+
+  /* Move the timestamp from the mean drift of the passes to the SFD pass */
+  ctx->fpt.drift = trn_fpt_drift(ctx->pac.drift_ref, ctx->pac.drift_sum,
+                                 ctx->pac.done_symbols);
+  ctx->fpt.ts = (ctx->fpt.ts + (uint64_t)(int64_t)ctx->fpt.drift) &
+                0xFFFFFFFFFFull;
+  ctx->fpt.mid_phase = ctx->fe.mid_valid ? ctx->fe.mid_phase : 0;
+
+  /* Reject a CIR whose peak-to-noise ratio is too low */
+  if (c->fp_pnr_min != 0 && ctx->fpt.pnr < c->fp_pnr_min) {
+    ctx->fpt.done = 0;
+    ctx->fpt.error = TRN_ERR_PRE_QUALITY;
+  }
 }
