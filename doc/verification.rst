@@ -505,7 +505,7 @@ The bench drives ``fe_*`` with a continuous sample stream and ``seq_start`` and 
    * - ``unit_mf_reset``
      - Reset during an attempt, then ``seq_start`` in the first cycle after reset
    * - ``unit_mf_detect``
-     - Six attempts in which the bench returns search sums four cycles after each output: noise, a cluster of strong sums held below the threshold, and a peak that grows from pass to pass, moves by up to two positions and has an equal twin in half of the attempts, with random ``k``, ``CONFIRM`` and ``THR``. ``acq_detect`` and ``acq_peak_index`` are checked against the Detection rules, with the threshold table read from its listing in the acquisition specification (``+spec=``), including the attempts in which the rules give no detection, and the carrier rule that the same document gives (lag 1 unwrapped by the quarters, or lags 1 to 8), and the carrier, NCO load and coherent start events against the Carrier estimate and NCO load rules, latencies included
+     - Ten attempts in which the bench returns search sums four cycles after each output: noise, a cluster of strong sums held below the threshold, and a peak that grows from pass to pass, moves by up to two positions and has an equal twin in half of the attempts, with random ``k``, ``CONFIRM`` and ``THR``. Half of the attempts get one or two gain tags, up or down, during search. ``acq_detect`` and ``acq_peak_index`` are checked against the Detection rules (Gain steps included), with the threshold table read from its listing in the acquisition specification (``+spec=``), including the attempts in which the rules give no detection, and the carrier, NCO load and coherent start events against the Carrier estimate and NCO load rules, latencies included
    * - ``unit_mf_edges``
      - The cycle after every ``seq_start`` and ``seq_stop`` of the run, collected from the tests above
 

@@ -162,9 +162,8 @@ module tb_acq_mf;
   int detect_tag_sent;
   int angle_step[15];
 
-  // Threshold table and carrier rule, read from the specification
+  // Threshold table, read from the specification
   int thr_table[8][64];
-  bit carrier_lags;
 
   // Detector model
   longint detector_sum;
@@ -403,24 +402,6 @@ module tb_acq_mf;
     magnitude = (power > longint'(MagMax)) ? MagMax : int'(power);
   endtask
 
-  // Find which carrier rule the acquisition specification gives
-  function automatic bit spec_has_lags(string path);
-    int file;
-    string line;
-    bit found;
-    file = $fopen(path, "r");
-    found = 1'b0;
-    if (file == 0) return 1'b0;
-    while (!$feof(file) && !found) begin
-      void'($fgets(line, file));
-      for (int i = 0; i + 15 <= line.len() && !found; i++) begin
-        found = (line.substr(i, i + 14) == "u[1] = theta[1]");
-      end
-    end
-    $fclose(file);
-    return found;
-  endfunction
-
   // Read the threshold table from the listing in the acquisition specification
   function automatic bit load_thr_table(string path);
     int file;
@@ -608,51 +589,23 @@ module tb_acq_mf;
   task automatic expected_carrier();
     longint quarter_i[4];
     longint quarter_q[4];
-    longint sum_i;
-    longint sum_q;
-    longint last_i;
-    longint last_q;
     longint zq_re;
     longint zq_im;
-    longint zs_re;
-    longint zs_im;
-    int theta_q;
-    int theta_s;
-    longint turn;
-    longint whole;
     longint frequency;
     logic [31:0] start;
-    zq_re  = 0;
-    zq_im  = 0;
-    zs_re  = 0;
-    zs_im  = 0;
-    last_i = 0;
-    last_q = 0;
-    for (int i = 2; i <= detect_symbols + 1; i++) begin
-      quarter_sums(expect_peak + 32'(i * detect_p), quarter_i, quarter_q);
+
+    // Take the quarter products for one symbol, the lag products for more
+    zq_re = 0;
+    zq_im = 0;
+    if (detect_symbols == 1) begin
+      quarter_sums(expect_peak + 32'(2 * detect_p), quarter_i, quarter_q);
       for (int m = 0; m < 3; m++) begin
         zq_re += quarter_i[m+1] * quarter_i[m] + quarter_q[m+1] * quarter_q[m];
         zq_im += quarter_q[m+1] * quarter_i[m] - quarter_i[m+1] * quarter_q[m];
       end
-      sum_i = quarter_i[0] + quarter_i[1] + quarter_i[2] + quarter_i[3];
-      sum_q = quarter_q[0] + quarter_q[1] + quarter_q[2] + quarter_q[3];
-      if (i >= 3) begin
-        zs_re += sum_i * last_i + sum_q * last_q;
-        zs_im += sum_q * last_i - sum_i * last_q;
-      end
-      last_i = sum_i;
-      last_q = sum_q;
-    end
-    theta_q = vector_angle(zq_re, zq_im);
-    if (detect_symbols == 1) begin
-      frequency = (4 * longint'(theta_q) * detect_recip) >>> 16;
-    end else if (carrier_lags) begin
-      lag_frequency(frequency);
+      frequency = (4 * longint'(vector_angle(zq_re, zq_im)) * detect_recip) >>> 16;
     end else begin
-      theta_s = vector_angle(zs_re, zs_im);
-      turn = (4 * longint'(theta_q) - theta_s + 32768) >>> 16;
-      whole = theta_s + turn * 65536;
-      frequency = (whole * detect_recip) >>> 16;
+      lag_frequency(frequency);
     end
     expect_frequency = 24'(longint'(detect_nco) + frequency);
     expect_nco_index = carrier_last + 32'(TRN_NCO_LEAD);
@@ -663,8 +616,7 @@ module tb_acq_mf;
     ) < 0) begin
       expect_origin = expect_origin + 32'(detect_p);
     end
-    $display("mf:   model: carrier Zq (%0d, %0d) Zs (%0d, %0d), frequency %h, origin %h", zq_re,
-             zq_im, zs_re, zs_im, expect_frequency, expect_origin);
+    $display("mf:   model: carrier frequency %h, origin %h", expect_frequency, expect_origin);
   endtask
 
   // Check detection and carrier events against the model
@@ -692,7 +644,7 @@ module tb_acq_mf;
         ) >= 0) begin
       expected_carrier();
       carrier_ready = 1'b1;
-      carrier_due   = cycle + ((detect_symbols == 1) ? 34 : carrier_lags ? 110 : 55);
+      carrier_due   = cycle + ((detect_symbols == 1) ? 34 : 110);
     end
     if (acq_cfo_done || acq_nco_load || acq_coh_start) begin
       carrier_events++;
@@ -1119,9 +1071,6 @@ module tb_acq_mf;
       $display("FAIL unit_mf_table_s%0d threshold table not found in %s", seed, spec_path);
       $finish;
     end
-    carrier_lags = spec_has_lags(spec_path);
-    $display("mf: carrier estimate %0s", carrier_lags ? "from symbol lags 1 to 8" :
-             "from lag 1 unwrapped by the quarters");
     void'($urandom(seed));
     $display("mf: matched filter testbench, seed %0d", seed);
 
