@@ -53,7 +53,7 @@ Every figure below was measured on this release with the make target named besid
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 23.5% (47 of 200), where an ideal noncoherent detector on the same frames reaches 47.0% (1.10 dB better) | `make measure-acq` |
+| Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 23.5% (47 of 200), against 47.0% for an ideal noncoherent detector on the same frames (1.10 dB loss) | `make measure-acq` |
 | False acquisition, 200 noise-only windows of equal length | at most 1% | 0.5% (1 of 200) | `make measure-acq` |
 | Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm, every frame counted | at most 5 cm | missed: 5 of 200 frames give no timestamp and one reports success 6.1 km late (437 m RMS over 195), 4.05 cm over the other 194 | `make measure-timing` |
 | Same frames against the floating-point NumPy timing model | within 1 cm RMS | 7.55 cm over those 194 (2.53 cm without two frames whose leading-edge decisions differ) | `make measure-timing` |
