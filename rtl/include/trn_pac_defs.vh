@@ -1,8 +1,7 @@
 // Accumulator unit constants
 
 // Peak search range and metric window
-localparam integer TRN_PAC_PEAK_LO = 2;
-localparam integer TRN_PAC_PEAK_GUARD = 64;
+localparam integer TRN_PAC_PEAK_WIN = 16;
 localparam integer TRN_PAC_MET_TAPS = 5;
 localparam [15:0] TRN_PAC_PEAK_SYMBOLS = 16'd4;
 
@@ -20,6 +19,10 @@ localparam integer TRN_PAC_X_W = 72;
 localparam integer TRN_PAC_N_W = 16;
 localparam integer TRN_PAC_TRK_BITS = 30;
 localparam [9:0] TRN_PAC_R_ONE = 10'd256;
+
+// Drift fraction, signed with 14 fraction bits, and drift sum
+localparam integer TRN_PAC_DRIFT_W = 16;
+localparam integer TRN_PAC_DRIFT_SUM_W = 32;
 
 // Pass length and counters
 localparam integer TRN_PAC_LEN_W = 11;

@@ -19,11 +19,11 @@ Trnava-UWB is the receive baseband of an impulse-radio UWB ranging chip, one ins
 
 These work in this release and are tested at the top level against the bit-exact C reference model:
 
-- Front end: per-sample DC removal, digital gain with clip counting, AGC with hold-off, settling delay, gain-step tags and freeze, NCO with three pipelined CORDIC derotators, second-order carrier tracking loop, sample-clock drift slips.
+- Front end: per-sample DC removal, digital gain with clip counting, AGC with hold-off, settling delay, gain-step tags and freeze and a window of at least one symbol, NCO with three pipelined CORDIC derotators, second-order carrier tracking loop with gains stepped from wide to narrow and a frequency limit, sample-clock drift slips and the drift fraction at every pass start, NCO phase capture at the middle STS pulse.
 - Acquisition: 127-tap ternary matched filter at three samples per cycle for S = 4 and 16, a (1, 2, 1) pulse filter before the search magnitude, leaky noncoherent search sums with a threshold per pass from a clipped noise floor and a table of the noise-only distribution at that pass, two-pass confirmation, carrier estimate from quarter-symbol and symbol-to-symbol products.
-- Preamble accumulator: eight single-port RAM banks with SEC-DED, a 12-cycle read-modify-write pipeline at three taps per cycle, search and coherent ping-pong modes, commit or discard per pass, pending gain scale and pending slip, symbol metric, SFD detection with erasures, SFD timeout, false-SFD check, rescale pass.
+- Preamble accumulator: eight single-port RAM banks with SEC-DED, a 12-cycle read-modify-write pipeline at three taps per cycle, search and coherent ping-pong modes, commit or discard per pass, pending gain scale and pending slip, level measurement after a gain step or a level drop, symbol metric on a peak window around the acquisition peak, SFD detection with erasures, SFD timeout, false-SFD check, rescale pass.
 - Sequence unit: iterative AES-128 in counter mode under the key and counter of each attempt, with the shadow set and its fresh flag behind `STS_COMMIT`, the 256-tap STS window with 48 sign-weighted complex accumulations per cycle, drift slips at sample level, a carrier tracking error per 128-pulse block, and the STS CIR window at 0x1000.
-- First path: noise estimate, leading-edge search, parabolic interpolation to 1/64 sample (exactly invariant to integer scaling of the CIR), preamble timestamp with antenna delay.
+- First path: noise estimate, leading-edge search, parabolic interpolation to 1/64 sample (exactly invariant to integer scaling of the CIR), preamble timestamp with antenna delay and the fractional drift correction, preamble quality test (`TRN_ERR_PRE_QUALITY` below `FP_QUALITY`).
 - Sequencer: APB4 registers, arm, automatic re-arm, abort, CIR hold, the acquisition timeout, SFD timeout, false SFD, RAM error, CIR-held and aborted outcomes with a fixed priority, one report per attempt, a separate report writer and a two-packet output FIFO, level interrupt.
 
 Not built yet: the STS first path and cross-check, and the payload decoder. Their report fields read as zero and their error codes never occur.
@@ -53,10 +53,10 @@ Every figure below was measured on this release with the make target named besid
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 23.5% (47 of 200), where an ideal noncoherent detector on the same frames reaches 47.0% (1.10 dB better) | `make measure-acq` |
+| Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 23.5% (47 of 200), against 47.0% for an ideal noncoherent detector on the same frames (1.10 dB loss) | `make measure-acq` |
 | False acquisition, 200 noise-only windows of equal length | at most 1% | 0.5% (1 of 200) | `make measure-acq` |
-| Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm | at most 5 cm | 11.2 cm over the 107 of 200 frames that reached a timestamp | `make measure-timing` |
-| Same frames against the floating-point NumPy timing model | within 1 cm RMS | 10.5 cm | `make measure-timing` |
+| Preamble first-path RMS error at 20 dB CIR peak-to-noise (set over the accumulated symbols, 21.3 dB mean as reported by the block), multipath, up to 40 ppm | at most 5 cm, every frame | 3.96 cm over the 197 of 200 frames that gave a timestamp | `make measure-timing` |
+| Same frames against the floating-point NumPy timing model | within 1 cm RMS | 7.30 cm (2.4 cm without segment 56, where the NumPy model is 97 cm off) | `make measure-timing` |
 | Timestamp moves by exactly 64 per sample of delay, noise-free frames, AGC and carrier offset on | every frame | 170 of 170 delayed frames | `make test` (case `one_sample_200`) |
 | Re-arm after every error path | within 64 cycles | 14 to 18 cycles | `make test` (cases `rearm_errors`, `rearm_fifo_room`) |
 | Abort to idle, every state | within 16 cycles | 4 cycles | `make test` (cases `abort_states`, `fifo_wait_abort`) |
@@ -81,14 +81,12 @@ The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one confi
 
 Each line is a missed target, a failing test that stays in the suite, a feature not built yet, or a weakness found by reasoning or a probe. The failing tests are listed in `dv/known_failures.txt`, so they run and report but do not fail `make test`.
 
-- Acquisition misses its detection target: 23.5% at 15 dB accumulated SNR (`make measure-acq`), against 47.0% for an ideal noncoherent detector that sums all 32 symbols of the same frames with the pulse known, at the same 1% false-alarm rate. At 0 dB per symbol no noncoherent detector can reach 99% (see the detector calculation in `doc/verification.rst`). Only 14 of the block's detections come early enough for coherent accumulation to start within the preamble, and none of the detected frames is received, because at this SNR the attempts end in an SFD timeout after the carrier estimate.
-- First-path accuracy misses its target: 11.2 cm RMS against the truth and 10.5 cm against the NumPy model (`make measure-timing`), and 88 of the 200 frames end in an SFD timeout at 20 dB CIR peak-to-noise. The remaining SFD failures come from carrier estimates more than about 30 kHz off, which the tracking loop does not pull in before the SFD.
-- `gain_step_single` fails: its second segment drops the input level itself by 10 dB in mid-accumulation. The pending scale corrects RF gain steps, not channel changes, so the attempt ends in an SFD timeout. RF gain steps during accumulation pass (`gain_step_up_accum`, `gain_step_down_accum`, `gain_step_two_close`).
-- On noise alone, an attempt that acquires falsely can still pass the SFD and false-SFD tests and report success (about 1 to 2 in 20 noise windows on the reference model). The accumulator has no absolute test that its reference holds a signal.
-- Timestamps are corrected for drift by whole slips only. The fractional drift at the reference sample against its mean over the accumulation is not corrected, which leaves up to half a sample of error at high carrier offset.
+- Acquisition misses its detection target: 23.5% of frames at 15 dB accumulated SNR against 99%, with 0.5% false acquisition (`make measure-acq`). An ideal noncoherent detector that knows the pulse and sums all 32 symbols detects 47.0% of the same frames at 1% false acquisition, so no noncoherent detector reaches the target at 0 dB per symbol, and the block is 1.10 dB behind that bound. Most detections come late in the preamble: 13 of the 47 leave coherent pass 0 inside the preamble with `CFO_SYMBOLS` = 8, and none of the 200 frames is received at this SNR.
+- First-path accuracy misses its target as counted: 3 of the 200 frames give no timestamp (two SFD timeouts and one false SFD), while the 197 others give 3.96 cm RMS against the truth (`make measure-timing`). Against the NumPy model the RMS difference is 7.30 cm, against 1 cm. Most of it is segment 56, where the NumPy model is 97 cm off a timestamp that is 3.4 cm off the truth. Without it the difference is about 2.4 cm, and on a copy of the reference model about 1.3 cm of that was traced to the carrier residual across the accumulation (the NumPy model removes the true carrier) and the rest to ADC quantization, the AGC and the passes that the block does not commit.
+- The carrier loop pulls in plus or minus 20 kHz in 99% of frames at 8 dB per symbol, about twice the 9.5 kHz RMS error of the carrier estimate there, short of the three times asked for. At 5 dB per symbol only a residual near zero converges in 99% of frames (the table in `doc/fe.rst`, from a pass-level model).
+- `level_drop_late` fails: a 10 dB drop of the channel level that the AGC does not step on, in the second-last preamble symbol, is measured only after three weak passes, so the SFD symbols before it count at the old level and the attempt ends in an SFD timeout. A drop earlier in the preamble, with or without a gain step, is measured and passes (`gain_step_single`).
 - Not built: the STS first path and the path and quality cross-check, and the payload decoder. The STS quality, path mismatch, length and CRC errors never occur, so a wrong key, a counter off by one, a stale key and counter or an early preamble copy still ends in `OK` (`sts_key_stale`, `make measure-sts`).
 - Not covered by a test yet: two instances on one signal with the NCO phase correction, the 64-cycle re-arm after a CIR-held error, a window readout during search, and the 62 ms saturation point of a search left running (2 ms are simulated).
-- The AGC hunts when its window is shorter than a symbol. `doc/interface.rst` states the rule that prevents it, but nothing enforces it.
 - The design has about 358,000 cells at synthesis, most of them in the matched filter (delay line and quarter trees), which is large for a layout, and its timing is known only before placement.
 - `make pnr` was not run, so there is no routed result, no fast-corner hold figure and no gate-level run of the synthesized netlist from X.
 - `make mutants` is not part of CI yet. Run on its own it ends 30 passed, 0 failed in about 20 minutes (22 killed, 6 proved equivalent in `dv/mutants/proofs`, 2 waived with reasons). The table was committed after the first run of its first 29 rows, and 11 rows were later re-pointed to the tests that kill them.
