@@ -33,7 +33,7 @@ Polarities
 
 Block ``b`` (0 to ``B - 1``) is ``AES-128(KEY, (V + b) mod 2^128)``, where the 128-bit vectors are read as big-endian integers, so byte 0 is the most significant. Pulse ``k = 128*b + i`` has polarity ``p(k) = +1`` when bit ``127 - i`` of block ``b`` is one and ``p(k) = -1`` when it is zero. This is the bit order of the frame format specification. Outside ``0 <= k < K`` there is no pulse, and ``p(k) = 0``.
 
-The AES core computes one round per cycle and expands the round keys as it goes, so a block takes 11 cycles plus one to load. It starts at ``seq_start`` with block 0 and then block 1, into two 128-bit polarity buffers. Block ``b + 2`` replaces block ``b`` as soon as the last pulse of block ``b`` has entered the polarity shift register (see Window). A block is needed 683 cycles after the block before it, so every block is ready long before its first pulse. A bound assertion checks that no pulse is taken from a buffer that is not ready.
+The AES core computes one round per cycle and expands the round keys as it goes, so a block is ready 11 cycles after it starts. It starts at ``seq_start`` with block 0 and then block 1, into two 128-bit polarity buffers. Block ``b + 2`` replaces block ``b`` as soon as the last pulse of block ``b`` has entered the polarity shift register (see Window). A block is needed 683 cycles after the block before it, so every block is ready long before its first pulse. A bound assertion checks that no pulse is taken from a buffer that is not ready.
 
 Window
 ------
