@@ -262,6 +262,10 @@ The sequence unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index``,
      - 1 each
      - fpt, seq
      - The STS CIR is final, with its sticky saturation flag and the flag that the attempt had no fresh key and counter
+   * - ``sts_origin``
+     - 12
+     - fpt
+     - Samples from ``pac_sfd_index`` to the sample that tap 0 covers for STS pulse 0
    * - ``sts_rd_valid``, ``sts_rd_data``
      - 1, 640
      - fpt

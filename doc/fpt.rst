@@ -207,6 +207,82 @@ The last code chip is chip ``(L-1)*S`` of the symbol, and the symbol ends at chi
 
 A time base sync during the attempt makes the timestamp invalid. The sequencer tracks that, not this unit.
 
+STS first path and cross-check
+------------------------------
+
+After the preamble run the unit finds the first path of the STS CIR with the same rules and checks it against the preamble. The STS CIR is the 256-tap window of the sequence unit, whose tap 128 holds the preamble peak path (see the sequence unit specification).
+
+Sequence
+~~~~~~~~
+
+The unit captures ``sts_done``, ``sts_stale`` and ``sts_origin`` whenever ``sts_done`` is high during the attempt. When the preamble run has ended without an error and ``sts_done`` has come, the STS run starts. It ends with exactly one of ``fpt_done``, or ``fpt_error`` with ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, so in this release ``fpt_done`` means that both runs passed. A preamble run that ends with an error (quality test or RAM error) has no STS run.
+
+Rules of the STS run
+~~~~~~~~~~~~~~~~~~~~
+
+The run applies Magnitude, Peak, Noise, Threshold, Leading edge, First path and Interpolation above to the STS CIR with these values. ``I(t)`` and ``Q(t)`` are the 20-bit taps, sign-extended.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - STS run
+   * - ``P``
+     - 256
+   * - ``B``
+     - ``min(BACK, 255)``
+   * - ``OFFSET``
+     - 128, so the noise window lies half the CIR away from the peak
+   * - ``G``
+     - 6 (``W`` = 64)
+   * - ``NOISE_MULT``, ``PEAK_FRAC``
+     - As for the preamble
+
+It gives ``F_s``, ``frac_s``, ``pk_s``, ``Mpk_s``, ``Nsum_s`` and ``b_s = m(F_s)``. ``K = 128*B_sts`` is the number of STS pulses of the attempt, with ``B_sts`` the clamped ``STS_BLOCKS`` (8 to 32).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value
+   * - ``fpt_sts_fp``
+     - ``(64*F_s + frac_s) mod 16384``
+   * - ``fpt_sts_ts``
+     - ``(pac_sfd_time + 64*(sts_origin + F_s) + frac_s + ANT_DELAY) mod 2^40``
+   * - ``fpt_sts_pnr``
+     - ``min(floor(Mpk_s * 2^14 / Nsum_s), 65535)``, and 65535 when ``Nsum_s`` is zero
+   * - ``fpt_sts_amp``
+     - ``min(floor(b_s / (2*B_sts)), 65535)``, the amplitude per pulse with 6 fraction bits
+   * - ``fpt_sts_tap_i``, ``fpt_sts_tap_q``
+     - ``I(F_s mod 256)`` and ``Q(F_s mod 256)``, 20 bits each
+
+``sts_origin`` is the number of samples from ``s = pac_sfd_index`` to the sample that tap 0 covers for STS pulse 0, including the drift slips counted up to STS position 0 (see the sequence unit specification). The STS timestamp therefore marks the same point as the preamble timestamp, the first path of STS chip 0. It is corrected for whole slips only.
+
+Cross-check
+~~~~~~~~~~~
+
+The STS run ends with the first of these that holds, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Result
+   * - ``sts_stale`` is set
+     - ``fpt_error`` with ``TRN_ERR_STS_QUALITY``
+   * - ``PNR_MIN_S != 0`` and ``fpt_sts_pnr < PNR_MIN_S``
+     - ``fpt_error`` with ``TRN_ERR_STS_QUALITY``
+   * - ``fpt_sts_amp * 2^10 < AMP_MIN * fpt_amp``
+     - ``fpt_error`` with ``TRN_ERR_STS_QUALITY``
+   * - ``|D| > PATH_LIMIT``, with ``D = fpt_sts_ts - fpt_ts`` as a signed 40-bit difference
+     - ``fpt_error`` with ``TRN_ERR_PATH_MISMATCH``
+   * - Otherwise
+     - ``fpt_done``
+
+``PNR_MIN_S`` and ``AMP_MIN`` are the fields of ``STS_LIMITS`` and ``PATH_LIMIT`` the field of ``PATH_LIMIT`` (see the interface specification). ``AMP_MIN`` is the smallest accepted ratio of the STS amplitude per pulse to the preamble amplitude per symbol, with 16 fraction bits, and 0 turns that test off. A wrong key or counter leaves no peak in the STS CIR, so its peak-to-noise ratio stays low. An early preamble copy moves the preamble first path but not the STS first path, which the attacker cannot predict, so the two timestamps differ by the lead of the copy (about 640 units for 3 m).
+
+The STS results stay on the outputs from the end of the STS run until the next ``seq_start``, which clears them to zero, and they are valid with ``fpt_done`` and with either STS error.
+
 Read port
 ---------
 

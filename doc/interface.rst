@@ -265,13 +265,13 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Ac
    * - 0x084
      - ``STS_LIMITS``
      - RW
-     - 0x00000000
-     - Reserved for the sequence unit
+     - 0x00000600
+     - ``PNR_MIN_S`` [15:0], smallest STS peak-to-noise ratio (8 fraction bits, 0 turns the test off), ``AMP_MIN`` [31:16], smallest ratio of the STS to the preamble first-path amplitude (16 fraction bits, 0 turns the test off)
    * - 0x088
      - ``PATH_LIMIT``
      - RW
-     - 0x00000000
-     - Reserved for the sequence unit
+     - 0x00000080
+     - ``LIMIT`` [15:0], largest accepted distance of the preamble and STS timestamps, time base units
    * - 0x090 - 0x09C
      - ``STS_KEY0`` - ``STS_KEY3``
      - RW

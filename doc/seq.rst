@@ -127,9 +127,15 @@ In each cycle of a running state the sequencer collects these outcome requests:
    * - 7
      - ``TRN_ERR_PRE_QUALITY``
      - ``fpt_error`` with that code
-   * - 8 to 11
-     - ``TRN_ERR_STS_QUALITY``, ``TRN_ERR_PATH_MISMATCH``, ``TRN_ERR_LENGTH``, ``TRN_ERR_CRC``
-     - Reserved for the sequence and payload units, never requested in this release
+   * - 8
+     - ``TRN_ERR_STS_QUALITY``
+     - ``fpt_error`` with that code
+   * - 9
+     - ``TRN_ERR_PATH_MISMATCH``
+     - ``fpt_error`` with that code
+   * - 10 and 11
+     - ``TRN_ERR_LENGTH``, ``TRN_ERR_CRC``
+     - Reserved for the payload unit, never requested in this release
    * - 12
      - ``TRN_OK``
      - In ``STS``, once both ``fpt_done`` and ``sts_done`` have come in this attempt, in either order
@@ -204,7 +210,7 @@ The report words and their fields are listed in the interface specification (Rep
    * - Word 1 bit 1
      - ``pac_saturated`` in cycle ``E``
    * - Word 1 bit 2
-     - 0 in this release
+     - The same as bit 0
    * - Word 1 bit 3
      - ``tb_sync`` high in at least one cycle from ``F`` to ``E``
    * - Word 1 gain steps
@@ -222,9 +228,9 @@ The report words and their fields are listed in the interface specification (Rep
    * - Word 9 symbols
      - ``pac_symbols`` in the cycle of ``pac_done``
    * - Words 4 to 9, first-path fields
-     - ``fpt_ts``, ``fpt_fp``, ``fpt_pnr``, ``fpt_tap_i``, ``fpt_tap_q`` and ``fpt_amp`` in cycle ``E`` when the outcome is ``TRN_OK``, else zero. The taps are sign-extended from 28 bits
-   * - Words 10 to 15
-     - 0 in this release
+     - ``fpt_ts``, ``fpt_fp``, ``fpt_pnr``, ``fpt_tap_i``, ``fpt_tap_q`` and ``fpt_amp`` in cycle ``E`` when the outcome is ``TRN_OK``, ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, else zero. The taps are sign-extended from 28 bits
+   * - Words 10 to 15, STS fields
+     - ``fpt_sts_ts``, ``fpt_sts_fp``, ``fpt_sts_tap_i``, ``fpt_sts_tap_q``, ``fpt_mid_phase``, ``fpt_sts_pnr`` and ``fpt_sts_amp`` in cycle ``E`` for the same outcomes, else zero. The taps are sign-extended from 20 bits
 
 The ``pac_done`` fields are captured at every ``pac_done`` pulse in a running state up to and including cycle ``E``.
 

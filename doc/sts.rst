@@ -84,6 +84,17 @@ End of the window
 
 The window ends with the first sample that is not dropped and whose position is at least ``16*(K - 1) + 127``. When an early slip skips that position, the ending sample lies one position beyond the window and is not added. ``sts_done`` is raised for one cycle within 8 cycles after that sample was on ``fe_i``, and from then on the taps are final. ``sts_saturated`` is valid from ``sts_done`` on and holds until the next ``pac_sfd``.
 
+Origin for the timestamp
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sts_origin`` tells the first-path unit where tap 0 of pulse 0 lies. With ``n0`` the first sample that is not dropped and has ``v(n0) >= 0``,
+
+.. code-block:: text
+
+    sts_origin = R - 128 + late(n0) - early(n0) - s
+
+as a 12-bit unsigned value (``R - s`` lies between 1,032 and 2,079). It is valid from ``sts_done`` until the next ``pac_sfd``.
+
 Carrier tracking
 ----------------
 
@@ -253,6 +264,10 @@ Ports
      - out
      - 1 each
      - Window final, saturation, stale key
+   * - ``sts_origin``
+     - out
+     - 12
+     - Samples from ``pac_sfd_index`` to tap 0 of pulse 0
    * - ``sts_rd_valid``, ``sts_rd_data``
      - out
      - 1, 640
