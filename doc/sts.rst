@@ -280,7 +280,7 @@ Ports
 Implementation notes
 --------------------
 
-The window is 512 registers of 20 bits. Each of the three lanes has its own row multiplexer and 16 complex adders, which write back into the row of their sample in the same cycle, so no row is read while a write to it is in flight. The polarity shift register holds the 17 pulses that the three samples of one cycle can need, and the signs are applied to the samples a stage before the adders. The read ports share the row multiplexer of lane 0, which is why they wait while the window accumulates.
+The window is 512 registers of 20 bits. Each of the three lanes has its own row multiplexer and 16 complex adders, which write back into the row of their sample in the same cycle, so no row is read while a write to it is in flight. The polarity shift register holds the 17 pulses that the three samples of one cycle can need, and the signs are applied to the samples a stage before the adders. The read ports have their own multiplexer, which gathers 16 consecutive taps, one from each row. They wait while the window accumulates, so that a read never returns a window in the middle of an update.
 
 Positions are computed from ``fe_index`` with one 32-bit subtraction per cycle, and the slip offset moves by one per slip. The tracking product takes four 17 x 21 multiplies in one stage and the normalisation two more.
 

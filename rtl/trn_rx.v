@@ -195,6 +195,7 @@ module trn_rx (
   wire [TRN_STS_TAP_W-1:0] sts_win_data;
   wire seq_sts_win_req;
   wire [TRN_STS_TAP_AW-1:0] seq_sts_win_tap;
+  wire [TRN_STS_ORIGIN_W-1:0] sts_origin;
 
   // Tie off the payload tracking inputs and the STS first-path read
   localparam [TRN_INDEX_W-1:0] NoIndex = {TRN_INDEX_W{1'b0}};
@@ -425,7 +426,8 @@ module trn_rx (
       .sts_rd_valid(sts_rd_valid),
       .sts_rd_data(sts_rd_data),
       .sts_win_valid(sts_win_valid),
-      .sts_win_data(sts_win_data)
+      .sts_win_data(sts_win_data),
+      .sts_origin(sts_origin)
   );
 
   // First path and timestamp
@@ -584,6 +586,7 @@ module trn_rx (
     sts_mid_index,
     sts_rd_valid,
     sts_rd_data,
+    sts_origin,
     cfg_frame_pld_en,
     cfg_frame_pld_burst,
     cfg_acq_timeout

@@ -20,6 +20,7 @@ localparam integer TRN_STS_HALF = 128;
 localparam integer TRN_STS_PULSE_SPACING = 16;
 localparam integer TRN_STS_GAP_SAMPLES = 2 * TRN_GAP_CHIPS;
 localparam integer TRN_STS_MID_LEAD = 2048;
+localparam integer TRN_STS_ORIGIN_W = 12;
 
 // Tracking sums and error vector
 localparam integer TRN_STS_PART_W = 17;

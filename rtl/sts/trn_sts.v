@@ -40,7 +40,8 @@ module trn_sts (
     sts_rd_valid,
     sts_rd_data,
     sts_win_valid,
-    sts_win_data
+    sts_win_data,
+    sts_origin
 );
 
   `include "trn_defs.vh"
@@ -88,6 +89,7 @@ module trn_sts (
   output wire [TRN_STS_ROW_W-1:0] sts_rd_data;
   output wire sts_win_valid;
   output wire [TRN_STS_TAP_W-1:0] sts_win_data;
+  output wire [TRN_STS_ORIGIN_W-1:0] sts_origin;
 
   wire [TRN_STS_STATE_W-1:0] ctl_state;
   wire ctl_clear;
@@ -123,6 +125,9 @@ module trn_sts (
   wire [TRN_INDEX_W-1:0] sign_mid_index;
   wire [TRN_STS_POS_W-1:0] sign_mid_position;
   wire sign_end;
+  wire sign_zero;
+  wire [TRN_INDEX_W-1:0] sign_zero_base;
+  wire [TRN_INDEX_W-1:0] ctl_sfd_index;
   wire unused_ready;
 
   assign ctl_busy = (ctl_state == TRN_STS_LOAD) || (ctl_state == TRN_STS_ARM) ||
@@ -169,7 +174,8 @@ module trn_sts (
       .pos_lane1(pos_lane1),
       .pos_lane2(pos_lane2),
       .sts_key_used(sts_key_used),
-      .sts_stale(sts_stale)
+      .sts_stale(sts_stale),
+      .ctl_sfd_index(ctl_sfd_index)
   );
 
   // Polarities
@@ -222,7 +228,9 @@ module trn_sts (
       .sign_mid(sign_mid),
       .sign_mid_index(sign_mid_index),
       .sign_mid_position(sign_mid_position),
-      .sign_end(sign_end)
+      .sign_end(sign_end),
+      .sign_zero(sign_zero),
+      .sign_zero_base(sign_zero_base)
   );
 
   // Window taps and read ports
@@ -268,12 +276,16 @@ module trn_sts (
       .sign_mid(sign_mid),
       .sign_mid_index(sign_mid_index),
       .sign_mid_position(sign_mid_position),
+      .sign_zero(sign_zero),
+      .sign_zero_base(sign_zero_base),
+      .ctl_sfd_index(ctl_sfd_index),
       .sts_trk_valid(sts_trk_valid),
       .sts_trk_re(sts_trk_re),
       .sts_trk_im(sts_trk_im),
       .sts_trk_index(sts_trk_index),
       .sts_mid_valid(sts_mid_valid),
-      .sts_mid_index(sts_mid_index)
+      .sts_mid_index(sts_mid_index),
+      .sts_origin(sts_origin)
   );
 
   // Raise done once the last sample is in

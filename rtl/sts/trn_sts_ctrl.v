@@ -36,7 +36,8 @@ module trn_sts_ctrl (
     pos_lane1,
     pos_lane2,
     sts_key_used,
-    sts_stale
+    sts_stale,
+    ctl_sfd_index
 );
 
   `include "trn_defs.vh"
@@ -80,6 +81,7 @@ module trn_sts_ctrl (
   output reg [TRN_STS_POS_W-1:0] pos_lane2;
   output reg sts_key_used;
   output reg sts_stale;
+  output wire [TRN_INDEX_W-1:0] ctl_sfd_index;
 
   // Input stage
   reg [TRN_LANES*TRN_SMP_W-1:0] in_i;
@@ -120,6 +122,7 @@ module trn_sts_ctrl (
   assign attempt = (ctl_state != TRN_STS_IDLE);
   assign ctl_clear = (ctl_state == TRN_STS_LOAD);
   assign ctl_kill = seq_start || seq_stop;
+  assign ctl_sfd_index = sfd_index;
 
   // Register the samples and the lane of a slip
   assign slip_offset = fe_slip_index - fe_index;

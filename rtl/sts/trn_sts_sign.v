@@ -31,7 +31,9 @@ module trn_sts_sign (
     sign_mid,
     sign_mid_index,
     sign_mid_position,
-    sign_end
+    sign_end,
+    sign_zero,
+    sign_zero_base
 );
 
   `include "trn_defs.vh"
@@ -70,9 +72,12 @@ module trn_sts_sign (
   output reg [TRN_INDEX_W-1:0] sign_mid_index;
   output reg [TRN_STS_POS_W-1:0] sign_mid_position;
   output reg sign_end;
+  output reg sign_zero;
+  output reg [TRN_INDEX_W-1:0] sign_zero_base;
 
   reg ended;
   reg mid_sent;
+  reg zero_seen;
   reg [TRN_STS_BLOCK_W-1:0] block_number;
   reg [TRN_STS_POS_W-1:0] block_target;
 
@@ -86,6 +91,7 @@ module trn_sts_sign (
   wire [TRN_LANES-1:0] at_last;
   wire [TRN_LANES-1:0] at_block;
   wire [TRN_LANES-1:0] at_mid;
+  wire [TRN_LANES-1:0] at_zero;
   wire [TRN_STS_PULSE_W-1:0] lane_pulse[0:TRN_LANES-1];
   wire block_open;
   wire [TRN_LANES-1:0] unused_shifted;
@@ -94,6 +100,7 @@ module trn_sts_sign (
   reg [SIGNS_W-1:0] lane_positive;
   reg [1:0] first_block_lane;
   reg [1:0] first_mid_lane;
+  reg [1:0] first_zero_lane;
 
   integer lane;
   integer slot;
@@ -143,6 +150,8 @@ module trn_sts_sign (
       ) >= $signed(
           mid_target
       ));
+      assign at_zero[lane_index] = live[lane_index] && !zero_seen &&
+          !lane_position[lane_index][TRN_STS_POS_W-1];
       assign takes_next[lane_index] = in_window[lane_index] && (lane_pulse[lane_index] == pol_next);
     end
   endgenerate
@@ -171,6 +180,7 @@ module trn_sts_sign (
   always @(*) begin
     first_block_lane = at_block[0] ? 2'd0 : at_block[1] ? 2'd1 : 2'd2;
     first_mid_lane   = at_mid[0] ? 2'd0 : at_mid[1] ? 2'd1 : 2'd2;
+    first_zero_lane  = at_zero[0] ? 2'd0 : at_zero[1] ? 2'd1 : 2'd2;
   end
 
   // Register the lanes for the adders
@@ -210,9 +220,14 @@ module trn_sts_sign (
       sign_mid_index <= {TRN_INDEX_W{1'b0}};
       sign_mid_position <= {TRN_STS_POS_W{1'b0}};
       sign_end <= 1'b0;
+      zero_seen <= 1'b0;
+      sign_zero <= 1'b0;
+      sign_zero_base <= {TRN_INDEX_W{1'b0}};
     end else if (ctl_clear) begin
       ended <= 1'b0;
       mid_sent <= 1'b0;
+      zero_seen <= 1'b0;
+      sign_zero <= 1'b0;
       block_number <= {TRN_STS_BLOCK_W{1'b0}};
       block_target <= TRN_STS_BLOCK * TRN_STS_PULSE_SPACING - TRN_STS_PULSE_SPACING;
       sign_block_end <= 1'b0;
@@ -222,6 +237,11 @@ module trn_sts_sign (
       sign_block_end <= |at_block && !ctl_kill;
       sign_mid <= |at_mid && !ctl_kill;
       sign_end <= |at_last && !ctl_kill;
+      sign_zero <= |at_zero && !ctl_kill;
+      if (|at_zero) begin
+        zero_seen <= 1'b1;
+        sign_zero_base <= pos_index + {30'd0, first_zero_lane} - lane_position[first_zero_lane];
+      end
       if (|at_block) begin
         block_number <= block_number + 1'b1;
         block_target <= block_target + TRN_STS_BLOCK * TRN_STS_PULSE_SPACING;

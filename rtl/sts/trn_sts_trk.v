@@ -19,12 +19,16 @@ module trn_sts_trk (
     sign_mid,
     sign_mid_index,
     sign_mid_position,
+    sign_zero,
+    sign_zero_base,
+    ctl_sfd_index,
     sts_trk_valid,
     sts_trk_re,
     sts_trk_im,
     sts_trk_index,
     sts_mid_valid,
-    sts_mid_index
+    sts_mid_index,
+    sts_origin
 );
 
   `include "trn_defs.vh"
@@ -52,12 +56,16 @@ module trn_sts_trk (
   input wire sign_mid;
   input wire [TRN_INDEX_W-1:0] sign_mid_index;
   input wire [TRN_STS_POS_W-1:0] sign_mid_position;
+  input wire sign_zero;
+  input wire [TRN_INDEX_W-1:0] sign_zero_base;
+  input wire [TRN_INDEX_W-1:0] ctl_sfd_index;
   output reg sts_trk_valid;
   output reg [TRN_STS_TRK_W-1:0] sts_trk_re;
   output reg [TRN_STS_TRK_W-1:0] sts_trk_im;
   output reg [TRN_INDEX_W-1:0] sts_trk_index;
   output reg sts_mid_valid;
   output reg [TRN_INDEX_W-1:0] sts_mid_index;
+  output reg [TRN_STS_ORIGIN_W-1:0] sts_origin;
 
   // Block sums
   reg signed [TRN_STS_PART_W-1:0] part_re;
@@ -92,6 +100,7 @@ module trn_sts_trk (
   wire [TRN_STS_ERR_W-1:0] magnitude_im;
   wire [TRN_STS_ERR_W-1:0] magnitude;
   wire send;
+  wire [TRN_INDEX_W-1:0] origin_full;
   wire [TRN_STS_PROD_W-1:0] sum_re;
   wire [TRN_STS_PROD_W-1:0] sum_im;
   wire [BITS_W-1:0] shift_amount;
@@ -207,6 +216,7 @@ module trn_sts_trk (
 
   // Drop bits that are known to be copies of the sign
   assign unused_bits = ^{
+    origin_full[TRN_INDEX_W-1:TRN_STS_ORIGIN_W],
     sum_re[TRN_STS_PROD_W-1:TRN_STS_ERR_W],
     sum_im[TRN_STS_PROD_W-1:TRN_STS_ERR_W],
     shift_amount[BITS_W-1:SHIFT_W],
@@ -260,6 +270,19 @@ module trn_sts_trk (
       if (sign_mid) begin
         sts_mid_index <= sign_mid_index + {16'd0, ctl_blocks, 10'd0} - sign_mid_position;
       end
+    end
+  end
+
+  // Place tap 0 of pulse 0 against the SFD pass start
+  assign origin_full = sign_zero_base - ctl_sfd_index - TRN_STS_HALF;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_origin <= {TRN_STS_ORIGIN_W{1'b0}};
+    end else if (ctl_clear) begin
+      sts_origin <= {TRN_STS_ORIGIN_W{1'b0}};
+    end else if (sign_zero) begin
+      sts_origin <= origin_full[TRN_STS_ORIGIN_W-1:0];
     end
   end
 

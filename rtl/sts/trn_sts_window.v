@@ -52,16 +52,16 @@ module trn_sts_window (
   reg read_first;
   reg read_second;
   reg read_fpt;
-  reg [TRN_STS_ROW_AW-1:0] read_row;
+  reg [TRN_STS_ROW_AW-1:0] read_group;
   reg [TRN_STS_ROW_AW-1:0] read_column;
 
   wire [ALL_W-1:0] all_rows;
   wire [TRN_STS_ROW_AW-1:0] lane_row[0:TRN_LANES-1];
-  wire [TRN_STS_ROW_AW-1:0] select_row[0:TRN_LANES-1];
   wire [TRN_STS_ROW_W-1:0] row_data[0:TRN_LANES-1];
   wire [TRN_STS_ROW_W-1:0] row_sum[0:TRN_LANES-1];
   wire [TRN_LANES-1:0] lane_clip;
   wire read_take;
+  wire [TRN_STS_ROW_W-1:0] group_data;
 
   genvar lane;
   genvar row;
@@ -118,18 +118,12 @@ module trn_sts_window (
     end
   endfunction
 
-  // Read, add and saturate one row per lane, the read port borrows lane 0
+  // Read, add and saturate one row per lane
   generate
     for (lane = 0; lane < TRN_LANES; lane = lane + 1) begin : g_lane
       assign lane_row[lane] = sign_rows[lane*TRN_STS_ROW_AW+:TRN_STS_ROW_AW];
 
-      if (lane == 0) begin : g_shared
-        assign select_row[lane] = read_first ? read_row : lane_row[lane];
-      end else begin : g_own
-        assign select_row[lane] = lane_row[lane];
-      end
-
-      assign row_data[lane] = pick_row(all_rows, select_row[lane]);
+      assign row_data[lane] = pick_row(all_rows, lane_row[lane]);
 
       trn_sts_lane u_lane (
           .lane_row(row_data[lane]),
@@ -186,20 +180,29 @@ module trn_sts_window (
       read_first <= 1'b0;
       read_second <= 1'b0;
       read_fpt <= 1'b0;
-      read_row <= {TRN_STS_ROW_AW{1'b0}};
+      read_group <= {TRN_STS_ROW_AW{1'b0}};
       read_column <= {TRN_STS_ROW_AW{1'b0}};
     end else begin
       read_first  <= read_take;
       read_second <= read_first;
       if (read_take) begin
         read_fpt <= fpt_sts_rd_req;
-        read_row <= fpt_sts_rd_req ? fpt_sts_rd_row : seq_sts_win_tap[TRN_STS_ROW_AW-1:0];
-        read_column <= seq_sts_win_tap[TRN_STS_TAP_AW-1:TRN_STS_ROW_AW];
+        read_group <= fpt_sts_rd_req ? fpt_sts_rd_row : seq_sts_win_tap[TRN_STS_TAP_AW-1:TRN_STS_ROW_AW];
+        read_column <= seq_sts_win_tap[TRN_STS_ROW_AW-1:0];
       end
     end
   end
 
-  // Return the row, or one tap of it
+  // Gather taps 16g to 16g + 15, tap 16g + r from column g of row r
+  generate
+    for (row = 0; row < TRN_STS_ROWS; row = row + 1) begin : g_group
+      assign group_data[row*TRN_STS_TAP_W+:TRN_STS_TAP_W] = pick_tap(
+          all_rows[row*TRN_STS_ROW_W+:TRN_STS_ROW_W], read_group
+      );
+    end
+  endgenerate
+
+  // Return the group, or one tap of it
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sts_rd_valid  <= 1'b0;
@@ -210,10 +213,10 @@ module trn_sts_window (
       sts_rd_valid  <= read_first && read_fpt;
       sts_win_valid <= read_first && !read_fpt;
       if (read_first && read_fpt) begin
-        sts_rd_data <= row_data[0];
+        sts_rd_data <= group_data;
       end
       if (read_first && !read_fpt) begin
-        sts_win_data <= pick_tap(row_data[0], read_column);
+        sts_win_data <= pick_tap(group_data, read_column);
       end
     end
   end
