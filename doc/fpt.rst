@@ -279,7 +279,7 @@ The STS run ends with the first of these that holds, in this order:
    * - Otherwise
      - ``fpt_done``
 
-``PNR_MIN_S`` and ``AMP_MIN`` are the fields of ``STS_LIMITS`` and ``PATH_LIMIT`` the field of ``PATH_LIMIT`` (see the interface specification). ``AMP_MIN`` is the smallest accepted ratio of the STS amplitude per pulse to the preamble amplitude per symbol, with 16 fraction bits, and 0 turns that test off. A wrong key or counter leaves no peak in the STS CIR, so its peak-to-noise ratio stays low. An early preamble copy moves the preamble first path but not the STS first path, which the attacker cannot predict, so the two timestamps differ by the lead of the copy (about 640 units for 3 m).
+``PNR_MIN_S`` and ``AMP_MIN`` are the fields of ``STS_LIMITS`` and ``PATH_LIMIT`` the field of ``PATH_LIMIT`` (see the interface specification). ``AMP_MIN`` is the smallest accepted ratio of the STS amplitude per pulse to the preamble amplitude per symbol, with 16 fraction bits, and 0 turns that test off. A wrong key or counter leaves no coherent peak in the STS CIR. Every tap is then a sum of ``K`` terms of random sign, so the largest tap stays within a small factor of the noise-window mean, while a matching sequence adds its ``K`` terms in phase. The reset value of ``PNR_MIN_S`` is therefore 64.0. In the first runs of ``sts_wrong_key`` and ``sts_clean`` the STS peak-to-noise ratio was 15.1 with the wrong key and 255.8 (the largest value) with the right one. A wrong key whose random peak lies far from the preamble first path also fails the path test. An early preamble copy moves the preamble first path but not the STS first path, which the attacker cannot predict, so the two timestamps differ by the lead of the copy (about 640 units for 3 m).
 
 The STS results stay on the outputs from the end of the STS run until the next ``seq_start``, which clears them to zero, and they are valid with ``fpt_done`` and with either STS error.
 

@@ -196,11 +196,41 @@ module trn_rx (
   wire seq_sts_win_req;
   wire [TRN_STS_TAP_AW-1:0] seq_sts_win_tap;
   wire [TRN_STS_ORIGIN_W-1:0] sts_origin;
+  wire fpt_sts_rd_req;
+  wire [TRN_STS_ROW_AW-1:0] fpt_sts_rd_row;
+  wire pre_done;
+  wire eng_sfd;
+  wire [TRN_TIME_W-1:0] eng_sfd_time;
+  wire eng_start;
+  wire [15:0] eng_symbols;
+  wire eng_rd_req;
+  wire [TRN_POS_W-1:0] eng_rd_tap;
+  wire eng_rd_valid;
+  wire [TRN_FPT_TAPS*TRN_CIR_DATA_W-1:0] eng_rd_data;
+  wire eng_done;
+  wire [TRN_TIME_W-1:0] eng_ts;
+  wire [15:0] eng_fp;
+  wire [15:0] eng_pnr;
+  wire [TRN_CIR_W-1:0] eng_tap_i;
+  wire [TRN_CIR_W-1:0] eng_tap_q;
+  wire [15:0] eng_amp;
+  wire fpt_error;
+  wire [TRN_CODE_W-1:0] fpt_error_code;
+  wire [TRN_TIME_W-1:0] fpt_sts_ts;
+  wire [15:0] fpt_sts_fp;
+  wire [15:0] fpt_sts_pnr;
+  wire [TRN_STS_ACC_W-1:0] fpt_sts_tap_i;
+  wire [TRN_STS_ACC_W-1:0] fpt_sts_tap_q;
+  wire [15:0] fpt_sts_amp;
+  wire [15:0] cfg_sts_pnr_min;
+  wire [15:0] cfg_sts_amp_min;
+  wire [15:0] cfg_path_limit;
 
   // Tie off the payload tracking inputs and the STS first-path read
   localparam [TRN_INDEX_W-1:0] NoIndex = {TRN_INDEX_W{1'b0}};
   localparam [31:0] NoError = 32'd0;
-  localparam [TRN_STS_ROW_AW-1:0] NoRow = {TRN_STS_ROW_AW{1'b0}};
+  localparam [TRN_FP_BACK_W-1:0] StsNoiseOffset = 10'd128;
+  localparam [TRN_FP_NOISE_LOG2_W-1:0] StsNoiseLog2 = 4'd6;
 
   wire unused_outputs;
 
@@ -409,8 +439,8 @@ module trn_rx (
       .pac_sfd_index(pac_sfd_index),
       .pac_peak_tap(pac_peak_tap),
       .pac_slip_pending(pac_slip_pending),
-      .fpt_sts_rd_req(1'b0),
-      .fpt_sts_rd_row(NoRow),
+      .fpt_sts_rd_req(fpt_sts_rd_req),
+      .fpt_sts_rd_row(fpt_sts_rd_row),
       .seq_sts_win_req(seq_sts_win_req),
       .seq_sts_win_tap(seq_sts_win_tap),
       .sts_trk_valid(sts_trk_valid),
@@ -454,13 +484,97 @@ module trn_rx (
       .pac_rd_error(pac_rd_error),
       .fpt_rd_req(fpt_rd_req),
       .fpt_rd_tap(fpt_rd_tap),
-      .fpt_done(fpt_done),
+      .fpt_done(pre_done),
       .fpt_ts(fpt_ts),
       .fpt_fp(fpt_fp),
       .fpt_pnr(fpt_pnr),
       .fpt_tap_i(fpt_tap_i),
       .fpt_tap_q(fpt_tap_q),
       .fpt_amp(fpt_amp)
+  );
+
+  // First path of the STS CIR, the same engine on 256 taps read through the source
+  trn_fpt u_fpt_sts (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .seq_start(seq_start),
+      .seq_stop(seq_stop),
+      .cfg_frame_l(TRN_CHK_ENGINE_L),
+      .cfg_frame_s16(1'b0),
+      .cfg_fp_noise_mult(cfg_fp_noise_mult),
+      .cfg_fp_peak_frac(cfg_fp_peak_frac),
+      .cfg_fp_back(cfg_fp_back),
+      .cfg_fp_noise_offset(StsNoiseOffset),
+      .cfg_fp_noise_log2(StsNoiseLog2),
+      .cfg_ant_delay(cfg_ant_delay),
+      .pac_sfd(eng_sfd),
+      .pac_sfd_time(eng_sfd_time),
+      .pac_done(eng_start),
+      .pac_symbols(eng_symbols),
+      .pac_slip_pending(2'd0),
+      .pac_rd_valid(eng_rd_valid),
+      .pac_rd_data(eng_rd_data),
+      .pac_rd_error(1'b0),
+      .fpt_rd_req(eng_rd_req),
+      .fpt_rd_tap(eng_rd_tap),
+      .fpt_done(eng_done),
+      .fpt_ts(eng_ts),
+      .fpt_fp(eng_fp),
+      .fpt_pnr(eng_pnr),
+      .fpt_tap_i(eng_tap_i),
+      .fpt_tap_q(eng_tap_q),
+      .fpt_amp(eng_amp)
+  );
+
+  trn_fpt_sts_src u_fpt_sts_src (
+      .eng_rd_req(eng_rd_req),
+      .eng_rd_tap(eng_rd_tap),
+      .sts_rd_valid(sts_rd_valid),
+      .sts_rd_data(sts_rd_data),
+      .fpt_sts_rd_req(fpt_sts_rd_req),
+      .fpt_sts_rd_row(fpt_sts_rd_row),
+      .eng_rd_valid(eng_rd_valid),
+      .eng_rd_data(eng_rd_data)
+  );
+
+  // STS run and cross-check
+  trn_fpt_check u_fpt_check (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .seq_start(seq_start),
+      .seq_stop(seq_stop),
+      .cfg_frame_sts_blocks(cfg_frame_sts_blocks),
+      .cfg_sts_pnr_min(cfg_sts_pnr_min),
+      .cfg_sts_amp_min(cfg_sts_amp_min),
+      .cfg_path_limit(cfg_path_limit),
+      .pac_sfd(pac_sfd),
+      .pac_sfd_time(pac_sfd_time),
+      .pre_done(pre_done),
+      .pre_ts(fpt_ts),
+      .pre_amp(fpt_amp),
+      .sts_done(sts_done),
+      .sts_stale(sts_stale),
+      .sts_origin(sts_origin),
+      .eng_done(eng_done),
+      .eng_ts(eng_ts),
+      .eng_fp(eng_fp),
+      .eng_pnr(eng_pnr),
+      .eng_tap_i(eng_tap_i),
+      .eng_tap_q(eng_tap_q),
+      .eng_amp(eng_amp),
+      .eng_sfd(eng_sfd),
+      .eng_sfd_time(eng_sfd_time),
+      .eng_start(eng_start),
+      .eng_symbols(eng_symbols),
+      .chk_done(fpt_done),
+      .chk_error(fpt_error),
+      .chk_error_code(fpt_error_code),
+      .fpt_sts_ts(fpt_sts_ts),
+      .fpt_sts_fp(fpt_sts_fp),
+      .fpt_sts_pnr(fpt_sts_pnr),
+      .fpt_sts_tap_i(fpt_sts_tap_i),
+      .fpt_sts_tap_q(fpt_sts_tap_q),
+      .fpt_sts_amp(fpt_sts_amp)
   );
 
   // Sequencer, registers and ports
@@ -575,7 +689,18 @@ module trn_rx (
       .cfg_sts_key(cfg_sts_key),
       .cfg_sts_counter(cfg_sts_counter),
       .cfg_sts_fresh(cfg_sts_fresh),
-      .cfg_sts_trk_en(cfg_sts_trk_en)
+      .cfg_sts_trk_en(cfg_sts_trk_en),
+      .fpt_error(fpt_error),
+      .fpt_error_code(fpt_error_code),
+      .fpt_sts_ts(fpt_sts_ts),
+      .fpt_sts_fp(fpt_sts_fp),
+      .fpt_sts_pnr(fpt_sts_pnr),
+      .fpt_sts_tap_i(fpt_sts_tap_i),
+      .fpt_sts_tap_q(fpt_sts_tap_q),
+      .fpt_sts_amp(fpt_sts_amp),
+      .cfg_sts_pnr_min(cfg_sts_pnr_min),
+      .cfg_sts_amp_min(cfg_sts_amp_min),
+      .cfg_path_limit(cfg_path_limit)
   );
 
   // Collect outputs that no unit of this release reads
@@ -584,9 +709,6 @@ module trn_rx (
     acq_peak_index,
     sts_mid_valid,
     sts_mid_index,
-    sts_rd_valid,
-    sts_rd_data,
-    sts_origin,
     cfg_frame_pld_en,
     cfg_frame_pld_burst,
     cfg_acq_timeout

@@ -7,3 +7,5 @@ rtl/fpt/trn_fpt_edge.v
 rtl/fpt/trn_fpt_mul.v
 rtl/fpt/trn_fpt_div.v
 rtl/fpt/trn_fpt.v
+rtl/fpt/trn_fpt_sts_src.v
+rtl/fpt/trn_fpt_check.v

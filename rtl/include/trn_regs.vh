@@ -98,6 +98,11 @@ localparam integer TRN_STS_STATUS_FRESH = 0;
 localparam integer TRN_STS_STATUS_DONE = 1;
 localparam integer TRN_STS_STATUS_SATURATED = 2;
 localparam integer TRN_STS_STATUS_STALE = 3;
+localparam [31:0] TRN_STS_LIMITS_RESET = 32'h00004000;
+localparam integer TRN_STS_PNR_MIN_LSB = 0;
+localparam integer TRN_STS_AMP_MIN_LSB = 16;
+localparam [31:0] TRN_PATH_LIMIT_RESET = 32'h00000080;
+localparam [31:0] TRN_PATH_LIMIT_MASK = 32'h0000FFFF;
 
 // FRAME fields
 localparam integer TRN_FRAME_L_LSB = 0;

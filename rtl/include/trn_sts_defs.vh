@@ -38,3 +38,17 @@ localparam [2:0] TRN_STS_LOAD = 3'd2;
 localparam [2:0] TRN_STS_ARM = 3'd3;
 localparam [2:0] TRN_STS_RUN = 3'd4;
 localparam [2:0] TRN_STS_DONE = 3'd5;
+
+// STS first-path run and cross-check
+localparam integer TRN_CHK_STATE_W = 3;
+localparam [2:0] TRN_CHK_IDLE = 3'd0;
+localparam [2:0] TRN_CHK_WAIT = 3'd1;
+localparam [2:0] TRN_CHK_SFD = 3'd2;
+localparam [2:0] TRN_CHK_START = 3'd3;
+localparam [2:0] TRN_CHK_RUN = 3'd4;
+localparam [2:0] TRN_CHK_MEASURE = 3'd5;
+localparam [2:0] TRN_CHK_DECIDE = 3'd6;
+localparam integer TRN_CHK_AMP_SHIFT = 10;
+localparam integer TRN_CHK_LIMIT_W = 16;
+localparam integer TRN_CHK_RATIO_W = 32;
+localparam [6:0] TRN_CHK_ENGINE_L = 7'd32;

@@ -111,7 +111,18 @@ module trn_seq (
     cfg_sts_key,
     cfg_sts_counter,
     cfg_sts_fresh,
-    cfg_sts_trk_en
+    cfg_sts_trk_en,
+    fpt_error,
+    fpt_error_code,
+    fpt_sts_ts,
+    fpt_sts_fp,
+    fpt_sts_pnr,
+    fpt_sts_tap_i,
+    fpt_sts_tap_q,
+    fpt_sts_amp,
+    cfg_sts_pnr_min,
+    cfg_sts_amp_min,
+    cfg_path_limit
 );
 
   `include "trn_defs.vh"
@@ -230,6 +241,17 @@ module trn_seq (
   output wire [TRN_AES_W-1:0] cfg_sts_counter;
   output wire cfg_sts_fresh;
   output wire cfg_sts_trk_en;
+  input wire fpt_error;
+  input wire [TRN_CODE_W-1:0] fpt_error_code;
+  input wire [TRN_TIME_W-1:0] fpt_sts_ts;
+  input wire [15:0] fpt_sts_fp;
+  input wire [15:0] fpt_sts_pnr;
+  input wire [TRN_STS_ACC_W-1:0] fpt_sts_tap_i;
+  input wire [TRN_STS_ACC_W-1:0] fpt_sts_tap_q;
+  input wire [15:0] fpt_sts_amp;
+  output wire [15:0] cfg_sts_pnr_min;
+  output wire [15:0] cfg_sts_amp_min;
+  output wire [15:0] cfg_path_limit;
 
   wire [TRN_APB_DW-1:0] reg_rd_data;
   wire reg_rd_hit;
@@ -397,7 +419,10 @@ module trn_seq (
       .cfg_sts_key(cfg_sts_key),
       .cfg_sts_counter(cfg_sts_counter),
       .cfg_sts_fresh(cfg_sts_fresh),
-      .cfg_sts_trk_en(cfg_sts_trk_en)
+      .cfg_sts_trk_en(cfg_sts_trk_en),
+      .cfg_sts_pnr_min(cfg_sts_pnr_min),
+      .cfg_sts_amp_min(cfg_sts_amp_min),
+      .cfg_path_limit(cfg_path_limit)
   );
 
   // Frame state machine
@@ -437,6 +462,14 @@ module trn_seq (
       .fpt_tap_q(fpt_tap_q),
       .fpt_amp(fpt_amp),
       .sts_done(sts_done),
+      .fpt_error(fpt_error),
+      .fpt_error_code(fpt_error_code),
+      .fpt_sts_ts(fpt_sts_ts),
+      .fpt_sts_fp(fpt_sts_fp),
+      .fpt_sts_pnr(fpt_sts_pnr),
+      .fpt_sts_tap_i(fpt_sts_tap_i),
+      .fpt_sts_tap_q(fpt_sts_tap_q),
+      .fpt_sts_amp(fpt_sts_amp),
       .seq_start(seq_start),
       .seq_arm_index(seq_arm_index),
       .seq_stop(seq_stop),

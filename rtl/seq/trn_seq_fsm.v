@@ -36,6 +36,14 @@ module trn_seq_fsm (
     fpt_tap_q,
     fpt_amp,
     sts_done,
+    fpt_error,
+    fpt_error_code,
+    fpt_sts_ts,
+    fpt_sts_fp,
+    fpt_sts_pnr,
+    fpt_sts_tap_i,
+    fpt_sts_tap_q,
+    fpt_sts_amp,
     seq_start,
     seq_arm_index,
     seq_stop,
@@ -53,6 +61,7 @@ module trn_seq_fsm (
 
   `include "trn_defs.vh"
   `include "trn_seq_defs.vh"
+  `include "trn_sts_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -89,6 +98,14 @@ module trn_seq_fsm (
   input wire [TRN_CIR_W-1:0] fpt_tap_q;
   input wire [15:0] fpt_amp;
   input wire sts_done;
+  input wire fpt_error;
+  input wire [TRN_CODE_W-1:0] fpt_error_code;
+  input wire [TRN_TIME_W-1:0] fpt_sts_ts;
+  input wire [15:0] fpt_sts_fp;
+  input wire [15:0] fpt_sts_pnr;
+  input wire [TRN_STS_ACC_W-1:0] fpt_sts_tap_i;
+  input wire [TRN_STS_ACC_W-1:0] fpt_sts_tap_q;
+  input wire [15:0] fpt_sts_amp;
   output reg seq_start;
   output reg [TRN_INDEX_W-1:0] seq_arm_index;
   output reg seq_stop;
@@ -105,6 +122,7 @@ module trn_seq_fsm (
 
   localparam [TRN_INDEX_W-1:0] ArmLead = 3 * TRN_ARM_LAT;
   localparam integer TapPad = 32 - TRN_CIR_W;
+  localparam integer StsPad = 32 - TRN_STS_ACC_W;
 
   reg [TRN_STATE_W-1:0] fsm_state;
   reg [TRN_CODE_W-1:0] fsm_code;
@@ -130,6 +148,12 @@ module trn_seq_fsm (
   reg [TRN_POS_W-1:0] rep_peak_tap;
   reg [15:0] rep_symbols;
   reg [TRN_TIME_W-1:0] rep_ts;
+  reg [TRN_TIME_W-1:0] rep_sts_ts;
+  reg [15:0] rep_sts_fp;
+  reg [15:0] rep_sts_pnr;
+  reg [TRN_STS_ACC_W-1:0] rep_sts_tap_i;
+  reg [TRN_STS_ACC_W-1:0] rep_sts_tap_q;
+  reg [15:0] rep_sts_amp;
   reg [15:0] rep_fp;
   reg [15:0] rep_pnr;
   reg [TRN_CIR_W-1:0] rep_tap_i;
@@ -144,6 +168,9 @@ module trn_seq_fsm (
   wire req_timeout;
   wire req_sfd_timeout;
   wire req_false_sfd;
+  wire req_sts_quality;
+  wire req_path;
+  wire keep_results;
   wire req_ok;
   wire fpt_in;
   wire sts_in;
@@ -174,11 +201,15 @@ module trn_seq_fsm (
   assign req_timeout = timeout_hit && in_search;
   assign req_sfd_timeout = pac_error && (pac_error_code == TRN_ERR_SFD_TIMEOUT);
   assign req_false_sfd = pac_error && (pac_error_code == TRN_ERR_FALSE_SFD);
+  assign req_sts_quality = fpt_error && (fpt_error_code == TRN_ERR_STS_QUALITY) &&
+      (fsm_state == TRN_ST_STS);
+  assign req_path = fpt_error && (fpt_error_code == TRN_ERR_PATH_MISMATCH) &&
+      (fsm_state == TRN_ST_STS);
   assign fpt_in = fpt_done || fsm_fpt_seen;
   assign sts_in = sts_done || fsm_sts_seen;
   assign req_ok = fpt_in && sts_in && (fsm_state == TRN_ST_STS);
   assign outcome = running && (req_abort || req_ram || req_held || req_timeout ||
-      req_sfd_timeout || req_false_sfd || req_ok);
+      req_sfd_timeout || req_false_sfd || req_sts_quality || req_path || req_ok);
 
   // Pick the code by priority
   always @(*) begin
@@ -194,6 +225,10 @@ module trn_seq_fsm (
       outcome_code = TRN_ERR_SFD_TIMEOUT;
     end else if (req_false_sfd) begin
       outcome_code = TRN_ERR_FALSE_SFD;
+    end else if (req_sts_quality) begin
+      outcome_code = TRN_ERR_STS_QUALITY;
+    end else if (req_path) begin
+      outcome_code = TRN_ERR_PATH_MISMATCH;
     end else begin
       outcome_code = TRN_OK;
     end
@@ -416,13 +451,42 @@ module trn_seq_fsm (
       rep_tap_i <= {TRN_CIR_W{1'b0}};
       rep_tap_q <= {TRN_CIR_W{1'b0}};
       rep_amp <= 16'd0;
-    end else if (outcome && (outcome_code == TRN_OK)) begin
+    end else if (outcome && keep_results) begin
       rep_ts <= fpt_ts;
       rep_fp <= fpt_fp;
       rep_pnr <= fpt_pnr;
       rep_tap_i <= fpt_tap_i;
       rep_tap_q <= fpt_tap_q;
       rep_amp <= fpt_amp;
+    end
+  end
+
+  // Keep both first paths when the attempt reached the cross-check
+  assign keep_results = (outcome_code == TRN_OK) || (outcome_code == TRN_ERR_STS_QUALITY) ||
+      (outcome_code == TRN_ERR_PATH_MISMATCH);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_sts_ts <= {TRN_TIME_W{1'b0}};
+      rep_sts_fp <= 16'd0;
+      rep_sts_pnr <= 16'd0;
+      rep_sts_tap_i <= {TRN_STS_ACC_W{1'b0}};
+      rep_sts_tap_q <= {TRN_STS_ACC_W{1'b0}};
+      rep_sts_amp <= 16'd0;
+    end else if (arm_go) begin
+      rep_sts_ts <= {TRN_TIME_W{1'b0}};
+      rep_sts_fp <= 16'd0;
+      rep_sts_pnr <= 16'd0;
+      rep_sts_tap_i <= {TRN_STS_ACC_W{1'b0}};
+      rep_sts_tap_q <= {TRN_STS_ACC_W{1'b0}};
+      rep_sts_amp <= 16'd0;
+    end else if (outcome && keep_results) begin
+      rep_sts_ts <= fpt_sts_ts;
+      rep_sts_fp <= fpt_sts_fp;
+      rep_sts_pnr <= fpt_sts_pnr;
+      rep_sts_tap_i <= fpt_sts_tap_i;
+      rep_sts_tap_q <= fpt_sts_tap_q;
+      rep_sts_amp <= fpt_sts_amp;
     end
   end
 
@@ -437,7 +501,7 @@ module trn_seq_fsm (
         rep_gain_steps,
         4'd0,
         fsm_sync_seen,
-        1'b0,
+        rep_ts_valid,
         rep_saturated,
         rep_ts_valid
       };
@@ -449,6 +513,12 @@ module trn_seq_fsm (
       4'd7: word_data = {{TapPad{rep_tap_i[TRN_CIR_W-1]}}, rep_tap_i};
       4'd8: word_data = {{TapPad{rep_tap_q[TRN_CIR_W-1]}}, rep_tap_q};
       4'd9: word_data = {rep_symbols, rep_amp};
+      4'd10: word_data = rep_sts_ts[31:0];
+      4'd11: word_data = {rep_sts_fp, 8'd0, rep_sts_ts[TRN_TIME_W-1:32]};
+      4'd12: word_data = {{StsPad{rep_sts_tap_i[TRN_STS_ACC_W-1]}}, rep_sts_tap_i};
+      4'd13: word_data = {{StsPad{rep_sts_tap_q[TRN_STS_ACC_W-1]}}, rep_sts_tap_q};
+      4'd14: word_data = {rep_sts_pnr, 16'd0};
+      4'd15: word_data = {16'd0, rep_sts_amp};
       default: word_data = 32'd0;
     endcase
   end

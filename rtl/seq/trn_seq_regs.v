@@ -87,7 +87,10 @@ module trn_seq_regs (
     cfg_sts_key,
     cfg_sts_counter,
     cfg_sts_fresh,
-    cfg_sts_trk_en
+    cfg_sts_trk_en,
+    cfg_sts_pnr_min,
+    cfg_sts_amp_min,
+    cfg_path_limit
 );
 
   `include "trn_defs.vh"
@@ -181,6 +184,9 @@ module trn_seq_regs (
   output reg [TRN_AES_W-1:0] cfg_sts_counter;
   output reg cfg_sts_fresh;
   output reg cfg_sts_trk_en;
+  output reg [15:0] cfg_sts_pnr_min;
+  output reg [15:0] cfg_sts_amp_min;
+  output reg [15:0] cfg_path_limit;
 
   // Live registers
   reg [31:0] reg_ctrl;
@@ -294,8 +300,8 @@ module trn_seq_regs (
       reg_fp_cfg <= TRN_SEQ_RESET_FP_CFG;
       reg_fp_noise <= TRN_SEQ_RESET_FP_NOISE;
       reg_ant_delay <= 32'd0;
-      reg_sts_limits <= 32'd0;
-      reg_path_limit <= 32'd0;
+      reg_sts_limits <= TRN_STS_LIMITS_RESET;
+      reg_path_limit <= TRN_PATH_LIMIT_RESET;
       reg_sts_cfg <= TRN_STS_CFG_RESET;
       for (index = 0; index < TRN_KEY_REGS; index = index + 1) begin
         reg_sts_key[index] <= 32'd0;
@@ -338,7 +344,7 @@ module trn_seq_regs (
         TRN_REG_STS_LIMITS:
         reg_sts_limits <= merge(reg_sts_limits, wr_data, wr_bytes, TRN_SEQ_MASK_FULL);
         TRN_REG_PATH_LIMIT:
-        reg_path_limit <= merge(reg_path_limit, wr_data, wr_bytes, TRN_SEQ_MASK_FULL);
+        reg_path_limit <= merge(reg_path_limit, wr_data, wr_bytes, TRN_PATH_LIMIT_MASK);
         TRN_REG_STS_CFG: reg_sts_cfg <= merge(reg_sts_cfg, wr_data, wr_bytes, TRN_STS_CFG_MASK);
         default: begin
           if (wr_word[TRN_APB_AW-1:5] == TRN_REG_CODE0[TRN_APB_AW-1:5]) begin
@@ -462,6 +468,9 @@ module trn_seq_regs (
       cfg_sts_counter <= {TRN_AES_W{1'b0}};
       cfg_sts_fresh <= 1'b0;
       cfg_sts_trk_en <= TRN_STS_CFG_RESET[TRN_STS_CFG_TRK_EN];
+      cfg_sts_pnr_min <= TRN_STS_LIMITS_RESET[TRN_STS_PNR_MIN_LSB+:16];
+      cfg_sts_amp_min <= TRN_STS_LIMITS_RESET[TRN_STS_AMP_MIN_LSB+:16];
+      cfg_path_limit <= TRN_PATH_LIMIT_RESET[15:0];
     end else if (arm_go) begin
       cfg_sts_key <= {reg_sts_key[0], reg_sts_key[1], reg_sts_key[2], reg_sts_key[3]};
       cfg_sts_counter <= {
@@ -469,6 +478,9 @@ module trn_seq_regs (
       };
       cfg_sts_fresh <= sts_fresh;
       cfg_sts_trk_en <= reg_sts_cfg[TRN_STS_CFG_TRK_EN];
+      cfg_sts_pnr_min <= reg_sts_limits[TRN_STS_PNR_MIN_LSB+:16];
+      cfg_sts_amp_min <= reg_sts_limits[TRN_STS_AMP_MIN_LSB+:16];
+      cfg_path_limit <= reg_path_limit[15:0];
     end
   end
 

@@ -1,0 +1,278 @@
+// STS first-path run and cross-check
+
+module trn_fpt_check (
+    clk,
+    rst_n,
+    seq_start,
+    seq_stop,
+    cfg_frame_sts_blocks,
+    cfg_sts_pnr_min,
+    cfg_sts_amp_min,
+    cfg_path_limit,
+    pac_sfd,
+    pac_sfd_time,
+    pre_done,
+    pre_ts,
+    pre_amp,
+    sts_done,
+    sts_stale,
+    sts_origin,
+    eng_done,
+    eng_ts,
+    eng_fp,
+    eng_pnr,
+    eng_tap_i,
+    eng_tap_q,
+    eng_amp,
+    eng_sfd,
+    eng_sfd_time,
+    eng_start,
+    eng_symbols,
+    chk_done,
+    chk_error,
+    chk_error_code,
+    fpt_sts_ts,
+    fpt_sts_fp,
+    fpt_sts_pnr,
+    fpt_sts_tap_i,
+    fpt_sts_tap_q,
+    fpt_sts_amp
+);
+
+  `include "trn_defs.vh"
+  `include "trn_fpt_defs.vh"
+  `include "trn_sts_defs.vh"
+
+  // The engine adds 128 * (S + 512) for S = 4 (66,048), which the time it starts from takes back
+  localparam [TRN_TIME_W-1:0] EngineMarker = 40'd66048;
+
+  input wire clk;
+  input wire rst_n;
+  input wire seq_start;
+  input wire seq_stop;
+  input wire [TRN_STS_BLOCK_W-1:0] cfg_frame_sts_blocks;
+  input wire [TRN_FPT_PNR_W-1:0] cfg_sts_pnr_min;
+  input wire [TRN_FPT_AMP_W-1:0] cfg_sts_amp_min;
+  input wire [TRN_CHK_LIMIT_W-1:0] cfg_path_limit;
+  input wire pac_sfd;
+  input wire [TRN_TIME_W-1:0] pac_sfd_time;
+  input wire pre_done;
+  input wire [TRN_TIME_W-1:0] pre_ts;
+  input wire [TRN_FPT_AMP_W-1:0] pre_amp;
+  input wire sts_done;
+  input wire sts_stale;
+  input wire [TRN_STS_ORIGIN_W-1:0] sts_origin;
+  input wire eng_done;
+  input wire [TRN_TIME_W-1:0] eng_ts;
+  input wire [TRN_FPT_FP_W-1:0] eng_fp;
+  input wire [TRN_FPT_PNR_W-1:0] eng_pnr;
+  input wire [TRN_CIR_W-1:0] eng_tap_i;
+  input wire [TRN_CIR_W-1:0] eng_tap_q;
+  input wire [TRN_FPT_AMP_W-1:0] eng_amp;
+  output reg eng_sfd;
+  output reg [TRN_TIME_W-1:0] eng_sfd_time;
+  output reg eng_start;
+  output wire [TRN_FPT_SYM_W-1:0] eng_symbols;
+  output reg chk_done;
+  output reg chk_error;
+  output reg [TRN_CODE_W-1:0] chk_error_code;
+  output reg [TRN_TIME_W-1:0] fpt_sts_ts;
+  output reg [TRN_FPT_FP_W-1:0] fpt_sts_fp;
+  output reg [TRN_FPT_PNR_W-1:0] fpt_sts_pnr;
+  output reg [TRN_STS_ACC_W-1:0] fpt_sts_tap_i;
+  output reg [TRN_STS_ACC_W-1:0] fpt_sts_tap_q;
+  output reg [TRN_FPT_AMP_W-1:0] fpt_sts_amp;
+
+  reg [TRN_CHK_STATE_W-1:0] state;
+  reg [TRN_STS_BLOCK_W-1:0] blocks;
+  reg [TRN_FPT_PNR_W-1:0] pnr_min;
+  reg [TRN_FPT_AMP_W-1:0] amp_min;
+  reg [TRN_CHK_LIMIT_W-1:0] limit;
+  reg [TRN_TIME_W-1:0] sfd_time;
+  reg pre_seen;
+  reg sts_seen;
+  reg stale;
+  reg [TRN_STS_ORIGIN_W-1:0] origin;
+  reg [TRN_TIME_W-1:0] reference_ts;
+  reg [TRN_FPT_AMP_W-1:0] reference_amp;
+  reg [TRN_TIME_W-1:0] distance;
+  reg [TRN_CHK_RATIO_W-1:0] amp_floor;
+  reg [TRN_CHK_RATIO_W-1:0] amp_scaled;
+
+  wire [TRN_TIME_W-1:0] difference;
+  wire [TRN_TIME_W-1:0] magnitude;
+  wire [TRN_STS_BLOCK_W-1:0] blocks_clamped;
+  wire low_pnr;
+  wire low_amp;
+  wire far_path;
+  wire unused_taps;
+
+  // Register the limits at the start of an attempt
+  assign blocks_clamped =
+      (cfg_frame_sts_blocks < TRN_STS_BLOCKS_MIN[TRN_STS_BLOCK_W-1:0]) ?
+      TRN_STS_BLOCKS_MIN[TRN_STS_BLOCK_W-1:0] :
+      (cfg_frame_sts_blocks > TRN_STS_BLOCKS_MAX[TRN_STS_BLOCK_W-1:0]) ?
+      TRN_STS_BLOCKS_MAX[TRN_STS_BLOCK_W-1:0] : cfg_frame_sts_blocks;
+  assign eng_symbols = {{(TRN_FPT_SYM_W - TRN_STS_BLOCK_W - 1) {1'b0}}, blocks, 1'b0};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocks  <= {TRN_STS_BLOCK_W{1'b0}};
+      pnr_min <= {TRN_FPT_PNR_W{1'b0}};
+      amp_min <= {TRN_FPT_AMP_W{1'b0}};
+      limit   <= {TRN_CHK_LIMIT_W{1'b0}};
+    end else if (seq_start) begin
+      blocks  <= blocks_clamped;
+      pnr_min <= cfg_sts_pnr_min;
+      amp_min <= cfg_sts_amp_min;
+      limit   <= cfg_path_limit;
+    end
+  end
+
+  // Collect the preamble result, the SFD time and the end of the STS window
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfd_time <= {TRN_TIME_W{1'b0}};
+      pre_seen <= 1'b0;
+      sts_seen <= 1'b0;
+      stale <= 1'b0;
+      origin <= {TRN_STS_ORIGIN_W{1'b0}};
+      reference_ts <= {TRN_TIME_W{1'b0}};
+      reference_amp <= {TRN_FPT_AMP_W{1'b0}};
+    end else if (seq_start) begin
+      sfd_time <= {TRN_TIME_W{1'b0}};
+      pre_seen <= 1'b0;
+      sts_seen <= 1'b0;
+      stale <= 1'b0;
+      origin <= {TRN_STS_ORIGIN_W{1'b0}};
+    end else begin
+      if (pac_sfd) begin
+        sfd_time <= pac_sfd_time;
+      end
+      if (pre_done) begin
+        pre_seen <= 1'b1;
+        reference_ts <= pre_ts;
+        reference_amp <= pre_amp;
+      end
+      if (sts_done) begin
+        sts_seen <= 1'b1;
+        stale <= sts_stale;
+        origin <= sts_origin;
+      end
+    end
+  end
+
+  // Run the engine once both are in
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= TRN_CHK_IDLE;
+      eng_sfd <= 1'b0;
+      eng_sfd_time <= {TRN_TIME_W{1'b0}};
+      eng_start <= 1'b0;
+    end else if (seq_start) begin
+      state <= TRN_CHK_WAIT;
+      eng_sfd <= 1'b0;
+      eng_start <= 1'b0;
+    end else if (seq_stop) begin
+      state <= TRN_CHK_IDLE;
+      eng_sfd <= 1'b0;
+      eng_start <= 1'b0;
+    end else begin
+      eng_sfd   <= 1'b0;
+      eng_start <= 1'b0;
+      case (state)
+        TRN_CHK_WAIT: begin
+          if (pre_seen && sts_seen) begin
+            state <= TRN_CHK_SFD;
+            eng_sfd <= 1'b1;
+            eng_sfd_time <= sfd_time + {{(TRN_TIME_W - TRN_STS_ORIGIN_W - 6) {1'b0}}, origin, 6'd0} -
+                EngineMarker;
+          end
+        end
+        TRN_CHK_SFD: begin
+          state <= TRN_CHK_START;
+          eng_start <= 1'b1;
+        end
+        TRN_CHK_START: state <= TRN_CHK_RUN;
+        TRN_CHK_RUN: begin
+          if (eng_done) begin
+            state <= TRN_CHK_MEASURE;
+          end
+        end
+        TRN_CHK_MEASURE: state <= TRN_CHK_DECIDE;
+        TRN_CHK_DECIDE: state <= TRN_CHK_IDLE;
+        default: state <= state;
+      endcase
+    end
+  end
+
+  // Keep the STS results and measure them against the preamble
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fpt_sts_ts <= {TRN_TIME_W{1'b0}};
+      fpt_sts_fp <= {TRN_FPT_FP_W{1'b0}};
+      fpt_sts_pnr <= {TRN_FPT_PNR_W{1'b0}};
+      fpt_sts_tap_i <= {TRN_STS_ACC_W{1'b0}};
+      fpt_sts_tap_q <= {TRN_STS_ACC_W{1'b0}};
+      fpt_sts_amp <= {TRN_FPT_AMP_W{1'b0}};
+      distance <= {TRN_TIME_W{1'b0}};
+      amp_floor <= {TRN_CHK_RATIO_W{1'b0}};
+      amp_scaled <= {TRN_CHK_RATIO_W{1'b0}};
+    end else if (seq_start) begin
+      fpt_sts_ts <= {TRN_TIME_W{1'b0}};
+      fpt_sts_fp <= {TRN_FPT_FP_W{1'b0}};
+      fpt_sts_pnr <= {TRN_FPT_PNR_W{1'b0}};
+      fpt_sts_tap_i <= {TRN_STS_ACC_W{1'b0}};
+      fpt_sts_tap_q <= {TRN_STS_ACC_W{1'b0}};
+      fpt_sts_amp <= {TRN_FPT_AMP_W{1'b0}};
+    end else if (state == TRN_CHK_RUN && eng_done) begin
+      fpt_sts_ts <= eng_ts;
+      fpt_sts_fp <= eng_fp;
+      fpt_sts_pnr <= eng_pnr;
+      fpt_sts_tap_i <= eng_tap_i[TRN_STS_ACC_W-1:0];
+      fpt_sts_tap_q <= eng_tap_q[TRN_STS_ACC_W-1:0];
+      fpt_sts_amp <= eng_amp;
+    end else if (state == TRN_CHK_MEASURE) begin
+      distance <= magnitude;
+      amp_floor <= amp_min * reference_amp;
+      amp_scaled <= {
+        {(TRN_CHK_RATIO_W - TRN_FPT_AMP_W - TRN_CHK_AMP_SHIFT) {1'b0}},
+        fpt_sts_amp,
+        {TRN_CHK_AMP_SHIFT{1'b0}}
+      };
+    end
+  end
+
+  // Compare the two timestamps as a signed 40-bit difference
+  assign difference = fpt_sts_ts - reference_ts;
+  assign magnitude = difference[TRN_TIME_W-1] ? -difference : difference;
+  assign unused_taps = ^{eng_tap_i[TRN_CIR_W-1:TRN_STS_ACC_W], eng_tap_q[TRN_CIR_W-1:TRN_STS_ACC_W]};
+
+  // Decide the outcome, the quality errors first
+  assign low_pnr = (pnr_min != {TRN_FPT_PNR_W{1'b0}}) && (fpt_sts_pnr < pnr_min);
+  assign low_amp = (amp_scaled < amp_floor);
+  assign far_path = (distance > {{(TRN_TIME_W - TRN_CHK_LIMIT_W) {1'b0}}, limit});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_done <= 1'b0;
+      chk_error <= 1'b0;
+      chk_error_code <= TRN_OK;
+    end else begin
+      chk_done  <= 1'b0;
+      chk_error <= 1'b0;
+      if (state == TRN_CHK_DECIDE && !seq_stop && !seq_start) begin
+        if (stale || low_pnr || low_amp) begin
+          chk_error <= 1'b1;
+          chk_error_code <= TRN_ERR_STS_QUALITY;
+        end else if (far_path) begin
+          chk_error <= 1'b1;
+          chk_error_code <= TRN_ERR_PATH_MISMATCH;
+        end else begin
+          chk_done <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
