@@ -258,6 +258,47 @@ It gives ``F_s``, ``frac_s``, ``pk_s``, ``Mpk_s``, ``Nsum_s`` and ``b_s = m(F_s)
 
 ``sts_origin`` is the number of samples from ``s = pac_sfd_index`` to the sample that tap 0 covers for STS pulse 0, including the drift slips counted up to STS position 0 (see the sequence unit specification). The STS timestamp therefore marks the same point as the preamble timestamp, the first path of STS chip 0. It is corrected for whole slips only.
 
+Ports of the STS run
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``sts_done``, ``sts_stale``, ``sts_origin``
+     - in
+     - 1, 1, 12
+     - End of the STS window, stale key flag and window origin
+   * - ``fpt_sts_rd_req``, ``fpt_sts_rd_row``
+     - out
+     - 1, 4
+     - Read of taps ``16*row`` to ``16*row + 15``
+   * - ``sts_rd_valid``, ``sts_rd_data``
+     - in
+     - 1, 640
+     - Read data, tap ``16*row + c`` in bits ``[40c+39:40c]``, in-phase in the low 20 bits
+   * - ``cfg_frame_sts_blocks``, ``cfg_sts_pnr_min``, ``cfg_sts_amp_min``, ``cfg_path_limit``
+     - in
+     - 6, 16, 16, 16
+     - ``FRAME.STS_BLOCKS``, ``STS_LIMITS`` and ``PATH_LIMIT`` fields
+   * - ``fpt_error``, ``fpt_error_code``
+     - out
+     - 1, 4
+     - One-cycle pulse in place of ``fpt_done`` with ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``
+   * - ``fpt_sts_ts``, ``fpt_sts_fp``, ``fpt_sts_pnr``, ``fpt_sts_amp``
+     - out
+     - 40, 16, 16, 16
+     - STS timestamp, first path, peak-to-noise ratio and amplitude
+   * - ``fpt_sts_tap_i``, ``fpt_sts_tap_q``
+     - out
+     - 20 each
+     - STS first-path tap, signed
+
+The STS run reads each group of 16 taps once for each of its 8-tap reads, with the read latency of the sequence unit (2 cycles).
+
 Cross-check
 ~~~~~~~~~~~
 
@@ -282,6 +323,8 @@ The STS run ends with the first of these that holds, in this order:
 ``PNR_MIN_S`` and ``AMP_MIN`` are the fields of ``STS_LIMITS`` and ``PATH_LIMIT`` the field of ``PATH_LIMIT`` (see the interface specification). ``AMP_MIN`` is the smallest accepted ratio of the STS amplitude per pulse to the preamble amplitude per symbol, with 16 fraction bits, and 0 turns that test off. A wrong key or counter leaves no coherent peak in the STS CIR. Every tap is then a sum of ``K`` terms of random sign, so the largest tap stays within a small factor of the noise-window mean, while a matching sequence adds its ``K`` terms in phase. The reset value of ``PNR_MIN_S`` is therefore 64.0. In the first runs of ``sts_wrong_key`` and ``sts_clean`` the STS peak-to-noise ratio was 15.1 with the wrong key and 255.8 (the largest value) with the right one. A wrong key whose random peak lies far from the preamble first path also fails the path test. An early preamble copy moves the preamble first path but not the STS first path, which the attacker cannot predict, so the two timestamps differ by the lead of the copy (about 640 units for 3 m).
 
 The STS results stay on the outputs from the end of the STS run until the next ``seq_start``, which clears them to zero, and they are valid with ``fpt_done`` and with either STS error.
+
+``seq_stop`` ends the STS run in the next cycle, and neither ``fpt_done`` nor ``fpt_error`` follows. In this release the STS run uses a second instance of the engine beside the preamble one, so that the preamble rules keep one implementation.
 
 Read port
 ---------

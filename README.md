@@ -26,7 +26,9 @@ These work in this release and are tested at the top level against the bit-exact
 - First path: noise estimate, leading-edge search, parabolic interpolation to 1/64 sample (exactly invariant to integer scaling of the CIR), preamble timestamp with antenna delay.
 - Sequencer: APB4 registers, arm, automatic re-arm, abort, CIR hold, the acquisition timeout, SFD timeout, false SFD, RAM error, CIR-held and aborted outcomes with a fixed priority, one report per attempt, a separate report writer and a two-packet output FIFO, level interrupt.
 
-Not built yet: the STS first path and cross-check, and the payload decoder. Their report fields read as zero and their error codes never occur.
+- STS first path and cross-check: the first-path rules on the STS CIR, the STS timestamp, and the STS quality and path mismatch errors, with report words 10 to 15.
+
+Not built yet: the payload decoder. Its report fields read as zero and its error codes never occur.
 
 ## Layout
 
@@ -87,7 +89,8 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - `gain_step_single` fails: its second segment drops the input level itself by 10 dB in mid-accumulation. The pending scale corrects RF gain steps, not channel changes, so the attempt ends in an SFD timeout. RF gain steps during accumulation pass (`gain_step_up_accum`, `gain_step_down_accum`, `gain_step_two_close`).
 - On noise alone, an attempt that acquires falsely can still pass the SFD and false-SFD tests and report success (about 1 to 2 in 20 noise windows on the reference model). The accumulator has no absolute test that its reference holds a signal.
 - Timestamps are corrected for drift by whole slips only. The fractional drift at the reference sample against its mean over the accumulation is not corrected, which leaves up to half a sample of error at high carrier offset.
-- Not built: the STS first path and the path and quality cross-check, and the payload decoder. The STS quality, path mismatch, length and CRC errors never occur, so a wrong key, a counter off by one, a stale key and counter or an early preamble copy still ends in `OK` (`sts_key_stale`, `make measure-sts`).
+- Not built: the payload decoder, so the length and CRC errors never occur. The NCO phase at the middle STS pulse (report word 14) reads zero until the front end's phase capture is wired to the report.
+- The STS timestamp is corrected for whole drift slips only, and the sequence-integrity figures of `make measure-sts` have not been measured with the cross-check yet.
 - Not covered by a test yet: two instances on one signal with the NCO phase correction, the 64-cycle re-arm after a CIR-held error, a window readout during search, and the 62 ms saturation point of a search left running (2 ms are simulated).
 - The AGC hunts when its window is shorter than a symbol. `doc/interface.rst` states the rule that prevents it, but nothing enforces it.
 - The design has about 358,000 cells at synthesis, most of them in the matched filter (delay line and quarter trees), which is large for a layout, and its timing is known only before placement.
