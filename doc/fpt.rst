@@ -284,6 +284,10 @@ Ports of the STS run
      - in
      - 6, 16, 16, 16
      - ``FRAME.STS_BLOCKS``, ``STS_LIMITS`` and ``PATH_LIMIT`` fields
+   * - ``cfg_code``
+     - in
+     - 254
+     - The code chips, for ``Z``
    * - ``fpt_error``, ``fpt_error_code``
      - out
      - 1, 4
@@ -313,14 +317,16 @@ The STS run ends with the first of these that holds, in this order:
      - ``fpt_error`` with ``TRN_ERR_STS_QUALITY``
    * - ``PNR_MIN_S != 0`` and ``fpt_sts_pnr < PNR_MIN_S``
      - ``fpt_error`` with ``TRN_ERR_STS_QUALITY``
-   * - ``fpt_sts_amp * 2^10 < AMP_MIN * fpt_amp``
+   * - ``fpt_sts_amp * Z * 4 < AMP_MIN * fpt_amp``
      - ``fpt_error`` with ``TRN_ERR_STS_QUALITY``
    * - ``|D| > PATH_LIMIT``, with ``D = fpt_sts_ts - fpt_ts`` as a signed 40-bit difference
      - ``fpt_error`` with ``TRN_ERR_PATH_MISMATCH``
    * - Otherwise
      - ``fpt_done``
 
-``PNR_MIN_S`` and ``AMP_MIN`` are the fields of ``STS_LIMITS`` and ``PATH_LIMIT`` the field of ``PATH_LIMIT`` (see the interface specification). ``AMP_MIN`` is the smallest accepted ratio of the STS amplitude per pulse to the preamble amplitude per symbol, with 16 fraction bits, and 0 turns that test off. A wrong key or counter leaves no coherent peak in the STS CIR. Every tap is then a sum of ``K`` terms of random sign, so the largest tap stays within a small factor of the noise-window mean, while a matching sequence adds its ``K`` terms in phase. The reset value of ``PNR_MIN_S`` is therefore 64.0. In the first runs of ``sts_wrong_key`` and ``sts_clean`` the STS peak-to-noise ratio was 15.1 with the wrong key and 255.8 (the largest value) with the right one. A wrong key whose random peak lies far from the preamble first path also fails the path test. An early preamble copy moves the preamble first path but not the STS first path, which the attacker cannot predict, so the two timestamps differ by the lead of the copy (about 640 units for 3 m).
+``PNR_MIN_S`` and ``AMP_MIN`` are the fields of ``STS_LIMITS`` and ``PATH_LIMIT`` the field of ``PATH_LIMIT`` (see the interface specification). ``Z`` is the number of nonzero chips among code chips 0 to ``L - 1``. The preamble first-path amplitude per symbol holds ``Z`` pulses and the STS amplitude per pulse (6 fraction bits) holds one, so the test compares the amplitude of one pulse in the two CIRs: it fails when that ratio is below ``AMP_MIN``, which has 8 fraction bits. The reset value 0.5 lies halfway between a matching sequence, where the ratio is about 1 at any signal level, and a wrong key or counter, where every STS tap is a sum of ``K`` terms of random sign and the ratio falls to about ``1/sqrt(K)`` of the signal or to the noise. ``AMP_MIN = 0`` turns the test off.
+
+The peak-to-noise test alone does not separate a wrong key at a high signal level. With one path, the random sums of the wrong key stay in the rows of the path, while the 64-tap noise window spans all rows, so the STS peak-to-noise ratio of a wrong key grows with the signal. The reference model gave 6.5 to 35 (median 11.0) for 60 wrong-key frames at amplitude 10 and noise 0.5, against a ratio of one pulse of 32/1024 to 144/1024 for the same frames and about 1 for matching ones. ``PNR_MIN_S`` therefore keeps the preamble value 6.0. A wrong key whose random peak lies far from the preamble first path also fails the path test. An early preamble copy moves the preamble first path but not the STS first path, which the attacker cannot predict, so the two timestamps differ by the lead of the copy (about 640 units for 3 m).
 
 The STS results stay on the outputs from the end of the STS run until the next ``seq_start``, which clears them to zero, and they are valid with ``fpt_done`` and with either STS error.
 

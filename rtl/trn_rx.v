@@ -544,6 +544,8 @@ module trn_rx (
       .seq_start(seq_start),
       .seq_stop(seq_stop),
       .cfg_frame_sts_blocks(cfg_frame_sts_blocks),
+      .cfg_frame_l(cfg_frame_l),
+      .cfg_code(cfg_code),
       .cfg_sts_pnr_min(cfg_sts_pnr_min),
       .cfg_sts_amp_min(cfg_sts_amp_min),
       .cfg_path_limit(cfg_path_limit),

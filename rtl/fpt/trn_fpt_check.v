@@ -6,6 +6,8 @@ module trn_fpt_check (
     seq_start,
     seq_stop,
     cfg_frame_sts_blocks,
+    cfg_frame_l,
+    cfg_code,
     cfg_sts_pnr_min,
     cfg_sts_amp_min,
     cfg_path_limit,
@@ -51,6 +53,8 @@ module trn_fpt_check (
   input wire seq_start;
   input wire seq_stop;
   input wire [TRN_STS_BLOCK_W-1:0] cfg_frame_sts_blocks;
+  input wire [TRN_L_W-1:0] cfg_frame_l;
+  input wire [2*TRN_L_MAX-1:0] cfg_code;
   input wire [TRN_FPT_PNR_W-1:0] cfg_sts_pnr_min;
   input wire [TRN_FPT_AMP_W-1:0] cfg_sts_amp_min;
   input wire [TRN_CHK_LIMIT_W-1:0] cfg_path_limit;
@@ -98,10 +102,14 @@ module trn_fpt_check (
   reg [TRN_TIME_W-1:0] distance;
   reg [TRN_CHK_RATIO_W-1:0] amp_floor;
   reg [TRN_CHK_RATIO_W-1:0] amp_scaled;
+  reg [TRN_L_W-1:0] nonzero;
+  reg [TRN_L_W-1:0] chip_count;
+  integer chip;
 
   wire [TRN_TIME_W-1:0] difference;
   wire [TRN_TIME_W-1:0] magnitude;
   wire [TRN_STS_BLOCK_W-1:0] blocks_clamped;
+  wire [TRN_FPT_AMP_W+TRN_L_W-1:0] amp_product;
   wire low_pnr;
   wire low_amp;
   wire far_path;
@@ -126,6 +134,24 @@ module trn_fpt_check (
       pnr_min <= cfg_sts_pnr_min;
       amp_min <= cfg_sts_amp_min;
       limit   <= cfg_path_limit;
+    end
+  end
+
+  // Count the nonzero chips of the code, the preamble amplitude per chip needs them
+  always @(*) begin
+    chip_count = {TRN_L_W{1'b0}};
+    for (chip = 0; chip < TRN_L_MAX; chip = chip + 1) begin
+      if (chip < cfg_frame_l && cfg_code[2*chip+:2] != 2'b00) begin
+        chip_count = chip_count + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonzero <= {TRN_L_W{1'b0}};
+    end else begin
+      nonzero <= chip_count;
     end
   end
 
@@ -236,12 +262,15 @@ module trn_fpt_check (
       distance <= magnitude;
       amp_floor <= amp_min * reference_amp;
       amp_scaled <= {
-        {(TRN_CHK_RATIO_W - TRN_FPT_AMP_W - TRN_CHK_AMP_SHIFT) {1'b0}},
-        fpt_sts_amp,
+        {(TRN_CHK_RATIO_W - TRN_FPT_AMP_W - TRN_L_W - TRN_CHK_AMP_SHIFT) {1'b0}},
+        amp_product,
         {TRN_CHK_AMP_SHIFT{1'b0}}
       };
     end
   end
+
+  // Scale the STS amplitude per pulse to the preamble amplitude per chip
+  assign amp_product = fpt_sts_amp * nonzero;
 
   // Compare the two timestamps as a signed 40-bit difference
   assign difference = fpt_sts_ts - reference_ts;
