@@ -217,7 +217,7 @@ Test plan
      - An abort 2,000 cycles into the STS window: idle within 16 cycles, ``STS_STATUS.DONE`` clear, and the next frame's STS CIR, cleared at its SFD, equals the model
    * - ``sts_key_stale``
      - A second attempt with no new commit ends in the STS quality error, and ``STS_STATUS.STALE`` is set
-   * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``
+   * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
      - measure
      - Sequence integrity over 200 frames each, below
    * - ``measure_acq``
@@ -279,7 +279,7 @@ The first two run in the model self-test and the others in ``dv/gen/trn_sts_chec
 Sequence integrity
 ------------------
 
-``make measure-sts`` runs three cases of 200 frames each, in parallel: clean frames, frames sent under a wrong key, and frames with an early copy of the preamble and SFD 3 m ahead at the level of the first path. The frames are those of the timing measurement: L = 127, S = 4, 32 preamble symbols, a 1,024-pulse STS, four-path channels, 20 dB preamble CIR peak-to-noise and a carrier offset uniform in -40 to +40 ppm with its sample drift. A frame counts as flagged when its report carries the STS quality or the path mismatch error. A frame that ends in another error is not flagged, and the figure gives their number beside it. The targets are at most 1% of clean frames flagged and at least 99% of the others. Every report is also compared with the model, as in every case.
+``make measure-sts`` runs four cases of 200 frames each, in parallel: clean frames, frames sent under a wrong key, frames with an early copy of the preamble and SFD 3 m ahead at the level of the first path, and clean frames with a 4,096-pulse STS at 36 to 40 ppm of either sign (100 frames each), which test the drift slips and the STS tracking over the longest window. Apart from the last set, the frames are those of the timing measurement: L = 127, S = 4, 32 preamble symbols, a 1,024-pulse STS, four-path channels, 20 dB preamble CIR peak-to-noise and a carrier offset uniform in -40 to +40 ppm with its sample drift. A frame counts as flagged when its report carries the STS quality or the path mismatch error. A frame that ends in another error is not flagged, and the figure gives their number beside it. The targets are at most 1% of clean frames flagged and at least 99% of the others. Every report is also compared with the model, as in every case.
 
 Accumulated SNR and the detector
 --------------------------------
@@ -356,9 +356,9 @@ These results were taken once, with every case run once, on the RTL of the secon
    * - STS window
      - ``make -f dv/tb/Makefile ci``
      - On the RTL with the sequence unit, ``sts_clean``, ``sts_wrong_key``, ``sts_counter_off_by_one``, ``sts_early_copy``, ``sts_ppm_4096`` and ``sts_key_fresh`` pass: every one of the 256 STS taps read at 0x1000 equals the model after each of their 15 attempts, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, and ``STS_STATUS`` follows the fresh rule. ``sts_key_stale`` fails because the STS quality error is not built
-   * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``
+   * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
      - ``make measure-sts``
-     - No frame is flagged in any of the three sets (0 of 200 each), because the cross-check that raises the STS quality and path mismatch errors is not built. The clean set meets its target of at most 1% only for that reason, and the other two miss their target of 99%. 83, 85 and 80 frames end in another error, mostly SFD timeouts (77, 78 and 75), the rest false SFDs and acquisition timeouts, as in ``measure_timing``. The RTL equals the model on all 600 attempts. The three cases take about 4.5 minutes in parallel on the shared machine
+     - No frame is flagged in any of the four sets (0 of 200 each), because the cross-check that raises the STS quality and path mismatch errors is not built. The two clean sets meet their target of at most 1% only for that reason, and the wrong-key and early-copy sets miss their target of 99%. 83, 85, 80 and 126 frames end in another error, mostly SFD timeouts (77, 78, 75 and 111), the rest false SFDs and acquisition timeouts. At 36 to 40 ppm only 74 of 200 frames reach the STS, for the reason given for ``measure_timing``. The RTL equals the model on all 800 attempts. Within ``make test`` the four cases and the two other measurements take 9.1 minutes with three cases in parallel on the shared machine
    * - Both measurements
      - ``make -f dv/tb/Makefile measure``
      - 2.8 minutes with the two in parallel

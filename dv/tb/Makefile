@@ -42,7 +42,7 @@ measure-timing: build
 	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-timing
 
 measure-sts: build
-	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-sts --jobs 3
+	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-sts --jobs 4
 
 measure: build
 	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-acq,measure-timing,measure-sts --jobs 3
