@@ -57,10 +57,13 @@ Every figure below was measured on this release with the make target named besid
 | False acquisition, 200 noise-only windows of equal length | at most 1% | 8.5% (17 of 200) | `make measure-acq` |
 | Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm | at most 5 cm | 11.2 cm over the 107 of 200 frames that reached a timestamp | `make measure-timing` |
 | Same frames against the floating-point NumPy timing model | within 1 cm RMS | 10.5 cm | `make measure-timing` |
+| Sequence integrity, wrong key, 200 frames at 20 dB preamble CIR peak-to-noise, multipath, up to 40 ppm | at least 99% flagged | 0% (0 of 200), the cross-check is not built | `make measure-sts` |
+| Sequence integrity, early preamble copy 3 m ahead, 200 frames as above | at least 99% flagged | 0% (0 of 200), the cross-check is not built | `make measure-sts` |
+| Sequence integrity, clean frames as above, and clean frames with a 4,096-pulse STS at 36 to 40 ppm | at most 1% flagged | 0% (0 of 200 each), with nothing yet that can flag | `make measure-sts` |
 | Timestamp moves by exactly 64 per sample of delay, noise-free frames, AGC and carrier offset on | every frame | 170 of 170 delayed frames | `make test` (case `one_sample_200`) |
 | Re-arm after every error path | within 64 cycles | 14 to 18 cycles | `make test` (cases `rearm_errors`, `rearm_fifo_room`) |
 | Abort to idle, every state | within 16 cycles | 4 cycles | `make test` (cases `abort_states`, `fifo_wait_abort`) |
-| Reports equal to the C reference model, bit for bit, with the preamble CIR | every attempt | every scored attempt of the CI set and both measurements | `make test` |
+| Reports equal to the C reference model, bit for bit, with the preamble CIR and the STS CIR | every attempt | every scored attempt of the CI set and the measurements | `make test` |
 
 `make synth` maps the full-size design to ASAP7 with the RAM macros and times it at the slow corner against `syn/trn_rx.sdc` (332.8 MHz):
 
