@@ -158,7 +158,7 @@ def build_script(case, truths):
             lines.append("wait_reports %d %d" % (index + 1, timeout))
             if case.get("cir") and expected_codes(truth) == [0]:
                 lines.append("check_cir")
-            if case.get("sts") and (truth.get("expect") or {}).get("sts", True):
+            if case.get("sts", case.get("cir")) and (truth.get("expect") or {}).get("sts", True):
                 lines.append("check_sts")
     lines.append("end")
     return lines
