@@ -668,8 +668,34 @@ Results
      - ``invert_condition``
      - ``unit_cirram_clean_l16_s4_s1``
      - Killed
+   * - M032
+     - ``trn_sts_aes.v:61``
+     - control
+     - ``reset_value``
+     - ``unit_aes_s1``
+     - Proved equivalent
+   * - M033
+     - ``trn_sts_aes_round.v:64``
+     - data
+     - ``drop_term``
+     - ``unit_aes_s1``
+     - Killed
+   * - M034
+     - ``trn_sts_ctrl.v:122``
+     - control
+     - ``swap_and_or``
+     - ``sts_abort_window``
+     - Killed
+   * - M035
+     - ``trn_sts_ctrl.v:303``
+     - data
+     - ``change_constant``
+     - ``sts_clean``
+     - Killed
 
 The last run gave ``30 passed, 0 failed``: 22 killed, 6 proved equivalent and 2 waived. It took 20 minutes with two rows at a time on a machine of 8 cores, most of it in the simulator builds.
+
+The sequence unit's rows M032 to M035 were drawn later, with seed ``trn-mutants-sts-1`` over the AES and polarity files and ``trn-mutants-sts-2`` over the window files, and run on their own: M033 and M035 are killed, M034 is killed by ``sts_abort_window`` (an abort inside the STS window, caught by the bound assertion that nothing is accumulated after ``seq_stop``), and M032, the reset value of the AES round counter, is proved equivalent by ``dv/mutants/proofs/miter_M032.sv`` with the PDR engine of abc, because k-induction cannot prove it while the S-box ROMs are free state in the induction step.
 
 In the first run 19 mutants survived, which showed where the tests were thin. Four were killed by existing tests that the table had not named: automatic re-arm for M012, a bound checker assertion at the top level for M019 (the matched filter bench stops at the assertion before it can report the test), the CIR RAM checker for M023 and the saturation test for M025. Seven needed new tests:
 
