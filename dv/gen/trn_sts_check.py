@@ -274,6 +274,7 @@ STS_SATURATED = 4
 STS_WINDOW = 11
 STS_SLIPS_LATE = 12
 STS_SLIPS_EARLY = 13
+STS_PATH_DISTANCE = 15
 
 
 def run_attempt(lib, frame, segment, seed, regs=None):
@@ -306,6 +307,8 @@ def run_attempt(lib, frame, segment, seed, regs=None):
         "sts": np.array([complex(lib.trn_sts_cir_i(ctx, t), lib.trn_sts_cir_q(ctx, t)) for t in range(256)]),
         "cir": np.array([complex(lib.trn_cir_i(ctx, t), lib.trn_cir_q(ctx, t)) for t in range(truth["P"])]),
         "peak_tap": (lib.trn_report_word(ctx, 5) >> 16) & 0x3FF,
+        "path_distance": lib.trn_sts_query(ctx, STS_PATH_DISTANCE),
+        "sts_pnr": lib.trn_report_word(ctx, 14) >> 16,
         "truth": truth,
     }
     lib.trn_free(ctx)
@@ -334,6 +337,9 @@ def check_window(lib):
     ok = clean["code"] == 0 and clean["window"] == 2 and peak == 128 and contrast > 20 and not clean["saturated"]
     report(ok, "sts_window_clean", "code %d, window %d, peak tap %d, height %.0f, %.1f times the row rms"
            % (clean["code"], clean["window"], peak, height, contrast))
+    distance = clean["path_distance"]
+    report(clean["code"] == 0 and abs(distance) <= 64, "sts_cross_check_clean",
+           "code %d, STS timestamp %+d units from the preamble timestamp" % (clean["code"], distance))
 
     for name, change in (("sts_window_wrong_key", {"wrong_key": True, "rx_key": [7] * 16}),
                          ("sts_window_counter_plus_one", {"counter_offset": 1}),
@@ -343,6 +349,8 @@ def check_window(lib):
         ok = result["window"] == 2 and wrong_height < 0.2 * height and wrong_contrast < 5
         report(ok, name, "peak tap %d, height %.0f (clean %.0f), %.1f times the row rms"
                % (wrong_peak, wrong_height, height, wrong_contrast))
+        report(result["code"] in (5, 6), name.replace("window", "cross_check"),
+               "code %d, STS peak-to-noise %.2f" % (result["code"], result["sts_pnr"] / 256))
 
     copy = run_attempt(lib, dict(STS_FRAME, early_copy={"distance_m": 3.0, "gain_db": 0.0}), STS_SEGMENT, 11)
     peak, height, contrast = window_figures(copy)
@@ -353,6 +361,9 @@ def check_window(lib):
     ok = copy["window"] == 2 and peak in (128, 138) and ahead < 0.1 * height and preamble_ahead > 0.5
     report(ok, "sts_window_early_copy", "STS peak tap %d, STS 10 taps ahead %.2f of the peak, preamble CIR %.2f"
            % (peak, ahead / height, preamble_ahead))
+    distance = copy["path_distance"]
+    report(copy["code"] == 6 and 600 <= distance <= 680, "sts_cross_check_early_copy",
+           "code %d, STS timestamp %+d units from the preamble timestamp" % (copy["code"], distance))
 
 
 def check_drift(lib):

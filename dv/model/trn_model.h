@@ -98,7 +98,9 @@ enum trn_sts_item {
   TRN_STS_ACCUMULATED = 10,
   TRN_STS_WINDOW = 11,
   TRN_STS_SLIPS_LATE = 12,
-  TRN_STS_SLIPS_EARLY = 13
+  TRN_STS_SLIPS_EARLY = 13,
+  TRN_STS_ORIGIN = 14,
+  TRN_STS_PATH_DISTANCE = 15
 };
 
 /* Sequence unit alone, indices relative to seq_arm_index */

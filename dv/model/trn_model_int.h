@@ -74,6 +74,8 @@
 #define TRN_REG_FP_CFG 0x078
 #define TRN_REG_FP_NOISE 0x07C
 #define TRN_REG_ANT_DELAY 0x080
+#define TRN_REG_STS_LIMITS 0x084
+#define TRN_REG_PATH_LIMIT 0x088
 #define TRN_REG_STS_KEY0 0x090
 #define TRN_REG_STS_COUNTER0 0x0A0
 #define TRN_REG_STS_COMMIT 0x0B0
@@ -282,6 +284,8 @@ typedef struct {
 } trn_fpt_state;
 
 #define TRN_STS_TAPS 256
+#define TRN_STS_NOISE_OFFSET 128
+#define TRN_STS_NOISE_LOG2 6
 #define TRN_STS_PULSES_MAX 4096
 #define TRN_STS_SLIPS 512
 #define TRN_STS_RING 2048
@@ -331,6 +335,14 @@ typedef struct {
   int mid_valid;
   int64_t mid_index;
   int coh_seen;
+  int origin_valid;
+  int64_t origin;
+
+  int pnr_min;
+  int amp_min;
+  int path_limit;
+  int64_t path_distance;
+  trn_fpt_state first;
 } trn_sts_state;
 
 typedef struct {
@@ -449,6 +461,7 @@ void trn_sts_sfd(trn_ctx *ctx, int64_t sfd_index, int peak_tap,
 void trn_sts_commit(trn_ctx *ctx);
 void trn_sts_stop(trn_ctx *ctx);
 void trn_seq_sts_done(trn_ctx *ctx);
+int trn_sts_check(trn_ctx *ctx);
 
 void trn_seq_finish(trn_ctx *ctx, int outcome);
 void trn_seq_build_report(trn_ctx *ctx);

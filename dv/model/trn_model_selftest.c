@@ -172,6 +172,10 @@ static void program(trn_ctx *ctx, const frame_cfg *c) {
   /* Size the SFD timeout to the preamble, keep the other reset values */
   trn_set_reg(ctx, 0x070,
               0x2000u | (unsigned)(c->symbols + (c->sfd16 ? 16 : 8)));
+
+  /* The frames carry no STS, so turn off the STS quality and path tests */
+  trn_set_reg(ctx, 0x084, 0u);
+  trn_set_reg(ctx, 0x088, 0xFFFFu);
 }
 
 typedef struct {
@@ -190,6 +194,7 @@ static void run_frame(trn_ctx *ctx, const frame_cfg *c, const frame *f,
 
   for (k = 0; k < 64; k++) gain_history[k] = 16;
   memset(result, 0, sizeof(*result));
+  trn_set_reg(ctx, 0x0B0, 1u);
   trn_arm(ctx, time0);
   /* Zero samples follow the frame until the STS window has ended */
   for (cycle = 0; 3 * cycle + 2 < f->count + 3 * TAIL_CYCLES; cycle++) {

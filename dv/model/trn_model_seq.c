@@ -34,12 +34,16 @@ void trn_seq_build_report(trn_ctx *ctx) {
 
   /* Header and flags */
   int ok = ctx->outcome == TRN_OK && f->done;
+  int filled = f->done && (ctx->outcome == TRN_OK ||
+                           ctx->outcome == TRN_ERR_STS_QUALITY ||
+                           ctx->outcome == TRN_ERR_PATH_MISMATCH);
+  const trn_fpt_state *s = &ctx->sts.first;
   int started = ctx->started;
 
   w[0] = (0xA5u << 24) | ((ctx->attempt_number & 0xFFu) << 8) |
          ((uint32_t)(ctx->end_state & 0xF) << 4) |
          (uint32_t)(ctx->outcome & 0xF);
-  w[1] = (ok && !ctx->sync_seen ? 1u : 0u) | (ctx->pac.saturated ? 2u : 0u) |
+  w[1] = (ok && !ctx->sync_seen ? 5u : 0u) | (ctx->pac.saturated ? 2u : 0u) |
          (ctx->sync_seen && started ? 8u : 0u) | ((uint32_t)steps << 8) |
          (((uint32_t)ctx->pac.slips & 0xFFu) << 24);
 
@@ -55,13 +59,23 @@ void trn_seq_build_report(trn_ctx *ctx) {
   }
 
   /* Preamble first path */
-  if (ok) {
+  if (filled) {
     w[4] = (uint32_t)(f->ts & 0xFFFFFFFFu);
     w[5] |= (uint32_t)((f->ts >> 32) & 0xFFu);
     w[6] = ((uint32_t)f->fp & 0xFFFFu) | ((uint32_t)f->pnr << 16);
     w[7] = (uint32_t)f->tap_i;
     w[8] = (uint32_t)f->tap_q;
     w[9] |= (uint32_t)f->amp & 0xFFFFu;
+  }
+
+  /* STS first path */
+  if (filled && s->done) {
+    w[10] = (uint32_t)(s->ts & 0xFFFFFFFFu);
+    w[11] = (uint32_t)((s->ts >> 32) & 0xFFu) | ((uint32_t)s->fp << 16);
+    w[12] = (uint32_t)s->tap_i;
+    w[13] = (uint32_t)s->tap_q;
+    w[14] = (uint32_t)s->pnr << 16;
+    w[15] = (uint32_t)s->amp & 0xFFFFu;
   }
 
   /* Committed CIR seen by the read window */
@@ -105,11 +119,13 @@ void trn_seq_pac_done(trn_ctx *ctx) {
   }
   if (ctx->finished) return;
   trn_fpt_run(ctx);
-  if (ctx->state == TRN_ST_STS && ctx->sts.done) trn_seq_finish(ctx, TRN_OK);
+  if (ctx->state == TRN_ST_STS && ctx->sts.done)
+    trn_seq_finish(ctx, trn_sts_check(ctx));
 }
 
 /* A successful attempt also waits for the end of the STS window */
 void trn_seq_sts_done(trn_ctx *ctx) {
   if (ctx->unit_mode || ctx->finished) return;
-  if (ctx->state == TRN_ST_STS && ctx->fpt.done) trn_seq_finish(ctx, TRN_OK);
+  if (ctx->state == TRN_ST_STS && ctx->fpt.done)
+    trn_seq_finish(ctx, trn_sts_check(ctx));
 }

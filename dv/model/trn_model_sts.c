@@ -193,6 +193,13 @@ void trn_sts_arm(trn_ctx *ctx) {
   w->mid_valid = 0;
   w->mid_index = 0;
   w->coh_seen = 0;
+  w->origin_valid = 0;
+  w->origin = 0;
+  w->pnr_min = (int)trn_field(r[TRN_REG_STS_LIMITS >> 2], 0, 16);
+  w->amp_min = (int)trn_field(r[TRN_REG_STS_LIMITS >> 2], 16, 16);
+  w->path_limit = (int)trn_field(r[TRN_REG_PATH_LIMIT >> 2], 0, 16);
+  w->path_distance = 0;
+  memset(&w->first, 0, sizeof(w->first));
 }
 
 void trn_sts_commit(trn_ctx *ctx) {
@@ -295,6 +302,12 @@ static void trn_sts_window(trn_ctx *ctx, int64_t n, int y_i, int y_q) {
     }
   }
 
+  /* Origin of tap 0 for pulse 0, with the slips counted up to position 0 */
+  if (!w->origin_valid && v >= 0) {
+    w->origin_valid = 1;
+    w->origin = w->reference - 128 + w->late - w->early - w->sfd_index;
+  }
+
   /* Block ends and the middle pulse, on every sample that is not dropped */
   while (w->block < w->blocks && v >= 16 * (128 * (int64_t)w->block + 127)) {
     if (w->block >= 1 && w->trk_en) trn_sts_track(ctx, n);
@@ -394,6 +407,10 @@ int64_t trn_sts_query(trn_ctx *ctx, int item) {
       return w->late;
     case TRN_STS_SLIPS_EARLY:
       return w->early;
+    case TRN_STS_ORIGIN:
+      return w->origin;
+    case TRN_STS_PATH_DISTANCE:
+      return w->path_distance;
     default:
       return 0;
   }
@@ -424,4 +441,33 @@ void trn_unit_sts_slip(trn_ctx *ctx, int64_t index, int late) {
 void trn_unit_sts_sfd(trn_ctx *ctx, int64_t sfd_index, int peak_tap,
                       int slip_pending) {
   trn_sts_sfd(ctx, sfd_index, peak_tap, slip_pending);
+}
+
+/* STS first path and cross-check, once both runs have come */
+int trn_sts_check(trn_ctx *ctx) {
+  trn_sts_state *w = &ctx->sts;
+  const trn_cfg *c = &ctx->cfg;
+  trn_fpt_state *f = &w->first;
+  int back = c->fp_back < 255 ? c->fp_back : 255;
+  int64_t edge;
+  int64_t ts;
+  int64_t distance;
+
+  /* Run the preamble engine on the window, then rebuild the timestamp */
+  trn_model_first_path(w->tap_i, w->tap_q, TRN_STS_TAPS, 0, c->fp_noise_mult,
+                       c->fp_peak_frac, back, TRN_STS_NOISE_OFFSET,
+                       TRN_STS_NOISE_LOG2, 0, 0, 2 * w->blocks, 0, f);
+  edge = trn_sext(f->ts, 40) - 128 * (4 + 512);
+  ts = (int64_t)ctx->pac.sfd_time + 64 * w->origin + edge + c->ant_delay;
+  f->ts = (uint64_t)ts & 0xFFFFFFFFFFull;
+
+  /* Compare with the preamble first path */
+  distance = trn_sext(f->ts - ctx->fpt.ts, 40);
+  w->path_distance = distance;
+  if (!w->fresh) return TRN_ERR_STS_QUALITY;
+  if (w->pnr_min != 0 && f->pnr < w->pnr_min) return TRN_ERR_STS_QUALITY;
+  if ((int64_t)f->amp * 1024 < (int64_t)w->amp_min * ctx->fpt.amp)
+    return TRN_ERR_STS_QUALITY;
+  if (trn_abs64(distance) > w->path_limit) return TRN_ERR_PATH_MISMATCH;
+  return TRN_OK;
 }
