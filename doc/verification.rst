@@ -200,13 +200,13 @@ Test plan
      - Two frames with a 1,024-pulse STS (L = 31) and one with 2,048 pulses (L = 63), random keys and counters, random strobes: STS CIR and preamble CIR read back, timestamp within 10 cm
    * - ``sts_wrong_key``
      - ci
-     - Two frames sent under a key other than the programmed one, STS CIR read back
+     - Two frames sent under a key other than the programmed one end in the STS quality or the path mismatch error, STS CIR read back
    * - ``sts_counter_off_by_one``
      - ci
-     - Frames sent under the programmed counter plus one and minus one, STS CIR read back
+     - Frames sent under the programmed counter plus one and minus one end in the STS quality or the path mismatch error, STS CIR read back
    * - ``sts_early_copy``
      - ci
-     - The preamble and SFD once more, 3 m ahead at the level of the first path, STS CIR read back
+     - The preamble and SFD once more, 3 m ahead at the level of the first path, end in the path mismatch error, STS CIR read back
    * - ``sts_ppm_4096``
      - ci
      - A 4,096-pulse STS at +40 and -40 ppm with sample drift and the STS tracking events, STS CIR and preamble CIR read back, timestamp within 30 cm
@@ -233,7 +233,7 @@ Planned for the sequence unit and the payload. These cases need units that are n
 
 - An automatic re-arm after an error frame, with the host writing the next key and counter and ``STS_COMMIT`` during search: the next attempt must use the new set, and an attempt that reaches coherent start with no fresh set must end in the STS quality error, so that a replayed sequence is never accepted.
 - Two instances fed one generated signal that detect on different passes, whose corrected first-path phase difference must match the channel.
-- A wrong key, a counter off by one and an early preamble copy 3 m ahead, each over 200 frames for the sequence-integrity target. The ``sts_*`` cases above check only the STS CIR of such frames, because the cross-check that turns it into an outcome is not built.
+- A wrong key, a counter off by one and an early preamble copy 3 m ahead, each over 200 frames for the sequence-integrity target. The ``sts_*`` cases above check single frames of each kind.
 
 Sequence polarities
 -------------------
@@ -273,6 +273,10 @@ The first two run in the model self-test and the others in ``dv/gen/trn_sts_chec
      - The same frame sent under another key or counter leaves no tap above a fifth of the clean peak, and no tap above 5 times the rms of its row
    * - ``sts_window_early_copy``
      - With a 0 dB copy of the preamble and SFD 3 m ahead, the STS peak is on tap 128 or 138 (the window follows whichever path the preamble peak took), the STS CIR 10 taps ahead of its peak holds less than a tenth of the peak, and the preamble CIR there more than half of its peak
+   * - ``sts_cross_check_clean``, ``sts_cross_check_early_copy``
+     - The clean frame ends in success with the STS timestamp within 64 units of the preamble timestamp, and the early copy ends in the path mismatch error with the STS timestamp 600 to 680 units (about 3 m) after the preamble timestamp
+   * - ``sts_cross_check_wrong_key``, ``sts_cross_check_counter_plus_one``, ``sts_cross_check_counter_minus_one``
+     - The frames sent under another key or counter end in the STS quality or the path mismatch error
    * - ``sts_window_ppm_plus40``, ``sts_window_ppm_minus40``
      - A 4,096-pulse STS at +40 and -40 ppm keeps its peak within one tap of 128 and more than 0.8 of the height of the same frame at 0 ppm
 
