@@ -69,6 +69,10 @@ Ports
      - in
      - 1, 1, 32
      - Drift slip
+   * - ``fe_drift_valid``, ``fe_drift_frac``, ``fe_drift_index``
+     - in
+     - 1, 16, 32
+     - Drift fraction of a pass start
    * - ``fpt_rd_req``, ``fpt_rd_tap``
      - in
      - 1, 10
@@ -105,6 +109,10 @@ Ports
      - out
      - 1 each
      - Counter events
+   * - ``pac_drift_ref``, ``pac_drift_sum``
+     - out
+     - 16, 32
+     - Drift fraction of the SFD pass and sum over the committed passes
    * - ``pac_freeze``, ``pac_freeze_index``
      - out
      - 1, 32
@@ -224,7 +232,7 @@ A pass with ``N = 0`` has ``r = 256``. The decision is ``d = +1`` when ``r > PLU
 Commit and discard
 ~~~~~~~~~~~~~~~~~~
 
-A pass is erased when a gain tag ``T`` (below) lies in ``b_j < T < s_j + P``. A pass commits when it is not erased, ``d = +1``, and it is neither the pass after the SFD nor later. Every other pass is discarded, which leaves the committed set and all committed state as they were.
+A pass is erased when a gain tag ``T`` (below) lies in ``b_j < T < s_j + P``. A pass commits when it is not erased, ``d = +1``, it is not a wait pass (see Level passes), and it is neither the pass after the SFD nor later. Every other pass is discarded, which leaves the committed set and all committed state as they were.
 
 When pass ``j`` commits, in this order:
 
@@ -233,7 +241,8 @@ When pass ``j`` commits, in this order:
 3. the pending scale returns to ``2^14``,
 4. a pending slip ``d = -1`` is applied: ``pac_slips`` decreases by one and ``d`` returns to 0,
 5. the peak tap is updated (see Peak tap),
-6. if the pass saturated, the saturation flag is set.
+6. if the pass saturated, the saturation flag is set,
+7. its drift fraction is added to the drift sum (see Drift sums).
 
 Gain tags and pending scale
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -243,11 +252,49 @@ A gain tag is an ``fe_tag_valid`` event with index ``T = fe_tag_index`` and rati
 .. code-block:: text
 
     g_0 = 2^14
-    g_{j+1} = 2^14                                    if pass j commits
-    g_{j+1} = fold(g_j, every tag with b_j < T <= s_j) otherwise
-    fold(g, R) = min((g * R + 2^13) >> 14, 2^18 - 1), applied tag by tag in index order
+    g_{j+1} = 2^14            if pass j commits
+    g_{j+1} = fold(g_j, F_j)  otherwise
+    fold(g, R) = min((g * R + 2^13) >> 14, 2^18 - 1), applied ratio by ratio in list order
 
-so the pending scale holds the product of the ratios of every tag since the last commit that lies at least ``P`` outputs before the pass. A tag that lies closer erases the pass. Tags with ``T <= o - P`` are ignored.
+The fold list ``F_j`` of pass ``j`` holds the ratios of every tag with ``b_j < T <= s_j`` in index order, followed by the level ratio ``lambda_{j-1}`` when pass ``j - 1`` is a level pass. The pending scale thus holds the product of the ratios of every tag since the last commit that lies at least ``P`` outputs before the pass, and of the level ratios measured since then. A tag that lies closer erases the pass. Tags with ``T <= o - P`` are ignored.
+
+Level passes
+~~~~~~~~~~~~
+
+A gain step follows a change of the channel level, and the tag ratio corrects only the gain. The passes after the step can still differ from the level of the committed CIR by the part of the change that the step did not cancel, and a level can also change with no gain step at all while the AGC window holds it. The metric ``r`` measures the level of a pass against the reference, so a pass 10 dB below the reference gives ``r`` near 81 and fails the commit test at any signal-to-noise ratio. The unit therefore measures the level on one pass, scales the reference to it, and reports that pass and the next one to the SFD detector in units of the new level.
+
+These rules apply to the passes ``j <= J``. A pass is in band when it is not erased, is neither a level pass nor a wait pass, has ``N > 0`` at its start, and has ``PLUS/4 < |r| <= PLUS`` (``PLUS/4`` rounded down). ``B_j`` is the number of consecutive passes in band that end with pass ``j``.
+
+The flag ``D`` (level due) is cleared at coherent start. At the end of each pass ``j``, in this order:
+
+- ``D`` is set when pass ``j`` is erased and ``N > 0`` at its start,
+- ``D`` is set when ``B_{j-1} >= 3``,
+- ``D`` is cleared when pass ``j`` commits or is a level pass.
+
+A pass that starts with ``D`` set and is not erased is a level candidate. A level candidate with ``d != +1`` and ``|r| > PLUS/4`` is a level pass. A candidate with ``d = +1`` is an ordinary pass and commits, because its level matches the reference. A candidate with ``|r| <= PLUS/4`` is an ordinary pass too (an empty SFD symbol, for example), and ``D`` stays set for the next pass. The pass after a level pass is a wait pass.
+
+A level pass measures the level ratio
+
+.. code-block:: text
+
+    m_v      = min(max(|r_v|, 16), 512)
+    lambda_v = 64 * m_v                             (unsigned, 14 fraction bits)
+
+which is folded into the pending scale after the tags of the wait pass (fold list ``F_{v+1}``), so the reference is read at the new level from pass ``v + 2`` on. The level pass does not commit, because ``d != +1``. It enters the SFD history, the mismatch count, the tracking rule and the freeze rule with ``r = +256, d = +1`` when ``r_v > 0`` and ``r = -256, d = -1`` otherwise, because its magnitude is the level and its sign the symbol.
+
+The wait pass started before ``lambda_v`` was known, so its writes hold the reference at the old level and it never commits. Its metric is brought to the new level, and the result replaces ``r`` and ``d`` everywhere (SFD history, mismatch count, tracking, freeze, and the false-SFD test when the wait pass is the test pass):
+
+.. code-block:: text
+
+    r' = min(floor(|r| * 256 / m_v), 511)     when r >= 0
+    r' = -min(floor(|r| * 256 / m_v), 512)    when r < 0
+    d' = +1 when r' > PLUS, -1 when r' < -PLUS, 0 otherwise
+
+The test pass ``J + 1`` is never a level candidate. It is a wait pass when pass ``J`` is a level pass.
+
+The second rule of ``D`` looks at ``B_{j-1}`` because the metric of a pass is known only after the next pass has started. It needs three passes in band so that noise at a low signal level does not start a level pass, which would scale the reference down and raise the noise of every later metric. Empty SFD symbols do not count, because their ``|r|`` stays below ``PLUS/4`` at a fair signal level.
+
+A gain step costs the two erased passes, and a level change makes the level pass and the wait pass count at the new level. A level drop with no gain step needs about seven passes before it is measured (the pass in which it happens, three passes in band, the pass in which ``D`` is set, the level pass and the wait pass), and the passes in band enter the SFD history at the old level. A drop in the last seven passes before the end of the SFD can therefore still lose the SFD. A level below ``PLUS/1024`` of the reference is not measured.
 
 Drift slips
 ~~~~~~~~~~~
@@ -259,10 +306,12 @@ A slip is an ``fe_slip_valid`` event with index ``X = fe_slip_index``, late when
 
 At a boundary the commit of the ending pass acts before the slip is taken. ``pac_slip_pending`` gives ``d`` as a 2-bit signed value. Slips are ignored in search, and no slip is taken after the start of the pass after the SFD.
 
+An early slip taken at the start of the test pass ``J + 1`` is dropped at the end of that pass: ``d`` returns to its value before that slip, for the rescale pass and for ``pac_slip_pending``, and ``pac_slips`` does not count it. Such a slip lies inside the SFD pass (``s_J <= X < s_J + P``), so the drift fraction ``f_J`` at the start of pass ``J`` does not include it, and applying it would move the final CIR one tap against ``pac_drift_ref``. A late slip taken there only moves the start of the test pass.
+
 Peak tap
 ~~~~~~~~
 
-The peak of a committed pass is the smallest tap ``t`` in ``2 <= t <= P - 64`` with the largest ``|new_re(t)| + |new_im(t)|``. The range keeps the metric taps away from the pass end, because the decision must be known before the next pass starts.
+The peak of a committed pass is the smallest tap ``t`` in ``P/4 - 16 <= t <= P/4 + 16`` with the largest ``|new_re(t)| + |new_im(t)|``. The window stays on the path that the acquisition unit detected, because the largest of all ``P`` taps of a CIR of four symbols at a low signal level is often a noise tap, and a metric on noise discards every later pass. Slips keep the path within a tap or two of ``P/4``. The window also keeps the metric taps at least 62 taps before the pass end, because the decision must be known before the next pass starts.
 
 While ``N < 4`` the peak tap is ``P/4``. From the commit that brings ``N`` to 4 on, the peak tap is the peak of the committed pass as defined above. ``P/4 = L*S/2`` is exact, and it is where the acquisition unit places the detected peak (``acq_coh_origin``), so the metric stays on the acquisition peak until the reference holds four symbols. A few symbols alone are too noisy to locate the peak at a low signal level. The rescale pass leaves ``N`` unchanged, so it moves the peak tap only when ``N >= 4``.
 
@@ -282,10 +331,22 @@ A pass with ``N > 0`` that is not erased, has ``d != 0`` and is not the test pas
 
 ``pac_freeze`` is sent once per attempt, for the first of these passes: a pass with ``N > 0`` that is erased or has ``d != +1``, or the SFD pass ``J``. ``pac_freeze_index = s_j + P + TRN_EVENT_LEAD`` of that pass. An erased pass freezes the AGC because a gain step that erases every later pass would otherwise keep the freeze from ever being sent.
 
+Drift sums
+~~~~~~~~~~
+
+The front end sends one drift event per coherent pass, with ``fe_drift_index = s_j`` and ``fe_drift_frac`` the fraction of a sample that its drift accumulator holds just before sample ``s_j`` (signed, 14 fraction bits). The unit holds the last event it received. The drift fraction ``f_j`` of pass ``j`` is the ``fe_drift_frac`` of the held event at the start of pass ``j`` when its ``fe_drift_index`` equals ``s_j``, and 0 otherwise.
+
+.. code-block:: text
+
+    pac_drift_ref = f_J                                     (the SFD pass, committed or not)
+    pac_drift_sum = sum of f_j over the committed passes
+
+``pac_drift_sum`` is a signed 32-bit value modulo ``2^32``. Slips need no term. An early slip applied at a commit moves the older passes one tap earlier in the committed CIR, and the drift accumulator of the front end moves by one sample at the same slip, so every committed pass is already in the frame of its own fraction. Both outputs are cleared by ``seq_start``, and both hold their final values from ``pac_done`` until the next ``seq_start``. The first-path unit forms the drift correction from them and ``pac_symbols``.
+
 SFD detection
 -------------
 
-Every coherent pass up to the SFD, erased or not, enters a history of its result ``(r_j, d_j)``, or an erasure when it is erased. The correlation and the mismatch count of pass ``j`` are
+Every coherent pass up to the SFD, erased or not, enters a history of its result ``(r_j, d_j)``, or an erasure when it is erased. Level and wait passes enter with the values of Level passes. The correlation and the mismatch count of pass ``j`` are
 
 .. code-block:: text
 
@@ -308,7 +369,7 @@ Otherwise, at the end of the test pass, the final scale is
 
 .. code-block:: text
 
-    g_R = fold(g_{J+1}, every tag with b_{J+1} < T < s_{J+1} + P)
+    g_R = fold(g_{J+1}, F_{J+1} followed by every tag with s_{J+1} < T < s_{J+1} + P in index order)
 
 If ``g_R != 2^14`` or ``d != 0``, one rescale pass runs. It reads the committed set, writes the other set with
 
@@ -364,13 +425,15 @@ Timing
    * - Output on ``acq_mag`` to its sum on ``pac_srch_*``
      - at most 12
    * - Output ``s_j + P`` on ``acq_mf_i`` to the tracking, freeze, SFD, timeout and false-SFD results of pass ``j``
-     - at most 20
+     - at most 20, at most 31 for a wait pass
    * - ``seq_stop`` to idle
      - 1
 
 With the front-end and matched filter latencies (18 cycles from the pins to ``acq_mf_i``), an event with index ``s_j + P + TRN_EVENT_LEAD`` reaches the front end at least 90 cycles before its sample is on the pins.
 
-The unit needs every tag and slip event at least 4 cycles before the output with its index is presented on ``acq_mf_*``, and ``acq_coh_start`` at least 32 cycles before the output ``o``. The front end gives 18 cycles for tags and 6 for slips.
+The unit needs every tag and slip event at least 4 cycles before the output with its index is presented on ``acq_mf_*``, every drift event at least 1 cycle before, and ``acq_coh_start`` at least 32 cycles before the output ``o``. The front end gives 18 cycles for tags and 6 for slips and drift events. A drift event for ``s_{j+1}`` must not come before pass ``j`` has started.
+
+The level ratio of a level pass is folded into the pending scale at most 24 cycles after the last output of the level pass was on ``acq_mf_i``, after the tags of the wait pass. A pass lasts at least 42 cycles, so the ratio is always in the pending scale before the wait pass ends, and the wait pass is known as such before its own commit decision.
 
 ``seq_stop`` stops the pipeline in the next cycle, and no further event is sent until the next ``seq_start``. A pass whose last output was on ``acq_mf_i`` at most 7 cycles before ``seq_stop`` does not commit, because some of its reads are not yet decoded. Its writes and those of every later pass are dropped. The writes of a pass that has committed are completed, so the committed set stays whole. A ``seq_start`` during an attempt acts on the passes in flight in the same way. ``seq_start`` starts a new attempt from search. It clears ``N``, the pending scale, the pending slip, ``pac_slips``, ``pac_saturated``, the SFD history and the tag and slip queues, and it sets the peak tap to ``P/4`` of the new configuration.
 

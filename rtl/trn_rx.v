@@ -103,12 +103,23 @@ module trn_rx (
   wire [7:0] pac_slips;
   wire pac_corrected;
   wire pac_reject;
+  wire fe_drift_valid;
+  wire [15:0] fe_drift_frac;
+  wire [TRN_INDEX_W-1:0] fe_drift_index;
+  wire fe_mid_valid;
+  wire [15:0] fe_mid_phase;
   wire pac_freeze;
   wire [TRN_INDEX_W-1:0] pac_freeze_index;
   wire pac_trk_valid;
   wire [31:0] pac_trk_re;
   wire [31:0] pac_trk_im;
   wire [TRN_INDEX_W-1:0] pac_trk_index;
+
+  // The first-path unit does not take the drift correction yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] pac_drift_ref;
+  wire [31:0] pac_drift_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire pac_rd_valid;
   wire [TRN_FPT_TAPS*TRN_CIR_DATA_W-1:0] pac_rd_data;
   wire pac_rd_error;
@@ -124,6 +135,9 @@ module trn_rx (
   wire [TRN_CIR_W-1:0] fpt_tap_i;
   wire [TRN_CIR_W-1:0] fpt_tap_q;
   wire [15:0] fpt_amp;
+  wire fpt_error;
+  wire [TRN_CODE_W-1:0] fpt_error_code;
+  wire [15:0] fpt_mid_phase;
   wire seq_start;
   wire [TRN_INDEX_W-1:0] seq_arm_index;
   wire seq_stop;
@@ -155,6 +169,10 @@ module trn_rx (
   wire [TRN_TRK_KP_W-1:0] cfg_trk_kp_shift;
   wire [TRN_TRK_KI_W-1:0] cfg_trk_ki_shift;
   wire cfg_trk_drift_en;
+  wire [TRN_TRK_KP_W-1:0] cfg_trk_kp_start;
+  wire [TRN_TRK_KI_W-1:0] cfg_trk_ki_start;
+  wire [TRN_TRK_EVENTS_W-1:0] cfg_trk_events;
+  wire [TRN_TRK_LIMIT_W-1:0] cfg_trk_limit;
   wire [15:0] cfg_drift_ratio;
   wire [TRN_ACQ_MAG_SHIFT_W-1:0] cfg_acq_mag_shift;
   wire [TRN_ACQ_LEAK_W-1:0] cfg_acq_leak_shift;
@@ -175,6 +193,7 @@ module trn_rx (
   wire [TRN_POS_W-1:0] cfg_fp_noise_offset;
   wire [TRN_FP_NOISE_LOG2_W-1:0] cfg_fp_noise_log2;
   wire [15:0] cfg_ant_delay;
+  wire [TRN_FP_PNR_MIN_W-1:0] cfg_fp_pnr_min;
   wire [TRN_AES_W-1:0] cfg_sts_key;
   wire [TRN_AES_W-1:0] cfg_sts_counter;
   wire cfg_sts_fresh;
@@ -199,6 +218,12 @@ module trn_rx (
   wire fpt_sts_rd_req;
   wire [TRN_STS_ROW_AW-1:0] fpt_sts_rd_row;
   wire pre_done;
+  wire pre_error;
+  wire [TRN_CODE_W-1:0] pre_error_code;
+  wire eng_error;
+  wire [TRN_CODE_W-1:0] eng_error_code;
+  wire [15:0] eng_drift;
+  wire [15:0] eng_mid_phase;
   wire eng_sfd;
   wire [TRN_TIME_W-1:0] eng_sfd_time;
   wire eng_start;
@@ -214,8 +239,6 @@ module trn_rx (
   wire [TRN_CIR_W-1:0] eng_tap_i;
   wire [TRN_CIR_W-1:0] eng_tap_q;
   wire [15:0] eng_amp;
-  wire fpt_error;
-  wire [TRN_CODE_W-1:0] fpt_error_code;
   wire [TRN_TIME_W-1:0] fpt_sts_ts;
   wire [15:0] fpt_sts_fp;
   wire [15:0] fpt_sts_pnr;
@@ -231,6 +254,11 @@ module trn_rx (
   localparam [31:0] NoError = 32'd0;
   localparam [TRN_FP_BACK_W-1:0] StsNoiseOffset = 10'd128;
   localparam [TRN_FP_NOISE_LOG2_W-1:0] StsNoiseLog2 = 4'd6;
+  localparam [15:0] NoPnrLimit = 16'd0;
+  localparam [15:0] NoDriftRef = 16'd0;
+  localparam [31:0] NoDriftSum = 32'd0;
+  localparam [15:0] NoPhase = 16'd0;
+  wire [TRN_FP_DRIFT_W-1:0] fpt_drift;
 
   wire unused_outputs;
 
@@ -256,6 +284,8 @@ module trn_rx (
       .cfg_fe_dc_en(cfg_fe_dc_en),
       .cfg_fe_dc_shift(cfg_fe_dc_shift),
       .cfg_fe_dgain(cfg_fe_dgain),
+      .cfg_frame_l(cfg_frame_l),
+      .cfg_frame_s16(cfg_frame_s16),
       .cfg_agc_en(cfg_agc_en),
       .cfg_agc_win_log2(cfg_agc_win_log2),
       .cfg_agc_step(cfg_agc_step),
@@ -268,6 +298,10 @@ module trn_rx (
       .cfg_trk_en(cfg_trk_en),
       .cfg_trk_kp_shift(cfg_trk_kp_shift),
       .cfg_trk_ki_shift(cfg_trk_ki_shift),
+      .cfg_trk_kp_start(cfg_trk_kp_start),
+      .cfg_trk_ki_start(cfg_trk_ki_start),
+      .cfg_trk_events(cfg_trk_events),
+      .cfg_trk_limit(cfg_trk_limit),
       .cfg_trk_drift_en(cfg_trk_drift_en),
       .cfg_nco_freq(cfg_nco_freq),
       .cfg_drift_ratio(cfg_drift_ratio),
@@ -286,6 +320,10 @@ module trn_rx (
       .pld_trk_re(NoError),
       .pld_trk_im(NoError),
       .pld_trk_index(NoIndex),
+      .acq_coh_start(acq_coh_start),
+      .acq_coh_origin(acq_coh_origin),
+      .sts_mid_valid(sts_mid_valid),
+      .sts_mid_index(sts_mid_index),
       .pac_freeze(pac_freeze),
       .pac_freeze_index(pac_freeze_index),
       .fe_i(fe_i),
@@ -300,6 +338,11 @@ module trn_rx (
       .fe_slip_valid(fe_slip_valid),
       .fe_slip_late(fe_slip_late),
       .fe_slip_index(fe_slip_index),
+      .fe_drift_valid(fe_drift_valid),
+      .fe_drift_frac(fe_drift_frac),
+      .fe_drift_index(fe_drift_index),
+      .fe_mid_valid(fe_mid_valid),
+      .fe_mid_phase(fe_mid_phase),
       .fe_freq(fe_freq),
       .fe_gain_step(fe_gain_step),
       .fe_sat_window(fe_sat_window)
@@ -380,6 +423,9 @@ module trn_rx (
       .fe_slip_valid(fe_slip_valid),
       .fe_slip_late(fe_slip_late),
       .fe_slip_index(fe_slip_index),
+      .fe_drift_valid(fe_drift_valid),
+      .fe_drift_frac(fe_drift_frac),
+      .fe_drift_index(fe_drift_index),
       .fpt_rd_req(fpt_rd_req),
       .fpt_rd_tap(fpt_rd_tap),
       .seq_win_req(seq_win_req),
@@ -403,6 +449,8 @@ module trn_rx (
       .pac_reject(pac_reject),
       .pac_freeze(pac_freeze),
       .pac_freeze_index(pac_freeze_index),
+      .pac_drift_ref(pac_drift_ref),
+      .pac_drift_sum(pac_drift_sum),
       .pac_trk_valid(pac_trk_valid),
       .pac_trk_re(pac_trk_re),
       .pac_trk_im(pac_trk_im),
@@ -474,23 +522,32 @@ module trn_rx (
       .cfg_fp_noise_offset(cfg_fp_noise_offset),
       .cfg_fp_noise_log2(cfg_fp_noise_log2),
       .cfg_ant_delay(cfg_ant_delay),
+      .cfg_fp_pnr_min(cfg_fp_pnr_min),
       .pac_sfd(pac_sfd),
       .pac_sfd_time(pac_sfd_time),
       .pac_done(pac_done),
       .pac_symbols(pac_symbols),
       .pac_slip_pending(pac_slip_pending),
+      .pac_drift_ref(pac_drift_ref),
+      .pac_drift_sum(pac_drift_sum),
+      .fe_mid_valid(fe_mid_valid),
+      .fe_mid_phase(fe_mid_phase),
       .pac_rd_valid(pac_rd_valid),
       .pac_rd_data(pac_rd_data),
       .pac_rd_error(pac_rd_error),
       .fpt_rd_req(fpt_rd_req),
       .fpt_rd_tap(fpt_rd_tap),
       .fpt_done(pre_done),
+      .fpt_error(pre_error),
+      .fpt_error_code(pre_error_code),
       .fpt_ts(fpt_ts),
       .fpt_fp(fpt_fp),
       .fpt_pnr(fpt_pnr),
       .fpt_tap_i(fpt_tap_i),
       .fpt_tap_q(fpt_tap_q),
-      .fpt_amp(fpt_amp)
+      .fpt_amp(fpt_amp),
+      .fpt_drift(fpt_drift),
+      .fpt_mid_phase(fpt_mid_phase)
   );
 
   // First path of the STS CIR, the same engine on 256 taps read through the source
@@ -507,23 +564,32 @@ module trn_rx (
       .cfg_fp_noise_offset(StsNoiseOffset),
       .cfg_fp_noise_log2(StsNoiseLog2),
       .cfg_ant_delay(cfg_ant_delay),
+      .cfg_fp_pnr_min(NoPnrLimit),
       .pac_sfd(eng_sfd),
       .pac_sfd_time(eng_sfd_time),
       .pac_done(eng_start),
       .pac_symbols(eng_symbols),
       .pac_slip_pending(2'd0),
+      .pac_drift_ref(NoDriftRef),
+      .pac_drift_sum(NoDriftSum),
+      .fe_mid_valid(1'b0),
+      .fe_mid_phase(NoPhase),
       .pac_rd_valid(eng_rd_valid),
       .pac_rd_data(eng_rd_data),
       .pac_rd_error(1'b0),
       .fpt_rd_req(eng_rd_req),
       .fpt_rd_tap(eng_rd_tap),
       .fpt_done(eng_done),
+      .fpt_error(eng_error),
+      .fpt_error_code(eng_error_code),
       .fpt_ts(eng_ts),
       .fpt_fp(eng_fp),
       .fpt_pnr(eng_pnr),
       .fpt_tap_i(eng_tap_i),
       .fpt_tap_q(eng_tap_q),
-      .fpt_amp(eng_amp)
+      .fpt_amp(eng_amp),
+      .fpt_drift(eng_drift),
+      .fpt_mid_phase(eng_mid_phase)
   );
 
   trn_fpt_sts_src u_fpt_sts_src (
@@ -552,6 +618,8 @@ module trn_rx (
       .pac_sfd(pac_sfd),
       .pac_sfd_time(pac_sfd_time),
       .pre_done(pre_done),
+      .pre_error(pre_error),
+      .pre_error_code(pre_error_code),
       .pre_ts(fpt_ts),
       .pre_amp(fpt_amp),
       .sts_done(sts_done),
@@ -629,6 +697,9 @@ module trn_rx (
       .fpt_tap_i(fpt_tap_i),
       .fpt_tap_q(fpt_tap_q),
       .fpt_amp(fpt_amp),
+      .fpt_error(fpt_error),
+      .fpt_error_code(fpt_error_code),
+      .fpt_drift(fpt_drift),
       .seq_start(seq_start),
       .seq_arm_index(seq_arm_index),
       .seq_stop(seq_stop),
@@ -660,6 +731,10 @@ module trn_rx (
       .cfg_trk_kp_shift(cfg_trk_kp_shift),
       .cfg_trk_ki_shift(cfg_trk_ki_shift),
       .cfg_trk_drift_en(cfg_trk_drift_en),
+      .cfg_trk_kp_start(cfg_trk_kp_start),
+      .cfg_trk_ki_start(cfg_trk_ki_start),
+      .cfg_trk_events(cfg_trk_events),
+      .cfg_trk_limit(cfg_trk_limit),
       .cfg_drift_ratio(cfg_drift_ratio),
       .cfg_acq_mag_shift(cfg_acq_mag_shift),
       .cfg_acq_leak_shift(cfg_acq_leak_shift),
@@ -680,6 +755,7 @@ module trn_rx (
       .cfg_fp_noise_offset(cfg_fp_noise_offset),
       .cfg_fp_noise_log2(cfg_fp_noise_log2),
       .cfg_ant_delay(cfg_ant_delay),
+      .cfg_fp_pnr_min(cfg_fp_pnr_min),
       .sts_key_used(sts_key_used),
       .sts_done(sts_done),
       .sts_saturated(sts_saturated),
@@ -692,8 +768,6 @@ module trn_rx (
       .cfg_sts_counter(cfg_sts_counter),
       .cfg_sts_fresh(cfg_sts_fresh),
       .cfg_sts_trk_en(cfg_sts_trk_en),
-      .fpt_error(fpt_error),
-      .fpt_error_code(fpt_error_code),
       .fpt_sts_ts(fpt_sts_ts),
       .fpt_sts_fp(fpt_sts_fp),
       .fpt_sts_pnr(fpt_sts_pnr),
@@ -702,15 +776,18 @@ module trn_rx (
       .fpt_sts_amp(fpt_sts_amp),
       .cfg_sts_pnr_min(cfg_sts_pnr_min),
       .cfg_sts_amp_min(cfg_sts_amp_min),
-      .cfg_path_limit(cfg_path_limit)
+      .cfg_path_limit(cfg_path_limit),
+      .fpt_mid_phase(fpt_mid_phase)
   );
 
   // Collect outputs that no unit of this release reads
   assign unused_outputs = ^{
+    eng_error,
+    eng_error_code,
+    eng_drift,
+    eng_mid_phase,
     acq_mf_sync,
     acq_peak_index,
-    sts_mid_valid,
-    sts_mid_index,
     cfg_frame_pld_en,
     cfg_frame_pld_burst,
     cfg_acq_timeout

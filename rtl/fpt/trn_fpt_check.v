@@ -14,6 +14,8 @@ module trn_fpt_check (
     pac_sfd,
     pac_sfd_time,
     pre_done,
+    pre_error,
+    pre_error_code,
     pre_ts,
     pre_amp,
     sts_done,
@@ -61,6 +63,8 @@ module trn_fpt_check (
   input wire pac_sfd;
   input wire [TRN_TIME_W-1:0] pac_sfd_time;
   input wire pre_done;
+  input wire pre_error;
+  input wire [TRN_CODE_W-1:0] pre_error_code;
   input wire [TRN_TIME_W-1:0] pre_ts;
   input wire [TRN_FPT_AMP_W-1:0] pre_amp;
   input wire sts_done;
@@ -208,7 +212,9 @@ module trn_fpt_check (
       eng_start <= 1'b0;
       case (state)
         TRN_CHK_WAIT: begin
-          if (pre_seen && sts_seen) begin
+          if (pre_error) begin
+            state <= TRN_CHK_IDLE;
+          end else if (pre_seen && sts_seen) begin
             state <= TRN_CHK_SFD;
             eng_sfd <= 1'b1;
             eng_sfd_time <= sfd_time + {{(TRN_TIME_W - TRN_STS_ORIGIN_W - 6) {1'b0}}, origin, 6'd0} -
@@ -290,7 +296,10 @@ module trn_fpt_check (
     end else begin
       chk_done  <= 1'b0;
       chk_error <= 1'b0;
-      if (state == TRN_CHK_DECIDE && !seq_stop && !seq_start) begin
+      if (state == TRN_CHK_WAIT && pre_error && !seq_stop && !seq_start) begin
+        chk_error <= 1'b1;
+        chk_error_code <= pre_error_code;
+      end else if (state == TRN_CHK_DECIDE && !seq_stop && !seq_start) begin
         if (stale || low_pnr || low_amp) begin
           chk_error <= 1'b1;
           chk_error_code <= TRN_ERR_STS_QUALITY;

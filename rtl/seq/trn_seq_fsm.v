@@ -29,6 +29,8 @@ module trn_seq_fsm (
     pac_slips,
     pac_corrected,
     fpt_done,
+    fpt_error,
+    fpt_error_code,
     fpt_ts,
     fpt_fp,
     fpt_pnr,
@@ -36,14 +38,13 @@ module trn_seq_fsm (
     fpt_tap_q,
     fpt_amp,
     sts_done,
-    fpt_error,
-    fpt_error_code,
     fpt_sts_ts,
     fpt_sts_fp,
     fpt_sts_pnr,
     fpt_sts_tap_i,
     fpt_sts_tap_q,
     fpt_sts_amp,
+    fpt_mid_phase,
     seq_start,
     seq_arm_index,
     seq_stop,
@@ -91,6 +92,8 @@ module trn_seq_fsm (
   input wire [7:0] pac_slips;
   input wire pac_corrected;
   input wire fpt_done;
+  input wire fpt_error;
+  input wire [TRN_CODE_W-1:0] fpt_error_code;
   input wire [TRN_TIME_W-1:0] fpt_ts;
   input wire [15:0] fpt_fp;
   input wire [15:0] fpt_pnr;
@@ -98,14 +101,13 @@ module trn_seq_fsm (
   input wire [TRN_CIR_W-1:0] fpt_tap_q;
   input wire [15:0] fpt_amp;
   input wire sts_done;
-  input wire fpt_error;
-  input wire [TRN_CODE_W-1:0] fpt_error_code;
   input wire [TRN_TIME_W-1:0] fpt_sts_ts;
   input wire [15:0] fpt_sts_fp;
   input wire [15:0] fpt_sts_pnr;
   input wire [TRN_STS_ACC_W-1:0] fpt_sts_tap_i;
   input wire [TRN_STS_ACC_W-1:0] fpt_sts_tap_q;
   input wire [15:0] fpt_sts_amp;
+  input wire [15:0] fpt_mid_phase;
   output reg seq_start;
   output reg [TRN_INDEX_W-1:0] seq_arm_index;
   output reg seq_stop;
@@ -154,6 +156,7 @@ module trn_seq_fsm (
   reg [TRN_STS_ACC_W-1:0] rep_sts_tap_i;
   reg [TRN_STS_ACC_W-1:0] rep_sts_tap_q;
   reg [15:0] rep_sts_amp;
+  reg [15:0] rep_mid_phase;
   reg [15:0] rep_fp;
   reg [15:0] rep_pnr;
   reg [TRN_CIR_W-1:0] rep_tap_i;
@@ -171,6 +174,7 @@ module trn_seq_fsm (
   wire req_sts_quality;
   wire req_path;
   wire keep_results;
+  wire req_pre_quality;
   wire req_ok;
   wire fpt_in;
   wire sts_in;
@@ -205,11 +209,14 @@ module trn_seq_fsm (
       (fsm_state == TRN_ST_STS);
   assign req_path = fpt_error && (fpt_error_code == TRN_ERR_PATH_MISMATCH) &&
       (fsm_state == TRN_ST_STS);
+  assign req_pre_quality = fpt_error && (fpt_error_code != TRN_ERR_STS_QUALITY) &&
+      (fpt_error_code != TRN_ERR_PATH_MISMATCH);
   assign fpt_in = fpt_done || fsm_fpt_seen;
   assign sts_in = sts_done || fsm_sts_seen;
   assign req_ok = fpt_in && sts_in && (fsm_state == TRN_ST_STS);
   assign outcome = running && (req_abort || req_ram || req_held || req_timeout ||
-      req_sfd_timeout || req_false_sfd || req_sts_quality || req_path || req_ok);
+      req_sfd_timeout || req_false_sfd || req_pre_quality || req_sts_quality || req_path ||
+      req_ok);
 
   // Pick the code by priority
   always @(*) begin
@@ -225,6 +232,8 @@ module trn_seq_fsm (
       outcome_code = TRN_ERR_SFD_TIMEOUT;
     end else if (req_false_sfd) begin
       outcome_code = TRN_ERR_FALSE_SFD;
+    end else if (req_pre_quality) begin
+      outcome_code = TRN_ERR_PRE_QUALITY;
     end else if (req_sts_quality) begin
       outcome_code = TRN_ERR_STS_QUALITY;
     end else if (req_path) begin
@@ -458,6 +467,8 @@ module trn_seq_fsm (
       rep_tap_i <= fpt_tap_i;
       rep_tap_q <= fpt_tap_q;
       rep_amp <= fpt_amp;
+    end else if (outcome && (outcome_code == TRN_ERR_PRE_QUALITY)) begin
+      rep_pnr <= fpt_pnr;
     end
   end
 
@@ -473,6 +484,7 @@ module trn_seq_fsm (
       rep_sts_tap_i <= {TRN_STS_ACC_W{1'b0}};
       rep_sts_tap_q <= {TRN_STS_ACC_W{1'b0}};
       rep_sts_amp <= 16'd0;
+      rep_mid_phase <= 16'd0;
     end else if (arm_go) begin
       rep_sts_ts <= {TRN_TIME_W{1'b0}};
       rep_sts_fp <= 16'd0;
@@ -480,6 +492,7 @@ module trn_seq_fsm (
       rep_sts_tap_i <= {TRN_STS_ACC_W{1'b0}};
       rep_sts_tap_q <= {TRN_STS_ACC_W{1'b0}};
       rep_sts_amp <= 16'd0;
+      rep_mid_phase <= 16'd0;
     end else if (outcome && keep_results) begin
       rep_sts_ts <= fpt_sts_ts;
       rep_sts_fp <= fpt_sts_fp;
@@ -487,6 +500,7 @@ module trn_seq_fsm (
       rep_sts_tap_i <= fpt_sts_tap_i;
       rep_sts_tap_q <= fpt_sts_tap_q;
       rep_sts_amp <= fpt_sts_amp;
+      rep_mid_phase <= fpt_mid_phase;
     end
   end
 
@@ -517,7 +531,7 @@ module trn_seq_fsm (
       4'd11: word_data = {rep_sts_fp, 8'd0, rep_sts_ts[TRN_TIME_W-1:32]};
       4'd12: word_data = {{StsPad{rep_sts_tap_i[TRN_STS_ACC_W-1]}}, rep_sts_tap_i};
       4'd13: word_data = {{StsPad{rep_sts_tap_q[TRN_STS_ACC_W-1]}}, rep_sts_tap_q};
-      4'd14: word_data = {rep_sts_pnr, 16'd0};
+      4'd14: word_data = {rep_sts_pnr, rep_mid_phase};
       4'd15: word_data = {16'd0, rep_sts_amp};
       default: word_data = 32'd0;
     endcase
