@@ -219,6 +219,7 @@ module trn_rx (
   wire [TRN_STS_ROW_AW-1:0] fpt_sts_rd_row;
   wire pre_done;
   wire pre_error;
+  wire [15:0] pre_mid_phase;
   wire [TRN_CODE_W-1:0] pre_error_code;
   wire eng_error;
   wire [TRN_CODE_W-1:0] eng_error_code;
@@ -547,7 +548,7 @@ module trn_rx (
       .fpt_tap_q(fpt_tap_q),
       .fpt_amp(fpt_amp),
       .fpt_drift(fpt_drift),
-      .fpt_mid_phase(fpt_mid_phase)
+      .fpt_mid_phase(pre_mid_phase)
   );
 
   // First path of the STS CIR, the same engine on 256 taps read through the source
@@ -625,6 +626,8 @@ module trn_rx (
       .sts_done(sts_done),
       .sts_stale(sts_stale),
       .sts_origin(sts_origin),
+      .fe_mid_valid(fe_mid_valid),
+      .fe_mid_phase(fe_mid_phase),
       .eng_done(eng_done),
       .eng_ts(eng_ts),
       .eng_fp(eng_fp),
@@ -644,7 +647,8 @@ module trn_rx (
       .fpt_sts_pnr(fpt_sts_pnr),
       .fpt_sts_tap_i(fpt_sts_tap_i),
       .fpt_sts_tap_q(fpt_sts_tap_q),
-      .fpt_sts_amp(fpt_sts_amp)
+      .fpt_sts_amp(fpt_sts_amp),
+      .fpt_mid_phase(fpt_mid_phase)
   );
 
   // Sequencer, registers and ports
@@ -782,6 +786,7 @@ module trn_rx (
 
   // Collect outputs that no unit of this release reads
   assign unused_outputs = ^{
+    pre_mid_phase,
     eng_error,
     eng_error_code,
     eng_drift,

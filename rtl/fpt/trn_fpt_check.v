@@ -21,6 +21,8 @@ module trn_fpt_check (
     sts_done,
     sts_stale,
     sts_origin,
+    fe_mid_valid,
+    fe_mid_phase,
     eng_done,
     eng_ts,
     eng_fp,
@@ -40,7 +42,8 @@ module trn_fpt_check (
     fpt_sts_pnr,
     fpt_sts_tap_i,
     fpt_sts_tap_q,
-    fpt_sts_amp
+    fpt_sts_amp,
+    fpt_mid_phase
 );
 
   `include "trn_defs.vh"
@@ -70,6 +73,8 @@ module trn_fpt_check (
   input wire sts_done;
   input wire sts_stale;
   input wire [TRN_STS_ORIGIN_W-1:0] sts_origin;
+  input wire fe_mid_valid;
+  input wire [TRN_FPT_PHASE_W-1:0] fe_mid_phase;
   input wire eng_done;
   input wire [TRN_TIME_W-1:0] eng_ts;
   input wire [TRN_FPT_FP_W-1:0] eng_fp;
@@ -90,6 +95,7 @@ module trn_fpt_check (
   output reg [TRN_STS_ACC_W-1:0] fpt_sts_tap_i;
   output reg [TRN_STS_ACC_W-1:0] fpt_sts_tap_q;
   output reg [TRN_FPT_AMP_W-1:0] fpt_sts_amp;
+  output reg [TRN_FPT_PHASE_W-1:0] fpt_mid_phase;
 
   reg [TRN_CHK_STATE_W-1:0] state;
   reg [TRN_STS_BLOCK_W-1:0] blocks;
@@ -107,6 +113,7 @@ module trn_fpt_check (
   reg [TRN_CHK_RATIO_W-1:0] amp_floor;
   reg [TRN_CHK_RATIO_W-1:0] amp_scaled;
   reg [TRN_L_W-1:0] nonzero;
+  reg attempt;
   reg [TRN_L_W-1:0] chip_count;
   integer chip;
 
@@ -156,6 +163,21 @@ module trn_fpt_check (
       nonzero <= {TRN_L_W{1'b0}};
     end else begin
       nonzero <= chip_count;
+    end
+  end
+
+  // Keep the NCO phase at the middle STS pulse for the whole attempt
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      attempt <= 1'b0;
+      fpt_mid_phase <= {TRN_FPT_PHASE_W{1'b0}};
+    end else if (seq_start) begin
+      attempt <= 1'b1;
+      fpt_mid_phase <= {TRN_FPT_PHASE_W{1'b0}};
+    end else if (seq_stop) begin
+      attempt <= 1'b0;
+    end else if (attempt && fe_mid_valid) begin
+      fpt_mid_phase <= fe_mid_phase;
     end
   end
 
