@@ -324,6 +324,22 @@ First path outputs
      - 1, 10
      - pac
      - CIR read request
+   * - ``fpt_sts_rd_req``, ``fpt_sts_rd_row``
+     - 1, 4
+     - sts
+     - STS CIR read request, taps ``16*row`` to ``16*row + 15``
+   * - ``fpt_error``, ``fpt_error_code``
+     - 1, 4
+     - seq
+     - The attempt ends with the preamble quality, STS quality or path mismatch error
+   * - ``fpt_sts_ts``, ``fpt_sts_fp``, ``fpt_sts_pnr``, ``fpt_sts_amp``
+     - 40, 16, 16, 16
+     - seq
+     - STS timestamp, first path, peak-to-noise ratio and amplitude
+   * - ``fpt_sts_tap_i``, ``fpt_sts_tap_q``
+     - 20, 20
+     - seq
+     - STS first-path tap
 
 Sequencer outputs
 ~~~~~~~~~~~~~~~~~
