@@ -114,13 +114,13 @@ module trn_fpt_check (
   reg [TRN_CHK_RATIO_W-1:0] amp_scaled;
   reg [TRN_L_W-1:0] nonzero;
   reg attempt;
-  reg [TRN_L_W-1:0] chip_count;
-  integer chip;
+  reg [TRN_L_W-1:0] chip_index;
 
   wire [TRN_TIME_W-1:0] difference;
   wire [TRN_TIME_W-1:0] magnitude;
   wire [TRN_STS_BLOCK_W-1:0] blocks_clamped;
   wire [TRN_FPT_AMP_W+TRN_L_W-1:0] amp_product;
+  wire chip_nonzero;
   wire low_pnr;
   wire low_amp;
   wire far_path;
@@ -148,21 +148,22 @@ module trn_fpt_check (
     end
   end
 
-  // Count the nonzero chips of the code, the preamble amplitude per chip needs them
-  always @(*) begin
-    chip_count = {TRN_L_W{1'b0}};
-    for (chip = 0; chip < TRN_L_MAX; chip = chip + 1) begin
-      if (chip < cfg_frame_l && cfg_code[2*chip+:2] != 2'b00) begin
-        chip_count = chip_count + 1'b1;
-      end
-    end
-  end
+  // Count the nonzero chips of the code, one chip per cycle after the start. The count is
+  // needed thousands of cycles later, so a sequential count replaces a 127-input adder.
+  assign chip_nonzero = (cfg_code[2*chip_index+:2] != TRN_TERN_ZERO);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      chip_index <= {TRN_L_W{1'b0}};
       nonzero <= {TRN_L_W{1'b0}};
-    end else begin
-      nonzero <= chip_count;
+    end else if (seq_start) begin
+      chip_index <= {TRN_L_W{1'b0}};
+      nonzero <= {TRN_L_W{1'b0}};
+    end else if (chip_index < cfg_frame_l) begin
+      chip_index <= chip_index + 1'b1;
+      if (chip_nonzero) begin
+        nonzero <= nonzero + 1'b1;
+      end
     end
   end
 
