@@ -237,8 +237,11 @@ def render(chips, polarity, delays, gains, start, ppm, length, phase0, residual=
 
 # Segment of one attempt
 
-def build_segment(seg, seed):
-    """Analog samples of one attempt window and the truth that goes with them."""
+def build_segment(seg, seed, parts=None):
+    """Analog samples of one attempt window and the truth that goes with them.
+
+    When parts is a dict, it receives the noise-free signal under "signal".
+    """
     rng = np.random.default_rng(seed)
     delay = float(seg.get("delay", 0.0))
     noise_rms = float(seg.get("noise_rms", 0.0))
@@ -249,6 +252,8 @@ def build_segment(seg, seed):
         length = int(seg["length"])
         samples = np.zeros(length, dtype=np.complex128)
         truth["frame"] = False
+        if parts is not None:
+            parts["signal"] = samples.copy()
     else:
         chips, polarity, layout = frame_pulses(frame, rng)
         ppm = float(frame.get("ppm", 0.0))
@@ -303,6 +308,8 @@ def build_segment(seg, seed):
         if not seg.get("signal", True):
             amplitude = 0.0
         samples = amplitude * clean
+        if parts is not None:
+            parts["signal"] = samples.copy()
 
         # Ratios per accumulated symbol, for the measurements
         if noise_rms > 0 and amplitude > 0:

@@ -70,3 +70,7 @@ unsigned int trn_model_aes_word(unsigned int key0, unsigned int key1,
   return ((unsigned int)bytes[0] << 24) | ((unsigned int)bytes[1] << 16) |
          ((unsigned int)bytes[2] << 8) | (unsigned int)bytes[3];
 }
+
+long long trn_model_trace(int item) {
+  return (long long)trn_trace(trn_dpi_ctx(), item);
+}

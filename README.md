@@ -5,8 +5,8 @@ Trnava-UWB is the receive baseband of an impulse-radio UWB ranging chip, one ins
 ```
  adc 3 x 6b I/Q --> trn_fe --3 x 8b I/Q--> trn_acq --3 x MF out--> trn_pac --> CIR RAM (8 x 256 x 64, SEC-DED)
  rf_gain <------   DC, gain, AGC,          127-tap ternary MF,       search sums, coherent passes,
-                   NCO, 3 CORDICs,         leaky-sum detector,       gain rescale, slips, symbol metric,
-                   tracking, drift         carrier estimate          SFD detector
+                   NCO, 3 CORDICs,         pulse filter, per-pass    gain rescale, slips, symbol metric,
+                   tracking, drift         threshold, carrier est.   SFD detector
                         ^                        |                         |
                         +---- NCO load, tracking, AGC freeze --------------+
                                                                            v
@@ -20,8 +20,8 @@ Trnava-UWB is the receive baseband of an impulse-radio UWB ranging chip, one ins
 These work in this release and are tested at the top level against the bit-exact C reference model:
 
 - Front end: per-sample DC removal, digital gain with clip counting, AGC with hold-off, settling delay, gain-step tags and freeze and a window of at least one symbol, NCO with three pipelined CORDIC derotators, second-order carrier tracking loop with gains stepped from wide to narrow and a frequency limit, sample-clock drift slips and the drift fraction at every pass start, NCO phase capture at the middle STS pulse.
-- Acquisition: 127-tap ternary matched filter at three samples per cycle for S = 4 and 16, leaky noncoherent search sums with a pass-normalised threshold, position-stable confirmation, carrier estimate from symbol products at lags 1, 2, 4 and 8 (quarter-symbol products for a one-symbol estimate).
-- Preamble accumulator: eight single-port RAM banks with SEC-DED, a 12-cycle read-modify-write pipeline at three taps per cycle, search and coherent ping-pong modes, commit or discard per pass, pending gain scale and pending slip, symbol metric, SFD detection with erasures, SFD timeout, false-SFD check, rescale pass.
+- Acquisition: 127-tap ternary matched filter at three samples per cycle for S = 4 and 16, a (1, 2, 1) pulse filter before the search magnitude, leaky noncoherent search sums with a threshold per pass from a clipped noise floor and a table of the noise-only distribution at that pass, two-pass confirmation, carrier estimate from quarter-symbol and symbol-to-symbol products.
+- Preamble accumulator: eight single-port RAM banks with SEC-DED, a 12-cycle read-modify-write pipeline at three taps per cycle, search and coherent ping-pong modes, commit or discard per pass, pending gain scale and pending slip, level measurement after a gain step or a level drop, symbol metric on a peak window around the acquisition peak, SFD detection with erasures, SFD timeout, false-SFD check, rescale pass.
 - Sequence unit: iterative AES-128 in counter mode under the key and counter of each attempt, with the shadow set and its fresh flag behind `STS_COMMIT`, the 256-tap STS window with 48 sign-weighted complex accumulations per cycle, drift slips at sample level, a carrier tracking error per 128-pulse block, and the STS CIR window at 0x1000.
 - First path: noise estimate, leading-edge search, parabolic interpolation to 1/64 sample (exactly invariant to integer scaling of the CIR), preamble timestamp with antenna delay and the fractional drift correction, preamble quality test (`TRN_ERR_PRE_QUALITY` below `FP_QUALITY`).
 - STS first path and cross-check: the first-path rules on the STS CIR, the STS timestamp, and the STS quality and path mismatch errors, with report words 10 to 15. These are not yet compared with the reference model.
@@ -54,10 +54,10 @@ Every figure below was measured on this release with the make target named besid
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 6.0% (12 of 200) | `make measure-acq` |
-| False acquisition, 200 noise-only windows of equal length | at most 1% | 8.5% (17 of 200) | `make measure-acq` |
-| Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm | at most 5 cm | 11.2 cm over the 107 of 200 frames that reached a timestamp | `make measure-timing` |
-| Same frames against the floating-point NumPy timing model | within 1 cm RMS | 10.5 cm | `make measure-timing` |
+| Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 23.5% (47 of 200), against 47.0% for an ideal noncoherent detector on the same frames (1.10 dB loss) | `make measure-acq` |
+| False acquisition, 200 noise-only windows of equal length | at most 1% | 0.5% (1 of 200) | `make measure-acq` |
+| Preamble first-path RMS error at 20 dB CIR peak-to-noise (set over the accumulated symbols, 21.3 dB mean as reported by the block), multipath, up to 40 ppm | at most 5 cm, every frame | 3.96 cm over the 197 of 200 frames that gave a timestamp | `make measure-timing` |
+| Same frames against the floating-point NumPy timing model | within 1 cm RMS | 7.30 cm (2.4 cm without segment 56, where the NumPy model is 97 cm off) | `make measure-timing` |
 | Sequence integrity, wrong key, 200 frames at 20 dB preamble CIR peak-to-noise, multipath, up to 40 ppm | at least 99% flagged | 0% (0 of 200), the cross-check is not built | `make measure-sts` |
 | Sequence integrity, early preamble copy 3 m ahead, 200 frames as above | at least 99% flagged | 0% (0 of 200), the cross-check is not built | `make measure-sts` |
 | Sequence integrity, clean frames as above, and clean frames with a 4,096-pulse STS at 36 to 40 ppm | at most 1% flagged | 0% (0 of 200 each), with nothing yet that can flag | `make measure-sts` |
@@ -85,12 +85,11 @@ The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one confi
 
 Each line is a missed target, a failing test that stays in the suite, a feature not built yet, or a weakness found by reasoning or a probe. The failing tests are listed in `dv/known_failures.txt`, so they run and report but do not fail `make test`.
 
-- Acquisition misses its target: 6.0% detection and 8.5% false acquisition at 15 dB accumulated SNR (`make measure-acq`). At 0 dB per symbol even an ideal noncoherent detector reaches only about 64% at 1% false acquisition (see the detector calculation in `doc/verification.rst`), and a sweep of the detector's settings on the reference model found no setting near the target.
-- First-path accuracy misses its target: 11.2 cm RMS against the truth and 10.5 cm against the NumPy model (`make measure-timing`), and 88 of the 200 frames end in an SFD timeout at 20 dB CIR peak-to-noise. The remaining SFD failures come from carrier estimates more than about 30 kHz off, which the tracking loop does not pull in before the SFD.
+- Acquisition misses its detection target: 23.5% of frames at 15 dB accumulated SNR against 99%, with 0.5% false acquisition (`make measure-acq`). An ideal noncoherent detector that knows the pulse and sums all 32 symbols detects 47.0% of the same frames at 1% false acquisition, so no noncoherent detector reaches the target at 0 dB per symbol, and the block is 1.10 dB behind that bound. Most detections come late in the preamble: 13 of the 47 leave coherent pass 0 inside the preamble with `CFO_SYMBOLS` = 8, and none of the 200 frames is received at this SNR.
+- First-path accuracy misses its target as counted: 3 of the 200 frames give no timestamp (two SFD timeouts and one false SFD), while the 197 others give 3.96 cm RMS against the truth (`make measure-timing`). Against the NumPy model the RMS difference is 7.30 cm, against 1 cm. Most of it is segment 56, where the NumPy model is 97 cm off a timestamp that is 3.4 cm off the truth. Without it the difference is about 2.4 cm, and on a copy of the reference model about 1.3 cm of that was traced to the carrier residual across the accumulation (the NumPy model removes the true carrier) and the rest to ADC quantization, the AGC and the passes that the block does not commit.
 - The carrier loop pulls in plus or minus 20 kHz in 99% of frames at 8 dB per symbol, about twice the 9.5 kHz RMS error of the carrier estimate there, short of the three times asked for. At 5 dB per symbol only a residual near zero converges in 99% of frames (the table in `doc/fe.rst`, from a pass-level model).
-- `arrival_after_arm` fails: the attempt armed 20 us before its frame acquires on noise and ends in an SFD timeout before the frame arrives. The same false acquisitions appear in `make measure-acq`.
-- `gain_step_single` fails: its second segment drops the input level itself by 10 dB in mid-accumulation. The pending scale corrects RF gain steps, not channel changes, so the attempt ends in an SFD timeout. RF gain steps during accumulation pass (`gain_step_up_accum`, `gain_step_down_accum`, `gain_step_two_close`).
-- Not built: the payload decoder, so the length and CRC errors never occur. The NCO phase at the middle STS pulse (report word 14) reads zero until the front end's phase capture is wired to the report.
+- `level_drop_late` fails: a 10 dB drop of the channel level that the AGC does not step on, in the second-last preamble symbol, is measured only after three weak passes, so the SFD symbols before it count at the old level and the attempt ends in an SFD timeout. A drop earlier in the preamble, with or without a gain step, is measured and passes (`gain_step_single`).
+- Not built: the payload decoder, so the length and CRC errors never occur.
 - The STS timestamp is corrected for whole drift slips only, and the sequence-integrity figures of `make measure-sts` have not been measured with the cross-check yet.
 - Not covered by a test yet: two instances on one signal with the NCO phase correction, the 64-cycle re-arm after a CIR-held error, a window readout during search, and the 62 ms saturation point of a search left running (2 ms are simulated).
 - The design has about 358,000 cells at synthesis, most of them in the matched filter (delay line and quarter trees), which is large for a layout, and its timing is known only before placement.
