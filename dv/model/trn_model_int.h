@@ -337,8 +337,6 @@ typedef struct {
   int coh_seen;
   int origin_valid;
   int64_t origin;
-  int mid_phase_valid;
-  uint32_t mid_phase;
 
   int pnr_min;
   int amp_min;

@@ -74,7 +74,7 @@ void trn_seq_build_report(trn_ctx *ctx) {
     w[11] = (uint32_t)((s->ts >> 32) & 0xFFu) | ((uint32_t)s->fp << 16);
     w[12] = (uint32_t)s->tap_i;
     w[13] = (uint32_t)s->tap_q;
-    w[14] = ((uint32_t)s->pnr << 16) | (ctx->sts.mid_phase & 0xFFFFu);
+    w[14] = (uint32_t)s->pnr << 16;
     w[15] = (uint32_t)s->amp & 0xFFFFu;
   }
 

@@ -195,8 +195,6 @@ void trn_sts_arm(trn_ctx *ctx) {
   w->coh_seen = 0;
   w->origin_valid = 0;
   w->origin = 0;
-  w->mid_phase_valid = 0;
-  w->mid_phase = 0;
   w->pnr_min = (int)trn_field(r[TRN_REG_STS_LIMITS >> 2], 0, 16);
   w->amp_min = (int)trn_field(r[TRN_REG_STS_LIMITS >> 2], 16, 16);
   w->path_limit = (int)trn_field(r[TRN_REG_PATH_LIMIT >> 2], 0, 16);
@@ -339,12 +337,6 @@ void trn_sts_sample(trn_ctx *ctx, int64_t n, int y_i, int y_q) {
   w->ring_q[n & (TRN_STS_RING - 1)] = (int16_t)y_q;
   w->last_index = n;
 
-  /* Take the NCO phase that derotated the middle pulse sample */
-  if (w->mid_valid && !w->mid_phase_valid && n == w->mid_index) {
-    w->mid_phase_valid = 1;
-    w->mid_phase =
-        ((ctx->fe.phase - (uint32_t)ctx->fe.freq_of_sample) & 0xFFFFFFu) >> 8;
-  }
   if (w->placed && !w->done) trn_sts_window(ctx, n, y_i, y_q);
 }
 

@@ -334,13 +334,15 @@ def measure_integrity(reports, target, failures):
     flagged = sum(1 for r in reports if r["code"] in flagged_codes)
     other = sum(1 for r in reports if r["code"] not in flagged_codes + (CODE_NAMES["OK"],))
     rate = 100.0 * flagged / max(len(reports), 1)
+    reached = flagged + sum(1 for r in reports if r["code"] == CODE_NAMES["OK"])
     if not reports:
         failures.append("no report to measure")
     if "min_flagged" in target and rate < target["min_flagged"]:
         failures.append("%.1f%% of frames flagged, below %.1f%%" % (rate, target["min_flagged"]))
     if "max_flagged" in target and rate > target["max_flagged"]:
         failures.append("%.1f%% of frames flagged, above %.1f%%" % (rate, target["max_flagged"]))
-    return ["%d of %d frames flagged (%.1f%%), %d ended in another error" % (flagged, len(reports), rate, other)]
+    return ["%d of %d frames flagged (%.1f%%), %d ended in another error, %d of the %d that reached the STS check "
+            "flagged" % (flagged, len(reports), rate, other, flagged, reached)]
 
 
 def measure_detection(truths, reports, target, failures):
