@@ -8,7 +8,7 @@ The model runs sample by sample in sample-index order. Each sample passes the fr
 STS window
 ----------
 
-The sequence unit is modelled in ``trn_model_sts.c``. At arm the model copies the key, the counter, the fresh flag and ``STS_CFG``, and computes the ``128*B`` polarities with its own AES-128. When the accumulator declares the SFD, the model places the window at ``R`` from the SFD pass start, the peak tap and the pending slip, clears the taps, and replays the derotated samples since ``R - 128`` from a ring of 2,048 samples. The ring is needed because the model decides the SFD at the end of the pass, while the block decides it soon after the peak taps, and for ``P`` near 1,024 the window can start before the pass ends. From then on every sample goes through the rules of the sequence unit specification: the slips with ``X >= s``, the dropped sample of a late slip, the 16 saturating additions, the centre-tap block sums with their tracking event at ``n_b + 384``, and the middle pulse. When both the preamble first path and the end of the window have come, the model runs the first-path engine of ``trn_model_fpt.c`` on the 256 STS taps with ``P = 256``, ``BACK`` limited to 255, a noise window of 64 taps at 128 taps from the peak, and ``2*B`` in place of the symbol count, so that the amplitude comes out per pulse. It rebuilds the STS timestamp from ``pac_sfd_time``, the origin of tap 0 (``sts_origin``) and the antenna delay, and applies the cross-check in the order of the first-path specification: a stale key and counter, ``PNR_MIN_S``, ``AMP_MIN``, then ``PATH_LIMIT``. The outcome of the attempt is ``TRN_OK``, ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, and report words 4 to 15 are filled for all three. The NCO phase of word 14 is not modelled yet and reads zero, as in the RTL of this release.
+The sequence unit is modelled in ``trn_model_sts.c``. At arm the model copies the key, the counter, the fresh flag and ``STS_CFG``, and computes the ``128*B`` polarities with its own AES-128. When the accumulator declares the SFD, the model places the window at ``R`` from the SFD pass start, the peak tap and the pending slip, clears the taps, and replays the derotated samples since ``R - 128`` from a ring of 2,048 samples. The ring is needed because the model decides the SFD at the end of the pass, while the block decides it soon after the peak taps, and for ``P`` near 1,024 the window can start before the pass ends. From then on every sample goes through the rules of the sequence unit specification: the slips with ``X >= s``, the dropped sample of a late slip, the 16 saturating additions, the centre-tap block sums with their tracking event at ``n_b + 384``, and the middle pulse. When both the preamble first path and the end of the window have come, the model runs the first-path engine of ``trn_model_fpt.c`` on the 256 STS taps with ``P = 256``, ``BACK`` limited to 255, a noise window of 64 taps at 128 taps from the peak, and ``2*B`` in place of the symbol count, so that the amplitude comes out per pulse. It rebuilds the STS timestamp from ``pac_sfd_time``, the origin of tap 0 (``sts_origin``) and the antenna delay, and applies the cross-check in the order of the first-path specification: a stale key and counter, ``PNR_MIN_S``, ``AMP_MIN``, then ``PATH_LIMIT``. The outcome of the attempt is ``TRN_OK``, ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, and report words 4 to 15 are filled for all three. At the middle pulse the window asks the front end for the NCO phase of that sample, and word 14 carries it.
 
 The window keeps its taps across attempts and is cleared only by the next SFD, as in the block. ``trn_sts_query(ctx, TRN_STS_WINDOW)`` says what the taps hold after an attempt:
 
@@ -148,6 +148,22 @@ Self-test
      - Independent contexts, and the growth table and SEC-DED masks against the published values
    * - ``pac_unit_exact_sums``, ``pac_unit_peak_hold``
      - The accumulator alone: exact sums through a gain step with the peak tap moving from ``P/4`` to the impulse once four symbols are committed, and an impulse outside the metric taps of ``P/4``, which leaves one committed symbol and freezes the AGC at pass 1
+   * - ``pac_unit_level_drop``
+     - The accumulator alone, with a 6 dB gain tag while the input falls by 16 dB: two erased passes, a level pass whose ratio ``lambda`` is worked out by hand from its metric, a wait pass, and then the committed tap equal to the hand-computed sum
+   * - ``pac_unit_level_no_tag``
+     - The same 10 dB drop with no gain tag: three passes in band, the pass that sets the level flag, the level pass and the wait pass, then the hand-computed sum
+   * - ``pac_unit_peak_window``
+     - A path 56 taps after ``P/4`` that is stronger than the path at ``P/4 + 1``: once four symbols are committed the peak tap moves to ``P/4 + 1``, because the peak is searched only within 16 taps of ``P/4``
+   * - ``cfo_lags_*``
+     - Noise-free frames with a carrier of 0.1 to 0.45 turn per symbol and ``CFO_SYMBOLS`` of 2, 4, 8 and 15, so that every longest lag ``D*`` is used and lags 2 to 8 must be unwrapped: the loaded word is within 4 of the true one
+   * - ``track_limit``
+     - With ``TRK_LIMIT`` zero the final frequency word equals the loaded word, and with the reset limit it does not
+   * - ``agc_window_rule``
+     - A frame with the AGC on gives the same report with ``WIN_LOG2`` 8 as with 10, because the window is lengthened to 1,024 samples for ``P`` = 1,016
+   * - ``pre_quality``
+     - With ``FP_QUALITY`` at 0xFFFF a good frame ends in ``TRN_ERR_PRE_QUALITY`` in ``STS``, with its peak-to-noise ratio in word 6, the timestamp and taps zero and the valid flag clear, and with ``FP_QUALITY`` zero the same frame succeeds with the same ratio
+   * - ``drift_fraction_*``
+     - Noise-free frames with 64-symbol preambles at +15, -15, +40 and -40 ppm: the timestamp with its drift correction is within 8 time base units (3.8 cm) of the true marker
    * - ``speed_200_frames``
      - 200 frames of 60,000 samples in under 20 s
    * - ``aes_fips197``, ``sts_counter_mode``

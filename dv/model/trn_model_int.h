@@ -34,6 +34,7 @@
 #define TRN_ERR_CRC 8
 #define TRN_ERR_CIR_HELD 9
 #define TRN_ERR_ABORTED 10
+#define TRN_ERR_PRE_QUALITY 11
 
 /* Sequencer states */
 #define TRN_ST_IDLE 0
@@ -76,6 +77,9 @@
 #define TRN_REG_ANT_DELAY 0x080
 #define TRN_REG_STS_LIMITS 0x084
 #define TRN_REG_PATH_LIMIT 0x088
+#define TRN_REG_FP_QUALITY 0x08C
+#define TRN_REG_TRK_STEP 0x0B8
+#define TRN_REG_TRK_LIMIT 0x0BC
 #define TRN_REG_STS_KEY0 0x090
 #define TRN_REG_STS_COUNTER0 0x0A0
 #define TRN_REG_STS_COMMIT 0x0B0
@@ -116,6 +120,10 @@ typedef struct {
   int trk_ki_shift;
   int drift_en;
   int drift_ratio;
+  int trk_kp_start;
+  int trk_ki_start;
+  int trk_events;
+  int trk_limit;
 
   int acq_mag_shift;
   int acq_leak_shift;
@@ -138,6 +146,7 @@ typedef struct {
   int fp_noise_offset;
   int fp_noise_log2;
   int32_t ant_delay;
+  int fp_pnr_min;
 
   int auto_rearm;
   int cir_hold;
@@ -172,10 +181,22 @@ typedef struct {
   int32_t track_df[4];
   int track_count;
   int track_events;
+  int32_t track_correction;
+  int mid_pending;
+  int64_t mid_index;
+  int mid_valid;
+  int mid_phase;
 
   int drift_active;
   int drift_start;
   int64_t drift;
+
+  int pass_active;
+  int64_t pass_start;
+  int64_t pass_origin;
+  int64_t slip_index[8];
+  int slip_late[8];
+  int slip_count;
 } trn_fe_state;
 
 typedef struct {
@@ -209,10 +230,8 @@ typedef struct {
   int64_t peak_index;
   int64_t zq_i;
   int64_t zq_q;
-  int64_t zs_i;
-  int64_t zs_q;
-  int32_t prev_y_i;
-  int32_t prev_y_q;
+  int32_t cap_i[17];
+  int32_t cap_q[17];
   int cfo_done;
   int32_t cfo_freq;
   int64_t nco_index;
@@ -255,6 +274,20 @@ typedef struct {
   int slip_late[TRN_PAC_SLIPS];
   int slip_count;
 
+  int level_due;
+  int band_count;
+  int prev_level;
+  int level_m;
+  int slip_before_test;
+  int gain_erased;
+  int commits_at_start;
+  int64_t drift_event_index;
+  int drift_event_frac;
+  int drift_event_valid;
+  int drift_frac;
+  int drift_ref;
+  uint32_t drift_sum;
+
   int history_r[16];
   int history_d[16];
   int history_erased[16];
@@ -274,6 +307,9 @@ typedef struct {
 
 typedef struct {
   int done;
+  int error;
+  int drift;
+  int mid_phase;
   uint64_t ts;
   int fp;
   int pnr;
@@ -427,6 +463,8 @@ void trn_fe_sample(trn_ctx *ctx, int64_t n, int raw_i, int raw_q, int *out_i,
 void trn_fe_nco_load(trn_ctx *ctx, int64_t index, int32_t freq);
 void trn_fe_track(trn_ctx *ctx, int64_t index, int32_t re, int32_t im);
 void trn_fe_freeze(trn_ctx *ctx, int64_t index);
+void trn_fe_coh_start(trn_ctx *ctx, int64_t origin);
+void trn_fe_mid_request(trn_ctx *ctx, int64_t index);
 int32_t trn_fe_final_freq(trn_ctx *ctx);
 
 
@@ -443,6 +481,7 @@ void trn_pac_coh_start(trn_ctx *ctx, int64_t origin);
 int trn_pac_wants(trn_ctx *ctx, int64_t n);
 void trn_pac_tag(trn_ctx *ctx, int64_t index, int ratio);
 void trn_pac_slip(trn_ctx *ctx, int64_t index, int late);
+void trn_pac_drift(trn_ctx *ctx, int64_t index, int frac);
 
 void trn_fpt_run(trn_ctx *ctx);
 void trn_model_first_path(const int32_t *cir_i, const int32_t *cir_q,

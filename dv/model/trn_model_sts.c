@@ -320,6 +320,7 @@ static void trn_sts_window(trn_ctx *ctx, int64_t n, int y_i, int y_q) {
   if (!w->mid_valid && v >= 8 * (int64_t)w->pulses - 2048) {
     w->mid_valid = 1;
     w->mid_index = n + 8 * (int64_t)w->pulses - v;
+    trn_fe_mid_request(ctx, w->mid_index);
   }
 
   /* End of the window, also when an early slip skips the last position */
@@ -450,6 +451,8 @@ int trn_sts_check(trn_ctx *ctx) {
   const trn_cfg *c = &ctx->cfg;
   trn_fpt_state *f = &w->first;
   int back = c->fp_back < 255 ? c->fp_back : 255;
+  int nonzero = 0;
+  int j;
   int64_t edge;
   int64_t ts;
   int64_t distance;
@@ -467,7 +470,9 @@ int trn_sts_check(trn_ctx *ctx) {
   w->path_distance = distance;
   if (!w->fresh) return TRN_ERR_STS_QUALITY;
   if (w->pnr_min != 0 && f->pnr < w->pnr_min) return TRN_ERR_STS_QUALITY;
-  if ((int64_t)f->amp * 1024 < (int64_t)w->amp_min * ctx->fpt.amp)
+  for (j = 0; j < c->length; j++)
+    if (c->code[j] != 0) nonzero++;
+  if ((int64_t)f->amp * nonzero * 4 < (int64_t)w->amp_min * ctx->fpt.amp)
     return TRN_ERR_STS_QUALITY;
   if (trn_abs64(distance) > w->path_limit) return TRN_ERR_PATH_MISMATCH;
   return TRN_OK;

@@ -6,12 +6,16 @@ module trn_fpt_check (
     seq_start,
     seq_stop,
     cfg_frame_sts_blocks,
+    cfg_frame_l,
+    cfg_code,
     cfg_sts_pnr_min,
     cfg_sts_amp_min,
     cfg_path_limit,
     pac_sfd,
     pac_sfd_time,
     pre_done,
+    pre_error,
+    pre_error_code,
     pre_ts,
     pre_amp,
     sts_done,
@@ -51,12 +55,16 @@ module trn_fpt_check (
   input wire seq_start;
   input wire seq_stop;
   input wire [TRN_STS_BLOCK_W-1:0] cfg_frame_sts_blocks;
+  input wire [TRN_L_W-1:0] cfg_frame_l;
+  input wire [2*TRN_L_MAX-1:0] cfg_code;
   input wire [TRN_FPT_PNR_W-1:0] cfg_sts_pnr_min;
   input wire [TRN_FPT_AMP_W-1:0] cfg_sts_amp_min;
   input wire [TRN_CHK_LIMIT_W-1:0] cfg_path_limit;
   input wire pac_sfd;
   input wire [TRN_TIME_W-1:0] pac_sfd_time;
   input wire pre_done;
+  input wire pre_error;
+  input wire [TRN_CODE_W-1:0] pre_error_code;
   input wire [TRN_TIME_W-1:0] pre_ts;
   input wire [TRN_FPT_AMP_W-1:0] pre_amp;
   input wire sts_done;
@@ -98,10 +106,14 @@ module trn_fpt_check (
   reg [TRN_TIME_W-1:0] distance;
   reg [TRN_CHK_RATIO_W-1:0] amp_floor;
   reg [TRN_CHK_RATIO_W-1:0] amp_scaled;
+  reg [TRN_L_W-1:0] nonzero;
+  reg [TRN_L_W-1:0] chip_count;
+  integer chip;
 
   wire [TRN_TIME_W-1:0] difference;
   wire [TRN_TIME_W-1:0] magnitude;
   wire [TRN_STS_BLOCK_W-1:0] blocks_clamped;
+  wire [TRN_FPT_AMP_W+TRN_L_W-1:0] amp_product;
   wire low_pnr;
   wire low_amp;
   wire far_path;
@@ -126,6 +138,24 @@ module trn_fpt_check (
       pnr_min <= cfg_sts_pnr_min;
       amp_min <= cfg_sts_amp_min;
       limit   <= cfg_path_limit;
+    end
+  end
+
+  // Count the nonzero chips of the code, the preamble amplitude per chip needs them
+  always @(*) begin
+    chip_count = {TRN_L_W{1'b0}};
+    for (chip = 0; chip < TRN_L_MAX; chip = chip + 1) begin
+      if (chip < cfg_frame_l && cfg_code[2*chip+:2] != 2'b00) begin
+        chip_count = chip_count + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nonzero <= {TRN_L_W{1'b0}};
+    end else begin
+      nonzero <= chip_count;
     end
   end
 
@@ -182,7 +212,9 @@ module trn_fpt_check (
       eng_start <= 1'b0;
       case (state)
         TRN_CHK_WAIT: begin
-          if (pre_seen && sts_seen) begin
+          if (pre_error) begin
+            state <= TRN_CHK_IDLE;
+          end else if (pre_seen && sts_seen) begin
             state <= TRN_CHK_SFD;
             eng_sfd <= 1'b1;
             eng_sfd_time <= sfd_time + {{(TRN_TIME_W - TRN_STS_ORIGIN_W - 6) {1'b0}}, origin, 6'd0} -
@@ -236,12 +268,15 @@ module trn_fpt_check (
       distance <= magnitude;
       amp_floor <= amp_min * reference_amp;
       amp_scaled <= {
-        {(TRN_CHK_RATIO_W - TRN_FPT_AMP_W - TRN_CHK_AMP_SHIFT) {1'b0}},
-        fpt_sts_amp,
+        {(TRN_CHK_RATIO_W - TRN_FPT_AMP_W - TRN_L_W - TRN_CHK_AMP_SHIFT) {1'b0}},
+        amp_product,
         {TRN_CHK_AMP_SHIFT{1'b0}}
       };
     end
   end
+
+  // Scale the STS amplitude per pulse to the preamble amplitude per chip
+  assign amp_product = fpt_sts_amp * nonzero;
 
   // Compare the two timestamps as a signed 40-bit difference
   assign difference = fpt_sts_ts - reference_ts;
@@ -261,7 +296,10 @@ module trn_fpt_check (
     end else begin
       chk_done  <= 1'b0;
       chk_error <= 1'b0;
-      if (state == TRN_CHK_DECIDE && !seq_stop && !seq_start) begin
+      if (state == TRN_CHK_WAIT && pre_error && !seq_stop && !seq_start) begin
+        chk_error <= 1'b1;
+        chk_error_code <= pre_error_code;
+      end else if (state == TRN_CHK_DECIDE && !seq_stop && !seq_start) begin
         if (stale || low_pnr || low_amp) begin
           chk_error <= 1'b1;
           chk_error_code <= TRN_ERR_STS_QUALITY;

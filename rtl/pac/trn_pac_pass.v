@@ -16,6 +16,9 @@ module trn_pac_pass (
     fe_slip_valid,
     fe_slip_late,
     fe_slip_index,
+    fe_drift_valid,
+    fe_drift_frac,
+    fe_drift_index,
     tag_scale,
     tag_fold_hit,
     tag_before_end,
@@ -25,6 +28,8 @@ module trn_pac_pass (
     rmw_srch_sat,
     rmw_peak_tap,
     sfd_found,
+    level_hit,
+    band_full,
     ram_error,
     expire_now,
     false_now,
@@ -57,12 +62,15 @@ module trn_pac_pass (
     cur_wset,
     cur_shift,
     cur_fwd,
+    cur_level,
+    cur_wait,
     pending_shift,
     pass_count,
     ref_count,
     pass_start,
     pass_end,
     pass_time,
+    pass_drift,
     tag_fold_run,
     tag_fold_limit,
     tag_fold_floor,
@@ -81,7 +89,8 @@ module trn_pac_pass (
     pac_peak_tap,
     pac_symbols,
     pac_saturated,
-    pac_slips
+    pac_slips,
+    pac_drift_sum
 );
 
   `include "trn_defs.vh"
@@ -102,6 +111,9 @@ module trn_pac_pass (
   input wire fe_slip_valid;
   input wire fe_slip_late;
   input wire [TRN_INDEX_W-1:0] fe_slip_index;
+  input wire fe_drift_valid;
+  input wire [TRN_PAC_DRIFT_W-1:0] fe_drift_frac;
+  input wire [TRN_INDEX_W-1:0] fe_drift_index;
   input wire [TRN_PAC_SCALE_W-1:0] tag_scale;
   input wire tag_fold_hit;
   input wire tag_before_end;
@@ -111,6 +123,8 @@ module trn_pac_pass (
   input wire rmw_srch_sat;
   input wire [TRN_POS_W-1:0] rmw_peak_tap;
   input wire sfd_found;
+  input wire level_hit;
+  input wire band_full;
   input wire ram_error;
   input wire expire_now;
   input wire false_now;
@@ -143,12 +157,15 @@ module trn_pac_pass (
   output reg cur_wset;
   output reg cur_shift;
   output reg cur_fwd;
+  output reg cur_level;
+  output reg cur_wait;
   output reg pending_shift;
   output reg [TRN_PAC_PASS_W-1:0] pass_count;
   output reg [TRN_PAC_N_W-1:0] ref_count;
   output reg [TRN_INDEX_W-1:0] pass_start;
   output reg [TRN_INDEX_W-1:0] pass_end;
   output reg [TRN_TIME_W-1:0] pass_time;
+  output reg [TRN_PAC_DRIFT_W-1:0] pass_drift;
   output reg tag_fold_run;
   output reg [TRN_INDEX_W-1:0] tag_fold_limit;
   output reg [TRN_INDEX_W-1:0] tag_fold_floor;
@@ -168,6 +185,7 @@ module trn_pac_pass (
   output reg [TRN_PAC_N_W-1:0] pac_symbols;
   output reg pac_saturated;
   output reg [TRN_PAC_SLIPS_W-1:0] pac_slips;
+  output reg [TRN_PAC_DRIFT_SUM_W-1:0] pac_drift_sum;
 
   localparam [TRN_PAC_SLIPS_W-1:0] SLIPS_MAX = 8'sd127;
   localparam [TRN_PAC_SLIPS_W-1:0] SLIPS_MIN = -8'sd128;
@@ -176,7 +194,13 @@ module trn_pac_pass (
   reg [TRN_INDEX_W-1:0] origin;
   reg pass_begun;
   reg erased_hit;
+  reg level_due;
+  reg base_shift;
   reg [TRN_POS_W-1:0] peak;
+
+  // Last drift event
+  reg [TRN_PAC_DRIFT_W-1:0] drift_hold_frac;
+  reg [TRN_INDEX_W-1:0] drift_hold_index;
 
   // Writes of the last commit still in flight
   reg keep_valid;
@@ -212,6 +236,10 @@ module trn_pac_pass (
   wire [TRN_POS_W-1:0] quarter_tap;
   wire [TRN_POS_W-1:0] start_quarter;
   wire peak_follows;
+  wire level_next;
+  wire [TRN_PAC_DRIFT_W-1:0] drift_first;
+  wire [TRN_PAC_DRIFT_W-1:0] drift_next;
+  wire [TRN_PAC_DRIFT_SUM_W-1:0] drift_add;
 
   assign stream_mode = (mode == TRN_MODE_SEARCH) || (mode == TRN_MODE_COHERENT);
   assign v_diff = in_index - pass_start;
@@ -233,7 +261,7 @@ module trn_pac_pass (
   assign has_ref = cur_read;
   assign plus = has_ref ? (met_dec_valid & met_dec_plus) : 1'b1;
   assign erased_now = erased_hit | tag_before_end;
-  assign commit = coh_boundary & ~sfd_found & plus & ~erased_now;
+  assign commit = coh_boundary & ~sfd_found & plus & ~erased_now & ~cur_wait;
   assign shift_after_commit = commit ? 1'b0 : cur_shift;
   assign take_late = coh_boundary & ~sfd_found & slip_due & slip_head_late;
   assign take_early = coh_boundary & ~sfd_found & slip_due & ~slip_head_late;
@@ -245,10 +273,21 @@ module trn_pac_pass (
   assign lead_lanes = (pass_end[1:0] - in_index[1:0]) + {1'b0, take_late};
   assign commit_taken = commit & ~seq_start & ~seq_stop & ~ram_error & ~expire_now & ~false_now;
 
+  // Level due for the next pass, a level pass found later in that pass clears it
+  assign level_next = (level_due | (erased_now & has_ref) | band_full) & ~commit;
+
   // Hold the peak on the acquisition peak until four symbols are committed
   assign quarter_tap = {1'b0, pass_len[TRN_PAC_LEN_W-1:2]};
   assign start_quarter = {1'b0, start_len[TRN_PAC_LEN_W-1:2]};
   assign peak_follows = commit && (next_count >= TRN_PAC_PEAK_SYMBOLS);
+
+  // Drift fraction at the start of pass 0 and of the next pass
+  assign drift_first = (drift_hold_index == pass_start) ? drift_hold_frac : {TRN_PAC_DRIFT_W{1'b0}};
+  assign drift_next = (drift_hold_index == next_start) ? drift_hold_frac : {TRN_PAC_DRIFT_W{1'b0}};
+
+  assign drift_add = {
+    {(TRN_PAC_DRIFT_SUM_W - TRN_PAC_DRIFT_W) {pass_drift[TRN_PAC_DRIFT_W-1]}}, pass_drift
+  };
 
   assign rmw_keep = keep_valid & ~undo_stop;
 
@@ -289,6 +328,7 @@ module trn_pac_pass (
       pass_end <= {TRN_INDEX_W{1'b0}};
       origin <= {TRN_INDEX_W{1'b0}};
       pass_time <= {TRN_TIME_W{1'b0}};
+      pass_drift <= {TRN_PAC_DRIFT_W{1'b0}};
       pass_begun <= 1'b0;
       srch_first <= 1'b0;
       cur_par <= 1'b0;
@@ -297,6 +337,10 @@ module trn_pac_pass (
       cur_wset <= 1'b0;
       cur_shift <= 1'b0;
       cur_fwd <= 1'b0;
+      cur_level <= 1'b0;
+      cur_wait <= 1'b0;
+      level_due <= 1'b0;
+      base_shift <= 1'b0;
       erased_hit <= 1'b0;
       pass_count <= {TRN_PAC_PASS_W{1'b0}};
       ref_count <= {TRN_PAC_N_W{1'b0}};
@@ -323,6 +367,7 @@ module trn_pac_pass (
       pac_symbols <= {TRN_PAC_N_W{1'b0}};
       pac_saturated <= 1'b0;
       pac_slips <= {TRN_PAC_SLIPS_W{1'b0}};
+      pac_drift_sum <= {TRN_PAC_DRIFT_SUM_W{1'b0}};
     end else begin
       tag_scale_load <= 1'b0;
       met_pass_start <= 1'b0;
@@ -346,6 +391,7 @@ module trn_pac_pass (
         pac_symbols <= {TRN_PAC_N_W{1'b0}};
         pac_saturated <= 1'b0;
         pac_slips <= {TRN_PAC_SLIPS_W{1'b0}};
+        pac_drift_sum <= {TRN_PAC_DRIFT_SUM_W{1'b0}};
         if (undo_stop) begin
           read_set <= prev_read_set;
         end
@@ -380,6 +426,9 @@ module trn_pac_pass (
           cur_wset <= ~read_set;
           cur_shift <= 1'b0;
           cur_fwd <= 1'b0;
+          cur_level <= 1'b0;
+          cur_wait <= 1'b0;
+          level_due <= 1'b0;
           erased_hit <= 1'b0;
           pass_count <= {TRN_PAC_PASS_W{1'b0}};
           tag_scale_load <= 1'b1;
@@ -402,6 +451,7 @@ module trn_pac_pass (
         if (first_begin) begin
           pass_begun <= 1'b1;
           pass_time  <= in_time + {32'd0, (pass_start[1:0] - in_index[1:0]), 6'd0};
+          pass_drift <= drift_first;
         end
 
         // Search pass boundary
@@ -417,10 +467,12 @@ module trn_pac_pass (
           // The test pass ends, fold the tags up to its end
           mode <= TRN_MODE_FROZEN;
           tag_fold_limit <= pass_end - 1'b1;
+          pending_shift <= base_shift;
         end else if (coh_boundary) begin
           pass_start <= next_start;
           pass_end <= next_start + {21'd0, pass_len};
           pass_time <= in_time + {32'd0, lead_lanes, 6'd0};
+          pass_drift <= drift_next;
           pass_count <= (pass_count == {TRN_PAC_PASS_W{1'b1}}) ? pass_count : pass_count + 1'b1;
           cur_par <= ~cur_par;
           cur_read <= (next_count != {TRN_PAC_N_W{1'b0}});
@@ -428,6 +480,10 @@ module trn_pac_pass (
           cur_wset <= ~next_set;
           cur_shift <= next_shift;
           cur_fwd <= commit & cur_shift & ~next_shift;
+          cur_level <= level_next;
+          cur_wait <= 1'b0;
+          level_due <= level_next;
+          base_shift <= shift_after_commit;
           erased_hit <= 1'b0;
           prev_read_set <= read_set;
           prev_count <= ref_count;
@@ -457,13 +513,21 @@ module trn_pac_pass (
             met_peak <= peak;
           end
           if (commit) begin
-            pac_symbols <= next_count;
+            pac_symbols   <= next_count;
+            pac_drift_sum <= pac_drift_sum + drift_add;
           end
           if (commit && cur_shift && !take_late) begin
             pac_slips <= sat_slips(pac_slips, 1'b1);
           end else if (take_late && !(commit && cur_shift)) begin
             pac_slips <= sat_slips(pac_slips, 1'b0);
           end
+        end
+
+        // A level pass makes the running pass its wait pass
+        if (level_hit) begin
+          level_due <= 1'b0;
+          cur_level <= 1'b0;
+          cur_wait  <= 1'b1;
         end
 
         // Load the final scale for the rescale pass
@@ -533,6 +597,17 @@ module trn_pac_pass (
       pac_slips <= prev_slips;
     end
   endtask
+
+  // Hold the last drift event
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drift_hold_frac  <= {TRN_PAC_DRIFT_W{1'b0}};
+      drift_hold_index <= {TRN_INDEX_W{1'b0}};
+    end else if (fe_drift_valid) begin
+      drift_hold_frac  <= fe_drift_frac;
+      drift_hold_index <= fe_drift_index;
+    end
+  end
 
   // Keep the writes of a committed pass through a flush until its last lane is written
   always @(posedge clk or negedge rst_n) begin

@@ -12,6 +12,7 @@ module tb_pac_cirram;
   localparam int SumMax = (1 << 28) - 1;
   localparam int TapMax = (1 << 27) - 1;
   localparam int TapMin = -(1 << 27);
+  localparam int PeakWindow = 16;
   localparam int SearchLatency = 12;
   localparam int ResultLatency = 20;
   localparam int ErrorLatency = 40;
@@ -57,6 +58,7 @@ module tb_pac_cirram;
   typedef struct {
     logic [31:0] index;
     int ratio;
+    real level;
     bit sent;
   } tag_t;
 
@@ -90,6 +92,9 @@ module tb_pac_cirram;
   logic fe_slip_valid;
   logic fe_slip_late;
   logic [31:0] fe_slip_index;
+  logic fe_drift_valid;
+  logic [15:0] fe_drift_frac;
+  logic [31:0] fe_drift_index;
   logic fpt_rd_req;
   logic [9:0] fpt_rd_tap;
   logic seq_win_req;
@@ -114,6 +119,8 @@ module tb_pac_cirram;
   logic pac_reject;
   logic pac_freeze;
   logic [31:0] pac_freeze_index;
+  logic [15:0] pac_drift_ref;
+  logic [31:0] pac_drift_sum;
   logic pac_trk_valid;
   logic [31:0] pac_trk_re;
   logic [31:0] pac_trk_im;
@@ -155,6 +162,9 @@ module tb_pac_cirram;
       .fe_slip_valid       (fe_slip_valid),
       .fe_slip_late        (fe_slip_late),
       .fe_slip_index       (fe_slip_index),
+      .fe_drift_valid      (fe_drift_valid),
+      .fe_drift_frac       (fe_drift_frac),
+      .fe_drift_index      (fe_drift_index),
       .fpt_rd_req          (fpt_rd_req),
       .fpt_rd_tap          (fpt_rd_tap),
       .seq_win_req         (seq_win_req),
@@ -178,6 +188,8 @@ module tb_pac_cirram;
       .pac_reject          (pac_reject),
       .pac_freeze          (pac_freeze),
       .pac_freeze_index    (pac_freeze_index),
+      .pac_drift_ref       (pac_drift_ref),
+      .pac_drift_sum       (pac_drift_sum),
       .pac_trk_valid       (pac_trk_valid),
       .pac_trk_re          (pac_trk_re),
       .pac_trk_im          (pac_trk_im),
@@ -287,6 +299,23 @@ module tb_pac_cirram;
   bit plant_pending;
   logic [31:0] plant_when;
   bit plant_committed;
+  logic [31:0] drift_sent_index;
+  bit drift_sent_any;
+  logic [15:0] drift_held_frac;
+  logic [31:0] drift_held_index;
+  int pass_drift;
+  bit level_due;
+  bit level_before;
+  int band_count;
+  int level_size;
+  int slip_base;
+  bit level_step_on;
+  logic [31:0] level_step_index;
+  real level_step_factor;
+  int level_ratio;
+  bit pass_opened;
+  int drift_sum;
+  int drift_ref;
   int plant_tap;
   int plant_count;
 
@@ -512,7 +541,7 @@ module tb_pac_cirram;
       value_i = scale_tap(ram_i[committed_set][source], gain, clipped);
       value_q = scale_tap(ram_q[committed_set][source], gain, clipped);
       write_word(1 - committed_set, tap, value_i, value_q);
-      if (tap >= 2 && tap <= cfg_p - 64 && ((value_i < 0 ? -value_i : value_i) +
+      if (tap >= cfg_p / 4 - PeakWindow && tap <= cfg_p / 4 + PeakWindow && ((value_i < 0 ? -value_i : value_i) +
                                              (value_q < 0 ? -value_q : value_q)) > best) begin
         best = (value_i < 0 ? -value_i : value_i) + (value_q < 0 ? -value_q : value_q);
         best_at = tap;
@@ -546,6 +575,11 @@ module tb_pac_cirram;
     int nonzero;
     int used_scale;
     int final_scale;
+    bit level_pass;
+    bit wait_pass;
+    bit faint;
+    int r_size;
+    int normalised;
 
     // Form the normalised metric
     if (!pass_reads) begin
@@ -562,13 +596,43 @@ module tb_pac_cirram;
     decision = (r > cfg_plus) ? 1 : ((r < -cfg_plus) ? -1 : 0);
     erased = erased_by_tag(previous_start, pass_start + 32'(cfg_p));
     test_pass = (sfd_pass >= 0) && (pass_number == sfd_pass + 1);
-    commit = !erased && decision == 1 && !test_pass;
+    r_size = (r < 0) ? -r : r;
+    faint = r_size <= cfg_plus / 4;
+    level_pass = !test_pass && level_due && !erased && pass_reads && decision != 1 && !faint;
+    wait_pass = level_before;
+    commit = !erased && decision == 1 && !test_pass && !wait_pass;
     used_scale = scale;
     if (trace_on) begin
       $display(
-          "cirram:   model: pass %0d start %h r %0d d %0d erased %0d commit %0d N %0d scale %0d",
-          pass_number, pass_start, r, decision, erased, commit, symbols, scale);
+          "cirram:   model: pass %0d start %h r %0d d %0d erased %0d level %0d%0d commit %0d N %0d scale %0d",
+          pass_number, pass_start, r, decision, erased, level_pass, wait_pass, commit, symbols,
+          scale);
     end
+
+    // Count the passes in band and update the level due flag
+    if (!test_pass) begin
+      if (erased && pass_reads) level_due = 1'b1;
+      if (band_count >= 3) level_due = 1'b1;
+      if (commit || level_pass) level_due = 1'b0;
+      band_count = (pass_reads && !erased && !level_pass && !wait_pass && !faint &&
+                    r_size <= cfg_plus) ? band_count + 1 : 0;
+    end
+
+    // Report a level pass as a full symbol and a wait pass at the new level
+    if (wait_pass) begin
+      normalised = (r_size * 256) / level_size;
+      r = (r >= 0) ? ((normalised > 511) ? 511 : normalised) :
+          ((normalised > 512) ? -512 : -normalised);
+      decision = (r > cfg_plus) ? 1 : ((r < -cfg_plus) ? -1 : 0);
+    end
+    if (level_pass) begin
+      level_size = (r_size < 16) ? 16 : ((r_size > 512) ? 512 : r_size);
+      level_ratio = 64 * level_size;
+      $display("cirram:   model: level pass %0d, r %0d, ratio %0d", pass_number, r, level_ratio);
+      r = (r > 0) ? 256 : -256;
+      decision = (r > 0) ? 1 : -1;
+    end
+    level_before = level_pass;
 
     // Send the tracking vector
     if (pass_reads && !erased && decision != 0 && !test_pass) begin
@@ -587,6 +651,7 @@ module tb_pac_cirram;
     // Commit or discard
     if (commit) begin
       committed_set = 1 - committed_set;
+      drift_sum += pass_drift;
       if (symbols < 65535) symbols++;
       scale = ScaleOne;
       if (symbols >= 4) peak_tap = best_tap;
@@ -598,6 +663,7 @@ module tb_pac_cirram;
       if (pass_saturated) saturated = 1'b1;
     end else begin
       scale = fold_tags(scale, previous_start, pass_start, 1'b1);
+      if (wait_pass) scale = fold(scale, level_ratio);
     end
 
     // Look for the SFD
@@ -617,6 +683,7 @@ module tb_pac_cirram;
       if (correlation >= cfg_corr * nonzero) begin
         if (mismatches <= cfg_mm_max) begin
           sfd_pass = pass_number;
+          drift_ref = pass_drift;
           expect_event(EvSfd, result_due, pass_start, 0, 0, time_of(pass_start), 0);
           $display("cirram:   model: SFD at pass %0d, index %h", pass_number, pass_start);
         end else begin
@@ -637,15 +704,21 @@ module tb_pac_cirram;
         end_attempt_error(TRN_ERR_FALSE_SFD, result_due);
         return;
       end
-      final_scale = fold_tags(used_scale, previous_start, pass_start + 32'(cfg_p), 1'b0);
+      final_scale = fold_tags(used_scale, previous_start, pass_start, 1'b1);
+      if (wait_pass) final_scale = fold(final_scale, level_ratio);
+      if (pending_slip != slip_base) begin
+        $display("cirram:   model: early slip of the test pass dropped");
+        pending_slip = slip_base;
+      end
+      final_scale = fold_tags(final_scale, pass_start, pass_start + 32'(cfg_p), 1'b0);
       if (final_scale != ScaleOne || pending_slip != 0) begin
         $display("cirram:   model: rescale pass with scale %0d", final_scale);
         if (!rescale_pass(final_scale, result_due + cfg_p + ErrorLatency)) return;
       end
       expect_event(EvDone, result_due + cfg_p + 100, 32'd0, 0, 0, 40'd0, 0);
       mode = ModeEnded;
-      $display("cirram:   model: done after %0d passes, %0d committed, peak tap %0d",
-               pass_number + 1, symbols, peak_tap);
+      $display("cirram:   model: done after %0d passes, %0d committed, peak tap %0d, drift %0d %0d",
+               pass_number + 1, symbols, peak_tap, drift_sum, drift_ref);
       return;
     end
 
@@ -657,9 +730,24 @@ module tb_pac_cirram;
 
     // Start the next pass, taking at most one slip at the boundary
     pass_number++;
+    pass_opened = 1'b0;
     previous_start = pass_start;
+    slip_base = pending_slip;
     pass_start = pass_start + 32'(cfg_p) + 32'(take_slip(previous_start + 32'(cfg_p)));
     if (pass_number >= MaxPasses) mode = ModeEnded;
+  endfunction
+
+  // Start of the pass that opens next, with the slip that its boundary will take
+  function automatic logic [31:0] next_pass_start();
+    logic [31:0] boundary;
+    if (mode == ModeSearch || !pass_opened) return pass_start;
+    boundary = pass_start + 32'(cfg_p);
+    for (int i = 0; i < slip_count; i++) begin
+      if (slip_done[i] || earlier(slip_index[i], origin_index)) continue;
+      if (!earlier(slip_index[i], boundary)) continue;
+      return boundary + (slip_late[i] ? 32'd1 : 32'd0);
+    end
+    return boundary;
   endfunction
 
   // Take the lowest waiting slip below the boundary, return 1 for a late one
@@ -708,7 +796,9 @@ module tb_pac_cirram;
     // Open the pass
     if (tap == 1) skip_first_read = 1'b0;
     if (tap == 0) begin
+      pass_opened = 1'b1;
       pass_reads = (symbols > 0);
+      pass_drift = (drift_held_index == pass_start) ? int'($signed(drift_held_frac)) : 0;
       pass_saturated = 1'b0;
       metric_re = 0;
       metric_im = 0;
@@ -744,7 +834,7 @@ module tb_pac_cirram;
 
     // Track the peak of the pass
     value = (new_i < 0 ? -new_i : new_i) + (new_q < 0 ? -new_q : new_q);
-    if (tap >= 2 && tap <= cfg_p - 64 && value > best_value) begin
+    if (tap >= cfg_p / 4 - PeakWindow && tap <= cfg_p / 4 + PeakWindow && value > best_value) begin
       best_value = value;
       best_tap   = tap;
     end
@@ -775,8 +865,11 @@ module tb_pac_cirram;
     real gain;
     gain = 1.0;
     for (int i = 0; i < tag_count; i++) begin
-      if (!earlier(index, tags[i].index)) gain = gain * real'(tags[i].ratio) / 16384.0;
+      if (!earlier(index, tags[i].index)) begin
+        gain = gain * tags[i].level * real'(tags[i].ratio) / 16384.0;
+      end
     end
+    if (level_step_on && !earlier(index, level_step_index)) gain = gain * level_step_factor;
     return gain;
   endfunction
 
@@ -980,18 +1073,23 @@ module tb_pac_cirram;
       first_read_after_done = 1'b1;
       check(
           int'(pac_symbols) == symbols && int'(pac_peak_tap) == peak_tap &&
-            pac_slip_pending == 2'd0 && pac_slips == 8'(slips_net) && pac_saturated == saturated,
+            pac_slip_pending == 2'd0 && pac_slips == 8'(slips_net) && pac_saturated == saturated &&
+            pac_drift_sum == 32'(drift_sum) && pac_drift_ref == 16'(drift_ref),
           $sformatf(
-          "at done symbols %0d peak %0d slip %0d slips %0d saturated %0d, expected %0d %0d 0 %0d %0d",
+          "at done symbols %0d peak %0d slip %0d slips %0d saturated %0d drift %0d %0d, expected %0d %0d 0 %0d %0d %0d %0d",
           pac_symbols,
           pac_peak_tap,
           pac_slip_pending,
           pac_slips,
           pac_saturated,
+          $signed(pac_drift_sum),
+          $signed(pac_drift_ref),
           symbols,
           peak_tap,
           slips_net,
-          saturated
+          saturated,
+          drift_sum,
+          drift_ref
           ));
     end
     if (pac_error) begin
@@ -1012,6 +1110,7 @@ module tb_pac_cirram;
     acq_coh_start <= 1'b0;
     fe_tag_valid <= 1'b0;
     fe_slip_valid <= 1'b0;
+    fe_drift_valid <= 1'b0;
   endtask
 
   // Present the next three outputs and the scheduled events
@@ -1038,6 +1137,11 @@ module tb_pac_cirram;
         coh_cycle = cycle;
         pass_start = coh_origin;
         pass_number = 0;
+        pass_opened = 1'b0;
+        level_due = 1'b0;
+        level_before = 1'b0;
+        slip_base = 0;
+        band_count = 0;
         origin_index = coh_origin;
         previous_start = coh_origin - 32'(cfg_p);
         $display("cirram:   coherent start at cycle %0d, origin %h", cycle, coh_origin);
@@ -1068,6 +1172,22 @@ module tb_pac_cirram;
         fe_slip_index <= slip_index[i];
         fe_slip_late  <= slip_late[i];
         break;
+      end
+    end
+
+    // Send the drift event of the next pass start, now and then with a wrong index
+    if (mode == ModeCoherent || (coh_cycle >= 0 && mode == ModeSearch)) begin
+      logic [31:0] next_start;
+      next_start = next_pass_start();
+      if ((!drift_sent_any || drift_sent_index != next_start) &&
+          $signed(next_start - index) < 30) begin
+        drift_sent_any = 1'b1;
+        drift_sent_index = next_start;
+        drift_held_frac = 16'($urandom());
+        drift_held_index = ($urandom_range(0, 7) == 0) ? next_start + 32'd1 : next_start;
+        fe_drift_valid <= 1'b1;
+        fe_drift_frac <= drift_held_frac;
+        fe_drift_index <= drift_held_index;
       end
     end
 
@@ -1218,6 +1338,10 @@ module tb_pac_cirram;
     slips_net = 0;
     early_shift = 0;
     skip_first_read = 1'b0;
+    level_step_on = 1'b0;
+    drift_sum = 0;
+    drift_ref = 0;
+    drift_sent_any = 1'b0;
     corrections = 0;
     dut_corrections = 0;
     done_seen = 1'b0;
@@ -1298,8 +1422,15 @@ module tb_pac_cirram;
   function automatic void add_tag(logic [31:0] index, int ratio);
     tags[tag_count].index = index;
     tags[tag_count].ratio = ratio;
+    tags[tag_count].level = 1.0;
     tags[tag_count].sent  = 1'b0;
     tag_count++;
+  endfunction
+
+  // A gain step whose ratio cancels only part of a change of the channel level
+  function automatic void add_level_tag(logic [31:0] index, int ratio, real level);
+    add_tag(index, ratio);
+    tags[tag_count-1].level = level;
   endfunction
 
   // Read ports
@@ -1428,6 +1559,8 @@ module tb_pac_cirram;
     step();
     rst_n <= 1'b0;
     committed_set = 0;
+    drift_held_frac = 16'd0;
+    drift_held_index = 32'd0;
     mode = ModeIdle;
     clear_expected();
     repeat (length) step();
@@ -1593,6 +1726,52 @@ module tb_pac_cirram;
     run_to_outcome(30 * cfg_p / 3 + 400);
     check(done_seen, "no pac_done after a step in the test pass");
     read_cir(1'b1);
+
+    // The channel falls by 10 dB and the gain steps up by 6 dB
+    config_value = default_config(31, 1'b0);
+    start_attempt(config_value, 4);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 6000, 20);
+    frame_symbols(14, 0);
+    add_level_tag(coh_origin + 32'(5 * cfg_p + 101), 32690, 0.316);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done after a level change");
+    read_cir(1'b0);
+
+    // The channel rises by 10 dB and the gain steps down by 6 dB
+    config_value = default_config(31, 1'b0);
+    start_attempt(config_value, 4);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 2000, 20);
+    frame_symbols(14, 0);
+    add_level_tag(coh_origin + 32'(6 * cfg_p + 3), 8211, 3.16);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done after a level rise");
+    read_cir(1'b0);
+
+    // The channel falls by 10 dB and the gain stays
+    config_value = default_config(31, 1'b0);
+    start_attempt(config_value, 4);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 6000, 20);
+    frame_symbols(20, 0);
+    level_step_on = 1'b1;
+    level_step_index = coh_origin + 32'(6 * cfg_p + 50);
+    level_step_factor = 0.316;
+    run_to_outcome(40 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done after a level drop without a gain step");
+    read_cir(1'b0);
+
+    // A gain step and a level drop two passes before an SFD that starts empty
+    config_value = default_config(31, 1'b0);
+    start_attempt(config_value, 4);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 6000, 20);
+    frame_symbols(10, 0);
+    add_level_tag(coh_origin + 32'(8 * cfg_p + 40), 32690, 0.316);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done after a level drop before an empty SFD symbol");
+    read_cir(1'b0);
     check_corrections();
     test_end();
   endtask
@@ -1636,6 +1815,16 @@ module tb_pac_cirram;
     add_slip(coh_origin + 32'(15 * cfg_p + 20), 1'b0);
     run_to_outcome(40 * cfg_p / 3 + 400);
     check(done_seen, "no pac_done with a pending slip");
+    read_cir(1'b1);
+
+    // An early slip inside the SFD pass, taken at the test pass and dropped
+    start_attempt(config_value, 0);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 6000, 30);
+    frame_symbols(10, 0);
+    add_slip(coh_origin + 32'(17 * cfg_p + 30), 1'b0);
+    run_to_outcome(40 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done with a slip in the SFD pass");
     read_cir(1'b1);
     test_end();
   endtask
@@ -2003,6 +2192,11 @@ module tb_pac_cirram;
     fe_slip_valid = 1'b0;
     fe_slip_late = 1'b0;
     fe_slip_index = 32'd0;
+    fe_drift_valid = 1'b0;
+    fe_drift_frac = 16'd0;
+    fe_drift_index = 32'd0;
+    drift_held_frac = 16'd0;
+    drift_held_index = 32'd0;
     fpt_rd_req = 1'b0;
     fpt_rd_tap = 10'd0;
     seq_win_req = 1'b0;
@@ -2050,7 +2244,7 @@ module tb_pac_cirram;
     test_clean(127, 1'b0, 4, 0);
     test_clean(32, 1'b1, 6, 0);
     test_clean(24, 1'b0, 9, 17);
-    test_clean(20, 1'b1, 7, -60);
+    test_clean(20, 1'b1, 7, -16);
     test_gain();
     test_outcomes();
     test_random(8);
