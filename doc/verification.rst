@@ -296,7 +296,7 @@ The first two run in the model self-test and the others in ``dv/gen/trn_sts_chec
    * - ``sts_window_early_copy``
      - With a 0 dB copy of the preamble and SFD 3 m ahead, the STS peak is on tap 128 or 138 (the window follows whichever path the preamble peak took), the STS CIR 10 taps ahead of its peak holds less than a tenth of the peak, and the preamble CIR there more than half of its peak
    * - ``sts_cross_check_clean``, ``sts_cross_check_early_copy``
-     - The clean frame ends in success with the STS timestamp within 64 units of the preamble timestamp, and the early copy ends in the path mismatch error with the STS timestamp 600 to 680 units (about 3 m) after the preamble timestamp
+     - The clean frame ends in success with the STS timestamp within 64 units of the preamble timestamp, and the early copy ends in the path mismatch or the STS quality error with the STS timestamp 600 to 680 units (about 3 m) after the preamble timestamp. The copy takes the preamble first path, and the STS tracking then follows tap 128, where the copy has no STS, so the STS amplitude can fall below ``AMP_MIN`` before the path test is reached
    * - ``sts_cross_check_wrong_key``, ``sts_cross_check_counter_plus_one``, ``sts_cross_check_counter_minus_one``
      - The frames sent under another key or counter end in the STS quality or the path mismatch error
    * - ``sts_window_ppm_plus40``, ``sts_window_ppm_minus40``

@@ -362,7 +362,7 @@ def check_window(lib):
     report(ok, "sts_window_early_copy", "STS peak tap %d, STS 10 taps ahead %.2f of the peak, preamble CIR %.2f"
            % (peak, ahead / height, preamble_ahead))
     distance = copy["path_distance"]
-    report(copy["code"] == 6 and 600 <= distance <= 680, "sts_cross_check_early_copy",
+    report(copy["code"] in (5, 6) and 600 <= distance <= 680, "sts_cross_check_early_copy",
            "code %d, STS timestamp %+d units from the preamble timestamp" % (copy["code"], distance))
 
 
