@@ -228,7 +228,7 @@ Test plan
      - Frames sent under the programmed counter plus one and minus one end in the STS quality or the path mismatch error, STS CIR read back
    * - ``sts_early_copy``
      - ci
-     - The preamble and SFD once more, 3 m ahead at the level of the first path, end in the path mismatch error, STS CIR read back
+     - The preamble and SFD once more, 3 m ahead at the level of the first path, end in the path mismatch or the STS quality error, STS CIR read back
    * - ``sts_ppm_4096``
      - ci
      - A 4,096-pulse STS at +40 and -40 ppm with sample drift and the STS tracking events, STS CIR and preamble CIR read back, timestamp within 30 cm
