@@ -19,6 +19,7 @@ module trn_fpt_check_checker (
   localparam logic [2:0] StRun = 3'd4;
   localparam logic [3:0] CodeStsQuality = 4'd5;
   localparam logic [3:0] CodePathMismatch = 4'd6;
+  localparam logic [3:0] CodePreQuality = 4'd11;
   localparam int RunLimit = 8192;
 
   logic pre_seen;
@@ -70,11 +71,17 @@ module trn_fpt_check_checker (
 
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (chk_done || chk_error) |-> !ended && started && !(chk_done && chk_error));
+      (chk_done || chk_error) |-> !ended && !(chk_done && chk_error) &&
+      (started || chk_error && chk_error_code == CodePreQuality));
 
   a_error_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_error |-> chk_error_code == CodeStsQuality || chk_error_code == CodePathMismatch);
+      chk_error |-> chk_error_code == CodeStsQuality || chk_error_code == CodePathMismatch ||
+      chk_error_code == CodePreQuality);
+
+  a_quality_before_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_error && chk_error_code == CodePreQuality |-> !started);
 
   a_run_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) run_age < RunLimit);
