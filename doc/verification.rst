@@ -90,7 +90,7 @@ The time base starts at 0xFF_FFF0_0000, so it wraps during every test, and adds 
 Scoreboard
 ~~~~~~~~~~
 
-The testbench records the pins of every cycle (samples, ``tb_sync``, ``tb_time`` and ``rf_gain``). When a report packet arrives, it finds the attempt's first-sample cycle from the arm time in words 2 and 3. For an attempt armed by the host, that cycle must be exactly ``TRN_ARM_LAT`` cycles after the access phase of the arm write. It then loads the register image in force at the arm into the model, arms the model with the arm time, and pushes every recorded cycle from the first sample on until the model has decided. The ``rf_gain`` of every pushed cycle must equal the model's, and the 16 report words must equal the model's bit for bit. Only the attempt number is masked, because the model counts its own arms. The testbench checks the attempt number itself against the reports since reset. After a successful attempt the case can read the preamble CIR window over APB, ``P`` taps, and compare every word with the model's committed CIR. In the same way it can read the STS CIR window at 0x1000 (512 words) and compare it with the model's window. That check needs a window that the model knows exactly, so it fails when the last scored attempt ended inside its window. Both checks are made after every attempt of a case that sets ``cir`` or ``sts``, except that the STS check can be turned off per segment with ``"expect": {"sts": false}``.
+The testbench records the pins of every cycle (samples, ``tb_sync``, ``tb_time`` and ``rf_gain``). When a report packet arrives, it finds the attempt's first-sample cycle from the arm time in words 2 and 3. For an attempt armed by the host, that cycle must be exactly ``TRN_ARM_LAT`` cycles after the access phase of the arm write. It then loads the register image in force at the arm into the model, arms the model with the arm time, and pushes every recorded cycle from the first sample on until the model has decided. The ``rf_gain`` of every pushed cycle must equal the model's, and the 16 report words must equal the model's bit for bit. Only the attempt number is masked, because the model counts its own arms. The testbench checks the attempt number itself against the reports since reset. After a successful attempt the case can read the preamble CIR window over APB, ``P`` taps, and compare every word with the model's committed CIR. In the same way it can read the STS CIR window at 0x1000 (512 words) and compare it with the model's window. That check needs a window that the model knows exactly, so it fails when the last scored attempt ended inside its window. The preamble check follows every attempt that is expected to succeed in a case that sets ``cir``. The STS check follows every attempt of a case that sets ``sts``, or ``cir`` when ``sts`` is not given, and a segment can turn it off with ``"expect": {"sts": false}``. In the ``ci`` set that makes 34 STS window comparisons in 20 cases, with AGC steps, multipath and drift among them.
 
 The register image that is loaded into the model covers ``FRAME`` to ``STS_COUNTER3`` and ``STS_CFG``. Every attempt of a case is preceded by a write of ``STS_COMMIT``, unless the case sets ``"sts_commit": false``. The testbench logs each commit and replays the commits up to the arm cycle into the model before it arms it, because a commit only sets the fresh flag.
 
@@ -237,13 +237,13 @@ Test plan
      - Two frames with a 1,024-pulse STS (L = 31) and one with 2,048 pulses (L = 63), random keys and counters, random strobes: STS CIR and preamble CIR read back, timestamp within 10 cm
    * - ``sts_wrong_key``
      - ci
-     - Two frames sent under a key other than the programmed one, STS CIR read back
+     - Two frames sent under a key other than the programmed one end in the STS quality or the path mismatch error, STS CIR read back
    * - ``sts_counter_off_by_one``
      - ci
-     - Frames sent under the programmed counter plus one and minus one, STS CIR read back
+     - Frames sent under the programmed counter plus one and minus one end in the STS quality or the path mismatch error, STS CIR read back
    * - ``sts_early_copy``
      - ci
-     - The preamble and SFD once more, 3 m ahead at the level of the first path, STS CIR read back
+     - The preamble and SFD once more, 3 m ahead at the level of the first path, end in the path mismatch or the STS quality error, STS CIR read back
    * - ``sts_ppm_4096``
      - ci
      - A 4,096-pulse STS at +40 and -40 ppm with sample drift and the STS tracking events, STS CIR and preamble CIR read back, timestamp within 30 cm
@@ -254,7 +254,7 @@ Test plan
      - An abort 2,000 cycles into the STS window: idle within 16 cycles, ``STS_STATUS.DONE`` clear, and the next frame's STS CIR, cleared at its SFD, equals the model
    * - ``sts_key_stale``
      - A second attempt with no new commit ends in the STS quality error, and ``STS_STATUS.STALE`` is set
-   * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``
+   * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
      - measure
      - Sequence integrity over 200 frames each, below
    * - ``measure_acq``
@@ -270,7 +270,7 @@ Planned for the sequence unit and the payload. These cases need units that are n
 
 - An automatic re-arm after an error frame, with the host writing the next key and counter and ``STS_COMMIT`` during search: the next attempt must use the new set, and an attempt that reaches coherent start with no fresh set must end in the STS quality error, so that a replayed sequence is never accepted.
 - Two instances fed one generated signal that detect on different passes, whose corrected first-path phase difference must match the channel.
-- A wrong key, a counter off by one and an early preamble copy 3 m ahead, each over 200 frames for the sequence-integrity target. The ``sts_*`` cases above check only the STS CIR of such frames, because the cross-check that turns it into an outcome is not built.
+- A wrong key, a counter off by one and an early preamble copy 3 m ahead, each over 200 frames for the sequence-integrity target. The ``sts_*`` cases above check single frames of each kind.
 
 Sequence polarities
 -------------------
@@ -310,13 +310,17 @@ The first two run in the model self-test and the others in ``dv/gen/trn_sts_chec
      - The same frame sent under another key or counter leaves no tap above a fifth of the clean peak, and no tap above 5 times the rms of its row
    * - ``sts_window_early_copy``
      - With a 0 dB copy of the preamble and SFD 3 m ahead, the STS peak is on tap 128 or 138 (the window follows whichever path the preamble peak took), the STS CIR 10 taps ahead of its peak holds less than a tenth of the peak, and the preamble CIR there more than half of its peak
+   * - ``sts_cross_check_clean``, ``sts_cross_check_early_copy``
+     - The clean frame ends in success with the STS timestamp within 64 units of the preamble timestamp, and the early copy ends in the path mismatch or the STS quality error with the STS timestamp 600 to 680 units (about 3 m) after the preamble timestamp. The copy takes the preamble first path, and the STS tracking then follows tap 128, where the copy has no STS, so the STS amplitude can fall below ``AMP_MIN`` before the path test is reached
+   * - ``sts_cross_check_wrong_key``, ``sts_cross_check_counter_plus_one``, ``sts_cross_check_counter_minus_one``
+     - The frames sent under another key or counter end in the STS quality or the path mismatch error
    * - ``sts_window_ppm_plus40``, ``sts_window_ppm_minus40``
      - A 4,096-pulse STS at +40 and -40 ppm keeps its peak within one tap of 128 and more than 0.8 of the height of the same frame at 0 ppm
 
 Sequence integrity
 ------------------
 
-``make measure-sts`` runs three cases of 200 frames each, in parallel: clean frames, frames sent under a wrong key, and frames with an early copy of the preamble and SFD 3 m ahead at the level of the first path. The frames are those of the timing measurement: L = 127, S = 4, 32 preamble symbols, a 1,024-pulse STS, four-path channels, 20 dB preamble CIR peak-to-noise and a carrier offset uniform in -40 to +40 ppm with its sample drift. A frame counts as flagged when its report carries the STS quality or the path mismatch error. A frame that ends in another error is not flagged, and the figure gives their number beside it. The targets are at most 1% of clean frames flagged and at least 99% of the others. Every report is also compared with the model, as in every case.
+``make measure-sts`` runs four cases of 200 frames each, in parallel: clean frames, frames sent under a wrong key, frames with an early copy of the preamble and SFD 3 m ahead at the level of the first path, and clean frames with a 4,096-pulse STS at 36 to 40 ppm of either sign (100 frames each), which test the drift slips and the STS tracking over the longest window. Apart from the last set, the frames are those of the timing measurement: L = 127, S = 4, 32 preamble symbols, a 1,024-pulse STS, four-path channels, 20 dB preamble CIR peak-to-noise and a carrier offset uniform in -40 to +40 ppm with its sample drift. A frame counts as flagged when its report carries the STS quality or the path mismatch error. A frame that ends in another error is not flagged, and the figure gives their number beside it. The targets are at most 1% of clean frames flagged and at least 99% of the others. Every report is also compared with the model, as in every case.
 
 Accumulated SNR and the detector
 --------------------------------
@@ -495,9 +499,9 @@ These results were taken once, with every case run once, on the RTL of the secon
    * - STS window
      - ``make -f dv/tb/Makefile ci``
      - On the RTL with the sequence unit, ``sts_clean``, ``sts_wrong_key``, ``sts_counter_off_by_one``, ``sts_early_copy``, ``sts_ppm_4096`` and ``sts_key_fresh`` pass: every one of the 256 STS taps read at 0x1000 equals the model after each of their 15 attempts, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, and ``STS_STATUS`` follows the fresh rule. ``sts_key_stale`` fails because the STS quality error is not built
-   * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``
+   * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
      - ``make measure-sts``
-     - No frame is flagged in any of the three sets (0 of 200 each), because the cross-check that raises the STS quality and path mismatch errors is not built. The clean set meets its target of at most 1% only for that reason, and the other two miss their target of 99%. 83, 85 and 80 frames end in another error, mostly SFD timeouts (77, 78 and 75), the rest false SFDs and acquisition timeouts, as in ``measure_timing``. The RTL equals the model on all 600 attempts. The three cases take about 4.5 minutes in parallel on the shared machine
+     - No frame is flagged in any of the four sets (0 of 200 each), because the cross-check that raises the STS quality and path mismatch errors is not built. The two clean sets meet their target of at most 1% only for that reason, and the wrong-key and early-copy sets miss their target of 99%. 83, 85, 80 and 126 frames end in another error, mostly SFD timeouts (77, 78, 75 and 111), the rest false SFDs and acquisition timeouts. At 36 to 40 ppm only 74 of 200 frames reach the STS, for the reason given for ``measure_timing``. The RTL equals the model on all 800 attempts. Within ``make test`` the four cases and the two other measurements take 9.1 minutes with three cases in parallel on the shared machine
    * - Both measurements
      - ``make -f dv/tb/Makefile measure``
      - 2.8 minutes with the two in parallel
@@ -807,8 +811,34 @@ Results
      - ``invert_condition``
      - ``unit_cirram_clean_l16_s4_s1``
      - Killed
+   * - M032
+     - ``trn_sts_aes.v:61``
+     - control
+     - ``reset_value``
+     - ``unit_aes_s1``
+     - Proved equivalent
+   * - M033
+     - ``trn_sts_aes_round.v:64``
+     - data
+     - ``drop_term``
+     - ``unit_aes_s1``
+     - Killed
+   * - M034
+     - ``trn_sts_ctrl.v:122``
+     - control
+     - ``swap_and_or``
+     - ``sts_abort_window``
+     - Killed
+   * - M035
+     - ``trn_sts_ctrl.v:303``
+     - data
+     - ``change_constant``
+     - ``sts_clean``
+     - Killed
 
 The last run gave ``30 passed, 0 failed``: 22 killed, 6 proved equivalent and 2 waived. It took 20 minutes with two rows at a time on a machine of 8 cores, most of it in the simulator builds.
+
+The sequence unit's rows M032 to M035 were drawn later, with seed ``trn-mutants-sts-1`` over the AES and polarity files and ``trn-mutants-sts-2`` over the window files, and run on their own: M033 and M035 are killed, M034 is killed by ``sts_abort_window`` (an abort inside the STS window, caught by the bound assertion that nothing is accumulated after ``seq_stop``), and M032, the reset value of the AES round counter, is proved equivalent by ``dv/mutants/proofs/miter_M032.sv`` with the PDR engine of abc, because k-induction cannot prove it while the S-box ROMs are free state in the induction step.
 
 In the first run 19 mutants survived, which showed where the tests were thin. Four were killed by existing tests that the table had not named: automatic re-arm for M012, a bound checker assertion at the top level for M019 (the matched filter bench stops at the assertion before it can report the test), the CIR RAM checker for M023 and the saturation test for M025. Seven needed new tests:
 

@@ -118,7 +118,17 @@ module trn_seq (
     cfg_sts_key,
     cfg_sts_counter,
     cfg_sts_fresh,
-    cfg_sts_trk_en
+    cfg_sts_trk_en,
+    fpt_sts_ts,
+    fpt_sts_fp,
+    fpt_sts_pnr,
+    fpt_sts_tap_i,
+    fpt_sts_tap_q,
+    fpt_sts_amp,
+    cfg_sts_pnr_min,
+    cfg_sts_amp_min,
+    cfg_path_limit,
+    fpt_mid_phase
 );
 
   `include "trn_defs.vh"
@@ -244,6 +254,16 @@ module trn_seq (
   output wire [TRN_AES_W-1:0] cfg_sts_counter;
   output wire cfg_sts_fresh;
   output wire cfg_sts_trk_en;
+  input wire [TRN_TIME_W-1:0] fpt_sts_ts;
+  input wire [15:0] fpt_sts_fp;
+  input wire [15:0] fpt_sts_pnr;
+  input wire [TRN_STS_ACC_W-1:0] fpt_sts_tap_i;
+  input wire [TRN_STS_ACC_W-1:0] fpt_sts_tap_q;
+  input wire [15:0] fpt_sts_amp;
+  output wire [15:0] cfg_sts_pnr_min;
+  output wire [15:0] cfg_sts_amp_min;
+  output wire [15:0] cfg_path_limit;
+  input wire [15:0] fpt_mid_phase;
 
   wire [TRN_APB_DW-1:0] reg_rd_data;
   wire reg_rd_hit;
@@ -416,7 +436,10 @@ module trn_seq (
       .cfg_sts_key(cfg_sts_key),
       .cfg_sts_counter(cfg_sts_counter),
       .cfg_sts_fresh(cfg_sts_fresh),
-      .cfg_sts_trk_en(cfg_sts_trk_en)
+      .cfg_sts_trk_en(cfg_sts_trk_en),
+      .cfg_sts_pnr_min(cfg_sts_pnr_min),
+      .cfg_sts_amp_min(cfg_sts_amp_min),
+      .cfg_path_limit(cfg_path_limit)
   );
 
   // Frame state machine
@@ -458,6 +481,13 @@ module trn_seq (
       .fpt_tap_q(fpt_tap_q),
       .fpt_amp(fpt_amp),
       .sts_done(sts_done),
+      .fpt_sts_ts(fpt_sts_ts),
+      .fpt_sts_fp(fpt_sts_fp),
+      .fpt_sts_pnr(fpt_sts_pnr),
+      .fpt_sts_tap_i(fpt_sts_tap_i),
+      .fpt_sts_tap_q(fpt_sts_tap_q),
+      .fpt_sts_amp(fpt_sts_amp),
+      .fpt_mid_phase(fpt_mid_phase),
       .seq_start(seq_start),
       .seq_arm_index(seq_arm_index),
       .seq_stop(seq_stop),
