@@ -3,7 +3,7 @@ Acquisition unit
 
 The acquisition unit ``trn_acq`` runs the ternary matched filter over the derotated samples of the front end, finds the preamble in the leaky search sums that the accumulator keeps, and estimates the carrier offset at the detected peak. It then loads the NCO of the front end and tells the accumulator where coherent accumulation starts.
 
-The matched filter is a shift register of derotated samples followed by six carry-save adder trees, one per lane and rail. Each tree is split into four quarter trees, so the four quarter-symbol partial sums of every output come out of the same hardware that forms the output itself. The search magnitudes go to the accumulator, which returns the updated leaky sums. The detector adds a window of adjacent returned sums, compares the largest window of every pass with a threshold derived from the mean of the previous pass, and declares a detection when the same position crosses on enough consecutive passes. The carrier estimate combines quarter products and symbol products over a few symbols after the peak and turns them into angles with one iterative vectoring CORDIC.
+The matched filter is a shift register of derotated samples followed by six carry-save adder trees, one per lane and rail. Each tree is split into four quarter trees, so the four quarter-symbol partial sums of every output come out of the same hardware that forms the output itself. A three-tap pulse filter combines the adjacent outputs of one pulse before the search magnitude is taken. The magnitudes go to the accumulator, which returns the updated leaky sums. The detector compares the largest sum of every pass with a threshold set from the noise floor of the previous pass and from the distribution that noise alone gives the sums at that pass, for a fixed false-alarm probability per position. The carrier estimate combines quarter products and symbol products over a few symbols after the peak and turns them into angles with one iterative vectoring CORDIC.
 
 Every rule below is written per sample index (see :doc:`design`, Sample index). Cycle counts are given only for latencies and margins.
 
@@ -33,9 +33,9 @@ Ports
      - in
      - 24
      - Search frequency word ``NCO_FREQ``
-   * - ``cfg_acq_mag_shift``, ``cfg_acq_leak_shift``, ``cfg_acq_win``, ``cfg_acq_confirm``, ``cfg_acq_cfo_symbols``
+   * - ``cfg_acq_mag_shift``, ``cfg_acq_leak_shift``, ``cfg_acq_confirm``, ``cfg_acq_cfo_symbols``
      - in
-     - 4, 3, 3, 3, 4
+     - 4, 3, 3, 4
      - Fields of ``ACQ_CFG``
    * - ``cfg_acq_thr``, ``cfg_recip_p``
      - in
@@ -49,6 +49,10 @@ Ports
      - in
      - 40, 1
      - Time base beside the front end samples
+   * - ``fe_tag_valid``, ``fe_tag_index``, ``fe_tag_ratio``
+     - in
+     - 1, 32, 16
+     - Gain step tag of the front end
    * - ``pac_srch_valid``, ``pac_srch_sum``, ``pac_srch_pos``, ``pac_srch_index``
      - in
      - 3, 84, 30, 32
@@ -113,9 +117,6 @@ The unit reads the configuration ports from the cycle after ``seq_start`` on, an
    * - ``c[j]``
      - ``cfg_code[2j+1:2j]``
      - Code chip ``j`` (``TRN_TERN_PLUS`` is +1, ``TRN_TERN_MINUS`` is -1, every other value is 0)
-   * - ``A``
-     - ``cfg_acq_win + 1``
-     - Window length in positions, 1 to 8
    * - ``k``
      - ``cfg_acq_leak_shift``, with 0 taken as 1
      - Leak shift of the search sums, 1 to 7
@@ -127,7 +128,7 @@ The unit reads the configuration ports from the cycle after ``seq_start`` on, an
      - Detection needs ``CONFIRM + 1`` passes
    * - ``THR``
      - ``cfg_acq_thr``
-     - Threshold factor, unsigned with 8 fraction bits
+     - Threshold scale, unsigned with 8 fraction bits
    * - ``RECIP``
      - ``cfg_recip_p``
      - ``round(2^24 / P)``, as programmed
@@ -171,16 +172,24 @@ The code chips are split into four quarters. With ``b[m] = ceil(m*L/4)`` for ``m
 
 A quarter has at most 32 chips, so ``|Q|`` is at most 4,096 per rail. The filter output is the sum of the four quarters, ``y[n] = Q[0][n] + Q[1][n] + Q[2][n] + Q[3][n]``. The quarter sums are internal and are used only by the carrier estimate.
 
-Magnitude
-~~~~~~~~~
+Pulse filter and magnitude
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The search magnitude of output ``n`` is
+A pulse covers about three samples at two samples per chip, so the search combines three adjacent outputs coherently before it takes the magnitude. Let ``u[m]`` be the output with index ``m`` as it appears on ``acq_mf_i`` and ``acq_mf_q``, that is ``y[m]`` within the attempt from ``O`` on and zero before ``O`` and while the unit is idle. The pulse filter output for the magnitude with index ``n`` is
 
 .. code-block:: text
 
-    mag[n] = min((yI[n]^2 + yQ[n]^2) >> MAG_SHIFT, 2^20 - 1)
+    z[n] = u[n-5] + 2*u[n-4] + u[n-3]
 
-with a floor shift. It goes to the accumulator on ``acq_mag``, in the same cycle and lane as ``y[n]`` on ``acq_mf_i`` and ``acq_mf_q``.
+per rail, exact in 18 bits signed (``|z|`` is at most 65,024). The search magnitude is
+
+.. code-block:: text
+
+    mag[n] = min((zI[n]^2 + zQ[n]^2) >> MAG_SHIFT, 2^20 - 1)
+
+with a floor shift. It goes to the accumulator on ``acq_mag``, in the same cycle and lane as ``y[n]`` on ``acq_mf_i`` and ``acq_mf_q``. The magnitude with index ``n`` is therefore centred on output ``n-4``, and the detector subtracts 4 from the index of a crossing. The filter reads outputs that left the unit one or two cycles earlier, which keeps the magnitude at the latency of the filter output. Because ``u`` is zero before ``O``, the magnitudes ``O`` to ``O+2`` are zero and ``O+3`` and ``O+4`` use only part of the filter.
+
+The taps (1, 2, 1) approximate the sampled raised-cosine pulse of the frame format. Against a filter matched to the whole pulse, the loss is 0.37 dB averaged over the sample phase of the pulse and at most 0.89 dB, where the code-only magnitude ``|y|^2`` loses 2.77 dB on average and 3.47 dB at worst. The verification document derives these figures in its detector calculation.
 
 Structure
 ~~~~~~~~~
@@ -189,7 +198,7 @@ The structure does not change any value above. It is given because it sets the s
 
 The three samples of a cycle are registered and then shifted into a line of 1,008 samples of 8-bit I and Q, which reaches the oldest sample of any tap (delay 1,008 for ``S = 4`` and 992 for ``S = 16``). Tap ``t = L-1-j`` of the filter sits at delay ``2*S*t``, so tap ``t`` holds chip ``c[L-1-t]``. Taps 0 to 31 select delay ``8t`` or ``32t`` with ``S``, and the taps from 32 on exist only for ``S = 4``. At the start of an attempt the code is reversed and shifted into tap order, and each tap is assigned to its quarter. Tap ``t`` is in quarter 3 when ``t <= floor(L/4) - 1``, in quarter 2 when ``t <= floor(L/2) - 1``, in quarter 1 when ``t <= floor(3L/4) - 1``, and otherwise in quarter 0. Over all allowed ``L`` the quarters 0 to 3 use at most taps 12 to 126, 8 to 94, 4 to 62 and 0 to 30, and each quarter tree has exactly those inputs.
 
-Each input is the sample, its complement or zero, as selected by the ternary chip, with the sign bit inverted so that every operand is unsigned. A correction constant per quarter restores the two's complement sum and adds one for every -1 chip. Stage 1 sums blocks of eight taps in carry-save form and resolves each block to 11 bits. Stage 2 adds the blocks and the constant of each quarter to the 16-bit quarter sum. Stage 3 adds the four quarters. Stage 4 squares both rails and stage 5 forms the magnitude.
+Each input is the sample, its complement or zero, as selected by the ternary chip, with the sign bit inverted so that every operand is unsigned. A correction constant per quarter restores the two's complement sum and adds one for every -1 chip. Stage 1 sums blocks of eight taps in carry-save form and resolves each block to 11 bits. Stage 2 adds the blocks and the constant of each quarter to the 16-bit quarter sum. Stage 3 adds the four quarters. In the cycle in which the outputs of one cycle leave stage 3, the pulse filter forms ``z`` for the magnitudes of the following cycle from them and from the two newest outputs of the cycle before, each masked to zero when its output is not yet open. Stage 4 squares both rails of ``z`` and stage 5 forms the magnitude.
 
 Detection
 ---------
@@ -201,78 +210,117 @@ The accumulator returns the updated leaky sum of every search position on ``pac_
 
 A pass ends at an element with position ``P-1``. Pass 1 consists of the elements up to the first such element, and pass ``n`` of the elements after the end of pass ``n-1`` up to the next end.
 
-Window sum
-~~~~~~~~~~
+After ``n`` passes of noise alone, the sum of a position is ``sum over i = 0 .. n-1 of a^i * mag`` with ``a = 1 - 2^-k``, a weighted sum of ``n`` independent exponential magnitudes. Its mean grows with ``n`` and its spread shrinks relative to the mean, so the detector compares each pass with its own threshold, taken from the noise floor of the pass before and from the known distribution of the sums at that pass.
 
-The window sum of element ``e`` is the sum of the last ``A`` returned sums in stream order, across pass boundaries:
+Pass statistics
+~~~~~~~~~~~~~~~
 
-.. code-block:: text
+Per pass ``n`` the unit keeps
 
-    W[e] = E[e] + E[e-1] + ... + E[e-A+1]
+- ``Emax[n]``, the largest ``E[e]`` over the elements of pass ``n``, and ``e*[n]``, the first element of the pass that has it,
+- ``S[n]``, the sum over the elements of pass ``n`` of ``min(E[e], C[n])``, exact in 38 bits,
+- the floor ``M[n] = max((S[n] * RECIP) >> 24, 64)``, 32 bits, with a floor shift.
 
-where elements before the first one of the attempt count as zero. ``W`` is at most 31 bits.
-
-Per pass the unit keeps
-
-- ``Wmax[n]``, the largest ``W[e]`` over the elements of pass ``n``, and ``e*[n]``, the first element of the pass that has it,
-- ``S[n]``, the sum of ``E[e]`` over the elements of pass ``n``, exact in 38 bits.
+The clip level is ``C[n] = 16 * M[n-2]``, 36 bits, for ``n >= 3``. Passes 1 and 2 are not clipped. The clip keeps a strong preamble out of the floor estimate, so the signal does not raise its own threshold. A clip at 16 times the floor of two passes earlier leaves the noise alone practically untouched, because the floor grows by less than a factor of 3 over two passes after arm and a noise-only sum exceeds 5 times its mean with a probability below ``10^-4`` from pass 3 on. The floor is limited to at least 64. When the mean noise magnitude falls to a few units, the magnitudes after ``MAG_SHIFT`` take only a few small integer values, and the sums no longer follow the distribution that the table assumes (with a mean magnitude of 0.7, noise alone crosses in most windows). With the limit, ``T[2]`` is at least 1,052, which any frame that can be received crosses easily. You should choose ``MAG_SHIFT`` so that the mean noise magnitude stays above 64, because below it the limit and not the noise sets the threshold. At the reset value of 10 the noise of ``make measure-acq`` gives a mean magnitude of about 410.
 
 Threshold
 ~~~~~~~~~
 
-Pass 1 has no threshold. For pass ``n >= 2`` the threshold is computed from the previous pass, in this order, with every division a floor:
+Pass 1 has no threshold. For pass ``n >= 2`` the threshold is computed from the floor of the previous pass:
 
 .. code-block:: text
 
-    M[n-1] = max((S[n-1] * RECIP) >> 24, 4)         32 bits
-    G[n]   = THR * A * rho(k, n)                    27 bits
-    T[n]   = (M[n-1] * G[n]) >> 18                  41 bits
+    G[n] = THR * H(k, min(n, 63))             27 bits
+    T[n] = (M[n-1] * G[n]) >> 18              41 bits
 
-``THR`` has 8 fraction bits and ``rho`` has 10, which the shift by 18 removes. The mean is floored at 4 because a weak input gives magnitudes that are almost all zero after ``MAG_SHIFT``, and a zero mean would let the first nonzero window cross. ``rho(k, n)`` corrects for the growth of the leaky sums after arm. A leaky sum of constant input after ``n`` passes is proportional to ``w(n) = sum over i = 0 .. n-1 of a^i`` with ``a = 1 - 2^-k``, so
+``THR`` has 8 fraction bits and ``H`` has 10, which the shift by 18 removes. ``H(k, n)`` is the level that a noise-only sum of pass ``n`` exceeds with the probability ``q`` at one position, divided by the mean of the same sum at pass ``n-1``, which is what ``M[n-1]`` estimates. The false-alarm probability per position is ``q = 10^-6`` in every pass. Passes from 63 on use the entry of pass 63. For ``k = 5`` its level is 7% above the steady-state level at ``q``, and noise alone crosses it with a probability of about ``5 * 10^-8`` per position and pass, so a long search errs towards fewer false alarms. ``THR`` scales every threshold, and its reset value of 1.0 gives the figures of ``q``.
+
+``scripts/gen_acq_tables.py`` computes ``H`` with the Lugannani-Rice saddlepoint approximation of the tail of a weighted sum of exponentials, and rounds ``1024`` times the ratio half up. The table below is the one the unit uses, and a leak shift of 0 reads the column of ``k = 1``:
 
 .. code-block:: text
 
-    rho(k, n) = floor(1024 * (1 - a^n) / (1 - a^(n-1)) + 1/2)      for n = 2 .. 32
-    rho(k, n) = 1024                                                for n > 32
+    n    k = 1   k = 2   k = 3   k = 4   k = 5   k = 6   k = 7
+    2    14882   15571   16171   16595   16839   16968   17033
+    3    10118   9378    9384    9538    9655    9723    9760
+    4    8751    7339    7080    7121    7190    7236    7261
+    5    8202    6349    5913    5883    5923    5957    5977
+    6    7955    5781    5209    5125    5144    5169    5186
+    7    7837    5425    4740    4611    4613    4632    4646
+    8    7779    5189    4406    4238    4226    4239    4251
+    9    7750    5026    4157    3954    3930    3939    3949
+    10   7736    4912    3967    3731    3695    3701    3709
+    11   7729    4830    3817    3551    3505    3507    3514
+    12   7726    4771    3697    3403    3347    3345    3351
+    13   7724    4727    3600    3279    3213    3208    3213
+    14   7723    4695    3520    3174    3099    3091    3095
+    15   7723    4671    3454    3084    2999    2989    2992
+    16   7722    4654    3398    3005    2912    2899    2901
+    17   7722    4641    3351    2937    2835    2819    2820
+    18   7722    4631    3312    2877    2767    2748    2749
+    19   7722    4624    3278    2823    2705    2684    2684
+    20   7722    4618    3249    2776    2650    2626    2625
+    21   7722    4614    3224    2733    2600    2573    2572
+    22   7722    4611    3203    2695    2554    2525    2523
+    23   7722    4609    3185    2661    2512    2481    2478
+    24   7722    4607    3169    2630    2474    2440    2436
+    25   7722    4606    3156    2602    2439    2402    2398
+    26   7722    4605    3144    2576    2406    2367    2362
+    27   7722    4604    3134    2552    2376    2335    2329
+    28   7722    4603    3125    2531    2348    2304    2297
+    29   7722    4603    3117    2511    2321    2276    2268
+    30   7722    4603    3110    2494    2297    2249    2241
+    31   7722    4602    3104    2477    2274    2224    2215
+    32   7722    4602    3099    2462    2253    2200    2191
+    33   7722    4602    3095    2448    2233    2178    2168
+    34   7722    4602    3091    2435    2214    2157    2146
+    35   7722    4602    3088    2423    2196    2137    2125
+    36   7722    4602    3085    2412    2179    2118    2106
+    37   7722    4602    3082    2402    2163    2100    2087
+    38   7722    4602    3080    2392    2149    2083    2069
+    39   7722    4602    3078    2384    2134    2066    2052
+    40   7722    4602    3076    2376    2121    2051    2036
+    41   7722    4602    3075    2368    2108    2036    2020
+    42   7722    4602    3073    2361    2096    2022    2005
+    43   7722    4602    3072    2354    2085    2008    1991
+    44   7722    4602    3071    2348    2074    1995    1977
+    45   7722    4602    3070    2343    2063    1982    1964
+    46   7722    4602    3070    2337    2054    1971    1952
+    47   7722    4602    3069    2333    2044    1959    1939
+    48   7722    4602    3068    2328    2035    1948    1928
+    49   7722    4602    3068    2324    2027    1937    1916
+    50   7722    4602    3067    2320    2018    1927    1906
+    51   7722    4602    3067    2316    2011    1917    1895
+    52   7722    4602    3067    2313    2003    1908    1885
+    53   7722    4602    3066    2309    1996    1899    1875
+    54   7722    4602    3066    2306    1989    1890    1866
+    55   7722    4602    3066    2304    1983    1881    1856
+    56   7722    4602    3066    2301    1976    1873    1847
+    57   7722    4602    3065    2299    1970    1865    1839
+    58   7722    4602    3065    2296    1965    1857    1830
+    59   7722    4602    3065    2294    1959    1850    1822
+    60   7722    4602    3065    2292    1954    1843    1815
+    61   7722    4602    3065    2290    1949    1836    1807
+    62   7722    4602    3065    2288    1944    1829    1799
+    63   7722    4602    3065    2287    1939    1822    1792
 
-evaluated exactly in rational arithmetic (round half up, with 10 fraction bits). Without this factor, the rising sums after arm cross the threshold on noise alone. The script ``scripts/gen_acq_tables.py`` generates the table, and the first entries are:
+With the reset settings (``k = 5``, ``THR`` = 1.0, ``CONFIRM`` = 1), a noise-only search of 30 tested passes of 1,016 positions detects with a probability of about 0.5%. The detector calculation in :doc:`verification` gives this figure, the detection that goes with it and the rate of a search left running.
 
-.. list-table::
-   :header-rows: 1
+Gain steps
+~~~~~~~~~~
 
-   * - ``k``
-     - ``n`` = 2
-     - 3
-     - 4
-     - 5
-     - 6
-     - 32
-   * - 1
-     - 1536
-     - 1195
-     - 1097
-     - 1058
-     - 1041
-     - 1024
-   * - 3
-     - 1920
-     - 1442
-     - 1284
-     - 1205
-     - 1159
-     - 1026
-   * - 7
-     - 2040
-     - 1530
-     - 1360
-     - 1275
-     - 1224
-     - 1053
+An up step of the RF gain during search raises the new magnitudes at once, while the floor and the table still describe the old level, so a step of a few dB makes noise cross within a few passes. The detector therefore restarts its pass statistics after every up step. The accumulator does not act on gain tags in search, and the sums keep their decayed old magnitudes.
+
+A gain tag is an ``fe_tag_valid`` event with index ``g = fe_tag_index``. It is an up step when ``fe_tag_ratio`` is above 16,384 (1.0 with 14 fraction bits). Other tags are ignored, because a down step only makes the threshold more conservative. An up step reaches the magnitudes from index ``g + 3`` on, and every input of the magnitudes from ``R = g + 2*S*(L-1) + 5`` on. It is counted when ``R - O`` is positive as a signed 32-bit number. Earlier steps reach only outputs before ``O``, which are zero. Index comparisons below are signed 32-bit differences.
+
+- A pass that holds an element with ``idx[e] >= g + 3`` and whose first element has ``idx[e] < R`` takes no decision. It does not cross, and ``C`` becomes 0.
+- The first pass whose first element has ``idx[e] >= R`` is numbered 1 again, and the passes after it 2, 3 and so on. The Pass statistics and Threshold rules use these numbers, so that pass takes no decision either, the next one uses ``H(k, 2)``, and the clip starts again with the third pass.
+
+A second up step before ``R`` of the first has been reached extends the range, from ``g + 3`` of the first to ``R`` of the second. After a restart the sums still hold old magnitudes of the lower level, so their mean grows more slowly than the table assumes and their spread is smaller than that of a sum of ``n`` equal terms. The threshold is then higher than needed, never lower. The front end sends a tag at least 18 cycles before the output ``g`` is on ``acq_mf_i``, which is earlier than any element it affects is returned. Tags that arrive after the detection are ignored.
 
 Decision
 ~~~~~~~~
 
-Pass ``n`` crosses when ``n >= 2`` and ``Wmax[n] > T[n]``. Because ``T[n]`` is the same for every position of the pass, this is the same as testing every position as it is updated and keeping the largest crossing window. The crossing position is ``p[n] = pos[e*[n]]``.
+Pass ``n`` crosses when ``n >= 2`` and ``Emax[n] > T[n]``. Because ``T[n]`` is the same for every position of the pass, this is the same as testing every position as it is updated and keeping the largest crossing sum. The crossing position is ``p[n] = pos[e*[n]]``.
 
 A confirmation count ``C`` is zero at the start of the attempt. At the end of pass ``n``:
 
@@ -282,11 +330,11 @@ A confirmation count ``C`` is zero at the start of the attempt. At the end of pa
 
 Two positions ``a`` and ``b`` are near when ``a - b`` is -1, 0 or +1 modulo ``P``, that is when ``a - b`` is one of -1, 0, 1, ``P-1`` or ``-(P-1)``. ``C`` is not zero only when pass ``n-1`` crossed, so ``p[n-1]`` always exists when it is compared.
 
-The attempt detects at the end of the first pass where ``C`` reaches ``CONFIRM + 1``. The peak index is the largest single sum of the crossing window. Let ``i*`` be the offset ``i`` = 0 to ``A-1`` with the largest ``E[e*[n] - i]``, the largest ``i`` on a tie (the oldest element). Elements before the first element of the attempt count as zero, as for the window sum. The peak index is
+The attempt detects at the end of the first pass where ``C`` reaches ``CONFIRM + 1``. The reset value ``CONFIRM = 1`` asks for two passes in a row. It is needed at high SNR, because the pass that holds the partly filled first symbol of a preamble has aperiodic sidelobes that cross the threshold away from the true peak. The next pass holds the full peak, so the count restarts there and the detection is made one pass later at the right position. For a noise-free L = 31, S = 4 frame whose first full peak is in pass 13, pass 12 crosses at a sidelobe about 16 dB below the peak, and with ``CONFIRM = 0`` it would be detected at the wrong position. The confirmation also removes most of the noise crossings of the early passes, where the sums of one position are still nearly independent from pass to pass, which pays for the same ``q`` in every pass. The peak index is the centre of the pulse filter of the crossing element:
 
 .. code-block:: text
 
-    n_pk = idx[e*[n]] - i*        modulo 2^32
+    n_pk = idx[e*[n]] - 4        modulo 2^32
 
 ``acq_detect`` is sent with ``acq_peak_index = n_pk``. Returned sums after the detection are ignored for the rest of the attempt.
 
@@ -419,8 +467,8 @@ Latency and margins
    * - Output ``t[N+1]`` on ``acq_mf_i`` to the load and start events
      - 55 (34 when ``N = 1``)
 
-The threshold of pass ``n`` is ready before pass ``n`` ends, because the shortest pass (``P = 128``) lasts 42 or 43 cycles.
+The threshold of pass ``n`` is ready before pass ``n`` ends, because the shortest pass (``P = 128``) lasts 42 or 43 cycles. The floor ``M[n-1]`` comes out of the same pipeline about 15 cycles after the end of pass ``n-1``, so it is ready when the clip of pass ``n+1`` is set at the end of pass ``n``. The checker flags a threshold or a floor that is late.
 
-The first carrier output ``t[2]`` must not have passed the capture point when the detection is made. In the worst case (``P = 128``, ``A = 8``, the peak window at position 0 with ``i* = 7``) ``t[2]`` reaches the capture point, filter stage 2, 37 cycles after the element that ends the pass leaves the filter. The first capture test comes 5 cycles after the accumulator returns that element. The accumulator must therefore return the sum of matched filter output ``n`` at most 28 cycles after ``n`` was on ``acq_mag``, which leaves 4 cycles of slack. The checker flags a capture that is missed.
+The first carrier output ``t[2]`` must not have passed the capture point when the detection is made. In the worst case (``P = 128`` and the crossing element at position 0) ``t[2]`` reaches the capture point, filter stage 2, 38 cycles after the element that ends the pass leaves the filter. The first capture test comes 5 cycles after the accumulator returns that element. The accumulator must therefore return the sum of matched filter output ``n`` at most 29 cycles after ``n`` was on ``acq_mag``, which leaves 5 cycles of slack. The checker flags a capture that is missed.
 
 The sample ``acq_nco_index`` is 768 samples, exactly 256 cycles, after ``t[N+1]``. Count from the cycle in which sample ``t[N+1]`` is on ``fe_i``. The events are sent 61 cycles later, and with the front end latency of 12 cycles the sample ``acq_nco_index`` is on the pins 244 cycles later. The load therefore reaches the front end 183 cycles before its sample is on the pins, against the 64 required. ``acq_coh_origin`` is at least ``P`` samples after the load, so the start reaches the accumulator more than 200 cycles before the origin leaves the filter, against the 32 required.

@@ -7,98 +7,79 @@
 static const int trn_acq_atan[15] = {8192, 4836, 2555, 1297, 651, 326, 163, 81,
                                      41,   20,   10,   5,    3,    1,   1};
 
-/* Small unsigned integers for the exact rho table */
-#define TRN_BIG_WORDS 10
+/* Threshold factors H(k, n) for n = 2 .. 63, 10 fraction bits, as listed in
+   the acquisition specification */
+static const uint16_t trn_acq_thr_table[TRN_ACQ_THR_PASSES - 1][7] = {
+    {14882, 15571, 16171, 16595, 16839, 16968, 17033},
+    {10118,  9378,  9384,  9538,  9655,  9723,  9760},
+    { 8751,  7339,  7080,  7121,  7190,  7236,  7261},
+    { 8202,  6349,  5913,  5883,  5923,  5957,  5977},
+    { 7955,  5781,  5209,  5125,  5144,  5169,  5186},
+    { 7837,  5425,  4740,  4611,  4613,  4632,  4646},
+    { 7779,  5189,  4406,  4238,  4226,  4239,  4251},
+    { 7750,  5026,  4157,  3954,  3930,  3939,  3949},
+    { 7736,  4912,  3967,  3731,  3695,  3701,  3709},
+    { 7729,  4830,  3817,  3551,  3505,  3507,  3514},
+    { 7726,  4771,  3697,  3403,  3347,  3345,  3351},
+    { 7724,  4727,  3600,  3279,  3213,  3208,  3213},
+    { 7723,  4695,  3520,  3174,  3099,  3091,  3095},
+    { 7723,  4671,  3454,  3084,  2999,  2989,  2992},
+    { 7722,  4654,  3398,  3005,  2912,  2899,  2901},
+    { 7722,  4641,  3351,  2937,  2835,  2819,  2820},
+    { 7722,  4631,  3312,  2877,  2767,  2748,  2749},
+    { 7722,  4624,  3278,  2823,  2705,  2684,  2684},
+    { 7722,  4618,  3249,  2776,  2650,  2626,  2625},
+    { 7722,  4614,  3224,  2733,  2600,  2573,  2572},
+    { 7722,  4611,  3203,  2695,  2554,  2525,  2523},
+    { 7722,  4609,  3185,  2661,  2512,  2481,  2478},
+    { 7722,  4607,  3169,  2630,  2474,  2440,  2436},
+    { 7722,  4606,  3156,  2602,  2439,  2402,  2398},
+    { 7722,  4605,  3144,  2576,  2406,  2367,  2362},
+    { 7722,  4604,  3134,  2552,  2376,  2335,  2329},
+    { 7722,  4603,  3125,  2531,  2348,  2304,  2297},
+    { 7722,  4603,  3117,  2511,  2321,  2276,  2268},
+    { 7722,  4603,  3110,  2494,  2297,  2249,  2241},
+    { 7722,  4602,  3104,  2477,  2274,  2224,  2215},
+    { 7722,  4602,  3099,  2462,  2253,  2200,  2191},
+    { 7722,  4602,  3095,  2448,  2233,  2178,  2168},
+    { 7722,  4602,  3091,  2435,  2214,  2157,  2146},
+    { 7722,  4602,  3088,  2423,  2196,  2137,  2125},
+    { 7722,  4602,  3085,  2412,  2179,  2118,  2106},
+    { 7722,  4602,  3082,  2402,  2163,  2100,  2087},
+    { 7722,  4602,  3080,  2392,  2149,  2083,  2069},
+    { 7722,  4602,  3078,  2384,  2134,  2066,  2052},
+    { 7722,  4602,  3076,  2376,  2121,  2051,  2036},
+    { 7722,  4602,  3075,  2368,  2108,  2036,  2020},
+    { 7722,  4602,  3073,  2361,  2096,  2022,  2005},
+    { 7722,  4602,  3072,  2354,  2085,  2008,  1991},
+    { 7722,  4602,  3071,  2348,  2074,  1995,  1977},
+    { 7722,  4602,  3070,  2343,  2063,  1982,  1964},
+    { 7722,  4602,  3070,  2337,  2054,  1971,  1952},
+    { 7722,  4602,  3069,  2333,  2044,  1959,  1939},
+    { 7722,  4602,  3068,  2328,  2035,  1948,  1928},
+    { 7722,  4602,  3068,  2324,  2027,  1937,  1916},
+    { 7722,  4602,  3067,  2320,  2018,  1927,  1906},
+    { 7722,  4602,  3067,  2316,  2011,  1917,  1895},
+    { 7722,  4602,  3067,  2313,  2003,  1908,  1885},
+    { 7722,  4602,  3066,  2309,  1996,  1899,  1875},
+    { 7722,  4602,  3066,  2306,  1989,  1890,  1866},
+    { 7722,  4602,  3066,  2304,  1983,  1881,  1856},
+    { 7722,  4602,  3066,  2301,  1976,  1873,  1847},
+    { 7722,  4602,  3065,  2299,  1970,  1865,  1839},
+    { 7722,  4602,  3065,  2296,  1965,  1857,  1830},
+    { 7722,  4602,  3065,  2294,  1959,  1850,  1822},
+    { 7722,  4602,  3065,  2292,  1954,  1843,  1815},
+    { 7722,  4602,  3065,  2290,  1949,  1836,  1807},
+    { 7722,  4602,  3065,  2288,  1944,  1829,  1799},
+    { 7722,  4602,  3065,  2287,  1939,  1822,  1792},
+};
 
-typedef struct {
-  uint32_t w[TRN_BIG_WORDS];
-} trn_big;
-
-static void trn_big_set(trn_big *a, uint32_t value) {
-  memset(a, 0, sizeof(*a));
-  a->w[0] = value;
-}
-
-static void trn_big_mul(trn_big *a, uint32_t factor) {
-  uint64_t carry = 0;
-  int i;
-  for (i = 0; i < TRN_BIG_WORDS; i++) {
-    uint64_t v = (uint64_t)a->w[i] * factor + carry;
-    a->w[i] = (uint32_t)v;
-    carry = v >> 32;
-  }
-}
-
-static void trn_big_add(trn_big *a, const trn_big *b) {
-  uint64_t carry = 0;
-  int i;
-  for (i = 0; i < TRN_BIG_WORDS; i++) {
-    uint64_t v = (uint64_t)a->w[i] + b->w[i] + carry;
-    a->w[i] = (uint32_t)v;
-    carry = v >> 32;
-  }
-}
-
-static void trn_big_sub(trn_big *a, const trn_big *b) {
-  int64_t borrow = 0;
-  int i;
-  for (i = 0; i < TRN_BIG_WORDS; i++) {
-    int64_t v = (int64_t)a->w[i] - b->w[i] - borrow;
-    borrow = v < 0 ? 1 : 0;
-    a->w[i] = (uint32_t)(v + (borrow ? ((int64_t)1 << 32) : 0));
-  }
-}
-
-static int trn_big_cmp(const trn_big *a, const trn_big *b) {
-  int i;
-  for (i = TRN_BIG_WORDS - 1; i >= 0; i--) {
-    if (a->w[i] != b->w[i]) return a->w[i] < b->w[i] ? -1 : 1;
-  }
-  return 0;
-}
-
-/* Growth correction of the leaky sums, 10 fraction bits */
-int trn_model_rho(int k, int n) {
-  trn_big num;
-  trn_big den;
-  trn_big power_d;
-  trn_big power_b;
-  trn_big lhs;
-  trn_big rhs;
-  uint32_t dd = 1u << k;
-  uint32_t bb = dd - 1u;
-  int i;
-  int r;
-
-  if (n > 32) return 1024;
-
-  /* num = D^n - B^n, den = D * (D^(n-1) - B^(n-1)) */
-  trn_big_set(&power_d, 1);
-  trn_big_set(&power_b, 1);
-  for (i = 0; i < n - 1; i++) {
-    trn_big_mul(&power_d, dd);
-    trn_big_mul(&power_b, bb);
-  }
-  den = power_d;
-  trn_big_sub(&den, &power_b);
-  trn_big_mul(&den, dd);
-  trn_big_mul(&power_d, dd);
-  trn_big_mul(&power_b, bb);
-  num = power_d;
-  trn_big_sub(&num, &power_b);
-
-  /* Largest r with 2 * den * r <= 2048 * num + den */
-  rhs = num;
-  trn_big_mul(&rhs, 2048);
-  trn_big_add(&rhs, &den);
-  r = 0;
-  for (i = 13; i >= 0; i--) {
-    int trial = r | (1 << i);
-    lhs = den;
-    trn_big_mul(&lhs, 2u * (uint32_t)trial);
-    if (trn_big_cmp(&lhs, &rhs) <= 0) r = trial;
-  }
-  return r;
+int trn_model_thr_factor(int k, int n) {
+  if (k < 1) k = 1;
+  if (k > 7) k = 7;
+  if (n < 2) return 0;
+  if (n > TRN_ACQ_THR_PASSES) n = TRN_ACQ_THR_PASSES;
+  return trn_acq_thr_table[n - 2][k - 1];
 }
 
 /* Angle of a complex sum in turns times 2^16 */
@@ -191,8 +172,8 @@ void trn_acq_arm(trn_ctx *ctx) {
   int j;
 
   memset(a, 0, sizeof(*a));
-  a->window = c->acq_win + 1;
   a->leak = c->acq_leak_shift ? c->acq_leak_shift : 1;
+  for (j = 0; j < TRN_ACQ_OUT_RING; j++) a->out_index[j] = -1;
   a->symbols = c->acq_cfo_symbols ? c->acq_cfo_symbols : 1;
   a->taps = 0;
   for (j = 0; j < c->length && j < TRN_L_MAX; j++) {
@@ -202,7 +183,25 @@ void trn_acq_arm(trn_ctx *ctx) {
     a->tap_quarter[a->taps] = trn_quarter(j, c->length);
     a->taps++;
   }
-  for (j = 0; j < 33; j++) a->rho[j] = trn_model_rho(a->leak, j);
+}
+
+/* Take one gain tag of the front end */
+void trn_acq_tag(trn_ctx *ctx, int64_t index, int ratio) {
+  trn_acq_state *a = &ctx->acq;
+  const trn_cfg *c = &ctx->cfg;
+  int64_t reach = index + 2 * (int64_t)c->spread * (c->length - 1) +
+                  TRN_ACQ_PULSE_DELAY + 1;
+
+  /* Restart only for up steps that reach an output of the attempt */
+  if (a->detected || ratio <= TRN_ACQ_UNITY_RATIO || reach <= c->period)
+    return;
+  if (a->restart_pending) {
+    a->restart_at = reach;
+    return;
+  }
+  a->restart_pending = 1;
+  a->restart_from = index + 3;
+  a->restart_at = reach;
 }
 
 /* Take one returned search sum */
@@ -211,8 +210,10 @@ void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
   trn_acq_state *a = &ctx->acq;
   const trn_cfg *c = &ctx->cfg;
   int period = c->period;
-  uint64_t window;
-  int i;
+  uint64_t clipped = sum;
+  int pass;
+  int crosses = 0;
+  uint64_t floor;
 
   if (ctx->unit_mode) {
     ctx->unit.last_sum = sum;
@@ -221,70 +222,79 @@ void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
   }
   if (a->detected) return;
 
-  /* Slide the window sum */
-  for (i = 7; i > 0; i--) a->window_ring[i] = a->window_ring[i - 1];
-  a->window_ring[0] = sum;
-  window = 0;
-  for (i = 0; i < a->window; i++) window += a->window_ring[i];
-
+  /* Open a pass, numbered 1 again after an up step */
   if (!a->pass_open) {
     a->pass_open = 1;
-    a->pass_max_valid = 0;
-    a->pass_max = 0;
-    a->pass_sum = 0;
-  }
-  a->pass_sum += sum;
-  if (a->pass_max_valid == 0 || window > a->pass_max) {
-    int oldest = 0;
-    a->pass_max_valid = 1;
-    a->pass_max = window;
+    a->pass_first_index = n;
+    a->pass_blocked = 0;
+    a->pass_number++;
+    if (a->restart_pending && n >= a->restart_at) {
+      a->restart_pending = 0;
+      a->pass_number = 1;
+    }
+    a->pass_max = sum;
     a->pass_max_position = position;
     a->pass_max_index = n;
-
-    /* Pick the largest single sum of the window, the oldest on a tie */
-    for (i = 1; i < a->window; i++)
-      if (a->window_ring[i] >= a->window_ring[oldest]) oldest = i;
-    a->pass_max_offset = oldest;
+    a->pass_sum = 0;
+  } else if (sum > a->pass_max) {
+    a->pass_max = sum;
+    a->pass_max_position = position;
+    a->pass_max_index = n;
   }
+
+  /* Block the decision of a pass that mixes gain levels */
+  if (a->restart_pending && n >= a->restart_from &&
+      a->pass_first_index < a->restart_at)
+    a->pass_blocked = 1;
+
+  /* Sum the clipped floor from pass 3 on */
+  pass = a->pass_number;
+  if (pass >= 3 && clipped > TRN_ACQ_CLIP * a->floor_prev2)
+    clipped = TRN_ACQ_CLIP * a->floor_prev2;
+  a->pass_sum += clipped;
   if (position != period - 1) return;
 
   /* End of a search pass */
   a->pass_open = 0;
   a->search_pass++;
-  {
-    int pass = a->search_pass;
-    int crosses = 0;
-    if (pass >= 2) {
-      uint64_t rho = (uint64_t)(pass > 32 ? 1024 : a->rho[pass]);
-      uint64_t mean = (a->prev_sum * (uint64_t)c->recip_p) >> 24;
-      uint64_t m = mean < TRN_ACQ_MEAN_FLOOR ? TRN_ACQ_MEAN_FLOOR : mean;
-      uint64_t g = (uint64_t)c->acq_thr * (uint64_t)a->window * rho;
-      uint64_t t = (m * g) >> 18;
-      a->threshold = t;
-      crosses = a->pass_max > t;
+  if (pass >= 2 && !a->pass_blocked) {
+    uint64_t g = (uint64_t)c->acq_thr *
+                 (uint64_t)trn_model_thr_factor(a->leak, pass);
+    a->threshold = (a->floor_prev * g) >> 18;
+    crosses = a->pass_max > a->threshold;
+  }
+  if (ctx->debug)
+    fprintf(stderr,
+            "acq: pass %d number %d%s largest %u at %d index %lld "
+            "threshold %llu\n",
+            a->search_pass, pass, a->pass_blocked ? " blocked" : "",
+            a->pass_max, a->pass_max_position, (long long)a->pass_max_index,
+            (unsigned long long)a->threshold);
+  floor = (a->pass_sum * (uint64_t)c->recip_p) >> 24;
+  if (floor < TRN_ACQ_FLOOR_MIN) floor = TRN_ACQ_FLOOR_MIN;
+  a->floor_prev2 = a->floor_prev;
+  a->floor_prev = floor;
+
+  if (crosses) {
+    int near = 0;
+    if (a->confirm) {
+      int diff = a->pass_max_position - a->prev_position;
+      near = diff == -1 || diff == 0 || diff == 1 || diff == period - 1 ||
+             diff == -(period - 1);
     }
-    if (crosses) {
-      int near = 0;
-      if (a->confirm) {
-        int diff = a->pass_max_position - a->prev_position;
-        near = diff == -1 || diff == 0 || diff == 1 || diff == period - 1 ||
-               diff == -(period - 1);
-      }
-      a->confirm = (a->confirm && near) ? a->confirm + 1 : 1;
-      a->prev_position = a->pass_max_position;
-    } else {
-      a->confirm = 0;
-    }
-    a->prev_sum = a->pass_sum;
-    if (a->confirm >= c->acq_confirm + 1) {
-      a->detected = 1;
-      a->peak_index = a->pass_max_index - a->pass_max_offset;
-      a->detect_index = n;
-      ctx->trace[TRN_TRACE_DETECT_INDEX] = n;
-      ctx->trace[TRN_TRACE_PEAK_INDEX] = a->peak_index;
-      ctx->trace[TRN_TRACE_SEARCH_PASSES] = pass;
-      trn_seq_detect(ctx);
-    }
+    a->confirm = (a->confirm && near) ? a->confirm + 1 : 1;
+    a->prev_position = a->pass_max_position;
+  } else {
+    a->confirm = 0;
+  }
+  if (a->confirm >= c->acq_confirm + 1) {
+    a->detected = 1;
+    a->peak_index = a->pass_max_index - TRN_ACQ_PULSE_DELAY;
+    a->detect_index = n;
+    ctx->trace[TRN_TRACE_DETECT_INDEX] = n;
+    ctx->trace[TRN_TRACE_PEAK_INDEX] = a->peak_index;
+    ctx->trace[TRN_TRACE_SEARCH_PASSES] = a->search_pass;
+    trn_seq_detect(ctx);
   }
 }
 
@@ -340,6 +350,9 @@ void trn_acq_sample(trn_ctx *ctx, int64_t n, int x_i, int x_q) {
   int32_t y_q = 0;
   int32_t quarter_i[4] = {0, 0, 0, 0};
   int32_t quarter_q[4] = {0, 0, 0, 0};
+  int out_slot;
+  int32_t z_i;
+  int32_t z_q;
   int64_t power;
   uint32_t mag;
   int capture = 0;
@@ -375,7 +388,22 @@ void trn_acq_sample(trn_ctx *ctx, int64_t n, int x_i, int x_q) {
       y_q += a->tap_sign[k] * a->x_q[at];
     }
   }
-  power = (int64_t)y_i * y_i + (int64_t)y_q * y_q;
+  /* Combine the adjacent outputs of one pulse */
+  out_slot = (int)(n & (TRN_ACQ_OUT_RING - 1));
+  a->out_i[out_slot] = y_i;
+  a->out_q[out_slot] = y_q;
+  a->out_index[out_slot] = n;
+  z_i = 0;
+  z_q = 0;
+  for (k = 0; k < 3; k++) {
+    int64_t m = n - TRN_ACQ_PULSE_DELAY - 1 + k;
+    int at = (int)(m & (TRN_ACQ_OUT_RING - 1));
+    int weight = k == 1 ? 2 : 1;
+    if (m < period || a->out_index[at] != m) continue;
+    z_i += weight * a->out_i[at];
+    z_q += weight * a->out_q[at];
+  }
+  power = (int64_t)z_i * z_i + (int64_t)z_q * z_q;
   power >>= c->acq_mag_shift;
   mag = (uint32_t)(power > 0xFFFFF ? 0xFFFFF : power);
 
