@@ -263,6 +263,133 @@ The last code chip is chip ``(L-1)*S`` of the symbol, and the symbol ends at chi
 
 A time base sync during the attempt makes the timestamp invalid. The sequencer tracks that, not this unit.
 
+STS first path and cross-check
+------------------------------
+
+After the preamble run the unit finds the first path of the STS CIR with the same rules and checks it against the preamble. The STS CIR is the 256-tap window of the sequence unit, whose tap 128 holds the preamble peak path (see the sequence unit specification).
+
+Sequence
+~~~~~~~~
+
+The unit captures ``sts_done``, ``sts_stale`` and ``sts_origin`` whenever ``sts_done`` is high during the attempt. When the preamble run has ended without an error and ``sts_done`` has come, the STS run starts. It ends with exactly one of ``fpt_done``, or ``fpt_error`` with ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, so in this release ``fpt_done`` means that both runs passed. A preamble run that ends with an error (quality test or RAM error) has no STS run.
+
+Rules of the STS run
+~~~~~~~~~~~~~~~~~~~~
+
+The run applies Magnitude, Peak, Noise, Threshold, Leading edge, First path and Interpolation above to the STS CIR with these values. ``I(t)`` and ``Q(t)`` are the 20-bit taps, sign-extended.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - STS run
+   * - ``P``
+     - 256
+   * - ``B``
+     - ``min(BACK, 255)``
+   * - ``OFFSET``
+     - 128, so the noise window lies half the CIR away from the peak
+   * - ``G``
+     - 6 (``W`` = 64)
+   * - ``NOISE_MULT``, ``PEAK_FRAC``
+     - As for the preamble
+
+It gives ``F_s``, ``frac_s``, ``pk_s``, ``Mpk_s``, ``Nsum_s`` and ``b_s = m(F_s)``. ``K = 128*B_sts`` is the number of STS pulses of the attempt, with ``B_sts`` the clamped ``STS_BLOCKS`` (8 to 32).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value
+   * - ``fpt_sts_fp``
+     - ``(64*F_s + frac_s) mod 16384``
+   * - ``fpt_sts_ts``
+     - ``(pac_sfd_time + 64*(sts_origin + F_s) + frac_s + ANT_DELAY) mod 2^40``
+   * - ``fpt_sts_pnr``
+     - ``min(floor(Mpk_s * 2^14 / Nsum_s), 65535)``, and 65535 when ``Nsum_s`` is zero
+   * - ``fpt_sts_amp``
+     - ``min(floor(b_s / (2*B_sts)), 65535)``, the amplitude per pulse with 6 fraction bits
+   * - ``fpt_sts_tap_i``, ``fpt_sts_tap_q``
+     - ``I(F_s mod 256)`` and ``Q(F_s mod 256)``, 20 bits each
+
+``sts_origin`` is the number of samples from ``s = pac_sfd_index`` to the sample that tap 0 covers for STS pulse 0, including the drift slips counted up to STS position 0 (see the sequence unit specification). The STS timestamp therefore marks the same point as the preamble timestamp, the first path of STS chip 0. It is corrected for whole slips only.
+
+Ports of the STS run
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``sts_done``, ``sts_stale``, ``sts_origin``
+     - in
+     - 1, 1, 12
+     - End of the STS window, stale key flag and window origin
+   * - ``fpt_sts_rd_req``, ``fpt_sts_rd_row``
+     - out
+     - 1, 4
+     - Read of taps ``16*row`` to ``16*row + 15``
+   * - ``sts_rd_valid``, ``sts_rd_data``
+     - in
+     - 1, 640
+     - Read data, tap ``16*row + c`` in bits ``[40c+39:40c]``, in-phase in the low 20 bits
+   * - ``cfg_frame_sts_blocks``, ``cfg_sts_pnr_min``, ``cfg_sts_amp_min``, ``cfg_path_limit``
+     - in
+     - 6, 16, 16, 16
+     - ``FRAME.STS_BLOCKS``, ``STS_LIMITS`` and ``PATH_LIMIT`` fields
+   * - ``cfg_code``
+     - in
+     - 254
+     - The code chips, for ``Z``
+   * - ``fpt_error``, ``fpt_error_code``
+     - out
+     - 1, 4
+     - One-cycle pulse in place of ``fpt_done`` with ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``
+   * - ``fpt_sts_ts``, ``fpt_sts_fp``, ``fpt_sts_pnr``, ``fpt_sts_amp``
+     - out
+     - 40, 16, 16, 16
+     - STS timestamp, first path, peak-to-noise ratio and amplitude
+   * - ``fpt_sts_tap_i``, ``fpt_sts_tap_q``
+     - out
+     - 20 each
+     - STS first-path tap, signed
+
+The STS run reads each group of 16 taps once for each of its 8-tap reads, with the read latency of the sequence unit (2 cycles).
+
+Cross-check
+~~~~~~~~~~~
+
+The STS run ends with the first of these that holds, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Result
+   * - ``sts_stale`` is set
+     - ``fpt_error`` with ``TRN_ERR_STS_QUALITY``
+   * - ``PNR_MIN_S != 0`` and ``fpt_sts_pnr < PNR_MIN_S``
+     - ``fpt_error`` with ``TRN_ERR_STS_QUALITY``
+   * - ``fpt_sts_amp * Z * 4 < AMP_MIN * fpt_amp``
+     - ``fpt_error`` with ``TRN_ERR_STS_QUALITY``
+   * - ``|D| > PATH_LIMIT``, with ``D = fpt_sts_ts - fpt_ts`` as a signed 40-bit difference
+     - ``fpt_error`` with ``TRN_ERR_PATH_MISMATCH``
+   * - Otherwise
+     - ``fpt_done``
+
+``PNR_MIN_S`` and ``AMP_MIN`` are the fields of ``STS_LIMITS`` and ``PATH_LIMIT`` the field of ``PATH_LIMIT`` (see the interface specification). ``Z`` is the number of nonzero chips among code chips 0 to ``L - 1``. The preamble first-path amplitude per symbol holds ``Z`` pulses and the STS amplitude per pulse (6 fraction bits) holds one, so the test compares the amplitude of one pulse in the two CIRs: it fails when that ratio is below ``AMP_MIN``, which has 8 fraction bits. The reset value 0.5 lies halfway between a matching sequence, where the ratio is about 1 at any signal level, and a wrong key or counter, where every STS tap is a sum of ``K`` terms of random sign and the ratio falls to about ``1/sqrt(K)`` of the signal or to the noise. ``AMP_MIN = 0`` turns the test off.
+
+The peak-to-noise test alone does not separate a wrong key at a high signal level. With one path, the random sums of the wrong key stay in the rows of the path, while the 64-tap noise window spans all rows, so the STS peak-to-noise ratio of a wrong key grows with the signal. The reference model gave 6.5 to 35 (median 11.0) for 60 wrong-key frames at amplitude 10 and noise 0.5, against a ratio of one pulse of 32/1024 to 144/1024 for the same frames and about 1 for matching ones. ``PNR_MIN_S`` therefore keeps the preamble value 6.0. A wrong key whose random peak lies far from the preamble first path also fails the path test.
+
+Both tests need an STS CIR that stands clear of its noise. At the operating point of ``make measure-timing`` (20 dB preamble CIR peak-to-noise, 1,024 pulses) the reference model gives a clean STS peak-to-noise ratio of only 3.9 to 7.6 (1st to 99th percentile), so about half of those frames end in the STS quality error with the reset limits, and a wrong key there cannot be told from a right one by either test. Each doubling of the STS length adds 3 dB. Lowering ``PNR_MIN_S`` accepts more of those frames at the price of accepting wrong keys. An early preamble copy moves the preamble first path but not the STS first path, which the attacker cannot predict, so the two timestamps differ by the lead of the copy (about 640 units for 3 m).
+
+The STS results stay on the outputs from the end of the STS run until the next ``seq_start``, which clears them to zero, and they are valid with ``fpt_done`` and with either STS error.
+
+``seq_stop`` ends the STS run in the next cycle, and neither ``fpt_done`` nor ``fpt_error`` follows. In this release the STS run uses a second instance of the engine beside the preamble one, so that the preamble rules keep one implementation.
+
 Read port
 ---------
 

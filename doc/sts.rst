@@ -33,7 +33,7 @@ Polarities
 
 Block ``b`` (0 to ``B - 1``) is ``AES-128(KEY, (V + b) mod 2^128)``, where the 128-bit vectors are read as big-endian integers, so byte 0 is the most significant. Pulse ``k = 128*b + i`` has polarity ``p(k) = +1`` when bit ``127 - i`` of block ``b`` is one and ``p(k) = -1`` when it is zero. This is the bit order of the frame format specification. Outside ``0 <= k < K`` there is no pulse, and ``p(k) = 0``.
 
-The AES core computes one round per cycle and expands the round keys as it goes, so a block takes 11 cycles plus one to load. It starts at ``seq_start`` with block 0 and then block 1, into two 128-bit polarity buffers. Block ``b + 2`` replaces block ``b`` as soon as the last pulse of block ``b`` has entered the polarity shift register (see Window). A block is needed 683 cycles after the block before it, so every block is ready long before its first pulse. A bound assertion checks that no pulse is taken from a buffer that is not ready.
+The AES core computes one round per cycle and expands the round keys as it goes, so a block is ready 11 cycles after it starts. It starts at ``seq_start`` with block 0 and then block 1, into two 128-bit polarity buffers. Block ``b + 2`` replaces block ``b`` as soon as the last pulse of block ``b`` has entered the polarity shift register (see Window). A block is needed 683 cycles after the block before it, so every block is ready long before its first pulse. A bound assertion checks that no pulse is taken from a buffer that is not ready.
 
 Window
 ------
@@ -83,6 +83,17 @@ End of the window
 ~~~~~~~~~~~~~~~~~
 
 The window ends with the first sample that is not dropped and whose position is at least ``16*(K - 1) + 127``. When an early slip skips that position, the ending sample lies one position beyond the window and is not added. ``sts_done`` is raised for one cycle within 8 cycles after that sample was on ``fe_i``, and from then on the taps are final. ``sts_saturated`` is valid from ``sts_done`` on and holds until the next ``pac_sfd``.
+
+Origin for the timestamp
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sts_origin`` tells the first-path unit where tap 0 of pulse 0 lies. With ``n0`` the first sample that is not dropped and has ``v(n0) >= 0``,
+
+.. code-block:: text
+
+    sts_origin = R - 128 + late(n0) - early(n0) - s
+
+as a 12-bit unsigned value (``R - s`` lies between 1,032 and 2,079). It is valid from ``sts_done`` until the next ``pac_sfd``.
 
 Carrier tracking
 ----------------
@@ -253,6 +264,10 @@ Ports
      - out
      - 1 each
      - Window final, saturation, stale key
+   * - ``sts_origin``
+     - out
+     - 12
+     - Samples from ``pac_sfd_index`` to tap 0 of pulse 0
    * - ``sts_rd_valid``, ``sts_rd_data``
      - out
      - 1, 640
@@ -265,6 +280,8 @@ Ports
 Implementation notes
 --------------------
 
-The window is 512 registers of 20 bits. Each of the three lanes has its own row multiplexer and 16 complex adders, which write back into the row of their sample in the same cycle, so no row is read while a write to it is in flight. The polarity shift register holds the 17 pulses that the three samples of one cycle can need, and the signs are applied to the samples a stage before the adders. The read ports share the row multiplexer of lane 0, which is why they wait while the window accumulates.
+The window is 512 registers of 20 bits. Each of the three lanes has its own row multiplexer and 16 complex adders, which write back into the row of their sample in the same cycle, so no row is read while a write to it is in flight. The polarity shift register holds the 17 pulses that the three samples of one cycle can need, and the signs are applied to the samples a stage before the adders. The read ports have their own multiplexer, which gathers 16 consecutive taps, one from each row. They wait while the window accumulates, so that a read never returns a window in the middle of an update.
 
 Positions are computed from ``fe_index`` with one 32-bit subtraction per cycle, and the slip offset moves by one per slip. The tracking product takes four 17 x 21 multiplies in one stage and the normalisation two more.
+
+Synthesized alone with ``make synth SYN_TOP=trn_sts SYN_LIST=rtl/sts/trn_sts.f``, the unit maps to 145,706 ASAP7 cells (18,902 um^2, of which 13,232 are flops) and meets 332.8 MHz at the slow corner before placement, with a worst setup slack of +1,336 ps (the tracking multiply) and +1,345 ps on the window adders, and a worst hold slack of +17.2 ps. It was not placed or routed.

@@ -24,9 +24,10 @@ These work in this release and are tested at the top level against the bit-exact
 - Preamble accumulator: eight single-port RAM banks with SEC-DED, a 12-cycle read-modify-write pipeline at three taps per cycle, search and coherent ping-pong modes, commit or discard per pass, pending gain scale and pending slip, level measurement after a gain step or a level drop, symbol metric on a peak window around the acquisition peak, SFD detection with erasures, SFD timeout, false-SFD check, rescale pass.
 - Sequence unit: iterative AES-128 in counter mode under the key and counter of each attempt, with the shadow set and its fresh flag behind `STS_COMMIT`, the 256-tap STS window with 48 sign-weighted complex accumulations per cycle, drift slips at sample level, a carrier tracking error per 128-pulse block, and the STS CIR window at 0x1000.
 - First path: noise estimate, leading-edge search, parabolic interpolation to 1/64 sample (exactly invariant to integer scaling of the CIR), preamble timestamp with antenna delay and the fractional drift correction, preamble quality test (`TRN_ERR_PRE_QUALITY` below `FP_QUALITY`).
+- STS first path and cross-check: the first-path rules on the STS CIR, the STS timestamp, and the STS quality and path mismatch errors, with report words 10 to 15. These are not yet compared with the reference model.
 - Sequencer: APB4 registers, arm, automatic re-arm, abort, CIR hold, the acquisition timeout, SFD timeout, false SFD, RAM error, CIR-held and aborted outcomes with a fixed priority, one report per attempt, a separate report writer and a two-packet output FIFO, level interrupt.
 
-Not built yet: the STS first path and cross-check, and the payload decoder. Their report fields read as zero and their error codes never occur.
+Not built yet: the payload decoder. Its report fields read as zero and its error codes never occur.
 
 ## Layout
 
@@ -88,7 +89,8 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - First-path accuracy misses its target as counted: 3 of the 200 frames give no timestamp (two SFD timeouts and one false SFD), while the 197 others give 3.96 cm RMS against the truth (`make measure-timing`). Against the NumPy model the RMS difference is 7.30 cm, against 1 cm. Most of it is segment 56, where the NumPy model is 97 cm off a timestamp that is 3.4 cm off the truth. Without it the difference is about 2.4 cm, and on a copy of the reference model about 1.3 cm of that was traced to the carrier residual across the accumulation (the NumPy model removes the true carrier) and the rest to ADC quantization, the AGC and the passes that the block does not commit.
 - The carrier loop pulls in plus or minus 20 kHz in 99% of frames at 8 dB per symbol, about twice the 9.5 kHz RMS error of the carrier estimate there, short of the three times asked for. At 5 dB per symbol only a residual near zero converges in 99% of frames (the table in `doc/fe.rst`, from a pass-level model).
 - `level_drop_late` fails: a 10 dB drop of the channel level that the AGC does not step on, in the second-last preamble symbol, is measured only after three weak passes, so the SFD symbols before it count at the old level and the attempt ends in an SFD timeout. A drop earlier in the preamble, with or without a gain step, is measured and passes (`gain_step_single`).
-- Not built: the STS first path and the path and quality cross-check, and the payload decoder. The STS quality, path mismatch, length and CRC errors never occur, so a wrong key, a counter off by one, a stale key and counter or an early preamble copy still ends in `OK` (`sts_key_stale`, `make measure-sts`).
+- Not built: the payload decoder, so the length and CRC errors never occur.
+- The STS timestamp is corrected for whole drift slips only.
 - Not covered by a test yet: two instances on one signal with the NCO phase correction, the 64-cycle re-arm after a CIR-held error, a window readout during search, and the 62 ms saturation point of a search left running (2 ms are simulated).
 - The design has about 358,000 cells at synthesis, most of them in the matched filter (delay line and quarter trees), which is large for a layout, and its timing is known only before placement.
 - `make pnr` was not run, so there is no routed result, no fast-corner hold figure and no gate-level run of the synthesized netlist from X.
