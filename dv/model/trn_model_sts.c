@@ -195,8 +195,6 @@ void trn_sts_arm(trn_ctx *ctx) {
   w->coh_seen = 0;
   w->origin_valid = 0;
   w->origin = 0;
-  w->mid_phase_valid = 0;
-  w->mid_phase = 0;
   w->pnr_min = (int)trn_field(r[TRN_REG_STS_LIMITS >> 2], 0, 16);
   w->amp_min = (int)trn_field(r[TRN_REG_STS_LIMITS >> 2], 16, 16);
   w->path_limit = (int)trn_field(r[TRN_REG_PATH_LIMIT >> 2], 0, 16);
@@ -322,6 +320,7 @@ static void trn_sts_window(trn_ctx *ctx, int64_t n, int y_i, int y_q) {
   if (!w->mid_valid && v >= 8 * (int64_t)w->pulses - 2048) {
     w->mid_valid = 1;
     w->mid_index = n + 8 * (int64_t)w->pulses - v;
+    trn_fe_mid_request(ctx, w->mid_index);
   }
 
   /* End of the window, also when an early slip skips the last position */
@@ -339,12 +338,6 @@ void trn_sts_sample(trn_ctx *ctx, int64_t n, int y_i, int y_q) {
   w->ring_q[n & (TRN_STS_RING - 1)] = (int16_t)y_q;
   w->last_index = n;
 
-  /* Take the NCO phase that derotated the middle pulse sample */
-  if (w->mid_valid && !w->mid_phase_valid && n == w->mid_index) {
-    w->mid_phase_valid = 1;
-    w->mid_phase =
-        ((ctx->fe.phase - (uint32_t)ctx->fe.freq_of_sample) & 0xFFFFFFu) >> 8;
-  }
   if (w->placed && !w->done) trn_sts_window(ctx, n, y_i, y_q);
 }
 
@@ -458,6 +451,8 @@ int trn_sts_check(trn_ctx *ctx) {
   const trn_cfg *c = &ctx->cfg;
   trn_fpt_state *f = &w->first;
   int back = c->fp_back < 255 ? c->fp_back : 255;
+  int nonzero = 0;
+  int j;
   int64_t edge;
   int64_t ts;
   int64_t distance;
@@ -475,7 +470,9 @@ int trn_sts_check(trn_ctx *ctx) {
   w->path_distance = distance;
   if (!w->fresh) return TRN_ERR_STS_QUALITY;
   if (w->pnr_min != 0 && f->pnr < w->pnr_min) return TRN_ERR_STS_QUALITY;
-  if ((int64_t)f->amp * 1024 < (int64_t)w->amp_min * ctx->fpt.amp)
+  for (j = 0; j < c->length; j++)
+    if (c->code[j] != 0) nonzero++;
+  if ((int64_t)f->amp * nonzero * 4 < (int64_t)w->amp_min * ctx->fpt.amp)
     return TRN_ERR_STS_QUALITY;
   if (trn_abs64(distance) > w->path_limit) return TRN_ERR_PATH_MISMATCH;
   return TRN_OK;
