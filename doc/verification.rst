@@ -467,7 +467,7 @@ These results were taken once, with every case run once, on the RTL of the secon
      - With 48-symbol preambles and 20 dB at 32 symbols, 124 of 200 frames give a timestamp, 71 end in an SFD timeout and 5 in a false SFD. The target fails on the 76 frames alone. The blocks committed 11 to 35 symbols, so the PNR set at the accumulated symbols was 14.5 to 20.4 dB (mean 19.2 dB), and the block reported 20.5 dB on average. Over the 124 frames the RMS error is 114.13 cm against the truth (target 5 cm) and 114.08 cm against the floating-point model (target 1 cm). One frame, whose first path both find 42 samples early, gives -12.66 m, and without it the RMS error of the other 123 frames is 9.79 cm against the truth and 8.80 cm against the model. The RTL equals the model on all 200 attempts
    * - STS window
      - ``make -f dv/tb/Makefile ci``
-     - On the RTL with the sequence unit, ``sts_clean``, ``sts_wrong_key``, ``sts_counter_off_by_one``, ``sts_early_copy``, ``sts_ppm_4096`` and ``sts_key_fresh`` pass: every one of the 256 STS taps read at 0x1000 equals the model after each of their 15 attempts, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, and ``STS_STATUS`` follows the fresh rule. ``sts_key_stale`` fails because the STS quality error is not built
+     - On the RTL with the sequence unit and the STS first path, all eight ``sts_*`` cases pass: every one of the 256 STS taps read at 0x1000 equals the model after each attempt, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, every report word equals the model including the STS first path, the cross-check outcome and the NCO phase of word 14, ``STS_STATUS`` follows the fresh rule, a stale key ends in the STS quality error, a wrong key or counter in the STS quality or path mismatch error, and the 3 m copy in one of the two
    * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
      - ``make measure-sts``
      - No frame is flagged in any of the four sets (0 of 200 each), because the cross-check that raises the STS quality and path mismatch errors is not built. The two clean sets meet their target of at most 1% only for that reason, and the wrong-key and early-copy sets miss their target of 99%. 83, 85, 80 and 126 frames end in another error, mostly SFD timeouts (77, 78, 75 and 111), the rest false SFDs and acquisition timeouts. At 36 to 40 ppm only 74 of 200 frames reach the STS, for the reason given for ``measure_timing``. The RTL equals the model on all 800 attempts. Within ``make test`` the four cases and the two other measurements take 9.1 minutes with three cases in parallel on the shared machine

@@ -24,7 +24,7 @@ These work in this release and are tested at the top level against the bit-exact
 - Preamble accumulator: eight single-port RAM banks with SEC-DED, a 12-cycle read-modify-write pipeline at three taps per cycle, search and coherent ping-pong modes, commit or discard per pass, pending gain scale and pending slip, level measurement after a gain step or a level drop, symbol metric on a peak window around the acquisition peak, SFD detection with erasures, SFD timeout, false-SFD check, rescale pass.
 - Sequence unit: iterative AES-128 in counter mode under the key and counter of each attempt, with the shadow set and its fresh flag behind `STS_COMMIT`, the 256-tap STS window with 48 sign-weighted complex accumulations per cycle, drift slips at sample level, a carrier tracking error per 128-pulse block, and the STS CIR window at 0x1000.
 - First path: noise estimate, leading-edge search, parabolic interpolation to 1/64 sample (exactly invariant to integer scaling of the CIR), preamble timestamp with antenna delay and the fractional drift correction, preamble quality test (`TRN_ERR_PRE_QUALITY` below `FP_QUALITY`).
-- STS first path and cross-check: the first-path rules on the STS CIR, the STS timestamp, and the STS quality and path mismatch errors, with report words 10 to 15. These are not yet compared with the reference model.
+- STS first path and cross-check: the first-path rules on the STS CIR, the STS timestamp, and the STS quality and path mismatch errors, with report words 10 to 15 and the NCO phase at the middle STS pulse.
 - Sequencer: APB4 registers, arm, automatic re-arm, abort, CIR hold, the acquisition timeout, SFD timeout, false SFD, RAM error, CIR-held and aborted outcomes with a fixed priority, one report per attempt, a separate report writer and a two-packet output FIFO, level interrupt.
 
 Not built yet: the payload decoder. Its report fields read as zero and its error codes never occur.
