@@ -1,16 +1,47 @@
 #!/usr/bin/env python3
 """Move mutant rows whose line has moved to where the same text now stands"""
 
+import difflib
+import subprocess
 import sys
 from pathlib import Path
 
 TABLE = Path("dv/mutants/mutants.tsv")
 
 
+def git_lines(commit, path):
+    """Lines of one file at a commit, or None when it did not exist there"""
+    result = subprocess.run(["git", "show", f"{commit}:{path}"], capture_output=True, text=True)
+    return result.stdout.split("\n") if result.returncode == 0 else None
+
+
+def table_commits():
+    """Commits that changed the table, newest first"""
+    result = subprocess.run(["git", "log", "--format=%H", "--", str(TABLE)],
+                            capture_output=True, text=True)
+    return result.stdout.split() if result.returncode == 0 else []
+
+
+def follow_diff(row, text, commits):
+    """Carry the row's line through the diff from the last commit where it matched"""
+    number = int(row["line"])
+    for commit in commits:
+        before = git_lines(commit, row["file"])
+        if before is None or not 0 < number <= len(before) or before[number - 1] != row["old"]:
+            continue
+        matcher = difflib.SequenceMatcher(None, before, text, autojunk=False)
+        for tag, start, end, new_start, _ in matcher.get_opcodes():
+            if tag == "equal" and start < number <= end:
+                return new_start + number - start
+        return None
+    return None
+
+
 def main():
     lines = TABLE.read_text().splitlines()
     header = lines[0].split("\t")
     rows = [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+    commits = table_commits()
     gone = []
 
     for row in rows:
@@ -30,6 +61,14 @@ def main():
         if len(matches) == 1:
             row["file"], row["line"] = matches[0][0], str(matches[0][1])
             print(f"mutants_repoint: {row['id']} moved to {row['file']}:{row['line']}")
+            continue
+
+        # Follow the file's own diff when the text stands at several lines
+        moved = follow_diff(row, text, commits) if matches else None
+        if moved is not None and (row["file"], moved) in matches:
+            row["line"] = str(moved)
+            print(f"mutants_repoint: {row['id']} moved to {row['file']}:{row['line']} "
+                  f"(one of {len(matches)} equal lines, by the diff of its file)")
         else:
             gone.append(row["id"])
             print(f"mutants_repoint: {row['id']} has {len(matches)} matching lines, left as it is")
