@@ -20,6 +20,7 @@ build=${BUILD:-build}
 out=$build/mutants
 limit=${TRN_MUTANT_TIMEOUT:-900}
 jobs=${TRN_MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}
+only=${TRN_MUTANT_ROWS:-}
 
 # Keep the project's Python environment, because every copy builds in its own folder
 for venv in "$build/venv" "$root/build/venv"; do
@@ -40,6 +41,20 @@ if ((rows == 0)); then
   echo "mutants: FAIL, $table has no rows yet, so nothing can be run"
   echo "0 passed, 1 failed"
   exit 1
+fi
+
+# Keep the rows named by id or unit in TRN_MUTANT_ROWS, when it is set
+if [[ -n $only ]]; then
+  selected=$out.table
+  mkdir -p "$(dirname "$selected")"
+  awk -F'\t' -v only=" $only " 'NR == 1 || index(only, " " $1 " ") || index(only, " " $2 " ")' "$table" >"$selected"
+  table=$selected
+  rows=$(tail -n +2 "$table" | grep -c -v '^[[:space:]]*$' || true)
+  if ((rows == 0)); then
+    echo "mutants: FAIL, no row matches TRN_MUTANT_ROWS='$only'"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
 fi
 
 rm -rf "$out"
@@ -65,26 +80,31 @@ verdict() {
   fi
 }
 
-# Run one suite command on an unmutated copy
+# Run one suite command on the unmutated design, in the work tree and its own build folder
 run_baseline() {
-  local command=$1 dir
-  dir=$out/baseline_$(printf '%s' "$command" | md5sum | cut -c1-8)
-  echo "mutants: baseline run of '$command'"
-  copy_tree "$dir"
-  (cd "$dir" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD="$dir/build" timeout -k 10 "$limit" bash -c "$command" </dev/null >"$dir/run.log" 2>&1) || true
+  local command=$1 log
+  log=$out/baseline/run_$(printf '%s' "$command" | md5sum | cut -c1-8).log
+  (cd "$root" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD="$build" timeout -k 10 "$limit" bash -c "$command" </dev/null >"$log" 2>&1) || true
 }
 export -f run_baseline copy_tree
-export out root limit
+export out root build limit
 
-# Check that every test passes on the unmutated design
+# Check that every test passes on the unmutated design. Each bench is built once (the part
+# of a command before its first "&&", up to date after make test), then the commands run side by side.
 echo "mutants: $rows rows in $table, $jobs jobs, ${limit}s limit each"
 pairs=$(tail -n +2 "$table" | grep -v '^[[:space:]]*$' | awk -F'\t' '{print $7 "\t" $8}' | sort -u)
-cut -f2 <<<"$pairs" | sort -u | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'run_baseline "$1"' _ {}
+commands=$(cut -f2 <<<"$pairs" | sort -u)
+mkdir -p "$out/baseline"
+echo "mutants: baseline builds in $build"
+grep -F ' && ' <<<"$commands" | sed 's/ && .*//' | sort -u | tr '\n' '\0' |
+  xargs -0 -r -P "$jobs" -I{} bash -c 'run_baseline "$1"' _ {}
+echo "mutants: baseline runs of $(wc -l <<<"$commands") commands ($((SECONDS))s)"
+tr '\n' '\0' <<<"$commands" | xargs -0 -P "$jobs" -I{} bash -c 'run_baseline "$1"' _ {}
 baseline_failed=0
 while IFS=$'\t' read -r test command; do
-  dir=$out/baseline_$(printf '%s' "$command" | md5sum | cut -c1-8)
-  if ! grep -qE "^PASS ${test}( |$)" "$dir/run.log"; then
-    echo "mutants: FAIL, $test does not pass on the unmutated design (log $dir/run.log)"
+  log=$out/baseline/run_$(printf '%s' "$command" | md5sum | cut -c1-8).log
+  if ! grep -qE "^PASS ${test}( |$)" "$log"; then
+    echo "mutants: FAIL, $test does not pass on the unmutated design (log $log)"
     baseline_failed=1
   fi
 done <<<"$pairs"
@@ -92,11 +112,11 @@ if ((baseline_failed)); then
   echo "0 passed, 1 failed"
   exit 1
 fi
-rm -rf "$out"/baseline_*/build
+echo "mutants: baseline passes ($((SECONDS))s)"
 
 # Run one mutant
 run_one() {
-  local row=$1 id unit file line kind operator test command old new dir status result current
+  local row=$1 id unit file line kind operator test command old new dir status result current started=$SECONDS
   IFS=$'\t' read -r id unit file line kind operator test command old new <<<"$row"
   dir=$out/$id
   copy_tree "$dir"
@@ -125,7 +145,7 @@ PY
     fi
   fi
   printf '%s\t%s\t%s\t%s\n' "$id" "$result" "$unit" "$file:$line" >"$out/$id.result"
-  echo "mutants: $id $unit $file:$line $operator: $result"
+  echo "mutants: $id $unit $file:$line $operator: $result ($((SECONDS - started))s)"
 }
 export -f run_one verdict
 
@@ -180,7 +200,7 @@ while IFS=$'\t' read -r id result unit place; do
       ;;
   esac
 done <"$out/results.tsv"
-echo "mutants: results in $out/results.tsv"
+echo "mutants: results in $out/results.tsv, run took $((SECONDS / 60)) min"
 echo "mutants: $killed killed, $equivalent proved equivalent, $waived_count waived, $problems failed"
-echo "mutants: $((killed + equivalent + waived_count)) passed, $problems failed"
+echo "$((killed + equivalent + waived_count)) passed, $problems failed"
 ((problems == 0))
