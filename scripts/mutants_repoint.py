@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Move mutant rows whose line has moved to where the same text now stands"""
 
+import argparse
 import difflib
 import subprocess
 import sys
@@ -17,8 +18,11 @@ def git_lines(commit, path):
 
 def table_commits():
     """Commits that changed the table, newest first"""
-    result = subprocess.run(["git", "log", "--format=%H", "--", str(TABLE)],
-                            capture_output=True, text=True)
+    try:
+        result = subprocess.run(["git", "log", "--format=%H", "--", str(TABLE)],
+                                capture_output=True, text=True)
+    except OSError:
+        return []
     return result.stdout.split() if result.returncode == 0 else []
 
 
@@ -38,7 +42,12 @@ def follow_diff(row, text, commits):
 
 
 def main():
-    lines = TABLE.read_text().splitlines()
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", default=str(TABLE), help="mutant table to read")
+    parser.add_argument("--output", help="table to write, default the one read")
+    args = parser.parse_args()
+    source = Path(args.table)
+    lines = source.read_text().splitlines()
     header = lines[0].split("\t")
     rows = [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
     commits = table_commits()
@@ -73,7 +82,7 @@ def main():
             gone.append(row["id"])
             print(f"mutants_repoint: {row['id']} has {len(matches)} matching lines, left as it is")
 
-    TABLE.write_text("\n".join(["\t".join(header)] +
+    Path(args.output or source).write_text("\n".join(["\t".join(header)] +
                                ["\t".join(row[field] for field in header) for row in rows]) + "\n")
     print(f"mutants_repoint: {len(rows)} rows, {len(gone)} without a unique line")
     return 0

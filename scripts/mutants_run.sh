@@ -43,10 +43,15 @@ if ((rows == 0)); then
   exit 1
 fi
 
+# Find lines that moved since the table was last re-pointed, without changing the table
+mkdir -p "$build"
+located=$build/mutants_located.tsv
+python3 scripts/mutants_repoint.py --table "$table" --output "$located" | sed 's/^mutants_repoint:/mutants: located,/'
+table=$located
+
 # Keep the rows named by id or unit in TRN_MUTANT_ROWS, when it is set
 if [[ -n $only ]]; then
-  selected=$out.table
-  mkdir -p "$(dirname "$selected")"
+  selected=$build/mutants_selected.tsv
   awk -F'\t' -v only=" $only " 'NR == 1 || index(only, " " $1 " ") || index(only, " " $2 " ")' "$table" >"$selected"
   table=$selected
   rows=$(tail -n +2 "$table" | grep -c -v '^[[:space:]]*$' || true)
@@ -87,16 +92,16 @@ run_baseline() {
   (cd "$root" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD="$build" timeout -k 10 "$limit" bash -c "$command" </dev/null >"$log" 2>&1) || true
 }
 export -f run_baseline copy_tree
-export out root build limit
+export out root build limit table
 
 # Check that every test passes on the unmutated design. Each bench is built once (the part
 # of a command before its first "&&", up to date after make test), then the commands run side by side.
-echo "mutants: $rows rows in $table, $jobs jobs, ${limit}s limit each"
+echo "mutants: $rows rows, $jobs jobs, ${limit}s limit each"
 pairs=$(tail -n +2 "$table" | grep -v '^[[:space:]]*$' | awk -F'\t' '{print $7 "\t" $8}' | sort -u)
 commands=$(cut -f2 <<<"$pairs" | sort -u)
 mkdir -p "$out/baseline"
 echo "mutants: baseline builds in $build"
-grep -F ' && ' <<<"$commands" | sed 's/ && .*//' | sort -u | tr '\n' '\0' |
+{ grep -F ' && ' <<<"$commands" || true; } | sed 's/ && .*//' | sort -u | tr '\n' '\0' |
   xargs -0 -r -P "$jobs" -I{} bash -c 'run_baseline "$1"' _ {}
 echo "mutants: baseline runs of $(wc -l <<<"$commands") commands ($((SECONDS))s)"
 tr '\n' '\0' <<<"$commands" | xargs -0 -P "$jobs" -I{} bash -c 'run_baseline "$1"' _ {}
@@ -135,7 +140,7 @@ PY
     (cd "$dir" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD="$dir/build" timeout -k 10 "$limit" bash -c "$command" </dev/null >"$dir/run.log" 2>&1) || status=$?
     result=$(verdict "$dir/run.log" "$status" "$test")
     if [[ $result == survived && -f $root/dv/mutants/proofs/miter_$id.sv ]]; then
-      if BUILD="$dir/build" timeout -k 10 "$limit" "$root/dv/mutants/proofs/prove.sh" "$id" >"$dir/proof.log" 2>&1 &&
+      if TRN_MUTANT_TABLE=$table BUILD="$dir/build" timeout -k 10 "$limit" "$root/dv/mutants/proofs/prove.sh" "$id" >"$dir/proof.log" 2>&1 &&
         grep -q "^PASS proof_$id " "$dir/proof.log"; then
         result=equivalent
       fi

@@ -19,7 +19,8 @@ build=${BUILD:-build}
 [[ $build = /* ]] || build=$root/$build
 out=$build/mutants/proofs/$id
 
-row=$(grep -P "^$id\t" dv/mutants/mutants.tsv) || { echo "FAIL proof_$id no such row"; exit 1; }
+table=${TRN_MUTANT_TABLE:-dv/mutants/mutants.tsv}
+row=$(grep -P "^$id\t" "$table") || { echo "FAIL proof_$id no such row"; exit 1; }
 IFS=$'\t' read -r _ _ file line _ _ _ _ old new <<<"$row"
 module=$(basename "$file" .v)
 rm -rf "$out"
