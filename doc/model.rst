@@ -67,6 +67,8 @@ The DPI functions work on one default context, created on first use. A new conte
      - STS CIR tap (0 to 255) as the STS window returns it
    * - ``trn_model_sts_query(item)``
      - STS window result, items as for ``trn_sts_query`` below
+   * - ``trn_model_trace(item)``
+     - Internal result ``item`` of the last attempt, as ``trn_trace`` below
 
 The attempt number in report word 0 counts the arms of the context from 0. Compare it only when the testbench arms the block and the model in step, or mask it.
 
@@ -87,7 +89,7 @@ The shared library gives the same calls on an explicit context: ``trn_new``, ``t
 
 ``trn_sts_cir_i``, ``trn_sts_cir_q`` and ``trn_sts_query(ctx, item)`` give the STS window. The items of ``trn_sts_query`` are listed in ``trn_model.h``: placed, ``R``, done and its sample, saturated, the middle pulse and its sample, the tracking events sent, stale, the fresh flag, the samples accumulated, the window state, and the late and early slips counted. ``trn_sts_track_event(ctx, k, item)`` returns the index (item 0), real part (1) and imaginary part (2) of tracking event ``k``.
 
-``trn_trace(ctx, item)`` returns internal results of the last attempt (detection and peak index, carrier word, NCO load index, coherent origin, SFD index, passes, commits and others, listed in ``trn_model.h``). Setting the environment variable ``TRN_MODEL_DEBUG`` makes the model print one line per coherent pass on standard error.
+``trn_trace(ctx, item)`` returns internal results of the last attempt (detection and peak index, carrier word, NCO load index, coherent origin, SFD index, passes, commits and others, listed in ``trn_model.h``). Setting the environment variable ``TRN_MODEL_DEBUG`` makes the model print one line per search pass (largest sum, its position and index, and the threshold) and one per coherent pass on standard error.
 
 Unit functions
 --------------
@@ -109,8 +111,10 @@ The matched filter and the CIR RAM pipeline testbenches can use these functions 
      - One coherent tap update with pending scale
    * - ``trn_model_secded_encode(data)``, ``trn_model_secded_decode(word, &data)``
      - The CIR RAM code. Decode returns 0 for a clean word, 1 for a corrected one, 2 for an uncorrectable one
-   * - ``trn_model_derotate``, ``trn_model_vector_angle``, ``trn_model_acq_angle``, ``trn_model_rho``
-     - Rotation CORDIC, the two vectoring CORDICs and the search growth table
+   * - ``trn_model_derotate``, ``trn_model_vector_angle``, ``trn_model_acq_angle``
+     - Rotation CORDIC and the two vectoring CORDICs
+   * - ``trn_model_thr_factor(k, n)``
+     - Threshold factor ``H(k, n)`` of the search detector, with ``k`` of 0 read as 1 and passes from 63 on read as 63
    * - ``trn_model_aes128(key, in, out)``, ``trn_model_aes128_expand(key, round_keys)``, ``trn_model_aes_sbox(x)``
      - AES-128 encryption of one block, the 176 bytes of round keys, and one S-box entry. Bytes are in FIPS-197 order
    * - ``trn_model_sts_counter(counter, b, out)``, ``trn_model_sts_polarities(key, counter, B, polarity)``
@@ -121,6 +125,8 @@ The matched filter and the CIR RAM pipeline testbenches can use these functions 
 The ``trn_unit_sts_*`` calls run the sequence unit alone: ``trn_unit_sts_arm`` latches the register image, and ``trn_unit_sts_sample``, ``trn_unit_sts_slip`` and ``trn_unit_sts_sfd`` deliver the derotated samples, the slips and the SFD event (``s``, ``q``, ``d``). Tracking events are kept in the context and not sent to a front end.
 
 The ``trn_unit_pac_*`` calls run the accumulator alone on a context. ``trn_unit_pac_arm`` latches the register image and starts search, ``trn_unit_pac_output`` feeds one matched filter output with its index relative to ``seq_arm_index`` and its time base, and ``trn_unit_pac_coh_start``, ``trn_unit_pac_tag`` and ``trn_unit_pac_slip`` deliver the events of the other units. ``trn_unit_pac_query`` returns the last search sum, the SFD index and time, the done and error results, peak tap, symbols, slips, the last tracking vector and the freeze index, and ``trn_unit_pac_tap`` returns a committed tap.
+
+The ``trn_unit_acq_*`` calls run the search detector alone on returned sums. After ``trn_arm``, ``trn_unit_acq_sum(ctx, index, position, sum)`` takes one returned sum with its matched filter index and position and returns 1 once the attempt has detected. ``trn_unit_acq_tag(ctx, index, ratio)`` delivers a gain tag of the front end. ``trn_unit_acq_query`` returns the completed passes, the floor ``M`` and the threshold ``T`` of the last completed pass, the confirmation count, the detection flag, the peak index and the number of the current pass as the threshold rules count it.
 
 Self-test
 ---------
@@ -144,8 +150,14 @@ Self-test
      - Faint noise (0.5 ADC steps rms), whose magnitudes are almost all zero, ends in the acquisition timeout because the pass mean is floored at 4
    * - ``drift_*``, ``multipath_*``, ``agc_*``
      - Plus and minus 40 ppm with sample drift, also with noise (slips reported, timestamp within a sample), noisy multipath, and AGC steps. ``agc_steps_sfd_high_snr`` is the SFD pattern 0, +1, 0, -1, +1, 0, 0, -1 at high SNR, where the AGC must freeze at the first erased pass
-   * - ``two_contexts``, ``rho_table``, ``secded_code``
-     - Independent contexts, and the growth table and SEC-DED masks against the published values
+   * - ``two_contexts``, ``thr_table``, ``secded_code``
+     - Independent contexts, and entries of the threshold table and the SEC-DED masks against the published values
+   * - ``acq_threshold_passes``, ``acq_floor_clip``, ``acq_floor_minimum``
+     - The search detector on returned sums of ``P = 128``, with thresholds, floors and peak indices worked by hand from the detection rules: a sum equal to the threshold does not cross and one above it does, a large sum is clipped out of the floor, the floor minimum of 64, and a leak shift of 0 read as 1
+   * - ``acq_confirm_wrap``, ``acq_confirm_restart``, ``acq_first_largest``
+     - Confirmation across the pass boundary (positions ``P-1`` and 0 are near), a crossing that is not near restarts the count, and the first of two equal largest sums is the crossing element
+   * - ``acq_gain_restart``, ``acq_gain_ignored``, ``acq_gain_extend``
+     - Gain tags in search: an up step blocks the decision of the passes that mix gain levels and numbers the next pass 1 again, a down step and an up step that reaches no output of the attempt change nothing, and a second up step before the restart extends the blocked range
    * - ``pac_unit_exact_sums``, ``pac_unit_peak_hold``
      - The accumulator alone: exact sums through a gain step with the peak tap moving from ``P/4`` to the impulse once four symbols are committed, and an impulse outside the metric taps of ``P/4``, which leaves one committed symbol and freezes the AGC at pass 1
    * - ``speed_200_frames``

@@ -73,9 +73,15 @@ def generate(case, workdir):
     chunks = []
     offset = 0
     import numpy as np
+    bound = None
+    if "detect" in case.get("checks", {}):
+        import trn_detect_calc
+        bound = trn_detect_calc.IdealBound()
+        case["_bound"] = bound
     for index, segment in enumerate(segments):
         seed = segment.get("group_seed", index + 1)
-        samples, truth = trn_gen.build_segment(segment, seed)
+        parts = {}
+        samples, truth = trn_gen.build_segment(segment, seed, parts)
         truth["offset"] = offset
         truth["segment"] = index
         truth["expect"] = segment.get("expect")
@@ -83,6 +89,10 @@ def generate(case, workdir):
         if truth["frame"]:
             regs = trn_gen.frame_registers(segment["frame"], truth)
             truth["regs"] = {str(k): v for k, v in regs.items()}
+        if bound is not None and truth["frame"]:
+            bound.add_frame(samples, parts["signal"], truth)
+        elif bound is not None:
+            bound.add_window(samples, truth)
         chunks.append(trn_gen.to_stim(samples))
         offset += truth["length"]
         truths.append(truth)
@@ -315,12 +325,19 @@ def judge(case, truths, reports, log):
                 failures.append("segment %d: %d gain steps, the case needs %d" % (truth["segment"], steps,
                                                                                   checks["min_gain_steps"]))
 
+    if "search_gain_steps" in checks:
+        steps = [(r["words"][1] >> 8) & 0xFF for r in reports]
+        figures.append("gain steps per attempt %s" % sorted(set(steps)))
+        if not steps or min(steps) < checks["search_gain_steps"]:
+            failures.append("fewest gain steps %s, the case needs %d in every attempt"
+                            % (min(steps) if steps else None, checks["search_gain_steps"]))
+
     if checks.get("reset_access"):
         if not re.search(r"^RESET_ACCESS", log, re.M):
             failures.append("access after reset not completed")
 
     if "detect" in checks:
-        figures += measure_detection(truths, reports, checks["detect"], failures)
+        figures += measure_detection(case, truths, reports, log, checks["detect"], failures)
     if "timing" in checks:
         figures += measure_timing(case, truths, reports, errors_cm, checks["timing"], failures)
     if "integrity" in checks:
@@ -343,19 +360,101 @@ def measure_integrity(reports, target, failures):
     return ["%d of %d frames flagged (%.1f%%), %d ended in another error" % (flagged, len(reports), rate, other)]
 
 
-def measure_detection(truths, reports, target, failures):
-    frames = [r for r, t in zip(reports, truths) if t["frame"]]
-    windows = [r for r, t in zip(reports, truths) if not t["frame"]]
-    detected = sum(1 for r in frames if r["code"] != CODE_NAMES["ACQ_TIMEOUT"])
-    false = sum(1 for r in windows if r["code"] != CODE_NAMES["ACQ_TIMEOUT"])
-    rate = 100.0 * detected / max(len(frames), 1)
-    false_rate = 100.0 * false / max(len(windows), 1)
+def detection_counts(truths, codes):
+    """Detected and received frames, frames, false acquisitions and windows from outcome codes."""
+    timeout = CODE_NAMES["ACQ_TIMEOUT"]
+    frames = [c for c, t in zip(codes, truths) if t["frame"]]
+    windows = [c for c, t in zip(codes, truths) if not t["frame"]]
+    return (sum(1 for c in frames if c != timeout), sum(1 for c in frames if c == CODE_NAMES["OK"]), len(frames),
+            sum(1 for c in windows if c != timeout), len(windows))
+
+
+def rate_text(label, detected, received, frames, false, windows):
+    return ("%s: detection %d of %d frames (%.1f%%), of which %d received, false acquisition %d of %d noise windows "
+            "(%.1f%%)" % (label, detected, frames, 100.0 * detected / max(frames, 1), received, false, windows,
+                          100.0 * false / max(windows, 1)))
+
+
+def measure_detection(case, truths, reports, log, target, failures):
+    """RTL and model rates, and the ideal noncoherent detector on the same frames and windows."""
+    import trn_detect_calc
+    figures = []
+    rtl = detection_counts(truths, [r["code"] for r in reports])
+    detected, received, frames, false, windows = rtl
+    figures.append(rate_text("RTL", *rtl))
+    rate = 100.0 * detected / max(frames, 1)
+    false_rate = 100.0 * false / max(windows, 1)
     if rate < target.get("min_detect", 99.0):
         failures.append("detection %.1f%% below %.1f%%" % (rate, target.get("min_detect", 99.0)))
     if false_rate > target.get("max_false", 1.0):
         failures.append("false acquisition %.1f%% above %.1f%%" % (false_rate, target.get("max_false", 1.0)))
-    return ["detection %d of %d frames (%.1f%%)" % (detected, len(frames), rate),
-            "false acquisition %d of %d noise windows (%.1f%%)" % (false, len(windows), false_rate)]
+
+    # Model outcomes on the same pins
+    model_codes = {int(a): int(c) for a, c in re.findall(r"^MODEL_CODE (\d+) (\d+)", log, re.M)}
+    if len(model_codes) != len(truths) or sorted(model_codes) != list(range(len(truths))):
+        failures.append("model outcome for %d of %d attempts" % (len(model_codes), len(truths)))
+    else:
+        codes = [model_codes[n] for n in range(len(truths))]
+        equal = sum(1 for r, c in zip(reports, codes) if r["code"] == c)
+        figures.append(rate_text("model", *detection_counts(truths, codes))
+                       + ", outcome equal to the RTL on %d of %d attempts" % (equal, len(truths)))
+
+    # Model detections at the true peak early enough for coherent pass 0 to fall in the preamble
+    image = dict(RESET_VALUES)
+    image.update({REGS[k]: number(v) for k, v in case.get("regs", {}).items()})
+    cfo_symbols = (image[REGS["ACQ_CFG"]] >> 16) & 0xF or 1
+    detections = {int(a): (int(n), int(p)) for a, n, p in
+                  re.findall(r"^MODEL_DETECT (\d+) passes (\d+) peak (-?\d+)", log, re.M)}
+    in_time = 0
+    on_peak = 0
+    for attempt, truth in enumerate(truths):
+        if not truth["frame"] or attempt not in detections or detections[attempt][0] == 0:
+            continue
+        period = truth["P"]
+        centre = truth["delay"] + 2 * truth["S"] * (truth["L"] - 1)
+        peak = detections[attempt][1]
+        if abs((peak - centre + period / 2) % period - period / 2) > 1:
+            continue
+        on_peak += 1
+        last = centre + (truth["preamble"] - 1) * period
+        if peak + trn_detect_calc.coherent_shift(period, cfo_symbols) * period <= last + 1:
+            in_time += 1
+    if len(detections) == len(truths):
+        figures.append("model: %d frames detected within one sample of the true peak, %d of them in time for "
+                       "coherent pass 0 to fall in the preamble" % (on_peak, in_time))
+    else:
+        failures.append("model detection trace for %d of %d attempts" % (len(detections), len(truths)))
+
+    # Ideal detector on all symbols and on the symbols before the last useful detection
+    bound = case.get("_bound")
+    if bound is None or not bound.frame_signal or not bound.window_peaks:
+        failures.append("no ideal bound computed")
+        return figures
+    target_false = target.get("max_false", 1.0) / 100.0
+    count = len(bound.frame_signal)
+    ideal = bound.detected(target_false)
+    figures.append("ideal noncoherent detector on all %d symbols at %.1f%% false acquisition per window: detection "
+                   "%d of %d frames (%.1f%%), false acquisition %d of %d noise windows"
+                   % (bound.config[2], 100 * target_false, ideal, count, 100.0 * ideal / count,
+                      bound.false_alarms(target_false), len(bound.window_peaks)))
+    compare_false = max(target_false, false / max(windows, 1))
+    loss, lower = bound.loss(compare_false, detected)
+    figures.append("ideal detector on all symbols at %.1f%% false acquisition: detection %d of %d frames, RTL "
+                   "detection loss %s%.2f dB" % (100 * compare_false, bound.detected(compare_false), count,
+                                                  "at least " if lower else "", loss))
+    usable = trn_detect_calc.usable_symbols(bound.config[2], bound.config[3], cfo_symbols)
+    if usable < 1:
+        failures.append("no preamble symbol is left for a detection that can be received")
+        return figures
+    ideal = bound.detected(target_false, 0.0, usable)
+    loss, lower = bound.loss(compare_false, in_time, usable)
+    figures.append("ideal detector on the first %d symbols, the last that leave coherent pass 0 in the preamble: "
+                   "detection %d of %d frames (%.1f%%) at %.1f%%, false acquisition %d of %d noise windows, model "
+                   "loss for detections in time %s%.2f dB at %.1f%%"
+                   % (usable, ideal, count, 100.0 * ideal / count, 100 * target_false,
+                      bound.false_alarms(target_false, usable), len(bound.window_peaks),
+                      "at least " if lower else "", loss, 100 * compare_false))
+    return figures
 
 
 def measure_timing(case, truths, reports, errors_cm, target, failures):
