@@ -129,16 +129,28 @@ void trn_pac_slip(trn_ctx *ctx, int64_t index, int late) {
   p->slip_count++;
 }
 
+/* Hold the last drift event of the front end */
+void trn_pac_drift(trn_ctx *ctx, int64_t index, int frac) {
+  trn_pac_state *p = &ctx->pac;
+  p->drift_event_valid = 1;
+  p->drift_event_index = index;
+  p->drift_event_frac = frac;
+}
+
 void trn_pac_coh_start(trn_ctx *ctx, int64_t origin) {
   trn_pac_state *p = &ctx->pac;
   int period = ctx->cfg.period;
   if (p->mode != TRN_PAC_SEARCH || ctx->cir_held) return;
+  trn_fe_coh_start(ctx, origin);
   p->mode = TRN_PAC_WAIT;
   p->origin = origin;
   p->pass_start = origin;
   p->pass_boundary = origin - period;
   p->pass_number = 0;
   p->scale = TRN_UNITY;
+  p->level_due = 0;
+  p->prev_level = 0;
+  p->band_count = 0;
 }
 
 /* Whether a tag lies in the open range (low, high) */
@@ -183,7 +195,7 @@ static int trn_pac_peak(const int32_t *cir_i, const int32_t *cir_q,
   int64_t best = -1;
   int peak = 0;
   int t;
-  for (t = 2; t <= period - 64; t++) {
+  for (t = period / 4 - 16; t <= period / 4 + 16; t++) {
     int64_t m = trn_abs64(cir_i[t]) + trn_abs64(cir_q[t]);
     if (m > best) {
       best = m;
@@ -199,6 +211,9 @@ static void trn_pac_commit(trn_ctx *ctx, int count_symbol) {
   int period = ctx->cfg.period;
   memcpy(p->cir_i, p->new_i, sizeof(p->cir_i[0]) * (size_t)period);
   memcpy(p->cir_q, p->new_q, sizeof(p->cir_q[0]) * (size_t)period);
+
+  if (count_symbol) p->drift_sum += (uint32_t)(int32_t)p->drift_frac;
+
   if (count_symbol && p->commits < 65535) p->commits++;
   p->scale = TRN_UNITY;
   if (p->slip_pending) {
@@ -258,6 +273,7 @@ static void trn_pac_sfd_check(trn_ctx *ctx, int j) {
       p->sfd_pass = j;
       p->sfd_index = p->pass_start;
       p->sfd_time = trn_time_of(ctx, p->pass_start);
+      p->drift_ref = p->drift_frac;
       ctx->trace[TRN_TRACE_SFD_INDEX] = p->pass_start;
     } else {
       p->rejects++;
@@ -306,9 +322,14 @@ static int trn_pac_take_slip(trn_pac_state *p, int64_t limit) {
 static void trn_pac_finish(trn_ctx *ctx) {
   trn_pac_state *p = &ctx->pac;
   int period = ctx->cfg.period;
-  int64_t final_scale =
-      trn_pac_fold_range(p, p->scale, p->pass_boundary,
-                         p->pass_start + period - 1, p->origin - period);
+  int64_t final_scale = trn_pac_fold_range(p, p->scale, p->pass_boundary,
+                                            p->pass_start, p->origin - period);
+
+  /* Fold the level ratio of the SFD pass between the two tag ranges */
+  if (p->prev_level) final_scale = trn_fold(final_scale, 64 * p->level_m);
+  final_scale = trn_pac_fold_range(p, final_scale, p->pass_start,
+                                   p->pass_start + period - 1,
+                                   p->origin - period);
 
   if (final_scale != TRN_UNITY || p->slip_pending) {
     int t;
@@ -333,6 +354,18 @@ static void trn_pac_finish(trn_ctx *ctx) {
 }
 
 /* Close a coherent pass */
+static int trn_pac_decision(const trn_cfg *c, int r) {
+  return r > c->sfd_plus ? 1 : (r < -c->sfd_plus ? -1 : 0);
+}
+
+/* Metric of a wait pass brought to the measured level */
+static int trn_pac_wait_metric(int r, int level_m) {
+  int64_t magnitude = r < 0 ? -(int64_t)r : r;
+  int64_t v = magnitude * 256 / level_m;
+  if (r >= 0) return v > 511 ? 511 : (int)v;
+  return v > 512 ? -512 : -(int)v;
+}
+
 static void trn_pac_pass_end(trn_ctx *ctx) {
   trn_pac_state *p = &ctx->pac;
   const trn_cfg *c = &ctx->cfg;
@@ -342,8 +375,13 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
   int64_t boundary = p->pass_boundary;
   int j = p->pass_number;
   int erased = trn_pac_tag_between(p, boundary, start + period, floor_index);
-  int r = trn_pac_metric(p);
-  int d = r > c->sfd_plus ? 1 : (r < -c->sfd_plus ? -1 : 0);
+  int level = 0;
+  int wait = p->prev_level;
+  int commit = 0;
+  int r_raw = trn_pac_metric(p);
+  int r = r_raw;
+  int d = trn_pac_decision(c, r);
+  int magnitude = r_raw < 0 ? -r_raw : r_raw;
   int had_reference = p->commits > 0;
   int64_t event_index = start + period + TRN_EVENT_LEAD;
   int late;
@@ -353,10 +391,16 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
   if (ctx->debug)
     fprintf(stderr,
             "pac: pass %d start %lld erased %d N %d r %d d %d m %lld %lld "
-            "scale %lld slip %d peak %d freq %d\n",
+            "scale %lld slip %d peak %d freq %d due %d wait %d\n",
             j, (long long)start, erased, p->commits, r, d, (long long)p->m_re,
             (long long)p->m_im, (long long)p->scale, p->slip_pending,
-            p->peak_tap, ctx->fe.freq);
+            p->peak_tap, ctx->fe.freq, p->level_due, wait);
+
+  /* Bring a wait pass to the measured level */
+  if (wait) {
+    r = trn_pac_wait_metric(r_raw, p->level_m);
+    d = trn_pac_decision(c, r);
+  }
 
   /* Test the pass after the SFD */
   if (p->mode == TRN_PAC_TEST) {
@@ -365,9 +409,27 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
       trn_seq_finish(ctx, TRN_ERR_FALSE_SFD);
       return;
     }
+    p->slip_pending = p->slip_before_test;
     trn_pac_finish(ctx);
     return;
   }
+
+  /* Classify a level pass, then decide whether a level is due */
+  if (p->level_due && !erased && d != 1 && magnitude > c->sfd_plus / 4) {
+    level = 1;
+    p->level_m = magnitude < 16 ? 16 : (magnitude > 512 ? 512 : magnitude);
+    r = r_raw > 0 ? 256 : -256;
+    d = r_raw > 0 ? 1 : -1;
+  }
+  commit = !erased && !level && !wait && d == 1;
+  if (erased && had_reference) p->level_due = 1;
+  if (p->band_count >= 3) p->level_due = 1;
+  if (commit || level) p->level_due = 0;
+  p->band_count = !erased && !level && !wait && had_reference &&
+                          magnitude > c->sfd_plus / 4 &&
+                          magnitude <= c->sfd_plus
+                      ? p->band_count + 1
+                      : 0;
 
   /* Track, freeze and commit */
   if (had_reference && !erased && d != 0) trn_pac_track(ctx, d, event_index);
@@ -375,7 +437,7 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
     p->freeze_sent = 1;
     trn_fe_freeze(ctx, event_index);
   }
-  if (!erased && d == 1) trn_pac_commit(ctx, 1);
+  if (commit) trn_pac_commit(ctx, 1);
 
   /* Look for the SFD */
   trn_pac_history(p, r, d, erased);
@@ -396,13 +458,17 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
     return;
   }
 
-  /* Carry the pending scale */
-  if (!erased && d == 1)
+  /* Carry the pending scale, then the level ratio of the pass before */
+  if (commit) {
     p->scale = TRN_UNITY;
-  else
+  } else {
     p->scale = trn_pac_fold_range(p, p->scale, boundary, start, floor_index);
+    if (wait) p->scale = trn_fold(p->scale, 64 * p->level_m);
+  }
+  p->prev_level = level;
 
-  /* Move to the next pass */
+  /* Move to the next pass, keeping the slip state for the test pass */
+  p->slip_before_test = p->slip_pending;
   late = trn_pac_take_slip(p, start + period);
   p->pass_boundary = start;
   p->pass_start = start + period + late;
@@ -450,6 +516,10 @@ void trn_pac_mf(trn_ctx *ctx, int64_t n, int32_t y_i, int32_t y_q,
     int t = (int)(n - p->pass_start);
     int clipped = 0;
     if (t == 0) {
+      p->drift_frac = p->drift_event_valid &&
+                              p->drift_event_index == p->pass_start
+                          ? p->drift_event_frac
+                          : 0;
       p->m_re = 0;
       p->m_im = 0;
       p->e_c = 0;
