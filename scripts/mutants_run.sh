@@ -49,10 +49,15 @@ located=$build/mutants_located.tsv
 python3 scripts/mutants_repoint.py --table "$table" --output "$located" | sed 's/^mutants_repoint:/mutants: located,/'
 table=$located
 
-# Keep the rows named by id or unit in TRN_MUTANT_ROWS, when it is set
+# Keep the rows named by id or unit in TRN_MUTANT_ROWS, in that order, when it is set
 if [[ -n $only ]]; then
   selected=$build/mutants_selected.tsv
-  awk -F'\t' -v only=" $only " 'NR == 1 || index(only, " " $1 " ") || index(only, " " $2 " ")' "$table" >"$selected"
+  {
+    head -n 1 "$table"
+    for name in $only; do
+      awk -F'\t' -v name="$name" 'NR > 1 && ($1 == name || $2 == name)' "$table"
+    done | awk '!seen[$0]++'
+  } >"$selected"
   table=$selected
   rows=$(tail -n +2 "$table" | grep -c -v '^[[:space:]]*$' || true)
   if ((rows == 0)); then
