@@ -90,7 +90,7 @@ The time base starts at 0xFF_FFF0_0000, so it wraps during every test, and adds 
 Scoreboard
 ~~~~~~~~~~
 
-The testbench records the pins of every cycle (samples, ``tb_sync``, ``tb_time`` and ``rf_gain``). When a report packet arrives, it finds the attempt's first-sample cycle from the arm time in words 2 and 3. For an attempt armed by the host, that cycle must be exactly ``TRN_ARM_LAT`` cycles after the access phase of the arm write. It then loads the register image in force at the arm into the model, arms the model with the arm time, and pushes every recorded cycle from the first sample on until the model has decided. The ``rf_gain`` of every pushed cycle must equal the model's, and the 16 report words must equal the model's bit for bit. Only the attempt number is masked, because the model counts its own arms. The testbench checks the attempt number itself against the reports since reset. After a successful attempt the case can read the preamble CIR window over APB, ``P`` taps, and compare every word with the model's committed CIR. In the same way it can read the STS CIR window at 0x1000 (512 words) and compare it with the model's window. That check needs a window that the model knows exactly, so it fails when the last scored attempt ended inside its window. Both checks are made after every attempt of a case that sets ``cir`` or ``sts``, except that the STS check can be turned off per segment with ``"expect": {"sts": false}``.
+The testbench records the pins of every cycle (samples, ``tb_sync``, ``tb_time`` and ``rf_gain``). When a report packet arrives, it finds the attempt's first-sample cycle from the arm time in words 2 and 3. For an attempt armed by the host, that cycle must be exactly ``TRN_ARM_LAT`` cycles after the access phase of the arm write. It then loads the register image in force at the arm into the model, arms the model with the arm time, and pushes every recorded cycle from the first sample on until the model has decided. The ``rf_gain`` of every pushed cycle must equal the model's, and the 16 report words must equal the model's bit for bit. Only the attempt number is masked, because the model counts its own arms. The testbench checks the attempt number itself against the reports since reset. After a successful attempt the case can read the preamble CIR window over APB, ``P`` taps, and compare every word with the model's committed CIR. In the same way it can read the STS CIR window at 0x1000 (512 words) and compare it with the model's window. That check needs a window that the model knows exactly, so it fails when the last scored attempt ended inside its window. The preamble check follows every attempt that is expected to succeed in a case that sets ``cir``. The STS check follows every attempt of a case that sets ``sts``, or ``cir`` when ``sts`` is not given, and a segment can turn it off with ``"expect": {"sts": false}``. In the ``ci`` set that makes 34 STS window comparisons in 20 cases, with AGC steps, multipath and drift among them.
 
 The register image that is loaded into the model covers ``FRAME`` to ``STS_COUNTER3`` and ``STS_CFG``. Every attempt of a case is preceded by a write of ``STS_COMMIT``, unless the case sets ``"sts_commit": false``. The testbench logs each commit and replays the commits up to the arm cycle into the model before it arms it, because a commit only sets the fresh flag.
 
@@ -151,6 +151,9 @@ Test plan
    * - ``acq_agc_steps_noise``
      - ci
      - Twenty noise-only windows of the measurement length at 2.0 rms with the AGC on at its reset band, so that the gain steps up at least four times in every search (eight in this case): every window ends in the acquisition timeout. Without the restart of the pass statistics after an up step, the model acquires falsely in 19 of the 20 windows
+   * - ``acq_quiet_noise_l127``, ``acq_quiet_noise_l31``
+     - ci
+     - Twenty noise-only windows each at 0.35 rms with L = 127 and at 0.4 rms with L = 31, AGC off and detector registers at reset, where the mean search magnitude is below one: every window ends in the acquisition timeout. With a floor limit of 4 instead of 64, the model acquires falsely in all 40 windows
    * - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``
      - ci
      - Ten frames each of L = 127, S = 4 at 30 dB accumulated SNR in noise, armed 0, 20 or 100 us plus up to one symbol before the preamble, detector registers at reset values: every frame ends in success with its timestamp within 15 cm
@@ -183,10 +186,13 @@ Test plan
      - +40 and -40 ppm with a 1,024-symbol preamble
    * - ``carrier_residual_sweep``
      - ci
-     - Single-path frames with 64-symbol preambles at 5 dB per symbol and random offsets in +-40 ppm, with a residual of -60 to +60 kHz added from the NCO load sample on (11 values, two frames each). The residual that the loop must pull in is the true offset less the estimate of report word 3. Every frame whose residual lies within the pull-in range of +-30 kHz of the front-end specification must acquire and give a timestamp within 30 cm of the truth
+     - Single-path frames with 64-symbol preambles at 5 dB CIR peak-to-noise per symbol (``pnr_db`` 5 at ``pnr_symbols`` 1) and random offsets in +-40 ppm, with a residual of -40 to +40 kHz added from the NCO load sample on (11 values, two frames each). The residual that the loop must pull in is the true offset less the estimate of report word 3. Every frame whose residual lies within the pull-in range of +-20 kHz of the front-end specification must acquire and give a timestamp within 30 cm of the truth
+   * - ``carrier_residual_sweep_8db``
+     - ci
+     - The same sweep at 8 dB per symbol, the operating point of ``measure_timing``
    * - ``carrier_ppm_extremes``
      - ci
-     - Four-path channels at exactly +40 and -40 ppm, four frames each, at the operating point of ``measure_timing`` (32-symbol preambles, 20 dB over 16 symbols): every frame gives a timestamp within 30 cm
+     - Four-path channels at exactly +40 and -40 ppm, four frames each, at the operating point of ``measure_timing`` (32-symbol preambles, 20 dB over 18 symbols): every frame gives a timestamp within 30 cm
    * - ``drift_fraction``
      - ci
      - Noise-free single-path frames at +15, -15, +40 and -40 ppm with 64-symbol preambles, three delays each: every timestamp within 3 cm of the truth, which needs the fractional drift over the accumulation corrected
@@ -231,13 +237,13 @@ Test plan
      - Two frames with a 1,024-pulse STS (L = 31) and one with 2,048 pulses (L = 63), random keys and counters, random strobes: STS CIR and preamble CIR read back, timestamp within 10 cm
    * - ``sts_wrong_key``
      - ci
-     - Two frames sent under a key other than the programmed one, STS CIR read back
+     - Two frames sent under a key other than the programmed one end in the STS quality or the path mismatch error, STS CIR read back
    * - ``sts_counter_off_by_one``
      - ci
-     - Frames sent under the programmed counter plus one and minus one, STS CIR read back
+     - Frames sent under the programmed counter plus one and minus one end in the STS quality or the path mismatch error, STS CIR read back
    * - ``sts_early_copy``
      - ci
-     - The preamble and SFD once more, 3 m ahead at the level of the first path, STS CIR read back
+     - The preamble and SFD once more, 3 m ahead at the level of the first path, end in the path mismatch or the STS quality error, STS CIR read back
    * - ``sts_ppm_4096``
      - ci
      - A 4,096-pulse STS at +40 and -40 ppm with sample drift and the STS tracking events, STS CIR and preamble CIR read back, timestamp within 30 cm
@@ -248,7 +254,7 @@ Test plan
      - An abort 2,000 cycles into the STS window: idle within 16 cycles, ``STS_STATUS.DONE`` clear, and the next frame's STS CIR, cleared at its SFD, equals the model
    * - ``sts_key_stale``
      - A second attempt with no new commit ends in the STS quality error, and ``STS_STATUS.STALE`` is set
-   * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``
+   * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
      - measure
      - Sequence integrity over 200 frames each, below
    * - ``measure_acq``
@@ -264,7 +270,7 @@ Planned for the sequence unit and the payload. These cases need units that are n
 
 - An automatic re-arm after an error frame, with the host writing the next key and counter and ``STS_COMMIT`` during search: the next attempt must use the new set, and an attempt that reaches coherent start with no fresh set must end in the STS quality error, so that a replayed sequence is never accepted.
 - Two instances fed one generated signal that detect on different passes, whose corrected first-path phase difference must match the channel.
-- A wrong key, a counter off by one and an early preamble copy 3 m ahead, each over 200 frames for the sequence-integrity target. The ``sts_*`` cases above check only the STS CIR of such frames, because the cross-check that turns it into an outcome is not built.
+- A wrong key, a counter off by one and an early preamble copy 3 m ahead, each over 200 frames for the sequence-integrity target. The ``sts_*`` cases above check single frames of each kind.
 
 Sequence polarities
 -------------------
@@ -304,13 +310,17 @@ The first two run in the model self-test and the others in ``dv/gen/trn_sts_chec
      - The same frame sent under another key or counter leaves no tap above a fifth of the clean peak, and no tap above 5 times the rms of its row
    * - ``sts_window_early_copy``
      - With a 0 dB copy of the preamble and SFD 3 m ahead, the STS peak is on tap 128 or 138 (the window follows whichever path the preamble peak took), the STS CIR 10 taps ahead of its peak holds less than a tenth of the peak, and the preamble CIR there more than half of its peak
+   * - ``sts_cross_check_clean``, ``sts_cross_check_early_copy``
+     - The clean frame ends in success with the STS timestamp within 64 units of the preamble timestamp, and the early copy ends in the path mismatch or the STS quality error with the STS timestamp 600 to 680 units (about 3 m) after the preamble timestamp. The copy takes the preamble first path, and the STS tracking then follows tap 128, where the copy has no STS, so the STS amplitude can fall below ``AMP_MIN`` before the path test is reached
+   * - ``sts_cross_check_wrong_key``, ``sts_cross_check_counter_plus_one``, ``sts_cross_check_counter_minus_one``
+     - The frames sent under another key or counter end in the STS quality or the path mismatch error
    * - ``sts_window_ppm_plus40``, ``sts_window_ppm_minus40``
      - A 4,096-pulse STS at +40 and -40 ppm keeps its peak within one tap of 128 and more than 0.8 of the height of the same frame at 0 ppm
 
 Sequence integrity
 ------------------
 
-``make measure-sts`` runs three cases of 200 frames each, in parallel: clean frames, frames sent under a wrong key, and frames with an early copy of the preamble and SFD 3 m ahead at the level of the first path. The frames are those of the timing measurement: L = 127, S = 4, 32 preamble symbols, a 1,024-pulse STS, four-path channels, 20 dB preamble CIR peak-to-noise and a carrier offset uniform in -40 to +40 ppm with its sample drift. A frame counts as flagged when its report carries the STS quality or the path mismatch error. A frame that ends in another error is not flagged, and the figure gives their number beside it. The targets are at most 1% of clean frames flagged and at least 99% of the others. Every report is also compared with the model, as in every case.
+``make measure-sts`` runs four cases of 200 frames each, in parallel: clean frames, frames sent under a wrong key, frames with an early copy of the preamble and SFD 3 m ahead at the level of the first path, and clean frames with a 4,096-pulse STS at 36 to 40 ppm of either sign (100 frames each), which test the drift slips and the STS tracking over the longest window. Apart from the last set, the frames are those of the timing measurement: L = 127, S = 4, 32 preamble symbols, a 1,024-pulse STS, four-path channels, 20 dB preamble CIR peak-to-noise and a carrier offset uniform in -40 to +40 ppm with its sample drift. A frame counts as flagged when its report carries the STS quality or the path mismatch error. A frame that ends in another error is not flagged, and the figure gives their number beside it. The targets are at most 1% of clean frames flagged and at least 99% of the others. Every report is also compared with the model, as in every case.
 
 Accumulated SNR and the detector
 --------------------------------
@@ -320,19 +330,6 @@ The accumulated SNR of a frame is the matched-filter SNR of its strongest path f
 ``SNR_acc = Npre * |g|^2 * Nnz * Ep / sigma^2``
 
 The generator takes ``noise_rms`` and ``acc_snr_db`` and sets the amplitude from this formula. At 15 dB over 32 symbols a symbol carries 0 dB.
-
-A case sets the signal level in one of three ways, each for the strongest or first path of the frame and for complex noise of ``noise_rms`` ADC steps per sample: ``acc_snr_db`` (the accumulated SNR above), ``symbol_snr_db`` (the same for one symbol, ``SNR_acc / Npre``) or ``pnr_db`` (the CIR peak-to-noise ratio below).
-
-CIR peak-to-noise ratio
------------------------
-
-The timing target holds at a CIR peak-to-noise ratio (PNR) of 20 dB, and that is the PNR of the CIR that the first-path search reads: the committed preamble CIR, the coherent sum of the ``N`` passes that the accumulator committed (report word 9). Its peak is ``N * Nnz * A * max|h|`` and the noise of one tap has variance ``N * Nnz * sigma^2``, where ``A`` is the signal amplitude, ``h`` the channel response on the sample grid (the sum of the raised-cosine pulses of every path at its fractional delay, first path of unit gain), ``Nnz`` the non-zero chips of the code and ``sigma^2`` the noise variance per sample. So
-
-``PNR = N * Nnz * A^2 * max|h|^2 / sigma^2``
-
-grows by 3 dB for every doubling of ``N``. The generator cannot know ``N``, because it depends on when the block detects the frame, so a case gives ``pnr_db`` together with ``pnr_symbols`` and the generator sets ``A`` for that PNR at ``N = pnr_symbols``. ``measure_timing`` uses 32-symbol preambles of L = 127 with ``pnr_db`` 20 at ``pnr_symbols`` 16, the number of passes that such a preamble commits after detection, the carrier estimate and the refill symbol. A symbol then carries 8.0 dB at the peak tap.
-
-For every frame, ``make measure-timing`` prints the PNR that the generator set at the ``N`` that the block reported (``pnr_db + 10*log10(N / pnr_symbols)``) beside the PNR that the block reports in word 6. The block's figure is an amplitude ratio, the ``|I| + |Q|`` of the peak tap over the mean ``|I| + |Q|`` of the noise window, and it is printed as ``20*log10`` of that ratio. For complex Gaussian noise the mean of ``|I| + |Q|`` is ``2/sqrt(pi)`` times the noise RMS, while the peak's ``|I| + |Q|`` lies between 1 and ``sqrt(2)`` times its magnitude, depending on its phase. At a true PNR of 20 dB the block's figure therefore reads between 19 and 22 dB, about 21 dB on average, less what drift and carrier residual take from the peak.
 
 The ternary matched filter correlates with the code only, not with the pulse, so its output at the peak carries ``|g|^2 * Nnz * h0^2 / sigma^2`` per symbol, where ``h0`` is the pulse sample nearest the peak. That is 2.4 dB below the ideal figure when a sample falls on the pulse centre and 3.5 dB below it halfway between. The pulse filter of the search combines adjacent outputs, whose noise is independent, and recovers most of the loss. ``dv/gen/trn_detect_calc.py`` computes the loss of such a filter against the whole pulse, taking for every sample phase the best of the integer alignments:
 
@@ -421,15 +418,47 @@ The search loses against the bound in three places:
 
 At -0.4 dB, the average loss of the pulse filter, the detector is 31 points below the bound of a 0 dB symbol and 0.82 dB of SNR behind the bound at the same SNR (the bound reaches 24.7% at -1.22 dB). At 0 dB it is 0.86 dB behind. Most of that is the price of testing 30 passes instead of one. The same calculation with ``--trials 400 --passes 2000 --positions 248`` (a search left running for about 1.5 ms) detects on noise in 0.75% of searches (3 of 400), because the table entry of pass 63 is kept from then on and lies above the steady-state quantile.
 
+A case sets the signal level in one of three ways, each for the strongest or first path of the frame and for complex noise of ``noise_rms`` ADC steps per sample: ``acc_snr_db`` (the accumulated SNR above), ``symbol_snr_db`` (the same for one symbol, ``SNR_acc / Npre``) or ``pnr_db`` (the CIR peak-to-noise ratio below).
+
+CIR peak-to-noise ratio
+-----------------------
+
+The timing target holds at a CIR peak-to-noise ratio (PNR) of 20 dB, and that is the PNR of the CIR that the first-path search reads: the committed preamble CIR, the coherent sum of the ``N`` passes that the accumulator committed (report word 9). Its peak is ``N * Nnz * A * max|h|`` and the noise of one tap has variance ``N * Nnz * sigma^2``, where ``A`` is the signal amplitude, ``h`` the channel response on the sample grid (the sum of the raised-cosine pulses of every path at its fractional delay, first path of unit gain), ``Nnz`` the non-zero chips of the code and ``sigma^2`` the noise variance per sample. So
+
+``PNR = N * Nnz * A^2 * max|h|^2 / sigma^2``
+
+grows by 3 dB for every doubling of ``N``. The generator cannot know ``N``, because it depends on when the block detects the frame, so a case gives ``pnr_db`` together with ``pnr_symbols`` and the generator sets ``A`` for that PNR at ``N = pnr_symbols``. ``measure_timing`` uses 32-symbol preambles of L = 127 with ``pnr_db`` 20 at ``pnr_symbols`` 18, the mean number of passes that these frames commit after detection, the carrier estimate and the refill symbol (10 to 20, measured with ``make measure-timing``). A symbol then carries 7.4 dB at the peak tap.
+
+For every frame, ``make measure-timing`` prints the PNR that the generator set at the ``N`` that the block reported (``pnr_db + 10*log10(N / pnr_symbols)``) beside the PNR that the block reports in word 6. The block's figure is an amplitude ratio, the ``|I| + |Q|`` of the peak tap over the mean ``|I| + |Q|`` of the noise window, and it is printed as ``20*log10`` of that ratio. For complex Gaussian noise the mean of ``|I| + |Q|`` is ``2/sqrt(pi)`` times the noise RMS, while the peak's ``|I| + |Q|`` lies between 1 and ``sqrt(2)`` times its magnitude, depending on its phase. At a true PNR of 20 dB the block's figure therefore reads between 19 and 22 dB, about 21 dB on average, less what drift and carrier residual take from the peak.
+
 Timing model
 ------------
 
 ``dv/gen/trn_timing_model.py`` is the floating-point model of the preamble timing. It takes the analog samples of the frame (before quantization and AGC), removes the true carrier offset, and sums the matched filter outputs of the last ``N`` preamble and +1 SFD symbols, where ``N`` is the symbol count of the block's report. Each symbol is aligned to the nearest whole sample of its drifted position, and the leftover fraction is added back exactly, so the model follows the drift without error. It then applies the rules of the first-path specification in floating point: ``|I| + |Q|`` magnitudes, the noise window, the two thresholds, the leading edge, the walk to the first local maximum and the parabolic fit. Because ``|I| + |Q|`` depends on the carrier phase, the model first turns its CIR until its first-path tap has the phase of the tap in the report. The ranging marker is the first path of the last SFD symbol plus ``2S + 1024`` samples.
 
+Differences from the block
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``make measure-timing`` run before the new search detector gave a difference of 7.38 cm RMS between the block and this model over 196 frames, against the target of 1 cm. It splits as follows, measured on the analog samples and reports of that run with variants of the model that are not part of the project. The last run, with the new detector, shows the same pattern (7.55 cm, two decision flips, 2.53 cm for the rest):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Share
+   * - A leading-edge decision that differs by whole samples. In segment 56 a tap three samples before the first path lies at 3.7 times the noise mean, close to the threshold of 4, and the two CIRs decide differently, 97 cm apart
+     - 7.0 cm of the 7.38 cm (one frame)
+   * - The other 195 frames: carrier residual across the accumulation, the passes that the block commits against the last ``N`` symbols that the model sums, and noise on the interpolation
+     - 2.44 cm
+   * - ADC quantization (the model run on the quantized pin samples instead of the analog ones)
+     - under 0.5 cm (2.44 to 2.40 cm)
+
+Without the phase turn of the model CIR to the reported first-path tap, the decision in segment 56 agrees, but the other frames differ by 3.32 cm RMS, because ``|I| + |Q|`` then sees a different carrier phase. The fractional drift, which gave most of the earlier 10.5 cm, is now corrected in the block (see the first-path specification), and the model follows the drift exactly.
+
 Results
 -------
 
-These results were taken once, with every case run once, on the RTL of the second landing (peak at the largest single sum, floored search mean, metric tap held at ``P/4``, AGC freeze on an erased pass) and on a machine of 8 cores that was running a synthesis job at the same time. The tests that fail are listed in ``dv/known_failures.txt``.
+These results were taken once, with every case run once, on the RTL of the second landing (peak at the largest single sum, floored search mean, metric tap held at ``P/4``, AGC freeze on an erased pass) and on a machine of 8 cores that was running a synthesis job at the same time. The rows ``measure_acq`` and Arm ahead of the frame were taken later, on the search detector with the pulse filter and the per-pass threshold. The tests that fail are listed in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -439,7 +468,7 @@ These results were taken once, with every case run once, on the RTL of the secon
      - Result
    * - ``ci`` set, 29 cases
      - ``make -f dv/tb/Makefile ci``
-     - 27 pass, in 36 s with four cases in parallel after a build of about a minute. ``gain_step_single`` fails because its second frame drops the input level by 10 dB, which the pending scale does not correct, and ends in an SFD timeout. ``arrival_after_arm`` fails because its second attempt acquires on noise 20 us before the frame and ends in an SFD timeout. The model agrees with the RTL on both
+     - 27 pass, in 36 s with four cases in parallel after a build of about a minute. ``gain_step_single`` fails because its second frame drops the input level by 10 dB, which the pending scale does not correct, and ends in an SFD timeout. ``arrival_after_arm`` failed on that detector because its second attempt acquired on noise 20 us before the frame, and it passes on the present one (see Arm ahead of the frame). The model agrees with the RTL on every case
    * - One-sample property
      - ``make -f dv/tb/Makefile ci``
      - Held on all 170 delayed frames of ``one_sample_200``
@@ -454,19 +483,25 @@ These results were taken once, with every case run once, on the RTL of the secon
      - 4 cycles in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS`` (``abort_states``), and 4 cycles with the FIFO full and the writer waiting (``fifo_wait_abort``), where all 15 packets complete once ``m_axis_tready`` returns
    * - ``measure_acq``
      - ``make measure-acq``
-     - Detection 12 of 200 frames (6.0%) against the target of 99%, false acquisition 17 of 200 windows (8.5%) against the target of 1%. The model gives the same outcome on all 400 attempts and the RTL equals it bit for bit. The ideal detector at 1% false alarms detects 94 of the 200 frames (47.0%) and raises 2 false alarms on the 200 windows. At the block's 8.5% it detects 140 frames, and the block's implementation loss is 3.63 dB
+     - Detection 47 of 200 frames (23.5%) against the target of 99%, false acquisition 1 of 200 windows (0.5%) against the target of 1%. The model gives the same outcome on all 400 attempts and the RTL equals it bit for bit. The ideal detector on all 32 symbols at 1% false alarms detects 94 of the 200 frames (47.0%) and raises 2 false alarms on the 200 windows, so the detection loss of the block is 1.10 dB. 46 of the model's detections fall within one sample of the true peak, and 14 of them come in time for coherent pass 0 to hold a preamble symbol, against 42 for the ideal detector on the first 20 symbols (a loss of 1.26 dB). None of the 47 detected frames ends in success, because at 0 dB per symbol even the early detections end in an SFD timeout
    * - Arm ahead of the frame
      - ``make -f dv/tb/Makefile ci``
-     - ``arm_ahead_0us`` passes. ``arm_ahead_20us`` and ``arm_ahead_100us`` each end two of their ten attempts in an SFD timeout after a false acquisition on the noise before the frame, with the model in agreement
+     - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``, ``arrival_after_arm`` and ``search_long`` pass, every frame with its timestamp within 15 cm, and ``acq_strong_l31`` passes all 12 frames. ``acq_agc_steps_noise`` ends all 20 windows in the acquisition timeout with 8 gain steps each, and so do ``acq_quiet_noise_l127`` and ``acq_quiet_noise_l31``
    * - ``measure_timing``
      - ``make measure-timing``
-     - With 48-symbol preambles and 20 dB at 32 symbols, 124 of 200 frames give a timestamp, 71 end in an SFD timeout and 5 in a false SFD. The target fails on the 76 frames alone. The blocks committed 11 to 35 symbols, so the PNR set at the accumulated symbols was 14.5 to 20.4 dB (mean 19.2 dB), and the block reported 20.5 dB on average. Over the 124 frames the RMS error is 114.13 cm against the truth (target 5 cm) and 114.08 cm against the floating-point model (target 1 cm). One frame, whose first path both find 42 samples early, gives -12.66 m, and without it the RMS error of the other 123 frames is 9.79 cm against the truth and 8.80 cm against the model. The RTL equals the model on all 200 attempts
+     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 195 of 200 frames give a timestamp, 3 end in an SFD timeout and 2 in a false SFD. The frames committed 12 to 21 symbols (mean 18.4), the PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and the block reported 21.0 dB on average. One of the 195 (segment 199, +40 ppm) reports success with a timestamp 20,318 samples (6.1 km) late: it missed its SFD, and a false SFD was declared in the STS at the timeout pass. With it the RMS error is 437 m, without it 4.05 cm over 194 frames against the truth (target 5 cm) and 7.55 cm against the floating-point model (target 1 cm), or 2.53 cm without the two frames whose leading-edge decisions differ (segments 54 and 56, see Timing model). The RTL equals the model on all 200 attempts
+   * - Carrier pull-in
+     - ``make -f dv/tb/Makefile ci``
+     - ``carrier_residual_sweep`` (5 dB per symbol) and ``carrier_residual_sweep_8db``: every frame whose residual against the estimate lies within +-20 kHz gives a timestamp (11 of 11 at 5 dB and 10 of 10 at 8 dB), within 7.1 cm of the truth. Outside the range many frames still give a timestamp, and in a run before the new search detector one frame at 8 dB with +54 kHz reported success with a timestamp three symbols early. ``carrier_ppm_extremes``: all 8 frames at +40 and -40 ppm give a timestamp, the worst 7.55 cm from the truth
+   * - Drift, level changes, quality and AGC window
+     - ``make -f dv/tb/Makefile ci``
+     - ``drift_fraction``: all 12 frames at +-15 and +-40 ppm within 3 cm of the truth. ``gain_step_single`` passes bit-exact with its -10 dB drop. ``noise_forced_acq``: 200 of 200 windows acquire and none reports success. ``agc_window_short``: each frame takes at most two gain steps with ``WIN_LOG2`` 8. ``level_drop_late`` fails as the accumulator specification predicts
    * - STS window
      - ``make -f dv/tb/Makefile ci``
-     - On the RTL with the sequence unit, ``sts_clean``, ``sts_wrong_key``, ``sts_counter_off_by_one``, ``sts_early_copy``, ``sts_ppm_4096`` and ``sts_key_fresh`` pass: every one of the 256 STS taps read at 0x1000 equals the model after each of their 15 attempts, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, and ``STS_STATUS`` follows the fresh rule. ``sts_key_stale`` fails because the STS quality error is not built
-   * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``
+     - On the RTL with the sequence unit and the STS first path, all eight ``sts_*`` cases pass: every one of the 256 STS taps read at 0x1000 equals the model after each attempt, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, every report word equals the model including the STS first path, the cross-check outcome and the NCO phase of word 14, ``STS_STATUS`` follows the fresh rule, a stale key ends in the STS quality error, a wrong key or counter in the STS quality or path mismatch error, and the 3 m copy in one of the two
+   * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
      - ``make measure-sts``
-     - No frame is flagged in any of the three sets (0 of 200 each), because the cross-check that raises the STS quality and path mismatch errors is not built. The clean set meets its target of at most 1% only for that reason, and the other two miss their target of 99%. 83, 85 and 80 frames end in another error, mostly SFD timeouts (77, 78 and 75), the rest false SFDs and acquisition timeouts, as in ``measure_timing``. The RTL equals the model on all 600 attempts. The three cases take about 4.5 minutes in parallel on the shared machine
+     - No frame is flagged in any of the four sets (0 of 200 each), because the cross-check that raises the STS quality and path mismatch errors is not built. The two clean sets meet their target of at most 1% only for that reason, and the wrong-key and early-copy sets miss their target of 99%. 83, 85, 80 and 126 frames end in another error, mostly SFD timeouts (77, 78, 75 and 111), the rest false SFDs and acquisition timeouts. At 36 to 40 ppm only 74 of 200 frames reach the STS, for the reason given for ``measure_timing``. The RTL equals the model on all 800 attempts. Within ``make test`` the four cases and the two other measurements take 9.1 minutes with three cases in parallel on the shared machine
    * - Both measurements
      - ``make -f dv/tb/Makefile measure``
      - 2.8 minutes with the two in parallel
@@ -502,7 +537,7 @@ The bench drives ``fe_*`` with a continuous sample stream and ``seq_start`` and 
    * - ``unit_mf_reset``
      - Reset during an attempt, then ``seq_start`` in the first cycle after reset
    * - ``unit_mf_detect``
-     - Six attempts in which the bench returns search sums four cycles after each output: noise, a cluster of strong sums held below the threshold, and a peak that grows from pass to pass, moves by up to two positions and has an equal twin in half of the attempts, with random ``k``, ``CONFIRM`` and ``THR``. ``acq_detect`` and ``acq_peak_index`` are checked against the Detection rules, with the threshold table read from its listing in the acquisition specification (``+spec=``), including the attempts in which the rules give no detection, and the carrier, NCO load and coherent start events against the Carrier estimate and NCO load rules, latencies included
+     - Ten attempts in which the bench returns search sums four cycles after each output: noise, a cluster of strong sums held below the threshold, and a peak that grows from pass to pass, moves by up to two positions and has an equal twin in half of the attempts, with random ``k``, ``CONFIRM`` and ``THR``. Half of the attempts get one or two gain tags, up or down, during search. ``acq_detect`` and ``acq_peak_index`` are checked against the Detection rules (Gain steps included), with the threshold table read from its listing in the acquisition specification (``+spec=``), including the attempts in which the rules give no detection, and the carrier, NCO load and coherent start events against the Carrier estimate and NCO load rules, latencies included
    * - ``unit_mf_edges``
      - The cycle after every ``seq_start`` and ``seq_stop`` of the run, collected from the tests above
 
@@ -776,8 +811,34 @@ Results
      - ``invert_condition``
      - ``unit_cirram_clean_l16_s4_s1``
      - Killed
+   * - M032
+     - ``trn_sts_aes.v:61``
+     - control
+     - ``reset_value``
+     - ``unit_aes_s1``
+     - Proved equivalent
+   * - M033
+     - ``trn_sts_aes_round.v:64``
+     - data
+     - ``drop_term``
+     - ``unit_aes_s1``
+     - Killed
+   * - M034
+     - ``trn_sts_ctrl.v:122``
+     - control
+     - ``swap_and_or``
+     - ``sts_abort_window``
+     - Killed
+   * - M035
+     - ``trn_sts_ctrl.v:303``
+     - data
+     - ``change_constant``
+     - ``sts_clean``
+     - Killed
 
 The last run gave ``30 passed, 0 failed``: 22 killed, 6 proved equivalent and 2 waived. It took 20 minutes with two rows at a time on a machine of 8 cores, most of it in the simulator builds.
+
+The sequence unit's rows M032 to M035 were drawn later, with seed ``trn-mutants-sts-1`` over the AES and polarity files and ``trn-mutants-sts-2`` over the window files, and run on their own: M033 and M035 are killed, M034 is killed by ``sts_abort_window`` (an abort inside the STS window, caught by the bound assertion that nothing is accumulated after ``seq_stop``), and M032, the reset value of the AES round counter, is proved equivalent by ``dv/mutants/proofs/miter_M032.sv`` with the PDR engine of abc, because k-induction cannot prove it while the S-box ROMs are free state in the induction step.
 
 In the first run 19 mutants survived, which showed where the tests were thin. Four were killed by existing tests that the table had not named: automatic re-arm for M012, a bound checker assertion at the top level for M019 (the matched filter bench stops at the assertion before it can report the test), the CIR RAM checker for M023 and the saturation test for M025. Seven needed new tests:
 

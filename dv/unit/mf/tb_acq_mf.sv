@@ -549,53 +549,63 @@ module tb_acq_mf;
     end
   endtask
 
+  // Frequency from the symbol products at lags 1, 2, 4 and 8, each unwrapped by the lag before
+  task automatic lag_frequency(output longint frequency);
+    longint out_i[16];
+    longint out_q[16];
+    longint quarter_i[4];
+    longint quarter_q[4];
+    longint z_re;
+    longint z_im;
+    longint unwrapped;
+    longint error;
+    int lag_shift;
+    for (int i = 2; i <= detect_symbols + 1; i++) begin
+      quarter_sums(expect_peak + 32'(i * detect_p), quarter_i, quarter_q);
+      out_i[i] = quarter_i[0] + quarter_i[1] + quarter_i[2] + quarter_i[3];
+      out_q[i] = quarter_q[0] + quarter_q[1] + quarter_q[2] + quarter_q[3];
+    end
+    unwrapped = 0;
+    lag_shift = 0;
+    for (int lag = 1; lag <= 8 && lag <= detect_symbols - 1; lag = lag * 2) begin
+      z_re = 0;
+      z_im = 0;
+      for (int i = 2 + lag; i <= detect_symbols + 1; i++) begin
+        z_re += out_i[i] * out_i[i-lag] + out_q[i] * out_q[i-lag];
+        z_im += out_q[i] * out_i[i-lag] - out_i[i] * out_q[i-lag];
+      end
+      if (lag == 1) begin
+        unwrapped = vector_angle(z_re, z_im);
+      end else begin
+        error = 2 * unwrapped - vector_angle(z_re, z_im);
+        unwrapped = vector_angle(z_re, z_im) + ((error + 32768) >>> 16) * 65536;
+        lag_shift++;
+      end
+    end
+    frequency = (unwrapped * detect_recip) >>> (16 + lag_shift);
+  endtask
+
   // Carrier word, NCO load index and coherent origin
   task automatic expected_carrier();
     longint quarter_i[4];
     longint quarter_q[4];
-    longint sum_i;
-    longint sum_q;
-    longint last_i;
-    longint last_q;
     longint zq_re;
     longint zq_im;
-    longint zs_re;
-    longint zs_im;
-    int theta_q;
-    int theta_s;
-    longint turn;
-    longint whole;
     longint frequency;
     logic [31:0] start;
-    zq_re  = 0;
-    zq_im  = 0;
-    zs_re  = 0;
-    zs_im  = 0;
-    last_i = 0;
-    last_q = 0;
-    for (int i = 2; i <= detect_symbols + 1; i++) begin
-      quarter_sums(expect_peak + 32'(i * detect_p), quarter_i, quarter_q);
+
+    // Take the quarter products for one symbol, the lag products for more
+    zq_re = 0;
+    zq_im = 0;
+    if (detect_symbols == 1) begin
+      quarter_sums(expect_peak + 32'(2 * detect_p), quarter_i, quarter_q);
       for (int m = 0; m < 3; m++) begin
         zq_re += quarter_i[m+1] * quarter_i[m] + quarter_q[m+1] * quarter_q[m];
         zq_im += quarter_q[m+1] * quarter_i[m] - quarter_i[m+1] * quarter_q[m];
       end
-      sum_i = quarter_i[0] + quarter_i[1] + quarter_i[2] + quarter_i[3];
-      sum_q = quarter_q[0] + quarter_q[1] + quarter_q[2] + quarter_q[3];
-      if (i >= 3) begin
-        zs_re += sum_i * last_i + sum_q * last_q;
-        zs_im += sum_q * last_i - sum_i * last_q;
-      end
-      last_i = sum_i;
-      last_q = sum_q;
-    end
-    theta_q = vector_angle(zq_re, zq_im);
-    if (detect_symbols == 1) begin
-      frequency = (4 * longint'(theta_q) * detect_recip) >>> 16;
+      frequency = (4 * longint'(vector_angle(zq_re, zq_im)) * detect_recip) >>> 16;
     end else begin
-      theta_s = vector_angle(zs_re, zs_im);
-      turn = (4 * longint'(theta_q) - theta_s + 32768) >>> 16;
-      whole = theta_s + turn * 65536;
-      frequency = (whole * detect_recip) >>> 16;
+      lag_frequency(frequency);
     end
     expect_frequency = 24'(longint'(detect_nco) + frequency);
     expect_nco_index = carrier_last + 32'(TRN_NCO_LEAD);
@@ -606,8 +616,7 @@ module tb_acq_mf;
     ) < 0) begin
       expect_origin = expect_origin + 32'(detect_p);
     end
-    $display("mf:   model: carrier Zq (%0d, %0d) Zs (%0d, %0d), frequency %h, origin %h", zq_re,
-             zq_im, zs_re, zs_im, expect_frequency, expect_origin);
+    $display("mf:   model: carrier frequency %h, origin %h", expect_frequency, expect_origin);
   endtask
 
   // Check detection and carrier events against the model
@@ -635,7 +644,7 @@ module tb_acq_mf;
         ) >= 0) begin
       expected_carrier();
       carrier_ready = 1'b1;
-      carrier_due   = cycle + ((detect_symbols == 1) ? 34 : 55);
+      carrier_due   = cycle + ((detect_symbols == 1) ? 34 : 110);
     end
     if (acq_cfo_done || acq_nco_load || acq_coh_start) begin
       carrier_events++;
