@@ -46,14 +46,14 @@ The test command is:
 bash .ci/run
 ```
 
-It installs the Python packages it needs into `build/venv`, checks the tools, runs `make lint test elab` and then `make mutants`, and fails when any of them fails. You can run each target alone. On a machine of 8 cores shared with other jobs the four took these times:
+It installs the Python packages it needs into `build/venv`, checks the tools, runs `make lint test elab` and then `make mutants`, and fails when any of them fails. You can run each target alone. These times were taken one target at a time on a machine of 8 cores shared with other jobs:
 
 | Target | Runs | Time |
 | --- | --- | --- |
-| `make lint` | Verilator and slang on the shipped builds | @T_LINT@ |
-| `make test` | unit benches, model checks, the top-level `ci` set and the three 200-frame measurements | @T_TEST@ |
-| `make elab` | Yosys elaboration checks | @T_ELAB@ |
-| `make mutants` | @N_ROWS@ one-line RTL faults, each against its own test, four at a time | @T_MUT@ |
+| `make lint` | Verilator and slang on the shipped builds | 2.4 min |
+| `make test` | unit benches, model checks, the top-level `ci` set and the three 200-frame measurements | not timed on this release |
+| `make elab` | Yosys elaboration checks | 3.2 min |
+| `make mutants` | 34 one-line RTL faults, each against its own test, four at a time | about 1 min per threshold table row, 3 to 7 min per CIR RAM row, 10 to 11 min per top-level row, and 7 min of baseline builds, not yet timed as a whole |
 
 `make synth` synthesizes the full design and times it at the slow corner, and `make pnr` runs the OpenROAD flow unit by unit.
 
@@ -104,5 +104,5 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - Not covered by a test yet: two instances on one signal with the NCO phase correction, the 64-cycle re-arm after a CIR-held error, a window readout during search, and the 62 ms saturation point of a search left running (2 ms are simulated).
 - The design has about 358,000 cells at synthesis, most of them in the matched filter (delay line and quarter trees), which is large for a layout, and its timing is known only before placement.
 - `make pnr` was not run, so there is no routed result, no fast-corner hold figure and no gate-level run of the synthesized netlist from X.
-- @MUT_RESULT@ The table was committed after the first run of its first 29 rows, and 11 rows were later re-pointed to the tests that kill them. The rows drawn since then were committed before their first run: M031 for a moved line, M032 to M035 for the sequence unit, and @LATER_DRAWS@ for rows whose lines are gone (see the mutant section of `doc/verification.rst`).
+- `make mutants` runs in CI, but the 34 rows were run only in parts while the RTL was landing, and no part ran through simulation on the final RTL. Every row that was run passed on the RTL it was run on (see `doc/verification.rst`). The table was committed after the first run of its first 29 rows, and 11 rows were later re-pointed to the tests that kill them. The rows drawn since then were committed before their first run: M031 for a moved line, M032 to M035 for the sequence unit, and M036 to M039 for rows whose lines are gone (see the mutant section of `doc/verification.rst`).
 - The coverage and formal targets are not set up yet. They start once every unit runs at the top level.
