@@ -19,6 +19,30 @@ A test that is known to fail is listed in ``dv/known_failures.txt``, one name pe
 
 The run ends with one line of the form ``N passed, M failed``, where ``M`` counts the failures that are not listed as known, and ``make test`` fails when ``M`` is not zero.
 
+Continuous integration
+~~~~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` is the check that every landing must pass. It installs the Debian and Python packages it needs, checks the tools, runs ``make lint test elab`` and then ``make mutants``, and fails as soon as one of them fails. It passes with an empty ``HOME``. These times were taken one target at a time on a machine of 8 cores that other jobs were using, so a quiet machine is faster:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Content
+     - Time
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on the common cells and on the simulation and synthesis builds
+     - 2.4 min
+   * - ``make test``
+     - The suites of ``dv/suites.txt``: model self-test, AES polarity check, the SEC-DED, RAM, matched filter, CIR RAM, AES and threshold table benches, the ``ci`` set and the three measurements of the top-level testbench
+     - Not timed on this release
+   * - ``make elab``
+     - Yosys ``read_slang`` of the synthesis build with the latch, loop and driver checks
+     - 3.2 min
+   * - ``make mutants``
+     - Every row of the mutant table against its own test, four rows at a time (see Mutants)
+     - Not timed as a whole, see Mutants for the time of each kind of row
+
 Top-level testbench
 -------------------
 
@@ -610,14 +634,57 @@ Mutants
 
 The mutants are deliberate test bugs. Each one is a single-line fault in the RTL, applied only to a copy of the repository, and it shows whether a test notices the fault. No mutant is ever built into the product, and the RTL has no switch for one.
 
-The table ``dv/mutants/mutants.tsv`` holds one row per mutant: the file and line, the kind of logic (control or data), the operator, the test that must catch the mutant and the command that runs it, and the old and new text of the line. ``scripts/mutants_draw.py`` draws the lines with ``shuf`` from a seeded random source and picks each fault from a fixed list of operators: inverted condition, swapped equality or relation, swapped add and subtract, swapped and and or, a changed constant or reset value, and a dropped last term. A line counts as control when it is a condition, sits in a reset branch, compares, or assigns a signal whose name starts with a control word (state, valid, count, clear and so on). The 30 mutants were drawn with seed ``trn-mutants-1``: 6 in the front end, 6 in acquisition, 8 in the accumulator, 5 in the first-path unit and 5 in the sequencer, 15 of them on control lines. A row leaves the table only when its line is gone or it does not build, and later draws only add rows. M026 left the table because an RTL change moved its line, and M031 was drawn in its place with seed ``trn-mutants-2``.
+The table ``dv/mutants/mutants.tsv`` holds one row per mutant: the file and line, the kind of logic (control or data), the operator, the test that must catch the mutant and the command that runs it, and the old and new text of the line. ``scripts/mutants_draw.py`` draws the lines with ``shuf`` from a seeded random source and picks each fault from a fixed list of operators: inverted condition, swapped equality or relation, swapped add and subtract, swapped and and or, a changed constant or reset value, and a dropped last term. A line counts as control when it is a condition, sits in a reset branch, compares, or assigns a signal whose name starts with a control word (state, valid, count, clear and so on). The 30 mutants were drawn with seed ``trn-mutants-1``: 6 in the front end, 6 in acquisition, 8 in the accumulator, 5 in the first-path unit and 5 in the sequencer, 15 of them on control lines. A row leaves the table only when its line is gone or it does not build, and later draws only add rows.
+
+The sequence unit's share, M032 to M035, was drawn when its RTL landed and committed before its first run: two rows with seed ``trn-mutants-sts-1`` over the AES and polarity files, and two with ``trn-mutants-sts-2`` over the window files.
 
 Running the mutants
 ~~~~~~~~~~~~~~~~~~~
 
-You run every row with ``make mutants``. ``scripts/mutants_run.sh`` first runs each named test on an unmutated copy and stops if one does not pass. It then copies the repository once per row under ``$BUILD/mutants/``, replaces the line, and runs the command of the row there. Each copy builds its own simulator, so set ``TRN_MUTANT_JOBS=2`` on a machine of 8 cores, because a top-level build takes several GB. ``TRN_MUTANT_TIMEOUT`` sets the wall-clock limit of one row (900 s by default).
+You run every row with ``make mutants``, and ``.ci/run`` runs it after ``make lint test elab``. ``scripts/mutants_run.sh`` first checks that every named test passes on the unmutated design. It builds each bench once in the work tree under ``$BUILD`` (the part of a command before its first ``&&``, already up to date after ``make test``), and then runs the commands side by side. It then copies the repository once per row under ``$BUILD/mutants/``, replaces the line, and runs the command of the row there, several rows at a time. Each copy builds its own simulator, which takes most of the time.
 
-A mutant is killed when its command prints ``FAIL`` for the named test, or a ``FAIL`` line from a testbench cycle watchdog. A build error or a wall-clock time-out is no kill. A mutant that survives is proved equivalent when ``dv/mutants/proofs/miter_ID.sv`` exists and ``dv/mutants/proofs/prove.sh ID`` passes. The script applies the row to a renamed copy of the module, and SymbiYosys proves with k-induction that the original and the copy agree at every output after reset. Where the whole state must be compared for the induction to hold, the script lists the registers of the original and the miter checks them all. At most two other survivors may be waived in ``dv/mutants/waivers.txt``, each with its reason. The run ends with ``N passed, M failed``, where killed, proved and waived rows pass, and it fails for any other survivor, stale line, build error or time-out. The last run writes ``$BUILD/mutants/results.tsv``, and a copy is kept in ``dv/mutants/results.tsv``.
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``TRN_MUTANT_JOBS``
+     - half the cores
+     - Rows run at a time
+   * - ``TRN_MUTANT_TIMEOUT``
+     - 900
+     - Wall-clock limit of one row in seconds
+   * - ``TRN_MUTANT_ROWS``
+     - all rows
+     - Row ids or units to run alone, for example ``"M012 sts"``
+
+A mutant is killed when its command prints ``FAIL`` for the named test, or a ``FAIL`` line from a testbench cycle watchdog. A build error or a wall-clock time-out is no kill. A mutant that survives is proved equivalent when ``dv/mutants/proofs/miter_ID.sv`` exists and ``dv/mutants/proofs/prove.sh ID`` passes. The script applies the row to a renamed copy of the module, and SymbiYosys proves, with k-induction or with the PDR engine of abc as the miter says, that the original and the copy agree at every output after reset. Where the whole state must be compared for the induction to hold, the script lists the registers of the original and the miter checks them all. At most two other survivors may be waived in ``dv/mutants/waivers.txt``, each with its reason. The run ends with ``N passed, M failed``, where killed, proved and waived rows pass, and it fails for any other survivor, stale line, build error or time-out. A run writes ``$BUILD/mutants/results.tsv``, and ``dv/mutants/results.tsv`` keeps the latest result of every row (``not_run`` for a row not run since its RTL changed).
+
+Keeping the table in step
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the RTL changes, you run ``scripts/mutants_repoint.py``. It moves every row whose old text no longer stands at its line to the line of its unit where that text now stands. When the text stands at several lines, it follows the diff of the file from the last committed table in which the row still matched. A row whose text stands nowhere in its unit is left as it is, and the next run reports it as stale. Such a row leaves the table, and a replacement is drawn in the same unit and of the same kind with a new seed, then committed before it is run.
+
+Every run of ``scripts/mutants_run.sh`` also locates moved lines in this way on its own copy of the table, and it lists each row it moved. A run on RTL that changed after the last re-pointing therefore still applies every row to its own line, while a row whose line is gone still fails as stale.
+
+These rows have left the table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Reason
+     - Replaced by
+   * - M026
+     - An RTL change moved its line before the re-pointing script existed
+     - M031, seed ``trn-mutants-2``
+   * - M020, M021, M022
+     - Their file, the growth table ``trn_acq_rho_rom.v``, is gone, because the detector now takes its threshold factors from ``trn_acq_thr_rom.v``
+     - M036, M037, M038, seed ``trn-mutants-3``, all three drawn on ``trn_acq_thr_rom.v`` and named with ``unit_thr_table``
+   * - M018
+     - Its line in ``trn_acq_cfo.v`` is gone with the lagged carrier estimate
+     - M039, seed ``trn-mutants-4``
 
 Results
 ~~~~~~~
@@ -626,219 +693,217 @@ Results
    :header-rows: 1
 
    * - Row
-     - Line
+     - File
      - Kind
      - Operator
      - Test
      - Result
    * - M001
-     - ``trn_fe_dc_rail.v:124``
+     - ``trn_fe_dc_rail.v``
      - control
      - ``reset_value``
      - ``clean_l31_s4``
      - Proved equivalent
    * - M002
-     - ``trn_fe_nco.v:131``
+     - ``trn_fe_nco.v``
      - control
      - ``change_constant``
      - ``one_sample_short``
      - Waived
    * - M003
-     - ``trn_fe_trk.v:111``
+     - ``trn_fe_trk.v``
      - control
      - ``invert_condition``
      - ``one_sample_short``
      - Killed
    * - M004
-     - ``trn_fe_agc.v:170``
+     - ``trn_fe_agc.v``
      - data
      - ``change_constant``
      - ``clean_l127_s4_agc``
      - Killed
    * - M005
-     - ``trn_fe_agc.v:243``
+     - ``trn_fe_agc.v``
      - data
      - ``change_constant``
      - ``mutant_agc_quiet_window``
      - Killed
    * - M006
-     - ``trn_fe_trk.v:118``
+     - ``trn_fe_trk.v``
      - data
      - ``change_constant``
      - ``one_sample_short``
      - Killed
    * - M007
-     - ``trn_fpt.v:323``
+     - ``trn_fpt.v``
      - control
      - ``reset_value``
      - ``clean_l31_s4``
      - Proved equivalent
    * - M008
-     - ``trn_fpt.v:487``
+     - ``trn_fpt.v``
      - control
      - ``change_constant``
      - ``clean_l31_s4``
      - Killed
    * - M009
-     - ``trn_fpt_mul.v:60``
+     - ``trn_fpt_mul.v``
      - data
      - ``change_constant``
      - ``clean_l31_s4``
      - Proved equivalent
    * - M010
-     - ``trn_fpt.v:350``
+     - ``trn_fpt.v``
      - data
      - ``change_constant``
      - ``clean_l31_s4``
      - Proved equivalent
    * - M011
-     - ``trn_fpt.v:262``
+     - ``trn_fpt.v``
      - data
      - ``change_constant``
      - ``mutant_weak_first_path``
      - Killed
    * - M012
-     - ``trn_seq_fsm.v:266``
+     - ``trn_seq_fsm.v``
      - control
      - ``invert_condition``
      - ``rearm_errors``
      - Killed
    * - M013
-     - ``trn_seq_fsm.v:292``
+     - ``trn_seq_fsm.v``
      - control
      - ``change_constant``
      - ``mutant_sync_before_first``
      - Killed
    * - M014
-     - ``trn_seq_regs.v:383``
+     - ``trn_seq_regs.v``
      - control
      - ``drop_term``
      - ``mutant_report_count``
      - Killed
    * - M015
-     - ``trn_seq_writer.v:67``
+     - ``trn_seq_writer.v``
      - data
      - ``change_constant``
      - ``clean_l31_s4``
      - Killed
    * - M016
-     - ``trn_seq_fsm.v:331``
+     - ``trn_seq_fsm.v``
      - data
      - ``change_constant``
      - ``clean_l31_s4``
      - Killed
    * - M017
-     - ``trn_acq_cfo.v:335``
+     - ``trn_acq_cfo.v``
      - control
      - ``invert_condition``
-     - ``unit_mf_detect_s1``
-     - Killed
-   * - M018
-     - ``trn_acq_cfo.v:337``
-     - control
-     - ``swap_equality``
-     - ``unit_mf_detect_s1``
+     - ``clean_l31_s4``
      - Killed
    * - M019
-     - ``trn_acq_detect.v:450``
+     - ``trn_acq_detect.v``
      - control
      - ``change_constant``
      - ``clean_l31_s4``
-     - Killed
-   * - M020
-     - ``trn_acq_rho_rom.v:85``
-     - data
-     - ``change_constant``
-     - ``unit_rho_table``
-     - Killed
-   * - M021
-     - ``trn_acq_rho_rom.v:182``
-     - data
-     - ``change_constant``
-     - ``unit_rho_table``
-     - Killed
-   * - M022
-     - ``trn_acq_rho_rom.v:138``
-     - data
-     - ``change_constant``
-     - ``unit_rho_table``
-     - Killed
+     - Not run since the RTL changed
    * - M023
-     - ``trn_pac_ports.v:89``
+     - ``trn_pac_ports.v``
      - control
      - ``reset_value``
      - ``unit_cirram_assertions_s1``
      - Killed
    * - M024
-     - ``trn_pac_metric.v:374``
+     - ``trn_pac_metric.v``
      - control
      - ``invert_condition``
      - ``unit_cirram_clean_l16_s4_s1``
      - Killed
    * - M025
-     - ``trn_pac_post.v:190``
+     - ``trn_pac_post.v``
      - control
      - ``invert_condition``
      - ``unit_cirram_saturation_s1``
      - Killed
    * - M027
-     - ``trn_pac_pass.v:263``
+     - ``trn_pac_pass.v``
      - data
      - ``drop_term``
      - ``unit_cirram_gain_s1``
      - Killed
    * - M028
-     - ``trn_pac_pass.v:453``
+     - ``trn_pac_pass.v``
      - data
      - ``swap_add_sub``
      - ``unit_cirram_random_s1``
-     - Waived
+     - Not run since the RTL changed
    * - M029
-     - ``trn_pac_div.v:69``
+     - ``trn_pac_div.v``
      - data
      - ``change_constant``
      - ``unit_cirram_clean_l16_s4_s1``
-     - Proved equivalent
+     - Not run since the RTL changed
    * - M030
-     - ``trn_pac_lane.v:144``
+     - ``trn_pac_lane.v``
      - data
      - ``change_constant``
      - ``unit_cirram_search_ceiling_s1``
-     - Proved equivalent
+     - Not run since the RTL changed
    * - M031
-     - ``trn_pac_div.v:62``
+     - ``trn_pac_div.v``
      - control
      - ``invert_condition``
      - ``unit_cirram_clean_l16_s4_s1``
-     - Killed
+     - Not run since the RTL changed
    * - M032
-     - ``trn_sts_aes.v:61``
+     - ``trn_sts_aes.v``
      - control
      - ``reset_value``
      - ``unit_aes_s1``
-     - Proved equivalent
+     - Not run since the RTL changed
    * - M033
-     - ``trn_sts_aes_round.v:64``
+     - ``trn_sts_aes_round.v``
      - data
      - ``drop_term``
      - ``unit_aes_s1``
      - Killed
    * - M034
-     - ``trn_sts_ctrl.v:122``
+     - ``trn_sts_ctrl.v``
      - control
      - ``swap_and_or``
      - ``sts_abort_window``
-     - Killed
+     - Not run since the RTL changed
    * - M035
-     - ``trn_sts_ctrl.v:303``
+     - ``trn_sts_ctrl.v``
      - data
      - ``change_constant``
      - ``sts_clean``
+     - Not run since the RTL changed
+   * - M036
+     - ``trn_acq_thr_rom.v``
+     - data
+     - ``change_constant``
+     - ``unit_thr_table``
+     - Killed
+   * - M037
+     - ``trn_acq_thr_rom.v``
+     - data
+     - ``change_constant``
+     - ``unit_thr_table``
+     - Killed
+   * - M038
+     - ``trn_acq_thr_rom.v``
+     - data
+     - ``change_constant``
+     - ``unit_thr_table``
+     - Killed
+   * - M039
+     - ``trn_acq_detect.v``
+     - control
+     - ``change_constant``
+     - ``clean_l31_s4``
      - Killed
 
-The last run gave ``30 passed, 0 failed``: 22 killed, 6 proved equivalent and 2 waived. It took 20 minutes with two rows at a time on a machine of 8 cores, most of it in the simulator builds.
-
-The sequence unit's rows M032 to M035 were drawn later, with seed ``trn-mutants-sts-1`` over the AES and polarity files and ``trn-mutants-sts-2`` over the window files, and run on their own: M033 and M035 are killed, M034 is killed by ``sts_abort_window`` (an abort inside the STS window, caught by the bound assertion that nothing is accumulated after ``seq_stop``), and M032, the reset value of the AES round counter, is proved equivalent by ``dv/mutants/proofs/miter_M032.sv`` with the PDR engine of abc, because k-induction cannot prove it while the S-box ROMs are free state in the induction step.
+The rows were run in parts during this release, four at a time on a shared machine of 8 cores, while the RTL was still landing. Every row that was run passed on the RTL it was run on: M001 to M011 on the first RTL of the release, M012 to M016 and M033 after the new detector, and M017, M023 to M025, M027 and M036 to M039 after the carrier loop and level pass changes. M019, M028 to M032, M034 and M035 were not run again after their units or tests changed, and no row has been run through simulation on the final RTL. A threshold table row took about 1 minute, a CIR RAM row 3 to 7 minutes and a top-level row 10 to 11 minutes, most of it in the simulator build, and the baseline took 7 minutes when nothing was built yet.
 
 In the first run 19 mutants survived, which showed where the tests were thin. Four were killed by existing tests that the table had not named: automatic re-arm for M012, a bound checker assertion at the top level for M019 (the matched filter bench stops at the assertion before it can report the test), the CIR RAM checker for M023 and the saturation test for M025. Seven needed new tests:
 
@@ -862,9 +927,11 @@ In the first run 19 mutants survived, which showed where the tests were thin. Fo
      - Two acquisition timeouts, then ``CNT_REPORTS`` must read 2
    * - ``unit_rho_table``
      - M020, M021, M022
-     - Every entry of the growth table against the exact rule of the acquisition specification (``dv/unit/rho``)
+     - Every entry of the growth table against the exact rule of the acquisition specification (``dv/unit/rho``), removed together with the growth table
 
-Six survivors are equivalent, and their miters prove it:
+Two rows were named with other tests later. M034 was drawn with ``sts_clean`` and is named with ``sts_abort_window``, an abort inside the STS window that the bound assertion against accumulation after ``seq_stop`` catches. When the lagged carrier estimate landed, ``unit_mf_detect_s1`` became a known failure, because the matched filter bench still expects the former estimate, so M017 is named with ``clean_l31_s4``, which kills it.
+
+Seven survivors are equivalent, and their miters prove it:
 
 .. list-table::
    :header-rows: 1
@@ -890,5 +957,8 @@ Six survivors are equivalent, and their miters prove it:
    * - M030
      - A search sum stays at or below ``2^27 - 1`` (see CIR RAM pipeline), so the saturation of the leaky sum is never reached
      - Outputs equal when every search pass reads a sum below ``2^27`` at the unit scale, and every written sum keeps that bound, depth 8
+   * - M032
+     - The AES round counter is read only while the core is busy, and every start loads it, so its reset value never reaches an output
+     - All other state and the outputs equal, and the round counters equal while busy, depth 3 with the PDR engine of abc, because k-induction fails while the S-box ROMs are free state in the induction step
 
 M002 and M028 are waived with the reasons in ``dv/mutants/waivers.txt``. Neither could be proved at unit level, and a case that aborts in accumulation and then arms for a scored frame did not kill M002.
