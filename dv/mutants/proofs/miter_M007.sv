@@ -15,11 +15,16 @@ module miter_M007 (
     cfg_fp_noise_offset,
     cfg_fp_noise_log2,
     cfg_ant_delay,
+    cfg_fp_pnr_min,
     pac_sfd,
     pac_sfd_time,
     pac_done,
     pac_symbols,
     pac_slip_pending,
+    pac_drift_ref,
+    pac_drift_sum,
+    fe_mid_valid,
+    fe_mid_phase,
     pac_rd_valid,
     pac_rd_data,
     pac_rd_error
@@ -43,11 +48,16 @@ module miter_M007 (
   input wire [TRN_FP_BACK_W-1:0] cfg_fp_noise_offset;
   input wire [TRN_FP_NOISE_LOG2_W-1:0] cfg_fp_noise_log2;
   input wire [TRN_FPT_ANT_W-1:0] cfg_ant_delay;
+  input wire [TRN_FPT_PNR_W-1:0] cfg_fp_pnr_min;
   input wire pac_sfd;
   input wire [TRN_TIME_W-1:0] pac_sfd_time;
   input wire pac_done;
   input wire [TRN_FPT_SYM_W-1:0] pac_symbols;
   input wire [TRN_FPT_SLIP_W-1:0] pac_slip_pending;
+  input wire [TRN_FPT_DRIFT_W-1:0] pac_drift_ref;
+  input wire [TRN_FPT_DSUM_W-1:0] pac_drift_sum;
+  input wire fe_mid_valid;
+  input wire [TRN_FPT_PHASE_W-1:0] fe_mid_phase;
   input wire pac_rd_valid;
   input wire [DATA_W-1:0] pac_rd_data;
   input wire pac_rd_error;
@@ -61,6 +71,10 @@ module miter_M007 (
   wire [TRN_CIR_W-1:0] gold_tap_i;
   wire [TRN_CIR_W-1:0] gold_tap_q;
   wire [TRN_FPT_AMP_W-1:0] gold_amp;
+  wire gold_error;
+  wire [TRN_CODE_W-1:0] gold_error_code;
+  wire [TRN_FPT_DRIFT_W-1:0] gold_drift;
+  wire [TRN_FPT_PHASE_W-1:0] gold_mid_phase;
   wire mutant_rd_req;
   wire [TRN_FPT_TAP_W-1:0] mutant_rd_tap;
   wire mutant_done;
@@ -70,6 +84,10 @@ module miter_M007 (
   wire [TRN_CIR_W-1:0] mutant_tap_i;
   wire [TRN_CIR_W-1:0] mutant_tap_q;
   wire [TRN_FPT_AMP_W-1:0] mutant_amp;
+  wire mutant_error;
+  wire [TRN_CODE_W-1:0] mutant_error_code;
+  wire [TRN_FPT_DRIFT_W-1:0] mutant_drift;
+  wire [TRN_FPT_PHASE_W-1:0] mutant_mid_phase;
 
   trn_fpt gold (
       .clk                (clk),
@@ -84,11 +102,16 @@ module miter_M007 (
       .cfg_fp_noise_offset(cfg_fp_noise_offset),
       .cfg_fp_noise_log2  (cfg_fp_noise_log2),
       .cfg_ant_delay      (cfg_ant_delay),
+      .cfg_fp_pnr_min     (cfg_fp_pnr_min),
       .pac_sfd            (pac_sfd),
       .pac_sfd_time       (pac_sfd_time),
       .pac_done           (pac_done),
       .pac_symbols        (pac_symbols),
       .pac_slip_pending   (pac_slip_pending),
+      .pac_drift_ref      (pac_drift_ref),
+      .pac_drift_sum      (pac_drift_sum),
+      .fe_mid_valid       (fe_mid_valid),
+      .fe_mid_phase       (fe_mid_phase),
       .pac_rd_valid       (pac_rd_valid),
       .pac_rd_data        (pac_rd_data),
       .pac_rd_error       (pac_rd_error),
@@ -100,7 +123,11 @@ module miter_M007 (
       .fpt_pnr            (gold_pnr),
       .fpt_tap_i          (gold_tap_i),
       .fpt_tap_q          (gold_tap_q),
-      .fpt_amp            (gold_amp)
+      .fpt_amp            (gold_amp),
+      .fpt_error          (gold_error),
+      .fpt_error_code     (gold_error_code),
+      .fpt_drift          (gold_drift),
+      .fpt_mid_phase      (gold_mid_phase)
   );
 
   trn_fpt_mutant mutant (
@@ -116,11 +143,16 @@ module miter_M007 (
       .cfg_fp_noise_offset(cfg_fp_noise_offset),
       .cfg_fp_noise_log2  (cfg_fp_noise_log2),
       .cfg_ant_delay      (cfg_ant_delay),
+      .cfg_fp_pnr_min     (cfg_fp_pnr_min),
       .pac_sfd            (pac_sfd),
       .pac_sfd_time       (pac_sfd_time),
       .pac_done           (pac_done),
       .pac_symbols        (pac_symbols),
       .pac_slip_pending   (pac_slip_pending),
+      .pac_drift_ref      (pac_drift_ref),
+      .pac_drift_sum      (pac_drift_sum),
+      .fe_mid_valid       (fe_mid_valid),
+      .fe_mid_phase       (fe_mid_phase),
       .pac_rd_valid       (pac_rd_valid),
       .pac_rd_data        (pac_rd_data),
       .pac_rd_error       (pac_rd_error),
@@ -132,7 +164,11 @@ module miter_M007 (
       .fpt_pnr            (mutant_pnr),
       .fpt_tap_i          (mutant_tap_i),
       .fpt_tap_q          (mutant_tap_q),
-      .fpt_amp            (mutant_amp)
+      .fpt_amp            (mutant_amp),
+      .fpt_error          (mutant_error),
+      .fpt_error_code     (mutant_error_code),
+      .fpt_drift          (mutant_drift),
+      .fpt_mid_phase      (mutant_mid_phase)
   );
 
   // state except: peak_clear_r
@@ -169,6 +205,10 @@ module miter_M007 (
       assert (gold_tap_i == mutant_tap_i);
       assert (gold_tap_q == mutant_tap_q);
       assert (gold_amp == mutant_amp);
+      assert (gold_error == mutant_error);
+      assert (gold_error_code == mutant_error_code);
+      assert (gold_drift == mutant_drift);
+      assert (gold_mid_phase == mutant_mid_phase);
     end
   end
 
