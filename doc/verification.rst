@@ -859,7 +859,7 @@ Results
      - control
      - ``reset_value``
      - ``unit_aes_s1``
-     - Not run since the RTL changed
+     - Proved equivalent
    * - M033
      - ``trn_sts_aes_round.v``
      - data
@@ -903,7 +903,7 @@ Results
      - ``clean_l31_s4``
      - Killed
 
-The rows were run in parts during this release, four at a time on a shared machine of 8 cores, while the RTL was still landing. Every row that was run passed on the RTL it was run on: M001 to M011 on the first RTL of the release, M012 to M016 and M033 after the new detector, and M017, M023 to M025, M027 and M036 to M039 after the carrier loop and level pass changes. On the final RTL, M028 to M031 pass (M031 killed, M029 and M030 proved, M028 waived). M019, M032, M034 and M035 were not run again after their units or tests changed, and the other rows have not been run through simulation on the final RTL. The first-path unit gained ports for the drift correction, the quality error and the middle-pulse phase, so the miters of M007 and M010 now connect them, and neither proof has been decided on the final RTL. A threshold table row took about 1 minute, a CIR RAM row 3 to 7 minutes and a top-level row 10 to 11 minutes, most of it in the simulator build, and the baseline took 7 minutes when nothing was built yet.
+The rows were run in parts during this release, four at a time on a shared machine of 8 cores, while the RTL was still landing. Every row that was run passed on the RTL it was run on: M001 to M011 on the first RTL of the release, M012 to M016 and M033 after the new detector, and M017, M023 to M025, M027 and M036 to M039 after the carrier loop and level pass changes. On the final RTL, M028 to M031 pass (M031 killed, M029 and M030 proved, M028 waived). The proofs of M001, M009, M029, M030 and M032 pass on it. M019, M032, M034 and M035 were not simulated again after their units or tests changed, and the other rows have not been run through simulation on the final RTL. The first-path unit gained ports for the drift correction, the quality error and the middle-pulse phase, so the miters of M007 and M010 now connect them, and neither proof has been decided on the final RTL. A threshold table row took about 1 minute, a CIR RAM row 3 to 7 minutes and a top-level row 10 to 11 minutes, most of it in the simulator build, and the baseline took 7 minutes when nothing was built yet.
 
 In the first run 19 mutants survived, which showed where the tests were thin. Four were killed by existing tests that the table had not named: automatic re-arm for M012, a bound checker assertion at the top level for M019 (the matched filter bench stops at the assertion before it can report the test), the CIR RAM checker for M023 and the saturation test for M025. Seven needed new tests:
 
