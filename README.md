@@ -81,7 +81,7 @@ The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one confi
 
 Each line is a missed target, a failing test that stays in the suite, a feature not built yet, or a weakness found by reasoning or a probe. The failing tests are listed in `dv/known_failures.txt`, so they run and report but do not fail `make test`.
 
-- Acquisition misses its detection target: 23.5% of frames at 15 dB accumulated SNR against 99%, with 0.5% false acquisition (`make measure-acq`). An ideal noncoherent detector that knows the pulse and sums all 32 symbols detects 47.0% of the same frames at 1% false acquisition, so no noncoherent detector reaches the target at 0 dB per symbol, and the block is 1.10 dB behind that bound. Most detections come late in the preamble: 13 of the 47 leave coherent pass 0 inside the preamble with `CFO_SYMBOLS` = 8, and none of the 200 frames is received at this SNR.
+- Acquisition misses its detection target: 23.5% of frames at 15 dB accumulated SNR against 99%, with 0.5% false acquisition (`make measure-acq`). An ideal noncoherent detector that knows the pulse and sums all 32 symbols detects 47.0% of the same frames at 1% false acquisition, so no noncoherent detector reaches the target at 0 dB per symbol, and the block is 1.10 dB behind that bound. Most detections come late in the preamble: only 14 of the 47 fall on the true peak early enough for coherent pass 0 to lie inside the preamble with `CFO_SYMBOLS` = 8, and none of the 200 frames is received at this SNR.
 - First-path accuracy misses its target as counted: 3 of the 200 frames give no timestamp (two SFD timeouts and one false SFD), while the 197 others give 3.96 cm RMS against the truth (`make measure-timing`). Against the NumPy model the RMS difference is 7.30 cm, against 1 cm. Most of it is segment 56, where the NumPy model is 97 cm off a timestamp that is 3.4 cm off the truth. Without it the difference is about 2.4 cm, and on a copy of the reference model about 1.3 cm of that was traced to the carrier residual across the accumulation (the NumPy model removes the true carrier) and the rest to ADC quantization, the AGC and the passes that the block does not commit.
 - The carrier loop pulls in plus or minus 20 kHz in 99% of frames at 8 dB per symbol, about twice the 9.5 kHz RMS error of the carrier estimate there, short of the three times asked for. At 5 dB per symbol only a residual near zero converges in 99% of frames (the table in `doc/fe.rst`, from a pass-level model).
 - `level_drop_late` fails: a 10 dB drop of the channel level that the AGC does not step on, in the second-last preamble symbol, is measured only after three weak passes, so the SFD symbols before it count at the old level and the attempt ends in an SFD timeout. A drop earlier in the preamble, with or without a gain step, is measured and passes (`gain_step_single`).
