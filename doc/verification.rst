@@ -459,9 +459,9 @@ These results were taken once, with every case run once, on the RTL of the secon
    * - Run
      - Make target
      - Result
-   * - ``ci`` set, 29 cases
+   * - ``ci`` set, 53 cases
      - ``make -f dv/tb/Makefile ci``
-     - 27 pass, in 36 s with four cases in parallel after a build of about a minute. ``gain_step_single`` fails because its second frame drops the input level by 10 dB, which the pending scale does not correct, and ends in an SFD timeout. ``arrival_after_arm`` fails because its second attempt acquires on noise 20 us before the frame and ends in an SFD timeout. The model agrees with the RTL on both
+     - 51 pass, in about 5 minutes with four cases in parallel on a shared machine, after a build of about two minutes. ``level_drop_late`` fails as the accumulator specification predicts, and ``sts_key_stale`` because the STS cross-check is not built. Every scored report and every CIR read back equals the model
    * - One-sample property
      - ``make -f dv/tb/Makefile ci``
      - Held on all 170 delayed frames of ``one_sample_200``
