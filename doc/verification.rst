@@ -470,7 +470,7 @@ These results were taken once, with every case run once, on the RTL of the secon
      - On the RTL with the sequence unit and the STS first path, all eight ``sts_*`` cases pass: every one of the 256 STS taps read at 0x1000 equals the model after each attempt, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, every report word equals the model including the STS first path, the cross-check outcome and the NCO phase of word 14, ``STS_STATUS`` follows the fresh rule, a stale key ends in the STS quality error, a wrong key or counter in the STS quality or path mismatch error, and the 3 m copy in one of the two
    * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
      - ``make measure-sts``
-     - No frame is flagged in any of the four sets (0 of 200 each), because the cross-check that raises the STS quality and path mismatch errors is not built. The two clean sets meet their target of at most 1% only for that reason, and the wrong-key and early-copy sets miss their target of 99%. 83, 85, 80 and 126 frames end in another error, mostly SFD timeouts (77, 78, 75 and 111), the rest false SFDs and acquisition timeouts. At 36 to 40 ppm only 74 of 200 frames reach the STS, for the reason given for ``measure_timing``. The RTL equals the model on all 800 attempts. Within ``make test`` the four cases and the two other measurements take 9.1 minutes with three cases in parallel on the shared machine
+     - On the RTL with the STS first path and cross-check (reset ``STS_LIMITS`` 0x00800600, ``PATH_LIMIT`` 0x80): every wrong-key and early-copy frame that reaches the STS check is flagged (144 of 144 each), but 56 of each set end in a preamble error first, so 72.0% of the 200 are flagged against the target of 99%. 89 of the 141 clean frames that reach the check are flagged (44.5% of 200, target at most 1%), because a 1,024-pulse STS at this signal level gives an STS peak-to-noise ratio near ``PNR_MIN_S`` (6.0). With a 4,096-pulse STS at 36 to 40 ppm, 1 of the 116 clean frames that reach the check is flagged (0.5% of 200). The RTL equals the model on every report except two early-copy frames (reports 12 and 70), whose STS fields differ. The bound checker of the cross-check fires on preamble quality errors in all but the early-copy set. The four cases take about 7.5 minutes in parallel on the shared machine
    * - Both measurements
      - ``make -f dv/tb/Makefile measure``
      - 2.8 minutes with the two in parallel

@@ -58,9 +58,10 @@ Every figure below was measured on this release with the make target named besid
 | False acquisition, 200 noise-only windows of equal length | at most 1% | 0.5% (1 of 200) | `make measure-acq` |
 | Preamble first-path RMS error at 20 dB CIR peak-to-noise (set over the accumulated symbols, 21.3 dB mean as reported by the block), multipath, up to 40 ppm | at most 5 cm, every frame | 3.96 cm over the 197 of 200 frames that gave a timestamp | `make measure-timing` |
 | Same frames against the floating-point NumPy timing model | within 1 cm RMS | 7.30 cm (2.4 cm without segment 56, where the NumPy model is 97 cm off) | `make measure-timing` |
-| Sequence integrity, wrong key, 200 frames at 20 dB preamble CIR peak-to-noise, multipath, up to 40 ppm | at least 99% flagged | 0% (0 of 200), the cross-check is not built | `make measure-sts` |
-| Sequence integrity, early preamble copy 3 m ahead, 200 frames as above | at least 99% flagged | 0% (0 of 200), the cross-check is not built | `make measure-sts` |
-| Sequence integrity, clean frames as above, and clean frames with a 4,096-pulse STS at 36 to 40 ppm | at most 1% flagged | 0% (0 of 200 each), with nothing yet that can flag | `make measure-sts` |
+| Sequence integrity, wrong key, 200 frames at 20 dB preamble CIR peak-to-noise, multipath, up to 40 ppm | at least 99% flagged | 72.0% (144 of 200), every frame that reaches the STS check, the other 56 end in preamble errors | `make measure-sts` |
+| Sequence integrity, early preamble copy 3 m ahead, 200 frames as above | at least 99% flagged | 72.0% (144 of 200), every frame that reaches the STS check | `make measure-sts` |
+| Sequence integrity, clean frames as above | at most 1% flagged | 44.5% (89 of 200), from the STS peak-to-noise test of a 1,024-pulse STS at this level | `make measure-sts` |
+| Sequence integrity, clean frames with a 4,096-pulse STS at 36 to 40 ppm | at most 1% flagged | 0.5% (1 of 200) | `make measure-sts` |
 | Timestamp moves by exactly 64 per sample of delay, noise-free frames, AGC and carrier offset on | every frame | 170 of 170 delayed frames | `make test` (case `one_sample_200`) |
 | Re-arm after every error path | within 64 cycles | 14 to 18 cycles | `make test` (cases `rearm_errors`, `rearm_fifo_room`) |
 | Abort to idle, every state | within 16 cycles | 4 cycles | `make test` (cases `abort_states`, `fifo_wait_abort`) |
@@ -89,6 +90,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - First-path accuracy misses its target as counted: 3 of the 200 frames give no timestamp (two SFD timeouts and one false SFD), while the 197 others give 3.96 cm RMS against the truth (`make measure-timing`). Against the NumPy model the RMS difference is 7.30 cm, against 1 cm. Most of it is segment 56, where the NumPy model is 97 cm off a timestamp that is 3.4 cm off the truth. Without it the difference is about 2.4 cm, and on a copy of the reference model about 1.3 cm of that was traced to the carrier residual across the accumulation (the NumPy model removes the true carrier) and the rest to ADC quantization, the AGC and the passes that the block does not commit.
 - The carrier loop pulls in plus or minus 20 kHz in 99% of frames at 8 dB per symbol, about twice the 9.5 kHz RMS error of the carrier estimate there, short of the three times asked for. At 5 dB per symbol only a residual near zero converges in 99% of frames (the table in `doc/fe.rst`, from a pass-level model).
 - `level_drop_late` fails: a 10 dB drop of the channel level that the AGC does not step on, in the second-last preamble symbol, is measured only after three weak passes, so the SFD symbols before it count at the old level and the attempt ends in an SFD timeout. A drop earlier in the preamble, with or without a gain step, is measured and passes (`gain_step_single`).
+- Sequence integrity misses its targets (`make measure-sts`): 72.0% of wrong-key and of early-copy frames are flagged, every one that reaches the STS check, while the other 28% end in preamble errors first, and 44.5% of clean frames are flagged by the STS peak-to-noise test, because a 1,024-pulse STS at 20 dB preamble CIR peak-to-noise lies near `PNR_MIN_S`. Two early-copy reports differ from the model in their STS fields, and the bound checker of the cross-check fires on preamble quality errors (`noise_forced_acq`).
 - Not built: the payload decoder, so the length and CRC errors never occur.
 - The STS timestamp is corrected for whole drift slips only.
 - Not covered by a test yet: two instances on one signal with the NCO phase correction, the 64-cycle re-arm after a CIR-held error, a window readout during search, and the 62 ms saturation point of a search left running (2 ms are simulated).
