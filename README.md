@@ -65,7 +65,7 @@ Every figure below was measured on this release with the make target named besid
 | Timestamp moves by exactly 64 per sample of delay, noise-free frames, AGC and carrier offset on | every frame | 170 of 170 delayed frames | `make test` (case `one_sample_200`) |
 | Re-arm after every error path | within 64 cycles | 14 to 18 cycles | `make test` (cases `rearm_errors`, `rearm_fifo_room`) |
 | Abort to idle, every state | within 16 cycles | 4 cycles | `make test` (cases `abort_states`, `fifo_wait_abort`) |
-| Reports equal to the C reference model, bit for bit, with the preamble CIR and the STS CIR | every attempt | every scored attempt of the CI set and the measurements | `make test` |
+| Reports equal to the C reference model, bit for bit, with the preamble CIR and the STS CIR | every attempt | every scored attempt of the CI set and the measurements, except the STS window of two early-copy frames of `make measure-sts` | `make test` |
 
 `make synth` maps the full-size design to ASAP7 with the RAM macros and times it at the slow corner against `syn/trn_rx.sdc` (332.8 MHz):
 
