@@ -306,7 +306,7 @@ A slip is an ``fe_slip_valid`` event with index ``X = fe_slip_index``, late when
 
 At a boundary the commit of the ending pass acts before the slip is taken. ``pac_slip_pending`` gives ``d`` as a 2-bit signed value. Slips are ignored in search, and no slip is taken after the start of the pass after the SFD.
 
-An early slip taken at the start of the test pass ``J + 1`` is dropped at the end of that pass: ``d`` returns to its value before that slip, for the rescale pass and for ``pac_slip_pending``, and ``pac_slips`` does not count it. Such a slip lies inside the SFD pass (``s_J <= X < s_J + P``), so the drift fraction ``f_J`` at the start of pass ``J`` does not include it, and applying it would move the final CIR one tap against ``pac_drift_ref``. A late slip taken there only moves the start of the test pass.
+An early slip taken at the start of the test pass ``J + 1`` is dropped at the end of that pass: ``d`` returns to its value before that slip for the rescale pass, and ``pac_slips`` does not count it. From ``pac_sfd`` to the end of the test pass, ``pac_slip_pending`` gives ``d`` of pass ``J`` after its commit, so that slip is never in it. Such a slip lies inside the SFD pass (``s_J <= X < s_J + P``), so the drift fraction ``f_J`` at the start of pass ``J`` does not include it, and applying it would move the final CIR one tap against ``pac_drift_ref``. A late slip taken there only moves the start of the test pass.
 
 Peak tap
 ~~~~~~~~

@@ -41,7 +41,7 @@ Window
 Reference
 ~~~~~~~~~
 
-The window is placed by the first ``pac_sfd`` of the attempt. In that cycle the unit takes ``s = pac_sfd_index``, ``q = pac_peak_tap`` and ``d = pac_slip_pending`` (two's complement, -2 to 1), the pass start, the preamble peak tap and the pending slip of the last SFD symbol's pass. The peak path of that symbol's last code chip is centred on sample ``s + q + d``, and STS chip 0 follows it by ``2*S + 1024`` samples (see the first-path specification, Timestamp). The peak path of STS pulse 0 is therefore expected at sample
+The window is placed by the first ``pac_sfd`` of the attempt. In that cycle the unit takes ``s = pac_sfd_index``, ``q = pac_peak_tap`` and ``d = pac_slip_pending`` (two's complement, -2 to 1), the pass start, the preamble peak tap and the pending slip of the last SFD symbol's pass after its commit, which holds no slip at or after ``s``. The peak path of that symbol's last code chip is centred on sample ``s + q + d``, and STS chip 0 follows it by ``2*S + 1024`` samples (see the first-path specification, Timestamp). The peak path of STS pulse 0 is therefore expected at sample
 
 .. code-block:: text
 

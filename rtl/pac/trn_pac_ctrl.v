@@ -243,6 +243,7 @@ module trn_pac_ctrl (
   wire level_hit;
   wire band_full;
   wire pending_shift;
+  wire sfd_shift;
   wire [TRN_PAC_PASS_W-1:0] pass_count;
   wire [TRN_PAC_N_W-1:0] ref_count;
   wire [TRN_INDEX_W-1:0] pass_start;
@@ -268,7 +269,10 @@ module trn_pac_ctrl (
   wire sat_hit;
 
   assign met_ref_count = ref_count;
-  assign pac_slip_pending = {pending_shift, pending_shift};
+  // Report the SFD pass shift until the test pass ends, because an early slip taken at its
+  // start lies after the SFD pass and must not reach the STS window placement
+  assign pac_slip_pending = (sfd_found && (mode == TRN_MODE_COHERENT)) ?
+      {sfd_shift, sfd_shift} : {pending_shift, pending_shift};
   assign pac_corrected = rmw_ram_single | port_single;
   assign tag_clear = seq_start;
   assign sfd_clear = seq_start | ~attempt;
@@ -340,6 +344,7 @@ module trn_pac_ctrl (
       .cur_level      (cur_level),
       .cur_wait       (cur_wait),
       .pending_shift  (pending_shift),
+      .sfd_shift      (sfd_shift),
       .pass_count     (pass_count),
       .ref_count      (ref_count),
       .pass_start     (pass_start),

@@ -65,6 +65,7 @@ module trn_pac_pass (
     cur_level,
     cur_wait,
     pending_shift,
+    sfd_shift,
     pass_count,
     ref_count,
     pass_start,
@@ -160,6 +161,7 @@ module trn_pac_pass (
   output reg cur_level;
   output reg cur_wait;
   output reg pending_shift;
+  output wire sfd_shift;
   output reg [TRN_PAC_PASS_W-1:0] pass_count;
   output reg [TRN_PAC_N_W-1:0] ref_count;
   output reg [TRN_INDEX_W-1:0] pass_start;
@@ -308,6 +310,9 @@ module trn_pac_pass (
   );
 
   // Drop stale slips and the one taken at a boundary
+  // Shift of the SFD pass after its commit, without the slip taken at the test pass
+  assign sfd_shift = base_shift;
+
   always @(*) begin
     slip_pop = 1'b0;
     if (mode == TRN_MODE_COHERENT) begin
