@@ -41,7 +41,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The first-path tap phase differed between chains by the NCO phase at detection.
      - High
      - The NCO is loaded with phase zero at a fixed offset from the detected peak, and the report carries the NCO phase at the middle STS pulse.
-     - Not covered. The testbench has one instance, and the STS phase field is not built.
+     - Not covered. The testbench has one instance. Report word 14 carries the NCO phase at the middle STS pulse, and the ``sts_*`` cases compare it with the model bit for bit.
    * - R7
      - The quarter-symbol carrier estimate is too coarse for the SFD and the STS, and nothing tracked.
      - High
@@ -75,8 +75,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - S2
      - Correcting timestamps by whole slips leaves up to half a sample of drift error (about 8.7 cm RMS at 15 ppm over a long STS).
      - Medium
-     - Record the drift accumulator fraction at the reference sample and its mean over each accumulation, and add the difference to the timestamp.
-     - Still open, listed in the known issues.
+     - The front end sends the drift fraction at every pass start, the accumulator keeps the fraction of the SFD pass and the sum over the committed passes, and the first-path unit adds the difference from their mean to the preamble timestamp. The STS timestamp is still corrected by whole slips only, which is listed in the known issues.
+     - ``drift_fraction`` (15 and 40 ppm against the truth, worst 2.9 cm), the CIR RAM unit testbench (drift sums at ``pac_done``) and ``make measure-timing``.
    * - S3
      - A drift slip applied in a discarded pass was lost from the preamble CIR.
      - High

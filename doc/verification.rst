@@ -22,7 +22,7 @@ The run ends with one line of the form ``N passed, M failed``, where ``M`` count
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` is the check that every landing must pass. It installs the Debian and Python packages it needs, checks the tools, runs ``make lint test elab`` and then ``make mutants``, and fails as soon as one of them fails. It passes with an empty ``HOME``. These times were taken one target at a time on a machine of 8 cores that other jobs were using, so a quiet machine is faster:
+``.ci/run`` is the check that every landing must pass. It installs the Debian and Python packages it needs, checks the tools, runs ``make lint test elab`` and then ``make mutants``, and fails as soon as one of them fails. It passes with an empty ``HOME``. These times were taken on a machine of 8 cores:
 
 .. list-table::
    :header-rows: 1
@@ -32,10 +32,10 @@ Continuous integration
      - Time
    * - ``make lint``
      - Verilator ``-Wall`` and slang on the common cells and on the simulation and synthesis builds
-     - 2.4 min
+     - 2.4 min on a loaded machine, and about 1 min for lint and elab together on a quiet one
    * - ``make test``
      - The suites of ``dv/suites.txt``: model self-test, AES polarity check, the SEC-DED, RAM, matched filter, CIR RAM, AES and threshold table benches, the ``ci`` set and the three measurements of the top-level testbench
-     - Not timed on this release
+     - 14.7 min from a clean tree on a quiet machine
    * - ``make elab``
      - Yosys ``read_slang`` of the synthesis build with the latch, loop and driver checks
      - 3.2 min
@@ -482,7 +482,7 @@ Without the phase turn of the model CIR to the reported first-path tap, the deci
 Results
 -------
 
-These results were taken once, with every case run once, on the RTL of the second landing (peak at the largest single sum, floored search mean, metric tap held at ``P/4``, AGC freeze on an erased pass) and on a machine of 8 cores that was running a synthesis job at the same time. The rows ``measure_acq`` and Arm ahead of the frame were taken later, on the search detector with the pulse filter and the per-pass threshold. The tests that fail are listed in ``dv/known_failures.txt``.
+These results were taken from one run of ``.ci/run`` on a clean clone of this release, on a machine of 8 cores with no other load, and the figures of the rows ``measure_timing`` and ``measure_sts_*`` from a run of ``make test`` after the last RTL change, which altered the pending slip that places the STS window. The tests that fail are listed in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -490,9 +490,9 @@ These results were taken once, with every case run once, on the RTL of the secon
    * - Run
      - Make target
      - Result
-   * - ``ci`` set, 53 cases
+   * - ``ci`` set
      - ``make -f dv/tb/Makefile ci``
-     - 51 pass, in about 5 minutes with four cases in parallel on a shared machine, after a build of about two minutes. ``level_drop_late`` fails as the accumulator specification predicts, and ``sts_key_stale`` because the STS cross-check is not built. Every scored report and every CIR read back equals the model
+     - 56 cases, 52 pass in 195 s with four cases in parallel, including the build. ``level_drop_late`` fails as the accumulator specification predicts, and ``arm_ahead_20us_24db``, ``carrier_residual_sweep`` and ``carrier_residual_sweep_8db`` fail on frames whose 1,024-pulse STS ends in the STS quality error. Every scored report and every CIR read back equals the model
    * - One-sample property
      - ``make -f dv/tb/Makefile ci``
      - Held on all 170 delayed frames of ``one_sample_200``
@@ -513,10 +513,10 @@ These results were taken once, with every case run once, on the RTL of the secon
      - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``, ``arrival_after_arm`` and ``search_long`` pass, every frame with its timestamp within 15 cm, and ``acq_strong_l31`` passes all 12 frames. ``acq_agc_steps_noise`` ends all 20 windows in the acquisition timeout with 8 gain steps each, and so do ``acq_quiet_noise_l127`` and ``acq_quiet_noise_l31``
    * - ``measure_timing``
      - ``make measure-timing``
-     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 195 of 200 frames give a timestamp, 3 end in an SFD timeout and 2 in a false SFD. The frames committed 12 to 21 symbols (mean 18.4), the PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and the block reported 21.0 dB on average. One of the 195 (segment 199, +40 ppm) reports success with a timestamp 20,318 samples (6.1 km) late: it missed its SFD, and a false SFD was declared in the STS at the timeout pass. With it the RMS error is 437 m, without it 4.05 cm over 194 frames against the truth (target 5 cm) and 7.55 cm against the floating-point model (target 1 cm), or 2.53 cm without the two frames whose leading-edge decisions differ (segments 54 and 56, see Timing model). The RTL equals the model on all 200 attempts
+     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 177 of 200 frames give a timestamp, 18 end in the STS quality error, 3 in an SFD timeout and 2 in a false SFD. The PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and the block reported 21.0 dB on average. The 177 timestamps are 3.93 cm RMS from the truth (target 5 cm) and 7.70 cm from the floating-point model (target 1 cm). Segment 199 (+40 ppm), which missed its SFD and declared a false one in the STS, now ends in the STS quality error instead of a success 6.1 km late. The RTL equals the model on all 200 attempts
    * - Carrier pull-in
      - ``make -f dv/tb/Makefile ci``
-     - ``carrier_residual_sweep`` (5 dB per symbol) and ``carrier_residual_sweep_8db``: every frame whose residual against the estimate lies within +-20 kHz gives a timestamp (11 of 11 at 5 dB and 10 of 10 at 8 dB), within 7.1 cm of the truth. Outside the range many frames still give a timestamp, and in a run before the new search detector one frame at 8 dB with +54 kHz reported success with a timestamp three symbols early. ``carrier_ppm_extremes``: all 8 frames at +40 and -40 ppm give a timestamp, the worst 7.55 cm from the truth
+     - ``carrier_residual_sweep`` (5 dB per symbol) and ``carrier_residual_sweep_8db``: every frame whose residual against the estimate lies within +-20 kHz reaches a preamble timestamp, but 6 of 11 at 5 dB and 2 of 10 at 8 dB then end in the STS quality error of their 1,024-pulse STS. Before the cross-check was merged, 11 of 11 and 10 of 10 gave a timestamp within 7.1 cm of the truth. ``carrier_ppm_extremes``: all 8 frames at +40 and -40 ppm give a timestamp, the worst 7.55 cm from the truth
    * - Drift, level changes, quality and AGC window
      - ``make -f dv/tb/Makefile ci``
      - ``drift_fraction``: all 12 frames at +-15 and +-40 ppm within 3 cm of the truth. ``gain_step_single`` passes bit-exact with its -10 dB drop. ``noise_forced_acq``: 200 of 200 windows acquire and none reports success. ``agc_window_short``: each frame takes at most two gain steps with ``WIN_LOG2`` 8. ``level_drop_late`` fails as the accumulator specification predicts
@@ -525,13 +525,13 @@ These results were taken once, with every case run once, on the RTL of the secon
      - On the RTL with the sequence unit and the STS first path, all eight ``sts_*`` cases pass: every one of the 256 STS taps read at 0x1000 equals the model after each attempt, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, every report word equals the model including the STS first path, the cross-check outcome and the NCO phase of word 14, ``STS_STATUS`` follows the fresh rule, a stale key ends in the STS quality error, a wrong key or counter in the STS quality or path mismatch error, and the 3 m copy in one of the two
    * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
      - ``make measure-sts``
-     - On the RTL with the STS first path and cross-check (reset ``STS_LIMITS`` 0x00800600, ``PATH_LIMIT`` 0x80): every wrong-key and early-copy frame that reaches the STS check is flagged (144 of 144 each), but 56 of each set end in a preamble error first, so 72.0% of the 200 are flagged against the target of 99%. 89 of the 141 clean frames that reach the check are flagged (44.5% of 200, target at most 1%), because a 1,024-pulse STS at this signal level gives an STS peak-to-noise ratio near ``PNR_MIN_S`` (6.0). With a 4,096-pulse STS at 36 to 40 ppm, 1 of the 116 clean frames that reach the check is flagged (0.5% of 200). The RTL equals the model on every report except two early-copy frames (reports 12 and 70), whose STS fields differ. The bound checker of the cross-check fires on preamble quality errors in all but the early-copy set. The four cases take about 7.5 minutes in parallel on the shared machine
-   * - Both measurements
+     - With the reset ``STS_LIMITS`` 0x00800600 and ``PATH_LIMIT`` 0x80, every wrong-key and early-copy frame that reaches the STS check is flagged (144 of 144 each), but 56 of each set end in a preamble error first, so 72.0% of the 200 are flagged against the target of 99%. 89 of the 141 clean frames that reach the check are flagged (44.5% of 200, target at most 1%), because a 1,024-pulse STS at this signal level gives an STS peak-to-noise ratio near ``PNR_MIN_S`` (6.0). With a 4,096-pulse STS at 36 to 40 ppm, 1 of the 116 clean frames that reach the check is flagged (0.5% of 200). The RTL equals the model on every report
+   * - Every measurement
      - ``make -f dv/tb/Makefile measure``
-     - 2.8 minutes with the two in parallel
+     - 493 s for the six measurement cases, three at a time
    * - Every suite
      - ``make test``
-     - 162 tests pass and the four listed ones fail, so the run passes. It takes 12.7 minutes with the top-level testbench already built (about a minute more from a clean tree), of which 8.2 minutes build and run the matched filter unit testbench, 2.8 minutes the measurements, 36 s the ``ci`` set and 8 s the model self-test
+     - 239 tests pass and the listed ones fail, so the run passes. The ten suites take 14.7 minutes from a clean tree, of which 8.2 minutes are the measurements, 3.3 minutes the ``ci`` set and 1.0 minute the matched filter bench
 
 Unit testbenches
 ----------------
