@@ -65,7 +65,7 @@ Every figure below was measured on this release with the make target named besid
 | Sequence integrity, wrong key, 200 frames at 20 dB preamble CIR peak-to-noise, 1,024-pulse STS, multipath, up to 40 ppm | at least 99% flagged | 72.0% (144 of 200), every frame that reaches the STS check, while the other 56 end in preamble errors | `make measure-sts` |
 | Sequence integrity, early preamble copy 3 m ahead, 200 frames as above | at least 99% flagged | 72.0% (144 of 200), every frame that reaches the STS check | `make measure-sts` |
 | Sequence integrity, clean frames as above | at most 1% flagged | 44.5% (89 of 200) | `make measure-sts` |
-| Sequence integrity, clean frames with a 4,096-pulse STS at 36 to 40 ppm | at most 1% flagged | 0.5% (1 of 200) | `make measure-sts` |
+| Sequence integrity, clean frames with a 4,096-pulse STS at 36 to 40 ppm | at most 1% flagged | 0.5% (1 of 200), while 84 of the 200 end in preamble errors before the STS check | `make measure-sts` |
 | Timestamp moves by exactly 64 per sample of delay, noise-free frames, AGC and carrier offset on | every frame | 170 of 170 delayed frames | `make test` (case `one_sample_200`) |
 | Re-arm after every error path | within 64 cycles | 14 to 18 cycles while the output FIFO has room for the report (the sequencer waits for room by design when the host holds `m_axis_tready` low) | `make test` (cases `rearm_errors`, `rearm_fifo_room`) |
 | Abort to idle, every state | within 16 cycles | 2 to 4 cycles | `make test` (cases `abort_states`, `fifo_wait_abort`, `sts_abort_window`) |
@@ -92,7 +92,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - Acquisition misses its detection target: 23.5% at 15 dB accumulated SNR (`make measure-acq`), against 47.0% for an ideal noncoherent detector that sums all 32 symbols of the same frames with the pulse known, at the same 1% false-alarm rate. At 0 dB per symbol no noncoherent detector can reach 99% (see the detector calculation in `doc/verification.rst`). Only 14 of the block's detections come early enough for coherent accumulation to start within the preamble, and none of the detected frames is received, because at this SNR the attempts end in an SFD timeout after the carrier estimate.
 - First-path accuracy misses its target as counted (`make measure-timing`): 23 of 200 frames give no timestamp, 18 of them because the STS quality test rejects their 1,024-pulse STS. The 177 timestamps give 3.93 cm RMS against the truth and 7.70 cm against the NumPy model, against 1 cm. Before the new search detector was merged the difference was split into about 7 cm from the leading-edge decision of two frames on a noise tap, 2.44 cm for the rest, and under 0.5 cm from ADC quantization (`doc/verification.rst`).
 - The STS quality test rejects many clean frames with a 1,024-pulse STS at 20 dB preamble CIR peak-to-noise: 44.5% of the clean frames of `make measure-sts`, and frames of `carrier_residual_sweep`, `carrier_residual_sweep_8db` and `arm_ahead_20us_24db` whose preamble is received. Their STS peak-to-noise ratio lies near the reset `PNR_MIN_S` of 6.0, and at that level a wrong key cannot be told from a right one by either test. With a 4,096-pulse STS 0.5% of clean frames are flagged.
-- Sequence integrity misses its targets: 72.0% of wrong-key and of early-copy frames are flagged, every one that reaches the STS check, while the other 28% end in preamble errors first (`make measure-sts`).
+- Sequence integrity misses its targets: 72.0% of wrong-key and of early-copy frames are flagged, every one that reaches the STS check, while the other 28% end in preamble errors first (`make measure-sts`). The frames of these sets lose more attempts in the preamble than those of `make measure-timing`: 59 of 200 clean frames, and 84 of 200 at 36 to 40 ppm, end in another error before the STS check. Which errors and why was not analysed.
 - The carrier loop pulls in plus or minus 20 kHz in 99% of frames at 8 dB per symbol, about twice the 9.5 kHz RMS error of the carrier estimate there, short of the three times asked for. At 5 dB per symbol only a residual near zero converges in 99% of frames (the table in `doc/fe.rst`, from a pass-level model).
 - `level_drop_late` fails: a 10 dB drop of the channel level that the AGC does not step on, in the second-last preamble symbol, is measured only after three passes in band, so the SFD symbols before it count at the old level and the attempt ends in an SFD timeout. A drop earlier in the preamble, with or without a gain step, is measured and passes (`gain_step_single`).
 - The STS run uses a second instance of the first-path unit instead of sharing the preamble engine, which costs about 30,000 cells.
