@@ -34,6 +34,9 @@ Trnava-UWB is one receive chain of an impulse-radio UWB ranging receiver. It run
    * - First path and timestamp
      - ``trn_fpt``
      - :doc:`fpt`
+   * - Payload
+     - ``trn_pld``
+     - :doc:`pld`
    * - Sequencer, registers and ports
      - ``trn_seq``
      - :doc:`seq`
@@ -340,6 +343,45 @@ First path outputs
      - 20, 20
      - seq
      - STS first-path tap
+
+Payload unit
+~~~~~~~~~~~~
+
+The payload unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index`` with the slip events of the front end, the window reference inputs of the sequence unit (``pac_sfd``, ``pac_sfd_index``, ``pac_peak_tap``, ``pac_slip_pending``), ``fpt_pre_valid`` with the preamble first path ``fpt_fp``, the frame fields ``cfg_frame_pld_en``, ``cfg_frame_pld_burst``, ``cfg_frame_sts_blocks`` and ``cfg_frame_s16``, the ``PLD_CFG`` fields, ``seq_start`` and ``seq_stop``. It reads its finger weights from the committed CIR through the accumulator read port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - To
+     - Meaning
+   * - ``pld_rd_req``, ``pld_rd_tap``
+     - 1, 10
+     - pac
+     - CIR read request, 8 taps from ``pld_rd_tap`` (a multiple of 8), answered by ``pac_pld_rd_valid`` with the data on ``pac_rd_data``
+   * - ``pld_trk_valid``, ``pld_trk_re``, ``pld_trk_im``, ``pld_trk_index``
+     - 1, 32, 32, 32
+     - fe
+     - Decision-directed tracking error of one coded bit, as ``pac_trk_*``
+   * - ``pld_length_valid``, ``pld_length``
+     - 1, 8
+     - seq
+     - The length octet has been decoded
+   * - ``pld_done``
+     - 1
+     - seq
+     - The payload was decoded and its CRC matched
+   * - ``pld_error``, ``pld_error_code``
+     - 1, 4
+     - seq
+     - The attempt ends with the length or CRC error
+   * - ``pld_rd_data``
+     - 32
+     - seq
+     - Payload buffer word ``seq_pld_rd_addr`` (5 bits), octet ``4w`` in bits [7:0], the cycle after the address
+
+The accumulator serves its reads in the order first path, payload, window, at most one per cycle. The first-path unit raises ``fpt_pre_valid`` for one cycle when ``fpt_fp`` holds the preamble first path of the attempt, which is before it starts on the STS CIR.
 
 Sequencer outputs
 ~~~~~~~~~~~~~~~~~
