@@ -382,9 +382,11 @@ The STS run ends with the first of these that holds, in this order:
 
 ``PNR_MIN_S`` and ``AMP_MIN`` are the fields of ``STS_LIMITS`` and ``PATH_LIMIT`` the field of ``PATH_LIMIT`` (see the interface specification). ``Z`` is the number of nonzero chips among code chips 0 to ``L - 1``. The preamble first-path amplitude per symbol holds ``Z`` pulses and the STS amplitude per pulse (6 fraction bits) holds one, so the test compares the amplitude of one pulse in the two CIRs: it fails when that ratio is below ``AMP_MIN``, which has 8 fraction bits. The reset value 0.5 lies halfway between a matching sequence, where the ratio is about 1 at any signal level, and a wrong key or counter, where every STS tap is a sum of ``K`` terms of random sign and the ratio falls to about ``1/sqrt(K)`` of the signal or to the noise. ``AMP_MIN = 0`` turns the test off.
 
-The peak-to-noise test alone does not separate a wrong key at a high signal level. With one path, the random sums of the wrong key stay in the rows of the path, while the 64-tap noise window spans all rows, so the STS peak-to-noise ratio of a wrong key grows with the signal. The reference model gave 6.5 to 35 (median 11.0) for 60 wrong-key frames at amplitude 10 and noise 0.5, against a ratio of one pulse of 32/1024 to 144/1024 for the same frames and about 1 for matching ones. ``PNR_MIN_S`` therefore keeps the preamble value 6.0. A wrong key whose random peak lies far from the preamble first path also fails the path test.
+At low and moderate signal levels every STS tap of a wrong key is a sum of ``K`` terms of random sign, and the STS CIR looks like noise. For a window of noise alone, ``fpt_sts_pnr`` depends neither on the level nor on ``K``. A floating-point simulation of the rules above on 200,000 windows of complex Gaussian noise gave a median of 2.87, a 99th percentile of 3.94 and a 99.9th percentile of 4.43. The reset value of ``PNR_MIN_S`` is 4.0, above 99.25% of those windows, so the peak-to-noise test alone flags 99% of the wrong keys whose CIR looks like noise. A clean STS of ``K`` pulses, each with amplitude ``a`` at the path peak against a noise rms ``sigma`` per sample, gives about ``1.13 * a * sqrt(K) / sigma``, because the L1 magnitude of a tap of random phase averages ``4/pi`` of its amplitude and that of noise ``2/sqrt(pi)`` of its rms. The test therefore needs ``a * sqrt(K) / sigma`` of about 3.5 or more, an STS CIR peak-to-noise ratio of 11 dB, and each doubling of ``K`` adds 3 dB.
 
-Both tests need an STS CIR that stands clear of its noise. At the operating point of ``make measure-timing`` (20 dB preamble CIR peak-to-noise, 1,024 pulses) the reference model gives a clean STS peak-to-noise ratio of only 3.9 to 7.6 (1st to 99th percentile), so about half of those frames end in the STS quality error with the reset limits, and a wrong key there cannot be told from a right one by either test. Each doubling of the STS length adds 3 dB. Lowering ``PNR_MIN_S`` accepts more of those frames at the price of accepting wrong keys. An early preamble copy moves the preamble first path but not the STS first path, which the attacker cannot predict, so the two timestamps differ by the lead of the copy (about 640 units for 3 m).
+At a high signal level the random sums of a wrong key stay in the rows of the path, while the 64-tap noise window spans all rows, so the peak-to-noise ratio of a wrong key grows with the signal. The reference model gave 6.5 to 35 (median 11.0) for 60 wrong-key frames at amplitude 10 and noise 0.5. The amplitude test catches those, with a ratio of one pulse of 32/1024 to 144/1024 for the same frames against about 1 for matching ones. A wrong key whose random peak lies more than ``PATH_LIMIT`` from the preamble first path also fails the path test, which catches about 98% of wrong keys at any level.
+
+At the operating point of ``make measure-sts`` (1,024 pulses, 20 dB over all 32 preamble symbols, so about 16.7 dB in a committed CIR of 15 symbols) a pulse carries 0.157 of the noise rms, and a clean STS gives 5.7 (median) with a 1st percentile of 3.2 in the block. There the clean and wrong-key distributions overlap at the 1% level, so no ``STS_LIMITS`` setting flags at most 1% of clean frames and at least 99% of wrong keys by the quality test alone. An early preamble copy moves the preamble first path but not the STS first path, which the attacker cannot predict, so the two timestamps differ by the lead of the copy (about 640 units for 3 m).
 
 The STS results stay on the outputs from the end of the STS run until the next ``seq_start``, which clears them to zero, and they are valid with ``fpt_done`` and with either STS error.
 

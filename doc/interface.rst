@@ -265,7 +265,7 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Ac
    * - 0x084
      - ``STS_LIMITS``
      - RW
-     - 0x00800600
+     - 0x00800400
      - ``PNR_MIN_S`` [15:0], smallest STS peak-to-noise ratio (8 fraction bits, 0 turns the test off), ``AMP_MIN`` [31:16], smallest ratio of the STS to the preamble first-path amplitude of one pulse (8 fraction bits, 0 turns the test off)
    * - 0x088
      - ``PATH_LIMIT``
