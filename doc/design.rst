@@ -311,6 +311,10 @@ First path outputs
      - Width
      - To
      - Meaning
+   * - ``fpt_pre_valid``
+     - 1
+     - pld
+     - Preamble results valid, ``fpt_fp`` holds the preamble first path
    * - ``fpt_done``
      - 1
      - seq

@@ -1,7 +1,7 @@
 First path and timestamp
 ========================
 
-The first-path unit ``trn_fpt`` reads the committed preamble CIR after the accumulator declares it final, finds the strongest tap, estimates the noise floor, searches back from the peak for the leading edge, interpolates the first path to 1/64 sample and forms the preamble timestamp. It works once per attempt, in a few sweeps over the CIR through the accumulator read port, eight taps per read. Every decision uses a magnitude that is homogeneous in the tap values, so a CIR scaled by a positive integer gives exactly the same first path.
+The first-path unit ``trn_fpt`` reads the committed preamble CIR after the accumulator declares it final, finds the strongest tap, estimates the noise floor, searches back from the peak for the leading edge, interpolates the first path to 1/64 sample and forms the preamble timestamp. One engine does this twice per attempt, first on the preamble CIR through the accumulator read port and then on the STS CIR through the row read port of the sequence unit, in a few sweeps of eight taps per read. Every decision uses a magnitude that is homogeneous in the tap values, so a CIR scaled by a positive integer gives exactly the same first path.
 
 The engine is parameterised by the taps per read (``TAPS``, 8 for the preamble CIR) and the largest CIR length (``CIR_MAX``, 1,024). The rules below are written for the preamble CIR.
 
@@ -71,14 +71,18 @@ Ports
      - out
      - 1, 10
      - Read request and its first tap, a multiple of 8
+   * - ``fpt_pre_valid``
+     - out
+     - 1
+     - One-cycle pulse, the preamble run ended without an error and its results are valid
    * - ``fpt_done``
      - out
      - 1
-     - One-cycle pulse, results valid
+     - One-cycle pulse, both runs passed (see STS first path and cross-check)
    * - ``fpt_error``, ``fpt_error_code``
      - out
      - 1, 4
-     - One-cycle pulse in place of ``fpt_done``, the CIR failed its quality test
+     - One-cycle pulse in place of ``fpt_pre_valid``, the CIR failed its quality test
    * - ``fpt_ts``
      - out
      - 40
@@ -144,7 +148,7 @@ The unit registers its configuration at ``seq_start`` and derives these values f
 Operation
 ---------
 
-The unit waits for ``pac_done`` after ``seq_start``. It captures ``pac_sfd_time`` at every ``pac_sfd`` pulse of the attempt (zero if none came), ``fe_mid_phase`` at every ``fe_mid_valid`` pulse of the attempt (zero if none came), and ``pac_symbols``, ``pac_slip_pending``, ``pac_drift_ref`` and ``pac_drift_sum`` with ``pac_done``. It then computes the results below and asserts ``fpt_done``, or ``fpt_error`` when the quality test fails, for one cycle. All arithmetic is on integers. Floor means rounding toward minus infinity, as an arithmetic shift right does.
+The unit waits for ``pac_done`` after ``seq_start``. It captures ``pac_sfd_time`` at every ``pac_sfd`` pulse of the attempt (zero if none came), ``fe_mid_phase`` at every ``fe_mid_valid`` pulse of the attempt (zero if none came), and ``pac_symbols``, ``pac_slip_pending``, ``pac_drift_ref`` and ``pac_drift_sum`` with ``pac_done``. It then computes the results below and asserts ``fpt_pre_valid``, or ``fpt_error`` when the quality test fails, for one cycle. All arithmetic is on integers. Floor means rounding toward minus infinity, as an arithmetic shift right does.
 
 In the rules, ``I(t)`` and ``Q(t)`` are the 28-bit signed parts of CIR tap ``t``. A tap number ``t`` outside 0 to ``P - 1`` stands for tap ``t mod P`` (the mathematical modulo, always in 0 to ``P - 1``), because the CIR is periodic.
 
@@ -226,7 +230,7 @@ Results
    * - ``fpt_mid_phase``
      - The captured ``fe_mid_phase``
 
-``pac_slip_pending`` is taken as a two's-complement value (-2 to 1). The results stay on the outputs from ``fpt_done`` until the next ``seq_start``, which clears them to zero.
+``pac_slip_pending`` is taken as a two's-complement value (-2 to 1). The results stay on the outputs from ``fpt_pre_valid`` until the next ``seq_start``, which clears them to zero. The STS run never changes them, so the payload unit can read ``fpt_fp`` from ``fpt_pre_valid`` on.
 
 Drift correction
 ~~~~~~~~~~~~~~~~
@@ -250,7 +254,7 @@ The slips keep every pass aligned to the signal to within a fraction of a sample
 Quality test
 ~~~~~~~~~~~~
 
-An attempt that acquired on noise can still pass the SFD tests, because the accumulator commits the passes whose noise agrees with its reference and so builds a false peak. Its CIR has a low peak-to-noise ratio. When ``fpt_pnr < PNR_MIN``, the unit asserts ``fpt_error`` with ``fpt_error_code = TRN_ERR_PRE_QUALITY`` in the cycle in which it would assert ``fpt_done``, and does not assert ``fpt_done`` in this attempt. The results stay on the outputs as for a completed run. ``PNR_MIN = 0`` turns the test off.
+An attempt that acquired on noise can still pass the SFD tests, because the accumulator commits the passes whose noise agrees with its reference and so builds a false peak. Its CIR has a low peak-to-noise ratio. When ``fpt_pnr < PNR_MIN``, the unit asserts ``fpt_error`` with ``fpt_error_code = TRN_ERR_PRE_QUALITY`` in the cycle in which it would assert ``fpt_pre_valid``, and asserts neither ``fpt_pre_valid`` nor ``fpt_done`` in this attempt. The results stay on the outputs as for a completed run. ``PNR_MIN = 0`` turns the test off.
 
 The reset value of ``PNR_MIN`` is 6.0. A floating-point simulation of the commit rule of the accumulator on 2,000 noise-only CIRs of 1,016 taps (40 passes each, ``PLUS`` at its reset value) gave ``fpt_pnr`` values with a median of 3.3 and a largest value of 5.84, whatever the number of committed passes. Frames at the timing operating point gave a median of 11.4 on the reference model.
 
@@ -271,7 +275,9 @@ After the preamble run the unit finds the first path of the STS CIR with the sam
 Sequence
 ~~~~~~~~
 
-The unit captures ``sts_done``, ``sts_stale`` and ``sts_origin`` whenever ``sts_done`` is high during the attempt. When the preamble run has ended without an error and ``sts_done`` has come, the STS run starts. It ends with exactly one of ``fpt_done``, or ``fpt_error`` with ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, so in this release ``fpt_done`` means that both runs passed. A preamble run that ends with an error (quality test or RAM error) has no STS run.
+The unit captures ``sts_done``, ``sts_stale`` and ``sts_origin`` whenever ``sts_done`` is high during the attempt. When the preamble run has ended with ``fpt_pre_valid`` and ``sts_done`` has come, the engine starts the STS run. It ends with exactly one of ``fpt_done``, or ``fpt_error`` with ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, so ``fpt_done`` means that both runs passed. A preamble run that ends with an error (quality test or RAM error) has no STS run. The preamble run is normally over long before ``sts_done``, because it needs about 2,500 cycles and the shortest STS window lasts 5,461 cycles.
+
+The STS run loads the settings of the table below in place of the attempt settings, with no slip and zero drift sums, so its drift correction is zero. The engine sends its reads to the accumulator port during the preamble run and to the row read port of the sequence unit during the STS run, and it writes the STS results to the ``fpt_sts_*`` outputs only.
 
 Rules of the STS run
 ~~~~~~~~~~~~~~~~~~~~
@@ -390,7 +396,7 @@ At the operating point of ``make measure-sts`` (1,024 pulses, 20 dB over all 32 
 
 The STS results stay on the outputs from the end of the STS run until the next ``seq_start``, which clears them to zero, and they are valid with ``fpt_done`` and with either STS error.
 
-``seq_stop`` ends the STS run in the next cycle, and neither ``fpt_done`` nor ``fpt_error`` follows. In this release the STS run uses a second instance of the engine beside the preamble one, so that the preamble rules keep one implementation.
+``seq_stop`` ends the STS run in the next cycle, and neither ``fpt_done`` nor ``fpt_error`` follows.
 
 Read port
 ---------
@@ -418,15 +424,15 @@ The reads go in these sweeps, each in increasing tap order, wrapping from ``P - 
      - ``F mod P``
      - 1
 
-Between the sweeps the unit runs short sequential steps, one operation per cycle: a reduction of ``pk + OFFSET`` modulo ``P`` by repeated subtraction (at most 16 cycles for any ``P`` of 128 or more), two shift-and-add multiplies for the thresholds (9 cycles each), one for ``N*R`` (17 cycles), and four divisions with a 16-bit quotient (18 cycles each, 2 when the quotient saturates). With a read latency of ``R`` cycles from request to valid pulse, a read takes ``R + 1`` cycles, and ``fpt_done`` or ``fpt_error`` follows ``pac_done`` after fewer than ``(R + 1) * (P/8 + W/8 + B/8 + 5) + 200`` cycles.
+Between the sweeps the unit runs short sequential steps, one operation per cycle: a reduction of ``pk + OFFSET`` modulo ``P`` by repeated subtraction (at most 16 cycles for any ``P`` of 128 or more), two shift-and-add multiplies for the thresholds (9 cycles each), one for ``N*R`` (17 cycles), and four divisions with a 16-bit quotient (18 cycles each, 2 when the quotient saturates). With a read latency of ``R`` cycles from request to valid pulse, a read takes ``R + 1`` cycles, and ``fpt_pre_valid`` or ``fpt_error`` follows ``pac_done`` after fewer than ``(R + 1) * (P/8 + W/8 + B/8 + 5) + 200`` cycles.
 
 Stop, errors and reset
 ----------------------
 
 ``seq_start`` clears the results, ``fpt_drift``, ``fpt_mid_phase`` and the captured values and makes the unit wait for ``pac_done``. A ``pac_done`` pulse while the unit is not waiting is ignored, so the unit runs at most once per attempt.
 
-A ``pac_rd_valid`` pulse with ``pac_rd_error`` high stops the unit. It lowers ``fpt_rd_req`` in the next cycle, discards the partial results and asserts neither ``fpt_done`` nor ``fpt_error`` in this attempt. The accumulator reports the RAM error itself.
+A ``pac_rd_valid`` pulse with ``pac_rd_error`` high during the preamble run stops the unit. It lowers ``fpt_rd_req`` in the next cycle, discards the partial results and asserts neither ``fpt_pre_valid``, ``fpt_done`` nor ``fpt_error`` in this attempt. The STS run ignores ``pac_rd_valid`` and ``pac_rd_error``. The accumulator reports the RAM error itself.
 
-``seq_stop`` returns the unit to idle in the next cycle. ``fpt_rd_req`` falls in that cycle, any later ``pac_rd_valid`` pulse is ignored, and ``fpt_done`` is not asserted until the next ``seq_start``. The results of a completed run stay on the outputs. A ``seq_stop`` and a ``pac_done`` in the same cycle leave the unit idle, and so do a ``seq_stop`` and a ``seq_start`` in the same cycle.
+``seq_stop`` returns the unit to idle in the next cycle. ``fpt_rd_req`` falls in that cycle, any later ``pac_rd_valid`` pulse is ignored, and neither ``fpt_pre_valid`` nor ``fpt_done`` is asserted until the next ``seq_start``. The results of a completed run stay on the outputs. A ``seq_stop`` and a ``pac_done`` in the same cycle leave the unit idle, and so do a ``seq_stop`` and a ``seq_start`` in the same cycle.
 
-While ``rst_n`` is low the unit is idle, ``fpt_rd_req``, ``fpt_done`` and ``fpt_error`` are low and every result is zero.
+While ``rst_n`` is low the unit is idle, ``fpt_rd_req``, ``fpt_sts_rd_req``, ``fpt_pre_valid``, ``fpt_done`` and ``fpt_error`` are low and every result is zero.

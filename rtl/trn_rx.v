@@ -216,29 +216,7 @@ module trn_rx (
   wire [TRN_STS_ORIGIN_W-1:0] sts_origin;
   wire fpt_sts_rd_req;
   wire [TRN_STS_ROW_AW-1:0] fpt_sts_rd_row;
-  wire pre_done;
-  wire pre_error;
-  wire [15:0] pre_mid_phase;
-  wire [TRN_CODE_W-1:0] pre_error_code;
-  wire eng_error;
-  wire [TRN_CODE_W-1:0] eng_error_code;
-  wire [15:0] eng_drift;
-  wire [15:0] eng_mid_phase;
-  wire eng_sfd;
-  wire [TRN_TIME_W-1:0] eng_sfd_time;
-  wire eng_start;
-  wire [15:0] eng_symbols;
-  wire eng_rd_req;
-  wire [TRN_POS_W-1:0] eng_rd_tap;
-  wire eng_rd_valid;
-  wire [TRN_FPT_TAPS*TRN_CIR_DATA_W-1:0] eng_rd_data;
-  wire eng_done;
-  wire [TRN_TIME_W-1:0] eng_ts;
-  wire [15:0] eng_fp;
-  wire [15:0] eng_pnr;
-  wire [TRN_CIR_W-1:0] eng_tap_i;
-  wire [TRN_CIR_W-1:0] eng_tap_q;
-  wire [15:0] eng_amp;
+  wire fpt_pre_valid;
   wire [TRN_TIME_W-1:0] fpt_sts_ts;
   wire [15:0] fpt_sts_fp;
   wire [15:0] fpt_sts_pnr;
@@ -249,15 +227,9 @@ module trn_rx (
   wire [15:0] cfg_sts_amp_min;
   wire [15:0] cfg_path_limit;
 
-  // Tie off the payload tracking inputs and the STS first-path read
+  // Tie off the payload tracking inputs
   localparam [TRN_INDEX_W-1:0] NoIndex = {TRN_INDEX_W{1'b0}};
   localparam [31:0] NoError = 32'd0;
-  localparam [TRN_FP_BACK_W-1:0] StsNoiseOffset = 10'd128;
-  localparam [TRN_FP_NOISE_LOG2_W-1:0] StsNoiseLog2 = 4'd6;
-  localparam [15:0] NoPnrLimit = 16'd0;
-  localparam [15:0] NoDriftRef = 16'd0;
-  localparam [31:0] NoDriftSum = 32'd0;
-  localparam [15:0] NoPhase = 16'd0;
   wire [TRN_FP_DRIFT_W-1:0] fpt_drift;
 
   wire unused_outputs;
@@ -510,7 +482,7 @@ module trn_rx (
       .sts_origin(sts_origin)
   );
 
-  // First path and timestamp
+  // First path and timestamp of both CIRs, and the cross-check
   trn_fpt u_fpt (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -518,6 +490,8 @@ module trn_rx (
       .seq_stop(seq_stop),
       .cfg_frame_l(cfg_frame_l),
       .cfg_frame_s16(cfg_frame_s16),
+      .cfg_frame_sts_blocks(cfg_frame_sts_blocks),
+      .cfg_code(cfg_code),
       .cfg_fp_noise_mult(cfg_fp_noise_mult),
       .cfg_fp_peak_frac(cfg_fp_peak_frac),
       .cfg_fp_back(cfg_fp_back),
@@ -525,6 +499,9 @@ module trn_rx (
       .cfg_fp_noise_log2(cfg_fp_noise_log2),
       .cfg_ant_delay(cfg_ant_delay),
       .cfg_fp_pnr_min(cfg_fp_pnr_min),
+      .cfg_sts_pnr_min(cfg_sts_pnr_min),
+      .cfg_sts_amp_min(cfg_sts_amp_min),
+      .cfg_path_limit(cfg_path_limit),
       .pac_sfd(pac_sfd),
       .pac_sfd_time(pac_sfd_time),
       .pac_done(pac_done),
@@ -539,9 +516,17 @@ module trn_rx (
       .pac_rd_error(pac_rd_error),
       .fpt_rd_req(fpt_rd_req),
       .fpt_rd_tap(fpt_rd_tap),
-      .fpt_done(pre_done),
-      .fpt_error(pre_error),
-      .fpt_error_code(pre_error_code),
+      .sts_done(sts_done),
+      .sts_stale(sts_stale),
+      .sts_origin(sts_origin),
+      .sts_rd_valid(sts_rd_valid),
+      .sts_rd_data(sts_rd_data),
+      .fpt_sts_rd_req(fpt_sts_rd_req),
+      .fpt_sts_rd_row(fpt_sts_rd_row),
+      .fpt_pre_valid(fpt_pre_valid),
+      .fpt_done(fpt_done),
+      .fpt_error(fpt_error),
+      .fpt_error_code(fpt_error_code),
       .fpt_ts(fpt_ts),
       .fpt_fp(fpt_fp),
       .fpt_pnr(fpt_pnr),
@@ -549,107 +534,13 @@ module trn_rx (
       .fpt_tap_q(fpt_tap_q),
       .fpt_amp(fpt_amp),
       .fpt_drift(fpt_drift),
-      .fpt_mid_phase(pre_mid_phase)
-  );
-
-  // First path of the STS CIR, the same engine on 256 taps read through the source
-  trn_fpt u_fpt_sts (
-      .clk(clk),
-      .rst_n(rst_n_sync),
-      .seq_start(seq_start),
-      .seq_stop(seq_stop),
-      .cfg_frame_l(TRN_CHK_ENGINE_L),
-      .cfg_frame_s16(1'b0),
-      .cfg_fp_noise_mult(cfg_fp_noise_mult),
-      .cfg_fp_peak_frac(cfg_fp_peak_frac),
-      .cfg_fp_back(cfg_fp_back),
-      .cfg_fp_noise_offset(StsNoiseOffset),
-      .cfg_fp_noise_log2(StsNoiseLog2),
-      .cfg_ant_delay(cfg_ant_delay),
-      .cfg_fp_pnr_min(NoPnrLimit),
-      .pac_sfd(eng_sfd),
-      .pac_sfd_time(eng_sfd_time),
-      .pac_done(eng_start),
-      .pac_symbols(eng_symbols),
-      .pac_slip_pending(2'd0),
-      .pac_drift_ref(NoDriftRef),
-      .pac_drift_sum(NoDriftSum),
-      .fe_mid_valid(1'b0),
-      .fe_mid_phase(NoPhase),
-      .pac_rd_valid(eng_rd_valid),
-      .pac_rd_data(eng_rd_data),
-      .pac_rd_error(1'b0),
-      .fpt_rd_req(eng_rd_req),
-      .fpt_rd_tap(eng_rd_tap),
-      .fpt_done(eng_done),
-      .fpt_error(eng_error),
-      .fpt_error_code(eng_error_code),
-      .fpt_ts(eng_ts),
-      .fpt_fp(eng_fp),
-      .fpt_pnr(eng_pnr),
-      .fpt_tap_i(eng_tap_i),
-      .fpt_tap_q(eng_tap_q),
-      .fpt_amp(eng_amp),
-      .fpt_drift(eng_drift),
-      .fpt_mid_phase(eng_mid_phase)
-  );
-
-  trn_fpt_sts_src u_fpt_sts_src (
-      .eng_rd_req(eng_rd_req),
-      .eng_rd_tap(eng_rd_tap),
-      .sts_rd_valid(sts_rd_valid),
-      .sts_rd_data(sts_rd_data),
-      .fpt_sts_rd_req(fpt_sts_rd_req),
-      .fpt_sts_rd_row(fpt_sts_rd_row),
-      .eng_rd_valid(eng_rd_valid),
-      .eng_rd_data(eng_rd_data)
-  );
-
-  // STS run and cross-check
-  trn_fpt_check u_fpt_check (
-      .clk(clk),
-      .rst_n(rst_n_sync),
-      .seq_start(seq_start),
-      .seq_stop(seq_stop),
-      .cfg_frame_sts_blocks(cfg_frame_sts_blocks),
-      .cfg_frame_l(cfg_frame_l),
-      .cfg_code(cfg_code),
-      .cfg_sts_pnr_min(cfg_sts_pnr_min),
-      .cfg_sts_amp_min(cfg_sts_amp_min),
-      .cfg_path_limit(cfg_path_limit),
-      .pac_sfd(pac_sfd),
-      .pac_sfd_time(pac_sfd_time),
-      .pre_done(pre_done),
-      .pre_error(pre_error),
-      .pre_error_code(pre_error_code),
-      .pre_ts(fpt_ts),
-      .pre_amp(fpt_amp),
-      .sts_done(sts_done),
-      .sts_stale(sts_stale),
-      .sts_origin(sts_origin),
-      .fe_mid_valid(fe_mid_valid),
-      .fe_mid_phase(fe_mid_phase),
-      .eng_done(eng_done),
-      .eng_ts(eng_ts),
-      .eng_fp(eng_fp),
-      .eng_pnr(eng_pnr),
-      .eng_tap_i(eng_tap_i),
-      .eng_tap_q(eng_tap_q),
-      .eng_amp(eng_amp),
-      .eng_sfd(eng_sfd),
-      .eng_sfd_time(eng_sfd_time),
-      .eng_start(eng_start),
-      .eng_symbols(eng_symbols),
-      .chk_done(fpt_done),
-      .chk_error(fpt_error),
-      .chk_error_code(fpt_error_code),
+      .fpt_mid_phase(fpt_mid_phase),
       .fpt_sts_ts(fpt_sts_ts),
       .fpt_sts_fp(fpt_sts_fp),
       .fpt_sts_pnr(fpt_sts_pnr),
       .fpt_sts_tap_i(fpt_sts_tap_i),
       .fpt_sts_tap_q(fpt_sts_tap_q),
-      .fpt_sts_amp(fpt_sts_amp),
-      .fpt_mid_phase(fpt_mid_phase)
+      .fpt_sts_amp(fpt_sts_amp)
   );
 
   // Sequencer, registers and ports
@@ -786,11 +677,7 @@ module trn_rx (
 
   // Collect outputs that no unit of this release reads
   assign unused_outputs = ^{
-    pre_mid_phase,
-    eng_error,
-    eng_error_code,
-    eng_drift,
-    eng_mid_phase,
+    fpt_pre_valid,
     acq_mf_sync,
     acq_peak_index,
     cfg_frame_pld_en,

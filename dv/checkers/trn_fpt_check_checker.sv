@@ -7,7 +7,6 @@ module trn_fpt_check_checker (
     input logic seq_stop,
     input logic pre_done,
     input logic sts_done,
-    input logic eng_sfd,
     input logic eng_start,
     input logic eng_done,
     input logic chk_done,
@@ -16,7 +15,7 @@ module trn_fpt_check_checker (
     input logic [2:0] state
 );
 
-  localparam logic [2:0] StRun = 3'd4;
+  localparam logic [2:0] StRun = 3'd3;
   localparam logic [3:0] CodeStsQuality = 4'd5;
   localparam logic [3:0] CodePathMismatch = 4'd6;
   localparam logic [3:0] CodePreQuality = 4'd11;
@@ -65,9 +64,8 @@ module trn_fpt_check_checker (
   a_start_once :
   assert property (@(posedge clk) disable iff (!rst_n) eng_start |-> !started);
 
-  a_sfd_before_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      eng_sfd && !seq_stop && !seq_start |=> eng_start);
+  a_done_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_done |-> state == StRun);
 
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -107,9 +105,8 @@ bind trn_fpt_check trn_fpt_check_checker u_fpt_check_checker (
     .seq_stop(seq_stop),
     .pre_done(pre_done),
     .sts_done(sts_done),
-    .eng_sfd(eng_sfd),
-    .eng_start(eng_start),
-    .eng_done(eng_done),
+    .eng_start(run_sts_start),
+    .eng_done(run_sts_done),
     .chk_done(chk_done),
     .chk_error(chk_error),
     .chk_error_code(chk_error_code),

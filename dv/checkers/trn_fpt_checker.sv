@@ -1,4 +1,4 @@
-// First-path unit checker
+// First-path engine checker
 
 module trn_fpt_checker #(
     parameter int TAPS = 8
@@ -8,12 +8,16 @@ module trn_fpt_checker #(
     input logic seq_start,
     input logic seq_stop,
     input logic pac_done,
+    input logic run_sts_start,
+    input logic eng_sts,
     input logic pac_rd_valid,
     input logic pac_rd_error,
     input logic fpt_rd_req,
     input logic [9:0] fpt_rd_tap,
     input logic fpt_done,
     input logic fpt_error,
+    input logic run_sts_done,
+    input logic [15:0] fpt_sts_fp,
     input logic [3:0] fpt_error_code,
     input logic [15:0] pnr_min,
     input logic [39:0] fpt_ts,
@@ -36,6 +40,8 @@ module trn_fpt_checker #(
 
   logic done_seen;
   logic cir_ready;
+  logic sts_seen;
+  logic sts_started;
   int unsigned busy_age;
 
   // Track the attempt
@@ -43,15 +49,25 @@ module trn_fpt_checker #(
     if (!rst_n) begin
       done_seen <= 1'b0;
       cir_ready <= 1'b0;
+      sts_seen <= 1'b0;
+      sts_started <= 1'b0;
     end else if (seq_start) begin
       done_seen <= 1'b0;
       cir_ready <= 1'b0;
+      sts_seen <= 1'b0;
+      sts_started <= 1'b0;
     end else begin
       if (fpt_done || fpt_error) begin
         done_seen <= 1'b1;
       end
       if (pac_done) begin
         cir_ready <= 1'b1;
+      end
+      if (run_sts_done) begin
+        sts_seen <= 1'b1;
+      end
+      if (run_sts_start && state == StIdle && !seq_stop) begin
+        sts_started <= 1'b1;
       end
     end
   end
@@ -89,14 +105,30 @@ module trn_fpt_checker #(
 
   a_stop_to_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_stop |=> !fpt_rd_req && state == StIdle && !fpt_done);
+      seq_stop |=> !fpt_rd_req && state == StIdle && !fpt_done && !run_sts_done);
+
+  // STS run after the preamble run, on the sequence window only
+  a_sts_after_preamble :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_sts_start && !seq_stop && !seq_start |-> done_seen && !fpt_error && state == StIdle);
+
+  a_sts_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_sts && state != StIdle |-> sts_started && !(fpt_done || fpt_error));
+
+  a_sts_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_sts_done |-> eng_sts && !sts_seen && int'(fpt_sts_fp) < 64 * int'(cir_len));
+
+  a_sts_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) run_sts_done |=> !run_sts_done);
 
   // Done pulse
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) fpt_done |=> !fpt_done);
 
   a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) fpt_done |-> !done_seen && cir_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) fpt_done |-> !done_seen && cir_ready && !eng_sts);
 
   // Quality error in place of the done pulse
   a_error_pulse :
@@ -154,12 +186,14 @@ module trn_fpt_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) fpt_done && first < 0);
   c_fraction_limit :
   cover property (@(posedge clk) disable iff (!rst_n) fpt_done && (frac == 32 || frac == -32));
+  c_sts_done :
+  cover property (@(posedge clk) disable iff (!rst_n) run_sts_done);
   c_read_error :
   cover property (@(posedge clk) disable iff (!rst_n) fpt_rd_req && pac_rd_valid && pac_rd_error);
 
 endmodule
 
-bind trn_fpt trn_fpt_checker #(
+bind trn_fpt_engine trn_fpt_checker #(
     .TAPS(TAPS)
 ) u_fpt_checker (
     .clk(clk),
@@ -167,12 +201,16 @@ bind trn_fpt trn_fpt_checker #(
     .seq_start(seq_start),
     .seq_stop(seq_stop),
     .pac_done(pac_done),
-    .pac_rd_valid(pac_rd_valid),
-    .pac_rd_error(pac_rd_error),
-    .fpt_rd_req(fpt_rd_req),
-    .fpt_rd_tap(fpt_rd_tap),
-    .fpt_done(fpt_done),
+    .run_sts_start(run_sts_start),
+    .eng_sts(eng_sts),
+    .pac_rd_valid(eng_rd_valid),
+    .pac_rd_error(eng_rd_error),
+    .fpt_rd_req(eng_rd_req),
+    .fpt_rd_tap(eng_rd_tap),
+    .fpt_done(fpt_pre_valid),
     .fpt_error(fpt_error),
+    .run_sts_done(run_sts_done),
+    .fpt_sts_fp(fpt_sts_fp),
     .fpt_error_code(fpt_error_code),
     .pnr_min(pnr_min_r),
     .fpt_ts(fpt_ts),

@@ -6,6 +6,7 @@ rtl/fpt/trn_fpt_noise.v
 rtl/fpt/trn_fpt_edge.v
 rtl/fpt/trn_fpt_mul.v
 rtl/fpt/trn_fpt_div.v
-rtl/fpt/trn_fpt.v
-rtl/fpt/trn_fpt_sts_src.v
+rtl/fpt/trn_fpt_engine.v
+rtl/fpt/trn_fpt_src.v
 rtl/fpt/trn_fpt_check.v
+rtl/fpt/trn_fpt.v

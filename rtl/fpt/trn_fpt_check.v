@@ -11,8 +11,6 @@ module trn_fpt_check (
     cfg_sts_pnr_min,
     cfg_sts_amp_min,
     cfg_path_limit,
-    pac_sfd,
-    pac_sfd_time,
     pre_done,
     pre_error,
     pre_error_code,
@@ -23,35 +21,22 @@ module trn_fpt_check (
     sts_origin,
     fe_mid_valid,
     fe_mid_phase,
-    eng_done,
-    eng_ts,
-    eng_fp,
-    eng_pnr,
-    eng_tap_i,
-    eng_tap_q,
-    eng_amp,
-    eng_sfd,
-    eng_sfd_time,
-    eng_start,
-    eng_symbols,
+    run_sts_done,
+    fpt_sts_ts,
+    fpt_sts_pnr,
+    fpt_sts_amp,
+    run_sts_start,
+    run_sts_symbols,
+    run_sts_origin,
     chk_done,
     chk_error,
     chk_error_code,
-    fpt_sts_ts,
-    fpt_sts_fp,
-    fpt_sts_pnr,
-    fpt_sts_tap_i,
-    fpt_sts_tap_q,
-    fpt_sts_amp,
     fpt_mid_phase
 );
 
   `include "trn_defs.vh"
   `include "trn_fpt_defs.vh"
   `include "trn_sts_defs.vh"
-
-  // The engine adds 128 * (S + 512) for S = 4 (66,048), which the time it starts from takes back
-  localparam [TRN_TIME_W-1:0] EngineMarker = 40'd66048;
 
   input wire clk;
   input wire rst_n;
@@ -63,8 +48,6 @@ module trn_fpt_check (
   input wire [TRN_FPT_PNR_W-1:0] cfg_sts_pnr_min;
   input wire [TRN_FPT_AMP_W-1:0] cfg_sts_amp_min;
   input wire [TRN_CHK_LIMIT_W-1:0] cfg_path_limit;
-  input wire pac_sfd;
-  input wire [TRN_TIME_W-1:0] pac_sfd_time;
   input wire pre_done;
   input wire pre_error;
   input wire [TRN_CODE_W-1:0] pre_error_code;
@@ -75,26 +58,16 @@ module trn_fpt_check (
   input wire [TRN_STS_ORIGIN_W-1:0] sts_origin;
   input wire fe_mid_valid;
   input wire [TRN_FPT_PHASE_W-1:0] fe_mid_phase;
-  input wire eng_done;
-  input wire [TRN_TIME_W-1:0] eng_ts;
-  input wire [TRN_FPT_FP_W-1:0] eng_fp;
-  input wire [TRN_FPT_PNR_W-1:0] eng_pnr;
-  input wire [TRN_CIR_W-1:0] eng_tap_i;
-  input wire [TRN_CIR_W-1:0] eng_tap_q;
-  input wire [TRN_FPT_AMP_W-1:0] eng_amp;
-  output reg eng_sfd;
-  output reg [TRN_TIME_W-1:0] eng_sfd_time;
-  output reg eng_start;
-  output wire [TRN_FPT_SYM_W-1:0] eng_symbols;
+  input wire run_sts_done;
+  input wire [TRN_TIME_W-1:0] fpt_sts_ts;
+  input wire [TRN_FPT_PNR_W-1:0] fpt_sts_pnr;
+  input wire [TRN_FPT_AMP_W-1:0] fpt_sts_amp;
+  output reg run_sts_start;
+  output wire [TRN_FPT_SYM_W-1:0] run_sts_symbols;
+  output wire [TRN_STS_ORIGIN_W-1:0] run_sts_origin;
   output reg chk_done;
   output reg chk_error;
   output reg [TRN_CODE_W-1:0] chk_error_code;
-  output reg [TRN_TIME_W-1:0] fpt_sts_ts;
-  output reg [TRN_FPT_FP_W-1:0] fpt_sts_fp;
-  output reg [TRN_FPT_PNR_W-1:0] fpt_sts_pnr;
-  output reg [TRN_STS_ACC_W-1:0] fpt_sts_tap_i;
-  output reg [TRN_STS_ACC_W-1:0] fpt_sts_tap_q;
-  output reg [TRN_FPT_AMP_W-1:0] fpt_sts_amp;
   output reg [TRN_FPT_PHASE_W-1:0] fpt_mid_phase;
 
   reg [TRN_CHK_STATE_W-1:0] state;
@@ -102,7 +75,6 @@ module trn_fpt_check (
   reg [TRN_FPT_PNR_W-1:0] pnr_min;
   reg [TRN_FPT_AMP_W-1:0] amp_min;
   reg [TRN_CHK_LIMIT_W-1:0] limit;
-  reg [TRN_TIME_W-1:0] sfd_time;
   reg pre_seen;
   reg sts_seen;
   reg stale;
@@ -124,7 +96,6 @@ module trn_fpt_check (
   wire low_pnr;
   wire low_amp;
   wire far_path;
-  wire unused_taps;
 
   // Register the limits at the start of an attempt
   assign blocks_clamped =
@@ -132,7 +103,8 @@ module trn_fpt_check (
       TRN_STS_BLOCKS_MIN[TRN_STS_BLOCK_W-1:0] :
       (cfg_frame_sts_blocks > TRN_STS_BLOCKS_MAX[TRN_STS_BLOCK_W-1:0]) ?
       TRN_STS_BLOCKS_MAX[TRN_STS_BLOCK_W-1:0] : cfg_frame_sts_blocks;
-  assign eng_symbols = {{(TRN_FPT_SYM_W - TRN_STS_BLOCK_W - 1) {1'b0}}, blocks, 1'b0};
+  assign run_sts_symbols = {{(TRN_FPT_SYM_W - TRN_STS_BLOCK_W - 1) {1'b0}}, blocks, 1'b0};
+  assign run_sts_origin = origin;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,10 +154,9 @@ module trn_fpt_check (
     end
   end
 
-  // Collect the preamble result, the SFD time and the end of the STS window
+  // Collect the preamble result and the end of the STS window
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sfd_time <= {TRN_TIME_W{1'b0}};
       pre_seen <= 1'b0;
       sts_seen <= 1'b0;
       stale <= 1'b0;
@@ -193,15 +164,11 @@ module trn_fpt_check (
       reference_ts <= {TRN_TIME_W{1'b0}};
       reference_amp <= {TRN_FPT_AMP_W{1'b0}};
     end else if (seq_start) begin
-      sfd_time <= {TRN_TIME_W{1'b0}};
       pre_seen <= 1'b0;
       sts_seen <= 1'b0;
       stale <= 1'b0;
       origin <= {TRN_STS_ORIGIN_W{1'b0}};
     end else begin
-      if (pac_sfd) begin
-        sfd_time <= pac_sfd_time;
-      end
       if (pre_done) begin
         pre_seen <= 1'b1;
         reference_ts <= pre_ts;
@@ -215,42 +182,31 @@ module trn_fpt_check (
     end
   end
 
-  // Run the engine once both are in
+  // Start the STS run of the engine once both are in
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= TRN_CHK_IDLE;
-      eng_sfd <= 1'b0;
-      eng_sfd_time <= {TRN_TIME_W{1'b0}};
-      eng_start <= 1'b0;
+      run_sts_start <= 1'b0;
     end else if (seq_start) begin
       state <= TRN_CHK_WAIT;
-      eng_sfd <= 1'b0;
-      eng_start <= 1'b0;
+      run_sts_start <= 1'b0;
     end else if (seq_stop) begin
       state <= TRN_CHK_IDLE;
-      eng_sfd <= 1'b0;
-      eng_start <= 1'b0;
+      run_sts_start <= 1'b0;
     end else begin
-      eng_sfd   <= 1'b0;
-      eng_start <= 1'b0;
+      run_sts_start <= 1'b0;
       case (state)
         TRN_CHK_WAIT: begin
           if (pre_error) begin
             state <= TRN_CHK_IDLE;
           end else if (pre_seen && sts_seen) begin
-            state <= TRN_CHK_SFD;
-            eng_sfd <= 1'b1;
-            eng_sfd_time <= sfd_time + {{(TRN_TIME_W - TRN_STS_ORIGIN_W - 6) {1'b0}}, origin, 6'd0} -
-                EngineMarker;
+            state <= TRN_CHK_START;
+            run_sts_start <= 1'b1;
           end
-        end
-        TRN_CHK_SFD: begin
-          state <= TRN_CHK_START;
-          eng_start <= 1'b1;
         end
         TRN_CHK_START: state <= TRN_CHK_RUN;
         TRN_CHK_RUN: begin
-          if (eng_done) begin
+          if (run_sts_done) begin
             state <= TRN_CHK_MEASURE;
           end
         end
@@ -261,32 +217,12 @@ module trn_fpt_check (
     end
   end
 
-  // Keep the STS results and measure them against the preamble
+  // Measure the STS results against the preamble
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fpt_sts_ts <= {TRN_TIME_W{1'b0}};
-      fpt_sts_fp <= {TRN_FPT_FP_W{1'b0}};
-      fpt_sts_pnr <= {TRN_FPT_PNR_W{1'b0}};
-      fpt_sts_tap_i <= {TRN_STS_ACC_W{1'b0}};
-      fpt_sts_tap_q <= {TRN_STS_ACC_W{1'b0}};
-      fpt_sts_amp <= {TRN_FPT_AMP_W{1'b0}};
       distance <= {TRN_TIME_W{1'b0}};
       amp_floor <= {TRN_CHK_RATIO_W{1'b0}};
       amp_scaled <= {TRN_CHK_RATIO_W{1'b0}};
-    end else if (seq_start) begin
-      fpt_sts_ts <= {TRN_TIME_W{1'b0}};
-      fpt_sts_fp <= {TRN_FPT_FP_W{1'b0}};
-      fpt_sts_pnr <= {TRN_FPT_PNR_W{1'b0}};
-      fpt_sts_tap_i <= {TRN_STS_ACC_W{1'b0}};
-      fpt_sts_tap_q <= {TRN_STS_ACC_W{1'b0}};
-      fpt_sts_amp <= {TRN_FPT_AMP_W{1'b0}};
-    end else if (state == TRN_CHK_RUN && eng_done) begin
-      fpt_sts_ts <= eng_ts;
-      fpt_sts_fp <= eng_fp;
-      fpt_sts_pnr <= eng_pnr;
-      fpt_sts_tap_i <= eng_tap_i[TRN_STS_ACC_W-1:0];
-      fpt_sts_tap_q <= eng_tap_q[TRN_STS_ACC_W-1:0];
-      fpt_sts_amp <= eng_amp;
     end else if (state == TRN_CHK_MEASURE) begin
       distance <= magnitude;
       amp_floor <= amp_min * reference_amp;
@@ -304,7 +240,6 @@ module trn_fpt_check (
   // Compare the two timestamps as a signed 40-bit difference
   assign difference = fpt_sts_ts - reference_ts;
   assign magnitude = difference[TRN_TIME_W-1] ? -difference : difference;
-  assign unused_taps = ^{eng_tap_i[TRN_CIR_W-1:TRN_STS_ACC_W], eng_tap_q[TRN_CIR_W-1:TRN_STS_ACC_W]};
 
   // Decide the outcome, the quality errors first
   assign low_pnr = (pnr_min != {TRN_FPT_PNR_W{1'b0}}) && (fpt_sts_pnr < pnr_min);

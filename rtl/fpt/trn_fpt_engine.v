@@ -1,6 +1,6 @@
-// First path and timestamp
+// First-path engine
 
-module trn_fpt (
+module trn_fpt_engine (
     clk,
     rst_n,
     seq_start,
@@ -21,14 +21,16 @@ module trn_fpt (
     pac_slip_pending,
     pac_drift_ref,
     pac_drift_sum,
-    fe_mid_valid,
-    fe_mid_phase,
-    pac_rd_valid,
-    pac_rd_data,
-    pac_rd_error,
-    fpt_rd_req,
-    fpt_rd_tap,
-    fpt_done,
+    run_sts_start,
+    run_sts_symbols,
+    run_sts_origin,
+    eng_rd_valid,
+    eng_rd_data,
+    eng_rd_error,
+    eng_rd_req,
+    eng_rd_tap,
+    eng_sts,
+    fpt_pre_valid,
     fpt_error,
     fpt_error_code,
     fpt_ts,
@@ -38,11 +40,18 @@ module trn_fpt (
     fpt_tap_q,
     fpt_amp,
     fpt_drift,
-    fpt_mid_phase
+    run_sts_done,
+    fpt_sts_ts,
+    fpt_sts_fp,
+    fpt_sts_pnr,
+    fpt_sts_tap_i,
+    fpt_sts_tap_q,
+    fpt_sts_amp
 );
 
   `include "trn_defs.vh"
   `include "trn_fpt_defs.vh"
+  `include "trn_sts_defs.vh"
   `include "trn_regs.vh"
 
   parameter integer TAPS = TRN_FPT_TAPS;
@@ -74,6 +83,12 @@ module trn_fpt (
   localparam [TIME_W-1:0] MARKER_S4 = (2 * 4 + 2 * TRN_GAP_CHIPS) * TRN_TIME_PER_SAMPLE;
   localparam [TIME_W-1:0] MARKER_S16 = (2 * 16 + 2 * TRN_GAP_CHIPS) * TRN_TIME_PER_SAMPLE;
 
+  // STS run settings
+  localparam [LEN_W-1:0] STS_LEN = TRN_STS_TAPS[LEN_W-1:0];
+  localparam [TRN_FP_BACK_W-1:0] STS_BACK_MAX = TRN_FPT_STS_BACK_MAX[TRN_FP_BACK_W-1:0];
+  localparam [TRN_FP_BACK_W-1:0] STS_OFFSET = TRN_FPT_STS_OFFSET[TRN_FP_BACK_W-1:0];
+  localparam integer STS_LOG2 = TRN_FPT_STS_LOG2;
+
   input wire clk;
   input wire rst_n;
   input wire seq_start;
@@ -94,14 +109,16 @@ module trn_fpt (
   input wire [TRN_FPT_SLIP_W-1:0] pac_slip_pending;
   input wire [TRN_FPT_DRIFT_W-1:0] pac_drift_ref;
   input wire [TRN_FPT_DSUM_W-1:0] pac_drift_sum;
-  input wire fe_mid_valid;
-  input wire [TRN_FPT_PHASE_W-1:0] fe_mid_phase;
-  input wire pac_rd_valid;
-  input wire [DATA_W-1:0] pac_rd_data;
-  input wire pac_rd_error;
-  output wire fpt_rd_req;
-  output wire [TAP_W-1:0] fpt_rd_tap;
-  output reg fpt_done;
+  input wire run_sts_start;
+  input wire [TRN_FPT_SYM_W-1:0] run_sts_symbols;
+  input wire [TRN_STS_ORIGIN_W-1:0] run_sts_origin;
+  input wire eng_rd_valid;
+  input wire [DATA_W-1:0] eng_rd_data;
+  input wire eng_rd_error;
+  output wire eng_rd_req;
+  output wire [TAP_W-1:0] eng_rd_tap;
+  output reg eng_sts;
+  output reg fpt_pre_valid;
   output reg fpt_error;
   output reg [TRN_CODE_W-1:0] fpt_error_code;
   output reg [TIME_W-1:0] fpt_ts;
@@ -111,11 +128,17 @@ module trn_fpt (
   output reg [TRN_CIR_W-1:0] fpt_tap_q;
   output reg [TRN_FPT_AMP_W-1:0] fpt_amp;
   output reg [TRN_FPT_DRIFT_W-1:0] fpt_drift;
-  output reg [TRN_FPT_PHASE_W-1:0] fpt_mid_phase;
+  output reg run_sts_done;
+  output reg [TIME_W-1:0] fpt_sts_ts;
+  output reg [FP_W-1:0] fpt_sts_fp;
+  output reg [TRN_FPT_PNR_W-1:0] fpt_sts_pnr;
+  output reg [TRN_STS_ACC_W-1:0] fpt_sts_tap_i;
+  output reg [TRN_STS_ACC_W-1:0] fpt_sts_tap_q;
+  output reg [TRN_FPT_AMP_W-1:0] fpt_sts_amp;
 
   // Attempt settings
   reg [LEN_W-1:0] len_r;
-  reg s16_r;
+  reg [TIME_W-1:0] marker_r;
   reg [7:0] noise_mult_r;
   reg [7:0] peak_frac_r;
   reg [TRN_FP_BACK_W-1:0] back_raw_r;
@@ -204,6 +227,8 @@ module trn_fpt (
   reg [DEN_W-1:0] div_den;
 
   wire stop;
+  wire sts_load;
+  wire [TRN_FP_BACK_W-1:0] sts_back;
   wire [RAW_W-1:0] len_raw;
   wire [LEN_W-1:0] len_next;
   wire [LEN_W-1:0] len_less;
@@ -237,6 +262,8 @@ module trn_fpt (
 
   assign stop = seq_stop || rd_error;
   assign rd_clear = stop || seq_start;
+  assign sts_load = run_sts_start && (state_r == TRN_FPT_ST_IDLE) && !stop && !seq_start;
+  assign sts_back = (back_raw_r < STS_BACK_MAX) ? back_raw_r : STS_BACK_MAX;
 
   // Symbol length P = 2LS, limited to 8 .. 1024
   assign len_raw = cfg_frame_s16 ? {cfg_frame_l, 5'b00000} : {2'b00, cfg_frame_l, 3'b000};
@@ -311,11 +338,11 @@ module trn_fpt (
     end
   end
 
-  // Register the attempt settings
+  // Register the attempt settings, then the fixed STS settings when the STS run starts
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       len_r <= TRN_FPT_LEN_MIN[LEN_W-1:0];
-      s16_r <= 1'b0;
+      marker_r <= {TIME_W{1'b0}};
       noise_mult_r <= 8'd0;
       peak_frac_r <= 8'd0;
       back_raw_r <= {TRN_FP_BACK_W{1'b0}};
@@ -325,7 +352,7 @@ module trn_fpt (
       pnr_min_r <= {TRN_FPT_PNR_W{1'b0}};
     end else if (seq_start) begin
       len_r <= len_next;
-      s16_r <= cfg_frame_s16;
+      marker_r <= cfg_frame_s16 ? MARKER_S16 : MARKER_S4;
       noise_mult_r <= cfg_fp_noise_mult;
       peak_frac_r <= cfg_fp_peak_frac;
       back_raw_r <= cfg_fp_back;
@@ -334,21 +361,12 @@ module trn_fpt (
           cfg_fp_noise_log2[SHIFT_W-1:0];
       ant_r <= cfg_ant_delay;
       pnr_min_r <= cfg_fp_pnr_min;
-    end
-  end
-
-  // Capture the NCO phase at the middle STS pulse, which comes long after the preamble run
-  reg attempt_r;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      attempt_r <= 1'b0;
-      fpt_mid_phase <= {TRN_FPT_PHASE_W{1'b0}};
-    end else if (seq_start) begin
-      attempt_r <= 1'b1;
-      fpt_mid_phase <= {TRN_FPT_PHASE_W{1'b0}};
-    end else begin
-      if (seq_stop) attempt_r <= 1'b0;
-      if (fe_mid_valid && attempt_r) fpt_mid_phase <= fe_mid_phase;
+    end else if (sts_load) begin
+      len_r <= STS_LEN;
+      marker_r <= {{(TIME_W - TRN_STS_ORIGIN_W - TRN_FPT_FRAC_BITS) {1'b0}}, run_sts_origin,
+                   {TRN_FPT_FRAC_BITS{1'b0}}};
+      offset_r <= STS_OFFSET;
+      log2_r <= STS_LOG2[SHIFT_W-1:0];
     end
   end
 
@@ -394,7 +412,8 @@ module trn_fpt (
       edge_clear_r <= 1'b0;
       mul_start_r <= 1'b0;
       div_start_r <= 1'b0;
-      fpt_done <= 1'b0;
+      eng_sts <= 1'b0;
+      fpt_pre_valid <= 1'b0;
       fpt_error <= 1'b0;
       fpt_error_code <= TRN_OK;
       fpt_ts <= {TIME_W{1'b0}};
@@ -403,6 +422,13 @@ module trn_fpt (
       fpt_tap_i <= {TRN_CIR_W{1'b0}};
       fpt_tap_q <= {TRN_CIR_W{1'b0}};
       fpt_amp <= {TRN_FPT_AMP_W{1'b0}};
+      run_sts_done <= 1'b0;
+      fpt_sts_ts <= {TIME_W{1'b0}};
+      fpt_sts_fp <= {FP_W{1'b0}};
+      fpt_sts_pnr <= {TRN_FPT_PNR_W{1'b0}};
+      fpt_sts_tap_i <= {TRN_STS_ACC_W{1'b0}};
+      fpt_sts_tap_q <= {TRN_STS_ACC_W{1'b0}};
+      fpt_sts_amp <= {TRN_FPT_AMP_W{1'b0}};
     end else begin
       rd_start_r <= 1'b0;
       peak_clear_r <= 1'b0;
@@ -410,13 +436,16 @@ module trn_fpt (
       edge_clear_r <= 1'b0;
       mul_start_r <= 1'b0;
       div_start_r <= 1'b0;
-      fpt_done <= 1'b0;
+      fpt_pre_valid <= 1'b0;
       fpt_error <= 1'b0;
+      run_sts_done <= 1'b0;
 
       if (stop) begin
         state_r <= TRN_FPT_ST_IDLE;
+        eng_sts <= 1'b0;
       end else if (seq_start) begin
         state_r <= TRN_FPT_ST_WAIT;
+        eng_sts <= 1'b0;
         sfd_time_r <= {TIME_W{1'b0}};
         symbols_r <= {TRN_FPT_SYM_W{1'b0}};
         slip_r <= {TRN_FPT_SLIP_W{1'b0}};
@@ -429,8 +458,31 @@ module trn_fpt (
         fpt_tap_i <= {TRN_CIR_W{1'b0}};
         fpt_tap_q <= {TRN_CIR_W{1'b0}};
         fpt_amp <= {TRN_FPT_AMP_W{1'b0}};
+        fpt_sts_ts <= {TIME_W{1'b0}};
+        fpt_sts_fp <= {FP_W{1'b0}};
+        fpt_sts_pnr <= {TRN_FPT_PNR_W{1'b0}};
+        fpt_sts_tap_i <= {TRN_STS_ACC_W{1'b0}};
+        fpt_sts_tap_q <= {TRN_STS_ACC_W{1'b0}};
+        fpt_sts_amp <= {TRN_FPT_AMP_W{1'b0}};
       end else begin
         case (state_r)
+
+          // Start the STS run on the sequence window, with no slip or drift
+          TRN_FPT_ST_IDLE: begin
+            if (sts_load) begin
+              eng_sts <= 1'b1;
+              symbols_r <= run_sts_symbols;
+              slip_r <= {TRN_FPT_SLIP_W{1'b0}};
+              drift_ref_r <= {TRN_FPT_DRIFT_W{1'b0}};
+              drift_sum_r <= {TRN_FPT_DSUM_W{1'b0}};
+              back_r <= sts_back;
+              rd_start_r <= 1'b1;
+              rd_first_r <= {POS_W{1'b0}};
+              rd_last_r <= $signed({{(POS_W - LEN_W) {1'b0}}, STS_LEN}) - 1;
+              peak_clear_r <= 1'b1;
+              state_r <= TRN_FPT_ST_PEAK;
+            end
+          end
 
           // Wait for the final CIR, then sweep all taps for the peak
           TRN_FPT_ST_WAIT: begin
@@ -577,7 +629,7 @@ module trn_fpt (
           end
 
           TRN_FPT_ST_STAMP: begin
-            stamp_r <= stamp_r + (s16_r ? MARKER_S16 : MARKER_S4);
+            stamp_r <= stamp_r + marker_r;
             drift_prod_r <= drift_prod_next;
             state_r <= TRN_FPT_ST_DRIFT_MUL;
           end
@@ -607,20 +659,30 @@ module trn_fpt (
             state_r <= TRN_FPT_ST_SUM;
           end
 
-          // Publish every result with the done pulse
+          // Publish the results of the run with its done pulse
           TRN_FPT_ST_SUM: begin
-            fpt_ts <= stamp_r + fine_ext;
-            fpt_fp <= fine_wrap[OFFSET_W-1] ? fine_wrap[FP_W-1:0] + len_fine : fine_wrap[FP_W-1:0];
-            fpt_pnr <= pnr_r;
-            fpt_tap_i <= tap_i_r;
-            fpt_tap_q <= tap_q_r;
-            fpt_amp <= amp_r;
-            fpt_drift <= drift_r;
-            if (pnr_r < pnr_min_r) begin
-              fpt_error <= 1'b1;
-              fpt_error_code <= TRN_ERR_PRE_QUALITY;
+            if (eng_sts) begin
+              fpt_sts_ts <= stamp_r + fine_ext;
+              fpt_sts_fp <= fine_wrap[OFFSET_W-1] ? fine_wrap[FP_W-1:0] + len_fine : fine_wrap[FP_W-1:0];
+              fpt_sts_pnr <= pnr_r;
+              fpt_sts_tap_i <= tap_i_r[TRN_STS_ACC_W-1:0];
+              fpt_sts_tap_q <= tap_q_r[TRN_STS_ACC_W-1:0];
+              fpt_sts_amp <= amp_r;
+              run_sts_done <= 1'b1;
             end else begin
-              fpt_done <= 1'b1;
+              fpt_ts <= stamp_r + fine_ext;
+              fpt_fp <= fine_wrap[OFFSET_W-1] ? fine_wrap[FP_W-1:0] + len_fine : fine_wrap[FP_W-1:0];
+              fpt_pnr <= pnr_r;
+              fpt_tap_i <= tap_i_r;
+              fpt_tap_q <= tap_q_r;
+              fpt_amp <= amp_r;
+              fpt_drift <= drift_r;
+              if (pnr_r < pnr_min_r) begin
+                fpt_error <= 1'b1;
+                fpt_error_code <= TRN_ERR_PRE_QUALITY;
+              end else begin
+                fpt_pre_valid <= 1'b1;
+              end
             end
             state_r <= TRN_FPT_ST_IDLE;
           end
@@ -647,11 +709,11 @@ module trn_fpt (
       .rd_first    (rd_first_r),
       .rd_last     (rd_last_r),
       .cir_len     (len_r),
-      .pac_rd_valid(pac_rd_valid),
-      .pac_rd_data (pac_rd_data),
-      .pac_rd_error(pac_rd_error),
-      .fpt_rd_req  (fpt_rd_req),
-      .fpt_rd_tap  (fpt_rd_tap),
+      .pac_rd_valid(eng_rd_valid),
+      .pac_rd_data (eng_rd_data),
+      .pac_rd_error(eng_rd_error),
+      .fpt_rd_req  (eng_rd_req),
+      .fpt_rd_tap  (eng_rd_tap),
       .grp_valid   (grp_valid),
       .grp_last    (grp_last),
       .grp_base    (grp_base),

@@ -42,6 +42,11 @@ localparam integer TRN_FPT_DV_W = 40;
 localparam integer TRN_FPT_DRIFT_FRAC = 14;
 localparam integer TRN_FPT_DRIFT_MAX = 32767;
 
+// STS run of the engine
+localparam integer TRN_FPT_STS_BACK_MAX = 255;
+localparam integer TRN_FPT_STS_OFFSET = 128;
+localparam integer TRN_FPT_STS_LOG2 = 6;
+
 // Engine states
 localparam integer TRN_FPT_ST_W = 5;
 localparam [4:0] TRN_FPT_ST_IDLE = 5'd0;
