@@ -275,9 +275,9 @@ After the preamble run the unit finds the first path of the STS CIR with the sam
 Sequence
 ~~~~~~~~
 
-The unit captures ``sts_done``, ``sts_stale`` and ``sts_origin`` whenever ``sts_done`` is high during the attempt. When the preamble run has ended with ``fpt_pre_valid`` and ``sts_done`` has come, the engine starts the STS run. It ends with exactly one of ``fpt_done``, or ``fpt_error`` with ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, so ``fpt_done`` means that both runs passed. A preamble run that ends with an error (quality test or RAM error) has no STS run. The preamble run is normally over long before ``sts_done``, because it needs about 2,500 cycles and the shortest STS window lasts 5,461 cycles.
+The unit captures ``sts_done``, ``sts_stale``, ``sts_origin``, ``sts_drift_ref``, ``sts_drift_sum`` and ``sts_drift_count`` whenever ``sts_done`` is high during the attempt. When the preamble run has ended with ``fpt_pre_valid`` and ``sts_done`` has come, the engine starts the STS run. It ends with exactly one of ``fpt_done``, or ``fpt_error`` with ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, so ``fpt_done`` means that both runs passed. A preamble run that ends with an error (quality test or RAM error) has no STS run. The preamble run is normally over long before ``sts_done``, because it needs about 2,500 cycles and the shortest STS window lasts 5,461 cycles.
 
-The STS run loads the settings of the table below in place of the attempt settings, with no slip and zero drift sums, so its drift correction is zero. The engine sends its reads to the accumulator port during the preamble run and to the row read port of the sequence unit during the STS run, and it writes the STS results to the ``fpt_sts_*`` outputs only.
+The STS run loads the settings of the table below in place of the attempt settings, with no slip and with the STS drift values in place of the accumulator ones. The engine sends its reads to the accumulator port during the preamble run and to the row read port of the sequence unit during the STS run, and it writes the STS results to the ``fpt_sts_*`` outputs only.
 
 Rules of the STS run
 ~~~~~~~~~~~~~~~~~~~~
@@ -310,7 +310,7 @@ It gives ``F_s``, ``frac_s``, ``pk_s``, ``Mpk_s``, ``Nsum_s`` and ``b_s = m(F_s)
    * - ``fpt_sts_fp``
      - ``(64*F_s + frac_s) mod 16384``
    * - ``fpt_sts_ts``
-     - ``(pac_sfd_time + 64*(sts_origin + F_s) + frac_s + ANT_DELAY) mod 2^40``
+     - ``(pac_sfd_time + 64*(sts_origin + F_s) + frac_s + drift_s + ANT_DELAY) mod 2^40``
    * - ``fpt_sts_pnr``
      - ``min(floor(Mpk_s * 2^14 / Nsum_s), 65535)``, and 65535 when ``Nsum_s`` is zero
    * - ``fpt_sts_amp``
@@ -318,7 +318,7 @@ It gives ``F_s``, ``frac_s``, ``pk_s``, ``Mpk_s``, ``Nsum_s`` and ``b_s = m(F_s)
    * - ``fpt_sts_tap_i``, ``fpt_sts_tap_q``
      - ``I(F_s mod 256)`` and ``Q(F_s mod 256)``, 20 bits each
 
-``sts_origin`` is the number of samples from ``s = pac_sfd_index`` to the sample that tap 0 covers for STS pulse 0, including the drift slips counted up to STS position 0 (see the sequence unit specification). The STS timestamp therefore marks the same point as the preamble timestamp, the first path of STS chip 0. It is corrected for whole slips only.
+``sts_origin`` is the number of samples from ``s = pac_sfd_index`` to the sample that tap 0 covers for STS pulse 0, including the drift slips counted up to STS position 0 (see the sequence unit specification). The STS timestamp therefore marks the same point as the preamble timestamp, the first path of STS chip 0. ``drift_s`` moves the STS CIR position from the mean drift fraction of its pulses to that of pulse 0. It follows the rule of Drift correction above with ``N = sts_drift_count``, ``R = sts_drift_ref`` and ``T = sts_drift_sum``, and it is zero when ``sts_drift_count`` is zero or ``DRIFT_EN`` is clear (the front end then sends zero fractions). At 40 ppm the drift over half of a 1,024-pulse STS is 0.33 sample (21 units), and a slip inside the STS can move the mean fraction by up to 0.75 sample.
 
 Ports of the STS run
 ~~~~~~~~~~~~~~~~~~~~
@@ -334,6 +334,10 @@ Ports of the STS run
      - in
      - 1, 1, 12
      - End of the STS window, stale key flag and window origin
+   * - ``sts_drift_ref``, ``sts_drift_sum``, ``sts_drift_count``
+     - in
+     - 16, 32, 16
+     - Drift fraction at the first counted event, the sum and the number of counted events (see the sequence unit specification)
    * - ``fpt_sts_rd_req``, ``fpt_sts_rd_row``
      - out
      - 1, 4

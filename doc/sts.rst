@@ -95,6 +95,25 @@ Origin for the timestamp
 
 as a 12-bit unsigned value (``R - s`` lies between 1,032 and 2,079). It is valid from ``sts_done`` until the next ``pac_sfd``.
 
+Drift for the timestamp
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The slips keep the window aligned to the signal to within a fraction of a sample, and that fraction moves during the STS at the sample clock drift. The STS CIR therefore sits at the mean fraction over its pulses, while the timestamp marks pulse 0. The unit collects the drift events of the front end (``fe_drift_valid``, ``fe_drift_frac``, ``fe_drift_index``, one per accumulator pass start, see the front end specification) that fall within the paths of the pulses. An event with ``X = fe_drift_index`` is counted when
+
+.. code-block:: text
+
+    0 <= X - R <= 16*(K - 1)
+
+and the unit keeps
+
+.. code-block:: text
+
+    sts_drift_count = number of counted events
+    sts_drift_sum   = sum of fe_drift_frac over the counted events     (signed, modulo 2^32)
+    sts_drift_ref   = fe_drift_frac of the first counted event, 0 when none
+
+Every counted event comes after ``pac_sfd``, because sample ``R`` follows the first window sample, and before the end of the window. The three values are cleared with the taps in the cycle after ``pac_sfd``, and they are valid from ``sts_done`` until the next ``pac_sfd``. ``seq_stop`` ends the counting. The first counted event lies up to ``P`` samples after the path of pulse 0, so the reference is late by the drift over at most ``P`` samples, about 2.6 time base units at 40 ppm.
+
 Carrier tracking
 ----------------
 
@@ -232,6 +251,10 @@ Ports
      - in
      - 1, 1, 32
      - Drift slip
+   * - ``fe_drift_valid``, ``fe_drift_frac``, ``fe_drift_index``
+     - in
+     - 1, 16, 32
+     - Drift fraction at a pass start
    * - ``acq_coh_start``
      - in
      - 1
@@ -268,6 +291,10 @@ Ports
      - out
      - 12
      - Samples from ``pac_sfd_index`` to tap 0 of pulse 0
+   * - ``sts_drift_ref``, ``sts_drift_sum``, ``sts_drift_count``
+     - out
+     - 16, 32, 16
+     - Drift fraction at the first counted event, the sum and the number of counted events
    * - ``sts_rd_valid``, ``sts_rd_data``
      - out
      - 1, 640
