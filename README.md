@@ -11,9 +11,10 @@ Trnava-UWB is the receive baseband of an impulse-radio UWB ranging chip, one ins
                         |                +--> trn_sts: AES-128 CTR, 256-tap STS window <--+
                         |                          |  STS CIR rows                        |
                         +-- NCO load, tracking ----+                                      v
-                                                   +--> trn_fpt (STS) --+   trn_fpt (preamble)
-                                                                        v          |
- APB4 <------> trn_seq: registers, frame state machine, report writer <-- cross-check
+                                                   +-----> trn_fpt: one engine, preamble CIR, then STS CIR
+                                                                        |  cross-check
+                                                                        v
+ APB4 <------> trn_seq: registers, frame state machine, report writer <-+
                   |
                   +--> AXI4-Stream reports, irq
 ```
@@ -27,7 +28,7 @@ These work in this release and are tested at the top level against the bit-exact
 - Preamble accumulator: eight single-port RAM banks with SEC-DED, a 12-cycle read-modify-write pipeline at three taps per cycle, search and coherent ping-pong modes, commit or discard per pass, pending gain scale and pending slip, level measurement after a gain step or a level drop, symbol metric on a peak window around the acquisition peak, SFD detection with erasures, SFD timeout, false-SFD check, rescale pass, drift sums for the timestamp.
 - Sequence unit: iterative AES-128 in counter mode under the key and counter of each attempt, with the shadow set and its fresh flag behind `STS_COMMIT`, the 256-tap STS window with 48 sign-weighted complex accumulations per cycle, drift slips at sample level, a carrier tracking error per 128-pulse block, and the STS CIR window at 0x1000.
 - First path: noise estimate, leading-edge search, parabolic interpolation to 1/64 sample (exactly invariant to integer scaling of the CIR), preamble timestamp with antenna delay and the fractional drift correction, preamble quality test (`TRN_ERR_PRE_QUALITY` below `FP_QUALITY`).
-- STS first path and cross-check: the first-path rules on the STS CIR in a second instance of the first-path unit, the STS timestamp, the STS quality error (peak-to-noise, amplitude per pulse against the preamble, stale key and counter) and the path mismatch error, report words 10 to 15 with the NCO phase at the middle STS pulse.
+- STS first path and cross-check: the first-path rules on the STS CIR, run by the preamble engine after the preamble CIR, the STS timestamp, the STS quality error (peak-to-noise, amplitude per pulse against the preamble, stale key and counter) and the path mismatch error, report words 10 to 15 with the NCO phase at the middle STS pulse.
 - Sequencer: APB4 registers, arm, automatic re-arm, abort, CIR hold, every outcome code of the specification except the payload's, with a fixed priority, one report per attempt, a separate report writer and a two-packet output FIFO, level interrupt.
 
 Not built yet: the payload decoder. Its report fields read as zero and its error codes never occur.
@@ -91,15 +92,14 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 
 - Acquisition misses its detection target: 23.5% at 15 dB accumulated SNR (`make measure-acq`), against 47.0% for an ideal noncoherent detector that sums all 32 symbols of the same frames with the pulse known, at the same 1% false-alarm rate. At 0 dB per symbol no noncoherent detector can reach 99% (see the detector calculation in `doc/verification.rst`). Only 14 of the block's detections come early enough for coherent accumulation to start within the preamble, and none of the detected frames is received, because at this SNR the attempts end in an SFD timeout after the carrier estimate.
 - First-path accuracy misses its target as counted (`make measure-timing`): 23 of 200 frames give no timestamp, 18 of them because the STS quality test rejects their 1,024-pulse STS. The 177 timestamps give 3.93 cm RMS against the truth and 7.70 cm against the NumPy model, against 1 cm. Before the new search detector was merged the difference was split into about 7 cm from the leading-edge decision of two frames on a noise tap, 2.44 cm for the rest, and under 0.5 cm from ADC quantization (`doc/verification.rst`).
-- The STS quality test rejects many clean frames with a 1,024-pulse STS at 20 dB preamble CIR peak-to-noise: 44.5% of the clean frames of `make measure-sts`, and frames of `carrier_residual_sweep`, `carrier_residual_sweep_8db` and `arm_ahead_20us_24db` whose preamble is received. Their STS peak-to-noise ratio lies near the reset `PNR_MIN_S` of 6.0, and at that level a wrong key cannot be told from a right one by either test. With a 4,096-pulse STS 0.5% of clean frames are flagged.
-- Sequence integrity misses its targets: 72.0% of wrong-key and of early-copy frames are flagged, every one that reaches the STS check, while the other 28% end in preamble errors first (`make measure-sts`). The frames of these sets lose more attempts in the preamble than those of `make measure-timing`: 59 of 200 clean frames, and 84 of 200 at 36 to 40 ppm, end in another error before the STS check. Which errors and why was not analysed.
+- At the operating point of `make measure-sts` (1,024 pulses, 20 dB spread over all 32 preamble symbols) a clean STS gives a peak-to-noise ratio of 5.7 (median) and 3.2 at its 1st percentile, while the noise-only window that a wrong key produces reaches 3.94 at its 99th percentile. The quality test alone therefore cannot flag 99% of wrong keys and at most 1% of clean frames there, whatever `STS_LIMITS` holds, and about 1.5% of the clean frames fail the path test at the reset `PATH_LIMIT` of 2 samples. The reset `PNR_MIN_S` is 4.0, the 99th percentile of the noise-only window (`doc/fpt.rst`).
+- Sequence integrity misses its targets: 72.0% of wrong-key and of early-copy frames are flagged, every one that reaches the STS check, while the other 28% end in preamble errors first (`make measure-sts`). The frames of these sets lose more attempts in the preamble than those of `make measure-timing`: 59 of 200 clean frames, and 84 of 200 at 36 to 40 ppm, end in another error before the STS check. Their cases spread the 20 dB over all 32 preamble symbols, where `make measure-timing` spreads it over the 18 that a CIR commits, so they are 2.5 dB weaker per symbol, and they set `SFD_CFG` to 0x1028 (one SFD mismatch, 40 symbols). On the clean set, 20 dB over 18 symbols leaves 13 losses and the reset `SFD_CFG` leaves 42. At 36 to 40 ppm, 11 of 200 frames also get a carrier estimate more than 40 kHz off (up to 670 kHz), and 9 of them end in an SFD timeout.
 - The carrier loop pulls in plus or minus 20 kHz in 99% of frames at 8 dB per symbol, about twice the 9.5 kHz RMS error of the carrier estimate there, short of the three times asked for. At 5 dB per symbol only a residual near zero converges in 99% of frames (the table in `doc/fe.rst`, from a pass-level model).
 - `level_drop_late` fails: a 10 dB drop of the channel level that the AGC does not step on, in the second-last preamble symbol, is measured only after three passes in band, so the SFD symbols before it count at the old level and the attempt ends in an SFD timeout. A drop earlier in the preamble, with or without a gain step, is measured and passes (`gain_step_single`).
-- The STS run uses a second instance of the first-path unit instead of sharing the preamble engine, which costs about 30,000 cells.
 - The STS timestamp is corrected for whole drift slips only, and the middle-pulse index does not include a slip in its last 2,048 positions.
 - Not built: the payload decoder, so the length and CRC errors never occur.
 - Not covered by a test yet: two instances on one signal with the NCO phase correction, errors that meet in one cycle, an SFD pattern at its last allowed symbol, a first path at the STS window edge with 16-chip spacing, the 64-cycle re-arm after a CIR-held error, a window readout during search, a first-path read and an APB window read in the same cycle, and the 62 ms saturation point of a search left running (2 ms are simulated).
-- `trn_seq_regs.v`, `trn_fpt.v` and `trn_pac_pass.v` are longer than about 600 lines, with port lists included.
+- `trn_seq_regs.v`, `trn_fpt_engine.v` and `trn_pac_pass.v` are longer than about 600 lines, with port lists included.
 - `trn_pac_norm.v` repeats the sequential divider of `trn_pac_div.v` instead of sharing it, and the matched filter and threshold table benches each carry their own reader of the threshold table listing.
 - `make pnr` has no routed result, no fast-corner hold figure and no gate-level run of the synthesized netlist from X (see Measured results).
 - `make mutants` is not part of `.ci/run`, because two of its 34 rows fail. On this release it ends 25 killed, 5 proved equivalent, 2 waived and 2 failed, in 24 minutes with four rows at a time: M007 and M010 in `trn_fpt` survive their test and were proved equivalent before the unit gained its drift, quality and phase ports, but their proofs now run past the 900 s limit of a row. The table was committed after the first run of its first 29 rows, and 11 rows were later re-pointed to the tests that kill them. The rows drawn since then were committed before their first run: M031 for a moved line, M032 to M035 for the sequence unit, and M036 to M039 for rows whose lines are gone (see the mutant section of `doc/verification.rst`).
