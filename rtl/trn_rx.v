@@ -214,6 +214,9 @@ module trn_rx (
   wire seq_sts_win_req;
   wire [TRN_STS_TAP_AW-1:0] seq_sts_win_tap;
   wire [TRN_STS_ORIGIN_W-1:0] sts_origin;
+  wire [TRN_STS_DRIFT_W-1:0] sts_drift_ref;
+  wire [TRN_STS_DSUM_W-1:0] sts_drift_sum;
+  wire [TRN_STS_DCOUNT_W-1:0] sts_drift_count;
   wire fpt_sts_rd_req;
   wire [TRN_STS_ROW_AW-1:0] fpt_sts_rd_row;
   wire fpt_pre_valid;
@@ -456,6 +459,9 @@ module trn_rx (
       .fe_slip_valid(fe_slip_valid),
       .fe_slip_late(fe_slip_late),
       .fe_slip_index(fe_slip_index),
+      .fe_drift_valid(fe_drift_valid),
+      .fe_drift_frac(fe_drift_frac),
+      .fe_drift_index(fe_drift_index),
       .acq_coh_start(acq_coh_start),
       .pac_sfd(pac_sfd),
       .pac_sfd_index(pac_sfd_index),
@@ -479,7 +485,10 @@ module trn_rx (
       .sts_rd_data(sts_rd_data),
       .sts_win_valid(sts_win_valid),
       .sts_win_data(sts_win_data),
-      .sts_origin(sts_origin)
+      .sts_origin(sts_origin),
+      .sts_drift_ref(sts_drift_ref),
+      .sts_drift_sum(sts_drift_sum),
+      .sts_drift_count(sts_drift_count)
   );
 
   // First path and timestamp of both CIRs, and the cross-check
@@ -519,6 +528,9 @@ module trn_rx (
       .sts_done(sts_done),
       .sts_stale(sts_stale),
       .sts_origin(sts_origin),
+      .sts_drift_ref(sts_drift_ref),
+      .sts_drift_sum(sts_drift_sum),
+      .sts_drift_count(sts_drift_count),
       .sts_rd_valid(sts_rd_valid),
       .sts_rd_data(sts_rd_data),
       .fpt_sts_rd_req(fpt_sts_rd_req),

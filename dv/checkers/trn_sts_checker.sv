@@ -35,7 +35,11 @@ module trn_sts_checker (
     input logic [31:0] sts_mid_index,
     input logic sts_key_used,
     input logic sts_done,
-    input logic sts_saturated
+    input logic sts_saturated,
+    input logic [5:0] blocks,
+    input logic [15:0] sts_drift_ref,
+    input logic [31:0] sts_drift_sum,
+    input logic [15:0] sts_drift_count
 );
 
   localparam logic [2:0] StIdle = 3'd0;
@@ -158,6 +162,15 @@ module trn_sts_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       sts_mid_valid |-> $signed(sts_mid_index - fe_index) >= FeLatencySamples + PinLeadSamples);
 
+  // Drift events, at most one per pass of 128 samples or more, frozen once the window is done
+  a_drift_count_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(sts_drift_count) <= 16 * int'(blocks) + 1);
+
+  a_drift_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == 3'd5 && $past(state) == 3'd5 |-> $stable({sts_drift_ref, sts_drift_sum, sts_drift_count}));
+
   a_stop_no_accumulation :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_stop || seq_start |=> sign_act == 3'b000 && !pol_shift);
@@ -219,5 +232,9 @@ bind trn_sts trn_sts_checker u_sts_checker (
     .sts_mid_index(sts_mid_index),
     .sts_key_used(sts_key_used),
     .sts_done(sts_done),
-    .sts_saturated(sts_saturated)
+    .sts_saturated(sts_saturated),
+    .blocks(ctl_blocks),
+    .sts_drift_ref(sts_drift_ref),
+    .sts_drift_sum(sts_drift_sum),
+    .sts_drift_count(sts_drift_count)
 );

@@ -36,6 +36,9 @@ module trn_fpt (
     sts_done,
     sts_stale,
     sts_origin,
+    sts_drift_ref,
+    sts_drift_sum,
+    sts_drift_count,
     sts_rd_valid,
     sts_rd_data,
     fpt_sts_rd_req,
@@ -102,6 +105,9 @@ module trn_fpt (
   input wire sts_done;
   input wire sts_stale;
   input wire [TRN_STS_ORIGIN_W-1:0] sts_origin;
+  input wire [TRN_FPT_DRIFT_W-1:0] sts_drift_ref;
+  input wire [TRN_FPT_DSUM_W-1:0] sts_drift_sum;
+  input wire [TRN_FPT_SYM_W-1:0] sts_drift_count;
   input wire sts_rd_valid;
   input wire [TRN_STS_ROW_W-1:0] sts_rd_data;
   output wire fpt_sts_rd_req;
@@ -130,6 +136,9 @@ module trn_fpt (
   wire run_sts_start;
   wire [TRN_FPT_SYM_W-1:0] run_sts_symbols;
   wire [TRN_STS_ORIGIN_W-1:0] run_sts_origin;
+  wire [TRN_FPT_DRIFT_W-1:0] run_sts_drift_ref;
+  wire [TRN_FPT_DSUM_W-1:0] run_sts_drift_sum;
+  wire [TRN_FPT_SYM_W-1:0] run_sts_drift_count;
   wire run_sts_done;
   wire eng_sts;
   wire eng_rd_req;
@@ -163,6 +172,9 @@ module trn_fpt (
       .run_sts_start(run_sts_start),
       .run_sts_symbols(run_sts_symbols),
       .run_sts_origin(run_sts_origin),
+      .run_sts_drift_ref(run_sts_drift_ref),
+      .run_sts_drift_sum(run_sts_drift_sum),
+      .run_sts_drift_count(run_sts_drift_count),
       .eng_rd_valid(eng_rd_valid),
       .eng_rd_data(eng_rd_data),
       .eng_rd_error(eng_rd_error),
@@ -225,6 +237,9 @@ module trn_fpt (
       .sts_done(sts_done),
       .sts_stale(sts_stale),
       .sts_origin(sts_origin),
+      .sts_drift_ref(sts_drift_ref),
+      .sts_drift_sum(sts_drift_sum),
+      .sts_drift_count(sts_drift_count),
       .fe_mid_valid(fe_mid_valid),
       .fe_mid_phase(fe_mid_phase),
       .run_sts_done(run_sts_done),
@@ -234,6 +249,9 @@ module trn_fpt (
       .run_sts_start(run_sts_start),
       .run_sts_symbols(run_sts_symbols),
       .run_sts_origin(run_sts_origin),
+      .run_sts_drift_ref(run_sts_drift_ref),
+      .run_sts_drift_sum(run_sts_drift_sum),
+      .run_sts_drift_count(run_sts_drift_count),
       .chk_done(fpt_done),
       .chk_error(fpt_error),
       .chk_error_code(fpt_error_code),

@@ -19,6 +19,9 @@ module trn_fpt_check (
     sts_done,
     sts_stale,
     sts_origin,
+    sts_drift_ref,
+    sts_drift_sum,
+    sts_drift_count,
     fe_mid_valid,
     fe_mid_phase,
     run_sts_done,
@@ -28,6 +31,9 @@ module trn_fpt_check (
     run_sts_start,
     run_sts_symbols,
     run_sts_origin,
+    run_sts_drift_ref,
+    run_sts_drift_sum,
+    run_sts_drift_count,
     chk_done,
     chk_error,
     chk_error_code,
@@ -56,6 +62,9 @@ module trn_fpt_check (
   input wire sts_done;
   input wire sts_stale;
   input wire [TRN_STS_ORIGIN_W-1:0] sts_origin;
+  input wire [TRN_FPT_DRIFT_W-1:0] sts_drift_ref;
+  input wire [TRN_FPT_DSUM_W-1:0] sts_drift_sum;
+  input wire [TRN_FPT_SYM_W-1:0] sts_drift_count;
   input wire fe_mid_valid;
   input wire [TRN_FPT_PHASE_W-1:0] fe_mid_phase;
   input wire run_sts_done;
@@ -65,6 +74,9 @@ module trn_fpt_check (
   output reg run_sts_start;
   output wire [TRN_FPT_SYM_W-1:0] run_sts_symbols;
   output wire [TRN_STS_ORIGIN_W-1:0] run_sts_origin;
+  output reg [TRN_FPT_DRIFT_W-1:0] run_sts_drift_ref;
+  output reg [TRN_FPT_DSUM_W-1:0] run_sts_drift_sum;
+  output reg [TRN_FPT_SYM_W-1:0] run_sts_drift_count;
   output reg chk_done;
   output reg chk_error;
   output reg [TRN_CODE_W-1:0] chk_error_code;
@@ -161,6 +173,9 @@ module trn_fpt_check (
       sts_seen <= 1'b0;
       stale <= 1'b0;
       origin <= {TRN_STS_ORIGIN_W{1'b0}};
+      run_sts_drift_ref <= {TRN_FPT_DRIFT_W{1'b0}};
+      run_sts_drift_sum <= {TRN_FPT_DSUM_W{1'b0}};
+      run_sts_drift_count <= {TRN_FPT_SYM_W{1'b0}};
       reference_ts <= {TRN_TIME_W{1'b0}};
       reference_amp <= {TRN_FPT_AMP_W{1'b0}};
     end else if (seq_start) begin
@@ -168,6 +183,9 @@ module trn_fpt_check (
       sts_seen <= 1'b0;
       stale <= 1'b0;
       origin <= {TRN_STS_ORIGIN_W{1'b0}};
+      run_sts_drift_ref <= {TRN_FPT_DRIFT_W{1'b0}};
+      run_sts_drift_sum <= {TRN_FPT_DSUM_W{1'b0}};
+      run_sts_drift_count <= {TRN_FPT_SYM_W{1'b0}};
     end else begin
       if (pre_done) begin
         pre_seen <= 1'b1;
@@ -178,6 +196,9 @@ module trn_fpt_check (
         sts_seen <= 1'b1;
         stale <= sts_stale;
         origin <= sts_origin;
+        run_sts_drift_ref <= sts_drift_ref;
+        run_sts_drift_sum <= sts_drift_sum;
+        run_sts_drift_count <= sts_drift_count;
       end
     end
   end

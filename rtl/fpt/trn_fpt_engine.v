@@ -24,6 +24,9 @@ module trn_fpt_engine (
     run_sts_start,
     run_sts_symbols,
     run_sts_origin,
+    run_sts_drift_ref,
+    run_sts_drift_sum,
+    run_sts_drift_count,
     eng_rd_valid,
     eng_rd_data,
     eng_rd_error,
@@ -112,6 +115,9 @@ module trn_fpt_engine (
   input wire run_sts_start;
   input wire [TRN_FPT_SYM_W-1:0] run_sts_symbols;
   input wire [TRN_STS_ORIGIN_W-1:0] run_sts_origin;
+  input wire [TRN_FPT_DRIFT_W-1:0] run_sts_drift_ref;
+  input wire [TRN_FPT_DSUM_W-1:0] run_sts_drift_sum;
+  input wire [TRN_FPT_SYM_W-1:0] run_sts_drift_count;
   input wire eng_rd_valid;
   input wire [DATA_W-1:0] eng_rd_data;
   input wire eng_rd_error;
@@ -151,6 +157,7 @@ module trn_fpt_engine (
   // Captured from the accumulator
   reg [TIME_W-1:0] sfd_time_r;
   reg [TRN_FPT_SYM_W-1:0] symbols_r;
+  reg [TRN_FPT_SYM_W-1:0] drift_count_r;
   reg [TRN_FPT_SLIP_W-1:0] slip_r;
   reg [TRN_FPT_DRIFT_W-1:0] drift_ref_r;
   reg [TRN_FPT_DSUM_W-1:0] drift_sum_r;
@@ -252,7 +259,7 @@ module trn_fpt_engine (
   wire [FP_W-1:0] len_fine;
 
   // Drift step operands: N*R - T, its magnitude times 64, and the rounded quotient
-  wire signed [DPROD_W-1:0] drift_prod_next = $signed({1'b0, symbols_r}) * $signed(drift_ref_r);
+  wire signed [DPROD_W-1:0] drift_prod_next = $signed({1'b0, drift_count_r}) * $signed(drift_ref_r);
   wire signed [DPROD_W-1:0] drift_diff = drift_prod_r -
       $signed({{(DPROD_W - TRN_FPT_DSUM_W) {drift_sum_r[TRN_FPT_DSUM_W-1]}}, drift_sum_r});
   wire [DPROD_W-1:0] drift_mag = drift_diff[DPROD_W-1] ? -drift_diff : drift_diff;
@@ -315,9 +322,9 @@ module trn_fpt_engine (
       end
       TRN_FPT_ST_DRIFT_DIV: begin
         div_num = {{(NUM_W - DV_W - 1) {1'b0}}, drift_abs_r, 1'b0} +
-            {{(NUM_W - TRN_FPT_SYM_W - TRN_FPT_DRIFT_FRAC) {1'b0}}, symbols_r,
+            {{(NUM_W - TRN_FPT_SYM_W - TRN_FPT_DRIFT_FRAC) {1'b0}}, drift_count_r,
             {TRN_FPT_DRIFT_FRAC{1'b0}}};
-        div_den = {{(DEN_W - TRN_FPT_SYM_W - TRN_FPT_DRIFT_FRAC - 1) {1'b0}}, symbols_r,
+        div_den = {{(DEN_W - TRN_FPT_SYM_W - TRN_FPT_DRIFT_FRAC - 1) {1'b0}}, drift_count_r,
             {(TRN_FPT_DRIFT_FRAC + 1) {1'b0}}};
       end
       default: begin
@@ -377,6 +384,7 @@ module trn_fpt_engine (
       back_r <= {TRN_FP_BACK_W{1'b0}};
       sfd_time_r <= {TIME_W{1'b0}};
       symbols_r <= {TRN_FPT_SYM_W{1'b0}};
+      drift_count_r <= {TRN_FPT_SYM_W{1'b0}};
       slip_r <= {TRN_FPT_SLIP_W{1'b0}};
       drift_ref_r <= {TRN_FPT_DRIFT_W{1'b0}};
       drift_sum_r <= {TRN_FPT_DSUM_W{1'b0}};
@@ -448,6 +456,7 @@ module trn_fpt_engine (
         eng_sts <= 1'b0;
         sfd_time_r <= {TIME_W{1'b0}};
         symbols_r <= {TRN_FPT_SYM_W{1'b0}};
+        drift_count_r <= {TRN_FPT_SYM_W{1'b0}};
         slip_r <= {TRN_FPT_SLIP_W{1'b0}};
         drift_ref_r <= {TRN_FPT_DRIFT_W{1'b0}};
         drift_sum_r <= {TRN_FPT_DSUM_W{1'b0}};
@@ -467,14 +476,15 @@ module trn_fpt_engine (
       end else begin
         case (state_r)
 
-          // Start the STS run on the sequence window, with no slip or drift
+          // Start the STS run on the sequence window, with its own drift fractions and no slip
           TRN_FPT_ST_IDLE: begin
             if (sts_load) begin
               eng_sts <= 1'b1;
               symbols_r <= run_sts_symbols;
               slip_r <= {TRN_FPT_SLIP_W{1'b0}};
-              drift_ref_r <= {TRN_FPT_DRIFT_W{1'b0}};
-              drift_sum_r <= {TRN_FPT_DSUM_W{1'b0}};
+              drift_ref_r <= run_sts_drift_ref;
+              drift_sum_r <= run_sts_drift_sum;
+              drift_count_r <= run_sts_drift_count;
               back_r <= sts_back;
               rd_start_r <= 1'b1;
               rd_first_r <= {POS_W{1'b0}};
@@ -491,6 +501,7 @@ module trn_fpt_engine (
             end
             if (pac_done) begin
               symbols_r <= pac_symbols;
+              drift_count_r <= pac_symbols;
               slip_r <= pac_slip_pending;
               drift_ref_r <= pac_drift_ref;
               drift_sum_r <= pac_drift_sum;
@@ -638,7 +649,7 @@ module trn_fpt_engine (
           TRN_FPT_ST_DRIFT_MUL: begin
             drift_abs_r <= {drift_mag, 6'd0};
             drift_neg_r <= drift_diff[DPROD_W-1];
-            if (symbols_r == {TRN_FPT_SYM_W{1'b0}}) begin
+            if (drift_count_r == {TRN_FPT_SYM_W{1'b0}}) begin
               drift_r <= {TRN_FPT_DRIFT_W{1'b0}};
               state_r <= TRN_FPT_ST_SUM;
             end else begin

@@ -21,6 +21,9 @@ localparam integer TRN_STS_PULSE_SPACING = 16;
 localparam integer TRN_STS_GAP_SAMPLES = 2 * TRN_GAP_CHIPS;
 localparam integer TRN_STS_MID_LEAD = 2048;
 localparam integer TRN_STS_ORIGIN_W = 12;
+localparam integer TRN_STS_DRIFT_W = 16;
+localparam integer TRN_STS_DSUM_W = 32;
+localparam integer TRN_STS_DCOUNT_W = 16;
 
 // Tracking sums and error vector
 localparam integer TRN_STS_PART_W = 17;

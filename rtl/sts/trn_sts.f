@@ -9,4 +9,5 @@ rtl/sts/trn_sts_sign.v
 rtl/sts/trn_sts_lane.v
 rtl/sts/trn_sts_window.v
 rtl/sts/trn_sts_trk.v
+rtl/sts/trn_sts_drift.v
 rtl/sts/trn_sts.v

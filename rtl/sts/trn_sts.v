@@ -18,6 +18,9 @@ module trn_sts (
     fe_slip_valid,
     fe_slip_late,
     fe_slip_index,
+    fe_drift_valid,
+    fe_drift_frac,
+    fe_drift_index,
     acq_coh_start,
     pac_sfd,
     pac_sfd_index,
@@ -41,7 +44,10 @@ module trn_sts (
     sts_rd_data,
     sts_win_valid,
     sts_win_data,
-    sts_origin
+    sts_origin,
+    sts_drift_ref,
+    sts_drift_sum,
+    sts_drift_count
 );
 
   `include "trn_defs.vh"
@@ -66,6 +72,9 @@ module trn_sts (
   input wire fe_slip_valid;
   input wire fe_slip_late;
   input wire [TRN_INDEX_W-1:0] fe_slip_index;
+  input wire fe_drift_valid;
+  input wire [TRN_STS_DRIFT_W-1:0] fe_drift_frac;
+  input wire [TRN_INDEX_W-1:0] fe_drift_index;
   input wire acq_coh_start;
   input wire pac_sfd;
   input wire [TRN_INDEX_W-1:0] pac_sfd_index;
@@ -90,6 +99,9 @@ module trn_sts (
   output wire sts_win_valid;
   output wire [TRN_STS_TAP_W-1:0] sts_win_data;
   output wire [TRN_STS_ORIGIN_W-1:0] sts_origin;
+  output wire [TRN_STS_DRIFT_W-1:0] sts_drift_ref;
+  output wire [TRN_STS_DSUM_W-1:0] sts_drift_sum;
+  output wire [TRN_STS_DCOUNT_W-1:0] sts_drift_count;
 
   wire [TRN_STS_STATE_W-1:0] ctl_state;
   wire ctl_clear;
@@ -128,6 +140,7 @@ module trn_sts (
   wire sign_zero;
   wire [TRN_INDEX_W-1:0] sign_zero_base;
   wire [TRN_INDEX_W-1:0] ctl_sfd_index;
+  wire [TRN_STS_POS_W-1:0] ctl_reference;
   wire unused_ready;
 
   assign ctl_busy = (ctl_state == TRN_STS_LOAD) || (ctl_state == TRN_STS_ARM) ||
@@ -175,7 +188,8 @@ module trn_sts (
       .pos_lane2(pos_lane2),
       .sts_key_used(sts_key_used),
       .sts_stale(sts_stale),
-      .ctl_sfd_index(ctl_sfd_index)
+      .ctl_sfd_index(ctl_sfd_index),
+      .ctl_reference(ctl_reference)
   );
 
   // Polarities
@@ -286,6 +300,23 @@ module trn_sts (
       .sts_mid_valid(sts_mid_valid),
       .sts_mid_index(sts_mid_index),
       .sts_origin(sts_origin)
+  );
+
+  // Drift fractions on the pulse paths
+  trn_sts_drift u_drift (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctl_state(ctl_state),
+      .ctl_clear(ctl_clear),
+      .ctl_kill(ctl_kill),
+      .ctl_blocks(ctl_blocks),
+      .ctl_reference(ctl_reference),
+      .fe_drift_valid(fe_drift_valid),
+      .fe_drift_frac(fe_drift_frac),
+      .fe_drift_index(fe_drift_index),
+      .sts_drift_ref(sts_drift_ref),
+      .sts_drift_sum(sts_drift_sum),
+      .sts_drift_count(sts_drift_count)
   );
 
   // Raise done once the last sample is in

@@ -37,7 +37,8 @@ module trn_sts_ctrl (
     pos_lane2,
     sts_key_used,
     sts_stale,
-    ctl_sfd_index
+    ctl_sfd_index,
+    ctl_reference
 );
 
   `include "trn_defs.vh"
@@ -82,6 +83,7 @@ module trn_sts_ctrl (
   output reg sts_key_used;
   output reg sts_stale;
   output wire [TRN_INDEX_W-1:0] ctl_sfd_index;
+  output wire [TRN_STS_POS_W-1:0] ctl_reference;
 
   // Input stage
   reg [TRN_LANES*TRN_SMP_W-1:0] in_i;
@@ -123,6 +125,7 @@ module trn_sts_ctrl (
   assign ctl_clear = (ctl_state == TRN_STS_LOAD);
   assign ctl_kill = seq_start || seq_stop;
   assign ctl_sfd_index = sfd_index;
+  assign ctl_reference = reference;
 
   // Register the samples and the lane of a slip
   assign slip_offset = fe_slip_index - fe_index;
