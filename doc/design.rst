@@ -269,6 +269,10 @@ The sequence unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index``,
      - 12
      - fpt
      - Samples from ``pac_sfd_index`` to the sample that tap 0 covers for STS pulse 0
+   * - ``sts_drift_ref``, ``sts_drift_sum``, ``sts_drift_count``
+     - 16, 32, 16
+     - fpt
+     - Drift fraction of the first front-end drift event on the STS pulse paths, the sum and the number of those events
    * - ``sts_rd_valid``, ``sts_rd_data``
      - 1, 640
      - fpt
@@ -292,7 +296,7 @@ Front end outputs for the timestamps
      - Meaning
    * - ``fe_drift_valid``, ``fe_drift_frac``, ``fe_drift_index``
      - 1, 16, 32
-     - pac
+     - pac, sts
      - Fraction of a sample that the drift accumulator holds just before sample ``fe_drift_index``, the start of a coherent pass, signed with 14 fraction bits
    * - ``fe_mid_valid``, ``fe_mid_phase``
      - 1, 16
