@@ -282,7 +282,7 @@ The sequence unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index``,
      - seq
      - Tap ``seq_sts_win_tap`` (8 bits) for ``seq_sts_win_req``
 
-A read request is held until its valid pulse, and the first-path read is served first. Reads wait while the window accumulates.
+A read request is held until its valid pulse, and the first-path read is served first. Reads wait while the window accumulates. ``seq_stop`` and ``seq_start`` withdraw a first-path read, which then gets no valid pulse.
 
 Front end outputs for the timestamps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

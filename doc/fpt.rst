@@ -437,6 +437,6 @@ Stop, errors and reset
 
 A ``pac_rd_valid`` pulse with ``pac_rd_error`` high during the preamble run stops the unit. It lowers ``fpt_rd_req`` in the next cycle, discards the partial results and asserts neither ``fpt_pre_valid``, ``fpt_done`` nor ``fpt_error`` in this attempt. The STS run ignores ``pac_rd_valid`` and ``pac_rd_error``. The accumulator reports the RAM error itself.
 
-``seq_stop`` returns the unit to idle in the next cycle. ``fpt_rd_req`` falls in that cycle, any later ``pac_rd_valid`` pulse is ignored, and neither ``fpt_pre_valid`` nor ``fpt_done`` is asserted until the next ``seq_start``. The results of a completed run stay on the outputs. A ``seq_stop`` and a ``pac_done`` in the same cycle leave the unit idle, and so do a ``seq_stop`` and a ``seq_start`` in the same cycle.
+``seq_stop`` returns the unit to idle in the next cycle. ``fpt_rd_req`` and ``fpt_sts_rd_req`` fall in that cycle, any later ``pac_rd_valid`` or ``sts_rd_valid`` pulse is ignored, and neither ``fpt_pre_valid`` nor ``fpt_done`` is asserted until the next ``seq_start``. The results of a completed run stay on the outputs. A ``seq_stop`` and a ``pac_done`` in the same cycle leave the unit idle, and so do a ``seq_stop`` and a ``seq_start`` in the same cycle.
 
 While ``rst_n`` is low the unit is idle, ``fpt_rd_req``, ``fpt_sts_rd_req``, ``fpt_pre_valid``, ``fpt_done`` and ``fpt_error`` are low and every result is zero.

@@ -180,7 +180,7 @@ Both read ports read the taps as they are. A read is served only while the windo
      - ``seq_sts_win_req`` with ``seq_sts_win_tap`` (8 bits)
      - ``sts_win_valid`` with ``sts_win_data`` (40 bits)
 
-A tap is 40 bits, the in-phase part in bits [19:0] and the quadrature part in bits [39:20], both signed. A request is held until its valid pulse. That cycle ends it, and a request that is high in the next cycle is a new one. The valid pulse comes 2 cycles after a request is taken. When both ports request in the same cycle, the first-path read is taken first. A valid pulse with no request outstanding cannot occur.
+A tap is 40 bits, the in-phase part in bits [19:0] and the quadrature part in bits [39:20], both signed. A request is held until its valid pulse. That cycle ends it, and a request that is high in the next cycle is a new one. The valid pulse comes 2 cycles after a request is taken. ``seq_stop`` and ``seq_start`` withdraw a first-path request, which the first-path unit lowers in the next cycle, and a withdrawn request gets no valid pulse. When both ports request in the same cycle, the first-path read is taken first. A valid pulse with no request outstanding cannot occur.
 
 The register window at 0x1000 serves word ``w = (paddr - 0x1000) >> 2``, the in-phase part of tap ``w >> 1`` when ``w`` is even and its quadrature part when odd, sign-extended to 32 bits (see the interface specification, Read windows).
 

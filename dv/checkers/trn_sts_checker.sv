@@ -123,7 +123,8 @@ module trn_sts_checker (
 
   a_row_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fpt_sts_rd_req && !sts_rd_valid |=> fpt_sts_rd_req && $stable(fpt_sts_rd_row));
+      fpt_sts_rd_req && !sts_rd_valid && !seq_stop && !seq_start
+      |=> fpt_sts_rd_req && $stable(fpt_sts_rd_row));
 
   a_tap_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -252,6 +252,7 @@ module trn_sts (
       .clk(clk),
       .rst_n(rst_n),
       .ctl_clear(ctl_clear),
+      .ctl_kill(ctl_kill),
       .ctl_busy(ctl_busy),
       .sign_act(sign_act),
       .sign_rows(sign_rows),

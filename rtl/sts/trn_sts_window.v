@@ -4,6 +4,7 @@ module trn_sts_window (
     clk,
     rst_n,
     ctl_clear,
+    ctl_kill,
     ctl_busy,
     sign_act,
     sign_rows,
@@ -31,6 +32,7 @@ module trn_sts_window (
   input wire clk;
   input wire rst_n;
   input wire ctl_clear;
+  input wire ctl_kill;
   input wire ctl_busy;
   input wire [TRN_LANES-1:0] sign_act;
   input wire [TRN_LANES*TRN_STS_ROW_AW-1:0] sign_rows;
@@ -202,7 +204,8 @@ module trn_sts_window (
     end
   endgenerate
 
-  // Return the group, or one tap of it
+  // Return the group, or one tap of it. A first-path request withdrawn by seq_stop or seq_start
+  // gets no answer, because the requester drops it in the cycle after the stop.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sts_rd_valid  <= 1'b0;
@@ -210,7 +213,7 @@ module trn_sts_window (
       sts_win_valid <= 1'b0;
       sts_win_data  <= {TRN_STS_TAP_W{1'b0}};
     end else begin
-      sts_rd_valid  <= read_first && read_fpt;
+      sts_rd_valid  <= read_first && read_fpt && fpt_sts_rd_req && !ctl_kill;
       sts_win_valid <= read_first && !read_fpt;
       if (read_first && read_fpt) begin
         sts_rd_data <= group_data;
