@@ -241,8 +241,8 @@ module trn_fpt_check (
   // Measure the STS results against the preamble
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      distance <= {TRN_TIME_W{1'b0}};
-      amp_floor <= {TRN_CHK_RATIO_W{1'b0}};
+      distance   <= {TRN_TIME_W{1'b0}};
+      amp_floor  <= {TRN_CHK_RATIO_W{1'b0}};
       amp_scaled <= {TRN_CHK_RATIO_W{1'b0}};
     end else if (state == TRN_CHK_MEASURE) begin
       distance <= magnitude;

@@ -260,12 +260,15 @@ module trn_fpt_engine (
 
   // Drift step operands: N*R - T, its magnitude times 64, and the rounded quotient
   wire signed [DPROD_W-1:0] drift_prod_next = $signed({1'b0, drift_count_r}) * $signed(drift_ref_r);
-  wire signed [DPROD_W-1:0] drift_diff = drift_prod_r -
-      $signed({{(DPROD_W - TRN_FPT_DSUM_W) {drift_sum_r[TRN_FPT_DSUM_W-1]}}, drift_sum_r});
+  wire signed [DPROD_W-1:0] drift_diff = drift_prod_r - $signed(
+      {{(DPROD_W - TRN_FPT_DSUM_W) {drift_sum_r[TRN_FPT_DSUM_W-1]}}, drift_sum_r}
+  );
   wire [DPROD_W-1:0] drift_mag = drift_diff[DPROD_W-1] ? -drift_diff : drift_diff;
   wire [QUO_W-1:0] drift_quo = (div_quo > TRN_FPT_DRIFT_MAX[QUO_W-1:0]) ?
       TRN_FPT_DRIFT_MAX[QUO_W-1:0] : div_quo;
-  wire [TIME_W-1:0] drift_ext = {{(TIME_W - TRN_FPT_DRIFT_W) {drift_r[TRN_FPT_DRIFT_W-1]}}, drift_r};
+  wire [TIME_W-1:0] drift_ext = {
+    {(TIME_W - TRN_FPT_DRIFT_W) {drift_r[TRN_FPT_DRIFT_W-1]}}, drift_r
+  };
 
   assign stop = seq_stop || rd_error;
   assign rd_clear = stop || seq_start;
@@ -324,8 +327,11 @@ module trn_fpt_engine (
         div_num = {{(NUM_W - DV_W - 1) {1'b0}}, drift_abs_r, 1'b0} +
             {{(NUM_W - TRN_FPT_SYM_W - TRN_FPT_DRIFT_FRAC) {1'b0}}, drift_count_r,
             {TRN_FPT_DRIFT_FRAC{1'b0}}};
-        div_den = {{(DEN_W - TRN_FPT_SYM_W - TRN_FPT_DRIFT_FRAC - 1) {1'b0}}, drift_count_r,
-            {(TRN_FPT_DRIFT_FRAC + 1) {1'b0}}};
+        div_den = {
+          {(DEN_W - TRN_FPT_SYM_W - TRN_FPT_DRIFT_FRAC - 1) {1'b0}},
+          drift_count_r,
+          {(TRN_FPT_DRIFT_FRAC + 1) {1'b0}}
+        };
       end
       default: begin
         div_num = {{(NUM_W - MAG_W) {1'b0}}, mid_r};
@@ -370,8 +376,11 @@ module trn_fpt_engine (
       pnr_min_r <= cfg_fp_pnr_min;
     end else if (sts_load) begin
       len_r <= STS_LEN;
-      marker_r <= {{(TIME_W - TRN_STS_ORIGIN_W - TRN_FPT_FRAC_BITS) {1'b0}}, run_sts_origin,
-                   {TRN_FPT_FRAC_BITS{1'b0}}};
+      marker_r <= {
+        {(TIME_W - TRN_STS_ORIGIN_W - TRN_FPT_FRAC_BITS) {1'b0}},
+        run_sts_origin,
+        {TRN_FPT_FRAC_BITS{1'b0}}
+      };
       offset_r <= STS_OFFSET;
       log2_r <= STS_LOG2[SHIFT_W-1:0];
     end

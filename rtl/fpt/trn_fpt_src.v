@@ -72,7 +72,7 @@ module trn_fpt_src (
 
   // Return the data of the source in use, and a RAM error only from the accumulator
   assign eng_rd_valid = eng_sts ? sts_rd_valid : pac_rd_valid;
-  assign eng_rd_data = eng_sts ? sts_data : pac_rd_data;
+  assign eng_rd_data  = eng_sts ? sts_data : pac_rd_data;
   assign eng_rd_error = pac_rd_error && !eng_sts;
 
 endmodule
