@@ -275,7 +275,7 @@ After the preamble run the unit finds the first path of the STS CIR with the sam
 Sequence
 ~~~~~~~~
 
-The unit captures ``sts_done``, ``sts_stale``, ``sts_origin``, ``sts_drift_ref``, ``sts_drift_sum`` and ``sts_drift_count`` whenever ``sts_done`` is high during the attempt. When the preamble run has ended with ``fpt_pre_valid`` and ``sts_done`` has come, the engine starts the STS run. It ends with exactly one of ``fpt_done``, or ``fpt_error`` with ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, so ``fpt_done`` means that both runs passed. A preamble run that ends with an error (quality test or RAM error) has no STS run. The preamble run is normally over long before ``sts_done``, because it needs about 2,500 cycles and the shortest STS window lasts 5,461 cycles.
+The unit captures ``sts_done``, ``sts_stale``, ``sts_origin``, ``sts_drift_ref``, ``sts_drift_sum`` and ``sts_drift_count`` whenever ``sts_done`` is high during the attempt. When the preamble run has ended with ``fpt_pre_valid`` and ``sts_done`` has come, the engine starts the STS run. It ends with exactly one of ``fpt_done``, or ``fpt_error`` with ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, so ``fpt_done`` means that both runs passed. A preamble run that ends with an error (quality test or RAM error) has no STS run. The preamble run normally ends long before ``sts_done``, because the bound of the Read port section lies far below the 5,461 cycles of the shortest STS window. The STS run waits for it otherwise.
 
 The STS run loads the settings of the table below in place of the attempt settings, with no slip and with the STS drift values in place of the accumulator ones. The engine sends its reads to the accumulator port during the preamble run and to the row read port of the sequence unit during the STS run, and it writes the STS results to the ``fpt_sts_*`` outputs only.
 
