@@ -151,7 +151,7 @@ Middle pulse
 
     sts_mid_index = n + 8*K - v(n)
 
-This is the sample of the peak path of pulse ``K/2`` with the slips known 2,048 positions ahead, sent within 8 cycles after ``n`` was on ``fe_i``, which is about 680 cycles before the sample reaches the front end. A slip between the two samples is not included. It moves the point by one sample, which changes the NCO phase by far less than one phase unit at any carrier offset in range.
+This is the sample of the peak path of pulse ``K/2`` with the slips known 2,048 positions ahead, sent within 8 cycles after ``n`` was on ``fe_i``, which is about 680 cycles before the sample reaches the front end. A slip between the two samples is not included. It moves the point by one sample, which changes the NCO phase by the carrier offset times one sample period, at most 21 units of 2^-16 turn (0.12 degree) at 40 ppm.
 
 Key and counter
 ---------------

@@ -96,7 +96,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - Sequence integrity misses its targets: 72.0% of wrong-key and of early-copy frames are flagged, every one that reaches the STS check, while the other 28% end in preamble errors first (`make measure-sts`). The frames of these sets lose more attempts in the preamble than those of `make measure-timing`: 59 of 200 clean frames, and 84 of 200 at 36 to 40 ppm, end in another error before the STS check. Their cases spread the 20 dB over all 32 preamble symbols, where `make measure-timing` spreads it over the 18 that a CIR commits, so they are 2.5 dB weaker per symbol, and they set `SFD_CFG` to 0x1028 (one SFD mismatch, 40 symbols). On the clean set, 20 dB over 18 symbols leaves 13 losses and the reset `SFD_CFG` leaves 42. At 36 to 40 ppm, 11 of 200 frames also get a carrier estimate more than 40 kHz off (up to 670 kHz), and 9 of them end in an SFD timeout.
 - The carrier loop pulls in plus or minus 20 kHz in 99% of frames at 8 dB per symbol, about twice the 9.5 kHz RMS error of the carrier estimate there, short of the three times asked for. At 5 dB per symbol only a residual near zero converges in 99% of frames (the table in `doc/fe.rst`, from a pass-level model).
 - `level_drop_late` fails: a 10 dB drop of the channel level that the AGC does not step on, in the second-last preamble symbol, is measured only after three passes in band, so the SFD symbols before it count at the old level and the attempt ends in an SFD timeout. A drop earlier in the preamble, with or without a gain step, is measured and passes (`gain_step_single`).
-- The middle-pulse index does not include a slip in its last 2,048 positions, so the NCO phase in word 14 can be taken one sample away from the middle pulse.
+- The middle-pulse index does not include a slip in its last 2,048 positions, so the NCO phase in word 14 can be taken one sample away from the middle pulse, at most 0.12 degree off at 40 ppm.
 - Not built: the payload decoder, so the length and CRC errors never occur.
 - Not covered by a test yet: two instances on one signal with the NCO phase correction, errors that meet in one cycle, an SFD pattern at its last allowed symbol, a first path at the STS window edge with 16-chip spacing, the 64-cycle re-arm after a CIR-held error, a window readout during search, a first-path read and an APB window read in the same cycle, and the 62 ms saturation point of a search left running (2 ms are simulated).
 - `trn_seq_regs.v`, `trn_fpt_engine.v` and `trn_pac_pass.v` are longer than about 600 lines, with port lists included.
