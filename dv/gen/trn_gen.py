@@ -297,7 +297,7 @@ def build_segment(seg, seed, parts=None):
         symbols = int(frame["preamble"])
         nonzero = layout["nonzero"]
         amplitude = float(seg.get("amplitude", 8.0))
-        energy = abs(gains[strongest]) ** 2 * nonzero * pulse_energy(fraction + delays[strongest])
+        energy = abs(gains[strongest]) ** 2 * nonzero * pulse_energy((fraction + delays[strongest]) % 1.0)
         if "acc_snr_db" in seg:
             amplitude = noise_rms * np.sqrt(10 ** (seg["acc_snr_db"] / 10) / (symbols * energy))
         elif "symbol_snr_db" in seg:
@@ -436,7 +436,9 @@ def expand_segments(case):
                 segment = copy.deepcopy(base)
                 segment["group_seed"] = group_seed
                 segment["group"] = len(segments) if value is None else number_in_group
-                if sweep_key:
+                if sweep_key == "variant":
+                    segment.update(copy.deepcopy(value))
+                elif sweep_key:
                     set_field(segment, sweep_key, value)
                 segments.append(segment)
     return segments

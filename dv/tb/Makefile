@@ -8,7 +8,7 @@ PYTHON ?= $(shell test -x $(BUILD)/venv/bin/python3 && echo $(BUILD)/venv/bin/py
 SIM := $(OUT)/obj/Vtrn_tb
 
 TB_SOURCES := $(ROOT)/dv/tb/trn_rx_port_checker.sv $(wildcard $(ROOT)/dv/checkers/*.sv) $(ROOT)/dv/tb/trn_tb_top.sv
-TB_HEADERS := $(ROOT)/dv/tb/trn_tb_inject.svh $(ROOT)/dv/model/trn_model_dpi.svh
+TB_HEADERS := $(ROOT)/dv/tb/trn_tb_inject.svh $(ROOT)/dv/tb/trn_tb_force.svh $(ROOT)/dv/model/trn_model_dpi.svh
 RTL_DEPS := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*.v $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.f $(ROOT)/rtl/include/*.vh)
 
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 \

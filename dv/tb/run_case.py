@@ -24,7 +24,8 @@ SIM = os.environ.get("TRN_TB_SIM", os.path.join(BUILD, "tb", "obj", "Vtrn_tb"))
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 TIME_UNIT_CM = 100 * 299792458.0 / (64 * trn_gen.SAMPLE_RATE)
 CODE_NAMES = {"OK": 0, "ACQ_TIMEOUT": 1, "SFD_TIMEOUT": 2, "FALSE_SFD": 3, "RAM": 4, "STS_QUALITY": 5,
-              "PATH_MISMATCH": 6, "LENGTH": 7, "CRC": 8, "CIR_HELD": 9, "ABORTED": 10}
+              "PATH_MISMATCH": 6, "LENGTH": 7, "CRC": 8, "CIR_HELD": 9, "ABORTED": 10,
+              "PRE_QUALITY": 11}
 
 
 def register_map():
@@ -114,6 +115,44 @@ def model_nco_load_index(case, samples, truth):
     return index
 
 
+def model_sfd_pass(case, samples, truth):
+    """Coherent pass in which the reference model declares the SFD of a segment, or None.
+
+    The model runs with the testbench's RF stage and ADC and an SFD timeout of
+    4,095 symbols, so the pass number does not depend on the timeout set later.
+    """
+    import numpy as np
+    lib = model_library()
+    context = lib.trn_new()
+    image = dict(RESET_VALUES)
+    for name, value in case.get("regs", {}).items():
+        image[REGS[name]] = number(value)
+    for addr, value in truth.get("regs", {}).items():
+        image[int(addr)] = value
+    image[REGS["SFD_CFG"]] |= 0xFFF
+    for addr, value in sorted(image.items()):
+        lib.trn_set_reg(context, addr, value & 0xFFFFFFFF)
+    lib.trn_set_reg(context, REGS["STS_COMMIT"], 1)
+    settle = (image[REGS["AGC_TIMING"]] >> 16) & 0xFF
+    lib.trn_arm(context, 0)
+    stim = trn_gen.to_stim(samples).astype(np.float64) / trn_gen.STIM_SCALE
+    gains = []
+    for cycle in range(len(stim) // 3):
+        gain = gains[cycle - settle] if cycle >= settle else lib.trn_rf_gain(context)
+        level = np.floor(stim[3 * cycle:3 * cycle + 3] * 10 ** ((gain - 16) / 10.0) + 0.5)
+        pins = [int(v) for v in np.clip(level, -32, 31).reshape(-1)]
+        done = lib.trn_push(context, *pins, 0, 192 * cycle)
+        gains.append(lib.trn_rf_gain(context))
+        if done:
+            break
+    sfd_index = lib.trn_trace(context, 7)
+    origin = lib.trn_trace(context, 6)
+    lib.trn_free(context)
+    if sfd_index <= 0:
+        return None
+    return int(round((sfd_index - origin) / float(truth["P"])))
+
+
 def generate(case, workdir):
     """Generate stim.bin and truth.json, one segment per attempt."""
     os.makedirs(workdir, exist_ok=True)
@@ -149,6 +188,16 @@ def generate(case, workdir):
         if segment.get("frame") is not None:
             regs = trn_gen.frame_registers(segment["frame"], truth)
             truth["regs"] = {str(k): v for k, v in regs.items()}
+        if "sfd_timeout_at" in segment:
+            sfd_pass = model_sfd_pass(case, samples, truth)
+            if sfd_pass is None:
+                raise ValueError("segment %d: the model declares no SFD" % index)
+            image = number(case.get("regs", {}).get("SFD_CFG", RESET_VALUES[REGS["SFD_CFG"]]))
+            timeout = sfd_pass + int(segment["sfd_timeout_at"])
+            truth["regs"][str(REGS["SFD_CFG"])] = (image & ~0xFFF) | timeout
+            truth["sfd_pass"] = sfd_pass
+            print("segment %d: the model declares the SFD in pass %d, SFD_CFG.TIMEOUT %d"
+                  % (index, sfd_pass, timeout), flush=True)
         if bound is not None and truth["frame"]:
             bound.add_frame(samples, parts["signal"], truth)
         elif bound is not None:
@@ -321,6 +370,15 @@ def judge(case, truths, reports, log):
         if got != wanted:
             failures.append("report codes %s, expected %s" % (got, wanted))
 
+    if "expect_states" in case:
+        got = [r["state"] for r in reports]
+        if got != case["expect_states"]:
+            failures.append("report states %s, expected %s" % (got, case["expect_states"]))
+
+    if checks.get("zero_fields"):
+        for number_in_log, report in enumerate(reports):
+            failures += unreached_fields(number_in_log, report)
+
     errors_cm = []
     by_group = {}
     if default_flow:
@@ -431,6 +489,20 @@ def judge(case, truths, reports, log):
     if "integrity" in checks:
         figures += measure_integrity(reports, checks["integrity"], failures)
     return failures, figures
+
+
+def unreached_fields(number_in_log, report):
+    """First-path and STS fields must read zero for an outcome that does not carry them."""
+    carried = (CODE_NAMES["OK"], CODE_NAMES["STS_QUALITY"], CODE_NAMES["PATH_MISMATCH"])
+    if report["code"] in carried:
+        return []
+    words = report["words"]
+    masks = {1: 0x5, 4: 0xFFFFFFFF, 5: 0xFF, 6: 0xFFFFFFFF, 7: 0xFFFFFFFF, 8: 0xFFFFFFFF, 9: 0xFFFF,
+             10: 0xFFFFFFFF, 11: 0xFFFF00FF, 12: 0xFFFFFFFF, 13: 0xFFFFFFFF, 14: 0xFFFFFFFF, 15: 0xFFFF}
+    if report["code"] == CODE_NAMES["PRE_QUALITY"]:
+        masks[6] = 0xFFFF
+    return ["report %d (code %d): word %d is %08x, its first-path fields must read zero"
+            % (number_in_log, report["code"], k, words[k]) for k, mask in sorted(masks.items()) if words[k] & mask]
 
 
 def measure_integrity(reports, target, failures):

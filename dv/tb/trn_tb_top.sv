@@ -152,6 +152,7 @@ module trn_tb_top;
   bit scoring = 1'b0;
   int unscored = 0;
   bit unscored_keep_cir = 1'b0;
+  longint last_arm_cycle = -1;
 
   // Report an error
   task automatic fail(input string message);
@@ -383,6 +384,7 @@ module trn_tb_top;
     longint access_cycle;
     apb(1'b1, TRN_REG_CTRL, ctrl_image | (1 << TRN_CTRL_ARM), 4'hF, rdata, error, access_cycle);
     if (error) fail("ARM write got PSLVERR");
+    last_arm_cycle = access_cycle;
     expect_first_cycle.push_back(access_cycle + TRN_ARM_LAT);
     if (length > 0) begin
       play_pending_offset = offset;
@@ -579,7 +581,7 @@ module trn_tb_top;
     // Skip the model for aborts, planted RAM errors and a held CIR
     if (unscored > 0) begin
       unscored--;
-      $display("SCORE %0d not compared, the model sees neither planted RAM errors nor a held CIR", reports - 1);
+      $display("SCORE %0d not compared, the model sees no planted RAM error, held CIR or forced event", reports - 1);
       last_report_error = (code != TRN_OK);
       last_report_first_cycle = packet.first_cycle;
       last_decision_cycle = -1;
@@ -738,6 +740,9 @@ module trn_tb_top;
   // Double-bit and single-bit RAM errors through the RAM model backdoor
   `include "trn_tb_inject.svh"
 
+  // Unit events forced into the sequencer
+  `include "trn_tb_force.svh"
+
   task automatic finish_test();
     $display("TB_DONE cycles %0d reports %0d errors %0d", cycle, reports, errors);
     if (stim_fd != 0) $fclose(stim_fd);
@@ -817,6 +822,10 @@ module trn_tb_top;
         "check_cir": check_cir();
         "check_sts": check_sts();
         "inject": inject(int'(a), int'(b), c);
+        "force_at": force_at(a, int'(b), int'(c), int'(d));
+        "force_now": force_in(cycle + 3, int'(a), int'(b), int'(c));
+        "abort_at": abort_in(last_arm_cycle + a, 16);
+        "abort_force": abort_force(int'(a), int'(b), int'(c));
         "reset": reset_block(int'(a), 1'b0, 1'b0);
         "reset_access": reset_block(int'(a), 1'b1, b != 0);
         "sync": begin
