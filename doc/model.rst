@@ -55,6 +55,8 @@ The DPI functions work on one default context, created on first use. A new conte
      - Start an attempt. The register image is latched here, so call it in the arm cycle or later but before the first push. ``time0`` is ``tb_time`` of the first-sample cycle
    * - ``trn_model_push(i0, q0, i1, q1, i2, q2, tb_sync, tb_time)``
      - Push one cycle of pin samples, starting with the first-sample cycle (``TRN_ARM_LAT`` cycles after the arm write). Returns 1 once the outcome is decided, after which further pushes are ignored until the next arm
+   * - ``trn_model_ram_flip(tap, n)``
+     - Plant an uncorrectable word at committed tap ``tap`` of the CIR RAM for the attempt armed last. Call it after ``trn_model_arm``. The first coherent or test pass that reads that tap for a matched filter output ``n`` or later (``n`` counted from the first pushed sample) ends the attempt with ``TRN_ERR_RAM``, as the accumulator specification states for a pass that reads an uncorrectable word. The search passes, the rescale pass and the read ports are not covered
    * - ``trn_model_report_word(k)``
      - Report word ``k`` (0 to 15) of the last attempt
    * - ``trn_model_cir_i(tap)``, ``trn_model_cir_q(tap)``

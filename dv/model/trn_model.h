@@ -19,6 +19,10 @@ uint32_t trn_get_reg(trn_ctx *ctx, uint32_t addr);
 void trn_arm(trn_ctx *ctx, uint64_t time0);
 int trn_push(trn_ctx *ctx, int i0, int q0, int i1, int q1, int i2, int q2,
              int sync, uint64_t time);
+/* Plant an uncorrectable CIR RAM word at committed tap `tap` for the attempt
+   armed last. Every coherent or test pass read of that tap for matched filter
+   output n or later ends the attempt with TRN_ERR_RAM. Call after trn_arm. */
+void trn_ram_flip(trn_ctx *ctx, int tap, int64_t n);
 int trn_done(trn_ctx *ctx);
 uint32_t trn_report_word(trn_ctx *ctx, int k);
 int trn_cir_i(trn_ctx *ctx, int tap);

@@ -24,6 +24,8 @@ int trn_model_push(char i0, char q0, char i1, char q1, char i2, char q2,
   return trn_push(trn_dpi_ctx(), i0, q0, i1, q1, i2, q2, sync & 1, time);
 }
 
+void trn_model_ram_flip(int tap, long long n) { trn_ram_flip(trn_dpi_ctx(), tap, n); }
+
 unsigned int trn_model_report_word(int k) {
   return trn_report_word(trn_dpi_ctx(), k);
 }

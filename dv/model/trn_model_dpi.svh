@@ -15,6 +15,10 @@ import "DPI-C" function int trn_model_push(
   input bit tb_sync,
   input longint unsigned tb_time
 );
+import "DPI-C" function void trn_model_ram_flip(
+  input int tap,
+  input longint n
+);
 import "DPI-C" function int unsigned trn_model_report_word(input int k);
 import "DPI-C" function int trn_model_cir_i(input int tap);
 import "DPI-C" function int trn_model_cir_q(input int tap);

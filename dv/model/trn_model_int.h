@@ -313,6 +313,10 @@ typedef struct {
   int done_peak_tap;
   int done_symbols;
   int done_slip_pending;
+
+  int ram_flip_valid;
+  int ram_flip_tap;
+  int64_t ram_flip_index;
 } trn_pac_state;
 
 typedef struct {

@@ -530,8 +530,16 @@ void trn_pac_mf(trn_ctx *ctx, int64_t n, int32_t y_i, int32_t y_q,
       p->new_q[t] = y_q;
     } else {
       int from = (t - p->slip_pending) % period;
-      int64_t cs_i = trn_scale_tap(p->cir_i[from], p->scale, &clipped);
-      int64_t cs_q = trn_scale_tap(p->cir_q[from], p->scale, &clipped);
+      int64_t cs_i;
+      int64_t cs_q;
+
+      /* Read a planted uncorrectable word */
+      if (p->ram_flip_valid && from == p->ram_flip_tap && n >= p->ram_flip_index) {
+        trn_seq_finish(ctx, TRN_ERR_RAM);
+        return;
+      }
+      cs_i = trn_scale_tap(p->cir_i[from], p->scale, &clipped);
+      cs_q = trn_scale_tap(p->cir_q[from], p->scale, &clipped);
       p->new_i[t] = (int32_t)trn_sat28(cs_i + y_i, &clipped);
       p->new_q[t] = (int32_t)trn_sat28(cs_q + y_q, &clipped);
       if (t >= p->peak_tap - 2 && t <= p->peak_tap + 2) {
@@ -543,4 +551,12 @@ void trn_pac_mf(trn_ctx *ctx, int64_t n, int32_t y_i, int32_t y_q,
     if (clipped) p->pass_saturated = 1;
     if (t == period - 1) trn_pac_pass_end(ctx);
   }
+}
+
+/* Plant an uncorrectable word at a committed tap, read from output n on */
+void trn_ram_flip(trn_ctx *ctx, int tap, int64_t n) {
+  trn_pac_state *p = &ctx->pac;
+  p->ram_flip_valid = 1;
+  p->ram_flip_tap = tap;
+  p->ram_flip_index = n;
 }

@@ -115,8 +115,8 @@ def model_nco_load_index(case, samples, truth):
     return index
 
 
-def model_sfd_pass(case, samples, truth):
-    """Coherent pass in which the reference model declares the SFD of a segment, or None.
+def model_probe(case, samples, truth):
+    """Coherent origin and SFD index of a segment from the reference model.
 
     The model runs with the testbench's RF stage and ADC and an SFD timeout of
     4,095 symbols, so the pass number does not depend on the timeout set later.
@@ -148,6 +148,12 @@ def model_sfd_pass(case, samples, truth):
     sfd_index = lib.trn_trace(context, 7)
     origin = lib.trn_trace(context, 6)
     lib.trn_free(context)
+    return origin, sfd_index
+
+
+def model_sfd_pass(case, samples, truth):
+    """Coherent pass in which the reference model declares the SFD of a segment, or None."""
+    origin, sfd_index = model_probe(case, samples, truth)
     if sfd_index <= 0:
         return None
     return int(round((sfd_index - origin) / float(truth["P"])))
@@ -188,6 +194,11 @@ def generate(case, workdir):
         if segment.get("frame") is not None:
             regs = trn_gen.frame_registers(segment["frame"], truth)
             truth["regs"] = {str(k): v for k, v in regs.items()}
+        if segment.get("probe_origin"):
+            origin, sfd_index = model_probe(case, samples, truth)
+            truth["model_origin"] = origin
+            if sfd_index > 0:
+                truth["model_sfd_pass"] = int(round((sfd_index - origin) / float(truth["P"])))
         if "sfd_timeout_at" in segment:
             sfd_pass = model_sfd_pass(case, samples, truth)
             if sfd_pass is None:
@@ -221,6 +232,24 @@ def segment_words(truths, token):
     return "%d %d" % (truths[index]["offset"], truths[index]["length"])
 
 
+def flip_sample(truths, token):
+    """Sample, from the segment start, half a pass after coherent pass PASS has passed tap TAP.
+
+    A word planted there is read first by pass PASS + 1, and the half pass
+    keeps the planting clear of any pipeline latency of the read. PASS "sfd"
+    is the pass in which the model declares the SFD, so the test pass reads it.
+    """
+    _, index, number, tap = token.split(":")
+    truth = truths[int(index)]
+    if truth.get("model_origin", 0) <= 0:
+        raise ValueError("segment %s has no coherent origin from the model" % index)
+    if number == "sfd":
+        if "model_sfd_pass" not in truth:
+            raise ValueError("segment %s has no SFD in the model" % index)
+        number = truth["model_sfd_pass"]
+    return str(truth["model_origin"] + int(number) * truth["P"] + int(tap) + truth["P"] // 2)
+
+
 def build_script(case, truths):
     lines = []
     tb = case.get("tb", {})
@@ -251,6 +280,8 @@ def build_script(case, truths):
             for token in step.split():
                 if token.startswith("seg:"):
                     token = segment_words(truths, token)
+                elif token.startswith("flip_at:"):
+                    token = flip_sample(truths, token)
                 elif token.startswith("0x"):
                     token = str(int(token, 16))
                 words.append(token)

@@ -43,3 +43,16 @@
     endcase
     $display("INJECT tap %0d mask %016h", tap, mask);
   endtask
+
+  // Plant a word in the cycle whose pins carry the given sample of the attempt
+  task automatic inject_at(input longint sample, input int tap, input longint mask);
+    longint target = last_arm_cycle + TRN_ARM_LAT + (sample + 2) / 3;
+    if (target <= cycle + 1) begin
+      fail($sformatf("planting for cycle %0d requested in cycle %0d", target, cycle));
+      return;
+    end
+    do @(posedge clk); while (cycle < target - 1);
+    inject(tap, 0, mask);
+    flip_log.push_back('{target, tap, mask});
+    $display("INJECT_AT cycle %0d sample %0d", target, 3 * (target - last_arm_cycle - TRN_ARM_LAT));
+  endtask

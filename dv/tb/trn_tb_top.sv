@@ -154,6 +154,14 @@ module trn_tb_top;
   bit unscored_keep_cir = 1'b0;
   longint last_arm_cycle = -1;
 
+  // Planted RAM words, for the model
+  typedef struct {
+    longint cycle;
+    int tap;
+    longint mask;
+  } flip_t;
+  flip_t flip_log[$];
+
   // Report an error
   task automatic fail(input string message);
     errors++;
@@ -611,6 +619,15 @@ module trn_tb_top;
       end
     end
     trn_model_arm(hist_time[start[HIST_BITS-1:0]]);
+
+    // Tell the model of double-bit words planted in this attempt
+    foreach (flip_log[n]) begin
+      if (flip_log[n].cycle >= start && flip_log[n].cycle <= packet.first_cycle && $countones(flip_log[n].mask) >= 2)
+      begin
+        trn_model_ram_flip(flip_log[n].tap, 3 * (flip_log[n].cycle - start));
+        $display("MODEL_FLIP tap %0d from sample %0d", flip_log[n].tap, 3 * (flip_log[n].cycle - start));
+      end
+    end
     next = start;
     done = 0;
     last = cycle + MODEL_GRACE;
@@ -822,6 +839,7 @@ module trn_tb_top;
         "check_cir": check_cir();
         "check_sts": check_sts();
         "inject": inject(int'(a), int'(b), c);
+        "inject_at": inject_at(a, int'(b), c);
         "force_at": force_at(a, int'(b), int'(c), int'(d));
         "force_now": force_in(cycle + 3, int'(a), int'(b), int'(c));
         "abort_at": abort_in(last_arm_cycle + a, 16);
