@@ -41,7 +41,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The first-path tap phase differed between chains by the NCO phase at detection.
      - High
      - The NCO is loaded with phase zero at a fixed offset from the detected peak, and the report carries the NCO phase at the middle STS pulse.
-     - Not covered. The testbench has one instance. Report word 14 carries the NCO phase at the middle STS pulse, and the ``sts_*`` cases compare it with the model bit for bit.
+     - ``dual_phase`` (``make -f dv/tb/Makefile dual``, also a suite of ``make test``): two chains fed one signal, the second turned by the channel phase, armed so that their NCO loads lie 5 to 9 symbols apart. Every report equals the model, and the STS first-path tap phases corrected by the NCO phase at the middle STS pulse (word 14) differ by the channel phase within 0.44 degree, against a tolerance of 2 degrees, while the uncorrected phases are up to 167 degrees off. The ``sts_*`` cases compare word 14 with the model bit for bit.
    * - R7
      - The quarter-symbol carrier estimate is too coarse for the SFD and the STS, and nothing tracked.
      - High

@@ -34,7 +34,7 @@ Continuous integration
      - Verilator ``-Wall`` and slang on the common cells and on the simulation and synthesis builds
      - 2.4 min on a loaded machine, and about 1 min for lint and elab together on a quiet one
    * - ``make test``
-     - The suites of ``dv/suites.txt``: model self-test, AES polarity check, the SEC-DED, RAM, matched filter, CIR RAM, AES and threshold table benches, the ``ci`` set and the three measurements of the top-level testbench
+     - The suites of ``dv/suites.txt``: model self-test, AES polarity check, the SEC-DED, RAM, matched filter, CIR RAM, AES and threshold table benches, the ``ci`` set and the three measurements of the top-level testbench, and the two-chain testbench
      - 14.7 min from a clean tree on a quiet machine
    * - ``make elab``
      - Yosys ``read_slang`` of the synthesis build with the latch, loop and driver checks
@@ -61,6 +61,8 @@ You build and run it with these targets of ``dv/tb/Makefile``:
      - The 200-frame measurements, also part of ``make test``
    * - ``make -f dv/tb/Makefile measure-acq``, ``measure-timing``, ``measure-sts``
      - One measurement each, also ``make measure-acq``, ``make measure-timing`` and ``make measure-sts`` at the top level
+   * - ``make -f dv/tb/Makefile dual``
+     - The cases of set ``dual`` on the two-chain testbench (see Two-chain testbench), part of ``make test``
 
 To run a single case, use ``build/venv/bin/python dv/tb/run_case.py dv/tests/cases/NAME.json``. The case's stimulus, script and log are kept in ``build/tb/cases/NAME``.
 
@@ -118,7 +120,7 @@ The testbench records the pins of every cycle (samples, ``tb_sync``, ``tb_time``
 
 The register image that is loaded into the model covers ``FRAME`` to ``STS_COUNTER3`` and ``STS_CFG``. Every attempt of a case is preceded by a write of ``STS_COMMIT``, unless the case sets ``"sts_commit": false``. The testbench logs each commit and replays the commits up to the arm cycle into the model before it arms it, because a commit only sets the fresh flag.
 
-Aborted attempts are not compared with the model, because the model has no abort in its pin interface. Attempts with RAM errors planted through ``inject_flip`` are not compared either, because the model does not see the RAM, and neither is an attempt that ends with the CIR-held error, because the model is not told of the hold. All of them are checked for their outcome code and state. After a CIR-held error the model keeps the committed CIR of the last compared attempt, so the held CIR is still read back against it.
+Aborted attempts are not compared with the model, because the model has no abort in its pin interface. Attempts with RAM errors planted through ``inject`` are not compared either, because the model does not see the RAM, unless the case plants a double-bit word with ``inject_at``, whose tap and sample the model is told, and neither is an attempt that ends with the CIR-held error, because the model is not told of the hold. All of them are checked for their outcome code and state. After a CIR-held error the model keeps the committed CIR of the last compared attempt, so the held CIR is still read back against it.
 
 The packet checks are: the 0xA5 marker, ``m_axis_tlast`` exactly on the last word of the length given by word 0, and ``m_axis_tkeep``. A cycle watchdog ends a test that runs too long, and the runner fails it.
 
@@ -272,12 +274,35 @@ Test plan
      - ci
      - A 4,096-pulse STS at +40 and -40 ppm with sample drift and the STS tracking events, STS CIR and preamble CIR read back, timestamp within 30 cm
    * - ``sts_key_fresh``
+     - ci
      - ``STS_STATUS`` through five attempts with commits written by the case: a commit is used up at coherent start, an acquisition timeout leaves it and the STS window unchanged, and a commit during search outlives its attempt while that attempt's own copy reads as stale. The STS window is read back after every good frame and after the timeout
    * - ``sts_abort_window``
      - ci
      - An abort 2,000 cycles into the STS window: idle within 16 cycles, ``STS_STATUS.DONE`` clear, and the next frame's STS CIR, cleared at its SFD, equals the model
    * - ``sts_key_stale``
+     - ci
      - A second attempt with no new commit ends in the STS quality error, and ``STS_STATUS.STALE`` is set
+   * - ``sts_window_edge_s16``
+     - ci
+     - Three S = 16 frames whose first path lies 128, 127.5 and 126 samples before the strongest path, with ``BACK`` raised to 200. The STS first path falls on tap 0 or 1, the first positions of the STS window, and its interpolation takes tap 255 as the tap before it. Both CIRs and every report equal the model, and the timestamps lie within 15 cm of the truth
+   * - ``sfd_last_symbol``
+     - ci
+     - Two frames of L = 31, S = 4 and one of S = 16, each played twice. ``run_case.py`` first runs the model on the frame with a timeout of 4,095 to find the pass ``J`` that declares the SFD. With ``SFD_CFG.TIMEOUT`` = ``J`` the frame is received, and with ``J - 1`` it ends in the SFD timeout, both bit-exact with the model
+   * - ``err_ram_double``
+     - ci
+     - A double-bit error planted in both RAM sets of tap 300 half a pass before coherent pass 4 reads it, and one in tap 517 half a pass before the test pass reads it. The case finds the coherent origin and the SFD pass from the model before the run (``flip_at:SEG:PASS:TAP`` in its steps), and the testbench plants the word with ``inject_at`` in the cycle whose pins carry that sample and tells the model with ``trn_model_ram_flip``. Both end in the RAM error, in ``ACCUM`` and in ``STS``, bit-exact with the model, and the next frame is received with its CIR read back. The half pass keeps the planting far from the read, whatever the latency of the pipeline
+   * - ``err_meet_units``
+     - ci
+     - Unit errors forced into the sequencer in one cycle (see Forced events): an SFD timeout with an STS quality error and a RAM error with a preamble quality error in ``ACCUM``, a false SFD with a path mismatch, ``pac_done``, ``fpt_done`` and ``sts_done`` in ``STS``, and the unlisted codes 0 of ``fpt_error`` and 15 of ``pac_error``. Each ends in the code of the smaller priority number, in the state of the forced cycle, with the first-path fields zero. A last frame is then received bit-exact with the model
+   * - ``err_meet_abort``
+     - ci
+     - An abort meets a forced RAM error in ``ACCUM``, and an STS quality error with ``fpt_done`` and ``sts_done`` in ``STS``. Both end aborted, idle within 16 cycles, and the next frame is received
+   * - ``err_meet_timeout``
+     - ci
+     - With ``ACQ_TIMEOUT`` 4 the timeout falls in cycle ``A + 1025`` after the arm write in cycle ``A``. An abort in that cycle ends aborted in ``SEARCH``, one a cycle later finds the timeout report already made, a detection forced a cycle earlier moves to ``CFO``, one forced in the timeout cycle loses, and one forced in that cycle with the CIR held ends in the CIR-held error. The timeout reports equal the model
+   * - ``dual_phase``
+     - dual
+     - Two chains on one signal (see Two-chain testbench). Four frames at 18 to 40 ppm, one with three paths and one with a 4,096-pulse STS, chain 1 armed 450 to 700 cycles after chain 0 and turned by the channel phase. The NCO loads must lie at least one symbol apart, every report must equal the model, and the STS first-path tap phases corrected by report word 14 must differ by the channel phase within 2 degrees
    * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
      - measure
      - Sequence integrity over 200 frames each, below
@@ -290,11 +315,24 @@ Test plan
 
 The re-arm time is measured from the first word of the error report on the stream to the re-arm cycle (first sample minus ``TRN_ARM_LAT``), because the outcome cycle itself is not visible at the ports. The acquisition timeout is the exception, because its outcome cycle follows from the arm cycle (arm cycle plus ``1 + 256*TIMEOUT``), so with ``m_axis_tready`` low the re-arm after a timeout is measured from that outcome cycle. The abort time is measured from the abort write to the first ``STATUS`` read that shows ``IDLE`` or ``HOLD``, so it has a resolution of two cycles.
 
+Forced events
+~~~~~~~~~~~~~
+
+Errors of two units rarely meet in one cycle on their own, so the ``err_meet_*`` cases force them. The command ``force_now MASK PAC FPT`` of the testbench script forces the events of ``MASK`` at the sequencer inputs for exactly one cycle, three cycles after the command: ``pac_error`` with code ``PAC`` (1), ``fpt_error`` with code ``FPT`` (2), ``acq_detect`` (4), ``fpt_done`` (8), ``sts_done`` (16) and ``pac_done`` (32). ``force_at OFFSET MASK PAC FPT`` does the same in the cycle ``OFFSET`` after the access phase of the last arm write and returns at once, ``abort_at OFFSET`` writes ``ABORT`` with its access phase in that cycle, and ``abort_force MASK PAC FPT`` writes ``ABORT`` in a cycle where the forced events meet it. Each command logs the cycle it hit and fails when it missed it. The units behind the forced ports never see the events.
+
+The model has no such inputs, so an attempt whose outcome a forced event decides is not compared with it. Its outcome code and state are checked against the priority table of the sequencer specification, and every first-path and STS field (words 4 to 15 apart from the peak tap and symbols, and the two timestamp valid bits) must read zero, except the peak-to-noise ratio of a preamble quality error. An attempt whose outcome the forcing does not change, such as a detection that loses against the acquisition timeout, is still compared bit for bit.
+
+Two-chain testbench
+~~~~~~~~~~~~~~~~~~~
+
+``trn_tb_dual`` (``dv/tb/trn_tb_dual.sv``) holds two ``trn_rx`` that share the clock, reset, time base and APB address and data lines, with a ``psel`` and a stream sink each. Each chain plays its own stimulus file, with the AGC off so that the RF gain stays at code 16. ``dv/tb/run_dual.py`` generates the frame once, gives chain 0 the signal with its noise and chain 1 the same noise-free signal turned by ``phase_deg`` with noise of its own, which is what two antennas of one chip see from a far source. It arms chain 0 before the frame and chain 1 ``arm_gap_cycles`` later, inside the preamble, so that the two detect on different passes. After the run it replays each chain's pins through the reference model from that chain's first-sample cycle and compares every report word, and it reads the model's NCO load sample of each chain to show that the loads lie at least one symbol apart.
+
+The STS first-path tap phase of a chain (words 12 and 13) plus ``2*pi*w14/2^16``, the NCO phase at the middle STS pulse, gives the carrier phase of the first path at that pulse in the frame of the input. The difference of the two chains must equal the channel phase within 2 degrees. The tolerance covers the thermal noise of the two taps (about 0.1 degree at the levels of the case, from about 15 ADC steps of noise on a tap of about 10,000), the 6-bit rounding of two differently turned inputs, and the residual carrier of each chain over the STS. Each chain tracks its own carrier, and the tap holds the phase averaged over the STS rather than the phase at its middle, so a residual that changes during the STS leaves a different small offset in each chain. Two degrees is still small against the phase that angle of arrival needs, about 0.6 degree of angle for antennas half a wavelength apart. The uncorrected difference is printed beside it for comparison. You run it with ``make -f dv/tb/Makefile dual``, and ``make test`` runs it as a suite of its own.
+
 Planned for the sequence unit and the payload. These cases need units that are not built yet:
 
 - An automatic re-arm after an error frame, with the host writing the next key and counter and ``STS_COMMIT`` during search: the next attempt must use the new set, and an attempt that reaches coherent start with no fresh set must end in the STS quality error, so that a replayed sequence is never accepted.
-- Two instances fed one generated signal that detect on different passes, whose corrected first-path phase difference must match the channel.
-- A wrong key, a counter off by one and an early preamble copy 3 m ahead, each over 200 frames for the sequence-integrity target. The ``sts_*`` cases above check single frames of each kind.
+- A counter off by one over 200 frames. The ``sts_*`` cases above check single frames of each kind, and ``make measure-sts`` measures a wrong key and an early copy over 200 frames each.
 
 Sequence polarities
 -------------------
@@ -523,6 +561,15 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
    * - STS window
      - ``make -f dv/tb/Makefile ci``
      - On the RTL with the sequence unit and the STS first path, all eight ``sts_*`` cases pass: every one of the 256 STS taps read at 0x1000 equals the model after each attempt, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, every report word equals the model including the STS first path, the cross-check outcome and the NCO phase of word 14, ``STS_STATUS`` follows the fresh rule, a stale key ends in the STS quality error, a wrong key or counter in the STS quality or path mismatch error, and the 3 m copy in one of the two
+   * - Window edge, last SFD pass, RAM error
+     - ``make -f dv/tb/Makefile ci``
+     - ``sts_window_edge_s16``: the STS first path lies on tap 0 with fractions of 14/64 and 20/64 and on tap 1 with -31/64, the preamble first path on tap 120 or 121, both CIRs and all reports equal the model, and the timestamps equal the truth to 0.01 cm. ``sfd_last_symbol``: the model declares the SFD in pass 16 for both L = 31 frames and in pass 9 for the S = 16 frame, the three are received with ``TIMEOUT`` at that pass and end in the SFD timeout in ``ACCUM`` with one pass less, all six bit-exact. ``err_ram_double``: the RAM error in ``ACCUM`` and in ``STS`` equals the model bit for bit, and the next frame and its CIR too
+   * - Errors that meet
+     - ``make -f dv/tb/Makefile ci``
+     - ``err_meet_units``, ``err_meet_abort`` and ``err_meet_timeout`` pass: every forced pair ends in the code of the smaller priority number, in the state of its cycle, with the first-path fields zero. An abort in the timeout cycle ``A + 1025`` ends aborted and one in ``A + 1026`` finds the timeout report, a detection in ``A + 1024`` enters ``CFO``, and a detection in ``A + 1025`` loses against the timeout unless the CIR is held. Aborts reach idle in 2 to 4 cycles
+   * - Two chains
+     - ``make -f dv/tb/Makefile dual``
+     - ``dual_phase``: the chains load their NCO 5 to 9 symbols apart, all 8 reports equal the model, and the STS first-path tap phases differ from the channel phase by 75.7, -167.1, 143.4 and 102.6 degrees uncorrected and by 0.44, 0.41, 0.03 and -0.27 degrees after the correction by word 14. The run takes about a minute after a build of about 6 minutes on a loaded machine
    * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
      - ``make measure-sts``
      - With the reset ``STS_LIMITS`` 0x00800600 and ``PATH_LIMIT`` 0x80, every wrong-key and early-copy frame that reaches the STS check is flagged (144 of 144 each), but 56 of each set end in a preamble error first, so 72.0% of the 200 are flagged against the target of 99%. 89 of the 141 clean frames that reach the check are flagged (44.5% of 200, target at most 1%), because a 1,024-pulse STS at this signal level gives an STS peak-to-noise ratio near ``PNR_MIN_S`` (6.0). With a 4,096-pulse STS at 36 to 40 ppm, 1 of the 116 clean frames that reach the check is flagged (0.5% of 200). The RTL equals the model on every report

@@ -16,7 +16,10 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j
 	-CFLAGS -O1 -I$(ROOT)/rtl/include -I$(ROOT)/dv/model -I$(ROOT)/dv/tb \
 	-LDFLAGS "-L$(MODEL) -ltrn_model -Wl,-rpath,$(MODEL)"
 
-.PHONY: build ci measure-acq measure-timing measure-sts measure
+DUAL := $(BUILD)/tbdual/obj/Vtrn_tb_dual
+DUAL_SOURCES := $(ROOT)/dv/tb/trn_rx_port_checker.sv $(wildcard $(ROOT)/dv/checkers/*.sv) $(ROOT)/dv/tb/trn_tb_dual.sv
+
+.PHONY: build build-dual dual ci measure-acq measure-timing measure-sts measure
 
 build: $(SIM)
 
@@ -31,6 +34,20 @@ $(SIM): $(TB_SOURCES) $(TB_HEADERS) $(RTL_DEPS) $(MODEL)/libtrn_model.so
 		|| { tail -40 $(OUT)/build.log; echo "tb: build failed, see $(OUT)/build.log"; exit 1; }
 	@touch $(SIM)
 	@echo "tb: build done"
+
+build-dual: $(DUAL)
+
+$(DUAL): $(DUAL_SOURCES) $(RTL_DEPS)
+	@echo "tb: building the two-chain testbench in $(BUILD)/tbdual"
+	@mkdir -p $(BUILD)/tbdual
+	@cd $(ROOT) && verilator $(subst trn_tb_top,trn_tb_dual,$(VERILATOR_FLAGS)) --Mdir $(BUILD)/tbdual/obj \
+		-o Vtrn_tb_dual -f rtl/trn_rx_sim.f $(DUAL_SOURCES) > $(BUILD)/tbdual/build.log 2>&1 \
+		|| { tail -40 $(BUILD)/tbdual/build.log; echo "tb: build failed, see $(BUILD)/tbdual/build.log"; exit 1; }
+	@touch $(DUAL)
+	@echo "tb: build done"
+
+dual: build-dual $(MODEL)/libtrn_model.so
+	@cd $(ROOT) && $(PYTHON) dv/tb/run_dual.py
 
 ci: build
 	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set ci
