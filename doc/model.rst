@@ -8,7 +8,7 @@ The model runs sample by sample in sample-index order. Each sample passes the fr
 STS window
 ----------
 
-The sequence unit is modelled in ``trn_model_sts.c``. At arm the model copies the key, the counter, the fresh flag and ``STS_CFG``, and computes the ``128*B`` polarities with its own AES-128. When the accumulator declares the SFD, the model places the window at ``R`` from the SFD pass start, the peak tap and the pending slip, clears the taps, and replays the derotated samples since ``R - 128`` from a ring of 2,048 samples. The ring is needed because the model decides the SFD at the end of the pass, while the block decides it soon after the peak taps, and for ``P`` near 1,024 the window can start before the pass ends. From then on every sample goes through the rules of the sequence unit specification: the slips with ``X >= s``, the dropped sample of a late slip, the 16 saturating additions, the centre-tap block sums with their tracking event at ``n_b + 384``, and the middle pulse. When both the preamble first path and the end of the window have come, the model runs the first-path engine of ``trn_model_fpt.c`` on the 256 STS taps with ``P = 256``, ``BACK`` limited to 255, a noise window of 64 taps at 128 taps from the peak, and ``2*B`` in place of the symbol count, so that the amplitude comes out per pulse. It rebuilds the STS timestamp from ``pac_sfd_time``, the origin of tap 0 (``sts_origin``) and the antenna delay, and applies the cross-check in the order of the first-path specification: a stale key and counter, ``PNR_MIN_S``, ``AMP_MIN``, then ``PATH_LIMIT``. The outcome of the attempt is ``TRN_OK``, ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, and report words 4 to 15 are filled for all three. At the middle pulse the window asks the front end for the NCO phase of that sample, and word 14 carries it.
+The sequence unit is modelled in ``trn_model_sts.c``. At arm the model copies the key, the counter, the fresh flag and ``STS_CFG``, and computes the ``128*B`` polarities with its own AES-128. When the accumulator declares the SFD, the model places the window at ``R`` from the SFD pass start, the peak tap and the pending slip, clears the taps, and replays the derotated samples since ``R - 128`` from a ring of 2,048 samples. The ring is needed because the model decides the SFD at the end of the pass, while the block decides it soon after the peak taps, and for ``P`` near 1,024 the window can start before the pass ends. From then on every sample goes through the rules of the sequence unit specification: the slips with ``X >= s``, the dropped sample of a late slip, the 16 saturating additions, the centre-tap block sums with their tracking event at ``n_b + 384``, and the middle pulse. When both the preamble first path and the end of the window have come, the model runs the first-path engine of ``trn_model_fpt.c`` on the 256 STS taps with ``P = 256``, ``BACK`` limited to 255, a noise window of 64 taps at 128 taps from the peak, and ``2*B`` in place of the symbol count, so that the amplitude comes out per pulse. It rebuilds the STS timestamp from ``pac_sfd_time``, the origin of tap 0 (``sts_origin``), the drift correction of the front-end drift events that fall within the paths of the pulses (``0 <= X - R <= 16*(K - 1)``, counted from the placement of the window) and the antenna delay, and applies the cross-check in the order of the first-path specification: a stale key and counter, ``PNR_MIN_S``, ``AMP_MIN``, then ``PATH_LIMIT``. The outcome of the attempt is ``TRN_OK``, ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, and report words 4 to 15 are filled for all three. At the middle pulse the window asks the front end for the NCO phase of that sample, and word 14 carries it.
 
 The window keeps its taps across attempts and is cleared only by the next SFD, as in the block. ``trn_sts_query(ctx, TRN_STS_WINDOW)`` says what the taps hold after an attempt:
 

@@ -233,8 +233,11 @@ static void trn_fe_pass_events(trn_ctx *ctx, int64_t n) {
   }
 
   /* Send the fraction held just before the pass start */
-  if (n == fe->pass_start)
-    trn_pac_drift(ctx, n, (int)trn_sext((uint64_t)trn_asr(fe->drift, 26), 16));
+  if (n == fe->pass_start) {
+    int frac = (int)trn_sext((uint64_t)trn_asr(fe->drift, 26), 16);
+    trn_pac_drift(ctx, n, frac);
+    trn_sts_drift(ctx, n, frac);
+  }
 }
 
 static void trn_fe_queue_slip(trn_fe_state *fe, int64_t index, int late) {

@@ -111,7 +111,7 @@ void trn_model_first_path(const int32_t *cir_i, const int32_t *cir_q,
 }
 
 /* Drift inside the accumulation, in time base units */
-static int trn_fpt_drift(int ref, uint32_t sum, int symbols) {
+int trn_fpt_drift(int ref, uint32_t sum, int symbols) {
   int64_t v;
   int64_t u;
   int64_t q;

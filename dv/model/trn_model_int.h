@@ -386,6 +386,10 @@ typedef struct {
   int64_t mid_index;
   int coh_seen;
   int origin_valid;
+  int drift_count;
+  int drift_ref;
+  uint32_t drift_sum;
+  int drift;
   int64_t origin;
 
   int pnr_min;
@@ -497,6 +501,7 @@ int trn_pac_wants(trn_ctx *ctx, int64_t n);
 void trn_pac_tag(trn_ctx *ctx, int64_t index, int ratio);
 void trn_pac_slip(trn_ctx *ctx, int64_t index, int late);
 void trn_pac_drift(trn_ctx *ctx, int64_t index, int frac);
+int trn_fpt_drift(int ref, uint32_t sum, int count);
 
 void trn_fpt_run(trn_ctx *ctx);
 void trn_model_first_path(const int32_t *cir_i, const int32_t *cir_q,
@@ -506,6 +511,7 @@ void trn_model_first_path(const int32_t *cir_i, const int32_t *cir_q,
                           int slip_pending, trn_fpt_state *out);
 
 void trn_sts_bytes(const uint32_t *words, uint8_t bytes[16]);
+void trn_sts_drift(trn_ctx *ctx, int64_t index, int frac);
 void trn_sts_arm(trn_ctx *ctx);
 void trn_sts_sample(trn_ctx *ctx, int64_t n, int y_i, int y_q);
 void trn_sts_slip(trn_ctx *ctx, int64_t index, int late);

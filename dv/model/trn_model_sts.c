@@ -354,6 +354,9 @@ void trn_sts_sfd(trn_ctx *ctx, int64_t sfd_index, int peak_tap,
   memset(w->tap_i, 0, sizeof(w->tap_i));
   memset(w->tap_q, 0, sizeof(w->tap_q));
   w->saturated = 0;
+  w->drift_count = 0;
+  w->drift_ref = 0;
+  w->drift_sum = 0;
 
   start = w->reference - 128;
   if (start <= w->last_index - TRN_STS_RING) {
@@ -364,6 +367,18 @@ void trn_sts_sfd(trn_ctx *ctx, int64_t sfd_index, int peak_tap,
   for (n = start; n <= w->last_index && !w->done; n++)
     trn_sts_window(ctx, n, w->ring_i[n & (TRN_STS_RING - 1)],
                    w->ring_q[n & (TRN_STS_RING - 1)]);
+}
+
+/* Count the drift events that fall within the paths of the pulses */
+void trn_sts_drift(trn_ctx *ctx, int64_t index, int frac) {
+  trn_sts_state *w = &ctx->sts;
+  int64_t offset;
+  if (!w->running || !w->placed) return;
+  offset = index - w->reference;
+  if (offset < 0 || offset > 16 * (int64_t)(w->pulses - 1)) return;
+  if (w->drift_count == 0) w->drift_ref = frac;
+  w->drift_sum += (uint32_t)frac;
+  w->drift_count++;
 }
 
 /* Stop the window with the attempt */
@@ -462,7 +477,8 @@ int trn_sts_check(trn_ctx *ctx) {
                        c->fp_peak_frac, back, TRN_STS_NOISE_OFFSET,
                        TRN_STS_NOISE_LOG2, 0, 0, 2 * w->blocks, 0, f);
   edge = trn_sext(f->ts, 40) - 128 * (4 + 512);
-  ts = (int64_t)ctx->pac.sfd_time + 64 * w->origin + edge + c->ant_delay;
+  w->drift = trn_fpt_drift(w->drift_ref, w->drift_sum, w->drift_count);
+  ts = (int64_t)ctx->pac.sfd_time + 64 * w->origin + edge + w->drift + c->ant_delay;
   f->ts = (uint64_t)ts & 0xFFFFFFFFFFull;
 
   /* Compare with the preamble first path */
