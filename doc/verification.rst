@@ -382,7 +382,30 @@ The first two run in the model self-test and the others in ``dv/gen/trn_sts_chec
 Sequence integrity
 ------------------
 
-``make measure-sts`` runs four cases of 200 frames each, in parallel: clean frames, frames sent under a wrong key, frames with an early copy of the preamble and SFD 3 m ahead at the level of the first path, and clean frames with a 4,096-pulse STS at 36 to 40 ppm of either sign (100 frames each), which test the drift slips and the STS tracking over the longest window. Apart from the last set, the frames are those of the timing measurement: L = 127, S = 4, 32 preamble symbols, a 1,024-pulse STS, four-path channels, 20 dB preamble CIR peak-to-noise and a carrier offset uniform in -40 to +40 ppm with its sample drift. A frame counts as flagged when its report carries the STS quality or the path mismatch error. A frame that ends in another error is not flagged, and the figure gives their number beside it. The targets are at most 1% of clean frames flagged and at least 99% of the others. Every report is also compared with the model, as in every case.
+``make measure-sts`` runs eight cases of 200 frames each, four at a time. A frame counts as flagged when its report carries the STS quality or the path mismatch error. A frame that ends in another error is not flagged, and the figure gives their number and codes beside it. The targets are at most 1% of clean frames flagged and at least 99% of the others. Every report is also compared with the model, as in every case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Frames
+   * - ``measure_sts_clean``
+     - Clean frames: L = 127, S = 4, 32 preamble symbols, a 1,024-pulse STS, four-path channels and a carrier offset uniform in -40 to +40 ppm with its sample drift. The generator sets 20 dB preamble peak-to-noise over all 32 symbols (``pnr_db`` 20 with no ``pnr_symbols``), about 5 dB per symbol. The frames commit about 15 passes, so their CIR holds about 17 dB. ``SFD_CFG`` is 0x1028 (``TIMEOUT`` 40, ``MISMATCH_MAX`` 1)
+   * - ``measure_sts_wrong_key``, ``measure_sts_early_copy``
+     - As above, sent under a wrong key, or with a copy of the preamble and SFD 3 m ahead at the level of the first path
+   * - ``measure_sts_ppm_4096``
+     - Clean frames as above with a 4,096-pulse STS at 36 to 40 ppm of either sign (100 frames each), which test the drift slips and the STS tracking over the longest window
+   * - ``measure_sts_wrong_key_4096``
+     - Frames as ``measure_sts_wrong_key`` with a 4,096-pulse STS
+   * - ``measure_sts_clean_cir20``, ``measure_sts_wrong_key_cir20``, ``measure_sts_early_copy_cir20``
+     - The frames of the first three sets (same seeds) at the operating point of ``make measure-timing``: 20 dB over 18 symbols, the count these frames commit, so 2.5 dB more per symbol, with the reset ``SFD_CFG``
+
+The first four sets were meant to run at the timing operating point, but they spread the 20 dB over all 32 symbols and use a stricter ``SFD_CFG``. They stay as they are, so that their figures can be compared from release to release, and the ``_cir20`` sets give the same frames at the operating point of the timing target.
+
+Frames that end before the STS check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every report of these sets equals the model bit for bit, so the block and the model lose the same frames. Besides the outcome codes, the measurement prints the committed symbols of every code and the carrier residual after the estimate (the truth less report word 3). The losses come from the operating point and the settings of the first four sets, not from a difference between block and model. At about 5 dB per symbol with ``MISMATCH_MAX`` 1, frames that commit as many passes as the received ones still miss the SFD and end in the SFD timeout, and frames that commit few passes end with a CIR below ``FP_QUALITY`` (6.0). The ``_cir20`` sets show the same frames 2.5 dB stronger per symbol with the reset settings (see Results). At 36 to 40 ppm gross carrier estimates add to the SFD timeouts.
 
 Accumulated SNR and the detector
 --------------------------------

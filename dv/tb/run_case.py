@@ -519,6 +519,7 @@ def judge(case, truths, reports, log):
         figures += measure_timing(case, truths, reports, errors_cm, checks["timing"], failures)
     if "integrity" in checks:
         figures += measure_integrity(reports, checks["integrity"], failures)
+        figures += integrity_losses(truths, reports)
     return failures, figures
 
 
@@ -549,8 +550,43 @@ def measure_integrity(reports, target, failures):
         failures.append("%.1f%% of frames flagged, below %.1f%%" % (rate, target["min_flagged"]))
     if "max_flagged" in target and rate > target["max_flagged"]:
         failures.append("%.1f%% of frames flagged, above %.1f%%" % (rate, target["max_flagged"]))
+    names = {number: name for name, number in CODE_NAMES.items()}
+    codes = {}
+    for r in reports:
+        codes[names.get(r["code"], str(r["code"]))] = codes.get(names.get(r["code"], str(r["code"])), 0) + 1
     return ["%d of %d frames flagged (%.1f%%), %d ended in another error, %d of the %d that reached the STS check "
-            "flagged" % (flagged, len(reports), rate, other, flagged, reached)]
+            "flagged" % (flagged, len(reports), rate, other, flagged, reached),
+            "outcomes %s" % ", ".join("%s %d" % item for item in sorted(codes.items()))]
+
+
+def integrity_losses(truths, reports):
+    """Committed symbols and carrier residual of the frames that end before the STS check."""
+    before = (CODE_NAMES["SFD_TIMEOUT"], CODE_NAMES["FALSE_SFD"], CODE_NAMES["PRE_QUALITY"])
+    residual = []
+    lost_far = 0
+    far = 0
+    symbols = {}
+    for report, truth in zip(reports, truths):
+        if not truth["frame"] or report["code"] == CODE_NAMES["ACQ_TIMEOUT"]:
+            continue
+        value = carrier_residual_hz(report["words"], truth)
+        residual.append(value)
+        if abs(value) > 40e3:
+            far += 1
+            lost_far += report["code"] in before
+        count = report["words"][9] >> 16
+        if count:
+            symbols.setdefault(report["code"], []).append(count)
+    figures = []
+    if residual:
+        rms = math.sqrt(sum(v * v for v in residual) / len(residual))
+        figures.append("carrier residual after the estimate: rms %.1f kHz over %d acquired frames, %d beyond 40 kHz, "
+                       "%d of them ended before the STS check" % (rms / 1e3, len(residual), far, lost_far))
+    names = {number: name for name, number in CODE_NAMES.items()}
+    for code, counts in sorted(symbols.items()):
+        figures.append("%s: %d frames, committed symbols mean %.1f" % (names.get(code, str(code)), len(counts),
+                                                                       sum(counts) / float(len(counts))))
+    return figures
 
 
 def detection_counts(truths, codes):
