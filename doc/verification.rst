@@ -276,6 +276,9 @@ Test plan
    * - ``sts_key_fresh``
      - ci
      - ``STS_STATUS`` through five attempts with commits written by the case: a commit is used up at coherent start, an acquisition timeout leaves it and the STS window unchanged, and a commit during search outlives its attempt while that attempt's own copy reads as stale. The STS window is read back after every good frame and after the timeout
+   * - ``sts_drift_timestamp``
+     - ci
+     - Single-path frames with a 4,096-pulse STS at -40, -25, +25 and +40 ppm and noise of 0.1 rms: the STS timestamp within 3 cm and the preamble timestamp within 5 cm of the truth, which needs the drift inside the STS corrected (without the correction the STS timestamps lie up to 6 cm off), reports and STS CIR equal to the model
    * - ``sts_abort_window``
      - ci
      - An abort 2,000 cycles into the STS window: idle within 16 cycles, ``STS_STATUS.DONE`` clear, and the next frame's STS CIR, cleared at its SFD, equals the model

@@ -430,6 +430,24 @@ def judge(case, truths, reports, log):
         if worst > tolerance:
             failures.append("timestamp error %.2f cm above %.2f cm" % (worst, tolerance))
 
+    if "sts_timestamp_cm" in checks:
+        sts_errors = []
+        for report, truth in zip(reports, truths):
+            if report["code"] != 0 or not truth["frame"]:
+                continue
+            words = report["words"]
+            truth_ts = arm_time(words) + 64 * truth["marker"]
+            sts_ts = ((words[11] & 0xFF) << 32) | words[10]
+            error = (wrap40(sts_ts - int(math.floor(truth_ts))) - (truth_ts - math.floor(truth_ts))) * TIME_UNIT_CM
+            sts_errors.append(error)
+            figures.append("segment %d at %+.1f ppm: STS timestamp %+.2f cm, preamble timestamp %+.2f cm from the truth"
+                           % (truth["segment"], truth["ppm"], error, truth_error_cm(words, truth)))
+        worst = max((abs(e) for e in sts_errors), default=0.0)
+        if not sts_errors:
+            failures.append("no STS timestamp to measure")
+        elif worst > checks["sts_timestamp_cm"]:
+            failures.append("STS timestamp error %.2f cm above %.2f cm" % (worst, checks["sts_timestamp_cm"]))
+
     if checks.get("one_sample"):
         broken = 0
         compared = 0
