@@ -303,6 +303,9 @@ Test plan
    * - ``err_meet_timeout``
      - ci
      - With ``ACQ_TIMEOUT`` 4 the timeout falls in cycle ``A + 1025`` after the arm write in cycle ``A``. An abort in that cycle ends aborted in ``SEARCH``, one a cycle later finds the timeout report already made, a detection forced a cycle earlier moves to ``CFO``, one forced in the timeout cycle loses, and one forced in that cycle with the CIR held ends in the CIR-held error. The timeout reports equal the model
+   * - ``err_meet_search``
+     - ci
+     - In the timeout cycle ``A + 1025`` a forced RAM error wins, and a forced SFD timeout or path mismatch loses against the timeout. While the CIR is held, a forced detection meets a RAM error, which wins, and a false SFD or a preamble quality error, which lose against the CIR-held error. A good frame before and after is received bit-exact with the model
    * - ``dual_phase``
      - dual
      - Two chains on one signal (see Two-chain testbench). Four frames at 18 to 40 ppm, one with three paths and one with a 4,096-pulse STS, chain 1 armed 450 to 700 cycles after chain 0 and turned by the channel phase. The NCO loads must lie at least one symbol apart, every report must equal the model, and the STS first-path tap phases corrected by report word 14 must differ by the channel phase within 2 degrees
@@ -592,7 +595,7 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
      - ``sts_window_edge_s16``: the STS first path lies on tap 0 with fractions of 14/64 and 20/64 and on tap 1 with -31/64, the preamble first path on tap 120 or 121, both CIRs and all reports equal the model, and the timestamps equal the truth to 0.01 cm. ``sfd_last_symbol``: the model declares the SFD in pass 16 for both L = 31 frames and in pass 9 for the S = 16 frame, the three are received with ``TIMEOUT`` at that pass and end in the SFD timeout in ``ACCUM`` with one pass less, all six bit-exact. ``err_ram_double``: the RAM error in ``ACCUM`` and in ``STS`` equals the model bit for bit, and the next frame and its CIR too
    * - Errors that meet
      - ``make -f dv/tb/Makefile ci``
-     - ``err_meet_units``, ``err_meet_abort`` and ``err_meet_timeout`` pass: every forced pair ends in the code of the smaller priority number, in the state of its cycle, with the first-path fields zero. An abort in the timeout cycle ``A + 1025`` ends aborted and one in ``A + 1026`` finds the timeout report, a detection in ``A + 1024`` enters ``CFO``, and a detection in ``A + 1025`` loses against the timeout unless the CIR is held. Aborts reach idle in 2 to 4 cycles
+     - ``err_meet_units``, ``err_meet_abort``, ``err_meet_timeout`` and ``err_meet_search`` pass: every forced pair ends in the code of the smaller priority number, in the state of its cycle, with the first-path fields zero. An abort in the timeout cycle ``A + 1025`` ends aborted and one in ``A + 1026`` finds the timeout report, a detection in ``A + 1024`` enters ``CFO``, and a detection in ``A + 1025`` loses against the timeout unless the CIR is held. Aborts reach idle in 2 to 4 cycles
    * - Two chains
      - ``make -f dv/tb/Makefile dual``
      - ``dual_phase``: the chains load their NCO 5 to 9 symbols apart, all 8 reports equal the model, and the STS first-path tap phases differ from the channel phase by 75.7, -167.1, 143.4 and 102.6 degrees uncorrected and by 0.44, 0.41, 0.03 and -0.27 degrees after the correction by word 14. The run takes about a minute after a build of about 6 minutes on a loaded machine
