@@ -46,12 +46,12 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The quarter-symbol carrier estimate is too coarse for the SFD and the STS, and nothing tracked.
      - High
      - A second-order tracking loop in the front end, fed by the symbol metric (and later the STS block sums and the payload).
-     - ``multipath_ppm``, ``ppm_long_preamble`` and ``one_sample_200``. ``sts_ppm_4096`` runs a 4,096-pulse STS at +40 and -40 ppm with the STS block tracking events and compares the STS CIR with the model bit for bit. The payload is not built.
+     - ``multipath_ppm``, ``ppm_long_preamble`` and ``one_sample_200``. ``sts_ppm_4096`` runs a 4,096-pulse STS at +40 and -40 ppm with the STS block tracking events and compares the STS CIR with the model bit for bit. ``make measure-sts`` runs 200 clean multipath frames with a 4,096-pulse STS at 36 to 40 ppm of either sign (``measure_sts_ppm_4096``), where at most 1% may be flagged, and 200 wrong-key frames with a 4,096-pulse STS at up to 40 ppm (``measure_sts_wrong_key_4096``), where at least 99% must be. Their figures are in the README. The payload is not built.
    * - R8
      - Sample-clock drift smeared the impulse responses.
      - Medium
      - A drift rate derived from the frequency word and one-sample slips applied by the accumulator at pass boundaries.
-     - ``ppm_long_preamble`` (1,024 symbols at 40 ppm) and the ``make measure-timing`` run. For the STS window, ``sts_ppm_4096`` (slips inside a 4,096-pulse window) and the model tests ``sts_window_ppm_plus40`` and ``sts_window_ppm_minus40`` (peak kept on tap 128).
+     - ``ppm_long_preamble`` (1,024 symbols at 40 ppm) and the ``make measure-timing`` run. For the STS window, ``sts_ppm_4096`` (slips inside a 4,096-pulse window), the model tests ``sts_window_ppm_plus40`` and ``sts_window_ppm_minus40`` (peak kept on tap 128), ``measure_sts_ppm_4096`` of ``make measure-sts`` (200 frames at 36 to 40 ppm), and ``sts_drift_timestamp``, which holds the STS timestamp of a 4,096-pulse STS at up to 40 ppm within 3 cm of the truth with the fractional drift correction of the STS timestamp.
    * - R9
      - Re-arm waited for room for a full packet while the host held TREADY low.
      - Medium
@@ -75,8 +75,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - S2
      - Correcting timestamps by whole slips leaves up to half a sample of drift error (about 8.7 cm RMS at 15 ppm over a long STS).
      - Medium
-     - The front end sends the drift fraction at every pass start, the accumulator keeps the fraction of the SFD pass and the sum over the committed passes, and the first-path unit adds the difference from their mean to the preamble timestamp. The STS timestamp is still corrected by whole slips only, which is listed in the known issues.
-     - ``drift_fraction`` (15 and 40 ppm against the truth, worst 2.9 cm), the CIR RAM unit testbench (drift sums at ``pac_done``) and ``make measure-timing``.
+     - The front end sends the drift fraction at every pass start, the accumulator keeps the fraction of the SFD pass and the sum over the committed passes, and the first-path unit adds the difference from their mean to the preamble timestamp. The STS timestamp gets the same correction from the drift events inside the STS.
+     - ``drift_fraction`` (15 and 40 ppm against the truth, worst 2.9 cm), the CIR RAM unit testbench (drift sums at ``pac_done``), ``make measure-timing``, and ``sts_drift_timestamp`` for the STS timestamp.
    * - S3
      - A drift slip applied in a discarded pass was lost from the preamble CIR.
      - High
