@@ -24,7 +24,8 @@ SIM = os.environ.get("TRN_TB_SIM", os.path.join(BUILD, "tb", "obj", "Vtrn_tb"))
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 TIME_UNIT_CM = 100 * 299792458.0 / (64 * trn_gen.SAMPLE_RATE)
 CODE_NAMES = {"OK": 0, "ACQ_TIMEOUT": 1, "SFD_TIMEOUT": 2, "FALSE_SFD": 3, "RAM": 4, "STS_QUALITY": 5,
-              "PATH_MISMATCH": 6, "LENGTH": 7, "CRC": 8, "CIR_HELD": 9, "ABORTED": 10}
+              "PATH_MISMATCH": 6, "LENGTH": 7, "CRC": 8, "CIR_HELD": 9, "ABORTED": 10,
+              "PRE_QUALITY": 11}
 
 
 def register_map():
@@ -114,6 +115,50 @@ def model_nco_load_index(case, samples, truth):
     return index
 
 
+def model_probe(case, samples, truth):
+    """Coherent origin and SFD index of a segment from the reference model.
+
+    The model runs with the testbench's RF stage and ADC and an SFD timeout of
+    4,095 symbols, so the pass number does not depend on the timeout set later.
+    """
+    import numpy as np
+    lib = model_library()
+    context = lib.trn_new()
+    image = dict(RESET_VALUES)
+    for name, value in case.get("regs", {}).items():
+        image[REGS[name]] = number(value)
+    for addr, value in truth.get("regs", {}).items():
+        image[int(addr)] = value
+    image[REGS["SFD_CFG"]] |= 0xFFF
+    for addr, value in sorted(image.items()):
+        lib.trn_set_reg(context, addr, value & 0xFFFFFFFF)
+    lib.trn_set_reg(context, REGS["STS_COMMIT"], 1)
+    settle = (image[REGS["AGC_TIMING"]] >> 16) & 0xFF
+    lib.trn_arm(context, 0)
+    stim = trn_gen.to_stim(samples).astype(np.float64) / trn_gen.STIM_SCALE
+    gains = []
+    for cycle in range(len(stim) // 3):
+        gain = gains[cycle - settle] if cycle >= settle else lib.trn_rf_gain(context)
+        level = np.floor(stim[3 * cycle:3 * cycle + 3] * 10 ** ((gain - 16) / 10.0) + 0.5)
+        pins = [int(v) for v in np.clip(level, -32, 31).reshape(-1)]
+        done = lib.trn_push(context, *pins, 0, 192 * cycle)
+        gains.append(lib.trn_rf_gain(context))
+        if done:
+            break
+    sfd_index = lib.trn_trace(context, 7)
+    origin = lib.trn_trace(context, 6)
+    lib.trn_free(context)
+    return origin, sfd_index
+
+
+def model_sfd_pass(case, samples, truth):
+    """Coherent pass in which the reference model declares the SFD of a segment, or None."""
+    origin, sfd_index = model_probe(case, samples, truth)
+    if sfd_index <= 0:
+        return None
+    return int(round((sfd_index - origin) / float(truth["P"])))
+
+
 def generate(case, workdir):
     """Generate stim.bin and truth.json, one segment per attempt."""
     os.makedirs(workdir, exist_ok=True)
@@ -149,6 +194,21 @@ def generate(case, workdir):
         if segment.get("frame") is not None:
             regs = trn_gen.frame_registers(segment["frame"], truth)
             truth["regs"] = {str(k): v for k, v in regs.items()}
+        if segment.get("probe_origin"):
+            origin, sfd_index = model_probe(case, samples, truth)
+            truth["model_origin"] = origin
+            if sfd_index > 0:
+                truth["model_sfd_pass"] = int(round((sfd_index - origin) / float(truth["P"])))
+        if "sfd_timeout_at" in segment:
+            sfd_pass = model_sfd_pass(case, samples, truth)
+            if sfd_pass is None:
+                raise ValueError("segment %d: the model declares no SFD" % index)
+            image = number(case.get("regs", {}).get("SFD_CFG", RESET_VALUES[REGS["SFD_CFG"]]))
+            timeout = sfd_pass + int(segment["sfd_timeout_at"])
+            truth["regs"][str(REGS["SFD_CFG"])] = (image & ~0xFFF) | timeout
+            truth["sfd_pass"] = sfd_pass
+            print("segment %d: the model declares the SFD in pass %d, SFD_CFG.TIMEOUT %d"
+                  % (index, sfd_pass, timeout), flush=True)
         if bound is not None and truth["frame"]:
             bound.add_frame(samples, parts["signal"], truth)
         elif bound is not None:
@@ -170,6 +230,24 @@ def generate(case, workdir):
 def segment_words(truths, token):
     index = int(token.split(":")[1])
     return "%d %d" % (truths[index]["offset"], truths[index]["length"])
+
+
+def flip_sample(truths, token):
+    """Sample, from the segment start, half a pass after coherent pass PASS has passed tap TAP.
+
+    A word planted there is read first by pass PASS + 1, and the half pass
+    keeps the planting clear of any pipeline latency of the read. PASS "sfd"
+    is the pass in which the model declares the SFD, so the test pass reads it.
+    """
+    _, index, number, tap = token.split(":")
+    truth = truths[int(index)]
+    if truth.get("model_origin", 0) <= 0:
+        raise ValueError("segment %s has no coherent origin from the model" % index)
+    if number == "sfd":
+        if "model_sfd_pass" not in truth:
+            raise ValueError("segment %s has no SFD in the model" % index)
+        number = truth["model_sfd_pass"]
+    return str(truth["model_origin"] + int(number) * truth["P"] + int(tap) + truth["P"] // 2)
 
 
 def build_script(case, truths):
@@ -202,6 +280,8 @@ def build_script(case, truths):
             for token in step.split():
                 if token.startswith("seg:"):
                     token = segment_words(truths, token)
+                elif token.startswith("flip_at:"):
+                    token = flip_sample(truths, token)
                 elif token.startswith("0x"):
                     token = str(int(token, 16))
                 words.append(token)
@@ -321,6 +401,15 @@ def judge(case, truths, reports, log):
         if got != wanted:
             failures.append("report codes %s, expected %s" % (got, wanted))
 
+    if "expect_states" in case:
+        got = [r["state"] for r in reports]
+        if got != case["expect_states"]:
+            failures.append("report states %s, expected %s" % (got, case["expect_states"]))
+
+    if checks.get("zero_fields"):
+        for number_in_log, report in enumerate(reports):
+            failures += unreached_fields(number_in_log, report)
+
     errors_cm = []
     by_group = {}
     if default_flow:
@@ -340,6 +429,24 @@ def judge(case, truths, reports, log):
         figures.append("worst timestamp error %.2f cm over %d frames" % (worst, len(errors_cm)))
         if worst > tolerance:
             failures.append("timestamp error %.2f cm above %.2f cm" % (worst, tolerance))
+
+    if "sts_timestamp_cm" in checks:
+        sts_errors = []
+        for report, truth in zip(reports, truths):
+            if report["code"] != 0 or not truth["frame"]:
+                continue
+            words = report["words"]
+            truth_ts = arm_time(words) + 64 * truth["marker"]
+            sts_ts = ((words[11] & 0xFF) << 32) | words[10]
+            error = (wrap40(sts_ts - int(math.floor(truth_ts))) - (truth_ts - math.floor(truth_ts))) * TIME_UNIT_CM
+            sts_errors.append(error)
+            figures.append("segment %d at %+.1f ppm: STS timestamp %+.2f cm, preamble timestamp %+.2f cm from the truth"
+                           % (truth["segment"], truth["ppm"], error, truth_error_cm(words, truth)))
+        worst = max((abs(e) for e in sts_errors), default=0.0)
+        if not sts_errors:
+            failures.append("no STS timestamp to measure")
+        elif worst > checks["sts_timestamp_cm"]:
+            failures.append("STS timestamp error %.2f cm above %.2f cm" % (worst, checks["sts_timestamp_cm"]))
 
     if checks.get("one_sample"):
         broken = 0
@@ -430,7 +537,22 @@ def judge(case, truths, reports, log):
         figures += measure_timing(case, truths, reports, errors_cm, checks["timing"], failures)
     if "integrity" in checks:
         figures += measure_integrity(reports, checks["integrity"], failures)
+        figures += integrity_losses(truths, reports)
     return failures, figures
+
+
+def unreached_fields(number_in_log, report):
+    """First-path and STS fields must read zero for an outcome that does not carry them."""
+    carried = (CODE_NAMES["OK"], CODE_NAMES["STS_QUALITY"], CODE_NAMES["PATH_MISMATCH"])
+    if report["code"] in carried:
+        return []
+    words = report["words"]
+    masks = {1: 0x5, 4: 0xFFFFFFFF, 5: 0xFF, 6: 0xFFFFFFFF, 7: 0xFFFFFFFF, 8: 0xFFFFFFFF, 9: 0xFFFF,
+             10: 0xFFFFFFFF, 11: 0xFFFF00FF, 12: 0xFFFFFFFF, 13: 0xFFFFFFFF, 14: 0xFFFFFFFF, 15: 0xFFFF}
+    if report["code"] == CODE_NAMES["PRE_QUALITY"]:
+        masks[6] = 0xFFFF
+    return ["report %d (code %d): word %d is %08x, its first-path fields must read zero"
+            % (number_in_log, report["code"], k, words[k]) for k, mask in sorted(masks.items()) if words[k] & mask]
 
 
 def measure_integrity(reports, target, failures):
@@ -446,8 +568,43 @@ def measure_integrity(reports, target, failures):
         failures.append("%.1f%% of frames flagged, below %.1f%%" % (rate, target["min_flagged"]))
     if "max_flagged" in target and rate > target["max_flagged"]:
         failures.append("%.1f%% of frames flagged, above %.1f%%" % (rate, target["max_flagged"]))
+    names = {number: name for name, number in CODE_NAMES.items()}
+    codes = {}
+    for r in reports:
+        codes[names.get(r["code"], str(r["code"]))] = codes.get(names.get(r["code"], str(r["code"])), 0) + 1
     return ["%d of %d frames flagged (%.1f%%), %d ended in another error, %d of the %d that reached the STS check "
-            "flagged" % (flagged, len(reports), rate, other, flagged, reached)]
+            "flagged" % (flagged, len(reports), rate, other, flagged, reached),
+            "outcomes %s" % ", ".join("%s %d" % item for item in sorted(codes.items()))]
+
+
+def integrity_losses(truths, reports):
+    """Committed symbols and carrier residual of the frames that end before the STS check."""
+    before = (CODE_NAMES["SFD_TIMEOUT"], CODE_NAMES["FALSE_SFD"], CODE_NAMES["PRE_QUALITY"])
+    residual = []
+    lost_far = 0
+    far = 0
+    symbols = {}
+    for report, truth in zip(reports, truths):
+        if not truth["frame"] or report["code"] == CODE_NAMES["ACQ_TIMEOUT"]:
+            continue
+        value = carrier_residual_hz(report["words"], truth)
+        residual.append(value)
+        if abs(value) > 40e3:
+            far += 1
+            lost_far += report["code"] in before
+        count = report["words"][9] >> 16
+        if count:
+            symbols.setdefault(report["code"], []).append(count)
+    figures = []
+    if residual:
+        rms = math.sqrt(sum(v * v for v in residual) / len(residual))
+        figures.append("carrier residual after the estimate: rms %.1f kHz over %d acquired frames, %d beyond 40 kHz, "
+                       "%d of them ended before the STS check" % (rms / 1e3, len(residual), far, lost_far))
+    names = {number: name for name, number in CODE_NAMES.items()}
+    for code, counts in sorted(symbols.items()):
+        figures.append("%s: %d frames, committed symbols mean %.1f" % (names.get(code, str(code)), len(counts),
+                                                                       sum(counts) / float(len(counts))))
+    return figures
 
 
 def detection_counts(truths, codes):

@@ -152,6 +152,15 @@ module trn_tb_top;
   bit scoring = 1'b0;
   int unscored = 0;
   bit unscored_keep_cir = 1'b0;
+  longint last_arm_cycle = -1;
+
+  // Planted RAM words, for the model
+  typedef struct {
+    longint cycle;
+    int tap;
+    longint mask;
+  } flip_t;
+  flip_t flip_log[$];
 
   // Report an error
   task automatic fail(input string message);
@@ -383,6 +392,7 @@ module trn_tb_top;
     longint access_cycle;
     apb(1'b1, TRN_REG_CTRL, ctrl_image | (1 << TRN_CTRL_ARM), 4'hF, rdata, error, access_cycle);
     if (error) fail("ARM write got PSLVERR");
+    last_arm_cycle = access_cycle;
     expect_first_cycle.push_back(access_cycle + TRN_ARM_LAT);
     if (length > 0) begin
       play_pending_offset = offset;
@@ -579,7 +589,7 @@ module trn_tb_top;
     // Skip the model for aborts, planted RAM errors and a held CIR
     if (unscored > 0) begin
       unscored--;
-      $display("SCORE %0d not compared, the model sees neither planted RAM errors nor a held CIR", reports - 1);
+      $display("SCORE %0d not compared, the model sees no planted RAM error, held CIR or forced event", reports - 1);
       last_report_error = (code != TRN_OK);
       last_report_first_cycle = packet.first_cycle;
       last_decision_cycle = -1;
@@ -609,6 +619,15 @@ module trn_tb_top;
       end
     end
     trn_model_arm(hist_time[start[HIST_BITS-1:0]]);
+
+    // Tell the model of double-bit words planted in this attempt
+    foreach (flip_log[n]) begin
+      if (flip_log[n].cycle >= start && flip_log[n].cycle <= packet.first_cycle && $countones(flip_log[n].mask) >= 2)
+      begin
+        trn_model_ram_flip(flip_log[n].tap, 3 * (flip_log[n].cycle - start));
+        $display("MODEL_FLIP tap %0d from sample %0d", flip_log[n].tap, 3 * (flip_log[n].cycle - start));
+      end
+    end
     next = start;
     done = 0;
     last = cycle + MODEL_GRACE;
@@ -738,6 +757,9 @@ module trn_tb_top;
   // Double-bit and single-bit RAM errors through the RAM model backdoor
   `include "trn_tb_inject.svh"
 
+  // Unit events forced into the sequencer
+  `include "trn_tb_force.svh"
+
   task automatic finish_test();
     $display("TB_DONE cycles %0d reports %0d errors %0d", cycle, reports, errors);
     if (stim_fd != 0) $fclose(stim_fd);
@@ -817,6 +839,11 @@ module trn_tb_top;
         "check_cir": check_cir();
         "check_sts": check_sts();
         "inject": inject(int'(a), int'(b), c);
+        "inject_at": inject_at(a, int'(b), c);
+        "force_at": force_at(a, int'(b), int'(c), int'(d));
+        "force_now": force_in(cycle + 3, int'(a), int'(b), int'(c));
+        "abort_at": abort_in(last_arm_cycle + a, 16);
+        "abort_force": abort_force(int'(a), int'(b), int'(c));
         "reset": reset_block(int'(a), 1'b0, 1'b0);
         "reset_access": reset_block(int'(a), 1'b1, b != 0);
         "sync": begin
