@@ -63,8 +63,10 @@ The attempt goes through these steps. The unit specifications give each exact ru
 1. Search. The front end runs the AGC and derotates with ``NCO_FREQ``. The accumulator keeps leaky sums of the matched filter magnitude in one RAM set, passes of ``P`` outputs starting at matched filter index ``seq_arm_index + P``. The acquisition unit tests them and declares a detection with a peak index.
 2. Carrier estimate. The acquisition unit estimates the carrier offset over ``CFO_SYMBOLS`` symbols at the peak, loads the NCO with phase zero at a sample index derived from the peak, and starts coherent accumulation at an origin ``P/4`` before a later repetition of the peak.
 3. Accumulation. The accumulator adds passes coherently, commits or discards each one, feeds the tracking loop and the AGC freeze, and detects the SFD. It checks that the pass after the SFD is not preamble, applies any pending gain scale, and then declares the CIR done.
-4. First path. The first-path unit reads the CIR, finds the first path and forms the preamble timestamp.
-5. Report. The sequencer writes the report.
+4. STS and first path. From the SFD the sequence unit places its 256-tap window on the preamble peak path and correlates the STS with the polarities of its AES core, while the first-path unit reads the preamble CIR, finds its first path and forms the preamble timestamp. When the STS CIR is final (``sts_done``), the first-path unit runs on it, forms the STS timestamp and cross-checks the two first paths.
+5. Payload. With ``FRAME.PLD_EN`` set the sequencer moves to its payload state at ``sts_done``. The payload unit has taken its finger weights from the preamble CIR during the STS, and it now combines the payload pulses into soft bits, decodes them, checks the length octet and the CRC, and stores the data octets in its buffer.
+6. Outcome. The attempt succeeds once the first path and the STS CIR are done, and the payload too when it is enabled. The first error of any unit ends the attempt earlier, and a fixed priority picks one code when errors meet in a cycle (see :doc:`seq`).
+7. Report. The sequencer writes one report packet to its output FIFO, followed by the payload octets read from the payload buffer when a payload was received. With ``CTRL.AUTO_REARM`` set, an error re-arms the receiver once the report is written.
 
 Unit interfaces
 ---------------

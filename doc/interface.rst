@@ -113,14 +113,15 @@ While ``rst_n`` is low, and for two cycles after it rises, the block is in reset
 APB
 ---
 
-The APB4 port serves registers and two read windows. Register accesses complete with ``pready`` high in the access phase (no wait states). Window reads insert wait states, ``pready`` low, until the data is available, at most 16 cycles. ``pstrb`` selects the bytes written in a register write, and a write with ``pstrb`` zero changes nothing. ``pprot`` is ignored.
+The APB4 port serves registers and two read windows. Register accesses complete with ``pready`` high in the access phase (no wait states). Window reads insert wait states, ``pready`` low, until the data is available, at most 16 cycles. ``pstrb`` selects the bytes written in a register write, also for the W1P and W1C bits, and a write with ``pstrb`` zero changes nothing and gets no error. ``pstrb`` is ignored on a read. ``pprot`` is ignored, so every access is served the same way whatever its privilege, security and instruction bits.
 
 ``pslverr`` is raised, with the access otherwise ignored, for:
 
 - an address that is not listed below,
 - a write to a read-only register or to a window,
 - a window read while the receiver owns the data (see Read windows),
-- a window read whose RAM word has an uncorrectable error (the read data is then zero).
+- a window read whose RAM word has an uncorrectable error (the read data is then zero),
+- a window read that is not answered within 16 wait states, or that is launched while such an unanswered read of the same window is still outstanding.
 
 A write and a hardware update of the same register in the same cycle are resolved as each register's description says.
 
@@ -176,7 +177,7 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Ac
      - ``CODE0`` - ``CODE7``
      - RW
      - 0x00000000
-     - Code chip ``j`` in register ``j/16``, bits ``[2(j mod 16)+1 : 2(j mod 16)]``
+     - Code chip ``j`` in register ``j/16``, bits ``[2(j mod 16)+1 : 2(j mod 16)]``. Bits [31:30] of ``CODE7`` are not stored and read zero
    * - 0x040
      - ``FE_DC``
      - RW
@@ -353,7 +354,7 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Ac
      - 0x00000000
      - ``FRESH`` [0] key and counter set fresh, ``DONE`` [1] STS CIR final, ``SATURATED`` [2] STS CIR saturated, ``STALE`` [3] the last attempt had no fresh set
 
-The unit specifications give the exact meaning of each configuration field. The reset values suit a 127-chip code with ``S = 4``. The front end lengthens the AGC window to at least ``P`` samples whatever ``WIN_LOG2`` holds, because a shorter window sees a varying share of the sparse pulses and makes the AGC hunt. One rule keeps a configuration usable: the first-path noise window (``FP_NOISE.OFFSET`` plus ``2^LOG2`` taps after the peak) must stay clear of the channel within the ``P`` taps, so for short symbols you must lower ``OFFSET`` and ``LOG2``. A configuration register may be written at any time, and it is sampled by the receiver when an attempt starts, so a write during an attempt takes effect at the next attempt.
+The unit specifications give the exact meaning of each configuration field. The reset values suit a 127-chip code with ``S = 4``. The front end lengthens the AGC window to at least ``P`` samples whatever ``WIN_LOG2`` holds, because a shorter window sees a varying share of the sparse pulses and makes the AGC hunt. One rule keeps a configuration usable: the first-path noise window (``FP_NOISE.OFFSET`` plus ``2^LOG2`` taps after the peak) must stay clear of the channel within the ``P`` taps, so for short symbols you must lower ``OFFSET`` and ``LOG2``. A configuration register may be written at any time, and it is sampled by the receiver when an attempt starts, so a write during an attempt takes effect at the next attempt. The sample is taken at the end of the access phase of the arming write, or of the cycle of an automatic re-arm, and a write whose access phase falls in that cycle reaches the next attempt only.
 
 Commands
 --------
@@ -370,7 +371,7 @@ The key and counter registers are a shadow set with a fresh flag. Writing ``STS_
 Report and packet
 -----------------
 
-Every attempt ends with exactly one report of 16 words, written to the output FIFO and sent on the AXI4-Stream port as one packet. When a payload was decoded, its data octets follow the report in the same packet, packed four to a word with the first octet in ``tdata[7:0]``. ``m_axis_tlast`` marks the last word of the packet, and ``m_axis_tkeep`` is all ones except on a last payload word, where it marks the valid octets from bit 0 up.
+Every attempt ends with exactly one report of 16 words, written to the output FIFO and sent on the AXI4-Stream port as one packet. When the outcome is ``OK`` with ``FRAME.PLD_EN`` set, the payload data octets follow the report in the same packet, packed four to a word with the first octet in ``tdata[7:0]``. Any other outcome sends the report alone, so a length or CRC error carries the length octet in word 15 and no data octets. ``m_axis_tlast`` marks the last word of the packet, and ``m_axis_tkeep`` is all ones except on a last payload word, where it marks the valid octets from bit 0 up. The octets that it leaves out read as zero. A packet is at most 48 words long.
 
 .. list-table::
    :header-rows: 1
@@ -526,7 +527,9 @@ A field that the attempt did not reach reads as zero.
 Read windows
 ------------
 
-The preamble CIR window at 0x2000 holds 2,048 words: word ``2t`` is the in-phase part of tap ``t`` and word ``2t + 1`` its quadrature part, each a 28-bit signed value sign-extended to 32 bits. The STS CIR window at 0x1000 holds 512 words in the same layout, each part a 20-bit signed value sign-extended to 32 bits. It returns the 256 taps of the last STS window, which a later attempt clears only when it reaches its SFD (see the sequence unit specification). A read of the preamble window returns the committed set of the CIR RAM, which holds the CIR of the last attempt that committed a coherent pass. That CIR is complete only when that attempt reached the end of accumulation, and a later attempt that commits a pass replaces it. Either window is served when the receiver is idle, waiting to re-arm, or holding its CIR, and it gets ``pslverr`` otherwise.
+The preamble CIR window at 0x2000 holds 2,048 words: word ``2t`` is the in-phase part of tap ``t`` and word ``2t + 1`` its quadrature part, each a 28-bit signed value sign-extended to 32 bits. The STS CIR window at 0x1000 holds 512 words in the same layout, each part a 20-bit signed value sign-extended to 32 bits. It returns the 256 taps of the last STS window, which a later attempt clears only when it reaches its SFD (see the sequence unit specification). A read of the preamble window returns the committed set of the CIR RAM, which holds the CIR of the last attempt that committed a coherent pass. That CIR is complete only when that attempt reached the end of accumulation, and a later attempt that commits a pass replaces it. Either window is served when the receiver is idle, waiting to re-arm, or holding its CIR, and it gets ``pslverr`` otherwise. A preamble window read of a tap at or above ``P`` of the last attempt returns zero with no wait state.
+
+The CIR RAM serves its readers in a fixed order: the first-path unit, then the payload unit, then the window. The rescale pass and the accumulation pipeline use the banks before any of them. While the CIR is held, the search of the next attempt runs in the other set and a window read waits for a free bank, which comes at least once in every four cycles. The sequence unit serves its first-path row reads before a window read and serves no read while its window accumulates.
 
 Interrupt
 ---------

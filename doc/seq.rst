@@ -15,11 +15,13 @@ The unit contains these modules:
    * - ``trn_seq_apb``
      - APB4 slave, address decode, window reads
    * - ``trn_seq_regs``
-     - Register file, commands, counters, interrupt, configuration shadow
+     - Register file, commands, counters, interrupt, read multiplexer
+   * - ``trn_seq_shadow``
+     - Configuration copy loaded at arm, driving the ``cfg_*`` ports
    * - ``trn_seq_fsm``
      - Frame state machine, arm, outcome, report fields
    * - ``trn_seq_writer``
-     - Report writer, room check
+     - Report writer, room check, payload words
    * - ``trn_seq_fifo``
      - Output FIFO and AXI4-Stream master
 
@@ -54,6 +56,9 @@ States
    * - ``STS``
      - 4
      - After the SFD. The accumulator finishes the CIR, the first-path unit runs and the sequence unit builds the STS CIR
+   * - ``PAYLOAD``
+     - 5
+     - After ``sts_done`` when ``FRAME.PLD_EN`` is set. The payload unit decodes the payload while the first-path unit finishes the STS run
    * - ``REPORT``
      - 6
      - The cycle after the outcome, in which the report is handed to the writer
@@ -61,7 +66,7 @@ States
      - 7
      - No attempt runs and the CIR is held (shown in ``STATUS.STATE`` only)
 
-``SEARCH``, ``CFO``, ``ACCUM`` and ``STS`` are the running states. ``PAYLOAD`` (5) is not entered in this release. The state register never holds ``HOLD``: ``STATUS.STATE`` reads ``HOLD`` when the state is ``IDLE`` and ``STATUS.CIR_HELD`` is set.
+``SEARCH``, ``CFO``, ``ACCUM``, ``STS`` and ``PAYLOAD`` are the running states. The state register never holds ``HOLD``: ``STATUS.STATE`` reads ``HOLD`` when the state is ``IDLE`` and ``STATUS.CIR_HELD`` is set.
 
 Transitions
 ~~~~~~~~~~~
@@ -86,6 +91,9 @@ Transitions take effect at the end of the cycle in which their condition holds.
    * - ``ACCUM``
      - ``pac_sfd``, and no outcome in the cycle
      - ``STS``
+   * - ``STS``
+     - ``sts_done`` with ``cfg_frame_pld_en`` set, and no outcome in the cycle
+     - ``PAYLOAD``
    * - running state
      - An outcome (below)
      - ``REPORT``
@@ -133,14 +141,17 @@ In each cycle of a running state the sequencer collects these outcome requests:
    * - 9
      - ``TRN_ERR_PATH_MISMATCH``
      - ``fpt_error`` with that code
-   * - 10 and 11
-     - ``TRN_ERR_LENGTH``, ``TRN_ERR_CRC``
-     - Reserved for the payload unit, never requested in this release
+   * - 10
+     - ``TRN_ERR_LENGTH``
+     - ``pld_error`` with ``pld_error_code`` equal to ``TRN_ERR_LENGTH``
+   * - 11
+     - ``TRN_ERR_CRC``
+     - ``pld_error`` with any other code
    * - 12
      - ``TRN_OK``
-     - In ``STS``, once both ``fpt_done`` and ``sts_done`` have come in this attempt, in either order
+     - With ``cfg_frame_pld_en`` clear, in ``STS``, once both ``fpt_done`` and ``sts_done`` have come in this attempt, in either order. With ``cfg_frame_pld_en`` set, in ``PAYLOAD``, once both ``fpt_done`` and ``pld_done`` have come in this attempt, in either order
 
-When one or more requests are present, the one with the smallest priority number is the outcome of the attempt, and that cycle is the outcome cycle ``E``. ``pac_error`` and ``fpt_error`` are taken in every running state. A ``pac_error`` with any other code is taken as ``TRN_ERR_RAM``, and an ``fpt_error`` with a code that the table does not list is taken as ``TRN_ERR_PRE_QUALITY``.
+When one or more requests are present, the one with the smallest priority number is the outcome of the attempt, and that cycle is the outcome cycle ``E``. ``pac_error``, ``pld_error`` and an ``fpt_error`` with ``TRN_ERR_PRE_QUALITY`` are taken in every running state. The STS quality and path mismatch requests are taken in ``STS`` and ``PAYLOAD`` only. ``fpt_done`` and ``sts_done`` count in every running state, and ``pld_done`` in ``STS`` and ``PAYLOAD``. A ``pac_error`` with any other code is taken as ``TRN_ERR_RAM``, and an ``fpt_error`` with a code that the table does not list is taken as ``TRN_ERR_PRE_QUALITY``.
 
 In the outcome cycle the sequencer records the code and the state, and ``seq_stop`` is high in cycle ``E+1``, while the state is ``REPORT``. Every other unit returns to idle within 8 cycles of ``seq_stop``, and the sequencer ignores their events from ``E+1`` until the next ``seq_start``.
 
@@ -198,7 +209,7 @@ The report words and their fields are listed in the interface specification (Rep
    * - Field
      - Value
    * - Word 0 payload octets
-     - 0 in this release
+     - The length octet (word 15) when the outcome is ``TRN_OK`` and ``cfg_frame_pld_en`` is set, else 0
    * - Word 0 attempt number
      - Number of reports written since reset, modulo 256, before this one. The first attempt after reset reports 0
    * - Word 0 state
@@ -231,23 +242,27 @@ The report words and their fields are listed in the interface specification (Rep
      - ``fpt_ts``, ``fpt_fp``, ``fpt_pnr``, ``fpt_tap_i``, ``fpt_tap_q`` and ``fpt_amp`` in cycle ``E`` when the outcome is ``TRN_OK``, ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, else zero. The taps are sign-extended from 28 bits
    * - Words 10 to 15, STS fields
      - ``fpt_sts_ts``, ``fpt_sts_fp``, ``fpt_sts_tap_i``, ``fpt_sts_tap_q``, ``fpt_mid_phase``, ``fpt_sts_pnr`` and ``fpt_sts_amp`` in cycle ``E`` for the same outcomes, else zero. The taps are sign-extended from 20 bits
+   * - Word 15 length octet
+     - ``pld_length`` at the last ``pld_length_valid`` in a running state up to and including ``E``, for every outcome, else zero
 
 The ``pac_done`` fields are captured at every ``pac_done`` pulse in a running state up to and including cycle ``E``.
 
 Report writer
 -------------
 
-The writer takes the report in cycle ``E+1``. A packet of this release is 16 words. In ``E+1`` the writer compares the packet size with the free space of the output FIFO, ``96 - STATUS.FIFO_WORDS``.
+The writer takes the report in cycle ``E+1``. A packet holds the 16 report words and ``ceil(n/4)`` payload words, where ``n`` is the payload octet count of word 0, so it is 16 words long after every outcome except ``TRN_OK`` with a payload, and at most 48 words long. In ``E+1`` the writer compares the size of this packet with the free space of the output FIFO, ``96 - STATUS.FIFO_WORDS``. No other room check is made, and the writer is the only place where the sequencer waits.
 
-- With room, it writes word 0 in ``E+2`` and one word per cycle up to word 15 in ``E+17``.
-- Without room, it waits with ``STATUS.FIFO_WAIT`` set and sets ``IRQ_STATUS.FIFO_WAIT`` at the end of ``E+1``. It checks the room again in every cycle, and from the first cycle ``W`` with room it writes word 0 in ``W+1`` and word 15 in ``W+16``.
+- With room, it writes word 0 in ``E+2`` and one word per cycle up to the last word of the packet in ``E+1+size``.
+- Without room, it waits with ``STATUS.FIFO_WAIT`` set and sets ``IRQ_STATUS.FIFO_WAIT`` at the end of ``E+1``. It checks the room for the same size again in every cycle, and from the first cycle ``W`` with room it writes word 0 in ``W+1`` and the last word in ``W+size``.
 
-``STATUS.WRITER_BUSY`` is set from ``E+2`` until the cycle in which word 15 is written. At the end of that cycle ``STATUS.LAST_CODE`` takes the outcome code, ``CNT_REPORTS`` and the attempt number advance, and ``IRQ_STATUS.REPORT`` is set, together with ``IRQ_STATUS.ERROR`` when the code is not ``TRN_OK``. Only the writer waits for the FIFO. The state machine is idle from ``E+2``, and the arm rule keeps the next attempt from ending before the writer is free.
+Payload word ``k`` (``k`` from 0) carries octets ``4k`` to ``4k+3`` of the payload buffer, the first in bits [7:0]. The writer reads it through ``seq_pld_rd_addr`` = ``k`` in the cycle in which it writes packet word ``15+k``, and writes ``pld_rd_data`` of the next cycle as packet word ``16+k``. ``seq_pld_rd_addr`` is zero whenever the writer is not writing a packet. On the last payload word, octets ``n`` and above read zero and their ``m_axis_tkeep`` bits are low.
+
+``STATUS.WRITER_BUSY`` is set from ``E+2`` until the cycle in which the last word is written. At the end of that cycle ``STATUS.LAST_CODE`` takes the outcome code, ``CNT_REPORTS`` and the attempt number advance, and ``IRQ_STATUS.REPORT`` is set, together with ``IRQ_STATUS.ERROR`` when the code is not ``TRN_OK``. Only the writer waits for the FIFO. The state machine is idle from ``E+2``, and the arm rule keeps the next attempt from ending before the writer is free.
 
 Output FIFO
 ~~~~~~~~~~~
 
-The FIFO holds 96 words, two packets of 16 report words and 32 payload words each. It is made of flops behind one output register, and ``STATUS.FIFO_WORDS`` counts every word written and not yet accepted on the stream, including the one in the output register. ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tkeep`` and ``m_axis_tlast`` come straight from the output register, so ``m_axis_tready`` reaches them only through a register. A word is accepted in a cycle where ``m_axis_tvalid`` and ``m_axis_tready`` are both high. Words leave in the order written, at one per cycle while ``m_axis_tready`` stays high. A report word has ``m_axis_tkeep`` = 0xF, and ``m_axis_tlast`` is high on word 15.
+The FIFO holds 96 words, two of the longest packets. It is made of flops behind one output register, and ``STATUS.FIFO_WORDS`` counts every word written and not yet accepted on the stream, including the one in the output register. ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tkeep`` and ``m_axis_tlast`` come straight from the output register, so ``m_axis_tready`` reaches them only through a register. A word is accepted in a cycle where ``m_axis_tvalid`` and ``m_axis_tready`` are both high. Words leave in the order written, at one per cycle while ``m_axis_tready`` stays high. ``m_axis_tkeep`` is 0xF on every word except the last payload word, where it has bits 0 to ``(n-1) mod 4`` set. ``m_axis_tlast`` is high on the last word of the packet, which is word 15 when ``n`` is zero.
 
 APB
 ---
@@ -316,7 +331,7 @@ The register map, access types and reset values are those of the interface speci
    * - ``CNT_*``
      - Count one per event, 32 bits. All but ``CNT_REPORTS`` stop at ``2^32 - 1``. ``CNT_REPORTS`` wraps
    * - ``STS_LIMITS``, ``PATH_LIMIT``
-     - 32-bit RW storage with no effect in this release
+     - RW storage, copied to ``cfg_sts_pnr_min``, ``cfg_sts_amp_min`` and ``cfg_path_limit`` at every arm
    * - ``STS_KEY*``, ``STS_COUNTER*``
      - 32-bit RW storage, copied to ``cfg_sts_key`` and ``cfg_sts_counter`` at every arm
    * - ``STS_COMMIT``
@@ -327,6 +342,10 @@ The register map, access types and reset values are those of the interface speci
      - ``FRESH`` is the fresh flag. ``DONE`` is set by ``sts_done`` and cleared by ``pac_sfd``. ``SATURATED`` and ``STALE`` are ``sts_saturated`` and ``sts_stale``
    * - ``RF_GAIN``, ``NCO_STATUS``
      - ``rf_gain`` and ``fe_freq`` in the launch cycle
+   * - ``PLD_CFG``
+     - RW storage, copied to ``cfg_pld_trk_en`` and ``cfg_pld_soft_shift`` at every arm
+   * - ``PLD_STATUS``
+     - ``pld_status`` in the launch cycle
 
 .. list-table:: Interrupt events
    :header-rows: 1
@@ -419,6 +438,24 @@ Each ``cfg_*`` port is its register field in the shadow copy. The code ports col
    * - ``cfg_ant_delay``
      - 16
      - ``ANT_DELAY``
+   * - ``cfg_fp_pnr_min``
+     - 16
+     - ``FP_QUALITY``
+   * - ``cfg_trk_kp_start``, ``cfg_trk_ki_start``, ``cfg_trk_events``
+     - 4, 5, 4
+     - ``TRK_STEP``
+   * - ``cfg_trk_limit``
+     - 16
+     - ``TRK_LIMIT``
+   * - ``cfg_sts_pnr_min``, ``cfg_sts_amp_min``
+     - 16, 16
+     - ``STS_LIMITS``
+   * - ``cfg_path_limit``
+     - 16
+     - ``PATH_LIMIT``
+   * - ``cfg_pld_trk_en``, ``cfg_pld_soft_shift``
+     - 1, 4
+     - ``PLD_CFG``
 
 Unit ports
 ----------
@@ -492,6 +529,22 @@ Besides the configuration ports, the unit has the APB and AXI4-Stream ports and 
      - out
      - 128, 128, 1, 1
      - Key and counter copy with its fresh flag, and ``STS_CFG.TRK_EN``, taken at arm
+   * - ``pld_length_valid``, ``pld_length``
+     - in
+     - 1, 8
+     - The payload length octet has been decoded
+   * - ``pld_done``, ``pld_error``, ``pld_error_code``
+     - in
+     - 1, 1, 4
+     - Payload decoded with its CRC matched, or ended with the length or CRC error
+   * - ``seq_pld_rd_addr``, ``pld_rd_data``
+     - out, in
+     - 5, 32
+     - Payload buffer read, data the cycle after the address
+   * - ``pld_status``
+     - in
+     - 32
+     - The value of ``PLD_STATUS``
 
 ``acq_peak_index``, ``acq_cfo_freq``, ``pac_sfd_index``, ``pac_sfd_time`` and ``pac_slip_pending`` are not used by the sequencer in this release.
 
@@ -506,6 +559,8 @@ Special cases
 - An outcome request in a cycle where the state is ``IDLE`` or ``REPORT`` is ignored.
 - When the attempt ends in the first-sample cycle ``F`` or later, the arm time is reported. When it ends earlier (only an abort can), the arm time and the sync flag read zero.
 - A ``pac_done`` and an error in the same cycle capture the ``pac_done`` fields, and the error is the outcome.
-- An ``fpt_done`` or ``sts_done`` in the same cycle as an error request loses, and the first-path fields read zero.
+- An ``fpt_done``, ``sts_done`` or ``pld_done`` in the same cycle as an error request loses, and the first-path fields read zero.
+- A ``pld_length_valid`` in the outcome cycle is captured, so the length octet is reported with any outcome of that cycle.
+- With ``cfg_frame_pld_en`` set, a ``TRN_OK`` outcome never comes in ``STS``, and an attempt whose payload unit never answers ends only by abort or by an error of another unit.
 - An attempt that ends with ``TRN_ERR_PRE_QUALITY`` reports ``fpt_pnr`` in word 6, so that you can see how far the CIR was below ``FP_QUALITY``. Its other first-path fields read zero.
 - ``RELEASE`` in ``HOLD`` makes the state read ``IDLE`` from the next cycle.

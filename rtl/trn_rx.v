@@ -30,6 +30,7 @@ module trn_rx (
   `include "trn_regs.vh"
   `include "trn_seq_defs.vh"
   `include "trn_sts_defs.vh"
+  `include "trn_pld_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -259,6 +260,21 @@ module trn_rx (
   localparam [31:0] NoDriftSum = 32'd0;
   localparam [15:0] NoPhase = 16'd0;
   wire [TRN_FP_DRIFT_W-1:0] fpt_drift;
+
+  // Payload unit outputs, tied off until the unit is placed
+  wire pld_length_valid;
+  wire [TRN_PLD_LEN_W-1:0] pld_length;
+  wire pld_done;
+  wire pld_error;
+  wire [TRN_CODE_W-1:0] pld_error_code;
+  wire [TRN_PLD_BUF_AW-1:0] seq_pld_rd_addr;
+  wire [31:0] pld_rd_data;
+  assign pld_length_valid = 1'b0;
+  assign pld_length = {TRN_PLD_LEN_W{1'b0}};
+  assign pld_done = 1'b0;
+  assign pld_error = 1'b0;
+  assign pld_error_code = TRN_OK;
+  assign pld_rd_data = 32'd0;
 
   wire unused_outputs;
 
@@ -781,7 +797,14 @@ module trn_rx (
       .cfg_sts_pnr_min(cfg_sts_pnr_min),
       .cfg_sts_amp_min(cfg_sts_amp_min),
       .cfg_path_limit(cfg_path_limit),
-      .fpt_mid_phase(fpt_mid_phase)
+      .fpt_mid_phase(fpt_mid_phase),
+      .pld_length_valid(pld_length_valid),
+      .pld_length(pld_length),
+      .pld_done(pld_done),
+      .pld_error(pld_error),
+      .pld_error_code(pld_error_code),
+      .seq_pld_rd_addr(seq_pld_rd_addr),
+      .pld_rd_data(pld_rd_data)
   );
 
   // Collect outputs that no unit of this release reads
@@ -795,7 +818,8 @@ module trn_rx (
     acq_peak_index,
     cfg_frame_pld_en,
     cfg_frame_pld_burst,
-    cfg_acq_timeout
+    cfg_acq_timeout,
+    seq_pld_rd_addr
   };
 
 endmodule

@@ -31,6 +31,21 @@ module trn_seq_checker (
     input logic writer_done,
     input logic push,
     input logic [7:0] fifo_words,
+  input logic report_start,
+  input logic writer_wait,
+  input logic [7:0] writer_size,
+  input logic [7:0] writer_start_size,
+  input logic [4:0] seq_pld_rd_addr,
+  input logic cfg_frame_pld_en,
+  input logic [3:0] outcome_code,
+  input logic [7:0] pld_length,
+  input logic pld_length_valid,
+  input logic [7:0] rep_pld_length,
+  input logic pwrite,
+  input logic [13:0] paddr,
+  input logic [31:0] pwdata,
+  input logic rearm_pending,
+  input logic win_busy,
     input logic [6:0] cfg_frame_l,
     input logic [23:0] cfg_acq_timeout,
     input logic [253:0] cfg_code
@@ -38,6 +53,9 @@ module trn_seq_checker (
 
   localparam logic [3:0] StIdle = 4'd0;
   localparam logic [3:0] StReport = 4'd6;
+  localparam logic [3:0] StPayload = 4'd5;
+  localparam logic [3:0] CodeOk = 4'd0;
+  localparam int PacketMax = 48;
   localparam int FifoDepth = 96;
   localparam int WindowWait = 16;
   localparam int AbortLimit = 16;
@@ -47,6 +65,10 @@ module trn_seq_checker (
   int unsigned abort_age;
   int unsigned stop_age;
   int attempts_open;
+  int fifo_model;
+  int unsigned rearm_age;
+  logic rearm_exempt;
+  localparam int RearmLimit = 64;
   logic attempt_active;
 
   // Count wait states of a transfer
@@ -96,6 +118,34 @@ module trn_seq_checker (
     end
   end
 
+  // Count FIFO words from pushes and stream handshakes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_model <= 0;
+    end else begin
+      fifo_model <= fifo_model + int'(push) - int'(m_axis_tvalid && m_axis_tready);
+    end
+  end
+
+  // Time the re-arm after an error, unless the writer or a window read held it back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rearm_age <= 0;
+      rearm_exempt <= 1'b0;
+    end else if (seq_start || (rearm_age != 0 && !rearm_pending && fsm_state != StReport)) begin
+      rearm_age <= 0;
+      rearm_exempt <= 1'b0;
+    end else if (outcome) begin
+      rearm_age <= 1;
+      rearm_exempt <= 1'b0;
+    end else if (rearm_age != 0) begin
+      rearm_age <= rearm_age + 1;
+      if (writer_wait || win_busy) begin
+        rearm_exempt <= 1'b1;
+      end
+    end
+  end
+
   // Reset keeps the ports quiet, from the first edge on, because flops that start in reset take it at that edge
   bit clocked = 1'b0;
   always @(posedge clk) clocked <= 1'b1;
@@ -110,6 +160,17 @@ module trn_seq_checker (
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
   a_apb_data_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !pready |-> prdata == 32'd0);
+  a_apb_ready_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
+  a_apb_host_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ));
   a_apb_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n) window_wait <= WindowWait);
 
@@ -124,13 +185,38 @@ module trn_seq_checker (
       m_axis_tlast
   ));
   a_axis_keep :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tkeep == 4'hF);
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tlast |-> m_axis_tkeep == 4'hF);
+  a_axis_keep_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_axis_tlast |-> m_axis_tkeep inside {4'h1, 4'h3, 4'h7, 4'hF});
 
   // FIFO never overflows
   a_fifo_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_words <= FifoDepth);
+  a_fifo_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_words) == fifo_model);
   a_fifo_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> fifo_words < FifoDepth);
+
+  // Room is checked for the packet that is due, and the writer waits only without it
+  a_room_at_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_start && !writer_busy && (int'(fifo_words) + int'(writer_start_size) <= FifoDepth) |=> !writer_wait);
+  a_wait_ends_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writer_wait && (int'(fifo_words) + int'(writer_size) <= FifoDepth) |=> push);
+  a_packet_size :
+  assert property (@(posedge clk) disable iff (!rst_n) writer_size <= PacketMax);
+
+  // Payload state and octets
+  a_payload_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) fsm_state == StPayload |-> cfg_frame_pld_en);
+  a_ok_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outcome && outcome_code == CodeOk && cfg_frame_pld_en |->
+      (pld_length_valid ? pld_length : rep_pld_length) <= 8'd127);
+  a_pld_addr_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !writer_busy |-> seq_pld_rd_addr == 5'd0);
 
   // Interrupt follows its enabled bits
   a_irq_level :
@@ -173,6 +259,10 @@ module trn_seq_checker (
   // The first-sample cycle sees the armed index on the pins
   a_arm_index :
   assert property (@(posedge clk) disable iff (!rst_n) first_now |-> fe_pin_index == seq_arm_index);
+
+  // Every error re-arms in time when nothing holds it back
+  a_rearm_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rearm_exempt || rearm_age <= RearmLimit);
 
   // Abort reaches idle in time
   a_abort_bound :
@@ -218,6 +308,21 @@ bind trn_seq trn_seq_checker u_trn_seq_checker (
     .writer_done(writer_done),
     .push(push),
     .fifo_words(fifo_words),
+    .report_start(u_fsm.report_start),
+    .writer_wait(u_writer.writer_wait),
+    .writer_size(u_writer.wr_size),
+    .writer_start_size(u_writer.start_size),
+    .seq_pld_rd_addr(seq_pld_rd_addr),
+    .cfg_frame_pld_en(cfg_frame_pld_en),
+    .outcome_code(u_fsm.outcome_code),
+    .pld_length(pld_length),
+    .pld_length_valid(pld_length_valid),
+    .rep_pld_length(u_fsm.rep_pld_length),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .rearm_pending(u_fsm.fsm_rearm_pending),
+    .win_busy(win_busy),
     .cfg_frame_l(cfg_frame_l),
     .cfg_acq_timeout(cfg_acq_timeout),
     .cfg_code(cfg_code)

@@ -47,10 +47,6 @@ localparam [13:0] TRN_REG_PLD_CFG = 14'h0D4;
 localparam [13:0] TRN_REG_PLD_STATUS = 14'h0D8;
 localparam [13:0] TRN_REG_RF_GAIN = 14'h0E0;
 localparam [13:0] TRN_REG_NCO_STATUS = 14'h0E4;
-localparam [13:0] TRN_REG_ACQ_DETECT = 14'h0E8;
-localparam [13:0] TRN_REG_ACQ_FLOOR = 14'h0EC;
-localparam [13:0] TRN_REG_PAC_CFG = 14'h0F0;
-localparam [13:0] TRN_REG_PAC_LIMIT = 14'h0F4;
 localparam [13:0] TRN_REG_FP_DRIFT = 14'h0F8;
 localparam [13:0] TRN_REG_STS_STATUS = 14'h0FC;
 

@@ -7,10 +7,12 @@ localparam integer TRN_SEQ_KEEP_W = 4;
 localparam integer TRN_SEQ_FIFO_W = 37;
 localparam integer TRN_SEQ_WORDS_W = 8;
 localparam integer TRN_SEQ_WORD_IDX_W = 4;
-localparam integer TRN_SEQ_PACKET_WORDS = 16;
+localparam integer TRN_SEQ_PKT_IDX_W = 6;
 localparam [6:0] TRN_SEQ_FIFO_LAST = 7'd95;
-localparam [7:0] TRN_SEQ_ROOM_LIMIT = 8'd80;
-localparam [3:0] TRN_SEQ_LAST_WORD = 4'd15;
+localparam [8:0] TRN_SEQ_FIFO_ROOM = 9'd96;
+localparam [7:0] TRN_SEQ_REPORT_WORDS = 8'd16;
+localparam [5:0] TRN_SEQ_LAST_REPORT_WORD = 6'd15;
+localparam [5:0] TRN_SEQ_FIRST_PLD_WORD = 6'd16;
 
 // Report writer states
 localparam integer TRN_SEQ_WR_W = 2;

@@ -128,13 +128,21 @@ module trn_seq (
     cfg_sts_pnr_min,
     cfg_sts_amp_min,
     cfg_path_limit,
-    fpt_mid_phase
+    fpt_mid_phase,
+    pld_length_valid,
+    pld_length,
+    pld_done,
+    pld_error,
+    pld_error_code,
+    seq_pld_rd_addr,
+    pld_rd_data
 );
 
   `include "trn_defs.vh"
   `include "trn_regs.vh"
   `include "trn_seq_defs.vh"
   `include "trn_sts_defs.vh"
+  `include "trn_pld_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -264,6 +272,13 @@ module trn_seq (
   output wire [15:0] cfg_sts_amp_min;
   output wire [15:0] cfg_path_limit;
   input wire [15:0] fpt_mid_phase;
+  input wire pld_length_valid;
+  input wire [TRN_PLD_LEN_W-1:0] pld_length;
+  input wire pld_done;
+  input wire pld_error;
+  input wire [TRN_CODE_W-1:0] pld_error_code;
+  output wire [TRN_PLD_BUF_AW-1:0] seq_pld_rd_addr;
+  input wire [31:0] pld_rd_data;
 
   wire [TRN_APB_DW-1:0] reg_rd_data;
   wire reg_rd_hit;
@@ -283,6 +298,7 @@ module trn_seq (
   wire cir_held;
   wire report_start;
   wire [TRN_CODE_W-1:0] report_code;
+  wire [TRN_PLD_LEN_W-2:0] report_octets;
   wire [TRN_SEQ_WORD_IDX_W-1:0] word_index;
   wire [31:0] word_data;
   wire writer_busy;
@@ -488,6 +504,12 @@ module trn_seq (
       .fpt_sts_tap_q(fpt_sts_tap_q),
       .fpt_sts_amp(fpt_sts_amp),
       .fpt_mid_phase(fpt_mid_phase),
+      .cfg_frame_pld_en(cfg_frame_pld_en),
+      .pld_length_valid(pld_length_valid),
+      .pld_length(pld_length),
+      .pld_done(pld_done),
+      .pld_error(pld_error),
+      .pld_error_code(pld_error_code),
       .seq_start(seq_start),
       .seq_arm_index(seq_arm_index),
       .seq_stop(seq_stop),
@@ -499,6 +521,7 @@ module trn_seq (
       .cir_held(cir_held),
       .report_start(report_start),
       .report_code(report_code),
+      .report_octets(report_octets),
       .word_index(word_index),
       .word_data(word_data)
   );
@@ -508,9 +531,12 @@ module trn_seq (
       .clk(clk),
       .rst_n(rst_n),
       .report_start(report_start),
+      .report_octets(report_octets),
       .fifo_words(fifo_words),
       .word_index(word_index),
       .word_data(word_data),
+      .seq_pld_rd_addr(seq_pld_rd_addr),
+      .pld_rd_data(pld_rd_data),
       .push(push),
       .push_data(push_data),
       .push_keep(push_keep),

@@ -45,6 +45,12 @@ module trn_seq_fsm (
     fpt_sts_tap_q,
     fpt_sts_amp,
     fpt_mid_phase,
+    cfg_frame_pld_en,
+    pld_length_valid,
+    pld_length,
+    pld_done,
+    pld_error,
+    pld_error_code,
     seq_start,
     seq_arm_index,
     seq_stop,
@@ -56,6 +62,7 @@ module trn_seq_fsm (
     cir_held,
     report_start,
     report_code,
+    report_octets,
     word_index,
     word_data
 );
@@ -63,6 +70,7 @@ module trn_seq_fsm (
   `include "trn_defs.vh"
   `include "trn_seq_defs.vh"
   `include "trn_sts_defs.vh"
+  `include "trn_pld_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -108,6 +116,12 @@ module trn_seq_fsm (
   input wire [TRN_STS_ACC_W-1:0] fpt_sts_tap_q;
   input wire [15:0] fpt_sts_amp;
   input wire [15:0] fpt_mid_phase;
+  input wire cfg_frame_pld_en;
+  input wire pld_length_valid;
+  input wire [TRN_PLD_LEN_W-1:0] pld_length;
+  input wire pld_done;
+  input wire pld_error;
+  input wire [TRN_CODE_W-1:0] pld_error_code;
   output reg seq_start;
   output reg [TRN_INDEX_W-1:0] seq_arm_index;
   output reg seq_stop;
@@ -119,6 +133,7 @@ module trn_seq_fsm (
   output wire cir_held;
   output wire report_start;
   output wire [TRN_CODE_W-1:0] report_code;
+  output wire [TRN_PLD_LEN_W-2:0] report_octets;
   input wire [TRN_SEQ_WORD_IDX_W-1:0] word_index;
   output reg [31:0] word_data;
 
@@ -137,6 +152,7 @@ module trn_seq_fsm (
   reg fsm_first_reached;
   reg fsm_sync_seen;
   reg [TRN_SEQ_ATTEMPT_W-1:0] fsm_attempt;
+  reg [TRN_PLD_LEN_W-2:0] fsm_octets;
 
   // Report fields of the attempt
   reg [TRN_TIME_W-1:0] rep_arm_time;
@@ -162,6 +178,7 @@ module trn_seq_fsm (
   reg [TRN_CIR_W-1:0] rep_tap_i;
   reg [TRN_CIR_W-1:0] rep_tap_q;
   reg [15:0] rep_amp;
+  reg [TRN_PLD_LEN_W-1:0] rep_pld_length;
 
   wire fsm_idle;
   wire in_search;
@@ -173,13 +190,19 @@ module trn_seq_fsm (
   wire req_false_sfd;
   wire req_sts_quality;
   wire req_path;
+  wire req_length;
+  wire req_crc;
   wire keep_results;
   wire req_pre_quality;
   wire req_ok;
   wire fpt_in;
   wire sts_in;
+  wire pld_in;
+  wire after_sfd;
+  wire in_payload;
   reg fsm_fpt_seen;
   reg fsm_sts_seen;
+  reg fsm_pld_seen;
   wire outcome;
   reg [TRN_CODE_W-1:0] outcome_code;
   wire timeout_hit;
@@ -187,11 +210,14 @@ module trn_seq_fsm (
   wire sync_now;
   wire rearm_go;
   wire host_go;
+  wire [TRN_PLD_LEN_W-2:0] length_now;
 
   assign fsm_idle = (fsm_state == TRN_ST_IDLE);
   assign running = (fsm_state == TRN_ST_SEARCH) || (fsm_state == TRN_ST_CFO) ||
-      (fsm_state == TRN_ST_ACCUM) || (fsm_state == TRN_ST_STS);
+      (fsm_state == TRN_ST_ACCUM) || (fsm_state == TRN_ST_STS) || (fsm_state == TRN_ST_PAYLOAD);
   assign in_search = (fsm_state == TRN_ST_SEARCH);
+  assign in_payload = (fsm_state == TRN_ST_PAYLOAD);
+  assign after_sfd = (fsm_state == TRN_ST_STS) || in_payload;
 
   // Acquisition timeout
   assign timeout_hit = (cfg_acq_timeout != {TRN_SEQ_TIMEOUT_W{1'b0}}) &&
@@ -205,18 +231,22 @@ module trn_seq_fsm (
   assign req_timeout = timeout_hit && in_search;
   assign req_sfd_timeout = pac_error && (pac_error_code == TRN_ERR_SFD_TIMEOUT);
   assign req_false_sfd = pac_error && (pac_error_code == TRN_ERR_FALSE_SFD);
-  assign req_sts_quality = fpt_error && (fpt_error_code == TRN_ERR_STS_QUALITY) &&
-      (fsm_state == TRN_ST_STS);
-  assign req_path = fpt_error && (fpt_error_code == TRN_ERR_PATH_MISMATCH) &&
-      (fsm_state == TRN_ST_STS);
+  assign req_sts_quality = fpt_error && (fpt_error_code == TRN_ERR_STS_QUALITY) && after_sfd;
+  assign req_path = fpt_error && (fpt_error_code == TRN_ERR_PATH_MISMATCH) && after_sfd;
+  assign req_length = pld_error && (pld_error_code == TRN_ERR_LENGTH);
+  assign req_crc = pld_error && (pld_error_code != TRN_ERR_LENGTH);
   assign req_pre_quality = fpt_error && (fpt_error_code != TRN_ERR_STS_QUALITY) &&
       (fpt_error_code != TRN_ERR_PATH_MISMATCH);
   assign fpt_in = fpt_done || fsm_fpt_seen;
   assign sts_in = sts_done || fsm_sts_seen;
-  assign req_ok = fpt_in && sts_in && (fsm_state == TRN_ST_STS);
+  assign pld_in = pld_done || fsm_pld_seen;
+
+  // Without a payload the STS state ends the attempt, with one the payload state does
+  assign req_ok = cfg_frame_pld_en ? (fpt_in && pld_in && in_payload) :
+      (fpt_in && sts_in && (fsm_state == TRN_ST_STS));
   assign outcome = running && (req_abort || req_ram || req_held || req_timeout ||
       req_sfd_timeout || req_false_sfd || req_pre_quality || req_sts_quality || req_path ||
-      req_ok);
+      req_length || req_crc || req_ok);
 
   // Pick the code by priority
   always @(*) begin
@@ -238,6 +268,10 @@ module trn_seq_fsm (
       outcome_code = TRN_ERR_STS_QUALITY;
     end else if (req_path) begin
       outcome_code = TRN_ERR_PATH_MISMATCH;
+    end else if (req_length) begin
+      outcome_code = TRN_ERR_LENGTH;
+    end else if (req_crc) begin
+      outcome_code = TRN_ERR_CRC;
     end else begin
       outcome_code = TRN_OK;
     end
@@ -253,17 +287,20 @@ module trn_seq_fsm (
   assign first_now = running && fsm_first_pending && (fsm_first_count == {TRN_SEQ_FIRST_W{1'b0}});
   assign sync_now = running && tb_sync && (fsm_first_reached || first_now);
 
-  // Wait for both the first path and the STS window in any order
+  // Wait for the first path, the STS window and the payload in any order
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fsm_fpt_seen <= 1'b0;
       fsm_sts_seen <= 1'b0;
+      fsm_pld_seen <= 1'b0;
     end else if (arm_go || outcome) begin
       fsm_fpt_seen <= 1'b0;
       fsm_sts_seen <= 1'b0;
+      fsm_pld_seen <= 1'b0;
     end else if (running) begin
       fsm_fpt_seen <= fpt_in;
       fsm_sts_seen <= sts_in;
+      fsm_pld_seen <= pld_in && after_sfd;
     end
   end
 
@@ -273,14 +310,18 @@ module trn_seq_fsm (
       fsm_state <= TRN_ST_IDLE;
       fsm_code <= TRN_OK;
       fsm_end_state <= TRN_ST_IDLE;
+      fsm_octets <= {(TRN_PLD_LEN_W - 1) {1'b0}};
     end else if (arm_go) begin
       fsm_state <= TRN_ST_SEARCH;
       fsm_code <= TRN_OK;
       fsm_end_state <= TRN_ST_IDLE;
+      fsm_octets <= {(TRN_PLD_LEN_W - 1) {1'b0}};
     end else if (outcome) begin
       fsm_state <= TRN_ST_REPORT;
       fsm_code <= outcome_code;
       fsm_end_state <= fsm_state;
+      fsm_octets <= (cfg_frame_pld_en && (outcome_code == TRN_OK)) ?
+          length_now : {(TRN_PLD_LEN_W - 1) {1'b0}};
     end else begin
       case (fsm_state)
         TRN_ST_SEARCH: begin
@@ -296,6 +337,11 @@ module trn_seq_fsm (
         TRN_ST_ACCUM: begin
           if (pac_sfd) begin
             fsm_state <= TRN_ST_STS;
+          end
+        end
+        TRN_ST_STS: begin
+          if (sts_done && cfg_frame_pld_en) begin
+            fsm_state <= TRN_ST_PAYLOAD;
           end
         end
         TRN_ST_REPORT: begin
@@ -444,6 +490,20 @@ module trn_seq_fsm (
     end
   end
 
+  // Capture the payload length octet
+  assign length_now = pld_length_valid ? pld_length[TRN_PLD_LEN_W-2:0] :
+      rep_pld_length[TRN_PLD_LEN_W-2:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_pld_length <= {TRN_PLD_LEN_W{1'b0}};
+    end else if (arm_go) begin
+      rep_pld_length <= {TRN_PLD_LEN_W{1'b0}};
+    end else if (running && pld_length_valid) begin
+      rep_pld_length <= pld_length;
+    end
+  end
+
   // Capture the first-path results on success
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -507,7 +567,7 @@ module trn_seq_fsm (
   // Select a report word for the writer
   always @(*) begin
     case (word_index)
-      4'd0: word_data = {TRN_REPORT_MAGIC, 8'd0, fsm_attempt, fsm_end_state, fsm_code};
+      4'd0: word_data = {TRN_REPORT_MAGIC, 1'b0, fsm_octets, fsm_attempt, fsm_end_state, fsm_code};
       4'd1:
       word_data = {
         rep_slips,
@@ -532,7 +592,7 @@ module trn_seq_fsm (
       4'd12: word_data = {{StsPad{rep_sts_tap_i[TRN_STS_ACC_W-1]}}, rep_sts_tap_i};
       4'd13: word_data = {{StsPad{rep_sts_tap_q[TRN_STS_ACC_W-1]}}, rep_sts_tap_q};
       4'd14: word_data = {rep_sts_pnr, rep_mid_phase};
-      4'd15: word_data = {16'd0, rep_sts_amp};
+      4'd15: word_data = {8'd0, rep_pld_length, rep_sts_amp};
       default: word_data = 32'd0;
     endcase
   end
@@ -542,5 +602,6 @@ module trn_seq_fsm (
   assign state_view = (fsm_idle && fsm_cir_held) ? TRN_ST_HOLD : fsm_state;
   assign report_start = (fsm_state == TRN_ST_REPORT);
   assign report_code = fsm_code;
+  assign report_octets = fsm_octets;
 
 endmodule
