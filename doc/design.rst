@@ -230,6 +230,10 @@ Accumulator outputs
      - 1, 448, 1
      - fpt
      - Read data for ``fpt_rd_req``: 8 corrected taps, tap ``t + k`` in bits ``[56k+55:56k]`` (in-phase in the low 28 bits), and an uncorrectable-error flag
+   * - ``pac_pld_rd_valid``
+     - 1
+     - pld
+     - Read data on ``pac_rd_data`` for ``pld_rd_req``
    * - ``pac_win_valid``, ``pac_win_data``, ``pac_win_error``
      - 1, 56, 1
      - seq
@@ -347,7 +351,7 @@ First path outputs
 Payload unit
 ~~~~~~~~~~~~
 
-The payload unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index`` with the slip events of the front end, the window reference inputs of the sequence unit (``pac_sfd``, ``pac_sfd_index``, ``pac_peak_tap``, ``pac_slip_pending``), ``fpt_pre_valid`` with the preamble first path ``fpt_fp``, the frame fields ``cfg_frame_pld_en``, ``cfg_frame_pld_burst``, ``cfg_frame_sts_blocks`` and ``cfg_frame_s16``, the ``PLD_CFG`` fields, ``seq_start`` and ``seq_stop``. It reads its finger weights from the committed CIR through the accumulator read port.
+The payload unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index`` with the slip events of the front end, ``pac_sfd`` and ``pac_sfd_index``, ``fpt_pre_valid`` with the preamble first path ``fpt_fp``, the frame fields ``cfg_frame_pld_en``, ``cfg_frame_pld_burst``, ``cfg_frame_sts_blocks``, ``cfg_frame_l`` and ``cfg_frame_s16``, the ``PLD_CFG`` fields ``cfg_pld_trk_en`` and ``cfg_pld_soft_shift``, ``seq_start``, ``seq_stop`` and ``seq_pld_rd_addr``. It reads its finger weights from the committed CIR through the accumulator read port.
 
 .. list-table::
    :header-rows: 1
@@ -363,7 +367,7 @@ The payload unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index`` w
    * - ``pld_trk_valid``, ``pld_trk_re``, ``pld_trk_im``, ``pld_trk_index``
      - 1, 32, 32, 32
      - fe
-     - Decision-directed tracking error of one coded bit, as ``pac_trk_*``
+     - Decision-directed tracking error of a group of coded bits, as ``sts_trk_*``
    * - ``pld_length_valid``, ``pld_length``
      - 1, 8
      - seq
@@ -380,6 +384,10 @@ The payload unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index`` w
      - 32
      - seq
      - Payload buffer word ``seq_pld_rd_addr`` (5 bits), octet ``4w`` in bits [7:0], the cycle after the address
+   * - ``pld_status``
+     - 32
+     - seq
+     - The value of ``PLD_STATUS``
 
 The accumulator serves its reads in the order first path, payload, window, at most one per cycle. The first-path unit raises ``fpt_pre_valid`` for one cycle when ``fpt_fp`` holds the preamble first path of the attempt, which is before it starts on the STS CIR.
 

@@ -332,6 +332,16 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Ac
      - RO
      - 0x00000000
      - Reports written to the output FIFO, wrapping
+   * - 0x0D4
+     - ``PLD_CFG``
+     - RW
+     - 0x00000031
+     - ``TRK_EN`` [0], send the payload carrier tracking events, ``SOFT_SHIFT`` [7:4], soft-bit scale of the payload
+   * - 0x0D8
+     - ``PLD_STATUS``
+     - RO
+     - 0x00000000
+     - ``LENGTH`` [7:0] payload length octet, ``LENGTH_VALID`` [8] the length octet was decoded, ``DONE`` [9] payload decoded with a matching CRC, ``LENGTH_ERROR`` [10], ``CRC_ERROR`` [11], ``SHIFT`` [20:16] soft-bit shift of the last payload
    * - 0x0E0
      - ``RF_GAIN``
      - RO
