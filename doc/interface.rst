@@ -113,7 +113,7 @@ While ``rst_n`` is low, and for two cycles after it rises, the block is in reset
 APB
 ---
 
-The APB4 port serves registers and two read windows. Register accesses complete with ``pready`` high in the access phase (no wait states). Window reads insert wait states, ``pready`` low, until the data is available, at most 16 cycles. ``pstrb`` selects the bytes written in a register write, also for the W1P and W1C bits, and a write with ``pstrb`` zero changes nothing and gets no error. ``pstrb`` is ignored on a read. ``pprot`` is ignored, so every access is served the same way whatever its privilege, security and instruction bits.
+The APB4 port serves registers and two read windows. Register accesses complete with ``pready`` high in the access phase (no wait states). Window reads insert wait states, ``pready`` low, until the data is available, at most 16 cycles. ``pstrb`` selects the bytes written in a register write, also for the W1P and W1C bits, and a write with ``pstrb`` zero to a writable register changes nothing and gets no error. ``pstrb`` is ignored on a read. ``pprot`` is ignored, so every access is served the same way whatever its privilege, security and instruction bits.
 
 ``pslverr`` is raised, with the access otherwise ignored, for:
 

@@ -269,12 +269,16 @@ module trn_rx (
   wire [TRN_CODE_W-1:0] pld_error_code;
   wire [TRN_PLD_BUF_AW-1:0] seq_pld_rd_addr;
   wire [31:0] pld_rd_data;
+  wire [31:0] pld_status;
+  wire cfg_pld_trk_en;
+  wire [TRN_PLD_CFG_SOFT_SHIFT_W-1:0] cfg_pld_soft_shift;
   assign pld_length_valid = 1'b0;
   assign pld_length = {TRN_PLD_LEN_W{1'b0}};
   assign pld_done = 1'b0;
   assign pld_error = 1'b0;
   assign pld_error_code = TRN_OK;
   assign pld_rd_data = 32'd0;
+  assign pld_status = 32'd0;
 
   wire unused_outputs;
 
@@ -804,7 +808,10 @@ module trn_rx (
       .pld_error(pld_error),
       .pld_error_code(pld_error_code),
       .seq_pld_rd_addr(seq_pld_rd_addr),
-      .pld_rd_data(pld_rd_data)
+      .pld_rd_data(pld_rd_data),
+      .pld_status(pld_status),
+      .cfg_pld_trk_en(cfg_pld_trk_en),
+      .cfg_pld_soft_shift(cfg_pld_soft_shift)
   );
 
   // Collect outputs that no unit of this release reads
@@ -819,7 +826,9 @@ module trn_rx (
     cfg_frame_pld_en,
     cfg_frame_pld_burst,
     cfg_acq_timeout,
-    seq_pld_rd_addr
+    seq_pld_rd_addr,
+    cfg_pld_trk_en,
+    cfg_pld_soft_shift
   };
 
 endmodule

@@ -135,7 +135,10 @@ module trn_seq (
     pld_error,
     pld_error_code,
     seq_pld_rd_addr,
-    pld_rd_data
+    pld_rd_data,
+    pld_status,
+    cfg_pld_trk_en,
+    cfg_pld_soft_shift
 );
 
   `include "trn_defs.vh"
@@ -279,6 +282,9 @@ module trn_seq (
   input wire [TRN_CODE_W-1:0] pld_error_code;
   output wire [TRN_PLD_BUF_AW-1:0] seq_pld_rd_addr;
   input wire [31:0] pld_rd_data;
+  input wire [31:0] pld_status;
+  output wire cfg_pld_trk_en;
+  output wire [TRN_PLD_CFG_SOFT_SHIFT_W-1:0] cfg_pld_soft_shift;
 
   wire [TRN_APB_DW-1:0] reg_rd_data;
   wire reg_rd_hit;
@@ -315,6 +321,36 @@ module trn_seq (
   wire win_allowed;
   wire win_busy;
   wire unused_pprot;
+  wire [31:0] reg_frame;
+  wire [31:0] reg_sfd_pattern;
+  wire [31:0] reg_fe_dc;
+  wire [31:0] reg_fe_gain;
+  wire [31:0] reg_agc_cfg;
+  wire [31:0] reg_agc_target;
+  wire [31:0] reg_agc_timing;
+  wire [31:0] reg_nco_freq;
+  wire [31:0] reg_trk_cfg;
+  wire [31:0] reg_trk_step;
+  wire [31:0] reg_trk_limit;
+  wire [31:0] reg_drift_ratio;
+  wire [31:0] reg_acq_cfg;
+  wire [31:0] reg_acq_thresh;
+  wire [31:0] reg_acq_timeout;
+  wire [31:0] reg_recip_p;
+  wire [31:0] reg_sfd_cfg;
+  wire [31:0] reg_sfd_thresh;
+  wire [31:0] reg_fp_cfg;
+  wire [31:0] reg_fp_noise;
+  wire [31:0] reg_ant_delay;
+  wire [31:0] reg_fp_quality;
+  wire [31:0] reg_sts_limits;
+  wire [31:0] reg_path_limit;
+  wire [31:0] reg_sts_cfg;
+  wire [31:0] reg_pld_cfg;
+  wire [2*TRN_L_MAX-1:0] code_image;
+  wire [TRN_AES_W-1:0] sts_key;
+  wire [TRN_AES_W-1:0] sts_counter;
+  wire sts_fresh;
 
   // Serve windows while idle or while the CIR is held
   assign win_allowed = !running || cir_held;
@@ -395,6 +431,79 @@ module trn_seq (
       .pac_reject(pac_reject),
       .tb_sync(tb_sync),
       .irq(irq),
+      .pac_sfd(pac_sfd),
+      .sts_key_used(sts_key_used),
+      .sts_done(sts_done),
+      .sts_saturated(sts_saturated),
+      .sts_stale(sts_stale),
+      .pld_status(pld_status),
+      .reg_frame(reg_frame),
+      .reg_sfd_pattern(reg_sfd_pattern),
+      .code_image(code_image),
+      .reg_fe_dc(reg_fe_dc),
+      .reg_fe_gain(reg_fe_gain),
+      .reg_agc_cfg(reg_agc_cfg),
+      .reg_agc_target(reg_agc_target),
+      .reg_agc_timing(reg_agc_timing),
+      .reg_nco_freq(reg_nco_freq),
+      .reg_trk_cfg(reg_trk_cfg),
+      .reg_trk_step(reg_trk_step),
+      .reg_trk_limit(reg_trk_limit),
+      .reg_drift_ratio(reg_drift_ratio),
+      .reg_acq_cfg(reg_acq_cfg),
+      .reg_acq_thresh(reg_acq_thresh),
+      .reg_acq_timeout(reg_acq_timeout),
+      .reg_recip_p(reg_recip_p),
+      .reg_sfd_cfg(reg_sfd_cfg),
+      .reg_sfd_thresh(reg_sfd_thresh),
+      .reg_fp_cfg(reg_fp_cfg),
+      .reg_fp_noise(reg_fp_noise),
+      .reg_ant_delay(reg_ant_delay),
+      .reg_fp_quality(reg_fp_quality),
+      .reg_sts_limits(reg_sts_limits),
+      .reg_path_limit(reg_path_limit),
+      .reg_sts_cfg(reg_sts_cfg),
+      .reg_pld_cfg(reg_pld_cfg),
+      .sts_key(sts_key),
+      .sts_counter(sts_counter),
+      .sts_fresh(sts_fresh)
+  );
+
+  // Configuration shadow
+  trn_seq_shadow u_shadow (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arm_go(arm_go),
+      .reg_frame(reg_frame),
+      .reg_sfd_pattern(reg_sfd_pattern),
+      .code_image(code_image),
+      .reg_fe_dc(reg_fe_dc),
+      .reg_fe_gain(reg_fe_gain),
+      .reg_agc_cfg(reg_agc_cfg),
+      .reg_agc_target(reg_agc_target),
+      .reg_agc_timing(reg_agc_timing),
+      .reg_nco_freq(reg_nco_freq),
+      .reg_trk_cfg(reg_trk_cfg),
+      .reg_trk_step(reg_trk_step),
+      .reg_trk_limit(reg_trk_limit),
+      .reg_drift_ratio(reg_drift_ratio),
+      .reg_acq_cfg(reg_acq_cfg),
+      .reg_acq_thresh(reg_acq_thresh),
+      .reg_acq_timeout(reg_acq_timeout),
+      .reg_recip_p(reg_recip_p),
+      .reg_sfd_cfg(reg_sfd_cfg),
+      .reg_sfd_thresh(reg_sfd_thresh),
+      .reg_fp_cfg(reg_fp_cfg),
+      .reg_fp_noise(reg_fp_noise),
+      .reg_ant_delay(reg_ant_delay),
+      .reg_fp_quality(reg_fp_quality),
+      .reg_sts_limits(reg_sts_limits),
+      .reg_path_limit(reg_path_limit),
+      .reg_sts_cfg(reg_sts_cfg),
+      .reg_pld_cfg(reg_pld_cfg),
+      .sts_key(sts_key),
+      .sts_counter(sts_counter),
+      .sts_fresh(sts_fresh),
       .cfg_code(cfg_code),
       .cfg_frame_l(cfg_frame_l),
       .cfg_frame_s16(cfg_frame_s16),
@@ -444,18 +553,15 @@ module trn_seq (
       .cfg_fp_noise_log2(cfg_fp_noise_log2),
       .cfg_ant_delay(cfg_ant_delay),
       .cfg_fp_pnr_min(cfg_fp_pnr_min),
-      .pac_sfd(pac_sfd),
-      .sts_key_used(sts_key_used),
-      .sts_done(sts_done),
-      .sts_saturated(sts_saturated),
-      .sts_stale(sts_stale),
       .cfg_sts_key(cfg_sts_key),
       .cfg_sts_counter(cfg_sts_counter),
       .cfg_sts_fresh(cfg_sts_fresh),
       .cfg_sts_trk_en(cfg_sts_trk_en),
       .cfg_sts_pnr_min(cfg_sts_pnr_min),
       .cfg_sts_amp_min(cfg_sts_amp_min),
-      .cfg_path_limit(cfg_path_limit)
+      .cfg_path_limit(cfg_path_limit),
+      .cfg_pld_trk_en(cfg_pld_trk_en),
+      .cfg_pld_soft_shift(cfg_pld_soft_shift)
   );
 
   // Frame state machine
