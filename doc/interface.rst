@@ -128,7 +128,7 @@ A write and a hardware update of the same register in the same cycle are resolve
 Registers
 ---------
 
-Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Access types: RW read/write, RO read-only, W1P write one to pulse (reads as zero), W1C write one to clear.
+Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. The C header ``sw/trn_rx_regs.h`` gives every offset, reset value and field of this table as ``TRN_RX_<REG>_OFFSET``, ``TRN_RX_<REG>_RESET``, ``TRN_RX_<REG>_<FIELD>_SHIFT`` and ``TRN_RX_<REG>_<FIELD>_MASK``, and the window bases. Access types: RW read/write, RO read-only, W1P write one to pulse (reads as zero), W1C write one to clear.
 
 .. list-table::
    :header-rows: 1

@@ -40,6 +40,7 @@ Not built yet: the payload decoder. Its report fields read as zero and its error
 | `dv/` | C reference model (`dv/model`), frame generator, NumPy timing model and detector calculation (`dv/gen`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), bound checkers (`dv/checkers`), test cases (`dv/tests/cases`), mutant table (`dv/mutants`) |
 | `doc/` | Specification in reStructuredText: `design.rst`, `interface.rst`, `frame_format.rst`, one file per unit, `verification.rst`, `design_review.rst` |
 | `syn/` | Synthesis, timing and layout setup for the OpenROAD flow on ASAP7 |
+| `sw/` | C register header `trn_rx_regs.h`, written by hand from the register table of `doc/interface.rst` |
 | `scripts/` | Elaboration check, file-list reader, constant-table generators, mutant draw, re-point and run scripts |
 
 ## Running
