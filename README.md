@@ -28,7 +28,7 @@ These work in this release and are tested at the top level against the bit-exact
 - Sequence unit: iterative AES-128 in counter mode under the key and counter of each attempt, with the shadow set and its fresh flag behind `STS_COMMIT`, the 256-tap STS window with 48 sign-weighted complex accumulations per cycle, drift slips at sample level, a carrier tracking error per 128-pulse block, and the STS CIR window at 0x1000.
 - First path: noise estimate, leading-edge search, parabolic interpolation to 1/64 sample (exactly invariant to integer scaling of the CIR), preamble timestamp with antenna delay and the fractional drift correction, preamble quality test (`TRN_ERR_PRE_QUALITY` below `FP_QUALITY`).
 - STS first path and cross-check: the first-path rules on the STS CIR in a second instance of the first-path unit, the STS timestamp, the STS quality error (peak-to-noise, amplitude per pulse against the preamble, stale key and counter) and the path mismatch error, report words 10 to 15 with the NCO phase at the middle STS pulse.
-- Sequencer: APB4 registers, arm, automatic re-arm, abort, CIR hold, every outcome code of the specification except the payload's, with a fixed priority, one report per attempt, a separate report writer and a two-packet output FIFO, level interrupt.
+- Sequencer: APB4 registers with a C register header (`sw/trn_rx_regs.h`), arm, automatic re-arm, abort, CIR hold, every outcome code of the specification with a fixed priority, a payload state, one report per attempt, a separate report writer that appends the payload octets and checks FIFO room for each packet's own size, a two-packet output FIFO, level interrupt.
 
 Not built yet: the payload decoder. Its report fields read as zero and its error codes never occur.
 
@@ -100,7 +100,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - The STS timestamp is corrected for whole drift slips only, and the middle-pulse index does not include a slip in its last 2,048 positions.
 - Not built: the payload decoder, so the length and CRC errors never occur.
 - Not covered by a test yet: two instances on one signal with the NCO phase correction, errors that meet in one cycle, an SFD pattern at its last allowed symbol, a first path at the STS window edge with 16-chip spacing, the 64-cycle re-arm after a CIR-held error, a window readout during search, a first-path read and an APB window read in the same cycle, and the 62 ms saturation point of a search left running (2 ms are simulated).
-- `trn_seq_regs.v`, `trn_fpt.v` and `trn_pac_pass.v` are longer than about 600 lines, with port lists included.
+- `trn_fpt.v` and `trn_pac_pass.v` are longer than about 600 lines, with port lists included.
 - `trn_pac_norm.v` repeats the sequential divider of `trn_pac_div.v` instead of sharing it, and the matched filter and threshold table benches each carry their own reader of the threshold table listing.
 - `make pnr` has no routed result, no fast-corner hold figure and no gate-level run of the synthesized netlist from X (see Measured results).
 - `make mutants` is not part of `.ci/run`, because two of its 34 rows fail. On this release it ends 25 killed, 5 proved equivalent, 2 waived and 2 failed, in 24 minutes with four rows at a time: M007 and M010 in `trn_fpt` survive their test and were proved equivalent before the unit gained its drift, quality and phase ports, but their proofs now run past the 900 s limit of a row. The table was committed after the first run of its first 29 rows, and 11 rows were later re-pointed to the tests that kill them. The rows drawn since then were committed before their first run: M031 for a moved line, M032 to M035 for the sequence unit, and M036 to M039 for rows whose lines are gone (see the mutant section of `doc/verification.rst`).
