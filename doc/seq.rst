@@ -92,7 +92,7 @@ Transitions take effect at the end of the cycle in which their condition holds.
      - ``pac_sfd``, and no outcome in the cycle
      - ``STS``
    * - ``STS``
-     - ``sts_done`` with ``cfg_frame_pld_en`` set, and no outcome in the cycle
+     - ``sts_done`` in this cycle or earlier in the attempt, with ``cfg_frame_pld_en`` set, and no outcome in the cycle
      - ``PAYLOAD``
    * - running state
      - An outcome (below)
@@ -239,11 +239,11 @@ The report words and their fields are listed in the interface specification (Rep
    * - Word 9 symbols
      - ``pac_symbols`` in the cycle of ``pac_done``
    * - Words 4 to 9, first-path fields
-     - ``fpt_ts``, ``fpt_fp``, ``fpt_pnr``, ``fpt_tap_i``, ``fpt_tap_q`` and ``fpt_amp`` in cycle ``E`` when the outcome is ``TRN_OK``, ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, else zero. The taps are sign-extended from 28 bits
+     - ``fpt_ts``, ``fpt_fp``, ``fpt_pnr``, ``fpt_tap_i``, ``fpt_tap_q`` and ``fpt_amp`` in cycle ``E`` when the outcome is ``TRN_OK``, ``TRN_ERR_STS_QUALITY``, ``TRN_ERR_PATH_MISMATCH``, ``TRN_ERR_LENGTH`` or ``TRN_ERR_CRC``, else zero. The taps are sign-extended from 28 bits
    * - Words 10 to 15, STS fields
      - ``fpt_sts_ts``, ``fpt_sts_fp``, ``fpt_sts_tap_i``, ``fpt_sts_tap_q``, ``fpt_mid_phase``, ``fpt_sts_pnr`` and ``fpt_sts_amp`` in cycle ``E`` for the same outcomes, else zero. The taps are sign-extended from 20 bits
    * - Word 15 length octet
-     - ``pld_length`` at the last ``pld_length_valid`` in a running state up to and including ``E``, for every outcome, else zero
+     - ``pld_length`` at the last ``pld_length_valid`` of the attempt up to and including ``E``, when the outcome is ``TRN_OK``, ``TRN_ERR_LENGTH`` or ``TRN_ERR_CRC``, else zero
 
 The ``pac_done`` fields are captured at every ``pac_done`` pulse in a running state up to and including cycle ``E``.
 
@@ -553,6 +553,43 @@ Reset
 
 While the synchronized reset is low, ``pready``, ``pslverr``, ``m_axis_tvalid``, ``seq_start``, ``seq_stop``, ``seq_win_req`` and ``irq`` are low, every register holds its reset value, the FIFO is empty and the state is ``IDLE``. The first cycle after reset can launch an APB transfer.
 
+Requests that meet
+------------------
+
+These requests can fall in one cycle. The outcome of each pair is fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - A write of ``CTRL.ARM`` and a due automatic re-arm
+     - One arm
+   * - A write of ``CTRL.ARM`` with ``ABORT``
+     - The abort acts and the arm is ignored
+   * - A write of ``CTRL.ABORT`` and an outcome request of a unit
+     - ``TRN_ERR_ABORTED``, by priority
+   * - Two outcome requests
+     - The one with the smaller priority number
+   * - A write of ``CTRL.RELEASE`` and a detection while the CIR is held
+     - ``TRN_ERR_CIR_HELD``, because the release takes effect at the end of the cycle
+   * - A write of ``CTRL.RELEASE`` and an outcome that holds the CIR
+     - The CIR stays held
+   * - A write of ``CTRL.CIR_HOLD`` or ``CTRL.AUTO_REARM`` in the outcome cycle
+     - The outcome uses the value before the write
+   * - A write of a configuration register in the arm cycle
+     - The attempt uses the value before the write
+   * - A write of ``STS_COMMIT`` in the arm cycle or at coherent start
+     - The fresh flag stays set, as the interface specification states
+   * - A write of one to an ``IRQ_STATUS`` bit and its event
+     - The bit stays set
+   * - A launched preamble window read and a due automatic re-arm
+     - The re-arm waits until the read has been served
+   * - A word written to the output FIFO and a word accepted on the stream
+     - Both take place, and ``STATUS.FIFO_WORDS`` is unchanged
+   * - A window read and a read of the first-path, payload or rescale logic at the CIR RAM
+     - The accumulator serves its own reads first, and the window read waits at most 16 cycles before it ends with ``pslverr``
+
 Special cases
 -------------
 
@@ -560,7 +597,7 @@ Special cases
 - When the attempt ends in the first-sample cycle ``F`` or later, the arm time is reported. When it ends earlier (only an abort can), the arm time and the sync flag read zero.
 - A ``pac_done`` and an error in the same cycle capture the ``pac_done`` fields, and the error is the outcome.
 - An ``fpt_done``, ``sts_done`` or ``pld_done`` in the same cycle as an error request loses, and the first-path fields read zero.
-- A ``pld_length_valid`` in the outcome cycle is captured, so the length octet is reported with any outcome of that cycle.
+- A ``pld_length_valid`` in the outcome cycle is captured, so a length error in the same cycle reports that octet.
 - With ``cfg_frame_pld_en`` set, a ``TRN_OK`` outcome never comes in ``STS``, and an attempt whose payload unit never answers ends only by abort or by an error of another unit.
 - An attempt that ends with ``TRN_ERR_PRE_QUALITY`` reports ``fpt_pnr`` in word 6, so that you can see how far the CIR was below ``FP_QUALITY``. Its other first-path fields read zero.
 - ``RELEASE`` in ``HOLD`` makes the state read ``IDLE`` from the next cycle.

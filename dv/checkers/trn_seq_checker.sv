@@ -38,9 +38,7 @@ module trn_seq_checker (
   input logic [4:0] seq_pld_rd_addr,
   input logic cfg_frame_pld_en,
   input logic [3:0] outcome_code,
-  input logic [7:0] pld_length,
-  input logic pld_length_valid,
-  input logic [7:0] rep_pld_length,
+  input logic [7:0] length_now,
   input logic pwrite,
   input logic [13:0] paddr,
   input logic [31:0] pwdata,
@@ -214,7 +212,7 @@ module trn_seq_checker (
   a_ok_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       outcome && outcome_code == CodeOk && cfg_frame_pld_en |->
-      (pld_length_valid ? pld_length : rep_pld_length) <= 8'd127);
+      length_now <= 8'd127);
   a_pld_addr_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !writer_busy |-> seq_pld_rd_addr == 5'd0);
 
@@ -315,9 +313,7 @@ bind trn_seq trn_seq_checker u_trn_seq_checker (
     .seq_pld_rd_addr(seq_pld_rd_addr),
     .cfg_frame_pld_en(cfg_frame_pld_en),
     .outcome_code(u_fsm.outcome_code),
-    .pld_length(pld_length),
-    .pld_length_valid(pld_length_valid),
-    .rep_pld_length(u_fsm.rep_pld_length),
+    .length_now(u_fsm.length_now),
     .pwrite(pwrite),
     .paddr(paddr),
     .pwdata(pwdata),

@@ -178,6 +178,7 @@ module trn_seq_fsm (
   reg [TRN_CIR_W-1:0] rep_tap_i;
   reg [TRN_CIR_W-1:0] rep_tap_q;
   reg [15:0] rep_amp;
+  reg [TRN_PLD_LEN_W-1:0] fsm_length;
   reg [TRN_PLD_LEN_W-1:0] rep_pld_length;
 
   wire fsm_idle;
@@ -193,6 +194,7 @@ module trn_seq_fsm (
   wire req_length;
   wire req_crc;
   wire keep_results;
+  wire keep_length;
   wire req_pre_quality;
   wire req_ok;
   wire fpt_in;
@@ -210,7 +212,7 @@ module trn_seq_fsm (
   wire sync_now;
   wire rearm_go;
   wire host_go;
-  wire [TRN_PLD_LEN_W-2:0] length_now;
+  wire [TRN_PLD_LEN_W-1:0] length_now;
 
   assign fsm_idle = (fsm_state == TRN_ST_IDLE);
   assign running = (fsm_state == TRN_ST_SEARCH) || (fsm_state == TRN_ST_CFO) ||
@@ -321,7 +323,7 @@ module trn_seq_fsm (
       fsm_code <= outcome_code;
       fsm_end_state <= fsm_state;
       fsm_octets <= (cfg_frame_pld_en && (outcome_code == TRN_OK)) ?
-          length_now : {(TRN_PLD_LEN_W - 1) {1'b0}};
+          length_now[TRN_PLD_LEN_W-2:0] : {(TRN_PLD_LEN_W - 1) {1'b0}};
     end else begin
       case (fsm_state)
         TRN_ST_SEARCH: begin
@@ -340,7 +342,7 @@ module trn_seq_fsm (
           end
         end
         TRN_ST_STS: begin
-          if (sts_done && cfg_frame_pld_en) begin
+          if (sts_in && cfg_frame_pld_en) begin
             fsm_state <= TRN_ST_PAYLOAD;
           end
         end
@@ -490,17 +492,25 @@ module trn_seq_fsm (
     end
   end
 
-  // Capture the payload length octet
-  assign length_now = pld_length_valid ? pld_length[TRN_PLD_LEN_W-2:0] :
-      rep_pld_length[TRN_PLD_LEN_W-2:0];
+  // Capture the payload length octet, reported with the outcomes that reach the payload
+  assign length_now = pld_length_valid ? pld_length : fsm_length;
+  assign keep_length = (outcome_code == TRN_OK) || (outcome_code == TRN_ERR_LENGTH) ||
+      (outcome_code == TRN_ERR_CRC);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fsm_length <= {TRN_PLD_LEN_W{1'b0}};
       rep_pld_length <= {TRN_PLD_LEN_W{1'b0}};
     end else if (arm_go) begin
+      fsm_length <= {TRN_PLD_LEN_W{1'b0}};
       rep_pld_length <= {TRN_PLD_LEN_W{1'b0}};
-    end else if (running && pld_length_valid) begin
-      rep_pld_length <= pld_length;
+    end else if (running) begin
+      if (pld_length_valid) begin
+        fsm_length <= pld_length;
+      end
+      if (outcome && keep_length) begin
+        rep_pld_length <= length_now;
+      end
     end
   end
 
@@ -532,9 +542,10 @@ module trn_seq_fsm (
     end
   end
 
-  // Keep both first paths when the attempt reached the cross-check
+  // Keep both first paths when the attempt reached the cross-check or the payload
   assign keep_results = (outcome_code == TRN_OK) || (outcome_code == TRN_ERR_STS_QUALITY) ||
-      (outcome_code == TRN_ERR_PATH_MISMATCH);
+      (outcome_code == TRN_ERR_PATH_MISMATCH) || (outcome_code == TRN_ERR_LENGTH) ||
+      (outcome_code == TRN_ERR_CRC);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
