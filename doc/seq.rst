@@ -163,12 +163,12 @@ A 32-bit cycle counter is zero in the ``seq_start`` cycle and advances by one in
 Arm
 ---
 
-The receiver can be armed when ``STATUS.BUSY`` is clear. ``BUSY`` is set while the state is not ``IDLE``, while the report writer is busy, and while a window read request to the accumulator is outstanding. An arm happens in cycle ``A`` when ``BUSY`` is clear in cycle ``A`` and either
+The receiver can be armed when ``STATUS.BUSY`` is clear. ``BUSY`` is set while the state is not ``IDLE``, while the report writer is busy, while a window read request to the accumulator or the sequence unit is outstanding, and in the launch cycle of a window read. An arm happens in cycle ``A`` when ``BUSY`` is clear in cycle ``A`` and either
 
 - a write to ``CTRL`` with ``ARM`` set and ``ABORT`` clear completes in cycle ``A`` (its access phase), or
 - an automatic re-arm is pending and ``CTRL.AUTO_REARM`` is set in cycle ``A``.
 
-A write of ``ARM`` while ``BUSY`` is set, or together with ``ABORT``, is ignored and gives no error. An automatic re-arm is also held back in a cycle in which a preamble window read is launched, and it follows once that read has been served.
+A write of ``ARM`` while ``BUSY`` is set, or together with ``ABORT``, is ignored and gives no error. An automatic re-arm is therefore held back while a window read is launched or outstanding, and it follows once that read has been served.
 
 At the end of the arm cycle ``A`` the sequencer
 
@@ -583,7 +583,7 @@ These requests can fall in one cycle. The outcome of each pair is fixed.
      - The fresh flag stays set, as the interface specification states
    * - A write of one to an ``IRQ_STATUS`` bit and its event
      - The bit stays set
-   * - A launched preamble window read and a due automatic re-arm
+   * - A launched window read and a due automatic re-arm
      - The re-arm waits until the read has been served
    * - A word written to the output FIFO and a word accepted on the stream
      - Both take place, and ``STATUS.FIFO_WORDS`` is unchanged
