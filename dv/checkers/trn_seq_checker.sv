@@ -39,6 +39,8 @@ module trn_seq_checker (
   input logic cfg_frame_pld_en,
   input logic [3:0] outcome_code,
   input logic [7:0] length_now,
+  input logic [6:0] report_octets,
+  input logic [3:0] report_code,
   input logic pwrite,
   input logic [13:0] paddr,
   input logic [31:0] pwdata,
@@ -213,6 +215,9 @@ module trn_seq_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       outcome && outcome_code == CodeOk && cfg_frame_pld_en |->
       length_now <= 8'd127);
+  a_octets_only_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_start && report_octets != 7'd0 |-> report_code == CodeOk && cfg_frame_pld_en);
   a_pld_addr_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !writer_busy |-> seq_pld_rd_addr == 5'd0);
 
@@ -314,6 +319,8 @@ bind trn_seq trn_seq_checker u_trn_seq_checker (
     .cfg_frame_pld_en(cfg_frame_pld_en),
     .outcome_code(u_fsm.outcome_code),
     .length_now(u_fsm.length_now),
+    .report_octets(u_fsm.report_octets),
+    .report_code(u_fsm.report_code),
     .pwrite(pwrite),
     .paddr(paddr),
     .pwdata(pwdata),
