@@ -601,3 +601,32 @@ Special cases
 - With ``cfg_frame_pld_en`` set, a ``TRN_OK`` outcome never comes in ``STS``, and an attempt whose payload unit never answers ends only by abort or by an error of another unit.
 - An attempt that ends with ``TRN_ERR_PRE_QUALITY`` reports ``fpt_pnr`` in word 6, so that you can see how far the CIR was below ``FP_QUALITY``. Its other first-path fields read zero.
 - ``RELEASE`` in ``HOLD`` makes the state read ``IDLE`` from the next cycle.
+
+Assertions
+----------
+
+The checker ``trn_seq_checker`` (``dv/checkers``) is bound to ``trn_seq`` in every top-level run. Its concurrent assertions state the rules above that a report comparison alone would miss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Properties
+   * - Reset
+     - ``pready``, ``m_axis_tvalid``, ``irq`` and ``seq_start`` are low in reset
+   * - APB
+     - ``pready`` only in an access phase and for one cycle, ``pslverr`` only with ``pready``, ``prdata`` zero while ``pready`` is low, at most 16 wait states, and the host holds its address and data through the wait states
+   * - AXI4-Stream
+     - A word is held until it is accepted, ``m_axis_tkeep`` is 0xF except on a last word, where it is 0x1, 0x3, 0x7 or 0xF
+   * - Output FIFO
+     - ``STATUS.FIFO_WORDS`` equals the words written minus the words accepted, never exceeds 96, and no word is written into a full FIFO
+   * - Room check
+     - The writer does not wait when the FIFO has room for its packet at the hand-off, it leaves the wait in the cycle after room appears, and a packet is at most 48 words
+   * - Payload
+     - ``PAYLOAD`` is entered only with ``cfg_frame_pld_en`` set, a successful payload has at most 127 octets, octets follow only a ``TRN_OK`` report, and ``seq_pld_rd_addr`` is zero while the writer is idle
+   * - Attempts
+     - ``seq_start`` and ``seq_stop`` are single pulses, ``seq_start`` comes from ``IDLE`` with the writer free and at least 8 cycles after ``seq_stop``, every outcome is followed by one ``REPORT`` cycle and one packet, at most one attempt is open, the configuration ports and ``seq_arm_index`` hold through the attempt, and the first-sample cycle sees ``seq_arm_index`` on the pins
+   * - Recovery
+     - An error re-arms within 64 cycles of its outcome unless the writer waited for room or a window read held the arm back, and an abort reaches ``IDLE`` within 16 cycles
+   * - Windows and interrupt
+     - A window request holds its tap until it is served, and ``irq`` equals the OR of the enabled ``IRQ_STATUS`` bits
