@@ -81,8 +81,9 @@ Each unit was synthesized alone on this release with `make -f syn/Makefile synth
 | `trn_pac` | 94,841 | +848 ps | +17.2 ps |
 | `trn_sts` | 153,835 | +1,275 ps | +17.2 ps |
 | `trn_fpt` (one instance, two in the block) | 30,474 | +1,475 ps | +17 ps |
+| `trn_seq` (`SYN_LIST=rtl/seq/trn_seq.f`), with the payload state and writer | 33,846 | +1,392 ps | +28.2 ps |
 
-`trn_acq` was synthesized before the lagged carrier estimate was merged, and `trn_seq` was not synthesized again. The full design was not synthesized on this release. The last full run, on the previous release, gave 358,226 cells for the five units then built.
+`trn_acq` was synthesized before the lagged carrier estimate was merged. The full design was not synthesized on this release. The last full run, on the previous release, gave 358,226 cells for the five units then built.
 
 The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one config and SDC, because the design is far past 40,000 cells. On this release it was started for `trn_fpt` alone, on the RTL at the start of the work. Placement, clock tree and global routing completed, with a worst setup slack of +1,094 ps after global routing. Detail routing was stopped in its third optimization iteration with 698 DRC violations left, so there is no routed result.
 
