@@ -255,7 +255,7 @@ The writer takes the report in cycle ``E+1``. A packet holds the 16 report words
 - With room, it writes word 0 in ``E+2`` and one word per cycle up to the last word of the packet in ``E+1+size``.
 - Without room, it waits with ``STATUS.FIFO_WAIT`` set and sets ``IRQ_STATUS.FIFO_WAIT`` at the end of ``E+1``. It checks the room for the same size again in every cycle, and from the first cycle ``W`` with room it writes word 0 in ``W+1`` and the last word in ``W+size``.
 
-Payload word ``k`` (``k`` from 0) carries octets ``4k`` to ``4k+3`` of the payload buffer, the first in bits [7:0]. The writer reads it through ``seq_pld_rd_addr`` = ``k`` in the cycle in which it writes packet word ``15+k``, and writes ``pld_rd_data`` of the next cycle as packet word ``16+k``. ``seq_pld_rd_addr`` is zero whenever the writer is not writing a packet. On the last payload word, octets ``n`` and above read zero and their ``m_axis_tkeep`` bits are low.
+Payload word ``k`` (``k`` from 0) carries octets ``4k`` to ``4k+3`` of the payload buffer, the first in bits [7:0]. The writer reads it through ``seq_pld_rd_addr`` = ``k`` in the cycle in which it writes packet word ``15+k``, and writes ``pld_rd_data`` of the next cycle as packet word ``16+k``. ``seq_pld_rd_addr`` is zero whenever the writer is not writing a packet. The payload unit keeps its buffer from ``pld_done`` until the next ``seq_start``, and ``STATUS.BUSY`` holds that ``seq_start`` back until the last payload word has been written, so the buffer never changes under the writer. On the last payload word, octets ``n`` and above read zero and their ``m_axis_tkeep`` bits are low.
 
 ``STATUS.WRITER_BUSY`` is set from ``E+2`` until the cycle in which the last word is written. At the end of that cycle ``STATUS.LAST_CODE`` takes the outcome code, ``CNT_REPORTS`` and the attempt number advance, and ``IRQ_STATUS.REPORT`` is set, together with ``IRQ_STATUS.ERROR`` when the code is not ``TRN_OK``. Only the writer waits for the FIFO. The state machine is idle from ``E+2``, and the arm rule keeps the next attempt from ending before the writer is free.
 
