@@ -351,7 +351,9 @@ module trn_seq_regs (
 
   // Hand the key and counter set to the shadow, byte 0 first
   assign sts_key = {reg_sts_key[0], reg_sts_key[1], reg_sts_key[2], reg_sts_key[3]};
-  assign sts_counter = {reg_sts_counter[0], reg_sts_counter[1], reg_sts_counter[2], reg_sts_counter[3]};
+  assign sts_counter = {
+    reg_sts_counter[0], reg_sts_counter[1], reg_sts_counter[2], reg_sts_counter[3]
+  };
 
   assign sts_status_value = {28'd0, sts_stale, sts_saturated, sts_final, sts_fresh};
 

@@ -82,8 +82,7 @@ module trn_seq_writer (
   assign in_payload = (wr_index >= TRN_SEQ_FIRST_PLD_WORD);
 
   // Step the buffer address from the last report word on, one word ahead of the push
-  assign addr_step = (wr_state == TRN_SEQ_WR_WRITE) &&
-      (wr_index >= TRN_SEQ_LAST_REPORT_WORD);
+  assign addr_step = (wr_state == TRN_SEQ_WR_WRITE) && (wr_index >= TRN_SEQ_LAST_REPORT_WORD);
 
   // Sequence the packet
   always @(posedge clk or negedge rst_n) begin
