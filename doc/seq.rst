@@ -485,9 +485,9 @@ Besides the configuration ports, the unit has the APB and AXI4-Stream ports and 
      - in
      - 32, 24, 1, 1
      - From the front end
-   * - ``acq_detect``, ``acq_cfo_done``
+   * - ``acq_detect``, ``acq_cfo_done``, ``acq_cfo_freq``
      - in
-     - 1 each
+     - 1, 1, 24
      - From the acquisition unit
    * - ``pac_sfd``, ``pac_done``, ``pac_error``, ``pac_error_code``, ``pac_peak_tap``, ``pac_symbols``, ``pac_saturated``, ``pac_slips``, ``pac_corrected``, ``pac_reject``
      - in
@@ -546,7 +546,7 @@ Besides the configuration ports, the unit has the APB and AXI4-Stream ports and 
      - 32
      - The value of ``PLD_STATUS``
 
-``acq_peak_index``, ``acq_cfo_freq``, ``pac_sfd_index``, ``pac_sfd_time`` and ``pac_slip_pending`` are not used by the sequencer in this release.
+The sequencer does not take ``acq_peak_index``, ``pac_sfd_index``, ``pac_sfd_time`` or ``pac_slip_pending``.
 
 Reset
 -----
