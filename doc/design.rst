@@ -63,8 +63,10 @@ The attempt goes through these steps. The unit specifications give each exact ru
 1. Search. The front end runs the AGC and derotates with ``NCO_FREQ``. The accumulator keeps leaky sums of the matched filter magnitude in one RAM set, passes of ``P`` outputs starting at matched filter index ``seq_arm_index + P``. The acquisition unit tests them and declares a detection with a peak index.
 2. Carrier estimate. The acquisition unit estimates the carrier offset over ``CFO_SYMBOLS`` symbols at the peak, loads the NCO with phase zero at a sample index derived from the peak, and starts coherent accumulation at an origin ``P/4`` before a later repetition of the peak.
 3. Accumulation. The accumulator adds passes coherently, commits or discards each one, feeds the tracking loop and the AGC freeze, and detects the SFD. It checks that the pass after the SFD is not preamble, applies any pending gain scale, and then declares the CIR done.
-4. First path. The first-path unit reads the CIR, finds the first path and forms the preamble timestamp.
-5. Report. The sequencer writes the report.
+4. STS and first path. From the SFD the sequence unit places its 256-tap window on the preamble peak path and correlates the STS with the polarities of its AES core, while the first-path unit reads the preamble CIR, finds its first path and forms the preamble timestamp. When the STS CIR is final (``sts_done``), the first-path unit runs on it, forms the STS timestamp and cross-checks the two first paths.
+5. Payload. With ``FRAME.PLD_EN`` set the sequencer moves to its payload state at ``sts_done``. The payload unit has taken its finger weights from the preamble CIR during the STS, and it now combines the payload pulses into soft bits, decodes them, checks the length octet and the CRC, and stores the data octets in its buffer.
+6. Outcome. The attempt succeeds once the first path and the STS CIR are done, and the payload too when it is enabled. The first error of any unit ends the attempt earlier, and a fixed priority picks one code when errors meet in a cycle (see :doc:`seq`).
+7. Report. The sequencer writes one report packet to its output FIFO, followed by the payload octets read from the payload buffer when a payload was received. With ``CTRL.AUTO_REARM`` set, an error re-arms the receiver once the report is written.
 
 Unit interfaces
 ---------------
@@ -230,6 +232,10 @@ Accumulator outputs
      - 1, 448, 1
      - fpt
      - Read data for ``fpt_rd_req``: 8 corrected taps, tap ``t + k`` in bits ``[56k+55:56k]`` (in-phase in the low 28 bits), and an uncorrectable-error flag
+   * - ``pac_pld_rd_valid``
+     - 1
+     - pld
+     - Read data on ``pac_rd_data`` for ``pld_rd_req``
    * - ``pac_win_valid``, ``pac_win_data``, ``pac_win_error``
      - 1, 56, 1
      - seq
@@ -355,7 +361,7 @@ First path outputs
 Payload unit
 ~~~~~~~~~~~~
 
-The payload unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index`` with the slip events of the front end, the window reference inputs of the sequence unit (``pac_sfd``, ``pac_sfd_index``, ``pac_peak_tap``, ``pac_slip_pending``), ``fpt_pre_valid`` with the preamble first path ``fpt_fp``, the frame fields ``cfg_frame_pld_en``, ``cfg_frame_pld_burst``, ``cfg_frame_sts_blocks`` and ``cfg_frame_s16``, the ``PLD_CFG`` fields, ``seq_start`` and ``seq_stop``. It reads its finger weights from the committed CIR through the accumulator read port.
+The payload unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index`` with the slip events of the front end, ``pac_sfd`` and ``pac_sfd_index``, ``fpt_pre_valid`` with the preamble first path ``fpt_fp``, the frame fields ``cfg_frame_pld_en``, ``cfg_frame_pld_burst``, ``cfg_frame_sts_blocks``, ``cfg_frame_l`` and ``cfg_frame_s16``, the ``PLD_CFG`` fields ``cfg_pld_trk_en`` and ``cfg_pld_soft_shift``, ``seq_start``, ``seq_stop`` and ``seq_pld_rd_addr``. It reads its finger weights from the committed CIR through the accumulator read port.
 
 .. list-table::
    :header-rows: 1
@@ -371,7 +377,7 @@ The payload unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index`` w
    * - ``pld_trk_valid``, ``pld_trk_re``, ``pld_trk_im``, ``pld_trk_index``
      - 1, 32, 32, 32
      - fe
-     - Decision-directed tracking error of one coded bit, as ``pac_trk_*``
+     - Decision-directed tracking error of a group of coded bits, as ``sts_trk_*``
    * - ``pld_length_valid``, ``pld_length``
      - 1, 8
      - seq
@@ -388,6 +394,10 @@ The payload unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index`` w
      - 32
      - seq
      - Payload buffer word ``seq_pld_rd_addr`` (5 bits), octet ``4w`` in bits [7:0], the cycle after the address
+   * - ``pld_status``
+     - 32
+     - seq
+     - The value of ``PLD_STATUS``
 
 The accumulator serves its reads in the order first path, payload, window, at most one per cycle. The first-path unit raises ``fpt_pre_valid`` for one cycle when ``fpt_fp`` holds the preamble first path of the attempt, which is before it starts on the STS CIR.
 
