@@ -70,3 +70,29 @@ localparam integer TRN_PLD_STATUS_DONE = 9;
 localparam integer TRN_PLD_STATUS_LENGTH_ERROR = 10;
 localparam integer TRN_PLD_STATUS_CRC_ERROR = 11;
 localparam integer TRN_PLD_STATUS_SHIFT_LSB = 16;
+
+// Position follower states
+localparam integer TRN_PLD_POS_STATE_W = 3;
+localparam [2:0] TRN_PLD_POS_IDLE = 3'd0;
+localparam [2:0] TRN_PLD_POS_WAIT = 3'd1;
+localparam [2:0] TRN_PLD_POS_LOAD = 3'd2;
+localparam [2:0] TRN_PLD_POS_ARM = 3'd3;
+localparam [2:0] TRN_PLD_POS_TRACK = 3'd4;
+localparam [2:0] TRN_PLD_POS_RUN = 3'd5;
+
+// Finger reader states
+localparam integer TRN_PLD_WGT_STATE_W = 3;
+localparam [2:0] TRN_PLD_WGT_IDLE = 3'd0;
+localparam [2:0] TRN_PLD_WGT_READ0 = 3'd1;
+localparam [2:0] TRN_PLD_WGT_READ1 = 3'd2;
+localparam [2:0] TRN_PLD_WGT_SCAN = 3'd3;
+localparam [2:0] TRN_PLD_WGT_SCALE = 3'd4;
+localparam [2:0] TRN_PLD_WGT_SHIFT = 3'd5;
+localparam [2:0] TRN_PLD_WGT_FINAL = 3'd6;
+localparam [2:0] TRN_PLD_WGT_READY = 3'd7;
+
+// Octet assembler states
+localparam integer TRN_PLD_BUF_STATE_W = 2;
+localparam [1:0] TRN_PLD_BUF_IDLE = 2'd0;
+localparam [1:0] TRN_PLD_BUF_RUN = 2'd1;
+localparam [1:0] TRN_PLD_BUF_END = 2'd2;
