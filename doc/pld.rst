@@ -95,9 +95,9 @@ With ``y(n)`` the derotated sample (8-bit signed parts of ``fe_i`` and ``fe_q``)
 
     c_i = clamp(Re(Z_i) >> sh, -8, 7)
 
-a 4-bit two's-complement value. A positive ``Re(Z_i)`` means a +1 burst, which is coded bit 0. ``c_i`` stands for the interval from ``c_i`` to ``c_i + 1`` soft-bit steps, so the scale is symmetric about -1/2. Coded bits ``2t`` and ``2t + 1`` form trellis step ``t`` (``a[t]`` and ``b[t]`` of the frame format), which is handed to the decoder within 8 cycles after the end sample of coded bit ``2t + 1`` was on ``fe_i``.
+a 4-bit two's-complement value. A positive ``Re(Z_i)`` means a +1 burst, which is coded bit 0. ``c_i`` stands for the interval from ``c_i`` to ``c_i + 1`` soft-bit steps, so the scale is symmetric about -1/2. Coded bits ``2t`` and ``2t + 1`` form trellis step ``t`` (``a[t]`` and ``b[t]`` of the frame format).
 
-The unit makes coded bits from coded bit 0 on until the decoder has the number of steps ``T`` (see Length, CRC and buffer) and step ``T - 1`` has been handed over. Until ``T`` is known it keeps making steps past the end of a short payload, and the decoder ignores them.
+The unit makes coded bits from coded bit 0 on, two for every step that it hands to the decoder (see Decoder interface).
 
 Carrier tracking
 ~~~~~~~~~~~~~~~~
@@ -116,48 +116,16 @@ which is exact in 27 bits per part. When ``TRK`` is set and ``D_g`` is not zero,
     w  = number of bits of m
     pld_trk_re = Re(D_g) * 2^(30 - w),  pld_trk_im = Im(D_g) * 2^(30 - w)
 
-``pld_trk_index = n_g + TRN_EVENT_LEAD`` (384), where ``n_g`` is the end sample of the last coded bit of the group. The event is sent within 12 cycles after ``n_g`` was on ``fe_i``, which is more than 100 cycles before sample ``pld_trk_index`` reaches the pins. The angle of ``D_g`` is the carrier phase of the payload against the preamble CIR, and the front end applies it as it does the STS block errors (see the front-end specification, Carrier tracking).
+``pld_trk_index = n_g + TRN_EVENT_LEAD`` (384), where ``n_g`` is the end sample of the last coded bit of the group. The event is sent within 16 cycles after ``n_g`` was on ``fe_i``, which is more than 100 cycles before sample ``pld_trk_index`` reaches the pins. The angle of ``D_g`` is the carrier phase of the payload against the preamble CIR, and the front end applies it as it does the STS block errors (see the front-end specification, Carrier tracking).
 
-A group sends an event only when all its coded bits lie below ``2*T``, where ``T = 30``, the smallest payload, is taken until the length octet has been decoded. Noise past the end of a short payload therefore never moves the carrier. The groups between coded bit 60 and the decoding of the length octet send no event.
+A group sends an event only when its coded bits lie below 60, or from 160 on and below ``2*T``. The shortest payload has ``T = 30`` steps, and the length octet is always known before coded bit 160 is made (see Decoder interface), so noise past the end of a payload never moves the carrier. The groups from coded bit 60 to 159 send no event whatever the length, which keeps the events independent of the decoder timing.
 
 Decoder interface
 -----------------
 
-The decoder ``trn_pld_vit`` is driven by the rest of the unit with these signals. It has no backpressure, and every signal is registered on the side that drives it.
+The rest of the unit drives the decoder through the ports listed under Viterbi decoder. It raises ``vit_start`` in the cycle after ``seq_start`` when ``PLD_EN`` is set, and ``vit_stop`` in the cycle after ``seq_stop`` or with the length error. Trellis step ``t`` is one ``vit_soft_valid`` pulse with ``vit_soft_a = c_2t`` and ``vit_soft_b = c_2t+1``, sent within 10 cycles after the end sample of coded bit ``2t + 1`` was on ``fe_i``. A step spans at least 31 samples, so two steps are at least 10 cycles apart.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Signal
-     - Width
-     - Direction
-     - Meaning
-   * - ``pld_vit_start``
-     - 1
-     - to decoder
-     - One-cycle pulse before the first step of an attempt. It clears the decoder
-   * - ``pld_vit_stop``
-     - 1
-     - to decoder
-     - One-cycle pulse that abandons the attempt. No further bit or ``vit_done`` follows, and the decoder is idle within 8 cycles
-   * - ``pld_vit_valid``, ``pld_vit_soft_a``, ``pld_vit_soft_b``
-     - 1, 4, 4
-     - to decoder
-     - Trellis step ``t``, soft values ``c_2t`` and ``c_2t+1``. Steps come in order from step 0 and at least 10 cycles apart
-   * - ``pld_vit_end_valid``, ``pld_vit_end_steps``
-     - 1, 11
-     - to decoder
-     - One-cycle pulse with ``T``, the number of steps including the six tail steps. It can come after step ``T`` has been handed over, but never later than 64 steps after it. The decoder ignores every step from ``T`` on and traces back from state zero at step ``T``
-   * - ``vit_bit_valid``, ``vit_bit``
-     - 1, 1
-     - from decoder
-     - Decoded input bit ``u[t]``, in order from ``t = 0`` to ``T - 7``. The tail bits are not given
-   * - ``vit_done``
-     - 1
-     - from decoder
-     - One-cycle pulse after the last decoded bit
-
-The decoder gives bit ``u[t]`` once the windowed traceback has passed it, so the length octet is known about 70 steps after the payload starts. For a short payload that is after step ``T``. The survivors of the last 128 steps stay in the register file, so the final traceback from step ``T`` still finds them.
+The unit hands over the steps in order from step 0. It stops once ``T``, the number of steps of the payload (see Length), is known and at least ``max(T, 64)`` steps have been handed over, and it never hands over more than 1,046 steps, the longest payload. The decoder needs step 63 for its first block even when the payload is shorter, and it ignores the steps past the end. ``vit_end_valid`` with ``vit_end_step = T - 1`` is raised in the cycle of ``pld_length_valid``, one cycle after the last bit of the length octet left the decoder, which is long before the soft pair of step 79.
 
 Viterbi decoder
 ---------------
@@ -346,10 +314,10 @@ The decoded bits form octets, most significant bit first. Octet 0 is the length 
 Length
 ~~~~~~
 
-When the eighth decoded bit arrives, the unit raises ``pld_length_valid`` with ``pld_length = N`` for one cycle, within 4 cycles after ``vit_bit_valid``. ``pld_length`` holds its value until the next ``seq_start``.
+When the eighth decoded bit arrives, the unit raises ``pld_length_valid`` with ``pld_length = N`` for one cycle, within 2 cycles after its ``vit_bit_valid``. ``pld_length`` holds its value until the next ``seq_start``.
 
-- When ``N > 127``, ``pld_error`` with ``pld_error_code = TRN_ERR_LENGTH`` is raised in the same cycle, the decoder gets ``pld_vit_stop``, and the unit makes no further soft bit, tracking event, octet or output in the attempt.
-- Otherwise the decoder gets ``pld_vit_end_valid`` with ``T = 8*(N + 3) + 6`` in the same cycle.
+- When ``N > 127``, ``pld_error`` with ``pld_error_code = TRN_ERR_LENGTH`` is raised in the same cycle, the decoder gets ``vit_stop``, and the unit makes no further soft bit, tracking event, octet or output in the attempt.
+- Otherwise the payload has ``T = 8*(N + 3) + 6`` steps, and the decoder gets ``vit_end_valid`` with ``vit_end_step = T - 1`` in the same cycle.
 
 CRC
 ~~~
@@ -366,7 +334,7 @@ With ``R`` the received CRC, the last decoded bit (``t = 8*(N + 3) - 1``) ends t
 Buffer
 ~~~~~~
 
-The payload buffer is 32 words of 32 bits in flops. Data octet ``k`` (octet ``k + 1``, ``k`` from 0 to ``N - 1``) is written to byte ``k mod 4`` of word ``k >> 2``, with byte 0 in bits [7:0]. Writing byte 0 of a word clears its other three bytes, so the octets past ``N`` in the last word read as zero. Words past the payload keep what an earlier attempt left there, and the report writer never reads them.
+The payload buffer is 32 words of 32 bits in flops. Data octet ``k`` (octet ``k + 1``, ``k`` from 0 to ``N - 1``) is written to byte ``k mod 4`` of word ``k >> 2``, with byte 0 in bits [7:0]. Writing byte 0 of a word clears its other three bytes, so the octets past ``N`` in the last word read as zero. Words past the payload keep what an earlier attempt left there, or an undefined value after reset, and the report writer never reads them.
 
 ``pld_rd_data`` is word ``seq_pld_rd_addr`` of the cycle before, for any address and in any state. The buffer is not cleared by ``seq_start`` or ``seq_stop``, so the octets of an attempt stay readable from its ``pld_done`` until the octets of the next payload are written.
 
@@ -410,9 +378,9 @@ The unit raises its first request in the cycle after ``fpt_pre_valid`` and the s
 Stop, start and reset
 ---------------------
 
-``seq_start`` clears the attempt state, the status and ``pld_length``, and the unit waits for ``pac_sfd``. A read that is outstanding at ``seq_start`` or ``seq_stop`` is completed and its data ignored. ``seq_stop`` ends the attempt in the next cycle: no further soft bit, tracking event or output pulse follows, and the decoder gets ``pld_vit_stop``. The buffer and the status keep their values. When ``seq_stop`` and ``seq_start`` come in one cycle, the new attempt starts.
+``seq_start`` clears the attempt state, the status and ``pld_length``, and the unit waits for ``pac_sfd``. A read that is outstanding at ``seq_start`` or ``seq_stop`` is completed and its data ignored. ``seq_stop`` ends the attempt in the next cycle: no further soft bit, tracking event or output pulse follows, and the decoder gets ``vit_stop``. The buffer and the status keep their values. When ``seq_stop`` and ``seq_start`` come in one cycle, the new attempt starts.
 
-While ``rst_n`` is low every output is low or zero, the buffer reads as zero and the unit is idle.
+While ``rst_n`` is low every output is low or zero and the unit is idle.
 
 Ports
 -----

@@ -42,6 +42,7 @@ localparam integer TRN_PLD_TB_BLOCK = 16;
 // Steps, octets and buffer
 localparam integer TRN_PLD_STEP_W = 11;
 localparam integer TRN_PLD_STEPS_MIN = 30;
+localparam integer TRN_PLD_TRK_AGAIN_STEP = 80;
 localparam integer TRN_PLD_LEN_W = 8;
 localparam integer TRN_PLD_OCTET_W = 8;
 localparam integer TRN_PLD_BUF_WORDS = 32;

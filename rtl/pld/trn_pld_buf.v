@@ -32,6 +32,8 @@ module trn_pld_buf (
   localparam integer OCTETS_W = BITS_W - 3;
   localparam integer WORD_W = 32;
   localparam integer LANE_W = 2;
+  localparam integer EMPTY_STEPS = TRN_PLD_HEAD_OCTETS * 8 + TRN_PLD_TAIL_BITS;
+  localparam [TRN_PLD_STEP_W-1:0] STEPS_EMPTY = EMPTY_STEPS[TRN_PLD_STEP_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -95,8 +97,7 @@ module trn_pld_buf (
   assign crc_high_octet = buf_steps_known && (octet_number == crc_octets);
   assign crc_low_octet = buf_steps_known && (octet_number == crc_octets + 1'b1);
   assign crc_take = take && (!buf_steps_known || octet_number < crc_octets);
-  assign steps = {1'b0, octet[TRN_PLD_OCTET_W-2:0], 3'd0} + TRN_PLD_HEAD_OCTETS * 8 +
-      TRN_PLD_TAIL_BITS;
+  assign steps = {1'b0, octet[TRN_PLD_OCTET_W-2:0], 3'd0} + STEPS_EMPTY;
   assign unused_number = data_number[OCTETS_W-1];
 
   // Follow the attempt

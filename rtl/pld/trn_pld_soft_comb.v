@@ -29,6 +29,8 @@ module trn_pld_soft_comb (
   localparam integer PAIR_W = 2 * TRN_PLD_WEIGHT_W;
   localparam integer NUMBER_W = TRN_PLD_STEP_W + 1;
   localparam integer LANE_SUM_W = TRN_PLD_PROD_W + 2;
+  localparam [TRN_PLD_POS_W-1:0] PULSE_SPAN = TRN_PLD_PULSE_SPACING[TRN_PLD_POS_W-1:0];
+  localparam [TRN_PLD_POS_W-1:0] HALF_SPAN = TRN_PLD_FINGER_HALF[TRN_PLD_POS_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -87,11 +89,21 @@ module trn_pld_soft_comb (
   wire [TRN_LANES-1:0] lane_end;
   wire [1:0] end_lane;
   wire finished;
+  wire [TRN_PLD_POS_W-1:0] first_span;
+  wire signed [LANE_SUM_W-1:0] lane_re0;
+  wire signed [LANE_SUM_W-1:0] lane_re1;
+  wire signed [LANE_SUM_W-1:0] lane_re2;
+  wire signed [LANE_SUM_W-1:0] lane_im0;
+  wire signed [LANE_SUM_W-1:0] lane_im1;
+  wire signed [LANE_SUM_W-1:0] lane_im2;
+  wire signed [TRN_PLD_COMB_W-1:0] lane_sum_re;
+  wire signed [TRN_PLD_COMB_W-1:0] lane_sum_im;
   wire signed [TRN_PLD_COMB_W-1:0] total_re;
   wire signed [TRN_PLD_COMB_W-1:0] total_im;
 
   assign lanes = {pos_lane2, pos_lane1, pos_lane0};
-  assign finished = (count == ctl_bit_limit);
+  assign finished = (count >= ctl_bit_limit);
+  assign first_span = PULSE_SPAN << ctl_burst;
 
   // Find the end sample of the current coded bit
   assign lane_end[0] = pos_run && pos_keep[0] && !finished && (pos_lane0 >= next_end);
@@ -107,9 +119,8 @@ module trn_pld_soft_comb (
       bit_span <= {TRN_PLD_POS_W{1'b0}};
     end else if (ctl_init) begin
       count <= {NUMBER_W{1'b0}};
-      bit_span <= {{(TRN_PLD_POS_W - 1) {1'b0}}, 1'b1} << ({1'b0, ctl_burst} + 4'd4);
-      next_end <= ({{(TRN_PLD_POS_W - 1) {1'b0}}, 1'b1} << ({1'b0, ctl_burst} + 4'd4)) -
-          TRN_PLD_FINGER_HALF;
+      bit_span <= first_span;
+      next_end <= first_span - HALF_SPAN;
     end else if (|lane_end) begin
       count <= count + 1'b1;
       next_end <= next_end + bit_span;
@@ -178,6 +189,13 @@ module trn_pld_soft_comb (
   end
 
   // Add the three lanes
+  assign lane_re0 = {{2{mul_re[TRN_PLD_PROD_W-1]}}, mul_re[0+:TRN_PLD_PROD_W]};
+  assign lane_re1 = {{2{mul_re[2*TRN_PLD_PROD_W-1]}}, mul_re[TRN_PLD_PROD_W+:TRN_PLD_PROD_W]};
+  assign lane_re2 = {{2{mul_re[3*TRN_PLD_PROD_W-1]}}, mul_re[2*TRN_PLD_PROD_W+:TRN_PLD_PROD_W]};
+  assign lane_im0 = {{2{mul_im[TRN_PLD_PROD_W-1]}}, mul_im[0+:TRN_PLD_PROD_W]};
+  assign lane_im1 = {{2{mul_im[2*TRN_PLD_PROD_W-1]}}, mul_im[TRN_PLD_PROD_W+:TRN_PLD_PROD_W]};
+  assign lane_im2 = {{2{mul_im[3*TRN_PLD_PROD_W-1]}}, mul_im[2*TRN_PLD_PROD_W+:TRN_PLD_PROD_W]};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_re <= {LANE_SUM_W{1'b0}};
@@ -186,12 +204,8 @@ module trn_pld_soft_comb (
       sum_index <= {TRN_INDEX_W{1'b0}};
       sum_number <= {NUMBER_W{1'b0}};
     end else begin
-      sum_re <= $signed(mul_re[0+:TRN_PLD_PROD_W]) +
-          $signed(mul_re[TRN_PLD_PROD_W+:TRN_PLD_PROD_W]) +
-          $signed(mul_re[2*TRN_PLD_PROD_W+:TRN_PLD_PROD_W]);
-      sum_im <= $signed(mul_im[0+:TRN_PLD_PROD_W]) +
-          $signed(mul_im[TRN_PLD_PROD_W+:TRN_PLD_PROD_W]) +
-          $signed(mul_im[2*TRN_PLD_PROD_W+:TRN_PLD_PROD_W]);
+      sum_re <= lane_re0 + lane_re1 + lane_re2;
+      sum_im <= lane_im0 + lane_im1 + lane_im2;
       sum_end <= mul_end && !ctl_kill;
       sum_index <= mul_index;
       sum_number <= mul_number;
@@ -199,8 +213,10 @@ module trn_pld_soft_comb (
   end
 
   // Accumulate a coded bit and hand it on at its end sample
-  assign total_re = acc_re + sum_re;
-  assign total_im = acc_im + sum_im;
+  assign lane_sum_re = {{(TRN_PLD_COMB_W - LANE_SUM_W) {sum_re[LANE_SUM_W-1]}}, sum_re};
+  assign lane_sum_im = {{(TRN_PLD_COMB_W - LANE_SUM_W) {sum_im[LANE_SUM_W-1]}}, sum_im};
+  assign total_re = acc_re + lane_sum_re;
+  assign total_im = acc_im + lane_sum_im;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -24,6 +24,10 @@ module trn_pld_soft_trk (
 
   localparam integer NUMBER_W = TRN_PLD_STEP_W + 1;
   localparam integer BITS_W = 5;
+  localparam integer FIRST_BITS = 2 * TRN_PLD_STEPS_MIN;
+  localparam integer AGAIN_BITS = 2 * TRN_PLD_TRK_AGAIN_STEP;
+  localparam [NUMBER_W-1:0] ALLOW_FIRST = FIRST_BITS[NUMBER_W-1:0];
+  localparam [NUMBER_W-1:0] ALLOW_AGAIN = AGAIN_BITS[NUMBER_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -66,6 +70,8 @@ module trn_pld_soft_trk (
   reg [BITS_W-1:0] nrm_shift;
   reg [TRN_INDEX_W-1:0] nrm_index;
 
+  wire signed [TRN_PLD_ERR_W-1:0] wide_bit_re;
+  wire signed [TRN_PLD_ERR_W-1:0] wide_bit_im;
   wire signed [TRN_PLD_ERR_W-1:0] term_re;
   wire signed [TRN_PLD_ERR_W-1:0] term_im;
   wire signed [TRN_PLD_ERR_W-1:0] total_re;
@@ -92,8 +98,10 @@ module trn_pld_soft_trk (
   endfunction
 
   // Turn each coded bit by its decision and sum the group
-  assign term_re = cmb_re[TRN_PLD_COMB_W-1] ? -$signed(cmb_re) : $signed(cmb_re);
-  assign term_im = cmb_re[TRN_PLD_COMB_W-1] ? -$signed(cmb_im) : $signed(cmb_im);
+  assign wide_bit_re = {{(TRN_PLD_ERR_W - TRN_PLD_COMB_W) {cmb_re[TRN_PLD_COMB_W-1]}}, cmb_re};
+  assign wide_bit_im = {{(TRN_PLD_ERR_W - TRN_PLD_COMB_W) {cmb_im[TRN_PLD_COMB_W-1]}}, cmb_im};
+  assign term_re = cmb_re[TRN_PLD_COMB_W-1] ? -wide_bit_re : wide_bit_re;
+  assign term_im = cmb_re[TRN_PLD_COMB_W-1] ? -wide_bit_im : wide_bit_im;
   assign total_re = group_re + term_re;
   assign total_im = group_im + term_im;
   assign group_last = (ctl_burst == 3'd0) ? (&cmb_number[1:0]) :
@@ -112,8 +120,8 @@ module trn_pld_soft_trk (
       group_im <= {TRN_PLD_ERR_W{1'b0}};
       grp_valid <= 1'b0;
     end else begin
-      grp_valid <= cmb_valid && group_last && ctl_trk_en && (cmb_number < ctl_allow) &&
-          !ctl_kill;
+      grp_valid <= cmb_valid && group_last && ctl_trk_en && !ctl_kill &&
+          ((cmb_number < ALLOW_FIRST) || (cmb_number >= ALLOW_AGAIN && cmb_number < ctl_allow));
       if (cmb_valid && group_last) begin
         group_re <= {TRN_PLD_ERR_W{1'b0}};
         group_im <= {TRN_PLD_ERR_W{1'b0}};

@@ -32,7 +32,10 @@ module trn_pld_soft_weight (
   localparam integer TAP_BITS_W = 5;
   localparam integer SQUARE_W = 2 * TRN_PLD_WEIGHT_W;
   localparam integer PAIR_W = 2 * TRN_PLD_WEIGHT_W;
-  localparam [TAP_BITS_W-1:0] WEIGHT_BITS = TRN_PLD_WEIGHT_W - 1;
+  localparam integer WEIGHT_MAGNITUDE_BITS = TRN_PLD_WEIGHT_W - 1;
+  localparam [TAP_BITS_W-1:0] WEIGHT_BITS = WEIGHT_MAGNITUDE_BITS[TAP_BITS_W-1:0];
+  localparam [TAPS_W-1:0] LEAD_TAPS = TRN_PLD_FINGER_LEAD[TAPS_W-1:0];
+  localparam [TAPS_W-1:0] GROUP_TAPS = TRN_FPT_TAPS[TAPS_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -83,6 +86,7 @@ module trn_pld_soft_weight (
   wire [TAP_BITS_W-1:0] energy_bits;
   wire [TRN_PLD_SHIFT_W-1:0] soft_shift;
   wire unused_fp;
+  wire unused_high;
 
   // Number of significant bits of an unsigned value
   function automatic [TAP_BITS_W-1:0] bit_count;
@@ -104,13 +108,15 @@ module trn_pld_soft_weight (
   assign rounded = {1'b0, fpt_fp} + 17'd32;
   assign nearest_raw = rounded[FP_W:6];
   assign unused_fp = ^rounded[5:0];
+  assign unused_high = ^{second_tap[TAPS_W-1], shifted_i[TRN_CIR_W-1:TRN_PLD_WEIGHT_W],
+                        shifted_q[TRN_CIR_W-1:TRN_PLD_WEIGHT_W]};
   assign nearest = (nearest_raw >= ctl_taps) ? nearest_raw - ctl_taps : nearest_raw;
   assign unwrapped = (nearest >= ctl_taps_late) ? {1'b0, nearest} - {1'b0, ctl_taps} :
       {1'b0, nearest};
-  assign first_tap = (nearest >= TRN_PLD_FINGER_LEAD) ? nearest - TRN_PLD_FINGER_LEAD :
-      nearest + ctl_taps - TRN_PLD_FINGER_LEAD;
-  assign second_tap = (group_tap + TRN_FPT_TAPS >= ctl_taps) ? {TAPS_W{1'b0}} :
-      group_tap + TRN_FPT_TAPS;
+  assign first_tap = (nearest >= LEAD_TAPS) ? nearest - LEAD_TAPS :
+      nearest + ctl_taps - LEAD_TAPS;
+  assign second_tap = (group_tap + GROUP_TAPS >= ctl_taps) ? {TAPS_W{1'b0}} :
+      group_tap + GROUP_TAPS;
 
   // Step through the reads, the scan and the scaling
   always @(posedge clk or negedge rst_n) begin
@@ -166,7 +172,7 @@ module trn_pld_soft_weight (
                  !ctl_kill) begin
       group_tap <= {first_tap[TAPS_W-1:TRN_PLD_FINGER_AW], {TRN_PLD_FINGER_AW{1'b0}}};
       lead <= first_tap[TRN_PLD_FINGER_AW-1:0];
-      wgt_finger <= unwrapped - TRN_PLD_FINGER_LEAD;
+      wgt_finger <= unwrapped - {1'b0, LEAD_TAPS};
     end
   end
 
