@@ -77,6 +77,10 @@ Ports
      - in
      - 1, 10
      - First-path read request, ``fpt_rd_tap`` a multiple of 8
+   * - ``pld_rd_req``, ``pld_rd_tap``
+     - in
+     - 1, 10
+     - Payload read request, ``pld_rd_tap`` a multiple of 8
    * - ``seq_win_req``, ``seq_win_tap``
      - in
      - 1, 10
@@ -125,6 +129,10 @@ Ports
      - out
      - 1, 448, 1
      - First-path read data, tap ``t + k`` in bits ``[56k+55:56k]``
+   * - ``pac_pld_rd_valid``
+     - out
+     - 1
+     - Payload read data is on ``pac_rd_data``
    * - ``pac_win_valid``, ``pac_win_data``, ``pac_win_error``
      - out
      - 1, 56, 1
@@ -408,7 +416,8 @@ Read ports
 Both ports read the committed set. A request is taken when it is high and no request of the same port is outstanding, and its valid pulse comes exactly 3 cycles after the cycle in which it was taken. The requester holds the request until the valid pulse, and a request that is high in the cycle after the pulse is a new request.
 
 - A first-path request is taken only in a cycle in which the pipeline uses no bank, which is every cycle from ``pac_done`` until the next ``seq_start``. ``pac_rd_data`` holds the corrected taps ``fpt_rd_tap + k``, and ``pac_rd_error`` is set when any of the eight words is uncorrectable.
-- A window request is taken in a cycle in which its bank is not used by the pipeline and no first-path request is taken. A bank becomes free at least once in any four cycles, so the valid pulse comes at most 6 cycles after the request is raised. ``pac_win_error`` is set when the word is uncorrectable.
+- A payload request (``pld_rd_req`` with ``pld_rd_tap``, a multiple of 8) is taken under the rule of a first-path request, in a cycle in which no first-path request is taken. Its data comes on ``pac_rd_data`` with ``pac_pld_rd_valid``. Its uncorrectable-word flag is not reported, because the payload unit reads only after the first-path unit has read every tap of the set.
+- A window request is taken in a cycle in which its bank is not used by the pipeline and no first-path or payload request is taken. A bank becomes free at least once in any four cycles, so the valid pulse comes at most 6 cycles after the request is raised. ``pac_win_error`` is set when the word is uncorrectable.
 
 After a commit the ports keep reading the previous committed set until the last word of the new one is written. They read the new set from the 15th cycle after the last output of the pass was on ``acq_mf_i``. A read therefore never returns a partly written set.
 

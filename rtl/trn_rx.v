@@ -30,6 +30,7 @@ module trn_rx (
   `include "trn_regs.vh"
   `include "trn_seq_defs.vh"
   `include "trn_sts_defs.vh"
+  `include "trn_pld_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -249,9 +250,7 @@ module trn_rx (
   wire [15:0] cfg_sts_amp_min;
   wire [15:0] cfg_path_limit;
 
-  // Tie off the payload tracking inputs and the STS first-path read
-  localparam [TRN_INDEX_W-1:0] NoIndex = {TRN_INDEX_W{1'b0}};
-  localparam [31:0] NoError = 32'd0;
+  // Tie off the STS first-path read
   localparam [TRN_FP_BACK_W-1:0] StsNoiseOffset = 10'd128;
   localparam [TRN_FP_NOISE_LOG2_W-1:0] StsNoiseLog2 = 4'd6;
   localparam [15:0] NoPnrLimit = 16'd0;
@@ -259,6 +258,32 @@ module trn_rx (
   localparam [31:0] NoDriftSum = 32'd0;
   localparam [15:0] NoPhase = 16'd0;
   wire [TRN_FP_DRIFT_W-1:0] fpt_drift;
+
+  // Payload unit
+  wire pld_rd_req;
+  wire [TRN_POS_W-1:0] pld_rd_tap;
+  wire pac_pld_rd_valid;
+  wire pld_trk_valid;
+  wire [31:0] pld_trk_re;
+  wire [31:0] pld_trk_im;
+  wire [TRN_INDEX_W-1:0] pld_trk_index;
+  wire pld_length_valid;
+  wire [TRN_PLD_LEN_W-1:0] pld_length;
+  wire pld_done;
+  wire pld_error;
+  wire [TRN_CODE_W-1:0] pld_error_code;
+  wire [TRN_PLD_BUF_AW-1:0] seq_pld_rd_addr;
+  wire [31:0] pld_rd_data;
+  wire [TRN_PLD_STATUS_W-1:0] pld_status;
+  wire cfg_pld_trk_en;
+  wire [TRN_PLD_CFG_SOFT_SHIFT_W-1:0] cfg_pld_soft_shift;
+  localparam [31:0] PldCfgReset = TRN_PLD_CFG_RESET;
+
+  // Hold the payload configuration at its reset value until the sequencer drives it
+  assign cfg_pld_trk_en = PldCfgReset[TRN_PLD_CFG_TRK_EN_LSB];
+  assign cfg_pld_soft_shift =
+      PldCfgReset[TRN_PLD_CFG_SOFT_SHIFT_LSB+:TRN_PLD_CFG_SOFT_SHIFT_W];
+  assign seq_pld_rd_addr = {TRN_PLD_BUF_AW{1'b0}};
 
   wire unused_outputs;
 
@@ -316,10 +341,10 @@ module trn_rx (
       .sts_trk_re(sts_trk_re),
       .sts_trk_im(sts_trk_im),
       .sts_trk_index(sts_trk_index),
-      .pld_trk_valid(1'b0),
-      .pld_trk_re(NoError),
-      .pld_trk_im(NoError),
-      .pld_trk_index(NoIndex),
+      .pld_trk_valid(pld_trk_valid),
+      .pld_trk_re(pld_trk_re),
+      .pld_trk_im(pld_trk_im),
+      .pld_trk_index(pld_trk_index),
       .acq_coh_start(acq_coh_start),
       .acq_coh_origin(acq_coh_origin),
       .sts_mid_valid(sts_mid_valid),
@@ -430,6 +455,8 @@ module trn_rx (
       .fe_drift_index(fe_drift_index),
       .fpt_rd_req(fpt_rd_req),
       .fpt_rd_tap(fpt_rd_tap),
+      .pld_rd_req(pld_rd_req),
+      .pld_rd_tap(pld_rd_tap),
       .seq_win_req(seq_win_req),
       .seq_win_tap(seq_win_tap),
       .pac_srch_valid(pac_srch_valid),
@@ -460,6 +487,7 @@ module trn_rx (
       .pac_rd_valid(pac_rd_valid),
       .pac_rd_data(pac_rd_data),
       .pac_rd_error(pac_rd_error),
+      .pac_pld_rd_valid(pac_pld_rd_valid),
       .pac_win_valid(pac_win_valid),
       .pac_win_data(pac_win_data),
       .pac_win_error(pac_win_error)
@@ -652,6 +680,47 @@ module trn_rx (
       .fpt_mid_phase(fpt_mid_phase)
   );
 
+  // Payload
+  trn_pld u_pld (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .seq_start(seq_start),
+      .seq_stop(seq_stop),
+      .cfg_frame_pld_en(cfg_frame_pld_en),
+      .cfg_frame_pld_burst(cfg_frame_pld_burst),
+      .cfg_frame_l(cfg_frame_l),
+      .cfg_frame_s16(cfg_frame_s16),
+      .cfg_frame_sts_blocks(cfg_frame_sts_blocks),
+      .cfg_pld_trk_en(cfg_pld_trk_en),
+      .cfg_pld_soft_shift(cfg_pld_soft_shift),
+      .fe_i(fe_i),
+      .fe_q(fe_q),
+      .fe_index(fe_index),
+      .fe_slip_valid(fe_slip_valid),
+      .fe_slip_late(fe_slip_late),
+      .fe_slip_index(fe_slip_index),
+      .pac_sfd(pac_sfd),
+      .pac_sfd_index(pac_sfd_index),
+      .fpt_pre_valid(pre_done),
+      .fpt_fp(fpt_fp),
+      .pld_rd_req(pld_rd_req),
+      .pld_rd_tap(pld_rd_tap),
+      .pac_pld_rd_valid(pac_pld_rd_valid),
+      .pac_rd_data(pac_rd_data),
+      .pld_trk_valid(pld_trk_valid),
+      .pld_trk_re(pld_trk_re),
+      .pld_trk_im(pld_trk_im),
+      .pld_trk_index(pld_trk_index),
+      .pld_length_valid(pld_length_valid),
+      .pld_length(pld_length),
+      .pld_done(pld_done),
+      .pld_error(pld_error),
+      .pld_error_code(pld_error_code),
+      .seq_pld_rd_addr(seq_pld_rd_addr),
+      .pld_rd_data(pld_rd_data),
+      .pld_status(pld_status)
+  );
+
   // Sequencer, registers and ports
   trn_seq u_seq (
       .clk(clk),
@@ -793,9 +862,14 @@ module trn_rx (
     eng_mid_phase,
     acq_mf_sync,
     acq_peak_index,
-    cfg_frame_pld_en,
-    cfg_frame_pld_burst,
-    cfg_acq_timeout
+    cfg_acq_timeout,
+    pld_length_valid,
+    pld_length,
+    pld_done,
+    pld_error,
+    pld_error_code,
+    pld_rd_data,
+    pld_status
   };
 
 endmodule

@@ -5,5 +5,6 @@
 -f rtl/pac/trn_pac.f
 -f rtl/sts/trn_sts.f
 -f rtl/fpt/trn_fpt.f
+-f rtl/pld/trn_pld.f
 -f rtl/seq/trn_seq.f
 rtl/trn_rx.v

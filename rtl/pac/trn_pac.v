@@ -35,6 +35,8 @@ module trn_pac (
     fe_drift_index,
     fpt_rd_req,
     fpt_rd_tap,
+    pld_rd_req,
+    pld_rd_tap,
     seq_win_req,
     seq_win_tap,
     pac_srch_valid,
@@ -65,6 +67,7 @@ module trn_pac (
     pac_rd_valid,
     pac_rd_data,
     pac_rd_error,
+    pac_pld_rd_valid,
     pac_win_valid,
     pac_win_data,
     pac_win_error
@@ -107,6 +110,8 @@ module trn_pac (
   input wire [TRN_INDEX_W-1:0] fe_drift_index;
   input wire fpt_rd_req;
   input wire [TRN_POS_W-1:0] fpt_rd_tap;
+  input wire pld_rd_req;
+  input wire [TRN_POS_W-1:0] pld_rd_tap;
   input wire seq_win_req;
   input wire [TRN_POS_W-1:0] seq_win_tap;
   output wire [TRN_LANES-1:0] pac_srch_valid;
@@ -137,6 +142,7 @@ module trn_pac (
   output wire pac_rd_valid;
   output wire [TRN_CIR_DATA_W*TRN_FPT_TAPS-1:0] pac_rd_data;
   output wire pac_rd_error;
+  output wire pac_pld_rd_valid;
   output wire pac_win_valid;
   output wire [TRN_CIR_DATA_W-1:0] pac_win_data;
   output wire pac_win_error;
@@ -542,6 +548,8 @@ module trn_pac (
       .bank_valid   (bank_valid),
       .fpt_rd_req   (fpt_rd_req),
       .fpt_rd_tap   (fpt_rd_tap),
+      .pld_rd_req   (pld_rd_req),
+      .pld_rd_tap   (pld_rd_tap),
       .seq_win_req  (seq_win_req),
       .seq_win_tap  (seq_win_tap),
       .port_rd      (port_rd),
@@ -549,6 +557,7 @@ module trn_pac (
       .pac_rd_valid (pac_rd_valid),
       .pac_rd_data  (pac_rd_data),
       .pac_rd_error (pac_rd_error),
+      .pac_pld_rd_valid(pac_pld_rd_valid),
       .pac_win_valid(pac_win_valid),
       .pac_win_data (pac_win_data),
       .pac_win_error(pac_win_error),
