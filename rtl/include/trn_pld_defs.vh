@@ -82,15 +82,16 @@ localparam [2:0] TRN_PLD_POS_TRACK = 3'd4;
 localparam [2:0] TRN_PLD_POS_RUN = 3'd5;
 
 // Finger reader states
-localparam integer TRN_PLD_WGT_STATE_W = 3;
-localparam [2:0] TRN_PLD_WGT_IDLE = 3'd0;
-localparam [2:0] TRN_PLD_WGT_READ0 = 3'd1;
-localparam [2:0] TRN_PLD_WGT_READ1 = 3'd2;
-localparam [2:0] TRN_PLD_WGT_SCAN = 3'd3;
-localparam [2:0] TRN_PLD_WGT_SCALE = 3'd4;
-localparam [2:0] TRN_PLD_WGT_SHIFT = 3'd5;
-localparam [2:0] TRN_PLD_WGT_FINAL = 3'd6;
-localparam [2:0] TRN_PLD_WGT_READY = 3'd7;
+localparam integer TRN_PLD_WGT_STATE_W = 4;
+localparam [3:0] TRN_PLD_WGT_IDLE = 4'd0;
+localparam [3:0] TRN_PLD_WGT_READ0 = 4'd1;
+localparam [3:0] TRN_PLD_WGT_READ1 = 4'd2;
+localparam [3:0] TRN_PLD_WGT_SCAN = 4'd3;
+localparam [3:0] TRN_PLD_WGT_SCALE = 4'd4;
+localparam [3:0] TRN_PLD_WGT_SHIFT = 4'd5;
+localparam [3:0] TRN_PLD_WGT_SUM = 4'd6;
+localparam [3:0] TRN_PLD_WGT_FINAL = 4'd7;
+localparam [3:0] TRN_PLD_WGT_READY = 4'd8;
 
 // Octet assembler states
 localparam integer TRN_PLD_BUF_STATE_W = 2;

@@ -81,6 +81,9 @@ module trn_pld_soft_weight (
   wire [TRN_CIR_W-1:0] shifted_q;
   wire signed [TRN_PLD_WEIGHT_W-1:0] weight_i;
   wire signed [TRN_PLD_WEIGHT_W-1:0] weight_q;
+  wire signed [TRN_PLD_WEIGHT_W-1:0] newest_i;
+  wire signed [TRN_PLD_WEIGHT_W-1:0] newest_q;
+  wire add_newest;
   wire [SQUARE_W-1:0] square_i;
   wire [SQUARE_W-1:0] square_q;
   wire [TAP_BITS_W-1:0] energy_bits;
@@ -153,9 +156,10 @@ module trn_pld_soft_weight (
         TRN_PLD_WGT_SHIFT: begin
           count <= count + 1'b1;
           if (&count) begin
-            wgt_state <= TRN_PLD_WGT_FINAL;
+            wgt_state <= TRN_PLD_WGT_SUM;
           end
         end
+        TRN_PLD_WGT_SUM: wgt_state <= TRN_PLD_WGT_FINAL;
         TRN_PLD_WGT_FINAL: wgt_state <= TRN_PLD_WGT_READY;
         default: wgt_state <= wgt_state;
       endcase
@@ -232,8 +236,14 @@ module trn_pld_soft_weight (
   assign shifted_q = $signed(head_q) >>> weight_shift;
   assign weight_i = shifted_i[TRN_PLD_WEIGHT_W-1:0];
   assign weight_q = shifted_q[TRN_PLD_WEIGHT_W-1:0];
-  assign square_i = weight_i * weight_i;
-  assign square_q = weight_q * weight_q;
+
+  // Square the weight written in the cycle before
+  assign newest_i = wgt_weights[PAIR_W*(TRN_PLD_FINGERS-1)+:TRN_PLD_WEIGHT_W];
+  assign newest_q = wgt_weights[PAIR_W*TRN_PLD_FINGERS-1-:TRN_PLD_WEIGHT_W];
+  assign square_i = newest_i * newest_i;
+  assign square_q = newest_q * newest_q;
+  assign add_newest = (wgt_state == TRN_PLD_WGT_SHIFT && count != 0) ||
+      (wgt_state == TRN_PLD_WGT_SUM);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,9 +259,13 @@ module trn_pld_soft_weight (
     end else if (wgt_state == TRN_PLD_WGT_SCALE) begin
       weight_shift <= (magnitude_bits > WEIGHT_BITS) ? magnitude_bits - WEIGHT_BITS :
           {TAP_BITS_W{1'b0}};
-    end else if (wgt_state == TRN_PLD_WGT_SHIFT) begin
-      energy <= energy + {3'd0, square_i} + {3'd0, square_q};
-      wgt_weights <= {weight_q, weight_i, wgt_weights[PAIR_W*TRN_PLD_FINGERS-1:PAIR_W]};
+    end else begin
+      if (add_newest) begin
+        energy <= energy + {3'd0, square_i} + {3'd0, square_q};
+      end
+      if (wgt_state == TRN_PLD_WGT_SHIFT) begin
+        wgt_weights <= {weight_q, weight_i, wgt_weights[PAIR_W*TRN_PLD_FINGERS-1:PAIR_W]};
+      end
     end
   end
 
