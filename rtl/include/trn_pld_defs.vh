@@ -23,6 +23,23 @@ localparam integer TRN_PLD_SURV_DEPTH = 128;
 localparam integer TRN_PLD_SURV_AW = 7;
 localparam integer TRN_PLD_TB_DEPTH = 48;
 localparam integer TRN_PLD_TB_BLOCK = 16;
+localparam integer TRN_PLD_TB_BLOCK_W = 4;
+localparam integer TRN_PLD_TB_FIRST_STEP = 63;
+localparam integer TRN_PLD_TB_ORDER = 64;
+localparam integer TRN_PLD_TB_COUNT_W = 7;
+
+// Viterbi path and branch metrics, modulo 2^TRN_PLD_METRIC_W
+localparam integer TRN_PLD_METRIC_W = 10;
+localparam integer TRN_PLD_METRIC_INIT = 256;
+localparam integer TRN_PLD_BRANCH_W = 5;
+localparam integer TRN_PLD_BRANCHES = 4;
+localparam [3:0] TRN_PLD_SOFT_OFFSET = 4'b1000;
+
+// Viterbi control states
+localparam integer TRN_PLD_VIT_STATE_W = 2;
+localparam [1:0] TRN_PLD_VIT_IDLE = 2'd0;
+localparam [1:0] TRN_PLD_VIT_RUN = 2'd1;
+localparam [1:0] TRN_PLD_VIT_FINAL = 2'd2;
 
 // Steps, octets and buffer
 localparam integer TRN_PLD_STEP_W = 11;
