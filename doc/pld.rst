@@ -114,7 +114,7 @@ The decision is ``d[t](n) = less(c1, c0)``, so a tie takes ``x = 0``, and the ne
 Survivor memory
 ~~~~~~~~~~~~~~~
 
-The decisions of step ``t`` are written as one 64-bit word to address ``t mod 128`` of the register file (``trn_rf_128x64``), with ``d[t](n)`` in bit ``n``. The file thus holds the decisions of the last 128 steps. The word of a step is written two cycles after its soft pair is registered and can be read from the cycle after.
+The decisions of step ``t`` are written as one 64-bit word to address ``t mod 128`` of the register file (``trn_rf_128x64``), with ``d[t](n)`` in bit ``n``. The file thus holds the decisions of the last 128 steps. The word of a step is written at the end of the third cycle after its soft pair is on the ports, and a read can return it from the next cycle on.
 
 Traceback
 ~~~~~~~~~
@@ -169,16 +169,20 @@ Timing
      - at least 8 cycles (the fastest payload gives 10.7)
    * - ACS steps
      - one per cycle
-   * - Regular block, soft pair of step ``T_j`` to its last bit
-     - at most 96 cycles
+   * - Soft pair of step ``T_j`` to the first bit of block ``j``
+     - 72 cycles
+   * - Soft pair of step 63 to the last bit of the length octet
+     - 79 cycles
    * - Traceback engine busy per regular block
-     - 84 cycles, of 128 between blocks at the closest spacing
+     - 80 cycles, of at least 128 between blocks
    * - End step, latest
      - before the soft pair of step 79
    * - Final traceback, start to last bit
-     - at most 125 cycles
+     - at most 119 cycles
+   * - ``vit_stop`` to idle
+     - 1 cycle
 
-A regular block is released 16 bits in 16 consecutive cycles, and the final traceback releases its bits in consecutive cycles as well.
+A block traceback starts 6 cycles after the soft pair of its step ``T_j``. Every traceback releases its bits in consecutive cycles.
 
 Checks
 ~~~~~~
