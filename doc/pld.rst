@@ -30,7 +30,7 @@ Every port is synchronous to ``clk``, and ``rst_n`` is the active-low asynchrono
    * - ``vit_stop``
      - in
      - 1
-     - Pulse. Ends the decode. The decoder releases no further bit and ignores every input until the next ``vit_start``.
+     - Pulse. Ends the decode. From the next cycle on the decoder releases no bit and ignores every input until the next ``vit_start``.
    * - ``vit_soft_valid``
      - in
      - 1
@@ -60,7 +60,7 @@ Every port is synchronous to ``clk``, and ``rst_n`` is the active-low asynchrono
      - 1
      - High with the last bit, ``u[E - 6]``. The six tail bits are not released.
 
-The decoder is active from ``vit_start`` until its last bit has left or ``vit_stop``. Soft pairs and the end step outside that time are ignored.
+The decoder is active from the cycle after ``vit_start`` until its last bit has left or ``vit_stop``. Soft pairs and the end step outside that time are ignored, and so are those in the cycle of ``vit_start`` or ``vit_stop``.
 
 Trellis
 ~~~~~~~
