@@ -80,8 +80,9 @@ Each unit was synthesized alone on this release with `make -f syn/Makefile synth
 | `trn_pac` | 94,841 | +848 ps | +17.2 ps |
 | `trn_sts` | 153,835 | +1,275 ps | +17.2 ps |
 | `trn_fpt` (one instance, two in the block) | 30,474 | +1,475 ps | +17 ps |
+| `trn_pld_vit` (the Viterbi decoder inside `trn_pld`) | 17,444 | +1,570 ps | -2.3 ps |
 
-`trn_acq` was synthesized before the lagged carrier estimate was merged, and `trn_seq` was not synthesized again. The full design was not synthesized on this release. The last full run, on the previous release, gave 358,226 cells for the five units then built.
+`trn_acq` was synthesized before the lagged carrier estimate was merged, and `trn_seq` was not synthesized again. The hold figure of `trn_pld_vit` is on the direct paths from the decision flops to the write data pins of the survivor register file, whose hold time is 50 ps. The layout's hold repair buffers such paths, and it was not run for the decoder. The full design was not synthesized on this release. The last full run, on the previous release, gave 358,226 cells for the five units then built.
 
 The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one config and SDC, because the design is far past 40,000 cells. On this release it was started for `trn_fpt` alone, on the RTL at the start of the work. Placement, clock tree and global routing completed, with a worst setup slack of +1,094 ps after global routing. Detail routing was stopped in its third optimization iteration with 698 DRC violations left, so there is no routed result.
 
