@@ -102,7 +102,7 @@ The unit makes coded bits from coded bit 0 on, two for every step that it hands 
 Carrier tracking
 ~~~~~~~~~~~~~~~~
 
-The decision of coded bit ``i`` is ``d_i = +1`` when ``Re(Z_i) >= 0`` and ``-1`` otherwise. The coded bits are grouped so that a group spans at least four pulses, ``G = max(4 >> b, 1)`` coded bits from coded bit 0 on. Group ``g`` has the error vector
+The decision of coded bit ``i`` is ``d_i = +1`` when ``Re(Z_i) >= 0`` and ``-1`` otherwise. The coded bits are grouped so that a group spans at least eight pulses, ``G = max(8 >> b, 1)`` coded bits from coded bit 0 on. A group thus covers at least 128 samples, and with the lead below at most three events wait in the front end, which holds four. Group ``g`` has the error vector
 
 .. code-block:: text
 
@@ -118,7 +118,7 @@ which is exact in 27 bits per part. When ``TRK`` is set and ``D_g`` is not zero,
 
 ``pld_trk_index = n_g + TRN_EVENT_LEAD`` (384), where ``n_g`` is the end sample of the last coded bit of the group. The event is sent within 16 cycles after ``n_g`` was on ``fe_i``, which is more than 100 cycles before sample ``pld_trk_index`` reaches the pins. The angle of ``D_g`` is the carrier phase of the payload against the preamble CIR, and the front end applies it as it does the STS block errors (see the front-end specification, Carrier tracking).
 
-A group sends an event only when its coded bits lie below 60, or from 160 on and below ``2*T``. The shortest payload has ``T = 30`` steps, and the length octet is always known before coded bit 160 is made (see Decoder interface), so noise past the end of a payload never moves the carrier. The groups from coded bit 60 to 159 send no event whatever the length, which keeps the events independent of the decoder timing.
+A group sends an event only when all its coded bits lie below 60, or all lie from 160 on and below ``2*T``. The shortest payload has ``T = 30`` steps, and the length octet is always known before coded bit 160 is made (see Decoder interface), so noise past the end of a payload never moves the carrier. The groups from coded bit 60 to 159 send no event whatever the length, which keeps the events independent of the decoder timing.
 
 Decoder interface
 -----------------

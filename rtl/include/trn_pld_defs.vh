@@ -7,7 +7,7 @@ localparam integer TRN_PLD_PULSE_SPACING = 16;
 localparam integer TRN_PLD_GAP_SAMPLES = 1024;
 localparam integer TRN_PLD_FINGER_HALF = 8;
 localparam integer TRN_PLD_FINGER_LEAD = 2;
-localparam integer TRN_PLD_TRK_PULSES = 4;
+localparam integer TRN_PLD_TRK_PULSES = 8;
 
 // Fingers and soft bits
 localparam integer TRN_PLD_FINGERS = 8;

@@ -104,8 +104,8 @@ module trn_pld_soft_trk (
   assign term_im = cmb_re[TRN_PLD_COMB_W-1] ? -wide_bit_im : wide_bit_im;
   assign total_re = group_re + term_re;
   assign total_im = group_im + term_im;
-  assign group_last = (ctl_burst == 3'd0) ? (&cmb_number[1:0]) :
-      (ctl_burst == 3'd1) ? cmb_number[0] : 1'b1;
+  assign group_last = (ctl_burst == 3'd0) ? (&cmb_number[2:0]) :
+      (ctl_burst == 3'd1) ? (&cmb_number[1:0]) : (ctl_burst == 3'd2) ? cmb_number[0] : 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
