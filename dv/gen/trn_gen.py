@@ -97,15 +97,32 @@ def crc16_ccitt(octets):
     return crc
 
 
-def payload_coded_bits(data):
-    """Coded bits of a payload: length, data, CRC and tail through the K=7 code."""
-    octets = [len(data)] + list(data)
-    crc = crc16_ccitt(octets)
-    octets += [crc >> 8, crc & 0xFF]
-    bits = []
-    for octet in octets:
-        bits += [(octet >> (7 - b)) & 1 for b in range(8)]
-    bits += [0] * 6
+PAYLOAD_LENGTH_MAX = 127
+PAYLOAD_BURSTS = (1, 2, 4, 8, 16)
+TAIL_BITS = 6
+
+
+def payload_data(spec, rng):
+    """Data octets of a payload entry: a list, or a count of random octets."""
+    if isinstance(spec, list):
+        return [int(v) & 0xFF for v in spec]
+    return [int(v) for v in rng.integers(0, 256, int(spec))]
+
+
+def payload_octets(data, length_octet=None, crc_error=0):
+    """Octets as sent: length, data and CRC, high CRC octet first.
+
+    A length_octet replaces the length that data implies, and crc_error is
+    XORed into the CRC, so that the receiver finds a mismatch.
+    """
+    length = len(data) if length_octet is None else int(length_octet) & 0xFF
+    octets = [length] + list(data)
+    crc = crc16_ccitt(octets) ^ (int(crc_error) & 0xFFFF)
+    return octets + [crc >> 8, crc & 0xFF]
+
+
+def convolve_bits(bits):
+    """K = 7, rate 1/2 code (133, 171 octal) from the all-zero state, a[t] first."""
     register = 0
     coded = []
     for bit in bits:
@@ -113,6 +130,15 @@ def payload_coded_bits(data):
         coded.append(bin(register & 0o133).count("1") & 1)
         coded.append(bin(register & 0o171).count("1") & 1)
     return coded
+
+
+def payload_coded_bits(octets):
+    """Coded bits of the sent octets, most significant bit first, with the six tail bits."""
+    bits = []
+    for octet in octets:
+        bits += [(octet >> (7 - b)) & 1 for b in range(8)]
+    bits += [0] * TAIL_BITS
+    return convolve_bits(bits)
 
 
 # Frame layout in chips
@@ -153,17 +179,25 @@ def frame_pulses(frame, rng):
         chips.append(marker_chip + STS_SPACING * np.arange(len(sts)))
         polarity.append(np.array(sts, dtype=np.float64))
 
-    # Payload bursts
+    # Payload bursts after the second gap
     end_chip = marker_chip + STS_SPACING * 128 * blocks
+    payload = None
     if frame.get("payload") is not None and blocks:
         burst = int(frame.get("burst", 1))
-        coded = payload_coded_bits(frame["payload"])
+        if burst not in PAYLOAD_BURSTS:
+            raise ValueError("burst must be one of %s" % (PAYLOAD_BURSTS,))
+        data = payload_data(frame["payload"], rng)
+        octets = payload_octets(data, frame.get("length_octet"), frame.get("crc_error", 0))
+        coded = payload_coded_bits(octets)
         start = end_chip + GAP_CHIPS
         pulse = np.arange(len(coded) * burst)
         chips.append(start + STS_SPACING * pulse)
         bits = np.repeat(np.array(coded), burst)
         polarity.append(np.where(bits == 0, 1.0, -1.0))
         end_chip = start + STS_SPACING * len(pulse)
+        payload = {"data": data, "length_octet": octets[0], "crc": (octets[-2] << 8) | octets[-1],
+                   "crc_ok": not frame.get("crc_error", 0), "burst": burst, "start_chip": int(start),
+                   "coded_bits": len(coded)}
 
     layout = {
         "code": code,
@@ -176,6 +210,7 @@ def frame_pulses(frame, rng):
         "nonzero": int(np.count_nonzero(code_array)),
         "preamble_pulses": preamble_pulses,
         "shr_pulses": pulses,
+        "payload": payload,
     }
     return np.concatenate(chips), np.concatenate(polarity), layout
 
@@ -335,6 +370,10 @@ def build_segment(seg, seed, parts=None):
             "marker_chip": layout["marker_chip"],
             "end_sample": delay + SAMPLES_PER_CHIP * layout["end_chip"] / (1.0 + ppm * 1e-6),
         })
+        if layout["payload"] is not None:
+            truth["payload"] = dict(layout["payload"])
+            truth["payload"]["start_sample"] = delay + SAMPLES_PER_CHIP * layout["payload"]["start_chip"] / (
+                1.0 + ppm * 1e-6)
 
         # A window with the frame's registers but noise alone counts as no frame
         if not seg.get("signal", True):
@@ -396,7 +435,7 @@ def to_stim(samples):
 
 # Case expansion
 
-FRAME_KEYS = ("ppm", "residual_hz")
+FRAME_KEYS = ("ppm", "residual_hz", "payload", "burst", "length_octet", "crc_error")
 
 
 def set_field(segment, key, value):

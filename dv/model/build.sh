@@ -6,7 +6,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 src="$root/dv/model"
 out="${BUILD:-$root/build}/model"
 cflags="-std=c99 -O2 -Wall -Wextra -Werror -fPIC"
-sources="trn_model.c trn_model_fe.c trn_model_acq.c trn_model_pac.c trn_model_fpt.c trn_model_seq.c trn_model_sts.c trn_model_unit.c trn_model_dpi.c"
+sources="trn_model.c trn_model_fe.c trn_model_acq.c trn_model_pac.c trn_model_fpt.c trn_model_seq.c trn_model_sts.c trn_model_pld.c trn_model_unit.c trn_model_dpi.c"
 
 mkdir -p "$out"
 

@@ -163,6 +163,7 @@ void trn_arm(trn_ctx *ctx, uint64_t time0) {
   trn_acq_arm(ctx);
   trn_pac_arm(ctx);
   trn_sts_arm(ctx);
+  trn_pld_arm(ctx);
 }
 
 uint64_t trn_time_of(trn_ctx *ctx, int64_t n) {

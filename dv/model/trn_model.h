@@ -78,6 +78,24 @@ void trn_model_sts_counter(const uint8_t counter[16], uint32_t block,
 void trn_model_sts_polarities(const uint8_t key[16], const uint8_t counter[16],
                               int blocks, int8_t *polarity);
 
+/* Payload CRC and the packet of the last attempt */
+uint16_t trn_model_crc16(const uint8_t *octets, int count);
+int trn_packet_words(trn_ctx *ctx);
+uint32_t trn_packet_word(trn_ctx *ctx, int k);
+int trn_packet_keep(trn_ctx *ctx, int k);
+int64_t trn_pld_query(trn_ctx *ctx, int item);
+
+enum trn_pld_item {
+  TRN_PLD_ENABLED = 0,
+  TRN_PLD_LENGTH_VALID = 1,
+  TRN_PLD_LENGTH = 2,
+  TRN_PLD_OCTETS_SEEN = 3,
+  TRN_PLD_CRC_RECEIVED = 4,
+  TRN_PLD_CRC_COMPUTED = 5,
+  TRN_PLD_DONE = 6,
+  TRN_PLD_ERROR = 7
+};
+
 /* STS window of the last attempt that reached its SFD */
 int trn_sts_cir_i(trn_ctx *ctx, int tap);
 int trn_sts_cir_q(trn_ctx *ctx, int tap);
@@ -180,6 +198,10 @@ unsigned int trn_model_aes_word(unsigned int key0, unsigned int key1,
                                 unsigned int in0, unsigned int in1,
                                 unsigned int in2, unsigned int in3, int word);
 long long trn_model_trace(int item);
+int trn_model_packet_words(void);
+unsigned int trn_model_packet_word(int k);
+int trn_model_packet_keep(int k);
+long long trn_model_pld_query(int item);
 
 #ifdef __cplusplus
 }

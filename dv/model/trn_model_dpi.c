@@ -74,3 +74,15 @@ unsigned int trn_model_aes_word(unsigned int key0, unsigned int key1,
 long long trn_model_trace(int item) {
   return (long long)trn_trace(trn_dpi_ctx(), item);
 }
+
+int trn_model_packet_words(void) { return trn_packet_words(trn_dpi_ctx()); }
+
+unsigned int trn_model_packet_word(int k) {
+  return trn_packet_word(trn_dpi_ctx(), k);
+}
+
+int trn_model_packet_keep(int k) { return trn_packet_keep(trn_dpi_ctx(), k); }
+
+long long trn_model_pld_query(int item) {
+  return (long long)trn_pld_query(trn_dpi_ctx(), item);
+}

@@ -391,6 +391,24 @@ typedef struct {
   trn_fpt_state first;
 } trn_sts_state;
 
+#define TRN_PLD_LENGTH_MAX 127
+#define TRN_PLD_BUF_WORDS 32
+#define TRN_PLD_CRC_INIT 0xFFFFu
+#define TRN_PLD_CRC_POLY 0x1021u
+
+typedef struct {
+  int enabled;
+  int burst;
+  int length_valid;
+  int length;
+  int octets_seen;
+  uint8_t octets[TRN_PLD_LENGTH_MAX];
+  uint16_t crc_received;
+  uint16_t crc_computed;
+  int done;
+  int error;
+} trn_pld_state;
+
 typedef struct {
   int track_count;
   int64_t track_index;
@@ -432,6 +450,7 @@ struct trn_ctx {
   trn_sts_state sts;
   int sts_fresh;
   int sts_commit_since_arm;
+  trn_pld_state pld;
 
   uint32_t report[TRN_REPORT_WORDS];
   int32_t out_cir_i[TRN_P_MAX];
@@ -512,6 +531,10 @@ void trn_sts_commit(trn_ctx *ctx);
 void trn_sts_stop(trn_ctx *ctx);
 void trn_seq_sts_done(trn_ctx *ctx);
 int trn_sts_check(trn_ctx *ctx);
+
+void trn_pld_arm(trn_ctx *ctx);
+void trn_pld_octet(trn_ctx *ctx, int octet);
+void trn_pld_report(trn_ctx *ctx, uint32_t *words);
 
 void trn_seq_finish(trn_ctx *ctx, int outcome);
 void trn_seq_build_report(trn_ctx *ctx);

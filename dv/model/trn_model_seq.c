@@ -82,6 +82,9 @@ void trn_seq_build_report(trn_ctx *ctx) {
   if (ctx->outcome == TRN_ERR_PRE_QUALITY)
     w[6] = (uint32_t)f->pnr << 16;
 
+  /* Payload length and the octets that follow */
+  trn_pld_report(ctx, w);
+
   /* Committed CIR seen by the read window */
   if (ctx->pac.committed_in_attempt) {
     for (tap = 0; tap < TRN_P_MAX; tap++) {

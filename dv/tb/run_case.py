@@ -328,11 +328,19 @@ def judge(case, truths, reports, log):
             codes = expected_codes(truth)
             if checks.get("codes", True) and codes and report["code"] not in codes:
                 failures.append("segment %d: code %d, expected %s" % (truth["segment"], report["code"], codes))
+            failures += judge_payload(report, truth)
             if report["code"] != 0 or not truth["frame"] or (truth.get("expect") or {}).get("timestamp") is False:
                 continue
             errors_cm.append(truth_error_cm(report["words"], truth))
             by_group.setdefault(truth.get("group"), []).append((truth["delay"], timestamp(report["words"]),
                                                                  arm_time(report["words"])))
+
+    # Cases with their own steps and one attempt per segment check every payload in order
+    if not default_flow and checks.get("payload_in_order"):
+        if len(reports) != len(truths):
+            failures.append("%d reports for %d segments" % (len(reports), len(truths)))
+        for report, truth in zip(reports, truths):
+            failures += judge_payload(report, truth)
 
     tolerance = checks.get("timestamp_cm")
     if tolerance is not None:
@@ -431,6 +439,36 @@ def judge(case, truths, reports, log):
     if "integrity" in checks:
         figures += measure_integrity(reports, checks["integrity"], failures)
     return failures, figures
+
+
+def payload_octets(words):
+    """Payload octets that follow the 16 report words, first octet in bits [7:0]."""
+    count = (words[0] >> 16) & 0xFF
+    return [(words[16 + k // 4] >> (8 * (k % 4))) & 0xFF for k in range(count) if 16 + k // 4 < len(words)]
+
+
+def judge_payload(report, truth):
+    """The payload of a report against the octets the generator sent."""
+    payload = truth.get("payload")
+    words = report["words"]
+    octets = payload_octets(words)
+    segment = truth["segment"]
+    if payload is None:
+        return ["segment %d: %d payload octets from a frame without payload" % (segment, len(octets))] if octets else []
+    if report["code"] == CODE_NAMES["OK"]:
+        if octets != payload["data"] or len(words) != 16 + (len(payload["data"]) + 3) // 4:
+            return ["segment %d: payload of %d octets in %d words differs from the %d octets sent"
+                    % (segment, len(octets), len(words) - 16, len(payload["data"]))]
+        if (words[15] >> 16) & 0xFF != payload["length_octet"]:
+            return ["segment %d: length octet %d in word 15, %d sent" % (segment, (words[15] >> 16) & 0xFF,
+                                                                        payload["length_octet"])]
+    elif report["code"] in (CODE_NAMES["LENGTH"], CODE_NAMES["CRC"]):
+        if octets or len(words) != 16:
+            return ["segment %d: error report followed by %d words" % (segment, len(words) - 16)]
+        if (words[15] >> 16) & 0xFF != payload["length_octet"]:
+            return ["segment %d: length octet %d in word 15, %d sent" % (segment, (words[15] >> 16) & 0xFF,
+                                                                        payload["length_octet"])]
+    return []
 
 
 def measure_integrity(reports, target, failures):

@@ -135,6 +135,7 @@ module trn_tb_top;
     longint first_cycle;
     longint last_cycle;
     int unsigned words[$];
+    logic [3:0] keeps[$];
   } packet_t;
   mailbox #(packet_t) packet_box = new();
   int reports = 0;
@@ -278,10 +279,12 @@ module trn_tb_top;
       if (m_axis_tvalid && m_axis_tready) begin
         if (!open) begin
           packet.words.delete();
+          packet.keeps.delete();
           packet.first_cycle = cycle;
           open = 1'b1;
         end
         packet.words.push_back(m_axis_tdata);
+        packet.keeps.push_back(m_axis_tkeep);
         check_beat(packet.words.size(), packet.words[0]);
         if (m_axis_tlast) begin
           packet.last_cycle = cycle;
@@ -347,7 +350,8 @@ module trn_tb_top;
     if (error !== expect_error)
       fail($sformatf("write %03h PSLVERR %b, expected %b", addr, error, expect_error));
     if (!error && addr == TRN_REG_STS_COMMIT && strb[0] && data[0]) commit_log.push_back(access_cycle);
-    if (!error && ((addr >= CFG_FIRST && addr <= CFG_LAST) || addr == TRN_REG_STS_CFG)) begin
+    if (!error && ((addr >= CFG_FIRST && addr <= CFG_LAST) || addr == TRN_REG_STS_CFG ||
+                   addr == TRN_REG_PLD_CFG)) begin
       merged = image_at(addr, access_cycle);
       for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
       write_log.push_back('{access_cycle, addr, merged});
@@ -600,6 +604,7 @@ module trn_tb_top;
     for (int addr = CFG_FIRST; addr <= CFG_LAST; addr += 4)
       trn_model_set_reg(addr, image_at(addr, start - TRN_ARM_LAT));
     trn_model_set_reg(TRN_REG_STS_CFG, image_at(TRN_REG_STS_CFG, start - TRN_ARM_LAT));
+    trn_model_set_reg(TRN_REG_PLD_CFG, image_at(TRN_REG_PLD_CFG, start - TRN_ARM_LAT));
 
     // Replay the key commits up to the arm, which only set the fresh flag
     foreach (commit_log[n]) begin
@@ -650,6 +655,26 @@ module trn_tb_top;
                        model_word));
       end
     end
+
+    // Compare the payload words and their TKEEP
+    if (packet.words.size() != trn_model_packet_words()) begin
+      mismatches++;
+      fail($sformatf("report %0d: packet of %0d words, model %0d", reports - 1, packet.words.size(),
+                     trn_model_packet_words()));
+    end
+    for (int k = TRN_REPORT_WORDS; k < packet.words.size() && k < trn_model_packet_words(); k++) begin
+      model_word = trn_model_packet_word(k);
+      if (packet.words[k] != model_word || int'(packet.keeps[k]) != trn_model_packet_keep(k)) begin
+        mismatches++;
+        if (mismatches <= 8)
+          fail($sformatf("report %0d payload word %0d: RTL %08h keep %h, model %08h keep %h", reports - 1,
+                         k - TRN_REPORT_WORDS, packet.words[k], packet.keeps[k], model_word,
+                         trn_model_packet_keep(k)));
+      end
+    end
+    if (packet.words.size() > TRN_REPORT_WORDS)
+      $display("PAYLOAD %0d octets %0d words %0d", reports - 1, packet.words[0][23:16],
+               packet.words.size() - TRN_REPORT_WORDS);
     if (mismatches == 0) $display("SCORE %0d match", reports - 1);
     model_cir_taps = 2 * int'(image_at('h014, start - TRN_ARM_LAT) & 'h7F) *
         (((image_at('h014, start - TRN_ARM_LAT) >> 8) & 1) ? 16 : 4);
