@@ -17,7 +17,7 @@ static const struct {
     {0x070, 0x0000202C}, {0x074, 0x0080A080}, {0x078, 0x00404040},
     {0x07C, 0x00060100}, {0x084, 0x00800600}, {0x088, 0x00000080},
     {0x08C, 0x00000600}, {0x0B4, 0x00000001}, {0x0B8, 0x00030D01},
-    {0x0BC, 0x00000800}, {0x0E0, 0x00000010}};
+    {0x0BC, 0x00000800}, {0x0D4, 0x00000031}, {0x0E0, 0x00000010}};
 
 static int trn_ternary(uint32_t bits) {
   if (bits == 1u) return 1;
@@ -198,6 +198,7 @@ int trn_push(trn_ctx *ctx, int i0, int q0, int i1, int q1, int i2, int q2,
         (time + 64u * (uint64_t)lane) & 0xFFFFFFFFFFull;
     trn_fe_sample(ctx, n, raw_i[lane], raw_q[lane], &out_i, &out_q);
     trn_sts_sample(ctx, n, out_i, out_q);
+    trn_pld_sample(ctx, n, out_i, out_q);
     trn_acq_sample(ctx, n, out_i, out_q);
     ctx->index++;
   }

@@ -78,12 +78,15 @@ void trn_model_sts_counter(const uint8_t counter[16], uint32_t block,
 void trn_model_sts_polarities(const uint8_t key[16], const uint8_t counter[16],
                               int blocks, int8_t *polarity);
 
-/* Payload CRC and the packet of the last attempt */
+/* Payload CRC, reference decoder and the packet of the last attempt */
 uint16_t trn_model_crc16(const uint8_t *octets, int count);
+int trn_model_viterbi(const int *soft_a, const int *soft_b, int steps,
+                      int end_step, uint8_t *bits);
 int trn_packet_words(trn_ctx *ctx);
 uint32_t trn_packet_word(trn_ctx *ctx, int k);
 int trn_packet_keep(trn_ctx *ctx, int k);
 int64_t trn_pld_query(trn_ctx *ctx, int item);
+int trn_pld_soft(trn_ctx *ctx, int coded_bit);
 
 enum trn_pld_item {
   TRN_PLD_ENABLED = 0,
@@ -93,7 +96,17 @@ enum trn_pld_item {
   TRN_PLD_CRC_RECEIVED = 4,
   TRN_PLD_CRC_COMPUTED = 5,
   TRN_PLD_DONE = 6,
-  TRN_PLD_ERROR = 7
+  TRN_PLD_ERROR = 7,
+  TRN_PLD_FINGERS_VALID = 8,
+  TRN_PLD_FINGER_FIRST = 9,
+  TRN_PLD_SHIFT = 10,
+  TRN_PLD_CODED_BITS = 11,
+  TRN_PLD_STEPS = 12,
+  TRN_PLD_TRACK_COUNT = 13,
+  TRN_PLD_END_INDEX = 14,
+  TRN_PLD_STATUS = 15,
+  TRN_PLD_SLIPS_LATE = 16,
+  TRN_PLD_SLIPS_EARLY = 17
 };
 
 /* STS window of the last attempt that reached its SFD */
@@ -202,6 +215,10 @@ int trn_model_packet_words(void);
 unsigned int trn_model_packet_word(int k);
 int trn_model_packet_keep(int k);
 long long trn_model_pld_query(int item);
+void trn_model_vit_clear(void);
+void trn_model_vit_pair(int soft_a, int soft_b);
+int trn_model_vit_decode(int end_step);
+int trn_model_vit_bit(int t);
 
 #ifdef __cplusplus
 }

@@ -86,3 +86,33 @@ int trn_model_packet_keep(int k) { return trn_packet_keep(trn_dpi_ctx(), k); }
 long long trn_model_pld_query(int item) {
   return (long long)trn_pld_query(trn_dpi_ctx(), item);
 }
+
+/* Reference decoder on soft pairs handed over one at a time */
+static int trn_vit_soft_a[TRN_PLD_STEPS_MAX];
+static int trn_vit_soft_b[TRN_PLD_STEPS_MAX];
+static int trn_vit_steps;
+static uint8_t trn_vit_bits[TRN_PLD_STEPS_MAX];
+static int trn_vit_count;
+
+void trn_model_vit_clear(void) {
+  trn_vit_steps = 0;
+  trn_vit_count = 0;
+}
+
+void trn_model_vit_pair(int soft_a, int soft_b) {
+  if (trn_vit_steps >= TRN_PLD_STEPS_MAX) return;
+  trn_vit_soft_a[trn_vit_steps] = soft_a;
+  trn_vit_soft_b[trn_vit_steps] = soft_b;
+  trn_vit_steps++;
+}
+
+int trn_model_vit_decode(int end_step) {
+  trn_vit_count = trn_model_viterbi(trn_vit_soft_a, trn_vit_soft_b, trn_vit_steps,
+                                    end_step, trn_vit_bits);
+  return trn_vit_count;
+}
+
+int trn_model_vit_bit(int t) {
+  if (t < 0 || t >= trn_vit_count) return -1;
+  return trn_vit_bits[t];
+}

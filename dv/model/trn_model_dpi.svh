@@ -39,3 +39,10 @@ import "DPI-C" function int trn_model_packet_words();
 import "DPI-C" function int unsigned trn_model_packet_word(input int k);
 import "DPI-C" function int trn_model_packet_keep(input int k);
 import "DPI-C" function longint trn_model_pld_query(input int item);
+import "DPI-C" function void trn_model_vit_clear();
+import "DPI-C" function void trn_model_vit_pair(
+  input int soft_a,
+  input int soft_b
+);
+import "DPI-C" function int trn_model_vit_decode(input int end_step);
+import "DPI-C" function int trn_model_vit_bit(input int t);

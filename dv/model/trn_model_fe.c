@@ -375,11 +375,13 @@ void trn_fe_sample(trn_ctx *ctx, int64_t n, int raw_i, int raw_q, int *out_i,
         trn_pac_slip(ctx, n, 1);
         trn_fe_queue_slip(fe, n, 1);
         trn_sts_slip(ctx, n, 1);
+        trn_pld_slip(ctx, n, 1);
       } else if (fe->drift < -3 * ((int64_t)1 << 38)) {
         fe->drift += (int64_t)1 << 40;
         trn_pac_slip(ctx, n, 0);
         trn_fe_queue_slip(fe, n, 0);
         trn_sts_slip(ctx, n, 0);
+        trn_pld_slip(ctx, n, 0);
       }
     }
   } else if (fe->drift_active) {

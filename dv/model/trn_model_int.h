@@ -89,6 +89,7 @@
 #define TRN_REG_STS_COUNTER0 0x0A0
 #define TRN_REG_STS_COMMIT 0x0B0
 #define TRN_REG_STS_CFG 0x0B4
+#define TRN_REG_PLD_CFG 0x0D4
 #define TRN_REG_STS_STATUS 0x0FC
 
 /* Latched configuration */
@@ -395,18 +396,66 @@ typedef struct {
 #define TRN_PLD_BUF_WORDS 32
 #define TRN_PLD_CRC_INIT 0xFFFFu
 #define TRN_PLD_CRC_POLY 0x1021u
+#define TRN_PLD_FINGERS 8
+#define TRN_PLD_FINGER_LEAD 2
+#define TRN_PLD_STEPS_MAX 1152
+#define TRN_PLD_STEPS_MIN 30
+#define TRN_PLD_BLOCK0_STEP 63
+#define TRN_PLD_SLIPS 512
+#define TRN_PLD_TRK_OPEN_BITS 60
+#define TRN_PLD_TRK_RESUME_BIT 160
 
 typedef struct {
   int enabled;
+  int running;
+  int burst_code;
   int burst;
+  int shift_cfg;
+  int trk_en;
+
+  /* Fingers */
+  int fingers_valid;
+  int finger_first;
+  int finger_unwrapped;
+  int weight_re[TRN_PLD_FINGERS];
+  int weight_im[TRN_PLD_FINGERS];
+  int weight_shift;
+  int64_t energy;
+  int shift;
+
+  /* Pulse positions */
+  int sfd_seen;
+  int64_t sfd_index;
+  int64_t offset;
+  int64_t slip_index[TRN_PLD_SLIPS];
+  int slip_late[TRN_PLD_SLIPS];
+  int slip_count;
+  int slip_next;
+  int late;
+  int early;
+
+  /* Coded bits and steps */
+  int coded;
+  int64_t z_re;
+  int64_t z_im;
+  int8_t soft[2 * TRN_PLD_STEPS_MAX];
+  int steps;
+  int64_t group_re;
+  int64_t group_im;
+  int track_count;
+  int64_t last_track_index;
+
+  /* Decoded octets */
   int length_valid;
   int length;
+  int end_step;
   int octets_seen;
   uint8_t octets[TRN_PLD_LENGTH_MAX];
   uint16_t crc_received;
   uint16_t crc_computed;
   int done;
   int error;
+  int64_t end_index;
 } trn_pld_state;
 
 typedef struct {
@@ -533,8 +582,14 @@ void trn_seq_sts_done(trn_ctx *ctx);
 int trn_sts_check(trn_ctx *ctx);
 
 void trn_pld_arm(trn_ctx *ctx);
-void trn_pld_octet(trn_ctx *ctx, int octet);
+void trn_pld_fingers(trn_ctx *ctx);
+void trn_pld_sfd(trn_ctx *ctx, int64_t sfd_index);
+void trn_pld_slip(trn_ctx *ctx, int64_t index, int late);
+void trn_pld_sample(trn_ctx *ctx, int64_t n, int y_i, int y_q);
+void trn_pld_stop(trn_ctx *ctx);
 void trn_pld_report(trn_ctx *ctx, uint32_t *words);
+void trn_seq_pld_done(trn_ctx *ctx);
+void trn_seq_pld_error(trn_ctx *ctx, int code);
 
 void trn_seq_finish(trn_ctx *ctx, int outcome);
 void trn_seq_build_report(trn_ctx *ctx);

@@ -4,6 +4,8 @@
 
 #include "trn_model_int.h"
 
+static void trn_seq_sts_outcome(trn_ctx *ctx);
+
 /* End the attempt with one outcome */
 void trn_seq_finish(trn_ctx *ctx, int outcome) {
   if (ctx->unit_mode) {
@@ -14,6 +16,7 @@ void trn_seq_finish(trn_ctx *ctx, int outcome) {
   ctx->outcome = outcome;
   ctx->finished = 1;
   trn_sts_stop(ctx);
+  trn_pld_stop(ctx);
   ctx->end_state = ctx->state;
   ctx->trace[TRN_TRACE_GAIN_STEPS] = ctx->fe.gain_steps;
   ctx->trace[TRN_TRACE_FREQ] = trn_fe_final_freq(ctx);
@@ -36,7 +39,9 @@ void trn_seq_build_report(trn_ctx *ctx) {
   int ok = ctx->outcome == TRN_OK && f->done;
   int filled = f->done && (ctx->outcome == TRN_OK ||
                            ctx->outcome == TRN_ERR_STS_QUALITY ||
-                           ctx->outcome == TRN_ERR_PATH_MISMATCH);
+                           ctx->outcome == TRN_ERR_PATH_MISMATCH ||
+                           ctx->outcome == TRN_ERR_LENGTH ||
+                           ctx->outcome == TRN_ERR_CRC);
   const trn_fpt_state *s = &ctx->sts.first;
   int started = ctx->started;
 
@@ -115,6 +120,7 @@ void trn_seq_sfd(trn_ctx *ctx) {
   if (ctx->finished) return;
   trn_sts_sfd(ctx, ctx->pac.sfd_index, ctx->pac.peak_tap,
               ctx->pac.slip_pending);
+  trn_pld_sfd(ctx, ctx->pac.sfd_index);
   if (ctx->state != TRN_ST_ACCUM) return;
   ctx->state = TRN_ST_STS;
 }
@@ -130,13 +136,34 @@ void trn_seq_pac_done(trn_ctx *ctx) {
     trn_seq_finish(ctx, ctx->fpt.error);
     return;
   }
-  if (ctx->state == TRN_ST_STS && ctx->sts.done)
-    trn_seq_finish(ctx, trn_sts_check(ctx));
+  trn_pld_fingers(ctx);
+  if (ctx->state == TRN_ST_STS && ctx->sts.done) trn_seq_sts_outcome(ctx);
+}
+
+/* The STS check ends the attempt, or moves it on to the payload */
+static void trn_seq_sts_outcome(trn_ctx *ctx) {
+  int code = trn_sts_check(ctx);
+  if (code != TRN_OK || !ctx->pld.enabled) {
+    trn_seq_finish(ctx, code);
+    return;
+  }
+  ctx->state = TRN_ST_PAYLOAD;
+  if (ctx->pld.done) trn_seq_finish(ctx, TRN_OK);
 }
 
 /* A successful attempt also waits for the end of the STS window */
 void trn_seq_sts_done(trn_ctx *ctx) {
   if (ctx->unit_mode || ctx->finished) return;
-  if (ctx->state == TRN_ST_STS && ctx->fpt.done)
-    trn_seq_finish(ctx, trn_sts_check(ctx));
+  if (ctx->state == TRN_ST_STS && ctx->fpt.done) trn_seq_sts_outcome(ctx);
+}
+
+/* Payload outcome: success only in PAYLOAD, errors in any running state */
+void trn_seq_pld_done(trn_ctx *ctx) {
+  if (ctx->unit_mode || ctx->finished) return;
+  if (ctx->state == TRN_ST_PAYLOAD) trn_seq_finish(ctx, TRN_OK);
+}
+
+void trn_seq_pld_error(trn_ctx *ctx, int code) {
+  if (ctx->unit_mode || ctx->finished) return;
+  trn_seq_finish(ctx, code);
 }
