@@ -45,8 +45,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - R7
      - The quarter-symbol carrier estimate is too coarse for the SFD and the STS, and nothing tracked.
      - High
-     - A second-order tracking loop in the front end, fed by the symbol metric (and later the STS block sums and the payload).
-     - ``multipath_ppm``, ``ppm_long_preamble`` and ``one_sample_200``. ``sts_ppm_4096`` runs a 4,096-pulse STS at +40 and -40 ppm with the STS block tracking events and compares the STS CIR with the model bit for bit. The payload is not built.
+     - A second-order tracking loop in the front end, fed by the symbol metric, the STS block sums and the payload combiner.
+     - ``multipath_ppm``, ``ppm_long_preamble`` and ``one_sample_200``. ``sts_ppm_4096`` runs a 4,096-pulse STS at +40 and -40 ppm with the STS block tracking events and compares the STS CIR with the model bit for bit. ``pld_ppm_r7`` adds a 127-octet payload at 16 pulses per bit to a 4,096-pulse STS at +40 and -40 ppm, with the payload tracking events, and compares every report and payload word with the model.
    * - R8
      - Sample-clock drift smeared the impulse responses.
      - Medium

@@ -24,6 +24,17 @@ The window keeps its taps across attempts and is cleared only by the next SFD, a
    * - ``TRN_STS_WINDOW_FINAL`` (2)
      - The window reached its end, and every tap is exact
 
+Payload
+-------
+
+The payload unit is modelled in ``trn_model_pld.c``. At arm the model copies ``PLD_EN``, the burst code and ``PLD_CFG``. When the first-path engine has run on the preamble CIR without error, it forms the eight finger weights, the soft-bit shift ``sh`` and the payload origin from ``fpt_fp``, and it takes ``s`` from the first SFD of the attempt. From then on every derotated sample goes through the rules of the payload specification: the drift slips with ``X >= s`` (a late slip drops its sample), the position ``u(n)``, the exact complex combiner sum of each coded bit, its end sample and soft value, and the decision-directed groups with their tracking event at ``n_g + 384``. Groups in coded bits 60 to 159 send no event, and later groups send one only below ``2*T``.
+
+Each pair of soft values is one trellis step. At step 63 the model decodes block 0 and takes the length octet. A length above 127 ends the attempt with ``TRN_ERR_LENGTH`` at that sample. Otherwise the model keeps making steps until step ``max(E, 63)``, where ``E = 8*(N + 3) + 5``, decodes the whole payload, and compares the CRC, which ends the attempt with ``TRN_OK`` or ``TRN_ERR_CRC``. The model decides there, a little earlier than the block, whose final traceback and report follow some cycles later.
+
+The reference decoder ``trn_model_viterbi`` follows the Viterbi decoder section of the payload specification step by step: the branch costs, the 10-bit modulo path metrics with their start values, the tie rule, the lowest-numbered best state, the regular blocks of 16 steps traced back from step ``16*j + 63``, and the final traceback from state zero at ``E``. It keeps every decision, so it never needs the 128-word limit of the register file.
+
+The packet of an attempt is the 16 report words followed, for ``TRN_OK`` only, by the data octets packed four to a word with the first octet in bits [7:0]. Word 0 [23:16] holds the number of data octets, and word 15 [23:16] holds the length octet for ``TRN_OK``, ``TRN_ERR_LENGTH`` and ``TRN_ERR_CRC``. For the two payload errors, words 4 to 15 are filled as for ``TRN_OK`` and the timestamp valid flags of word 1 are clear.
+
 Building
 --------
 
@@ -35,7 +46,8 @@ For a Verilator testbench, add these files to the command line together with ``+
 
     dv/model/trn_model.c      dv/model/trn_model_fe.c   dv/model/trn_model_acq.c
     dv/model/trn_model_pac.c  dv/model/trn_model_fpt.c  dv/model/trn_model_seq.c
-    dv/model/trn_model_sts.c  dv/model/trn_model_unit.c dv/model/trn_model_dpi.c
+    dv/model/trn_model_sts.c  dv/model/trn_model_pld.c  dv/model/trn_model_unit.c
+    dv/model/trn_model_dpi.c
 
 Do not add ``trn_model_selftest.c``, because it has its own ``main``. In the testbench, ``include "trn_model_dpi.svh"`` inside the module or package that calls the model.
 
@@ -69,6 +81,12 @@ The DPI functions work on one default context, created on first use. A new conte
      - STS window result, items as for ``trn_sts_query`` below
    * - ``trn_model_trace(item)``
      - Internal result ``item`` of the last attempt, as ``trn_trace`` below
+   * - ``trn_model_packet_words()``, ``trn_model_packet_word(k)``, ``trn_model_packet_keep(k)``
+     - Length of the packet of the last attempt in words, word ``k`` of it (report words first, then the payload words) and the ``m_axis_tkeep`` of word ``k``
+   * - ``trn_model_pld_query(item)``
+     - Payload result, items as for ``trn_pld_query`` below
+   * - ``trn_model_vit_clear()``, ``trn_model_vit_pair(a, b)``, ``trn_model_vit_decode(end_step)``, ``trn_model_vit_bit(t)``
+     - The reference decoder on pairs handed over one at a time. ``trn_model_vit_decode`` returns the number of decoded bits, ``E - 5``, or -1 when fewer than ``max(E, 63) + 1`` pairs were given
 
 The attempt number in report word 0 counts the arms of the context from 0. Compare it only when the testbench arms the block and the model in step, or mask it.
 
@@ -88,6 +106,8 @@ The shared library gives the same calls on an explicit context: ``trn_new``, ``t
     lib.trn_report_word.restype = ctypes.c_uint32
 
 ``trn_sts_cir_i``, ``trn_sts_cir_q`` and ``trn_sts_query(ctx, item)`` give the STS window. The items of ``trn_sts_query`` are listed in ``trn_model.h``: placed, ``R``, done and its sample, saturated, the middle pulse and its sample, the tracking events sent, stale, the fresh flag, the samples accumulated, the window state, and the late and early slips counted. ``trn_sts_track_event(ctx, k, item)`` returns the index (item 0), real part (1) and imaginary part (2) of tracking event ``k``.
+
+``trn_pld_query(ctx, item)`` returns the payload results listed in ``trn_model.h``: enabled, the length octet and its flag, the octets decoded, the received and computed CRC, done and error, the fingers and their first tap, the soft-bit shift, the coded bits and steps made, the tracking events sent, the sample of the last step, the value of ``PLD_STATUS`` and the slips counted. ``trn_pld_soft(ctx, i)`` returns the soft value of coded bit ``i``, and ``trn_packet_words``, ``trn_packet_word`` and ``trn_packet_keep`` give the packet.
 
 ``trn_trace(ctx, item)`` returns internal results of the last attempt (detection and peak index, carrier word, NCO load index, coherent origin, SFD index, passes, commits and others, listed in ``trn_model.h``). Setting the environment variable ``TRN_MODEL_DEBUG`` makes the model print one line per search pass (largest sum, its position and index, and the threshold) and one per coherent pass on standard error.
 
@@ -119,6 +139,10 @@ The matched filter and the CIR RAM pipeline testbenches can use these functions 
      - AES-128 encryption of one block, the 176 bytes of round keys, and one S-box entry. Bytes are in FIPS-197 order
    * - ``trn_model_sts_counter(counter, b, out)``, ``trn_model_sts_polarities(key, counter, B, polarity)``
      - Counter block ``(V + b) mod 2^128``, and the +1 or -1 polarity of all ``128*B`` pulses
+   * - ``trn_model_crc16(octets, count)``
+     - CRC-16-CCITT of the payload, initial value 0xFFFF
+   * - ``trn_model_viterbi(soft_a, soft_b, steps, end_step, bits)``
+     - The reference decoder on arrays of soft pairs. It writes ``u[0]`` to ``u[E - 6]`` and returns their number, or -1 when fewer than ``max(E, 63) + 1`` steps are given
    * - ``trn_model_aes_word(key0, .., key3, in0, .., in3, k)``
      - DPI form of one block: key and input as the four ``STS_KEY`` words (byte ``4n`` in bits [31:24] of word ``n``), and ciphertext word ``k`` in the same order
 
@@ -191,4 +215,5 @@ Limits
 - Results that the specification ties to cycles rather than to sample indices are modelled from the pin cycles without the pipeline latency: the acquisition timeout, the state in which an abort ends the attempt, whether the carrier word of report word 3 was captured before an abort, and gain steps counted up to the outcome cycle. Keep tests several tens of cycles away from these boundaries.
 - The window CIR is the committed set at the end of the last attempt that committed a pass.
 - The model never drops a tracking event for being too close to the one before (the front end converts one event in 19 cycles), and it applies the ``c`` and ``k`` of every event at once, so ``fe_freq`` and ``NCO_STATUS`` are not modelled cycle by cycle. The accumulator and the sequence unit send events hundreds of cycles apart, so no test meets this.
+- The payload outcome is decided at the sample of the last step the decoder needs, while the block raises ``pld_done`` or ``pld_error`` after its final traceback. Gain steps and a time base sync in those last cycles would count in the block and not in the model, which the AGC freeze and the tests avoid.
 - The model never drops a gain tag. The accumulator holds four waiting tags and drops the oldest for a fifth, which only AGC settings outside the specification can cause.

@@ -99,6 +99,8 @@ The generator builds frames as the frame format specification defines them, with
      - ``counter_offset`` sends the STS under ``V + offset`` while the receiver is programmed with ``V``, so an offset of 1 shifts the sequence by one block
    * - Early copy
      - ``early_copy`` adds the preamble and SFD once more on a single path ``distance_m`` (3 m by default, 9.99 samples) ahead of the first path, ``gain_db`` relative to it, with its own phase and no STS. With ``parts`` set to ``preamble`` the copy stops before the SFD
+   * - Payload
+     - ``payload`` (a list of data octets, or a count of random ones) sends a payload after the STS with ``burst`` pulses per coded bit, through the same channel, carrier offset and drift as the rest of the frame. ``length_octet`` sends another length octet than the data imply, and ``crc_error`` is XORed into the CRC that is sent. The truth lists the data octets, the length octet and the CRC sent
 
 The stimulus file holds the analog complex samples at the ADC input before the RF gain stage, as little-endian 16-bit pairs with 256 counts per ADC step. The truth file gives for every segment the first-path delay, the ranging marker's position in samples from the segment start, and the frame registers to program.
 
@@ -120,7 +122,7 @@ The register image that is loaded into the model covers ``FRAME`` to ``STS_COUNT
 
 Aborted attempts are not compared with the model, because the model has no abort in its pin interface. Attempts with RAM errors planted through ``inject_flip`` are not compared either, because the model does not see the RAM, and neither is an attempt that ends with the CIR-held error, because the model is not told of the hold. All of them are checked for their outcome code and state. After a CIR-held error the model keeps the committed CIR of the last compared attempt, so the held CIR is still read back against it.
 
-The packet checks are: the 0xA5 marker, ``m_axis_tlast`` exactly on the last word of the length given by word 0, and ``m_axis_tkeep``. A cycle watchdog ends a test that runs too long, and the runner fails it.
+The packet checks are: the 0xA5 marker, ``m_axis_tlast`` exactly on the last word of the length given by word 0, and ``m_axis_tkeep``. The packet must have as many words as the model's, and every payload word and its ``m_axis_tkeep`` must equal the model's. The runner also compares the payload of every ``TRN_OK`` report with the octets the generator sent, and checks that a length or CRC error carries the length octet sent in word 15 and no payload words. ``PLD_CFG`` is loaded into the model with the other configuration registers. A cycle watchdog ends a test that runs too long, and the runner fails it.
 
 Port checker
 ~~~~~~~~~~~~
@@ -278,6 +280,27 @@ Test plan
      - An abort 2,000 cycles into the STS window: idle within 16 cycles, ``STS_STATUS.DONE`` clear, and the next frame's STS CIR, cleared at its SFD, equals the model
    * - ``sts_key_stale``
      - A second attempt with no new commit ends in the STS quality error, and ``STS_STATUS.STALE`` is set
+   * - ``pld_lengths``
+     - ci
+     - Payloads of 0, 1, 126 and 127 data octets at 2 pulses per bit, random strobes, every report and payload word equal to the model and the payload equal to the octets sent
+   * - ``pld_bursts``
+     - ci
+     - A 16-octet payload at 1, 2, 4, 8 and 16 pulses per bit
+   * - ``pld_length_invalid``
+     - ci
+     - Length octets of 128 and 255 end in the length error with the length octet in word 15 and no payload words
+   * - ``pld_crc_error``
+     - ci
+     - A CRC sent with its lowest bit inverted (10 octets) and with its highest bit inverted (127 octets at 1 pulse per bit) ends in the CRC error
+   * - ``pld_ppm_r7``
+     - ci
+     - A 4,096-pulse STS and a 127-octet payload at 16 pulses per bit at +40 and -40 ppm with sample drift, STS tracking on and the payload tracking events at their reset setting: both frames succeed with every octet right and the timestamp within 30 cm
+   * - ``pld_error_rearm``
+     - ci
+     - Automatic re-arm after a CRC error and after a length error, each within 64 cycles of the error report and followed by a payload frame that the re-armed attempt receives
+   * - ``pld_back_to_back``
+     - ci
+     - Three payload frames (127, 45 and 0 octets at 1, 4 and 2 pulses per bit), each armed as soon as ``STATUS.BUSY`` clears while the packet before still leaves at 30% ready, so every attempt starts with the previous payload in the output FIFO
    * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
      - measure
      - Sequence integrity over 200 frames each, below
@@ -295,6 +318,29 @@ Planned for the sequence unit and the payload. These cases need units that are n
 - An automatic re-arm after an error frame, with the host writing the next key and counter and ``STS_COMMIT`` during search: the next attempt must use the new set, and an attempt that reaches coherent start with no fresh set must end in the STS quality error, so that a replayed sequence is never accepted.
 - Two instances fed one generated signal that detect on different passes, whose corrected first-path phase difference must match the channel.
 - A wrong key, a counter off by one and an early preamble copy 3 m ahead, each over 200 frames for the sequence-integrity target. The ``sts_*`` cases above check single frames of each kind.
+
+Payload code and model
+----------------------
+
+``dv/gen/trn_pld_check.py`` checks the generator's payload and the model's payload unit against forms written independently of both. It runs as a suite of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+   * - ``pld_crc_known_answer``
+     - The CRC of the nine octets "123456789" is 0x29B1 (Catalogue of parametrised CRC algorithms, CRC-16/IBM-3740) in the generator, in the model and by polynomial division
+   * - ``pld_crc_random``
+     - 300 random messages of 0 to 130 octets give the same CRC in the three forms
+   * - ``pld_encoder_impulse``, ``pld_encoder_random``, ``pld_payload_bits``
+     - The code of a single one is the two generators, 300 random inputs equal a convolution with the generator taps, and whole payloads of 0, 1, 126 and 127 octets have ``2*(8*(N + 3) + 6)`` coded bits
+   * - ``pld_decoder_reference``, ``pld_decoder_clean``
+     - The model's decoder equals a second decoder written in NumPy from the same rules with unbounded metrics, on 200 payloads of 0 to 127 octets with soft values in noise, and decodes 200 clean payloads to the octets sent
+   * - ``pld_layout_*``
+     - The coded bits read back from noise-free generated frames at the pulse positions of the frame format, derotated by the known carrier, equal an independent encoding of the octets sent, for every burst length and a 127-octet payload at +40 and -40 ppm with drift
+   * - ``pld_model_*``
+     - Generated frames through the model with the testbench's RF stage: every burst length, a length error, a CRC error and a 127-octet payload at 16 pulses per bit at +40 and -40 ppm end with the outcome, length octet and data sent
 
 Sequence polarities
 -------------------
@@ -536,7 +582,7 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
 Unit testbenches
 ----------------
 
-Two units have a testbench of their own, because their arithmetic is easier to check exhaustively at the unit ports than through frames: the matched filter in ``trn_acq`` (``dv/unit/mf``) and the CIR RAM pipeline in ``trn_pac`` (``dv/unit/cirram``). Each bench holds its own implementation of the unit specification and compares every output bit for bit. Neither takes an expected value from the RTL, and neither uses the C model, whose unit functions cover only parts of these checks.
+Three units have a testbench of their own, because their arithmetic is easier to check exhaustively at the unit ports than through frames: the matched filter in ``trn_acq`` (``dv/unit/mf``), the CIR RAM pipeline in ``trn_pac`` (``dv/unit/cirram``) and the Viterbi decoder in ``trn_pld`` (``dv/unit/vit``). The first two hold their own implementation of the unit specification and compare every output bit for bit. The Viterbi bench compares with the reference decoder of the C model. None takes an expected value from the RTL.
 
 You run them with ``make -f dv/unit/mf/Makefile run`` and ``make -f dv/unit/cirram/Makefile run``, and both are listed in ``dv/suites.txt``. The build goes to ``build/unittb/``. Each run repeats the bench for the seeds in ``SEEDS`` (1, 2 and 3 by default), from random initial state (``+verilator+rand+reset+2``), and the CIR RAM bench also seeds the RAM models with ``+trn_ram_seed``. Test names end in the seed, for example ``unit_cirram_gain_s2``. A cycle watchdog ends a run that hangs with a ``FAIL`` line. A simulation takes a few seconds per seed, and each build well under a minute on an idle machine. Every cycle of a bench runs from one process, because Verilator copies a task into every place that calls it, and a bench that calls its checks from many places takes minutes to build. Add ``+trace`` to the CIR RAM simulation to print the decision of every coherent pass.
 
@@ -612,6 +658,29 @@ The bench acts as the acquisition unit. It presents three matched filter outputs
 
 Note that a search sum can never reach the limit of ``2^28 - 1``. With magnitudes below ``2^20`` and ``k`` of at least 1, a sum stays at or below ``(2^20 - 1) * 2^k + 2^k - 1``, which is ``2^27 - 1`` for ``k = 7``. The ceiling test therefore shows that the sums approach ``2^27 - 1`` without setting the saturation flag. Coherent taps reach saturation through the pending scale instead.
 
+Viterbi decoder
+~~~~~~~~~~~~~~~
+
+The bench drives ``trn_pld_vit`` with soft pairs that ``dv/unit/vit/gen_pairs.py`` draws for each seed, hands the same pairs to the reference decoder of the model over DPI, and compares every released bit, its count and ``vit_bit_last``. The soft values come from the combiner rule of the payload specification: eight fingers of a random channel as 8-bit weights, 8-bit samples in complex noise at a given Eb/N0, the exact sum over 1, 2, 4, 8 or 16 pulses and the soft-bit shift with ``SOFT_SHIFT`` 3. Pairs are 8 to 14 cycles apart at random, and the bench keeps handing them over until the last bit has left. It also checks that the first bit of every regular block comes a constant number of cycles after the pair of its traceback step, that a block leaves in consecutive cycles, that the last bit comes within 6 + 119 cycles of the last pair, the end step or the last block bit, whichever is latest, and that no bit leaves after ``vit_stop``. Every start has ``vit_stop`` in the same cycle on odd lengths, which the start must win. The bound ``trn_pld_vit_checker`` is compiled in. You run it with ``make -f dv/unit/vit/Makefile run``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``unit_vit_lengths``
+     - Every payload length from 0 to 127 on seed 1 and 48 random lengths on the others, random burst length and Eb/N0, the end step at the start, one cycle after the length octet left the decoder, or in the cycle before the pair of step 79
+   * - ``unit_vit_noise``, ``unit_vit_bursts``
+     - Each Eb/N0 of 0, 2, 4 and 6 dB with each burst length, and 127 octets at 3 dB with each burst length
+   * - ``unit_vit_clean``
+     - Clean payloads of 0, 1, 4 to 7, 126 and 127 octets, which must also decode to the octets sent
+   * - ``unit_vit_late_end``, ``unit_vit_early_end``
+     - Lengths around the first regular block after block 0 (``E`` near 79) with the end step in the cycle before the pair of step 79 and at the start
+   * - ``unit_vit_spacing``
+     - Pairs exactly 8 cycles apart
+   * - ``unit_vit_stop``, ``unit_vit_restart``, ``unit_vit_reset``
+     - ``vit_stop`` before the first block, during it, in mid-payload and past a short payload, with pairs and an end step after it that must be ignored, a ``vit_start`` during a decode, and a reset during a decode followed by a start in the first cycle after it. The bits released before the stop must equal the reference, and the next decode must be exact
+
 Unit results
 ~~~~~~~~~~~~
 
@@ -624,6 +693,8 @@ Unit results
      - 24 tests, all pass (also on seeds 4 to 6)
    * - CIR RAM pipeline
      - 67 tests, all pass (also on seeds 4 to 12). Over seeds 1 to 12 the pipeline took 63 late and 80 early slips and ran 27 rescale passes with every tap exact
+   * - Viterbi decoder
+     - 30 tests, all pass, 446 decodes bit-exact with the reference decoder. The first bit of a regular block comes 72 cycles after the pair of its traceback step in every decode, and the last bit at most 123 cycles after the final traceback can start. At 0, 2, 4 and 6 dB Eb/N0 about 22%, 2%, 0.01% and none of the decoded bits differ from the bits sent
 
 Earlier versions of the RTL failed these tests in seven ways: late zeroing after ``seq_stop``, the rescale pass with a gain scale, a torn CIR after an SFD timeout, a slow first read after ``pac_done``, a missing ``pac_reject`` on the timeout pass, the commit of a pass that read an uncorrectable word at its end, and a checker assertion that forbade the RAM error after ``pac_done``. The tests in the tables above cover each of them.
 
