@@ -230,6 +230,8 @@ def build_script(case, truths):
                 lines.append("check_cir")
             if case.get("sts", case.get("cir")) and (truth.get("expect") or {}).get("sts", True):
                 lines.append("check_sts")
+            if case.get("pld_status"):
+                lines.append("check_pld_status")
     lines.append("end")
     return lines
 

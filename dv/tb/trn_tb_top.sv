@@ -21,6 +21,7 @@ module trn_tb_top;
   localparam int TRN_MODEL_STS_WINDOW = 11;
   localparam longint TRN_MODEL_STS_PARTIAL = 1;
   localparam longint TRN_MODEL_STS_FINAL = 2;
+  localparam int TRN_MODEL_PLD_STATUS = 15;
   localparam int TRACE_PEAK_INDEX = 3;
   localparam int TRACE_SEARCH_PASSES = 12;
 
@@ -760,6 +761,17 @@ module trn_tb_top;
              mismatches, peak_tap, peak);
   endtask
 
+  // Read PLD_STATUS and compare it with the model's payload status
+  task automatic check_pld_status();
+    int unsigned rdata;
+    bit error;
+    int unsigned expected = int'(trn_model_pld_query(TRN_MODEL_PLD_STATUS));
+    reg_read(TRN_REG_PLD_STATUS, rdata, error);
+    if (error || rdata != expected)
+      fail($sformatf("PLD_STATUS %08h error %b, model %08h", rdata, error, expected));
+    else $display("PLD_STATUS %08h", rdata);
+  endtask
+
   // Double-bit and single-bit RAM errors through the RAM model backdoor
   `include "trn_tb_inject.svh"
 
@@ -841,6 +853,7 @@ module trn_tb_top;
         "abort": abort_attempt(int'(a));
         "check_cir": check_cir();
         "check_sts": check_sts();
+        "check_pld_status": check_pld_status();
         "inject": inject(int'(a), int'(b), c);
         "reset": reset_block(int'(a), 1'b0, 1'b0);
         "reset_access": reset_block(int'(a), 1'b1, b != 0);
