@@ -122,7 +122,7 @@ The register image that is loaded into the model covers ``FRAME`` to ``STS_COUNT
 
 Aborted attempts are not compared with the model, because the model has no abort in its pin interface. Attempts with RAM errors planted through ``inject_flip`` are not compared either, because the model does not see the RAM, and neither is an attempt that ends with the CIR-held error, because the model is not told of the hold. All of them are checked for their outcome code and state. After a CIR-held error the model keeps the committed CIR of the last compared attempt, so the held CIR is still read back against it.
 
-The packet checks are: the 0xA5 marker, ``m_axis_tlast`` exactly on the last word of the length given by word 0, and ``m_axis_tkeep``. The packet must have as many words as the model's, and every payload word and its ``m_axis_tkeep`` must equal the model's. The runner also compares the payload of every ``TRN_OK`` report with the octets the generator sent, and checks that a length or CRC error carries the length octet sent in word 15 and no payload words. ``PLD_CFG`` is loaded into the model with the other configuration registers. A case that sets ``pld_status`` reads ``PLD_STATUS`` after every attempt and compares it with the model's payload status. The four single-frame payload cases set it. A cycle watchdog ends a test that runs too long, and the runner fails it.
+The packet checks are: the 0xA5 marker, ``m_axis_tlast`` exactly on the last word of the length given by word 0, and ``m_axis_tkeep``. The packet must have as many words as the model's, and every payload word and its ``m_axis_tkeep`` must equal the model's. The runner also compares the payload of every ``TRN_OK`` report with the octets the generator sent, and checks that a length or CRC error carries the length octet sent in word 15 and no payload words. ``PLD_CFG`` is loaded into the model with the other configuration registers. A case that sets ``pld_status`` reads ``PLD_STATUS`` after every attempt and compares it with the model's payload status. The cases ``pld_lengths``, ``pld_bursts``, ``pld_length_invalid`` and ``pld_crc_error`` set it. A cycle watchdog ends a test that runs too long, and the runner fails it.
 
 Port checker
 ~~~~~~~~~~~~
