@@ -455,6 +455,7 @@ typedef struct {
   uint16_t crc_computed;
   int done;
   int error;
+  int sts_passed;
   int64_t end_index;
 } trn_pld_state;
 

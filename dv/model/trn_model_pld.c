@@ -359,12 +359,9 @@ int trn_pld_soft(trn_ctx *ctx, int coded_bit) {
 /* Payload fields of the report words */
 void trn_pld_report(trn_ctx *ctx, uint32_t *words) {
   const trn_pld_state *p = &ctx->pld;
-  int outcome = ctx->outcome;
   if (!p->enabled || !p->length_valid) return;
-  if (outcome != TRN_OK && outcome != TRN_ERR_LENGTH && outcome != TRN_ERR_CRC)
-    return;
   words[15] |= (uint32_t)(p->length & 0xFF) << 16;
-  if (outcome == TRN_OK && p->done)
+  if (ctx->outcome == TRN_OK && p->done)
     words[0] |= (uint32_t)(p->length & 0xFF) << 16;
 }
 

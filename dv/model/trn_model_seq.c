@@ -39,9 +39,7 @@ void trn_seq_build_report(trn_ctx *ctx) {
   int ok = ctx->outcome == TRN_OK && f->done;
   int filled = f->done && (ctx->outcome == TRN_OK ||
                            ctx->outcome == TRN_ERR_STS_QUALITY ||
-                           ctx->outcome == TRN_ERR_PATH_MISMATCH ||
-                           ctx->outcome == TRN_ERR_LENGTH ||
-                           ctx->outcome == TRN_ERR_CRC);
+                           ctx->outcome == TRN_ERR_PATH_MISMATCH);
   const trn_fpt_state *s = &ctx->sts.first;
   int started = ctx->started;
 
@@ -137,30 +135,33 @@ void trn_seq_pac_done(trn_ctx *ctx) {
     return;
   }
   trn_pld_fingers(ctx);
-  if (ctx->state == TRN_ST_STS && ctx->sts.done) trn_seq_sts_outcome(ctx);
+  if ((ctx->state == TRN_ST_STS || ctx->state == TRN_ST_PAYLOAD) && ctx->sts.done)
+    trn_seq_sts_outcome(ctx);
 }
 
-/* The STS check ends the attempt, or moves it on to the payload */
+/* The STS check ends the attempt, or leaves the payload to decide it */
 static void trn_seq_sts_outcome(trn_ctx *ctx) {
   int code = trn_sts_check(ctx);
   if (code != TRN_OK || !ctx->pld.enabled) {
     trn_seq_finish(ctx, code);
     return;
   }
-  ctx->state = TRN_ST_PAYLOAD;
+  ctx->pld.sts_passed = 1;
   if (ctx->pld.done) trn_seq_finish(ctx, TRN_OK);
 }
 
-/* A successful attempt also waits for the end of the STS window */
+/* A successful attempt also waits for the end of the STS window, and a
+   payload attempt moves on to PAYLOAD there */
 void trn_seq_sts_done(trn_ctx *ctx) {
-  if (ctx->unit_mode || ctx->finished) return;
-  if (ctx->state == TRN_ST_STS && ctx->fpt.done) trn_seq_sts_outcome(ctx);
+  if (ctx->unit_mode || ctx->finished || ctx->state != TRN_ST_STS) return;
+  if (ctx->pld.enabled) ctx->state = TRN_ST_PAYLOAD;
+  if (ctx->fpt.done) trn_seq_sts_outcome(ctx);
 }
 
-/* Payload outcome: success only in PAYLOAD, errors in any running state */
+/* Payload outcome: success in PAYLOAD after the STS check, errors in any running state */
 void trn_seq_pld_done(trn_ctx *ctx) {
   if (ctx->unit_mode || ctx->finished) return;
-  if (ctx->state == TRN_ST_PAYLOAD) trn_seq_finish(ctx, TRN_OK);
+  if (ctx->state == TRN_ST_PAYLOAD && ctx->pld.sts_passed) trn_seq_finish(ctx, TRN_OK);
 }
 
 void trn_seq_pld_error(trn_ctx *ctx, int code) {
