@@ -283,7 +283,6 @@ module trn_rx (
   assign cfg_pld_trk_en = PldCfgReset[TRN_PLD_CFG_TRK_EN_LSB];
   assign cfg_pld_soft_shift =
       PldCfgReset[TRN_PLD_CFG_SOFT_SHIFT_LSB+:TRN_PLD_CFG_SOFT_SHIFT_W];
-  assign seq_pld_rd_addr = {TRN_PLD_BUF_AW{1'b0}};
 
   wire unused_outputs;
 
@@ -850,7 +849,14 @@ module trn_rx (
       .cfg_sts_pnr_min(cfg_sts_pnr_min),
       .cfg_sts_amp_min(cfg_sts_amp_min),
       .cfg_path_limit(cfg_path_limit),
-      .fpt_mid_phase(fpt_mid_phase)
+      .fpt_mid_phase(fpt_mid_phase),
+      .pld_length_valid(pld_length_valid),
+      .pld_length(pld_length),
+      .pld_done(pld_done),
+      .pld_error(pld_error),
+      .pld_error_code(pld_error_code),
+      .seq_pld_rd_addr(seq_pld_rd_addr),
+      .pld_rd_data(pld_rd_data)
   );
 
   // Collect outputs that no unit of this release reads
@@ -863,12 +869,6 @@ module trn_rx (
     acq_mf_sync,
     acq_peak_index,
     cfg_acq_timeout,
-    pld_length_valid,
-    pld_length,
-    pld_done,
-    pld_error,
-    pld_error_code,
-    pld_rd_data,
     pld_status
   };
 
