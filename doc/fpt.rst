@@ -1,7 +1,7 @@
 First path and timestamp
 ========================
 
-The first-path unit ``trn_fpt`` reads the committed preamble CIR after the accumulator declares it final, finds the strongest tap, estimates the noise floor, searches back from the peak for the leading edge, interpolates the first path to 1/64 sample and forms the preamble timestamp. It works once per attempt, in a few sweeps over the CIR through the accumulator read port, eight taps per read. Every decision uses a magnitude that is homogeneous in the tap values, so a CIR scaled by a positive integer gives exactly the same first path.
+The first-path unit ``trn_fpt`` reads the committed preamble CIR after the accumulator declares it final, finds the strongest tap, estimates the noise floor, searches back from the peak for the leading edge, interpolates the first path to 1/64 sample and forms the preamble timestamp. One engine does this twice per attempt, first on the preamble CIR through the accumulator read port and then on the STS CIR through the row read port of the sequence unit, in a few sweeps of eight taps per read. Every decision uses a magnitude that is homogeneous in the tap values, so a CIR scaled by a positive integer gives exactly the same first path.
 
 The engine is parameterised by the taps per read (``TAPS``, 8 for the preamble CIR) and the largest CIR length (``CIR_MAX``, 1,024). The rules below are written for the preamble CIR.
 
@@ -71,14 +71,18 @@ Ports
      - out
      - 1, 10
      - Read request and its first tap, a multiple of 8
+   * - ``fpt_pre_valid``
+     - out
+     - 1
+     - One-cycle pulse, the preamble run ended without an error and its results are valid
    * - ``fpt_done``
      - out
      - 1
-     - One-cycle pulse, results valid
+     - One-cycle pulse, both runs passed (see STS first path and cross-check)
    * - ``fpt_error``, ``fpt_error_code``
      - out
      - 1, 4
-     - One-cycle pulse in place of ``fpt_done``, the CIR failed its quality test
+     - One-cycle pulse in place of ``fpt_pre_valid``, the CIR failed its quality test
    * - ``fpt_ts``
      - out
      - 40
@@ -144,7 +148,7 @@ The unit registers its configuration at ``seq_start`` and derives these values f
 Operation
 ---------
 
-The unit waits for ``pac_done`` after ``seq_start``. It captures ``pac_sfd_time`` at every ``pac_sfd`` pulse of the attempt (zero if none came), ``fe_mid_phase`` at every ``fe_mid_valid`` pulse of the attempt (zero if none came), and ``pac_symbols``, ``pac_slip_pending``, ``pac_drift_ref`` and ``pac_drift_sum`` with ``pac_done``. It then computes the results below and asserts ``fpt_done``, or ``fpt_error`` when the quality test fails, for one cycle. All arithmetic is on integers. Floor means rounding toward minus infinity, as an arithmetic shift right does.
+The unit waits for ``pac_done`` after ``seq_start``. It captures ``pac_sfd_time`` at every ``pac_sfd`` pulse of the attempt (zero if none came), ``fe_mid_phase`` at every ``fe_mid_valid`` pulse of the attempt (zero if none came), and ``pac_symbols``, ``pac_slip_pending``, ``pac_drift_ref`` and ``pac_drift_sum`` with ``pac_done``. It then computes the results below and asserts ``fpt_pre_valid``, or ``fpt_error`` when the quality test fails, for one cycle. All arithmetic is on integers. Floor means rounding toward minus infinity, as an arithmetic shift right does.
 
 In the rules, ``I(t)`` and ``Q(t)`` are the 28-bit signed parts of CIR tap ``t``. A tap number ``t`` outside 0 to ``P - 1`` stands for tap ``t mod P`` (the mathematical modulo, always in 0 to ``P - 1``), because the CIR is periodic.
 
@@ -226,7 +230,7 @@ Results
    * - ``fpt_mid_phase``
      - The captured ``fe_mid_phase``
 
-``pac_slip_pending`` is taken as a two's-complement value (-2 to 1). The results stay on the outputs from ``fpt_done`` until the next ``seq_start``, which clears them to zero.
+``pac_slip_pending`` is taken as a two's-complement value (-2 to 1). The results stay on the outputs from ``fpt_pre_valid`` until the next ``seq_start``, which clears them to zero. The STS run never changes them, so the payload unit can read ``fpt_fp`` from ``fpt_pre_valid`` on.
 
 Drift correction
 ~~~~~~~~~~~~~~~~
@@ -250,7 +254,7 @@ The slips keep every pass aligned to the signal to within a fraction of a sample
 Quality test
 ~~~~~~~~~~~~
 
-An attempt that acquired on noise can still pass the SFD tests, because the accumulator commits the passes whose noise agrees with its reference and so builds a false peak. Its CIR has a low peak-to-noise ratio. When ``fpt_pnr < PNR_MIN``, the unit asserts ``fpt_error`` with ``fpt_error_code = TRN_ERR_PRE_QUALITY`` in the cycle in which it would assert ``fpt_done``, and does not assert ``fpt_done`` in this attempt. The results stay on the outputs as for a completed run. ``PNR_MIN = 0`` turns the test off.
+An attempt that acquired on noise can still pass the SFD tests, because the accumulator commits the passes whose noise agrees with its reference and so builds a false peak. Its CIR has a low peak-to-noise ratio. When ``fpt_pnr < PNR_MIN``, the unit asserts ``fpt_error`` with ``fpt_error_code = TRN_ERR_PRE_QUALITY`` in the cycle in which it would assert ``fpt_pre_valid``, and asserts neither ``fpt_pre_valid`` nor ``fpt_done`` in this attempt. The results stay on the outputs as for a completed run. ``PNR_MIN = 0`` turns the test off.
 
 The reset value of ``PNR_MIN`` is 6.0. A floating-point simulation of the commit rule of the accumulator on 2,000 noise-only CIRs of 1,016 taps (40 passes each, ``PLUS`` at its reset value) gave ``fpt_pnr`` values with a median of 3.3 and a largest value of 5.84, whatever the number of committed passes. Frames at the timing operating point gave a median of 11.4 on the reference model.
 
@@ -271,7 +275,9 @@ After the preamble run the unit finds the first path of the STS CIR with the sam
 Sequence
 ~~~~~~~~
 
-The unit captures ``sts_done``, ``sts_stale`` and ``sts_origin`` whenever ``sts_done`` is high during the attempt. When the preamble run has ended without an error and ``sts_done`` has come, the STS run starts. It ends with exactly one of ``fpt_done``, or ``fpt_error`` with ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, so in this release ``fpt_done`` means that both runs passed. A preamble run that ends with an error (quality test or RAM error) has no STS run.
+The unit captures ``sts_done``, ``sts_stale``, ``sts_origin``, ``sts_drift_ref``, ``sts_drift_sum`` and ``sts_drift_count`` whenever ``sts_done`` is high during the attempt. When the preamble run has ended with ``fpt_pre_valid`` and ``sts_done`` has come, the engine starts the STS run. It ends with exactly one of ``fpt_done``, or ``fpt_error`` with ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, so ``fpt_done`` means that both runs passed. A preamble run that ends with an error (quality test or RAM error) has no STS run. The preamble run is normally over long before ``sts_done``, because it needs about 2,500 cycles and the shortest STS window lasts 5,461 cycles.
+
+The STS run loads the settings of the table below in place of the attempt settings, with no slip and with the STS drift values in place of the accumulator ones. The engine sends its reads to the accumulator port during the preamble run and to the row read port of the sequence unit during the STS run, and it writes the STS results to the ``fpt_sts_*`` outputs only.
 
 Rules of the STS run
 ~~~~~~~~~~~~~~~~~~~~
@@ -304,7 +310,7 @@ It gives ``F_s``, ``frac_s``, ``pk_s``, ``Mpk_s``, ``Nsum_s`` and ``b_s = m(F_s)
    * - ``fpt_sts_fp``
      - ``(64*F_s + frac_s) mod 16384``
    * - ``fpt_sts_ts``
-     - ``(pac_sfd_time + 64*(sts_origin + F_s) + frac_s + ANT_DELAY) mod 2^40``
+     - ``(pac_sfd_time + 64*(sts_origin + F_s) + frac_s + drift_s + ANT_DELAY) mod 2^40``
    * - ``fpt_sts_pnr``
      - ``min(floor(Mpk_s * 2^14 / Nsum_s), 65535)``, and 65535 when ``Nsum_s`` is zero
    * - ``fpt_sts_amp``
@@ -312,7 +318,7 @@ It gives ``F_s``, ``frac_s``, ``pk_s``, ``Mpk_s``, ``Nsum_s`` and ``b_s = m(F_s)
    * - ``fpt_sts_tap_i``, ``fpt_sts_tap_q``
      - ``I(F_s mod 256)`` and ``Q(F_s mod 256)``, 20 bits each
 
-``sts_origin`` is the number of samples from ``s = pac_sfd_index`` to the sample that tap 0 covers for STS pulse 0, including the drift slips counted up to STS position 0 (see the sequence unit specification). The STS timestamp therefore marks the same point as the preamble timestamp, the first path of STS chip 0. It is corrected for whole slips only.
+``sts_origin`` is the number of samples from ``s = pac_sfd_index`` to the sample that tap 0 covers for STS pulse 0, including the drift slips counted up to STS position 0 (see the sequence unit specification). The STS timestamp therefore marks the same point as the preamble timestamp, the first path of STS chip 0. ``drift_s`` moves the STS CIR position from the mean drift fraction of its pulses to that of pulse 0. It follows the rule of Drift correction above with ``N = sts_drift_count``, ``R = sts_drift_ref`` and ``T = sts_drift_sum``, and it is zero when ``sts_drift_count`` is zero or ``DRIFT_EN`` is clear (the front end then sends zero fractions). At 40 ppm the drift over half of a 1,024-pulse STS is 0.33 sample (21 units), and a slip inside the STS can move the mean fraction by up to 0.75 sample.
 
 Ports of the STS run
 ~~~~~~~~~~~~~~~~~~~~
@@ -328,6 +334,10 @@ Ports of the STS run
      - in
      - 1, 1, 12
      - End of the STS window, stale key flag and window origin
+   * - ``sts_drift_ref``, ``sts_drift_sum``, ``sts_drift_count``
+     - in
+     - 16, 32, 16
+     - Drift fraction at the first counted event, the sum and the number of counted events (see the sequence unit specification)
    * - ``fpt_sts_rd_req``, ``fpt_sts_rd_row``
      - out
      - 1, 4
@@ -382,13 +392,15 @@ The STS run ends with the first of these that holds, in this order:
 
 ``PNR_MIN_S`` and ``AMP_MIN`` are the fields of ``STS_LIMITS`` and ``PATH_LIMIT`` the field of ``PATH_LIMIT`` (see the interface specification). ``Z`` is the number of nonzero chips among code chips 0 to ``L - 1``. The preamble first-path amplitude per symbol holds ``Z`` pulses and the STS amplitude per pulse (6 fraction bits) holds one, so the test compares the amplitude of one pulse in the two CIRs: it fails when that ratio is below ``AMP_MIN``, which has 8 fraction bits. The reset value 0.5 lies halfway between a matching sequence, where the ratio is about 1 at any signal level, and a wrong key or counter, where every STS tap is a sum of ``K`` terms of random sign and the ratio falls to about ``1/sqrt(K)`` of the signal or to the noise. ``AMP_MIN = 0`` turns the test off.
 
-The peak-to-noise test alone does not separate a wrong key at a high signal level. With one path, the random sums of the wrong key stay in the rows of the path, while the 64-tap noise window spans all rows, so the STS peak-to-noise ratio of a wrong key grows with the signal. The reference model gave 6.5 to 35 (median 11.0) for 60 wrong-key frames at amplitude 10 and noise 0.5, against a ratio of one pulse of 32/1024 to 144/1024 for the same frames and about 1 for matching ones. ``PNR_MIN_S`` therefore keeps the preamble value 6.0. A wrong key whose random peak lies far from the preamble first path also fails the path test.
+At low and moderate signal levels every STS tap of a wrong key is a sum of ``K`` terms of random sign, and the STS CIR looks like noise. For a window of noise alone, ``fpt_sts_pnr`` depends neither on the level nor on ``K``. A floating-point simulation of the rules above on 200,000 windows of complex Gaussian noise gave a median of 2.87, a 99th percentile of 3.94 and a 99.9th percentile of 4.43. The reset value of ``PNR_MIN_S`` is 4.0, above 99.25% of those windows, so the peak-to-noise test alone flags 99% of the wrong keys whose CIR looks like noise. A clean STS of ``K`` pulses, each with amplitude ``a`` at the path peak against a noise rms ``sigma`` per sample, gives about ``1.13 * a * sqrt(K) / sigma``, because the L1 magnitude of a tap of random phase averages ``4/pi`` of its amplitude and that of noise ``2/sqrt(pi)`` of its rms. The test therefore needs ``a * sqrt(K) / sigma`` of about 3.5 or more, an STS CIR peak-to-noise ratio of 11 dB, and each doubling of ``K`` adds 3 dB.
 
-Both tests need an STS CIR that stands clear of its noise. At the operating point of ``make measure-timing`` (20 dB preamble CIR peak-to-noise, 1,024 pulses) the reference model gives a clean STS peak-to-noise ratio of only 3.9 to 7.6 (1st to 99th percentile), so about half of those frames end in the STS quality error with the reset limits, and a wrong key there cannot be told from a right one by either test. Each doubling of the STS length adds 3 dB. Lowering ``PNR_MIN_S`` accepts more of those frames at the price of accepting wrong keys. An early preamble copy moves the preamble first path but not the STS first path, which the attacker cannot predict, so the two timestamps differ by the lead of the copy (about 640 units for 3 m).
+At a high signal level the random sums of a wrong key stay in the rows of the path, while the 64-tap noise window spans all rows, so the peak-to-noise ratio of a wrong key grows with the signal. The reference model gave 6.5 to 35 (median 11.0) for 60 wrong-key frames at amplitude 10 and noise 0.5. The amplitude test catches those, with a ratio of one pulse of 32/1024 to 144/1024 for the same frames against about 1 for matching ones. A wrong key whose random peak lies more than ``PATH_LIMIT`` from the preamble first path also fails the path test, which catches about 98% of wrong keys at any level.
+
+At the operating point of ``make measure-sts`` (1,024 pulses, 20 dB over all 32 preamble symbols, so about 16.7 dB in a committed CIR of 15 symbols) a pulse carries 0.157 of the noise rms, and a clean STS gives 5.7 (median) with a 1st percentile of 3.2 in the block. There the clean and wrong-key distributions overlap at the 1% level, so no ``STS_LIMITS`` setting flags at most 1% of clean frames and at least 99% of wrong keys by the quality test alone. An early preamble copy moves the preamble first path but not the STS first path, which the attacker cannot predict, so the two timestamps differ by the lead of the copy (about 640 units for 3 m).
 
 The STS results stay on the outputs from the end of the STS run until the next ``seq_start``, which clears them to zero, and they are valid with ``fpt_done`` and with either STS error.
 
-``seq_stop`` ends the STS run in the next cycle, and neither ``fpt_done`` nor ``fpt_error`` follows. In this release the STS run uses a second instance of the engine beside the preamble one, so that the preamble rules keep one implementation.
+``seq_stop`` ends the STS run in the next cycle, and neither ``fpt_done`` nor ``fpt_error`` follows.
 
 Read port
 ---------
@@ -416,15 +428,15 @@ The reads go in these sweeps, each in increasing tap order, wrapping from ``P - 
      - ``F mod P``
      - 1
 
-Between the sweeps the unit runs short sequential steps, one operation per cycle: a reduction of ``pk + OFFSET`` modulo ``P`` by repeated subtraction (at most 16 cycles for any ``P`` of 128 or more), two shift-and-add multiplies for the thresholds (9 cycles each), one for ``N*R`` (17 cycles), and four divisions with a 16-bit quotient (18 cycles each, 2 when the quotient saturates). With a read latency of ``R`` cycles from request to valid pulse, a read takes ``R + 1`` cycles, and ``fpt_done`` or ``fpt_error`` follows ``pac_done`` after fewer than ``(R + 1) * (P/8 + W/8 + B/8 + 5) + 200`` cycles.
+Between the sweeps the unit runs short sequential steps, one operation per cycle: a reduction of ``pk + OFFSET`` modulo ``P`` by repeated subtraction (at most 16 cycles for any ``P`` of 128 or more), two shift-and-add multiplies for the thresholds (9 cycles each), one for ``N*R`` (17 cycles), and four divisions with a 16-bit quotient (18 cycles each, 2 when the quotient saturates). With a read latency of ``R`` cycles from request to valid pulse, a read takes ``R + 1`` cycles, and ``fpt_pre_valid`` or ``fpt_error`` follows ``pac_done`` after fewer than ``(R + 1) * (P/8 + W/8 + B/8 + 5) + 200`` cycles.
 
 Stop, errors and reset
 ----------------------
 
 ``seq_start`` clears the results, ``fpt_drift``, ``fpt_mid_phase`` and the captured values and makes the unit wait for ``pac_done``. A ``pac_done`` pulse while the unit is not waiting is ignored, so the unit runs at most once per attempt.
 
-A ``pac_rd_valid`` pulse with ``pac_rd_error`` high stops the unit. It lowers ``fpt_rd_req`` in the next cycle, discards the partial results and asserts neither ``fpt_done`` nor ``fpt_error`` in this attempt. The accumulator reports the RAM error itself.
+A ``pac_rd_valid`` pulse with ``pac_rd_error`` high during the preamble run stops the unit. It lowers ``fpt_rd_req`` in the next cycle, discards the partial results and asserts neither ``fpt_pre_valid``, ``fpt_done`` nor ``fpt_error`` in this attempt. The STS run ignores ``pac_rd_valid`` and ``pac_rd_error``. The accumulator reports the RAM error itself.
 
-``seq_stop`` returns the unit to idle in the next cycle. ``fpt_rd_req`` falls in that cycle, any later ``pac_rd_valid`` pulse is ignored, and ``fpt_done`` is not asserted until the next ``seq_start``. The results of a completed run stay on the outputs. A ``seq_stop`` and a ``pac_done`` in the same cycle leave the unit idle, and so do a ``seq_stop`` and a ``seq_start`` in the same cycle.
+``seq_stop`` returns the unit to idle in the next cycle. ``fpt_rd_req`` falls in that cycle, any later ``pac_rd_valid`` pulse is ignored, and neither ``fpt_pre_valid`` nor ``fpt_done`` is asserted until the next ``seq_start``. The results of a completed run stay on the outputs. A ``seq_stop`` and a ``pac_done`` in the same cycle leave the unit idle, and so do a ``seq_stop`` and a ``seq_start`` in the same cycle.
 
-While ``rst_n`` is low the unit is idle, ``fpt_rd_req``, ``fpt_done`` and ``fpt_error`` are low and every result is zero.
+While ``rst_n`` is low the unit is idle, ``fpt_rd_req``, ``fpt_sts_rd_req``, ``fpt_pre_valid``, ``fpt_done`` and ``fpt_error`` are low and every result is zero.
