@@ -252,8 +252,7 @@ module trn_rx (
 
   // Hold the payload configuration at its reset value until the sequencer drives it
   assign cfg_pld_trk_en = PldCfgReset[TRN_PLD_CFG_TRK_EN_LSB];
-  assign cfg_pld_soft_shift =
-      PldCfgReset[TRN_PLD_CFG_SOFT_SHIFT_LSB+:TRN_PLD_CFG_SOFT_SHIFT_W];
+  assign cfg_pld_soft_shift = PldCfgReset[TRN_PLD_CFG_SOFT_SHIFT_LSB+:TRN_PLD_CFG_SOFT_SHIFT_W];
 
   wire unused_outputs;
 
@@ -750,11 +749,6 @@ module trn_rx (
   );
 
   // Collect outputs that no unit of this release reads
-  assign unused_outputs = ^{
-    acq_mf_sync,
-    acq_peak_index,
-    cfg_acq_timeout,
-    pld_status
-  };
+  assign unused_outputs = ^{acq_mf_sync, acq_peak_index, cfg_acq_timeout, pld_status};
 
 endmodule

@@ -191,13 +191,13 @@ module trn_pld (
   // Start the decoder after the configuration is taken, stop it with the attempt
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctl_init <= 1'b0;
+      ctl_init  <= 1'b0;
       vit_start <= 1'b0;
-      vit_stop <= 1'b0;
+      vit_stop  <= 1'b0;
     end else begin
-      ctl_init <= seq_start;
+      ctl_init  <= seq_start;
       vit_start <= seq_start && cfg_frame_pld_en;
-      vit_stop <= seq_stop && !seq_start && ctl_enable;
+      vit_stop  <= seq_stop && !seq_start && ctl_enable;
     end
   end
 
@@ -300,9 +300,9 @@ module trn_pld (
       .cmb_valid(cmb_valid),
       .cmb_re(cmb_re),
       .cmb_number(cmb_number),
-      .pld_vit_valid(vit_soft_valid),
-      .pld_vit_soft_a(vit_soft_a),
-      .pld_vit_soft_b(vit_soft_b)
+      .vit_soft_valid(vit_soft_valid),
+      .vit_soft_a(vit_soft_a),
+      .vit_soft_b(vit_soft_b)
   );
 
   // Carrier tracking error

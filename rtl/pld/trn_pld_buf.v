@@ -121,12 +121,12 @@ module trn_pld_buf (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bit_count <= {BITS_W{1'b0}};
-      partial <= {(TRN_PLD_OCTET_W - 1) {1'b0}};
+      partial   <= {(TRN_PLD_OCTET_W - 1) {1'b0}};
     end else if (seq_start) begin
       bit_count <= {BITS_W{1'b0}};
     end else if (take) begin
       bit_count <= bit_count + 1'b1;
-      partial <= octet[TRN_PLD_OCTET_W-2:0];
+      partial   <= octet[TRN_PLD_OCTET_W-2:0];
     end
   end
 
@@ -175,7 +175,7 @@ module trn_pld_buf (
       pld_error <= 1'b0;
       pld_error_code <= 4'd0;
     end else begin
-      pld_done <= 1'b0;
+      pld_done  <= 1'b0;
       pld_error <= 1'b0;
       if (octet_end && octet_number == 0 && octet[TRN_PLD_OCTET_W-1]) begin
         pld_error <= 1'b1;

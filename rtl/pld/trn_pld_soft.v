@@ -9,9 +9,9 @@ module trn_pld_soft (
     cmb_valid,
     cmb_re,
     cmb_number,
-    pld_vit_valid,
-    pld_vit_soft_a,
-    pld_vit_soft_b
+    vit_soft_valid,
+    vit_soft_a,
+    vit_soft_b
 );
 
   `include "trn_defs.vh"
@@ -29,9 +29,9 @@ module trn_pld_soft (
   input wire cmb_valid;
   input wire [TRN_PLD_COMB_W-1:0] cmb_re;
   input wire [NUMBER_W-1:0] cmb_number;
-  output reg pld_vit_valid;
-  output reg [TRN_PLD_SOFT_W-1:0] pld_vit_soft_a;
-  output reg [TRN_PLD_SOFT_W-1:0] pld_vit_soft_b;
+  output reg vit_soft_valid;
+  output reg [TRN_PLD_SOFT_W-1:0] vit_soft_a;
+  output reg [TRN_PLD_SOFT_W-1:0] vit_soft_b;
 
   reg soft_valid;
   reg soft_odd;
@@ -52,11 +52,11 @@ module trn_pld_soft (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       soft_valid <= 1'b0;
-      soft_odd <= 1'b0;
+      soft_odd   <= 1'b0;
       soft_value <= {TRN_PLD_SOFT_W{1'b0}};
     end else begin
       soft_valid <= cmb_valid && !ctl_kill && !ctl_init;
-      soft_odd <= cmb_number[0];
+      soft_odd   <= cmb_number[0];
       soft_value <= clamped;
     end
   end
@@ -65,17 +65,17 @@ module trn_pld_soft (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       soft_first <= {TRN_PLD_SOFT_W{1'b0}};
-      pld_vit_valid <= 1'b0;
-      pld_vit_soft_a <= {TRN_PLD_SOFT_W{1'b0}};
-      pld_vit_soft_b <= {TRN_PLD_SOFT_W{1'b0}};
+      vit_soft_valid <= 1'b0;
+      vit_soft_a <= {TRN_PLD_SOFT_W{1'b0}};
+      vit_soft_b <= {TRN_PLD_SOFT_W{1'b0}};
     end else begin
-      pld_vit_valid <= soft_valid && soft_odd && !ctl_kill && !ctl_init;
+      vit_soft_valid <= soft_valid && soft_odd && !ctl_kill && !ctl_init;
       if (soft_valid && !soft_odd) begin
         soft_first <= soft_value;
       end
       if (soft_valid && soft_odd) begin
-        pld_vit_soft_a <= soft_first;
-        pld_vit_soft_b <= soft_value;
+        vit_soft_a <= soft_first;
+        vit_soft_b <= soft_value;
       end
     end
   end

@@ -171,10 +171,10 @@ module trn_pld_soft_comb (
       mul_number <= {NUMBER_W{1'b0}};
     end else begin
       for (lane = 0; lane < TRN_LANES; lane = lane + 1) begin
-        sample_i = sel_i[TRN_SMP_W*lane+:TRN_SMP_W];
-        sample_q = sel_q[TRN_SMP_W*lane+:TRN_SMP_W];
-        weight_i = sel_weight[PAIR_W*lane+:TRN_PLD_WEIGHT_W];
-        weight_q = sel_weight[PAIR_W*lane+TRN_PLD_WEIGHT_W+:TRN_PLD_WEIGHT_W];
+        sample_i   = sel_i[TRN_SMP_W*lane+:TRN_SMP_W];
+        sample_q   = sel_q[TRN_SMP_W*lane+:TRN_SMP_W];
+        weight_i   = sel_weight[PAIR_W*lane+:TRN_PLD_WEIGHT_W];
+        weight_q   = sel_weight[PAIR_W*lane+TRN_PLD_WEIGHT_W+:TRN_PLD_WEIGHT_W];
         product_re = sample_i * weight_i + sample_q * weight_q;
         product_im = sample_q * weight_i - sample_i * weight_q;
         mul_re[TRN_PLD_PROD_W*lane+:TRN_PLD_PROD_W] <=

@@ -103,7 +103,7 @@ module trn_pld_soft_pos (
   wire unused_offset;
 
   // Register the samples and the lane of a slip
-  assign slip_offset = fe_slip_index - fe_index;
+  assign slip_offset   = fe_slip_index - fe_index;
   assign unused_offset = ^slip_offset[TRN_INDEX_W-1:2];
 
   always @(posedge clk or negedge rst_n) begin
@@ -195,7 +195,7 @@ module trn_pld_soft_pos (
       slip_delta <= {DELTA_W{1'b0}};
       base <= {TRN_INDEX_W{1'b0}};
     end else if (pos_state == TRN_PLD_POS_LOAD) begin
-      reference <= sfd_index + ctl_lead;
+      reference  <= sfd_index + ctl_lead;
       slip_delta <= record_step0 + record_step1 + step_now;
     end else if (pos_state == TRN_PLD_POS_ARM) begin
       base <= reference + {{(TRN_INDEX_W - DELTA_W) {slip_delta[DELTA_W-1]}}, slip_delta} +

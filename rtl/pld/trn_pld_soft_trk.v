@@ -116,8 +116,8 @@ module trn_pld_soft_trk (
       grp_im <= {TRN_PLD_ERR_W{1'b0}};
       grp_index <= {TRN_INDEX_W{1'b0}};
     end else if (ctl_init) begin
-      group_re <= {TRN_PLD_ERR_W{1'b0}};
-      group_im <= {TRN_PLD_ERR_W{1'b0}};
+      group_re  <= {TRN_PLD_ERR_W{1'b0}};
+      group_im  <= {TRN_PLD_ERR_W{1'b0}};
       grp_valid <= 1'b0;
     end else begin
       grp_valid <= cmb_valid && group_last && ctl_trk_en && !ctl_kill &&

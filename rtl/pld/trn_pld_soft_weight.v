@@ -116,8 +116,7 @@ module trn_pld_soft_weight (
   assign nearest = (nearest_raw >= ctl_taps) ? nearest_raw - ctl_taps : nearest_raw;
   assign unwrapped = (nearest >= ctl_taps_late) ? {1'b0, nearest} - {1'b0, ctl_taps} :
       {1'b0, nearest};
-  assign first_tap = (nearest >= LEAD_TAPS) ? nearest - LEAD_TAPS :
-      nearest + ctl_taps - LEAD_TAPS;
+  assign first_tap = (nearest >= LEAD_TAPS) ? nearest - LEAD_TAPS : nearest + ctl_taps - LEAD_TAPS;
   assign second_tap = (group_tap + GROUP_TAPS >= ctl_taps) ? {TAPS_W{1'b0}} :
       group_tap + GROUP_TAPS;
 
@@ -219,8 +218,10 @@ module trn_pld_soft_weight (
         end
       end
     end else if (wgt_state == TRN_PLD_WGT_SCAN || wgt_state == TRN_PLD_WGT_SHIFT) begin
-      finger_taps <= {finger_taps[TRN_CIR_DATA_W-1:0],
-                      finger_taps[TRN_CIR_DATA_W*TRN_PLD_FINGERS-1:TRN_CIR_DATA_W]};
+      finger_taps <= {
+        finger_taps[TRN_CIR_DATA_W-1:0],
+        finger_taps[TRN_CIR_DATA_W*TRN_PLD_FINGERS-1:TRN_CIR_DATA_W]
+      };
     end
   end
 
@@ -271,8 +272,7 @@ module trn_pld_soft_weight (
 
   // Set the soft-bit shift from the burst length and the weight energy
   assign energy_bits = bit_count({{(TRN_CIR_W - TRN_PLD_ENERGY_W) {1'b0}}, energy});
-  assign soft_shift = {1'b0, ctl_soft_shift} +
-      (({2'd0, ctl_burst} + energy_bits) >> 1);
+  assign soft_shift  = {1'b0, ctl_soft_shift} + (({2'd0, ctl_burst} + energy_bits) >> 1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
