@@ -333,7 +333,7 @@ The CRC register ``C`` starts at 0xFFFF. Every decoded bit ``x`` of octets 0 to 
     fb = C[15] XOR x
     C  = ((C << 1) mod 2^16) XOR (0x1021 when fb = 1, else 0)
 
-With ``R`` the received CRC, the last decoded bit (``t = 8*(N + 3) - 1``) ends the payload. Within 4 cycles after that bit, the unit raises ``pld_done`` when ``C = R``, or ``pld_error`` with ``pld_error_code = TRN_ERR_CRC`` otherwise, for one cycle. Exactly one of ``pld_done`` and ``pld_error`` is raised in an attempt that decodes its length octet, and neither in one that does not.
+With ``R`` the received CRC, the last decoded bit (``t = 8*(N + 3) - 1``) ends the payload. Within 4 cycles after that bit, the unit raises ``pld_done`` when ``C = R``, or ``pld_error`` with ``pld_error_code = TRN_ERR_CRC`` otherwise, for one cycle. Exactly one of ``pld_done`` and ``pld_error`` is raised in an attempt that decodes its length octet and is not stopped before its last bit, and neither in any other attempt.
 
 Buffer
 ~~~~~~
@@ -377,7 +377,7 @@ Accumulator read port
 
 The unit reads the fingers with ``pld_rd_req`` and ``pld_rd_tap`` (a multiple of 8). The accumulator takes the request under the rules of a first-path request, at a lower priority: in a cycle in which the pipeline uses no bank, no first-path request is taken and no payload request is outstanding. It answers 3 cycles after it took the request with ``pac_pld_rd_valid`` and the eight taps on ``pac_rd_data``, the same bus as the first-path data. A window request is taken only in a cycle in which neither of the two is taken. The uncorrectable-word flag of a payload read is ignored, because the first-path unit has already read every tap of the same set in the attempt and the accumulator has ended the attempt on such a word. A corrected word counts in ``pac_corrected`` as for any read.
 
-The unit raises its first request in the cycle after ``fpt_pre_valid`` and the second after the first is answered. It holds each request until its valid pulse.
+The unit raises its first request two cycles after ``fpt_pre_valid`` and the second two cycles after the first is answered. It holds each request until its valid pulse.
 
 Stop, start and reset
 ---------------------
@@ -460,3 +460,12 @@ Ports
      - out
      - 32
      - ``PLD_STATUS``
+
+Implementation notes
+--------------------
+
+The position follower works like the one of the sequence unit. It keeps the payload origin plus the slips counted so far in one register, so a lane position is one 32-bit subtraction and one small addition, in two stages. The combiner has four stages after it: weight selection and the end-of-bit compare, four 8 x 8 multiplies per lane, the sum of the three lanes, and the 25-bit accumulator. A cycle spans at most four positions and a coded bit at least 16, so at most one coded bit ends in a cycle and all finger samples of a cycle belong to one pulse. The soft value takes one more stage (shift and clamp) and the step one more. The tracking error takes three stages after the group sum: the magnitude, the leading-one count and the shift.
+
+The weights are formed once per attempt by a small sequential engine that rotates the eight finger taps past one absolute-value circuit, one barrel shifter and two 8 x 8 squares, in 20 cycles after the second read. The buffer and the status are flops, and only the buffer words are not reset, because they hold data that is never read before it is written.
+
+Synthesized alone with ``make -f syn/Makefile synth SYN_TOP=trn_pld`` and a file list of the register-file wrapper and ``rtl/pld/trn_pld.f``, the unit with its decoder maps to 45,620 ASAP7 cells (6,100 um^2) and meets 332.8 MHz at the slow corner before placement, with a worst setup slack of +946 ps on the path from ``fpt_fp`` to the finger position. The worst hold slack of -2.3 ps is on the write data of the survivor register file, which the layout's hold repair buffers. It was not placed or routed.
