@@ -248,11 +248,6 @@ module trn_rx (
   wire [TRN_PLD_STATUS_W-1:0] pld_status;
   wire cfg_pld_trk_en;
   wire [TRN_PLD_CFG_SOFT_SHIFT_W-1:0] cfg_pld_soft_shift;
-  localparam [31:0] PldCfgReset = TRN_PLD_CFG_RESET;
-
-  // Hold the payload configuration at its reset value until the sequencer drives it
-  assign cfg_pld_trk_en = PldCfgReset[TRN_PLD_CFG_TRK_EN_LSB];
-  assign cfg_pld_soft_shift = PldCfgReset[TRN_PLD_CFG_SOFT_SHIFT_LSB+:TRN_PLD_CFG_SOFT_SHIFT_W];
 
   wire unused_outputs;
 
@@ -745,10 +740,13 @@ module trn_rx (
       .pld_error(pld_error),
       .pld_error_code(pld_error_code),
       .seq_pld_rd_addr(seq_pld_rd_addr),
-      .pld_rd_data(pld_rd_data)
+      .pld_rd_data(pld_rd_data),
+      .pld_status(pld_status),
+      .cfg_pld_trk_en(cfg_pld_trk_en),
+      .cfg_pld_soft_shift(cfg_pld_soft_shift)
   );
 
   // Collect outputs that no unit of this release reads
-  assign unused_outputs = ^{acq_mf_sync, acq_peak_index, cfg_acq_timeout, pld_status};
+  assign unused_outputs = ^{acq_mf_sync, acq_peak_index, cfg_acq_timeout};
 
 endmodule

@@ -38,9 +38,9 @@ module trn_seq_checker (
   input logic [4:0] seq_pld_rd_addr,
   input logic cfg_frame_pld_en,
   input logic [3:0] outcome_code,
-  input logic [7:0] pld_length,
-  input logic pld_length_valid,
-  input logic [7:0] rep_pld_length,
+  input logic [7:0] length_now,
+  input logic [6:0] report_octets,
+  input logic [3:0] report_code,
   input logic pwrite,
   input logic [13:0] paddr,
   input logic [31:0] pwdata,
@@ -214,7 +214,10 @@ module trn_seq_checker (
   a_ok_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       outcome && outcome_code == CodeOk && cfg_frame_pld_en |->
-      (pld_length_valid ? pld_length : rep_pld_length) <= 8'd127);
+      length_now <= 8'd127);
+  a_octets_only_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_start && report_octets != 7'd0 |-> report_code == CodeOk && cfg_frame_pld_en);
   a_pld_addr_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !writer_busy |-> seq_pld_rd_addr == 5'd0);
 
@@ -315,9 +318,9 @@ bind trn_seq trn_seq_checker u_trn_seq_checker (
     .seq_pld_rd_addr(seq_pld_rd_addr),
     .cfg_frame_pld_en(cfg_frame_pld_en),
     .outcome_code(u_fsm.outcome_code),
-    .pld_length(pld_length),
-    .pld_length_valid(pld_length_valid),
-    .rep_pld_length(u_fsm.rep_pld_length),
+    .length_now(u_fsm.length_now),
+    .report_octets(u_fsm.report_octets),
+    .report_code(u_fsm.report_code),
     .pwrite(pwrite),
     .paddr(paddr),
     .pwdata(pwdata),
