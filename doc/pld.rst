@@ -123,7 +123,7 @@ A group sends an event only when all its coded bits lie below 60, or all lie fro
 Decoder interface
 -----------------
 
-The rest of the unit drives the decoder through the ports listed under Viterbi decoder. It raises ``vit_start`` in the cycle after ``seq_start`` when ``PLD_EN`` is set, and ``vit_stop`` in the cycle after ``seq_stop`` or with the length error. Trellis step ``t`` is one ``vit_soft_valid`` pulse with ``vit_soft_a = c_2t`` and ``vit_soft_b = c_2t+1``, sent within 10 cycles after the end sample of coded bit ``2t + 1`` was on ``fe_i``. A step spans at least 31 samples, so two steps are at least 10 cycles apart.
+The rest of the unit drives the decoder through the ports listed under Viterbi decoder. It raises ``vit_start`` in the cycle after ``seq_start`` when ``PLD_EN`` is set, and ``vit_stop`` in the cycle after ``seq_stop`` or with the length error. Trellis step ``t`` is one ``vit_soft_valid`` pulse with ``vit_soft_a = c_2t`` and ``vit_soft_b = c_2t+1``, sent within 10 cycles after the end sample of coded bit ``2t + 1`` was on ``fe_i``. A step spans 32 positions. With the slips of any carrier offset in range, thousands of samples apart, that is at least 31 samples, so two steps are at least 10 cycles apart. Even at the highest slip rate of the front end, one early slip every five samples, a step spans at least 26 samples and two steps are at least 8 cycles apart, as the decoder needs.
 
 The unit hands over the steps in order from step 0. It stops once ``T``, the number of steps of the payload (see Length), is known and at least ``max(T, 64)`` steps have been handed over, and it never hands over more than 1,046 steps, the longest payload. The decoder needs step 63 for its first block even when the payload is shorter, and it ignores the steps past the end. ``vit_end_valid`` with ``vit_end_step = T - 1`` is raised in the cycle of ``pld_length_valid``, one cycle after the last bit of the length octet left the decoder, which is long before the soft pair of step 79.
 

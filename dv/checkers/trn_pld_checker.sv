@@ -35,7 +35,7 @@ module trn_pld_checker (
 
   localparam int FeLatencySamples = 36;
   localparam int PinLeadSamples = 192;
-  localparam int StepSpacing = 10;
+  localparam int StepSpacing = 8;
   localparam int EndBeforeStep = 79;
   localparam int LengthKnownBit = 160;
 
