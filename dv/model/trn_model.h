@@ -87,6 +87,7 @@ uint32_t trn_packet_word(trn_ctx *ctx, int k);
 int trn_packet_keep(trn_ctx *ctx, int k);
 int64_t trn_pld_query(trn_ctx *ctx, int item);
 int trn_pld_soft(trn_ctx *ctx, int coded_bit);
+int64_t trn_pld_track_event(trn_ctx *ctx, int number, int item);
 
 enum trn_pld_item {
   TRN_PLD_ENABLED = 0,
@@ -215,6 +216,8 @@ int trn_model_packet_words(void);
 unsigned int trn_model_packet_word(int k);
 int trn_model_packet_keep(int k);
 long long trn_model_pld_query(int item);
+int trn_model_pld_soft(int coded_bit);
+long long trn_model_pld_track_event(int number, int item);
 void trn_model_vit_clear(void);
 void trn_model_vit_pair(int soft_a, int soft_b);
 int trn_model_vit_decode(int end_step);

@@ -87,6 +87,12 @@ long long trn_model_pld_query(int item) {
   return (long long)trn_pld_query(trn_dpi_ctx(), item);
 }
 
+int trn_model_pld_soft(int coded_bit) { return trn_pld_soft(trn_dpi_ctx(), coded_bit); }
+
+long long trn_model_pld_track_event(int number, int item) {
+  return (long long)trn_pld_track_event(trn_dpi_ctx(), number, item);
+}
+
 /* Reference decoder on soft pairs handed over one at a time */
 static int trn_vit_soft_a[TRN_PLD_STEPS_MAX];
 static int trn_vit_soft_b[TRN_PLD_STEPS_MAX];

@@ -46,3 +46,8 @@ import "DPI-C" function void trn_model_vit_pair(
 );
 import "DPI-C" function int trn_model_vit_decode(input int end_step);
 import "DPI-C" function int trn_model_vit_bit(input int t);
+import "DPI-C" function int trn_model_pld_soft(input int coded_bit);
+import "DPI-C" function longint trn_model_pld_track_event(
+  input int number,
+  input int item
+);

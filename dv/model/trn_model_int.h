@@ -404,6 +404,7 @@ typedef struct {
 #define TRN_PLD_SLIPS 512
 #define TRN_PLD_TRK_OPEN_BITS 60
 #define TRN_PLD_TRK_RESUME_BIT 160
+#define TRN_PLD_TRACKS 2100
 
 typedef struct {
   int enabled;
@@ -444,6 +445,9 @@ typedef struct {
   int64_t group_im;
   int track_count;
   int64_t last_track_index;
+  int64_t track_index[TRN_PLD_TRACKS];
+  int32_t track_re[TRN_PLD_TRACKS];
+  int32_t track_im[TRN_PLD_TRACKS];
 
   /* Decoded octets */
   int length_valid;

@@ -214,6 +214,11 @@ static void trn_pld_track(trn_ctx *ctx, int64_t n) {
   int shift = 30 - length;
   int32_t re = (int32_t)(p->group_re * ((int64_t)1 << shift));
   int32_t im = (int32_t)(p->group_im * ((int64_t)1 << shift));
+  if (p->track_count < TRN_PLD_TRACKS) {
+    p->track_index[p->track_count] = n + TRN_EVENT_LEAD;
+    p->track_re[p->track_count] = re;
+    p->track_im[p->track_count] = im;
+  }
   p->track_count++;
   p->last_track_index = n + TRN_EVENT_LEAD;
   trn_fe_track(ctx, n + TRN_EVENT_LEAD, re, im);
@@ -349,6 +354,13 @@ void trn_pld_sample(trn_ctx *ctx, int64_t n, int y_i, int y_q) {
     p->z_re += (int64_t)y_i * p->weight_re[f] + (int64_t)y_q * p->weight_im[f];
     p->z_im += (int64_t)y_q * p->weight_re[f] - (int64_t)y_i * p->weight_im[f];
   }
+}
+
+int64_t trn_pld_track_event(trn_ctx *ctx, int number, int item) {
+  const trn_pld_state *p = &ctx->pld;
+  if (number < 0 || number >= p->track_count || number >= TRN_PLD_TRACKS) return 0;
+  if (item == 0) return p->track_index[number];
+  return item == 1 ? p->track_re[number] : p->track_im[number];
 }
 
 int trn_pld_soft(trn_ctx *ctx, int coded_bit) {

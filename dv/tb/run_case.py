@@ -254,7 +254,7 @@ def run_sim(case, workdir, script):
     watchdog = int(case.get("tb", {}).get("watchdog", 4000000))
     args = [SIM, "+script=" + path, "+stim=" + os.path.join(workdir, "stim.bin"), "+watchdog=%d" % watchdog,
             "+verilator+rand+reset+2", "+verilator+seed+%d" % (seed % 1000000 + 1), "+trn_ram_seed=%d" % seed,
-            "+verilator+error+limit+1000"]
+            "+verilator+error+limit+1000"] + os.environ.get("TRN_TB_PLUSARGS", "").split()
     log_path = os.path.join(workdir, "sim.log")
     start = time.time()
     with open(log_path, "w") as log:

@@ -22,6 +22,8 @@ module trn_tb_top;
   localparam longint TRN_MODEL_STS_PARTIAL = 1;
   localparam longint TRN_MODEL_STS_FINAL = 2;
   localparam int TRN_MODEL_PLD_STATUS = 15;
+  localparam int TRN_MODEL_PLD_CODED = 11;
+  localparam int TRN_MODEL_PLD_TRACKS = 13;
   localparam int TRACE_PEAK_INDEX = 3;
   localparam int TRACE_SEARCH_PASSES = 12;
 
@@ -264,6 +266,20 @@ module trn_tb_top;
         finish_test();
       end
     end
+  end
+
+  // Payload trace: the soft pairs at the decoder ports and the tracking events
+  // of the payload unit, printed with +pld_trace to compare with the model
+  bit pld_trace = 1'b0;
+  initial pld_trace = $test$plusargs("pld_trace");
+  always @(posedge clk) begin
+    if (pld_trace && u_dut.u_pld.u_vit.vit_start) $display("PLD_START_RTL cycle %0d", cycle);
+    if (pld_trace && u_dut.u_pld.u_vit.vit_soft_valid)
+      $display("PLD_PAIR_RTL %0d %0d cycle %0d", $signed(u_dut.u_pld.u_vit.vit_soft_a),
+               $signed(u_dut.u_pld.u_vit.vit_soft_b), cycle);
+    if (pld_trace && u_dut.pld_trk_valid)
+      $display("PLD_TRK_RTL %0d %0d %0d", int'(u_dut.pld_trk_index - u_dut.seq_arm_index), $signed(u_dut.pld_trk_re),
+               $signed(u_dut.pld_trk_im));
   end
 
   // AXI4-Stream sink
@@ -677,6 +693,13 @@ module trn_tb_top;
       $display("PAYLOAD %0d octets %0d words %0d", reports - 1, packet.words[0][23:16],
                packet.words.size() - TRN_REPORT_WORDS);
     if (mismatches == 0) $display("SCORE %0d match", reports - 1);
+    if (pld_trace) begin
+      for (int i = 0; i + 1 < int'(trn_model_pld_query(TRN_MODEL_PLD_CODED)); i += 2)
+        $display("PLD_PAIR_MODEL %0d %0d", trn_model_pld_soft(i), trn_model_pld_soft(i + 1));
+      for (int k = 0; k < int'(trn_model_pld_query(TRN_MODEL_PLD_TRACKS)); k++)
+        $display("PLD_TRK_MODEL %0d %0d %0d", trn_model_pld_track_event(k, 0), trn_model_pld_track_event(k, 1),
+                 trn_model_pld_track_event(k, 2));
+    end
     model_cir_taps = 2 * int'(image_at('h014, start - TRN_ARM_LAT) & 'h7F) *
         (((image_at('h014, start - TRN_ARM_LAT) >> 8) & 1) ? 16 : 4);
     model_cir_valid = (code == TRN_OK);
