@@ -27,13 +27,13 @@ The window keeps its taps across attempts and is cleared only by the next SFD, a
 Payload
 -------
 
-The payload unit is modelled in ``trn_model_pld.c``. At arm the model copies ``PLD_EN``, the burst code and ``PLD_CFG``. When the first-path engine has run on the preamble CIR without error, it forms the eight finger weights, the soft-bit shift ``sh`` and the payload origin from ``fpt_fp``, and it takes ``s`` from the first SFD of the attempt. From then on every derotated sample goes through the rules of the payload specification: the drift slips with ``X >= s`` (a late slip drops its sample), the position ``u(n)``, the exact complex combiner sum of each coded bit, its end sample and soft value, and the decision-directed groups with their tracking event at ``n_g + 384``. Groups in coded bits 60 to 159 send no event, and later groups send one only below ``2*T``.
+The payload unit is modelled in ``trn_model_pld.c``. At arm the model copies ``PLD_EN``, the burst code and ``PLD_CFG``. When the first-path engine has run on the preamble CIR without error, it forms the eight finger weights, the soft-bit shift ``sh`` and the payload origin from ``fpt_fp``, and it takes ``s`` from the first SFD of the attempt. From then on every derotated sample goes through the rules of the payload specification: the drift slips with ``X >= s`` (a late slip drops its sample), the position ``u(n)``, the exact complex combiner sum of each coded bit, its end sample and soft value, and the decision-directed groups of at least eight pulses with their tracking event at ``n_g + 384``. Groups in coded bits 60 to 159 send no event, and later groups send one only below ``2*T``.
 
 Each pair of soft values is one trellis step. At step 63 the model decodes block 0 and takes the length octet. A length above 127 ends the attempt with ``TRN_ERR_LENGTH`` at that sample. Otherwise the model keeps making steps until step ``max(E, 63)``, where ``E = 8*(N + 3) + 5``, decodes the whole payload, and compares the CRC, which ends the attempt with ``TRN_OK`` or ``TRN_ERR_CRC``. The model decides there, a little earlier than the block, whose final traceback and report follow some cycles later.
 
 The reference decoder ``trn_model_viterbi`` follows the Viterbi decoder section of the payload specification step by step: the branch costs, the 10-bit modulo path metrics with their start values, the tie rule, the lowest-numbered best state, the regular blocks of 16 steps traced back from step ``16*j + 63``, and the final traceback from state zero at ``E``. It keeps every decision, so it never needs the 128-word limit of the register file.
 
-The packet of an attempt is the 16 report words followed, for ``TRN_OK`` only, by the data octets packed four to a word with the first octet in bits [7:0]. Word 0 [23:16] holds the number of data octets, and word 15 [23:16] holds the length octet of every attempt that decoded it. The payload errors leave the first-path fields of words 4 to 15 at zero, as the sequencer specification states. With ``PLD_EN`` set the attempt moves to ``PAYLOAD`` at the end of the STS window, so the STS quality and path mismatch errors of such an attempt end in ``PAYLOAD``, and ``TRN_OK`` needs the STS check and the payload both passed.
+The packet of an attempt is the 16 report words followed, for ``TRN_OK`` only, by the data octets packed four to a word with the first octet in bits [7:0]. Word 0 [23:16] holds the number of data octets, and word 15 [23:16] holds the length octet for ``TRN_OK``, ``TRN_ERR_LENGTH`` and ``TRN_ERR_CRC``. The two payload errors fill words 4 to 15 as ``TRN_OK`` does, with the timestamp valid flags of word 1 clear. With ``PLD_EN`` set the attempt moves to ``PAYLOAD`` at the end of the STS window, so the STS quality and path mismatch errors of such an attempt end in ``PAYLOAD``, and ``TRN_OK`` needs the STS check and the payload both passed.
 
 Building
 --------

@@ -293,7 +293,7 @@ static void trn_pld_decode(trn_ctx *ctx, int step) {
 static void trn_pld_coded_bit(trn_ctx *ctx, int64_t n) {
   trn_pld_state *p = &ctx->pld;
   int i = p->coded;
-  int group = (4 >> p->burst_code) > 1 ? (4 >> p->burst_code) : 1;
+  int group = (8 >> p->burst_code) > 1 ? (8 >> p->burst_code) : 1;
   int64_t value = trn_asr(p->z_re, p->shift);
   int decision = p->z_re >= 0 ? 1 : -1;
 
@@ -372,6 +372,8 @@ int trn_pld_soft(trn_ctx *ctx, int coded_bit) {
 void trn_pld_report(trn_ctx *ctx, uint32_t *words) {
   const trn_pld_state *p = &ctx->pld;
   if (!p->enabled || !p->length_valid) return;
+  if (ctx->outcome != TRN_OK && ctx->outcome != TRN_ERR_LENGTH && ctx->outcome != TRN_ERR_CRC)
+    return;
   words[15] |= (uint32_t)(p->length & 0xFF) << 16;
   if (ctx->outcome == TRN_OK && p->done)
     words[0] |= (uint32_t)(p->length & 0xFF) << 16;

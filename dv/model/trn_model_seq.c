@@ -39,7 +39,9 @@ void trn_seq_build_report(trn_ctx *ctx) {
   int ok = ctx->outcome == TRN_OK && f->done;
   int filled = f->done && (ctx->outcome == TRN_OK ||
                            ctx->outcome == TRN_ERR_STS_QUALITY ||
-                           ctx->outcome == TRN_ERR_PATH_MISMATCH);
+                           ctx->outcome == TRN_ERR_PATH_MISMATCH ||
+                           ctx->outcome == TRN_ERR_LENGTH ||
+                           ctx->outcome == TRN_ERR_CRC);
   const trn_fpt_state *s = &ctx->sts.first;
   int started = ctx->started;
 
