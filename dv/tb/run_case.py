@@ -465,11 +465,17 @@ def judge_payload(report, truth):
             return ["segment %d: length octet %d in word 15, %d sent" % (segment, (words[15] >> 16) & 0xFF,
                                                                         payload["length_octet"])]
     elif report["code"] in (CODE_NAMES["LENGTH"], CODE_NAMES["CRC"]):
+        received = (words[15] >> 16) & 0xFF
         if octets or len(words) != 16:
             return ["segment %d: error report followed by %d words" % (segment, len(words) - 16)]
-        if (words[15] >> 16) & 0xFF != payload["length_octet"]:
-            return ["segment %d: length octet %d in word 15, %d sent" % (segment, (words[15] >> 16) & 0xFF,
-                                                                        payload["length_octet"])]
+        if (received > 127) != (report["code"] == CODE_NAMES["LENGTH"]):
+            return ["segment %d: length octet %d in word 15 with outcome %d" % (segment, received, report["code"])]
+
+        # A frame sent with the error must report the length octet sent, while
+        # noise can turn any frame into an error with another length octet
+        sent_error = payload["length_octet"] > 127 or not payload["crc_ok"]
+        if sent_error and received != payload["length_octet"]:
+            return ["segment %d: length octet %d in word 15, %d sent" % (segment, received, payload["length_octet"])]
     return []
 
 
