@@ -214,6 +214,11 @@ static void trn_pld_track(trn_ctx *ctx, int64_t n) {
   int shift = 30 - length;
   int32_t re = (int32_t)(p->group_re * ((int64_t)1 << shift));
   int32_t im = (int32_t)(p->group_im * ((int64_t)1 << shift));
+  if (p->track_count < TRN_PLD_TRACKS) {
+    p->track_index[p->track_count] = n + TRN_EVENT_LEAD;
+    p->track_re[p->track_count] = re;
+    p->track_im[p->track_count] = im;
+  }
   p->track_count++;
   p->last_track_index = n + TRN_EVENT_LEAD;
   trn_fe_track(ctx, n + TRN_EVENT_LEAD, re, im);
@@ -288,7 +293,7 @@ static void trn_pld_decode(trn_ctx *ctx, int step) {
 static void trn_pld_coded_bit(trn_ctx *ctx, int64_t n) {
   trn_pld_state *p = &ctx->pld;
   int i = p->coded;
-  int group = (4 >> p->burst_code) > 1 ? (4 >> p->burst_code) : 1;
+  int group = (8 >> p->burst_code) > 1 ? (8 >> p->burst_code) : 1;
   int64_t value = trn_asr(p->z_re, p->shift);
   int decision = p->z_re >= 0 ? 1 : -1;
 
@@ -351,6 +356,13 @@ void trn_pld_sample(trn_ctx *ctx, int64_t n, int y_i, int y_q) {
   }
 }
 
+int64_t trn_pld_track_event(trn_ctx *ctx, int number, int item) {
+  const trn_pld_state *p = &ctx->pld;
+  if (number < 0 || number >= p->track_count || number >= TRN_PLD_TRACKS) return 0;
+  if (item == 0) return p->track_index[number];
+  return item == 1 ? p->track_re[number] : p->track_im[number];
+}
+
 int trn_pld_soft(trn_ctx *ctx, int coded_bit) {
   if (coded_bit < 0 || coded_bit >= ctx->pld.coded) return 0;
   return ctx->pld.soft[coded_bit];
@@ -360,6 +372,8 @@ int trn_pld_soft(trn_ctx *ctx, int coded_bit) {
 void trn_pld_report(trn_ctx *ctx, uint32_t *words) {
   const trn_pld_state *p = &ctx->pld;
   if (!p->enabled || !p->length_valid) return;
+  if (ctx->outcome != TRN_OK && ctx->outcome != TRN_ERR_LENGTH && ctx->outcome != TRN_ERR_CRC)
+    return;
   words[15] |= (uint32_t)(p->length & 0xFF) << 16;
   if (ctx->outcome == TRN_OK && p->done)
     words[0] |= (uint32_t)(p->length & 0xFF) << 16;

@@ -254,7 +254,7 @@ def run_sim(case, workdir, script):
     watchdog = int(case.get("tb", {}).get("watchdog", 4000000))
     args = [SIM, "+script=" + path, "+stim=" + os.path.join(workdir, "stim.bin"), "+watchdog=%d" % watchdog,
             "+verilator+rand+reset+2", "+verilator+seed+%d" % (seed % 1000000 + 1), "+trn_ram_seed=%d" % seed,
-            "+verilator+error+limit+1000"]
+            "+verilator+error+limit+1000"] + os.environ.get("TRN_TB_PLUSARGS", "").split()
     log_path = os.path.join(workdir, "sim.log")
     start = time.time()
     with open(log_path, "w") as log:
@@ -465,11 +465,17 @@ def judge_payload(report, truth):
             return ["segment %d: length octet %d in word 15, %d sent" % (segment, (words[15] >> 16) & 0xFF,
                                                                         payload["length_octet"])]
     elif report["code"] in (CODE_NAMES["LENGTH"], CODE_NAMES["CRC"]):
+        received = (words[15] >> 16) & 0xFF
         if octets or len(words) != 16:
             return ["segment %d: error report followed by %d words" % (segment, len(words) - 16)]
-        if (words[15] >> 16) & 0xFF != payload["length_octet"]:
-            return ["segment %d: length octet %d in word 15, %d sent" % (segment, (words[15] >> 16) & 0xFF,
-                                                                        payload["length_octet"])]
+        if (received > 127) != (report["code"] == CODE_NAMES["LENGTH"]):
+            return ["segment %d: length octet %d in word 15 with outcome %d" % (segment, received, report["code"])]
+
+        # A frame sent with the error must report the length octet sent, while
+        # noise can turn any frame into an error with another length octet
+        sent_error = payload["length_octet"] > 127 or not payload["crc_ok"]
+        if sent_error and received != payload["length_octet"]:
+            return ["segment %d: length octet %d in word 15, %d sent" % (segment, received, payload["length_octet"])]
     return []
 
 
