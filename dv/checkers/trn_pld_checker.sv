@@ -30,7 +30,8 @@ module trn_pld_checker (
     input logic [31:0] pld_trk_index,
     input logic pld_length_valid,
     input logic pld_done,
-    input logic pld_error
+    input logic pld_error,
+    input logic [3:0] pld_error_code
 );
 
   localparam int FeLatencySamples = 36;
@@ -39,7 +40,10 @@ module trn_pld_checker (
   localparam int EndBeforeStep = 79;
   localparam int LengthKnownBit = 160;
 
+  localparam logic [3:0] LengthCode = 4'd7;
+
   logic outcome_seen;
+  logic length_stopped;
   logic length_seen;
   logic trk_seen;
   logic [31:0] last_trk_index;
@@ -51,6 +55,7 @@ module trn_pld_checker (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outcome_seen <= 1'b0;
+      length_stopped <= 1'b0;
       length_seen <= 1'b0;
       trk_seen <= 1'b0;
       last_trk_index <= '0;
@@ -58,12 +63,14 @@ module trn_pld_checker (
       step_gap <= StepSpacing;
     end else if (seq_start) begin
       outcome_seen <= 1'b0;
+      length_stopped <= 1'b0;
       length_seen <= 1'b0;
       trk_seen <= 1'b0;
       steps <= 0;
       step_gap <= StepSpacing;
     end else begin
       if (pld_done || pld_error) outcome_seen <= 1'b1;
+      if (pld_error && pld_error_code == LengthCode) length_stopped <= 1'b1;
       if (pld_length_valid) length_seen <= 1'b1;
       if (pld_trk_valid) begin
         trk_seen <= 1'b1;
@@ -130,6 +137,10 @@ module trn_pld_checker (
   a_outcome_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(pld_done && pld_error));
 
+  a_length_stops_decoder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      length_stopped && !seq_start |-> !vit_bit_valid && !vit_soft_valid && !pld_trk_valid);
+
   a_done_after_length :
   assert property (@(posedge clk) disable iff (!rst_n) pld_done |-> length_seen);
 
@@ -195,5 +206,6 @@ bind trn_pld trn_pld_checker u_pld_checker (
     .pld_trk_index(pld_trk_index),
     .pld_length_valid(pld_length_valid),
     .pld_done(pld_done),
-    .pld_error(pld_error)
+    .pld_error(pld_error),
+    .pld_error_code(pld_error_code)
 );
