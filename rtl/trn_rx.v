@@ -231,12 +231,16 @@ module trn_rx (
   wire [15:0] cfg_sts_amp_min;
   wire [15:0] cfg_path_limit;
 
-  // Tie off the payload tracking inputs
-  localparam [TRN_INDEX_W-1:0] NoIndex = {TRN_INDEX_W{1'b0}};
-  localparam [31:0] NoError = 32'd0;
   wire [TRN_FP_DRIFT_W-1:0] fpt_drift;
 
-  // Payload unit outputs, tied off until the unit is placed
+  // Payload unit
+  wire pld_rd_req;
+  wire [TRN_POS_W-1:0] pld_rd_tap;
+  wire pac_pld_rd_valid;
+  wire pld_trk_valid;
+  wire [31:0] pld_trk_re;
+  wire [31:0] pld_trk_im;
+  wire [TRN_INDEX_W-1:0] pld_trk_index;
   wire pld_length_valid;
   wire [TRN_PLD_LEN_W-1:0] pld_length;
   wire pld_done;
@@ -244,16 +248,9 @@ module trn_rx (
   wire [TRN_CODE_W-1:0] pld_error_code;
   wire [TRN_PLD_BUF_AW-1:0] seq_pld_rd_addr;
   wire [31:0] pld_rd_data;
-  wire [31:0] pld_status;
+  wire [TRN_PLD_STATUS_W-1:0] pld_status;
   wire cfg_pld_trk_en;
   wire [TRN_PLD_CFG_SOFT_SHIFT_W-1:0] cfg_pld_soft_shift;
-  assign pld_length_valid = 1'b0;
-  assign pld_length = {TRN_PLD_LEN_W{1'b0}};
-  assign pld_done = 1'b0;
-  assign pld_error = 1'b0;
-  assign pld_error_code = TRN_OK;
-  assign pld_rd_data = 32'd0;
-  assign pld_status = 32'd0;
 
   wire unused_outputs;
 
@@ -311,10 +308,10 @@ module trn_rx (
       .sts_trk_re(sts_trk_re),
       .sts_trk_im(sts_trk_im),
       .sts_trk_index(sts_trk_index),
-      .pld_trk_valid(1'b0),
-      .pld_trk_re(NoError),
-      .pld_trk_im(NoError),
-      .pld_trk_index(NoIndex),
+      .pld_trk_valid(pld_trk_valid),
+      .pld_trk_re(pld_trk_re),
+      .pld_trk_im(pld_trk_im),
+      .pld_trk_index(pld_trk_index),
       .acq_coh_start(acq_coh_start),
       .acq_coh_origin(acq_coh_origin),
       .sts_mid_valid(sts_mid_valid),
@@ -425,6 +422,8 @@ module trn_rx (
       .fe_drift_index(fe_drift_index),
       .fpt_rd_req(fpt_rd_req),
       .fpt_rd_tap(fpt_rd_tap),
+      .pld_rd_req(pld_rd_req),
+      .pld_rd_tap(pld_rd_tap),
       .seq_win_req(seq_win_req),
       .seq_win_tap(seq_win_tap),
       .pac_srch_valid(pac_srch_valid),
@@ -455,6 +454,7 @@ module trn_rx (
       .pac_rd_valid(pac_rd_valid),
       .pac_rd_data(pac_rd_data),
       .pac_rd_error(pac_rd_error),
+      .pac_pld_rd_valid(pac_pld_rd_valid),
       .pac_win_valid(pac_win_valid),
       .pac_win_data(pac_win_data),
       .pac_win_error(pac_win_error)
@@ -573,6 +573,47 @@ module trn_rx (
       .fpt_sts_tap_i(fpt_sts_tap_i),
       .fpt_sts_tap_q(fpt_sts_tap_q),
       .fpt_sts_amp(fpt_sts_amp)
+  );
+
+  // Payload
+  trn_pld u_pld (
+      .clk(clk),
+      .rst_n(rst_n_sync),
+      .seq_start(seq_start),
+      .seq_stop(seq_stop),
+      .cfg_frame_pld_en(cfg_frame_pld_en),
+      .cfg_frame_pld_burst(cfg_frame_pld_burst),
+      .cfg_frame_l(cfg_frame_l),
+      .cfg_frame_s16(cfg_frame_s16),
+      .cfg_frame_sts_blocks(cfg_frame_sts_blocks),
+      .cfg_pld_trk_en(cfg_pld_trk_en),
+      .cfg_pld_soft_shift(cfg_pld_soft_shift),
+      .fe_i(fe_i),
+      .fe_q(fe_q),
+      .fe_index(fe_index),
+      .fe_slip_valid(fe_slip_valid),
+      .fe_slip_late(fe_slip_late),
+      .fe_slip_index(fe_slip_index),
+      .pac_sfd(pac_sfd),
+      .pac_sfd_index(pac_sfd_index),
+      .fpt_pre_valid(fpt_pre_valid),
+      .fpt_fp(fpt_fp),
+      .pld_rd_req(pld_rd_req),
+      .pld_rd_tap(pld_rd_tap),
+      .pac_pld_rd_valid(pac_pld_rd_valid),
+      .pac_rd_data(pac_rd_data),
+      .pld_trk_valid(pld_trk_valid),
+      .pld_trk_re(pld_trk_re),
+      .pld_trk_im(pld_trk_im),
+      .pld_trk_index(pld_trk_index),
+      .pld_length_valid(pld_length_valid),
+      .pld_length(pld_length),
+      .pld_done(pld_done),
+      .pld_error(pld_error),
+      .pld_error_code(pld_error_code),
+      .seq_pld_rd_addr(seq_pld_rd_addr),
+      .pld_rd_data(pld_rd_data),
+      .pld_status(pld_status)
   );
 
   // Sequencer, registers and ports
@@ -718,16 +759,6 @@ module trn_rx (
   );
 
   // Collect outputs that no unit of this release reads
-  assign unused_outputs = ^{
-    fpt_pre_valid,
-    acq_mf_sync,
-    acq_peak_index,
-    cfg_frame_pld_en,
-    cfg_frame_pld_burst,
-    cfg_acq_timeout,
-    seq_pld_rd_addr,
-    cfg_pld_trk_en,
-    cfg_pld_soft_shift
-  };
+  assign unused_outputs = ^{acq_mf_sync, acq_peak_index, cfg_acq_timeout};
 
 endmodule

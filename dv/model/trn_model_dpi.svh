@@ -39,3 +39,19 @@ import "DPI-C" function int unsigned trn_model_aes_word(
   input int word
 );
 import "DPI-C" function longint trn_model_trace(input int item);
+import "DPI-C" function int trn_model_packet_words();
+import "DPI-C" function int unsigned trn_model_packet_word(input int k);
+import "DPI-C" function int trn_model_packet_keep(input int k);
+import "DPI-C" function longint trn_model_pld_query(input int item);
+import "DPI-C" function void trn_model_vit_clear();
+import "DPI-C" function void trn_model_vit_pair(
+  input int soft_a,
+  input int soft_b
+);
+import "DPI-C" function int trn_model_vit_decode(input int end_step);
+import "DPI-C" function int trn_model_vit_bit(input int t);
+import "DPI-C" function int trn_model_pld_soft(input int coded_bit);
+import "DPI-C" function longint trn_model_pld_track_event(
+  input int number,
+  input int item
+);

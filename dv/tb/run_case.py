@@ -310,6 +310,8 @@ def build_script(case, truths):
                 lines.append("check_cir")
             if case.get("sts", case.get("cir")) and (truth.get("expect") or {}).get("sts", True):
                 lines.append("check_sts")
+            if case.get("pld_status"):
+                lines.append("check_pld_status")
     lines.append("end")
     return lines
 
@@ -332,7 +334,7 @@ def run_sim(case, workdir, script):
     watchdog = int(case.get("tb", {}).get("watchdog", 4000000))
     args = [SIM, "+script=" + path, "+stim=" + os.path.join(workdir, "stim.bin"), "+watchdog=%d" % watchdog,
             "+verilator+rand+reset+2", "+verilator+seed+%d" % (seed % 1000000 + 1), "+trn_ram_seed=%d" % seed,
-            "+verilator+error+limit+1000"]
+            "+verilator+error+limit+1000"] + os.environ.get("TRN_TB_PLUSARGS", "").split()
     log_path = os.path.join(workdir, "sim.log")
     start = time.time()
     with open(log_path, "w") as log:
@@ -417,11 +419,19 @@ def judge(case, truths, reports, log):
             codes = expected_codes(truth)
             if checks.get("codes", True) and codes and report["code"] not in codes:
                 failures.append("segment %d: code %d, expected %s" % (truth["segment"], report["code"], codes))
+            failures += judge_payload(report, truth)
             if report["code"] != 0 or not truth["frame"] or (truth.get("expect") or {}).get("timestamp") is False:
                 continue
             errors_cm.append(truth_error_cm(report["words"], truth))
             by_group.setdefault(truth.get("group"), []).append((truth["delay"], timestamp(report["words"]),
                                                                  arm_time(report["words"])))
+
+    # Cases with their own steps and one attempt per segment check every payload in order
+    if not default_flow and checks.get("payload_in_order"):
+        if len(reports) != len(truths):
+            failures.append("%d reports for %d segments" % (len(reports), len(truths)))
+        for report, truth in zip(reports, truths):
+            failures += judge_payload(report, truth)
 
     tolerance = checks.get("timestamp_cm")
     if tolerance is not None:
@@ -543,7 +553,8 @@ def judge(case, truths, reports, log):
 
 def unreached_fields(number_in_log, report):
     """First-path and STS fields must read zero for an outcome that does not carry them."""
-    carried = (CODE_NAMES["OK"], CODE_NAMES["STS_QUALITY"], CODE_NAMES["PATH_MISMATCH"])
+    carried = (CODE_NAMES["OK"], CODE_NAMES["STS_QUALITY"], CODE_NAMES["PATH_MISMATCH"], CODE_NAMES["LENGTH"],
+               CODE_NAMES["CRC"])
     if report["code"] in carried:
         return []
     words = report["words"]
@@ -553,6 +564,42 @@ def unreached_fields(number_in_log, report):
         masks[6] = 0xFFFF
     return ["report %d (code %d): word %d is %08x, its first-path fields must read zero"
             % (number_in_log, report["code"], k, words[k]) for k, mask in sorted(masks.items()) if words[k] & mask]
+
+
+def payload_octets(words):
+    """Payload octets that follow the 16 report words, first octet in bits [7:0]."""
+    count = (words[0] >> 16) & 0xFF
+    return [(words[16 + k // 4] >> (8 * (k % 4))) & 0xFF for k in range(count) if 16 + k // 4 < len(words)]
+
+
+def judge_payload(report, truth):
+    """The payload of a report against the octets the generator sent."""
+    payload = truth.get("payload")
+    words = report["words"]
+    octets = payload_octets(words)
+    segment = truth["segment"]
+    if payload is None:
+        return ["segment %d: %d payload octets from a frame without payload" % (segment, len(octets))] if octets else []
+    if report["code"] == CODE_NAMES["OK"]:
+        if octets != payload["data"] or len(words) != 16 + (len(payload["data"]) + 3) // 4:
+            return ["segment %d: payload of %d octets in %d words differs from the %d octets sent"
+                    % (segment, len(octets), len(words) - 16, len(payload["data"]))]
+        if (words[15] >> 16) & 0xFF != payload["length_octet"]:
+            return ["segment %d: length octet %d in word 15, %d sent" % (segment, (words[15] >> 16) & 0xFF,
+                                                                        payload["length_octet"])]
+    elif report["code"] in (CODE_NAMES["LENGTH"], CODE_NAMES["CRC"]):
+        received = (words[15] >> 16) & 0xFF
+        if octets or len(words) != 16:
+            return ["segment %d: error report followed by %d words" % (segment, len(words) - 16)]
+        if (received > 127) != (report["code"] == CODE_NAMES["LENGTH"]):
+            return ["segment %d: length octet %d in word 15 with outcome %d" % (segment, received, report["code"])]
+
+        # A frame sent with the error must report the length octet sent, while
+        # noise can turn any frame into an error with another length octet
+        sent_error = payload["length_octet"] > 127 or not payload["crc_ok"]
+        if sent_error and received != payload["length_octet"]:
+            return ["segment %d: length octet %d in word 15, %d sent" % (segment, received, payload["length_octet"])]
+    return []
 
 
 def measure_integrity(reports, target, failures):

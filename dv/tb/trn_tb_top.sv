@@ -21,6 +21,9 @@ module trn_tb_top;
   localparam int TRN_MODEL_STS_WINDOW = 11;
   localparam longint TRN_MODEL_STS_PARTIAL = 1;
   localparam longint TRN_MODEL_STS_FINAL = 2;
+  localparam int TRN_MODEL_PLD_STATUS = 15;
+  localparam int TRN_MODEL_PLD_CODED = 11;
+  localparam int TRN_MODEL_PLD_TRACKS = 13;
   localparam int TRACE_PEAK_INDEX = 3;
   localparam int TRACE_SEARCH_PASSES = 12;
 
@@ -135,6 +138,7 @@ module trn_tb_top;
     longint first_cycle;
     longint last_cycle;
     int unsigned words[$];
+    logic [3:0] keeps[$];
   } packet_t;
   mailbox #(packet_t) packet_box = new();
   int reports = 0;
@@ -273,6 +277,20 @@ module trn_tb_top;
     end
   end
 
+  // Payload trace: the soft pairs at the decoder ports and the tracking events
+  // of the payload unit, printed with +pld_trace to compare with the model
+  bit pld_trace = 1'b0;
+  initial pld_trace = $test$plusargs("pld_trace");
+  always @(posedge clk) begin
+    if (pld_trace && u_dut.u_pld.u_vit.vit_start) $display("PLD_START_RTL cycle %0d", cycle);
+    if (pld_trace && u_dut.u_pld.u_vit.vit_soft_valid)
+      $display("PLD_PAIR_RTL %0d %0d cycle %0d", $signed(u_dut.u_pld.u_vit.vit_soft_a),
+               $signed(u_dut.u_pld.u_vit.vit_soft_b), cycle);
+    if (pld_trace && u_dut.pld_trk_valid)
+      $display("PLD_TRK_RTL %0d %0d %0d", int'(u_dut.pld_trk_index - u_dut.seq_arm_index), $signed(u_dut.pld_trk_re),
+               $signed(u_dut.pld_trk_im));
+  end
+
   // AXI4-Stream sink
   initial begin : stream_sink
     packet_t packet;
@@ -287,10 +305,12 @@ module trn_tb_top;
       if (m_axis_tvalid && m_axis_tready) begin
         if (!open) begin
           packet.words.delete();
+          packet.keeps.delete();
           packet.first_cycle = cycle;
           open = 1'b1;
         end
         packet.words.push_back(m_axis_tdata);
+        packet.keeps.push_back(m_axis_tkeep);
         check_beat(packet.words.size(), packet.words[0]);
         if (m_axis_tlast) begin
           packet.last_cycle = cycle;
@@ -356,7 +376,8 @@ module trn_tb_top;
     if (error !== expect_error)
       fail($sformatf("write %03h PSLVERR %b, expected %b", addr, error, expect_error));
     if (!error && addr == TRN_REG_STS_COMMIT && strb[0] && data[0]) commit_log.push_back(access_cycle);
-    if (!error && ((addr >= CFG_FIRST && addr <= CFG_LAST) || addr == TRN_REG_STS_CFG)) begin
+    if (!error && ((addr >= CFG_FIRST && addr <= CFG_LAST) || addr == TRN_REG_STS_CFG ||
+                   addr == TRN_REG_PLD_CFG)) begin
       merged = image_at(addr, access_cycle);
       for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
       write_log.push_back('{access_cycle, addr, merged});
@@ -610,6 +631,7 @@ module trn_tb_top;
     for (int addr = CFG_FIRST; addr <= CFG_LAST; addr += 4)
       trn_model_set_reg(addr, image_at(addr, start - TRN_ARM_LAT));
     trn_model_set_reg(TRN_REG_STS_CFG, image_at(TRN_REG_STS_CFG, start - TRN_ARM_LAT));
+    trn_model_set_reg(TRN_REG_PLD_CFG, image_at(TRN_REG_PLD_CFG, start - TRN_ARM_LAT));
 
     // Replay the key commits up to the arm, which only set the fresh flag
     foreach (commit_log[n]) begin
@@ -669,7 +691,34 @@ module trn_tb_top;
                        model_word));
       end
     end
+
+    // Compare the payload words and their TKEEP
+    if (packet.words.size() != trn_model_packet_words()) begin
+      mismatches++;
+      fail($sformatf("report %0d: packet of %0d words, model %0d", reports - 1, packet.words.size(),
+                     trn_model_packet_words()));
+    end
+    for (int k = TRN_REPORT_WORDS; k < packet.words.size() && k < trn_model_packet_words(); k++) begin
+      model_word = trn_model_packet_word(k);
+      if (packet.words[k] != model_word || int'(packet.keeps[k]) != trn_model_packet_keep(k)) begin
+        mismatches++;
+        if (mismatches <= 8)
+          fail($sformatf("report %0d payload word %0d: RTL %08h keep %h, model %08h keep %h", reports - 1,
+                         k - TRN_REPORT_WORDS, packet.words[k], packet.keeps[k], model_word,
+                         trn_model_packet_keep(k)));
+      end
+    end
+    if (packet.words.size() > TRN_REPORT_WORDS)
+      $display("PAYLOAD %0d octets %0d words %0d", reports - 1, packet.words[0][23:16],
+               packet.words.size() - TRN_REPORT_WORDS);
     if (mismatches == 0) $display("SCORE %0d match", reports - 1);
+    if (pld_trace) begin
+      for (int i = 0; i + 1 < int'(trn_model_pld_query(TRN_MODEL_PLD_CODED)); i += 2)
+        $display("PLD_PAIR_MODEL %0d %0d", trn_model_pld_soft(i), trn_model_pld_soft(i + 1));
+      for (int k = 0; k < int'(trn_model_pld_query(TRN_MODEL_PLD_TRACKS)); k++)
+        $display("PLD_TRK_MODEL %0d %0d %0d", trn_model_pld_track_event(k, 0), trn_model_pld_track_event(k, 1),
+                 trn_model_pld_track_event(k, 2));
+    end
     model_cir_taps = 2 * int'(image_at('h014, start - TRN_ARM_LAT) & 'h7F) *
         (((image_at('h014, start - TRN_ARM_LAT) >> 8) & 1) ? 16 : 4);
     model_cir_valid = (code == TRN_OK);
@@ -752,6 +801,17 @@ module trn_tb_top;
     end
     $display("STS_CIR %0d taps, %0d mismatches, model peak tap %0d magnitude %0d", TRN_MODEL_STS_TAPS,
              mismatches, peak_tap, peak);
+  endtask
+
+  // Read PLD_STATUS and compare it with the model's payload status
+  task automatic check_pld_status();
+    int unsigned rdata;
+    bit error;
+    int unsigned expected = int'(trn_model_pld_query(TRN_MODEL_PLD_STATUS));
+    reg_read(TRN_REG_PLD_STATUS, rdata, error);
+    if (error || rdata != expected)
+      fail($sformatf("PLD_STATUS %08h error %b, model %08h", rdata, error, expected));
+    else $display("PLD_STATUS %08h", rdata);
   endtask
 
   // Double-bit and single-bit RAM errors through the RAM model backdoor
@@ -838,6 +898,7 @@ module trn_tb_top;
         "abort": abort_attempt(int'(a));
         "check_cir": check_cir();
         "check_sts": check_sts();
+        "check_pld_status": check_pld_status();
         "inject": inject(int'(a), int'(b), c);
         "inject_at": inject_at(a, int'(b), c);
         "force_at": force_at(a, int'(b), int'(c), int'(d));
