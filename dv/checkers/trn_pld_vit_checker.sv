@@ -52,13 +52,13 @@ module trn_pld_vit_checker (
   wire clear = vit_start || vit_stop;
   wire block_step = soft_accept && (step_count[3:0] == 4'hF) && (step_count >= FirstStep);
 
-  // Expected first step of the final traceback
+  // Find the first step of the final traceback
   function automatic int final_first(input int last_step);
     if (last_step < FirstStep + Block) return Block;
     return Block * ((last_step - FirstStep) / Block + 1);
   endfunction
 
-  // Space between soft pairs
+  // Measure the space between soft pairs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_pair <= 0;

@@ -44,7 +44,7 @@ module trn_pld_vit_metric (
   wire [TRN_PLD_STATES-1:0] decision_next;
   wire [PATH_W-1:0] path_init;
 
-  // Code bits {a, b} of the zero branch into a state
+  // Find the code bits {a, b} of the zero branch into a state
   function integer branch_code;
     input [TRN_PLD_STATE_W-1:0] target;
     reg [TRN_PLD_K-1:0] register;
@@ -54,7 +54,7 @@ module trn_pld_vit_metric (
     end
   endfunction
 
-  // Cost of a coded 1 is y + 8, of a coded 0 is 7 - y
+  // Cost a coded 1 as y + 8 and a coded 0 as 7 - y
   assign cost_one_a  = metric_soft_a_s0 ^ TRN_PLD_SOFT_OFFSET;
   assign cost_one_b  = metric_soft_b_s0 ^ TRN_PLD_SOFT_OFFSET;
   assign cost_zero_a = ~cost_one_a;
@@ -86,12 +86,13 @@ module trn_pld_vit_metric (
       localparam [TRN_PLD_STATE_W-1:0] STATE = state;
       localparam integer ZERO = 2 * (state % HALF_STATES);
       localparam integer CODE = branch_code(STATE);
+      localparam integer CODE_ONE = TRN_PLD_BRANCHES - 1 - CODE;
 
       trn_pld_vit_acs u_acs (
           .acs_metric_zero(metric_path_s2[ZERO*TRN_PLD_METRIC_W+:TRN_PLD_METRIC_W]),
           .acs_metric_one (metric_path_s2[(ZERO+1)*TRN_PLD_METRIC_W+:TRN_PLD_METRIC_W]),
           .acs_branch_zero(branch_s1[CODE*TRN_PLD_BRANCH_W+:TRN_PLD_BRANCH_W]),
-          .acs_branch_one (branch_s1[(3-CODE)*TRN_PLD_BRANCH_W+:TRN_PLD_BRANCH_W]),
+          .acs_branch_one (branch_s1[CODE_ONE*TRN_PLD_BRANCH_W+:TRN_PLD_BRANCH_W]),
           .acs_metric_next(path_next[state*TRN_PLD_METRIC_W+:TRN_PLD_METRIC_W]),
           .acs_decision   (decision_next[state])
       );
