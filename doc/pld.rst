@@ -60,7 +60,7 @@ Every port is synchronous to ``clk``, and ``rst_n`` is the active-low asynchrono
      - 1
      - High with the last bit, ``u[E - 6]``. The six tail bits are not released.
 
-The decoder is active from the cycle after ``vit_start`` until its last bit has left or ``vit_stop``. Soft pairs and the end step outside that time are ignored, and so are those in the cycle of ``vit_start`` or ``vit_stop``.
+You start a decode with ``vit_start``, hand over one soft pair per step and give the end step once the length octet is known. The decoder is active from the cycle after ``vit_start`` until its last bit has left or ``vit_stop``. Soft pairs and the end step outside that time are ignored, and so are those in the cycle of ``vit_start`` or ``vit_stop``.
 
 Trellis
 ~~~~~~~
@@ -72,7 +72,7 @@ The encoder of the frame format specification is described by its state, the las
     a(n, x) = parity(r & 0o133)
     b(n, x) = parity(r & 0o171)
 
-Both generators contain bit 0, so the branch with ``x = 1`` carries the complements of the coded bits of the branch with ``x = 0``. The encoder starts in state 0, and the six zero tail bits bring it back to state 0 at step ``E``.
+Both generators have bit 0 set, so the branch with ``x = 1`` carries the complements of the coded bits of the branch with ``x = 0``. The encoder starts in state 0, and the six zero tail bits bring it back to state 0 at step ``E``.
 
 Branch metrics
 ~~~~~~~~~~~~~~
@@ -97,7 +97,7 @@ Two modulo values ``p`` and ``q`` are compared by the sign of their difference:
 
     less(p, q) = bit 9 of ((p - q) mod 1024)
 
-This is exact when the true values differ by less than 512. From step 6 on, every state can be reached from the best state of six steps earlier, so the spread of the 64 true metrics is at most 180. Before that, it is at most 256 + 5 x 30 = 406. The two candidates of an ACS differ by at most the spread plus one branch metric, 436, and the best-state search compares metrics whose spread is at most 406. Both stay below 512, so every comparison is exact and a model can use unbounded integers with the same results.
+This is exact when the true values differ by less than 512. From step 6 on, every state can be reached from the best state of six steps earlier, so the spread of the 64 true metrics is at most 180. Before that, it is at most 256 + 5 x 30 = 406. The two candidates of an ACS differ by at most the spread plus one branch metric, 436, and the best-state search compares metrics whose spread is at most 406. Both stay below 512, so every comparison is exact, and you can model the metrics with unbounded integers and get the same decisions.
 
 Add-compare-select
 ~~~~~~~~~~~~~~~~~~
@@ -155,7 +155,7 @@ The final traceback starts once step ``max(E, 63)`` has been computed, the regul
 
 The length octet leaves the decoder with block 0, so the end step is normally given after the decoder has taken steps beyond ``E``. This is expected. The decisions of those steps are never used, and the decoder ignores every soft pair after step ``max(E, 63)`` once it has the end step. The words the final traceback reads, steps ``16*J + 1`` to ``E``, are always among the last 128 written.
 
-For a given length the released bits depend only on the soft pairs and ``E``, provided that the end step arrives before the soft pair of step 79. Otherwise block 1 could be decoded before the decoder knows that it lies past the end.
+You must give the end step before the soft pair of step 79. The released bits then depend only on the soft pairs and ``E``. A later end step could let block 1 be decoded before the decoder knows that it lies past the end.
 
 Timing
 ~~~~~~
@@ -165,8 +165,8 @@ Timing
 
    * - Figure
      - Value
-   * - Soft pair spacing that must be kept
-     - at least 8 cycles (the fastest payload gives 10.7)
+   * - Soft pair spacing, smallest
+     - 8 cycles (the fastest payload gives 10.7)
    * - ACS steps
      - one per cycle
    * - Soft pair of step ``T_j`` to the first bit of block ``j``
