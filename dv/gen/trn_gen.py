@@ -412,7 +412,8 @@ def frame_registers(frame, truth):
     blocks = int(frame.get("sts_blocks", 8))
     burst = int(frame.get("burst", 1))
     regs[0x014] = (length | ((spread == 16) << 8) | ((len(sfd) == 16) << 9) | ((blocks & 0x3F) << 16)
-                   | ((frame.get("payload") is not None) << 24) | ((burst.bit_length() - 1) << 25))
+                   | (bool(frame.get("rx_payload", frame.get("payload") is not None)) << 24)
+                   | ((burst.bit_length() - 1) << 25))
     regs[0x018] = ternary_field(sfd)
     code = truth["code"]
     for register in range(8):

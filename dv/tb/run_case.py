@@ -455,6 +455,11 @@ def judge_payload(report, truth):
     words = report["words"]
     octets = payload_octets(words)
     segment = truth["segment"]
+    frame_reg = int(truth.get("regs", {}).get(str(REGS["FRAME"]), 0))
+    if truth.get("frame") and not (frame_reg >> 24) & 1:
+        if octets or len(words) != 16 or (words[15] >> 16) & 0xFF:
+            return ["segment %d: payload fields in a report with PLD_EN clear" % segment]
+        return []
     if payload is None:
         return ["segment %d: %d payload octets from a frame without payload" % (segment, len(octets))] if octets else []
     if report["code"] == CODE_NAMES["OK"]:
