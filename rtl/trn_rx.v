@@ -747,10 +747,6 @@ module trn_rx (
   );
 
   // Collect outputs that no unit of this release reads
-  assign unused_outputs = ^{
-    acq_mf_sync,
-    acq_peak_index,
-    cfg_acq_timeout
-  };
+  assign unused_outputs = ^{acq_mf_sync, acq_peak_index, cfg_acq_timeout};
 
 endmodule
