@@ -393,7 +393,6 @@ typedef struct {
 } trn_sts_state;
 
 #define TRN_PLD_LENGTH_MAX 127
-#define TRN_PLD_BUF_WORDS 32
 #define TRN_PLD_CRC_INIT 0xFFFFu
 #define TRN_PLD_CRC_POLY 0x1021u
 #define TRN_PLD_FINGERS 8

@@ -1,6 +1,5 @@
 /* Trnava-UWB model payload */
 
-#include <stdlib.h>
 #include <string.h>
 
 #include "trn_model_int.h"
@@ -25,7 +24,7 @@ uint16_t trn_model_crc16(const uint8_t *octets, int count) {
 /* Reference decoder */
 
 #define TRN_VIT_STATES 64
-#define TRN_VIT_MODULO 1023u
+#define TRN_VIT_METRIC_MASK 1023u
 #define TRN_VIT_OTHER_START 256u
 #define TRN_VIT_BLOCK 16
 #define TRN_VIT_FIRST_TRACE 63
@@ -40,7 +39,7 @@ static int trn_parity(unsigned value) {
 
 /* Compare two 10-bit modulo metrics by the sign of their difference */
 static int trn_vit_less(unsigned p, unsigned q) {
-  return (int)((((p - q) & TRN_VIT_MODULO) >> 9) & 1u);
+  return (int)((((p - q) & TRN_VIT_METRIC_MASK) >> 9) & 1u);
 }
 
 static int trn_vit_cost(int soft, int bit) { return bit ? soft + 8 : 7 - soft; }
@@ -87,11 +86,11 @@ static void trn_vit_run(const int *soft_a, const int *soft_b, int last,
       unsigned c0 = (metric[pred] +
                      (unsigned)(trn_vit_cost(soft_a[t], trn_parity(r0 & 0133u)) +
                                 trn_vit_cost(soft_b[t], trn_parity(r0 & 0171u)))) &
-                    TRN_VIT_MODULO;
+                    TRN_VIT_METRIC_MASK;
       unsigned c1 = (metric[pred + 1] +
                      (unsigned)(trn_vit_cost(soft_a[t], trn_parity(r1 & 0133u)) +
                                 trn_vit_cost(soft_b[t], trn_parity(r1 & 0171u)))) &
-                    TRN_VIT_MODULO;
+                    TRN_VIT_METRIC_MASK;
       int take_one = trn_vit_less(c1, c0);
       next[n] = take_one ? c1 : c0;
       if (take_one) decision[t] |= (uint64_t)1 << n;
