@@ -100,7 +100,7 @@ The generator builds frames as the frame format specification defines them, with
    * - Early copy
      - ``early_copy`` adds the preamble and SFD once more on a single path ``distance_m`` (3 m by default, 9.99 samples) ahead of the first path, ``gain_db`` relative to it, with its own phase and no STS. With ``parts`` set to ``preamble`` the copy stops before the SFD
    * - Payload
-     - ``payload`` (a list of data octets, or a count of random ones) sends a payload after the STS with ``burst`` pulses per coded bit, through the same channel, carrier offset and drift as the rest of the frame. ``length_octet`` sends another length octet than the data imply, and ``crc_error`` is XORed into the CRC that is sent. ``rx_payload`` sets ``PLD_EN`` of the receiver apart from what the frame carries. The truth lists the data octets, the length octet and the CRC sent
+     - ``payload`` (a list of data octets, or a count of random ones) sends a payload after the STS with ``burst`` pulses per coded bit, through the same channel, carrier offset and drift as the rest of the frame. ``length_octet`` sends another length octet than the data imply, and ``crc_error`` is XORed into the CRC that is sent. ``rx_payload`` sets ``PLD_EN`` of the receiver apart from what the frame carries. A segment entry can also draw a field from a list with ``choose`` and an integer from a range with ``random_int``, once per repeat, from the case seed. The truth lists the data octets, the length octet and the CRC sent
 
 The stimulus file holds the analog complex samples at the ADC input before the RF gain stage, as little-endian 16-bit pairs with 256 counts per ADC step. The truth file gives for every segment the first-path delay, the ranging marker's position in samples from the segment start, and the frame registers to program.
 
@@ -303,7 +303,7 @@ Test plan
      - A payload frame under a wrong key ends in ``PAYLOAD`` with the STS quality or path mismatch error and no payload words, a frame with no payload received with ``PLD_EN`` set decodes the empty pins into a length or CRC error, a payload frame received with ``PLD_EN`` clear succeeds after the STS with no payload fields, and a payload frame after them is received
    * - ``pld_random``
      - ci
-     - Twelve payload frames whose lengths, burst lengths, codes, STS lengths, multipath, levels and carrier offsets within +-40 ppm were drawn once with a fixed seed, with the AGC on and random strobes at 60% ready
+     - Twelve payload frames whose lengths, burst lengths, codes, preamble and STS lengths, multipath, levels and carrier offsets within +-40 ppm the runner draws from the case seed, with the AGC on and random strobes at 60% ready
    * - ``pld_ppm_r7``
      - ci
      - A 4,096-pulse STS and a 127-octet payload at 16 pulses per bit at +40 and -40 ppm with sample drift, STS tracking on and the payload tracking events at their reset setting: both frames succeed with every octet right and the timestamp within 30 cm

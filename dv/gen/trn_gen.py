@@ -436,7 +436,8 @@ def to_stim(samples):
 
 # Case expansion
 
-FRAME_KEYS = ("ppm", "residual_hz", "payload", "burst", "length_octet", "crc_error")
+FRAME_KEYS = ("ppm", "residual_hz", "payload", "burst", "length_octet", "crc_error", "code", "preamble",
+              "sts_blocks", "channel")
 
 
 def set_field(segment, key, value):
@@ -462,9 +463,16 @@ def expand_segments(case):
         sweep = entry.get("sweep", {})
         sweep_key = next(iter(sweep), None)
         for number_in_group in range(repeat):
-            base = copy.deepcopy({k: v for k, v in entry.items() if k not in ("repeat", "sweep", "random")})
+            base = copy.deepcopy({k: v for k, v in entry.items()
+                                  if k not in ("repeat", "sweep", "random", "choose", "random_int")})
             for key, (low, high) in entry.get("random", {}).items():
                 set_field(base, key, float(rng.uniform(low, high)))
+
+            # Draw whole values from lists and integers from ranges, which only payload cases use
+            for key, values in entry.get("choose", {}).items():
+                set_field(base, key, copy.deepcopy(values[int(rng.integers(0, len(values)))]))
+            for key, (low, high) in entry.get("random_int", {}).items():
+                set_field(base, key, int(rng.integers(low, high + 1)))
             if "frame" in base and base["frame"] is not None:
                 base["frame"].setdefault("key", [int(b) for b in rng.integers(0, 256, 16)])
                 base["frame"].setdefault("counter", [int(b) for b in rng.integers(0, 256, 16)])
