@@ -298,6 +298,9 @@ Test plan
    * - ``pld_soft_shift``
      - ci
      - The frames of ``pld_noisy_multipath`` at levels of 2.5 and 3.0 with ``PLD_CFG`` at ``SOFT_SHIFT`` 5 and ``TRK_EN`` clear, so that the soft values are coarser and no payload tracking event is sent. Three of the five frames end in the CRC error, as in the model
+   * - ``pld_cfg_extremes``
+     - ci
+     - ``PLD_CFG`` written between attempts on noisy multipath frames: ``SOFT_SHIFT`` 0 with payload tracking, 7 with tracking and 15 without, so that the soft values saturate or carry only their sign. ``PLD_STATUS.SHIFT`` and every report equal the model, whatever the outcome
    * - ``pld_enable_mismatch``
      - ci
      - A payload frame under a wrong key ends in ``PAYLOAD`` with the STS quality or path mismatch error and no payload words, a frame with no payload received with ``PLD_EN`` set decodes the empty pins into a length or CRC error, a payload frame received with ``PLD_EN`` clear succeeds after the STS with no payload fields, and a payload frame after them is received
@@ -583,7 +586,7 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
      - On the RTL with the sequence unit and the STS first path, all eight ``sts_*`` cases pass: every one of the 256 STS taps read at 0x1000 equals the model after each attempt, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, every report word equals the model including the STS first path, the cross-check outcome and the NCO phase of word 14, ``STS_STATUS`` follows the fresh rule, a stale key ends in the STS quality error, a wrong key or counter in the STS quality or path mismatch error, and the 3 m copy in one of the two
    * - Payload
      - ``make -f dv/tb/Makefile ci``
-     - All eleven ``pld_*`` cases pass on the RTL with the payload unit and the sequencer's payload state: every report word, payload word, ``m_axis_tkeep`` and packet length equals the model, every ``TRN_OK`` payload equals the octets sent, and ``PLD_STATUS`` equals the model after each attempt. That includes 127 octets at 16 pulses per bit at +40 and -40 ppm after a 4,096-pulse STS (``pld_ppm_r7``), and the noisy frames of ``pld_noisy_multipath``, whose soft values spread over their range and whose weakest frame ends in the length error on a wrongly decoded length octet, as in the model. The re-arm after a CRC error and after a length error takes 14 cycles from the first word of the error report (``pld_error_rearm``). Before the payload tracking groups were widened to eight pulses, the front end dropped the fifth and sixth waiting update, which only ``pld_noisy_multipath`` showed in the reports, because its soft values are not saturated
+     - All twelve ``pld_*`` cases pass on the RTL with the payload unit and the sequencer's payload state: every report word, payload word, ``m_axis_tkeep`` and packet length equals the model, every ``TRN_OK`` payload equals the octets sent, and ``PLD_STATUS`` equals the model after each attempt. That includes 127 octets at 16 pulses per bit at +40 and -40 ppm after a 4,096-pulse STS (``pld_ppm_r7``), and the noisy frames of ``pld_noisy_multipath``, whose soft values spread over their range and whose weakest frame ends in the length error on a wrongly decoded length octet, as in the model. The re-arm after a CRC error and after a length error takes 14 cycles from the first word of the error report (``pld_error_rearm``). Before the payload tracking groups were widened to eight pulses, the front end dropped the fifth and sixth waiting update, which only ``pld_noisy_multipath`` showed in the reports, because its soft values are not saturated
    * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
      - ``make measure-sts``
      - With the reset ``STS_LIMITS`` 0x00800600 and ``PATH_LIMIT`` 0x80, every wrong-key and early-copy frame that reaches the STS check is flagged (144 of 144 each), but 56 of each set end in a preamble error first, so 72.0% of the 200 are flagged against the target of 99%. 89 of the 141 clean frames that reach the check are flagged (44.5% of 200, target at most 1%), because a 1,024-pulse STS at this signal level gives an STS peak-to-noise ratio near ``PNR_MIN_S`` (6.0). With a 4,096-pulse STS at 36 to 40 ppm, 1 of the 116 clean frames that reach the check is flagged (0.5% of 200). The RTL equals the model on every report

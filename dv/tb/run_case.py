@@ -318,9 +318,11 @@ def judge(case, truths, reports, log):
     if default_flow and len(reports) != len(truths):
         failures.append("%d reports for %d attempts" % (len(reports), len(truths)))
     if "expect_reports" in case:
-        wanted = [code_number(c) for c in case["expect_reports"]]
+        # An entry that is a list allows any of its codes
+        wanted = [[code_number(c) for c in entry] if isinstance(entry, list) else [code_number(entry)]
+                  for entry in case["expect_reports"]]
         got = [r["code"] for r in reports]
-        if got != wanted:
+        if len(got) != len(wanted) or any(code not in allowed for code, allowed in zip(got, wanted)):
             failures.append("report codes %s, expected %s" % (got, wanted))
 
     errors_cm = []
