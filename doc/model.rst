@@ -33,6 +33,8 @@ Each pair of soft values is one trellis step. At step 63 the model decodes block
 
 The reference decoder ``trn_model_viterbi`` follows the Viterbi decoder section of the payload specification step by step: the branch costs, the 10-bit modulo path metrics with their start values, the tie rule, the lowest-numbered best state, the regular blocks of 16 steps traced back from step ``16*j + 63``, and the final traceback from state zero at ``E``. It keeps every decision, so it never needs the 128-word limit of the register file.
 
+``dv/gen/trn_pld_check.py`` checks the CRC, the code, the reference decoder and whole generated payload frames through the model against forms written independently of it (see the verification document, Payload code and model).
+
 The packet of an attempt is the 16 report words followed, for ``TRN_OK`` only, by the data octets packed four to a word with the first octet in bits [7:0]. Word 0 [23:16] holds the number of data octets, and word 15 [23:16] holds the length octet for ``TRN_OK``, ``TRN_ERR_LENGTH`` and ``TRN_ERR_CRC``. The two payload errors fill words 4 to 15 as ``TRN_OK`` does, with the timestamp valid flags of word 1 clear. With ``PLD_EN`` set the attempt moves to ``PAYLOAD`` at the end of the STS window, so the STS quality and path mismatch errors of such an attempt end in ``PAYLOAD``, and ``TRN_OK`` needs the STS check and the payload both passed.
 
 Building

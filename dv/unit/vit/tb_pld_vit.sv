@@ -21,6 +21,16 @@ module tb_pld_vit;
   localparam integer DRAIN_LIMIT = 400;
   localparam integer RESET_CYCLES = 4;
 
+  // Test numbers, in the order of gen_pairs.py
+  localparam integer TEST_LENGTHS = 0;
+  localparam integer TEST_BURSTS = 2;
+  localparam integer TEST_CLEAN = 3;
+  localparam integer TEST_RESET = 9;
+
+  // Eb/N0 points of 0, 2, 4 and 6 dB, in tenths of a dB
+  localparam integer EBN0_POINTS = 4;
+  localparam integer EBN0_STEP_X10 = 20;
+
   localparam integer END_AT_START = 0;
   localparam integer END_AFTER_LENGTH = 1;
   localparam integer END_LATEST = 2;
@@ -89,8 +99,8 @@ module tb_pld_vit;
   int block_latency_min = 1 << 30;
   int block_latency_max = -1;
   int final_latency_max = -1;
-  int bit_errors[5];
-  int bits_sent[5];
+  int bit_errors[EBN0_POINTS];
+  int bits_sent[EBN0_POINTS];
 
   // Record one error of the running test
   task automatic fail(input int test, input string message);
@@ -227,7 +237,7 @@ module tb_pld_vit;
     end
 
     // A restart leaves the decode to the next start, a reset to the reset test
-    if (broken && test == 9) begin
+    if (broken && test == TEST_RESET) begin
       stop_cycle = cycle;
       rst_n = 1'b0;
       repeat (RESET_CYCLES) tick();
@@ -304,10 +314,10 @@ module tb_pld_vit;
     // Count errors against the bits sent, per Eb/N0 point
     if (!stopped && !broken) begin
       for (int k = 0; k < got_count && k < 8 * (length + 3); k++) if (got_bit[k] != sent[k]) errors_sent++;
-      if (test == 3 && errors_sent != 0)
+      if (test == TEST_CLEAN && errors_sent != 0)
         fail(test, $sformatf("length %0d: %0d bits differ from the clean payload", length, errors_sent));
-      point = ebn0_x10 / 20;
-      if (ebn0_x10 % 20 == 0 && point >= 0 && point < 4 && test <= 2) begin
+      point = ebn0_x10 / EBN0_STEP_X10;
+      if (ebn0_x10 % EBN0_STEP_X10 == 0 && point >= 0 && point < EBN0_POINTS && test <= TEST_BURSTS) begin
         bit_errors[point] += errors_sent;
         bits_sent[point] += 8 * (length + 3);
       end
@@ -340,14 +350,14 @@ module tb_pld_vit;
     $display("vit: first bit of a regular block %0d to %0d cycles after the pair of its traceback step",
              block_latency_min, block_latency_max);
     $display("vit: last bit at most %0d cycles after the last pair needed and the end step", final_latency_max);
-    for (int p = 0; p < 4; p++)
-      $display("vit: Eb/N0 %0d dB: %0d of %0d decoded bits differ from the bits sent", 2 * p, bit_errors[p],
-               bits_sent[p]);
-    if (block_latency_max != block_latency_min) fail(0, "regular block latency is not constant");
+    for (int p = 0; p < EBN0_POINTS; p++)
+      $display("vit: Eb/N0 %0d dB: %0d of %0d decoded bits differ from the bits sent", p * EBN0_STEP_X10 / 10,
+               bit_errors[p], bits_sent[p]);
+    if (block_latency_max != block_latency_min) fail(TEST_LENGTHS, "regular block latency is not constant");
 
     // The final traceback starts as a block traceback does, after its pair
     if (final_latency_max > TRACE_START + FINAL_LIMIT)
-      fail(0, $sformatf("last bit %0d cycles after the final traceback was ready", final_latency_max));
+      fail(TEST_LENGTHS, $sformatf("last bit %0d cycles after the final traceback was ready", final_latency_max));
 
     for (int t = 0; t < TESTS; t++) begin
       if (test_runs[t] == 0) begin
