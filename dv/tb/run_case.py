@@ -398,9 +398,11 @@ def judge(case, truths, reports, log):
     if default_flow and len(reports) != len(truths):
         failures.append("%d reports for %d attempts" % (len(reports), len(truths)))
     if "expect_reports" in case:
-        wanted = [code_number(c) for c in case["expect_reports"]]
+        # An entry that is a list allows any of its codes
+        wanted = [[code_number(c) for c in entry] if isinstance(entry, list) else [code_number(entry)]
+                  for entry in case["expect_reports"]]
         got = [r["code"] for r in reports]
-        if got != wanted:
+        if len(got) != len(wanted) or any(code not in allowed for code, allowed in zip(got, wanted)):
             failures.append("report codes %s, expected %s" % (got, wanted))
 
     if "expect_states" in case:
@@ -578,6 +580,11 @@ def judge_payload(report, truth):
     words = report["words"]
     octets = payload_octets(words)
     segment = truth["segment"]
+    frame_reg = int(truth.get("regs", {}).get(str(REGS["FRAME"]), 0))
+    if truth.get("frame") and not (frame_reg >> 24) & 1:
+        if octets or len(words) != 16 or (words[15] >> 16) & 0xFF:
+            return ["segment %d: payload fields in a report with PLD_EN clear" % segment]
+        return []
     if payload is None:
         return ["segment %d: %d payload octets from a frame without payload" % (segment, len(octets))] if octets else []
     if report["code"] == CODE_NAMES["OK"]:
