@@ -19,6 +19,9 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "gen"))
 
 import trn_gen  # noqa: E402
 
+sys.path.insert(0, os.path.join(ROOT, "dv", "tb"))
+import trn_reg_table  # noqa: E402
+
 BUILD = os.environ.get("BUILD", os.path.join(ROOT, "build"))
 SIM = os.environ.get("TRN_TB_SIM", os.path.join(BUILD, "tb", "obj", "Vtrn_tb"))
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
@@ -175,7 +178,8 @@ def segment_words(truths, token):
 def build_script(case, truths):
     lines = []
     tb = case.get("tb", {})
-    lines.append("tready %d" % int(tb.get("tready", 100)))
+    tready = tb.get("tready", "random")
+    lines.append("tready %d" % (-1 if tready == "random" else int(tready)))
     lines.append("pstrb_random %d" % int(tb.get("pstrb_random", 0)))
     lines.append("idle_noise %d" % int(round(1000 * float(tb.get("idle_noise", 0.0)))))
     image = dict(RESET_VALUES)
@@ -197,7 +201,10 @@ def build_script(case, truths):
         lines.append("ctrl %d" % number(tb["ctrl"]))
 
     if "steps" in case:
-        for step in case["steps"]:
+        steps = list(case["steps"])
+        if case.get("register_sweep"):
+            steps = register_sweep(number(case.get("seed", 1))) + steps
+        for step in steps:
             words = []
             for token in step.split():
                 if token.startswith("seg:"):
@@ -234,6 +241,89 @@ def build_script(case, truths):
     return lines
 
 
+def strobe_mask(strobe):
+    return sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
+
+
+def register_sweep(seed):
+    """Steps that check every register of the interface table: reset value, access type, byte strobes and PSLVERR."""
+    import random
+    rng = random.Random(seed)
+    regs = trn_reg_table.registers()
+    listed = {reg.offset for reg in regs}
+    steps = ["note reset values of %d registers" % len(regs)]
+    steps += ["read %d %d %d" % (reg.offset, reg.reset, 0xFFFFFFFF) for reg in regs]
+
+    # Code chips stop at 126, because FRAME.L allows 127 chips at most
+    frame_l = next(f for f in next(r for r in regs if r.name == "FRAME").fields if f["name"] == "L")
+    chips = (1 << frame_l["width"]) - 1
+
+    steps.append("note read/write fields with random data and strobes")
+    for reg in regs:
+        writable = reg.field_mask("RW")
+        if re.match(r"CODE\d+$", reg.name):
+            first_chip = 16 * int(reg.name[4:])
+            writable &= (1 << 2 * max(0, min(16, chips - first_chip))) - 1
+        if not writable:
+            continue
+        value = reg.reset
+        for strobe in [0, 15] + [rng.randint(1, 14) for _ in range(3)]:
+            data = rng.getrandbits(32) & ~reg.field_mask("W1P")
+            steps.append("write_strb %d %d %d" % (reg.offset + rng.randint(0, 3), data, strobe))
+            value = (value & ~strobe_mask(strobe)) | (data & strobe_mask(strobe))
+            steps.append("read %d %d %d" % (reg.offset + rng.randint(0, 3), value & writable, 0xFFFFFFFF))
+        steps.append("write_strb %d %d 15" % (reg.offset, reg.reset))
+
+    steps.append("note read-only registers refuse writes")
+    for reg in regs:
+        if reg.access == "RO":
+            for strobe in (15, 0, rng.randint(1, 14)):
+                steps.append("write_strb_err %d %d %d" % (reg.offset, rng.getrandbits(32), strobe))
+            steps.append("read %d %d %d" % (reg.offset, reg.reset, 0xFFFFFFFF))
+
+    steps.append("note write-one-to-pulse and write-one-to-clear bits")
+    by_name = {reg.name: reg for reg in regs}
+    commit = by_name["STS_COMMIT"].offset
+    ctrl = by_name["CTRL"].offset
+    status = by_name["STATUS"].offset
+    sts_status = by_name["STS_STATUS"].offset
+    irq_status = by_name["IRQ_STATUS"].offset
+    steps += ["write_strb %d 1 14" % commit, "read %d 0 1" % sts_status,
+              "write_strb %d %d 1" % (commit, 0xFFFFFFFE), "read %d 0 1" % sts_status,
+              "write_strb %d 1 1" % commit, "read %d 0 4294967295" % commit, "read %d 1 1" % sts_status,
+              "write_strb %d 1 14" % ctrl, "read %d 0 4294967295" % status,
+              "write_strb %d 3 15" % ctrl, "read %d 0 4294967295" % status,
+              "write_strb %d 6 15" % ctrl, "read %d 0 4294967295" % status,
+              "read %d 0 4294967295" % ctrl,
+              "write_strb %d %d 15" % (irq_status, 0xFFFFFFFF), "read %d 0 4294967295" % irq_status]
+
+    steps.append("note unlisted addresses in the register block")
+    for offset in range(0, 0x100, 4):
+        if offset not in listed:
+            steps.append("read_err %d" % (offset + rng.randint(0, 3)))
+            steps.append("write_strb_err %d %d %d" % (offset, rng.getrandbits(32), rng.randint(0, 15)))
+
+    steps.append("note addresses outside the register block and the windows")
+    for low, high in ((0x100, 0xFFF), (0x1800, 0x1FFF)):
+        for addr in [low, high & ~3] + [rng.randrange(low, high + 1) for _ in range(6)]:
+            steps.append("read_err %d" % addr)
+            steps.append("write_strb_err %d %d %d" % (addr, rng.getrandbits(32), rng.randint(0, 15)))
+
+    steps.append("note writes to the windows, and reads of taps at or above P after reset")
+    for low, high in ((0x1000, 0x17FF), (0x2000, 0x3FFF)):
+        for addr in [low, high & ~3] + [rng.randrange(low, high + 1) for _ in range(6)]:
+            steps.append("write_strb_err %d %d %d" % (addr, rng.getrandbits(32), rng.randint(0, 15)))
+    frame = by_name["FRAME"].reset
+    period = 2 * (frame & 0x7F) * (16 if frame >> 8 & 1 else 4)
+    for tap in [period, 1023] + [rng.randrange(period, 1024) for _ in range(4)]:
+        steps.append("read %d 0 4294967295" % (0x2000 + 8 * tap + 4 * rng.randint(0, 1)))
+
+    steps.append("note every register back at its reset value")
+    steps += ["read %d %d %d" % (reg.offset, reg.reset | (1 if reg.offset == sts_status else 0), 0xFFFFFFFF)
+              for reg in regs]
+    return steps
+
+
 def expected_codes(truth):
     expect = truth.get("expect") or {}
     if "code" in expect:
@@ -252,6 +342,7 @@ def run_sim(case, workdir, script):
     watchdog = int(case.get("tb", {}).get("watchdog", 4000000))
     args = [SIM, "+script=" + path, "+stim=" + os.path.join(workdir, "stim.bin"), "+watchdog=%d" % watchdog,
             "+verilator+rand+reset+2", "+verilator+seed+%d" % (seed % 1000000 + 1), "+trn_ram_seed=%d" % seed,
+            "+tready_seed=%d" % (seed % 1000000 + 1),
             "+verilator+error+limit+1000"]
     log_path = os.path.join(workdir, "sim.log")
     start = time.time()
@@ -706,8 +797,15 @@ def run_case_body(case, name, lines):
     except Exception as exc:  # a case that cannot be generated fails
         say("FAIL %s generator: %s" % (name, exc))
         return False
-    script = build_script(case, truths)
-    say("tb: %s: simulating %d attempts" % (name, len(truths)))
+    try:
+        script = build_script(case, truths)
+    except trn_reg_table.TableError as exc:
+        say("FAIL %s register table: %s" % (name, exc))
+        return False
+    tready = case.get("tb", {}).get("tready", "random")
+    seed = number(case.get("seed", 1)) % 1000000 + 1
+    say("tb: %s: simulating %d attempts, random initial state seed %d, TREADY %s" % (
+        name, len(truths), seed, "random runs, seed %d" % seed if tready == "random" else "%s%%" % tready))
     if not os.path.exists(SIM):
         say("FAIL %s testbench not built" % name)
         return False

@@ -88,6 +88,9 @@ module trn_tb_top;
   int verbose = 0;
   int stim_fd = 0;
   int tready_percent = 100;
+  int unsigned tready_state = 1;
+  int tready_run = 0;
+  bit tready_level = 1'b1;
   bit pstrb_random = 1'b0;
   real idle_noise = 0.0;
   int settle = 16;
@@ -132,6 +135,7 @@ module trn_tb_top;
 
   // Reports
   typedef struct {
+    longint valid_cycle;
     longint first_cycle;
     longint last_cycle;
     int unsigned words[$];
@@ -139,11 +143,13 @@ module trn_tb_top;
   mailbox #(packet_t) packet_box = new();
   int reports = 0;
   int reports_since_reset = 0;
+  int steps_since_reset = 0;
   int scored = 0;
   longint expect_first_cycle[$];
   longint last_attempt_start = -1;
   longint last_decision_cycle = -1;
   longint last_report_first_cycle = -1;
+  longint last_arm_cycle = -1;
   bit last_report_error = 1'b0;
   longint last_timeout_outcome = -1;
   int model_cir_taps = 0;
@@ -264,20 +270,47 @@ module trn_tb_top;
     end
   end
 
+  // Draw from the TREADY generator, a 32-bit xorshift with its own seed so
+  // that the pattern does not move when other processes draw numbers
+  function automatic int unsigned tready_draw(input int unsigned limit);
+    tready_state ^= tready_state << 13;
+    tready_state ^= tready_state >> 17;
+    tready_state ^= tready_state << 5;
+    return tready_state % (limit + 1);
+  endfunction
+
+  // Next TREADY level. A negative rate gives runs of random length, high for 1
+  // to 64 cycles and low for 1 to 64 cycles or, one run in eight, 100 to 400
+  function automatic bit tready_next();
+    if (tready_percent >= 0) return tready_draw(99) < tready_percent;
+    if (tready_run == 0) begin
+      tready_level = !tready_level;
+      if (tready_level) tready_run = 1 + int'(tready_draw(63));
+      else if (tready_draw(7) == 0) tready_run = 100 + int'(tready_draw(300));
+      else tready_run = 1 + int'(tready_draw(63));
+    end
+    tready_run--;
+    return tready_level;
+  endfunction
+
   // AXI4-Stream sink
   initial begin : stream_sink
     packet_t packet;
     static bit open = 1'b0;
+    static longint valid_cycle = -1;
     forever begin
       @(posedge clk);
       if (in_reset) begin
         open = 1'b0;
+        valid_cycle = -1;
         m_axis_tready <= 1'b0;
         continue;
       end
+      if (m_axis_tvalid && !open && valid_cycle < 0) valid_cycle = cycle;
       if (m_axis_tvalid && m_axis_tready) begin
         if (!open) begin
           packet.words.delete();
+          packet.valid_cycle = valid_cycle;
           packet.first_cycle = cycle;
           open = 1'b1;
         end
@@ -286,10 +319,11 @@ module trn_tb_top;
         if (m_axis_tlast) begin
           packet.last_cycle = cycle;
           open = 1'b0;
+          valid_cycle = -1;
           packet_box.put(packet);
         end
       end
-      m_axis_tready <= ($urandom_range(99, 0) < tready_percent);
+      m_axis_tready <= tready_next();
     end
   end
 
@@ -383,6 +417,7 @@ module trn_tb_top;
     longint access_cycle;
     apb(1'b1, TRN_REG_CTRL, ctrl_image | (1 << TRN_CTRL_ARM), 4'hF, rdata, error, access_cycle);
     if (error) fail("ARM write got PSLVERR");
+    last_arm_cycle = access_cycle;
     expect_first_cycle.push_back(access_cycle + TRN_ARM_LAT);
     if (length > 0) begin
       play_pending_offset = offset;
@@ -465,10 +500,26 @@ module trn_tb_top;
       fail($sformatf("abort took %0d cycles to idle", seen_cycle - access_cycle));
   endtask
 
+  // Drop what the testbench knows of attempts before a reset
+  function automatic void forget_attempts();
+    write_log.delete();
+    expect_first_cycle.delete();
+    reports_since_reset = 0;
+    steps_since_reset = 0;
+    model_cir_valid = 1'b0;
+    last_report_error = 1'b0;
+    last_decision_cycle = -1;
+    last_timeout_outcome = -1;
+    last_attempt_start = reset_end_cycle - 1;
+    play_pending = 1'b0;
+    play_left = 0;
+  endfunction
+
   // Reset the block, optionally with an APB read at the first cycle after it.
   // With early set, the setup phase falls in the last reset cycle, so the
   // access phase is the first cycle after reset.
-  task automatic reset_block(input int length, input bit access_after, input bit early);
+  task automatic reset_block(input int length, input bit access_after, input bit early, input bit arm_after = 1'b0,
+                             input longint arm_offset = 0, input longint arm_length = 0);
     int unsigned rdata;
     bit error;
     longint access_cycle;
@@ -481,25 +532,174 @@ module trn_tb_top;
     repeat (length) @(posedge clk);
     rst_n <= 1'b1;
     reset_end_cycle = cycle + 3;
-    write_log.delete();
-    expect_first_cycle.delete();
-    reports_since_reset = 0;
-    model_cir_valid = 1'b0;
-    last_report_error = 1'b0;
-    last_decision_cycle = -1;
-    last_timeout_outcome = -1;
-    last_attempt_start = reset_end_cycle - 1;
-    play_pending = 1'b0;
-    play_left = 0;
+    forget_attempts();
     @(posedge clk);
     if (!early) @(posedge clk);
-    if (access_after) begin
+    if (arm_after) begin
+      arm(arm_offset, arm_length);
+      if (last_arm_cycle != reset_end_cycle + 1)
+        fail($sformatf("ARM after reset completed in cycle %0d (first cycle out of reset %0d)", last_arm_cycle,
+                       reset_end_cycle));
+      else $display("RESET_ARM completed %0d cycles after reset", last_arm_cycle - reset_end_cycle);
+    end else if (access_after) begin
       apb(1'b0, TRN_REG_ID, 0, 4'h0, rdata, error, access_cycle);
       if (access_cycle != reset_end_cycle + 1 || error || rdata != TRN_ID_VALUE)
         fail($sformatf("access after reset completed in cycle %0d (first cycle out of reset %0d), data %08h, error %b",
                        access_cycle, reset_end_cycle, rdata, error));
       else $display("RESET_ACCESS completed %0d cycles after reset", access_cycle - reset_end_cycle);
     end
+    while (cycle + 1 < reset_end_cycle) @(posedge clk);
+  endtask
+
+  // Wait until a transfer started now has its access phase in cycle target
+  task automatic align_access(input longint target);
+    if (cycle > target - 2) begin
+      fail($sformatf("access cycle %0d already passed (cycle %0d)", target, cycle));
+      return;
+    end
+    @(posedge clk);
+    while (cycle < target - 2) @(posedge clk);
+  endtask
+
+  // Abort with the access phase a given number of cycles after the last arm
+  task automatic abort_at(input longint offset, input int limit);
+    int unsigned rdata;
+    bit error;
+    longint access_cycle;
+    longint seen_cycle;
+    align_access(last_arm_cycle + offset);
+    apb(1'b1, TRN_REG_CTRL, ctrl_image | (1 << TRN_CTRL_ABORT), 4'hF, rdata, error, access_cycle);
+    if (error) fail("ABORT write got PSLVERR");
+    if (access_cycle != last_arm_cycle + offset)
+      fail($sformatf("abort access in cycle %0d, not arm cycle %0d plus %0d", access_cycle, last_arm_cycle, offset));
+
+    // A negative limit leaves the cycles after the abort to the next step
+    if (limit < 0) return;
+    wait_state(TRN_ST_IDLE, 64, seen_cycle);
+    $display("ABORT_AT %0d cycles after the arm", access_cycle - last_arm_cycle);
+    $display("ABORT_IDLE %0d", seen_cycle - access_cycle);
+    if (seen_cycle < 0 || seen_cycle - access_cycle > limit)
+      fail($sformatf("abort took %0d cycles to idle", seen_cycle - access_cycle));
+  endtask
+
+  // Clear IRQ_STATUS.SYNC with a time base sync offset cycles from the
+  // access phase of the clear. A sync in or after that cycle leaves the bit set.
+  task automatic sync_race(input int offset);
+    int unsigned rdata;
+    bit error;
+    longint access_cycle;
+    longint pulse_cycle;
+    bit expected;
+    @(posedge clk);
+    pulse_cycle = cycle + 3 + offset;
+    sync_cycle = pulse_cycle;
+    sync_value = tb_time + 40'd192 * 40'(3 + offset);
+    @(posedge clk);
+    apb(1'b1, TRN_REG_IRQ_STATUS, 1 << TRN_IRQ_SYNC, 4'hF, rdata, error, access_cycle);
+    if (access_cycle != pulse_cycle - offset)
+      fail($sformatf("IRQ_STATUS clear in cycle %0d, expected %0d", access_cycle, pulse_cycle - offset));
+    while (cycle < pulse_cycle + 2) @(posedge clk);
+    if (!hist_sync[pulse_cycle[HIST_BITS-1:0]]) fail($sformatf("no sync pulse in cycle %0d", pulse_cycle));
+    reg_read(TRN_REG_IRQ_STATUS, rdata, error);
+    expected = (pulse_cycle >= access_cycle);
+    $display("SYNC_RACE sync %0d cycles after the clear, SYNC bit %b", pulse_cycle - access_cycle,
+             rdata[TRN_IRQ_SYNC]);
+    if (error || rdata[TRN_IRQ_SYNC] !== expected)
+      fail($sformatf("sync %0d cycles after the clear: IRQ_STATUS %08h, SYNC expected %b", pulse_cycle - access_cycle,
+                     rdata, expected));
+    apb(1'b1, TRN_REG_IRQ_STATUS, 1 << TRN_IRQ_SYNC, 4'hF, rdata, error, access_cycle);
+  endtask
+
+  // Read a CIR window in random order with random paddr[1:0], waiting gap
+  // cycles between reads, and compare it with the model's window as it stood
+  // at the start. For the preamble window, extra reads of taps at or above P
+  // must return zero with no error.
+  task automatic check_window(input bit sts, input int gap, input int extra);
+    int unsigned rdata;
+    bit error;
+    int words;
+    int taps;
+    int mismatches = 0;
+    int tap;
+    int order[$];
+    int expected[$];
+    int base;
+    longint access_cycle;
+    longint start_cycle = cycle;
+    if (sts ? !model_sts_valid : !model_cir_valid) begin
+      fail($sformatf("%s window check requested with no model window", sts ? "STS" : "preamble"));
+      return;
+    end
+    taps = sts ? TRN_MODEL_STS_TAPS : model_cir_taps;
+    words = 2 * taps;
+    base = sts ? TRN_WIN_STS_BASE : TRN_WIN_PRE_BASE;
+    for (int word = 0; word < words; word++) begin
+      if (sts) expected.push_back((word % 2 == 0) ? trn_model_sts_cir_i(word / 2) : trn_model_sts_cir_q(word / 2));
+      else expected.push_back((word % 2 == 0) ? trn_model_cir_i(word / 2) : trn_model_cir_q(word / 2));
+      order.push_back(word);
+    end
+    order.shuffle();
+    foreach (order[n]) begin
+      apb(1'b0, base + 4 * order[n] + int'($urandom_range(3, 0)), 0, 4'h0, rdata, error, access_cycle);
+      if (error || rdata != expected[order[n]]) begin
+        mismatches++;
+        if (mismatches <= 8)
+          fail($sformatf("%s word %0d: RTL %08h error %b, model %08h", sts ? "STS CIR" : "CIR", order[n], rdata,
+                         error, expected[order[n]]));
+      end
+      if (gap > 0) repeat (gap) @(posedge clk);
+    end
+    for (int n = 0; n < extra && !sts; n++) begin
+      tap = (n == 0) ? taps : (n == 1) ? 1023 : int'($urandom_range(1023, taps));
+      apb(1'b0, base + 8 * tap + 4 * int'($urandom_range(1, 0)), 0, 4'h0, rdata, error, access_cycle);
+      if (error || rdata != 0) begin
+        mismatches++;
+        fail($sformatf("CIR tap %0d at or above P: %08h error %b, expected zero", tap, rdata, error));
+      end
+    end
+    $display("WINDOW %s %0d words in random order over %0d cycles, %0d reads above P, %0d mismatches",
+             sts ? "STS" : "preamble", words, cycle - start_cycle, sts ? 0 : extra, mismatches);
+  endtask
+
+  // Compare the counters with the reports seen since reset
+  task automatic check_counters();
+    int unsigned rdata;
+    bit error;
+    reg_read(TRN_REG_CNT_REPORTS, rdata, error);
+    if (error || rdata != reports_since_reset)
+      fail($sformatf("CNT_REPORTS %0d error %b, %0d reports since reset", rdata, error, reports_since_reset));
+    reg_read(TRN_REG_CNT_GAIN_STEP, rdata, error);
+    if (error || rdata < steps_since_reset)
+      fail($sformatf("CNT_GAIN_STEP %0d below the %0d gain steps reported", rdata, steps_since_reset));
+    $display("COUNTERS reports %0d, gain steps %0d (%0d in reports)", reports_since_reset, rdata, steps_since_reset);
+  endtask
+
+  // Reset while a window read waits. The host keeps the transfer up through
+  // reset, and it must complete after reset within the window wait bound.
+  task automatic reset_mid_read(input int addr, input int delay, input int length);
+    int unsigned rdata;
+    bit error;
+    longint access_cycle;
+    longint reset_start;
+    fork
+      apb(1'b0, addr, 0, 4'h0, rdata, error, access_cycle);
+      begin
+        repeat (delay) @(posedge clk);
+        reset_start = cycle;
+        rst_n <= 1'b0;
+        in_reset = 1'b1;
+        reset_end_cycle = 0;
+        repeat (length) @(posedge clk);
+        rst_n <= 1'b1;
+        reset_end_cycle = cycle + 3;
+        forget_attempts();
+      end
+    join
+    $display("RESET_READ %04h completed %0d cycles after reset ended, data %08h error %b", addr,
+             access_cycle - reset_end_cycle, rdata, error);
+    if (access_cycle < reset_end_cycle || access_cycle > reset_end_cycle + 17)
+      fail($sformatf("read of %04h across reset completed in cycle %0d, reset ended in cycle %0d", addr,
+                     access_cycle, reset_end_cycle));
     while (cycle + 1 < reset_end_cycle) @(posedge clk);
   endtask
 
@@ -521,6 +721,7 @@ module trn_tb_top;
     reports++;
     attempt = reports_since_reset;
     reports_since_reset++;
+    steps_since_reset += int'(packet.words[1][15:8]);
     arm_time = {packet.words[3][7:0], packet.words[2]};
     $write("REPORT %0d cycle %0d code %0d state %0d words", reports - 1, packet.first_cycle, code, state);
     foreach (packet.words[k]) $write(" %08h", packet.words[k]);
@@ -581,7 +782,7 @@ module trn_tb_top;
       unscored--;
       $display("SCORE %0d not compared, the model sees neither planted RAM errors nor a held CIR", reports - 1);
       last_report_error = (code != TRN_OK);
-      last_report_first_cycle = packet.first_cycle;
+      last_report_first_cycle = packet.valid_cycle;
       last_decision_cycle = -1;
       if (!unscored_keep_cir) model_cir_valid = 1'b0;
       model_sts_valid = 1'b0;
@@ -653,7 +854,8 @@ module trn_tb_top;
     if (mismatches == 0) $display("SCORE %0d match", reports - 1);
     model_cir_taps = 2 * int'(image_at('h014, start - TRN_ARM_LAT) & 'h7F) *
         (((image_at('h014, start - TRN_ARM_LAT) >> 8) & 1) ? 16 : 4);
-    model_cir_valid = (code == TRN_OK);
+    model_cir_valid = (code == TRN_OK || code == TRN_ERR_STS_QUALITY || code == TRN_ERR_PATH_MISMATCH ||
+                       code == TRN_ERR_PRE_QUALITY);
 
     // The STS window is known when the attempt reached its end or never touched it
     case (trn_model_sts_query(TRN_MODEL_STS_WINDOW))
@@ -665,7 +867,7 @@ module trn_tb_top;
              trn_model_sts_query(TRN_MODEL_STS_WINDOW), trn_model_sts_query(TRN_MODEL_STS_REFERENCE),
              trn_model_sts_query(TRN_MODEL_STS_DONE_INDEX), trn_model_sts_query(TRN_MODEL_STS_SATURATED));
     last_report_error = (code != TRN_OK);
-    last_report_first_cycle = packet.first_cycle;
+    last_report_first_cycle = packet.valid_cycle;
     scored++;
   endtask
 
@@ -769,6 +971,9 @@ module trn_tb_top;
     if ($value$plusargs("time0=%d", a)) tb_time = 40'(a);
     else tb_time = 40'hFF_FFF0_0000;
     void'($value$plusargs("verbose=%d", verbose));
+    if ($value$plusargs("tready_seed=%d", a)) tready_state = (a == 0) ? 1 : int'(a);
+    if (!$value$plusargs("verilator+seed+%d", b)) b = 0;
+    $display("TB_SEED random initial state with seed %0d, TREADY seed %0d", b, tready_state);
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
 
@@ -790,6 +995,7 @@ module trn_tb_top;
         "write": reg_write_full(int'(a), int'(b));
         "write_strb": reg_write(int'(a), int'(b), 4'(c), 1'b0);
         "write_err": reg_write(int'(a), int'(b), 4'hF, 1'b1);
+        "write_strb_err": reg_write(int'(a), int'(b), 4'(c), 1'b1);
         "read": begin
           reg_read(int'(a), rdata, error);
           if (error || (rdata & int'(c)) != (int'(b) & int'(c)))
@@ -814,6 +1020,21 @@ module trn_tb_top;
           wait_state(TRN_ST_IDLE, a, seen_cycle);
         end
         "abort": abort_attempt(int'(a));
+        "abort_at": abort_at(a, int'(b));
+        "sync_race": sync_race(int'(a));
+        "irq": begin
+          @(posedge clk);
+          if (irq !== a[0]) fail($sformatf("irq %b, expected %0d", irq, a));
+        end
+        "check_window": check_window(a != 0, int'(b), int'(c));
+        "counters": check_counters();
+        "reset_read": reset_mid_read(int'(a), int'(b), int'(c));
+        "reset_arm": reset_block(int'(a), 1'b0, 1'b1, 1'b1, b, c);
+        "reset_at": begin
+          while (cycle < last_arm_cycle + a) @(posedge clk);
+          $display("RESET_AT reset from %0d cycles after the arm", cycle + 2 - last_arm_cycle);
+          reset_block(int'(b), 1'b0, 1'b0);
+        end
         "check_cir": check_cir();
         "check_sts": check_sts();
         "inject": inject(int'(a), int'(b), c);
