@@ -27,7 +27,8 @@ SIM = os.environ.get("TRN_TB_SIM", os.path.join(BUILD, "tb", "obj", "Vtrn_tb"))
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 TIME_UNIT_CM = 100 * 299792458.0 / (64 * trn_gen.SAMPLE_RATE)
 CODE_NAMES = {"OK": 0, "ACQ_TIMEOUT": 1, "SFD_TIMEOUT": 2, "FALSE_SFD": 3, "RAM": 4, "STS_QUALITY": 5,
-              "PATH_MISMATCH": 6, "LENGTH": 7, "CRC": 8, "CIR_HELD": 9, "ABORTED": 10}
+              "PATH_MISMATCH": 6, "LENGTH": 7, "CRC": 8, "CIR_HELD": 9, "ABORTED": 10,
+              "PRE_QUALITY": 11}
 
 
 def register_map():
@@ -324,6 +325,20 @@ def register_sweep(seed):
     return steps
 
 
+def codes_match(pattern, got):
+    """Report codes against a list of expected codes. An entry "A|B" takes either code, and "A+" one or more."""
+    if not pattern:
+        return not got
+    entry = str(pattern[0])
+    repeat = entry.endswith("+")
+    choices = [code_number(c) if not c.isdigit() else int(c) for c in entry.rstrip("+").split("|")]
+    if not got or got[0] not in choices:
+        return False
+    if repeat and codes_match(pattern, got[1:]):
+        return True
+    return codes_match(pattern[1:], got[1:])
+
+
 def expected_codes(truth):
     expect = truth.get("expect") or {}
     if "code" in expect:
@@ -407,10 +422,9 @@ def judge(case, truths, reports, log):
     if default_flow and len(reports) != len(truths):
         failures.append("%d reports for %d attempts" % (len(reports), len(truths)))
     if "expect_reports" in case:
-        wanted = [code_number(c) for c in case["expect_reports"]]
         got = [r["code"] for r in reports]
-        if got != wanted:
-            failures.append("report codes %s, expected %s" % (got, wanted))
+        if not codes_match(case["expect_reports"], got):
+            failures.append("report codes %s, expected %s" % (got, case["expect_reports"]))
 
     errors_cm = []
     by_group = {}

@@ -144,6 +144,7 @@ module trn_tb_top;
   int reports = 0;
   int reports_since_reset = 0;
   int steps_since_reset = 0;
+  int code_count[16];
   int scored = 0;
   longint expect_first_cycle[$];
   longint last_attempt_start = -1;
@@ -470,6 +471,14 @@ module trn_tb_top;
     if (scored < count) fail($sformatf("no report %0d within %0d cycles", count, timeout));
   endtask
 
+  // Wait for the next report with a given outcome code
+  task automatic wait_code(input int code, input longint timeout);
+    int seen = code_count[code];
+    longint limit = cycle + timeout;
+    while (code_count[code] == seen && cycle < limit) @(posedge clk);
+    if (code_count[code] == seen) fail($sformatf("no report with code %0d within %0d cycles", code, timeout));
+  endtask
+
   // Poll STATUS until the state matches, HOLD counting as IDLE
   task automatic wait_state(input int state, input longint timeout, output longint seen_cycle);
     int unsigned rdata;
@@ -719,6 +728,7 @@ module trn_tb_top;
     int state = int'(packet.words[0][7:4]);
 
     reports++;
+    code_count[code]++;
     attempt = reports_since_reset;
     reports_since_reset++;
     steps_since_reset += int'(packet.words[1][15:8]);
@@ -1014,6 +1024,7 @@ module trn_tb_top;
         "wait_read": wait_read(int'(a), int'(b), int'(c), d);
         "play": play(a, b);
         "wait_reports": wait_reports(int'(a), b);
+        "wait_code": wait_code(int'(a), b);
         "wait_cycles": repeat (a) @(posedge clk);
         "wait_state": wait_state(int'(a), b, seen_cycle);
         "wait_idle": begin
@@ -1030,6 +1041,16 @@ module trn_tb_top;
         "counters": check_counters();
         "reset_read": reset_mid_read(int'(a), int'(b), int'(c));
         "reset_arm": reset_block(int'(a), 1'b0, 1'b1, 1'b1, b, c);
+        "abort_reset": begin
+          fork
+            abort_at(a, -1);
+            begin
+              while (cycle < last_arm_cycle + b - 2) @(posedge clk);
+              $display("RESET_AT reset from %0d cycles after the arm", cycle + 2 - last_arm_cycle);
+              reset_block(int'(c), 1'b0, 1'b0);
+            end
+          join
+        end
         "reset_at": begin
           while (cycle < last_arm_cycle + a) @(posedge clk);
           $display("RESET_AT reset from %0d cycles after the arm", cycle + 2 - last_arm_cycle);
