@@ -36,7 +36,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - CIR hold blocked the 64-cycle re-arm, because search shares the RAM.
      - Medium
      - Re-arm still happens, search runs in the other set, and a detection while held ends that attempt with the CIR-held error.
-     - ``cir_hold``. The re-arm time after a CIR-held error and a readout during search are not covered yet.
+     - ``cir_hold``, and ``hold_readout``: an error frame with ``CIR_HOLD`` and automatic re-arm, a slow readout of the held CIR while the next frame arrives and ends in the CIR-held error at every detection, each re-armed within 61 cycles of word 0 of its report (14 to 19 measured), the held CIR equal to the model, and the frame after ``RELEASE`` received.
    * - R6
      - The first-path tap phase differed between chains by the NCO phase at detection.
      - High
@@ -56,7 +56,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Re-arm waited for room for a full packet while the host held TREADY low.
      - Medium
      - Room is checked only when a report is due, for that packet's own size.
-     - ``rearm_fifo_room``.
+     - ``rearm_fifo_room`` with report packets only (six fit, each re-armed 18 cycles after its outcome). ``bp_payload_queue`` holds a 48-word payload packet with ``m_axis_tready`` low and checks that three acquisition timeouts after it re-arm within 64 cycles and the fourth waits for room. It stays in ``dv/known_failures.txt`` until the payload decoder is built. The cases of the ``ci`` set without their own command list run with random ``m_axis_tready`` runs.
    * - R10
      - Decisions on the cycle grid broke the one-sample timestamp property.
      - Medium

@@ -68,8 +68,8 @@ Every figure below was measured on this release with the make target named besid
 | Sequence integrity, clean frames as above | at most 1% flagged | 44.5% (89 of 200) | `make measure-sts` |
 | Sequence integrity, clean frames with a 4,096-pulse STS at 36 to 40 ppm | at most 1% flagged | 0.5% (1 of 200), while 84 of the 200 end in preamble errors before the STS check | `make measure-sts` |
 | Timestamp moves by exactly 64 per sample of delay, noise-free frames, AGC and carrier offset on | every frame | 170 of 170 delayed frames | `make test` (case `one_sample_200`) |
-| Re-arm after every error path | within 64 cycles | 14 to 18 cycles while the output FIFO has room for the report (the sequencer waits for room by design when the host holds `m_axis_tready` low) | `make test` (cases `rearm_errors`, `rearm_fifo_room`) |
-| Abort to idle, every state | within 16 cycles | 2 to 4 cycles | `make test` (cases `abort_states`, `fifo_wait_abort`, `sts_abort_window`) |
+| Re-arm after every error path | within 64 cycles | 14 to 19 cycles after word 0 of the error report is valid on the stream, which is 3 cycles after the outcome with the output FIFO empty, and 18 cycles after the outcome of an acquisition timeout, while the output FIFO has room for the report (the sequencer waits for room by design when the host holds `m_axis_tready` low). The payload errors are not measured yet | `make test` (cases `rearm_errors`, `rearm_quality`, `hold_readout`, `rearm_fifo_room`, `abort_edges`) |
+| Abort to idle, every state | within 16 cycles | 2 to 4 cycles | `make test` (cases `abort_states`, `abort_edges`, `fifo_wait_abort`, `sts_abort_window`, `hold_readout`) |
 | Reports equal to the C reference model, bit for bit, with the preamble CIR and the STS CIR | every attempt | every scored attempt of the `ci` set and of the measurements | `make test` |
 
 Each unit was synthesized alone on this release with `make -f syn/Makefile synth SYN_TOP=unit SYN_LIST=...` and timed at the slow corner against `syn/trn_rx.sdc` (332.8 MHz), before placement, so only data pins are timed:
@@ -99,7 +99,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - The STS run uses a second instance of the first-path unit instead of sharing the preamble engine, which costs about 30,000 cells.
 - The STS timestamp is corrected for whole drift slips only, and the middle-pulse index does not include a slip in its last 2,048 positions.
 - Not built: the payload decoder, so the length and CRC errors never occur.
-- Not covered by a test yet: two instances on one signal with the NCO phase correction, errors that meet in one cycle, an SFD pattern at its last allowed symbol, a first path at the STS window edge with 16-chip spacing, the 64-cycle re-arm after a CIR-held error, a window readout during search, a first-path read and an APB window read in the same cycle, and the 62 ms saturation point of a search left running (2 ms are simulated).
+- Not covered by a test yet: two instances on one signal with the NCO phase correction, errors that meet in one cycle, an SFD pattern at its last allowed symbol, a first path at the STS window edge with 16-chip spacing, a first-path read and an APB window read in the same cycle, and the 62 ms saturation point of a search left running (2 ms are simulated).
 - `trn_fpt.v` and `trn_pac_pass.v` are longer than about 600 lines, with port lists included.
 - `trn_pac_norm.v` repeats the sequential divider of `trn_pac_div.v` instead of sharing it, and the matched filter and threshold table benches each carry their own reader of the threshold table listing.
 - `make pnr` has no routed result, no fast-corner hold figure and no gate-level run of the synthesized netlist from X (see Measured results).
