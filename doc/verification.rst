@@ -135,7 +135,7 @@ Port checker
    * - AXI4-Stream
      - A word with ``m_axis_tvalid`` high and ``m_axis_tready`` low stays, with ``tdata``, ``tkeep`` and ``tlast`` stable. ``tkeep`` is 0xF on every word that is not the last
    * - APB
-     - ``pslverr`` and ``prdata`` are zero while ``pready`` is low, a register access has no wait state, a window read has at most 16, and read data is known
+     - ``pslverr`` and ``prdata`` are zero while ``pready`` is low, ``prdata`` is zero with ``pslverr``, a register access has no wait state, a window read has at most 16, and read data is known
    * - Outputs
      - ``rf_gain``, ``pready``, ``m_axis_tvalid`` and ``irq`` are known out of reset
 
@@ -277,6 +277,9 @@ Test plan
    * - ``reset_states``
      - ci
      - Reset alone in ``CFO``, ``STS``, ``HOLD``, with the writer waiting for room and six reports queued, in ``REPORT`` and while the writer sends (placed to the cycle from an abort), and during a preamble and an STS window read held across the reset, which complete 4 to 5 cycles after it. ``CTRL``, ``STATUS``, ``IRQ_STATUS``, ``STS_STATUS`` and the counters read their reset values afterwards. An APB read and an ``ARM`` complete in the first cycle after reset with noise on the ADC pins throughout, and the arm time of that attempt is the first-sample cycle. The next frame equals the model with both windows read back
+   * - ``abort_payload``
+     - ci
+     - A frame with a 127-octet payload aborted in ``PAYLOAD`` (idle within 16 cycles, aborted report), a second one reset in ``PAYLOAD`` with every register at its reset value after it, and a frame without payload received after them
    * - ``bp_payload_queue``
      - ci
      - ``m_axis_tready`` held low with a 127-octet payload packet (48 words) queued. The three acquisition timeouts that follow re-arm within 64 cycles of their outcome, the fourth waits for room with ``FIFO_WAIT``, and once ``m_axis_tready`` returns in random runs every packet completes and the re-armed attempt receives the next frame. Listed in ``dv/known_failures.txt`` until the payload decoder is built

@@ -86,6 +86,10 @@ module trn_rx_port_checker (
   assert property (@(posedge clk) disable iff (!out_of_reset) !pready |-> !pslverr && prdata == 32'h0)
   else $error("PSLVERR or PRDATA set while PREADY is low");
 
+  a_apb_error_data_zero :
+  assert property (@(posedge clk) disable iff (!out_of_reset) pready && pslverr |-> prdata == 32'h0)
+  else $error("PRDATA %08h with PSLVERR", prdata);
+
   a_apb_ready_in_access :
   assert property (@(posedge clk) disable iff (!out_of_reset) pready |-> psel && penable)
   else $error("PREADY outside an access phase");
