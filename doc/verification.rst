@@ -267,7 +267,7 @@ Test plan
      - Reads of both windows get ``pslverr`` with zero data in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS``. After the frame both windows read back in random order with random ``paddr[1:0]`` equal the model, and 16 reads of taps at or above ``P`` return zero. A single-bit RAM error planted in a tap reads back corrected, and a double-bit error gives ``pslverr`` and zero data on both words of its tap
    * - ``hold_readout``
      - ci
-     - ``CIR_HOLD`` with automatic re-arm. A preamble quality error (``FP_QUALITY`` raised for that attempt) holds its CIR and re-arms. The host reads the held CIR in random order with 8 idle cycles between reads (about 7,500 cycles) while the next frame arrives, and every detection of that frame ends in the CIR-held error and re-arms. The held CIR equals the model throughout, and after ``RELEASE`` the re-armed attempt receives the next frame, whose CIR is held in turn. An abort in ``HOLD`` gives no report and keeps the CIR. Every re-arm is at most 61 cycles after word 0 of its error report (14 to 19 measured, the longer ones delayed by a window read in flight)
+     - ``CIR_HOLD`` with automatic re-arm. A preamble quality error (``FP_QUALITY`` raised for that attempt) holds its CIR and re-arms. The host reads the held CIR in random order with 8 idle cycles between reads (about 7,500 cycles) while the next frame arrives, and every detection of that frame ends in the CIR-held error and re-arms. Reads of the STS window are served during that search too. The held CIR equals the model throughout, and after ``RELEASE`` the re-armed attempt receives the next frame, whose CIR is held in turn. An abort in ``HOLD`` gives no report and keeps the CIR. Every re-arm is at most 61 cycles after word 0 of its error report (14 to 19 measured, the longer ones delayed by a window read in flight)
    * - ``rearm_quality``
      - ci
      - Automatic re-arm after the preamble quality and STS quality errors (``FP_QUALITY`` and ``STS_LIMITS`` raised for the error attempt and restored during it) and after the path mismatch of an early preamble copy 3 m ahead, each followed after a short gap by a frame that the re-armed attempt receives, bit-exact with the model, windows read back. Re-arm 14 cycles after word 0 of each error report

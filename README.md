@@ -99,6 +99,9 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - The STS run uses a second instance of the first-path unit instead of sharing the preamble engine, which costs about 30,000 cells.
 - The STS timestamp is corrected for whole drift slips only, and the middle-pulse index does not include a slip in its last 2,048 positions.
 - Not built: the payload decoder, so the length and CRC errors never occur.
+- `abort_payload` fails: an abort in `PAYLOAD` while the STS first-path run still reads its rows drops the row request with a row outstanding, and the row answer then comes with no request (checker assertions of the sequence unit). The aborted report and the next frame are correct.
+- `bp_payload_queue` fails until the payload decoder is built, because no 48-word payload packet is queued. The re-arm beside a full payload packet is therefore not measured yet.
+- A window read that times out after 16 wait states, and a window read launched while such a request is outstanding, cannot be provoked from the ports and are not tested.
 - Not covered by a test yet: two instances on one signal with the NCO phase correction, errors that meet in one cycle, an SFD pattern at its last allowed symbol, a first path at the STS window edge with 16-chip spacing, a first-path read and an APB window read in the same cycle, and the 62 ms saturation point of a search left running (2 ms are simulated).
 - `trn_fpt.v` and `trn_pac_pass.v` are longer than about 600 lines, with port lists included.
 - `trn_pac_norm.v` repeats the sequential divider of `trn_pac_div.v` instead of sharing it, and the matched filter and threshold table benches each carry their own reader of the threshold table listing.
