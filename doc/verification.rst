@@ -271,6 +271,9 @@ Test plan
    * - ``rearm_quality``
      - ci
      - Automatic re-arm after the preamble quality and STS quality errors (``FP_QUALITY`` and ``STS_LIMITS`` raised for the error attempt and restored during it) and after the path mismatch of an early preamble copy 3 m ahead, each followed after a short gap by a frame that the re-armed attempt receives, bit-exact with the model, windows read back. Re-arm 14 cycles after word 0 of each error report
+   * - ``rearm_timing``
+     - ci
+     - ``STATUS`` reads launched in a chosen cycle around the outcome ``E`` of an acquisition timeout (``E`` is the arm cycle plus 257 with ``TIMEOUT`` 1): ``SEARCH`` in ``E-1`` and ``E``, ``REPORT`` in ``E+1``, ``IDLE`` with ``BUSY`` and ``WRITER_BUSY`` in ``E+2``, ``E+3`` and ``E+16``, and ``LAST_CODE`` with ``BUSY`` clear in ``E+18``. With ``AUTO_REARM`` the state is ``IDLE`` in ``E+18`` and ``SEARCH`` from ``E+19``, and the re-arm measures 18 cycles after the outcome
    * - ``abort_edges``
      - ci
      - Aborts placed to the cycle around an acquisition timeout with automatic re-arm: in ``SEARCH`` one cycle before the outcome and in the outcome cycle (``ABORTED`` wins), in ``REPORT`` and twice in ``IDLE`` while the writer sends (the timeout report stands and no re-arm follows), in a re-armed attempt, and ``ARM`` with ``ABORT`` in one write. Idle within 2 to 4 cycles, ``CNT_REPORTS`` counts the nine reports

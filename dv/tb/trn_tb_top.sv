@@ -562,11 +562,8 @@ module trn_tb_top;
 
   // Wait until a transfer started now has its access phase in cycle target
   task automatic align_access(input longint target);
-    if (cycle > target - 2) begin
-      fail($sformatf("access cycle %0d already passed (cycle %0d)", target, cycle));
-      return;
-    end
     @(posedge clk);
+    if (cycle > target - 2) fail($sformatf("access cycle %0d cannot be reached from cycle %0d", target, cycle));
     while (cycle < target - 2) @(posedge clk);
   endtask
 
@@ -1032,6 +1029,14 @@ module trn_tb_top;
         end
         "abort": abort_attempt(int'(a));
         "abort_at": abort_at(a, int'(b));
+        "read_at": begin
+          align_access(last_arm_cycle + a + 1);
+          apb(1'b0, int'(b), 0, 4'h0, rdata, error, seen_cycle);
+          $display("READ_AT %03h launched %0d cycles after the arm: %08h", b, seen_cycle - 1 - last_arm_cycle, rdata);
+          if (seen_cycle != last_arm_cycle + a + 1 || error || (rdata & int'(d)) != (int'(c) & int'(d)))
+            fail($sformatf("read %03h launched %0d cycles after the arm: %08h error %b, expected %08h mask %08h", b,
+                           seen_cycle - 1 - last_arm_cycle, rdata, error, c, d));
+        end
         "sync_race": sync_race(int'(a));
         "irq": begin
           @(posedge clk);
