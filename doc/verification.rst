@@ -258,7 +258,7 @@ Test plan
      - Read-back with byte strobes, a write with no strobe, ``pslverr`` on unlisted, read-only and window addresses
    * - ``reg_map``
      - ci
-     - Every register of the register table of the interface specification, parsed from it: reset value; five writes with random data and byte strobes (one with none, one with all) at random ``paddr[1:0]`` to every read/write field, each read back with unlisted bits zero; three writes to every read-only register with ``pslverr`` and no change; ``STS_COMMIT`` and the ``CTRL`` commands with and without their strobe (``ARM`` with ``ABORT`` is ignored); a write of ones to the clear ``IRQ_STATUS``; ``pslverr`` on every unlisted address of 0x000 to 0x0FF, on 0x100 to 0xFFF and 0x1800 to 0x1FFF, and on window writes; zero for preamble taps at or above ``P``; every register at its reset value again at the end
+     - Every register of the register table of the interface specification, taken from the table itself. Each register reads its reset value first. Every read/write field gets five writes with random data and byte strobes (one with no strobe and one with all) at random ``paddr[1:0]``, each read back with the unlisted bits zero. Every read-only register refuses three writes with ``pslverr`` and keeps its value. ``STS_COMMIT`` and the ``CTRL`` commands are written with and without their strobe, ``ARM`` together with ``ABORT`` is ignored, and ones written to ``IRQ_STATUS`` leave it clear. Every unlisted address of 0x000 to 0x0FF, addresses in 0x100 to 0xFFF and 0x1800 to 0x1FFF, and window writes get ``pslverr``. Preamble taps at or above ``P`` read zero, and at the end every register holds its reset value again
    * - ``reg_irq``
      - ci
      - ``IRQ_STATUS`` after an acquisition timeout, write-one-to-clear with all, some and no strobes, ``irq`` equal to ``IRQ_STATUS & IRQ_ENABLE`` in the cycle after every write, ``SYNC`` set by a time base load and by a load in the cycle of its clear or later (one cycle before the clear clears it), ``GAIN_STEP`` and ``RAM_CORR`` set by a frame with gain steps and a corrected RAM word, ``CNT_REPORTS`` and ``CNT_GAIN_STEP`` against the reports

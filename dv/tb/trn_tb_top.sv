@@ -150,7 +150,6 @@ module trn_tb_top;
   longint last_attempt_start = -1;
   longint last_decision_cycle = -1;
   longint last_report_first_cycle = -1;
-  longint last_arm_cycle = -1;
   bit last_report_error = 1'b0;
   longint last_timeout_outcome = -1;
   int model_cir_taps = 0;
@@ -159,6 +158,7 @@ module trn_tb_top;
   bit scoring = 1'b0;
   int unscored = 0;
   bit unscored_keep_cir = 1'b0;
+  longint last_arm_cycle = -1;
 
   // Report an error
   task automatic fail(input string message);
@@ -1028,7 +1028,7 @@ module trn_tb_top;
           wait_state(TRN_ST_IDLE, a, seen_cycle);
         end
         "abort": abort_attempt(int'(a));
-        "abort_at": abort_at(a, int'(b));
+        "abort_after": abort_at(a, int'(b));
         "read_at": begin
           align_access(last_arm_cycle + a + 1);
           apb(1'b0, int'(b), 0, 4'h0, rdata, error, seen_cycle);
