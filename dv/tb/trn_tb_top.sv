@@ -1029,6 +1029,14 @@ module trn_tb_top;
         end
         "abort": abort_attempt(int'(a));
         "abort_after": abort_at(a, int'(b));
+        "write_at": begin
+          align_access(last_arm_cycle + a);
+          apb(1'b1, int'(b), int'(c), 4'hF, rdata, error, seen_cycle);
+          $display("WRITE_AT %03h = %08h in cycle %0d after the arm", b, c, seen_cycle - last_arm_cycle);
+          if (seen_cycle != last_arm_cycle + a || error)
+            fail($sformatf("write %03h in cycle %0d after the arm, error %b, expected cycle %0d", b,
+                           seen_cycle - last_arm_cycle, error, a));
+        end
         "read_at": begin
           align_access(last_arm_cycle + a + 1);
           apb(1'b0, int'(b), 0, 4'h0, rdata, error, seen_cycle);
