@@ -98,6 +98,19 @@ def parse_fields(text, access, line):
     return fields
 
 
+def windows(path=None):
+    """Base address and word count of each read window from the Read windows section."""
+    path = path or os.path.join(ROOT, "doc", "interface.rst")
+    with open(path) as handle:
+        text = handle.read()
+    found = {}
+    for name, base, words in re.findall(r"The (preamble|STS) CIR window at (0x[0-9A-Fa-f]+) holds ([\d,]+) words", text):
+        found["PRE" if name == "preamble" else "STS"] = (int(base, 16), int(words.replace(",", "")))
+    if sorted(found) != ["PRE", "STS"]:
+        raise TableError("the Read windows section does not give the base and size of both windows")
+    return found
+
+
 def registers(path=None):
     """Every register of the table, ranges expanded, in offset order."""
     path = path or os.path.join(ROOT, "doc", "interface.rst")
@@ -155,6 +168,9 @@ def registers(path=None):
 
 def header_program(regs, header):
     lines = ["#include <stdio.h>", '#include "%s"' % header, "", "int main(void) {"]
+    for name in ("PRE", "STS"):
+        lines.append('  printf("WIN_%s %%lx %%lx\\n", (unsigned long)(TRN_RX_%s_WIN_BASE), (unsigned long)(TRN_RX_%s_WIN_WORDS));'
+                     % (name, name, name))
     for reg in regs:
         prefix = "TRN_RX_%s" % reg.name
         lines.append('  printf("%s %%lx %%lx\\n", (unsigned long)(%s_OFFSET), (unsigned long)(%s_RESET));'
@@ -197,6 +213,10 @@ def check_header(header, build):
             key, first, second = line.split()
             values[key] = (int(first, 16), int(second, 16))
     failures = []
+    for name, (base, words) in sorted(windows().items()):
+        if values["WIN_" + name] != (base, words):
+            failures.append("%s window base 0x%X and %d words, specification 0x%X and %d words"
+                            % (name, values["WIN_" + name][0], values["WIN_" + name][1], base, words))
     for reg in regs:
         offset, reset = values[reg.name]
         if offset != reg.offset:
