@@ -104,7 +104,8 @@ def windows(path=None):
     with open(path) as handle:
         text = handle.read()
     found = {}
-    for name, base, words in re.findall(r"The (preamble|STS) CIR window at (0x[0-9A-Fa-f]+) holds ([\d,]+) words", text):
+    pattern = r"The (preamble|STS) CIR window at (0x[0-9A-Fa-f]+) holds ([\d,]+) words"
+    for name, base, words in re.findall(pattern, text):
         found["PRE" if name == "preamble" else "STS"] = (int(base, 16), int(words.replace(",", "")))
     if sorted(found) != ["PRE", "STS"]:
         raise TableError("the Read windows section does not give the base and size of both windows")
@@ -169,8 +170,8 @@ def registers(path=None):
 def header_program(regs, header):
     lines = ["#include <stdio.h>", '#include "%s"' % header, "", "int main(void) {"]
     for name in ("PRE", "STS"):
-        lines.append('  printf("WIN_%s %%lx %%lx\\n", (unsigned long)(TRN_RX_%s_WIN_BASE), (unsigned long)(TRN_RX_%s_WIN_WORDS));'
-                     % (name, name, name))
+        lines.append('  printf("WIN_%s %%lx %%lx\\n", (unsigned long)(TRN_RX_%s_WIN_BASE),' % (name, name))
+        lines.append('         (unsigned long)(TRN_RX_%s_WIN_WORDS));' % name)
     for reg in regs:
         prefix = "TRN_RX_%s" % reg.name
         lines.append('  printf("%s %%lx %%lx\\n", (unsigned long)(%s_OFFSET), (unsigned long)(%s_RESET));'
