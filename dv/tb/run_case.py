@@ -521,6 +521,32 @@ def judge(case, truths, reports, log):
             failures.append("fewest gain steps %s, the case needs %d in every attempt"
                             % (min(steps) if steps else None, checks["search_gain_steps"]))
 
+    if "rearm_after_packet" in checks:
+        rule = checks["rearm_after_packet"]
+        arms = {int(n): int(c) for n, c in re.findall(r"^ARM_CYCLE (\d+) (-?\d+)", log, re.M)}
+        packet = rule["packet"]
+        if packet < len(reports) and rule["attempt"] in arms:
+            value = arms[rule["attempt"]] - reports[packet]["cycle"]
+            figures.append("re-arm %d cycles after word 0 of report %d left" % (value, packet))
+            if value != rule["cycles"]:
+                failures.append("re-arm %d cycles after word 0 of report %d left, expected %d"
+                                % (value, packet, rule["cycles"]))
+        else:
+            failures.append("no re-arm of attempt %d or no report %d" % (rule["attempt"], packet))
+
+    if checks.get("aborted_no_payload"):
+        for index, report in enumerate(reports):
+            words = report["words"]
+            if report["code"] == CODE_NAMES["ABORTED"] and (len(words) != 16 or words[0] >> 16 & 0xFF
+                                                             or words[15] >> 16 & 0xFF):
+                failures.append("aborted report %d: %d words, word 0 %08x, word 15 %08x"
+                                % (index, len(words), words[0], words[15]))
+
+    if "report_states" in checks:
+        states = [r["state"] for r in reports]
+        if states != checks["report_states"]:
+            failures.append("report states %s, expected %s" % (states, checks["report_states"]))
+
     if checks.get("reset_access"):
         if not re.search(r"^RESET_ACCESS", log, re.M):
             failures.append("access after reset not completed")

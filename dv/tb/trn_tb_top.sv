@@ -774,6 +774,7 @@ module trn_tb_top;
     if (last_report_error && last_decision_cycle >= 0)
       $display("REARM_MODEL %0d cycles after the model's decision", start - TRN_ARM_LAT - last_decision_cycle);
     last_attempt_start = start;
+    $display("ARM_CYCLE %0d %0d", reports - 1, start - TRN_ARM_LAT);
 
     // An acquisition timeout ends in a cycle known from the pins, so the
     // re-arm after it is measured from that outcome cycle
