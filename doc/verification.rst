@@ -69,7 +69,7 @@ To run a single case, use ``build/venv/bin/python dv/tb/run_case.py dv/tests/cas
 Test flow
 ~~~~~~~~~
 
-A test case is a JSON file in ``dv/tests/cases``. It lists register values, testbench settings, checks and the stimulus segments, one per attempt. ``dv/tb/run_case.py`` generates the segments with ``dv/gen/trn_gen.py``, writes a command script for the testbench, runs the simulation, and judges the log against the generator's truth. It prints one ``PASS`` or ``FAIL`` line per case. By default each segment is played from the first sample of its attempt: the testbench arms the block, and the segment starts on the pins in the cycle ``TRN_ARM_LAT`` cycles after the arm write, so the truth is known relative to the arm time. Cases with their own command list (aborts, resets, RAM errors, automatic re-arm, a full output FIFO, CIR hold) place segments explicitly. Such a list can also change the ``m_axis_tready`` rate, arm with no stimulus, write an ``ARM`` that must be ignored, and poll a register until its masked value matches.
+A test case is a JSON file in ``dv/tests/cases``. It lists register values, testbench settings, checks and the stimulus segments, one per attempt. ``dv/tb/run_case.py`` generates the segments with ``dv/gen/trn_gen.py``, writes a command script for the testbench, runs the simulation, and judges the log against the generator's truth. It prints one ``PASS`` or ``FAIL`` line per case. By default each segment is played from the first sample of its attempt: the testbench arms the block, and the segment starts on the pins in the cycle ``TRN_ARM_LAT`` cycles after the arm write, so the truth is known relative to the arm time. Cases with their own command list (aborts, resets, RAM errors, automatic re-arm, a full output FIFO, CIR hold) place segments explicitly. Such a list can also change the ``m_axis_tready`` rate, arm with no stimulus, write an ``ARM`` that must be ignored, and poll a register until its masked value matches. It can place an abort or a reset a given number of cycles after the access phase of the last arm, hold an APB window read across a reset, read either window in random order with random ``paddr[1:0]`` and a gap between reads, check the ``irq`` pin, wait for a report with a given code, and clear ``IRQ_STATUS.SYNC`` with a time base sync placed a given number of cycles from the clear. The expected report codes of such a case may name alternatives (``PATH_MISMATCH|STS_QUALITY``) and a code that repeats one or more times (``CIR_HELD+``).
 
 Stimulus
 ~~~~~~~~
@@ -113,7 +113,7 @@ Time base and host
 
 At power-up ``rst_n`` falls before the first clock edge. Note that a synchronized reset net that starts low in simulation never falls, so the flops behind it take their reset only at the first rising edge, and no reset check looks at that first edge.
 
-The time base starts at 0xFF_FFF0_0000, so it wraps during every test, and adds 192 per cycle. A case can load it with a sync pulse. The APB host drives its transfers on the falling clock edge and can split every register write into random byte strobes, preceded at random by a write with all strobes clear. The AXI4-Stream sink takes a word with a programmable probability of ``m_axis_tready`` per cycle.
+The time base starts at 0xFF_FFF0_0000, so it wraps during every test, and adds 192 per cycle. A case can load it with a sync pulse. The APB host drives its transfers on the falling clock edge and can split every register write into random byte strobes, preceded at random by a write with all strobes clear. By default the AXI4-Stream sink drives ``m_axis_tready`` in random runs: high for 1 to 64 cycles, then low for 1 to 64 cycles or, in one low run of eight, for 100 to 400 cycles. The runs come from a generator of their own, seeded from the case seed, so they do not move when another process draws a number. A case can instead set a fixed probability of ``m_axis_tready`` per cycle, or hold it low. For every case the runner prints the seed of the random initial state and of the ``m_axis_tready`` runs, and the testbench prints both at its start (``TB_SEED``).
 
 Scoreboard
 ~~~~~~~~~~
@@ -139,7 +139,7 @@ Port checker
    * - AXI4-Stream
      - A word with ``m_axis_tvalid`` high and ``m_axis_tready`` low stays, with ``tdata``, ``tkeep`` and ``tlast`` stable. ``tkeep`` is 0xF on every word that is not the last
    * - APB
-     - ``pslverr`` and ``prdata`` are zero while ``pready`` is low, a register access has no wait state, a window read has at most 16, and read data is known
+     - ``pslverr`` and ``prdata`` are zero while ``pready`` is low, ``prdata`` is zero with ``pslverr``, a register access has no wait state, a window read has at most 16, and read data is known
    * - Outputs
      - ``rf_gain``, ``pready``, ``m_axis_tvalid`` and ``irq`` are known out of reset
 
@@ -260,6 +260,39 @@ Test plan
    * - ``registers``
      - ci
      - Read-back with byte strobes, a write with no strobe, ``pslverr`` on unlisted, read-only and window addresses
+   * - ``reg_map``
+     - ci
+     - Every register of the register table of the interface specification, taken from the table itself. Each register reads its reset value first. Every read/write field gets five writes with random data and byte strobes (one with no strobe and one with all) at random ``paddr[1:0]``, each read back with the unlisted bits zero. Every read-only register refuses three writes with ``pslverr`` and keeps its value. ``STS_COMMIT`` and the ``CTRL`` commands are written with and without their strobe, ``ARM`` together with ``ABORT`` is ignored, and ones written to ``IRQ_STATUS`` leave it clear. Every unlisted address of 0x000 to 0x0FF, addresses in 0x100 to 0xFFF and 0x1800 to 0x1FFF, and window writes get ``pslverr``. Preamble taps at or above ``P`` read zero, and at the end every register holds its reset value again
+   * - ``reg_irq``
+     - ci
+     - ``IRQ_STATUS`` after an acquisition timeout, write-one-to-clear with all, some and no strobes, ``irq`` equal to ``IRQ_STATUS & IRQ_ENABLE`` in the cycle after every write, ``SYNC`` set by a time base load and by a load in the cycle of its clear or later (one cycle before the clear clears it), ``GAIN_STEP`` and ``RAM_CORR`` set by a frame with gain steps and a corrected RAM word, ``CNT_REPORTS`` and ``CNT_GAIN_STEP`` against the reports
+   * - ``reg_irq_edges``
+     - ci
+     - ``IRQ_STATUS.REPORT`` cleared by writes placed in the cycles around the last word of an acquisition timeout report (``E+17``): a clear in ``E+16`` or ``E+17`` leaves the bit set, one in ``E+18`` clears it. ``CNT_REPORTS`` read in ``E+17`` holds the old count and in ``E+18`` the new one
+   * - ``win_busy``
+     - ci
+     - Reads of both windows get ``pslverr`` with zero data in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS``. After the frame both windows read back in random order with random ``paddr[1:0]`` equal the model, and 16 reads of taps at or above ``P`` return zero. A single-bit RAM error planted in a tap reads back corrected, and a double-bit error gives ``pslverr`` and zero data on both words of its tap
+   * - ``hold_readout``
+     - ci
+     - ``CIR_HOLD`` with automatic re-arm. A preamble quality error (``FP_QUALITY`` raised for that attempt) holds its CIR and re-arms. The host reads the held CIR in random order with 8 idle cycles between reads (about 7,500 cycles) while the next frame arrives, and every detection of that frame ends in the CIR-held error and re-arms. Reads of the STS window are served during that search too. The held CIR equals the model throughout, and after ``RELEASE`` the re-armed attempt receives the next frame, whose CIR is held in turn. An abort in ``HOLD`` gives no report and keeps the CIR. Every re-arm is at most 61 cycles after word 0 of its error report (14 to 19 measured, the longer ones delayed by a window read in flight)
+   * - ``rearm_quality``
+     - ci
+     - Automatic re-arm after the preamble quality and STS quality errors (``FP_QUALITY`` and ``STS_LIMITS`` raised for the error attempt and restored during it) and after the path mismatch of an early preamble copy 3 m ahead, each followed after a short gap by a frame that the re-armed attempt receives, bit-exact with the model, windows read back. Re-arm 14 cycles after word 0 of each error report
+   * - ``rearm_timing``
+     - ci
+     - ``STATUS`` reads launched in a chosen cycle around the outcome ``E`` of an acquisition timeout (``E`` is the arm cycle plus 257 with ``TIMEOUT`` 1): ``SEARCH`` in ``E-1`` and ``E``, ``REPORT`` in ``E+1``, ``IDLE`` with ``BUSY`` and ``WRITER_BUSY`` in ``E+2``, ``E+3`` and ``E+16``, and ``LAST_CODE`` with ``BUSY`` clear in ``E+18``. With ``AUTO_REARM`` the state is ``IDLE`` in ``E+18`` and ``SEARCH`` from ``E+19``, and the re-arm measures 18 cycles after the outcome
+   * - ``abort_edges``
+     - ci
+     - Aborts placed to the cycle around an acquisition timeout with automatic re-arm: in ``SEARCH`` one cycle before the outcome and in the outcome cycle (``ABORTED`` wins), in ``REPORT`` and twice in ``IDLE`` while the writer sends (the timeout report stands and no re-arm follows), in a re-armed attempt, and ``ARM`` with ``ABORT`` in one write. Idle within 2 to 4 cycles, ``CNT_REPORTS`` counts the nine reports
+   * - ``reset_states``
+     - ci
+     - Reset alone in ``CFO``, ``STS``, ``HOLD``, with the writer waiting for room and six reports queued, in ``REPORT`` and while the writer sends (placed to the cycle from an abort), and during a preamble and an STS window read held across the reset, which complete 4 to 5 cycles after it. ``CTRL``, ``STATUS``, ``IRQ_STATUS``, ``STS_STATUS`` and the counters read their reset values afterwards. An APB read and an ``ARM`` complete in the first cycle after reset with noise on the ADC pins throughout, and the arm time of that attempt is the first-sample cycle. The next frame equals the model with both windows read back
+   * - ``abort_payload``
+     - ci
+     - A frame with a 127-octet payload aborted in ``PAYLOAD``: idle within 16 cycles, an aborted report with state ``PAYLOAD``, 16 words, no octets and a zero length octet. A second one reset in ``PAYLOAD``, with every register at its reset value after it, and a frame without payload received after them
+   * - ``bp_payload_queue``
+     - ci
+     - ``m_axis_tready`` held low with a 127-octet payload packet (48 words) queued. The three acquisition timeouts that follow re-arm within 64 cycles of their outcome, the fourth waits for room with ``FIFO_WAIT``, and once ``m_axis_tready`` returns in random runs every packet completes and the re-armed attempt receives the next frame. Then two payload packets fill the FIFO (96 words) and a timeout waits with ``STATUS.FIFO_WAIT`` and ``IRQ_STATUS.FIFO_WAIT``. With ``m_axis_tready`` high again, the re-arm comes exactly 33 cycles after word 0 of the first queued packet leaves, 17 cycles after the first cycle with room for 16 words
    * - ``sts_clean``
      - ci
      - Two frames with a 1,024-pulse STS (L = 31) and one with 2,048 pulses (L = 63), random keys and counters, random strobes: STS CIR and preamble CIR read back, timestamp within 10 cm
@@ -357,7 +390,7 @@ Test plan
      - measure
      - First-path error over 200 frames, below
 
-The re-arm time is measured from the first word of the error report on the stream to the re-arm cycle (first sample minus ``TRN_ARM_LAT``), because the outcome cycle itself is not visible at the ports. The acquisition timeout is the exception, because its outcome cycle follows from the arm cycle (arm cycle plus ``1 + 256*TIMEOUT``), so with ``m_axis_tready`` low the re-arm after a timeout is measured from that outcome cycle. The abort time is measured from the abort write to the first ``STATUS`` read that shows ``IDLE`` or ``HOLD``, so it has a resolution of two cycles.
+The re-arm time is measured from the first cycle in which word 0 of the error report is valid on the stream to the re-arm cycle (first sample minus ``TRN_ARM_LAT``), because the outcome cycle itself is not visible at the ports. With the output FIFO empty, word 0 is written in ``E+2`` and valid in ``E+3``, so the cases that measure this way hold ``m_axis_tready`` high and check at most 61 cycles, which bounds the re-arm at 64 cycles after the outcome. The acquisition timeout is the exception, because its outcome cycle follows from the arm cycle (arm cycle plus ``1 + 256*TIMEOUT``), so with ``m_axis_tready`` low the re-arm after a timeout is measured from that outcome cycle. The abort time is measured from the abort write to the first ``STATUS`` read that shows ``IDLE`` or ``HOLD``, so it has a resolution of two cycles.
 
 Forced events
 ~~~~~~~~~~~~~
@@ -400,6 +433,13 @@ Payload code and model
      - The coded bits read back from noise-free generated frames at the pulse positions of the frame format, derotated by the known carrier, equal an independent encoding of the octets sent, for every burst length and a 127-octet payload at +40 and -40 ppm with drift
    * - ``pld_model_*``
      - Generated frames through the model with the testbench's RF stage: every burst length, a length error, a CRC error and a 127-octet payload at 16 pulses per bit at +40 and -40 ppm end with the outcome, length octet and data sent
+
+Register header
+---------------
+
+``dv/tb/trn_reg_table.py`` reads the register table of the interface specification. It expands the ranges (``CODE0`` to ``CODE7``, ``STS_KEY0`` to ``STS_KEY3``, ``STS_COUNTER0`` to ``STS_COUNTER3``), takes every field written as a name and a bit range, copies the fields of the register named in "Same bits as", and reads the access type of each ``CTRL`` field after its range. It fails on a row it cannot parse: a wrong number of cells, an offset, name, access type or reset value of the wrong form, a range whose names and offsets do not agree, overlapping fields, or an offset listed twice. The ``reg_map`` case takes its register list from the same parser.
+
+Run with ``--header sw/trn_rx_regs.h``, it writes a C program that includes the header and prints ``TRN_RX_<REG>_OFFSET``, ``TRN_RX_<REG>_RESET`` and, for every field, ``TRN_RX_<REG>_<FIELD>_SHIFT`` and ``TRN_RX_<REG>_<FIELD>_MASK``. It compiles the program with ``gcc -std=c99`` and ``g++ -std=c++11``, both with ``-Wall -Wextra -Werror -pedantic``, runs it and compares every value with the table. It also compares ``TRN_RX_PRE_WIN_BASE``, ``TRN_RX_PRE_WIN_WORDS``, ``TRN_RX_STS_WIN_BASE`` and ``TRN_RX_STS_WIN_WORDS`` with the base and size that the Read windows section gives. A missing name fails the compile, and an ``_OFFSET`` name in the header with no row in the table is a mismatch. The check is the suite ``reg_header`` of ``dv/suites.txt``.
 
 Sequence polarities
 -------------------
