@@ -72,10 +72,16 @@ def main():
             print(f"mutants_repoint: {row['id']} moved to {row['file']}:{row['line']}")
             continue
 
-        # Follow the file's own diff when the text stands at several lines
+        # Follow the file's own diff when the text stands at several lines. When every match
+        # lies in one other file, the line moved there with its neighbours, so diff against it.
+        target = row["file"]
+        files = {name for name, _ in matches}
+        if len(files) == 1 and target not in files:
+            target = files.pop()
+            text = Path(target).read_text().split("\n")
         moved = follow_diff(row, text, commits) if matches else None
-        if moved is not None and (row["file"], moved) in matches:
-            row["line"] = str(moved)
+        if moved is not None and (target, moved) in matches:
+            row["file"], row["line"] = target, str(moved)
             print(f"mutants_repoint: {row['id']} moved to {row['file']}:{row['line']} "
                   f"(one of {len(matches)} equal lines, by the diff of its file)")
         else:

@@ -30,6 +30,16 @@ for venv in "$build/venv" "$root/build/venv"; do
   fi
 done
 export PATH
+
+# Share compiled objects between the copies, because a one-line fault leaves most
+# of the generated simulator unchanged. Paths are taken relative to the copies' folder.
+if command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+  export CCACHE_BASEDIR=$out
+  export CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
 header=$'id\tunit\tfile\tline\tkind\toperator\ttest\tcommand\told\tnew'
 
 if [[ ! -f $table ]] || [[ $(head -n 1 "$table") != "$header" ]]; then
@@ -124,6 +134,31 @@ if ((baseline_failed)); then
 fi
 echo "mutants: baseline passes ($((SECONDS))s)"
 
+# Run a row's command in its copy and stop it as soon as the named test or a watchdog
+# fails, because later tests of the same command cannot change the verdict. Prints the
+# exit status, 124 after the wall-clock limit.
+run_watched() {
+  local dir=$1 command=$2 test=$3 pid status=0 deadline=$((SECONDS + limit))
+  (cd "$dir" && exec env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD="$dir/build" \
+    setsid bash -c "$command" </dev/null >"$dir/run.log" 2>&1) &
+  pid=$!
+  while kill -0 "$pid" 2>/dev/null; do
+    if grep -qE "^FAIL ${test}( |$)|^FAIL [^ ]*watchdog" "$dir/run.log" 2>/dev/null; then
+      kill -TERM -- "-$pid" 2>/dev/null || true
+      break
+    fi
+    if ((SECONDS >= deadline)); then
+      kill -KILL -- "-$pid" 2>/dev/null || true
+      wait "$pid" 2>/dev/null || true
+      echo 124
+      return
+    fi
+    sleep 2
+  done
+  wait "$pid" 2>/dev/null || status=$?
+  echo "$status"
+}
+
 # Run one mutant
 run_one() {
   local row=$1 id unit file line kind operator test command old new dir status result current started=$SECONDS
@@ -141,8 +176,7 @@ lines = open(path).read().split("\n")
 lines[int(os.environ["LINE"]) - 1] = os.environ["NEW_TEXT"]
 open(path, "w").write("\n".join(lines))
 PY
-    status=0
-    (cd "$dir" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD="$dir/build" timeout -k 10 "$limit" bash -c "$command" </dev/null >"$dir/run.log" 2>&1) || status=$?
+    status=$(run_watched "$dir" "$command" "$test")
     result=$(verdict "$dir/run.log" "$status" "$test")
     if [[ $result == survived && -f $root/dv/mutants/proofs/miter_$id.sv ]]; then
       if TRN_MUTANT_TABLE=$table BUILD="$dir/build" timeout -k 10 "$limit" "$root/dv/mutants/proofs/prove.sh" "$id" >"$dir/proof.log" 2>&1 &&
@@ -157,9 +191,27 @@ PY
   printf '%s\t%s\t%s\t%s\n' "$id" "$result" "$unit" "$file:$line" >"$out/$id.result"
   echo "mutants: $id $unit $file:$line $operator: $result ($((SECONDS - started))s)"
 }
-export -f run_one verdict
+export -f run_one run_watched verdict
 
-tail -n +2 "$table" | grep -v '^[[:space:]]*$' | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+# Start the longest rows first: rows with a proof, then the unit benches that simulate
+# several cases in one run, then the rest in table order
+order() {
+  local row id command rank
+  while IFS= read -r row; do
+    [[ $row =~ ^[[:space:]]*$ ]] && continue
+    IFS=$'\t' read -r id _ _ _ _ _ _ command _ <<<"$row"
+    if [[ -f $root/dv/mutants/proofs/miter_$id.sv ]]; then
+      rank=0
+    elif [[ $command == *dv/unit/cirram/* ]]; then
+      rank=1
+    else
+      rank=2
+    fi
+    printf '%s\t%s\n' "$rank" "$row"
+  done < <(tail -n +2 "$table") | sort -s -t $'\t' -k1,1n | cut -f2-
+}
+
+order | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 
 # Summarize
 declare -A waived=()
