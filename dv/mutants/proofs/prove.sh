@@ -9,7 +9,7 @@ if (($# < 1)); then
   exit 1
 fi
 id=$1
-miter=dv/mutants/proofs/miter_$id.sv
+miter=$root/dv/mutants/proofs/miter_$id.sv
 [[ -f $miter ]] || { echo "FAIL proof_$id no miter $miter"; exit 1; }
 depth=${2:-$(sed -n 's#^ *// depth: *##p' "$miter")}
 engine=${3:-$(sed -n 's#^ *// engine: *##p' "$miter")}
@@ -60,6 +60,88 @@ yosys -p "read_slang -I rtl/include -I rtl/common $file$others --top $module; hi
   done <"$out/registers.txt"
   echo "      ;"
 } >"$out/state_equal.svh"
+
+# Prove with signal correspondence in ABC. Every register starts at zero and the miter
+# holds both copies in reset for the first cycle, then scorr merges the equal register
+# pairs by induction and dprove decides what is left.
+if [[ $engine == "abc dprove" ]]; then
+  echo "proof: $id, $module against its mutant, $engine"
+
+  # Write an output miter from the ports of the module when the miter file asks for one
+  if grep -q '^ *// miter: outputs' "$miter"; then
+    yosys -ql "$out/ports.log" -p "read_slang -I rtl/include -I rtl/common $file$others --top $module; \
+      hierarchy -top $module; write_json $out/ports.json" >/dev/null 2>&1 ||
+      { echo "FAIL proof_$id (yosys could not read $module, log $out/ports.log)"; exit 0; }
+    MODULE=$module ID=$id python3 - "$out/ports.json" "$out/miter_$id.sv" "$file" "$miter" <<'PY' ||
+import json, os, sys
+module, name = os.environ["MODULE"], "miter_" + os.environ["ID"]
+ports = json.load(open(sys.argv[1]))["modules"][module]["ports"]
+if "clk" not in ports or "rst_n" not in ports:
+    sys.exit(f"{module} has no clk or rst_n port")
+inputs = [(port, len(info["bits"])) for port, info in ports.items() if info["direction"] == "input"]
+outputs = [(port, len(info["bits"])) for port, info in ports.items() if info["direction"] == "output"]
+width = lambda bits: f"[{bits - 1}:0] " if bits > 1 else ""
+source = open(sys.argv[3]).read().split("\n")
+directives = open(sys.argv[4]).read().split("\n")
+includes = [line.strip() for line in source if line.strip().startswith("`include")]
+helpers = [line.split("assert:", 1)[1].strip() for line in directives if line.strip().startswith("// assert:")]
+lines = [f"module {name} ("]
+lines += [f"    input wire {width(bits)}{port}," for port, bits in inputs[:-1]]
+lines += [f"    input wire {width(bits)}{port}" for port, bits in inputs[-1:]]
+lines += [");", ""] + [f"  {line}" for line in includes] + ["", "  reg started = 1'b0;", "  always @(posedge clk) started <= 1'b1;", ""]
+for copy in ("gold", "mutant"):
+    lines += [f"  wire {width(bits)}{copy}_{port};" for port, bits in outputs]
+for copy, kind in (("gold", module), ("mutant", module + "_mutant")):
+    links = [f"      .{port}(rst_n && started)" if port == "rst_n" else f"      .{port}({port})"
+             for port, _ in inputs]
+    links += [f"      .{port}({copy}_{port})" for port, _ in outputs]
+    lines += ["", f"  {kind} {copy} ("] + [link + "," for link in links[:-1]] + links[-1:] + ["  );"]
+lines += ["", "  always @(*) begin"]
+lines += [f"    assert (gold_{port} == mutant_{port});" for port, _ in outputs]
+lines += [f"    assert ({helper});" for helper in helpers]
+lines += ["  end", "", "endmodule", ""]
+open(sys.argv[2], "w").write("\n".join(lines))
+PY
+      { echo "FAIL proof_$id (could not write the output miter)"; exit 0; }
+    miter=$out/miter_$id.sv
+  fi
+
+  cat >"$out/aiger.ys" <<YS
+read_slang -I $root/rtl/include -I $root/rtl/common -I $out $root/$file$others $out/${module}_mutant.v $miter --top miter_$id
+prep -flatten -top miter_$id
+async2sync
+chformal -assume -early
+opt -full
+techmap
+opt -fast
+formalff -clk2ff
+simplemap
+dffunmap
+setundef -init -zero
+setundef -undriven -zero
+setundef -zero
+aigmap
+opt_clean
+stat
+write_aiger -zinit $out/miter.aig
+YS
+  if ! yosys -ql "$out/aiger.log" "$out/aiger.ys" >/dev/null 2>&1; then
+    tail -5 "$out/aiger.log"
+    echo "FAIL proof_$id (yosys could not write the miter, log $out/aiger.log)"
+    exit 0
+  fi
+  yosys-abc -c "read_aiger $out/miter.aig; print_stats; strash; scorr -v; print_stats; dprove -v" >"$out/abc.log" 2>&1 || true
+  # Pass only on a decided proof: CEC of the reduced miter is unsatisfiable, or dprove
+  # reports the networks equivalent
+  if grep -qE "^UNSATISFIABLE |Networks are equivalent" "$out/abc.log" &&
+    ! grep -qE "^SATISFIABLE|NOT EQUIVALENT|UNDECIDED" "$out/abc.log"; then
+    echo "PASS proof_$id ($module equals its mutant at every output)"
+  else
+    tail -5 "$out/abc.log"
+    echo "FAIL proof_$id (log $out/abc.log)"
+  fi
+  exit 0
+fi
 
 # Write the SymbiYosys job
 cat >"$out/$id.sby" <<SBY
