@@ -63,7 +63,7 @@ Every figure below was measured on this release with the make target named besid
 | False acquisition, 200 noise-only windows of equal length | at most 1% | 0.5% (1 of 200) | `make measure-acq` |
 | Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm, every frame counted | at most 5 cm | missed as counted: 193 of 200 frames give a timestamp, with 4.06 cm RMS against the truth. Of the others, 3 end in SFD timeouts, 2 in false SFDs, 1 in the STS quality error and 1 in a path mismatch | `make measure-timing` |
 | Same frames against the floating-point NumPy timing model | within 1 cm RMS | 7.57 cm over the 193 frames | `make measure-timing` |
-| Sequence integrity, wrong key, 200 frames at 20 dB preamble CIR peak-to-noise, 1,024-pulse STS, multipath, up to 40 ppm | at least 99% flagged | 72.0% (144 of 200), every frame that reaches the STS check, while the other 56 end in preamble errors | `make measure-sts` |
+| Sequence integrity, wrong key, 200 frames at 20 dB preamble CIR peak-to-noise, 1,024-pulse STS, multipath, up to 40 ppm | at least 99% flagged | 72.0% (144 of 200), every frame that reaches the STS check and each by the STS quality error (STS peak-to-noise 2.25 to 3.69 at the 1st and 99th percentiles, against `PNR_MIN_S` 4.0), while the other 56 end in preamble errors | `make measure-sts` |
 | Sequence integrity, early preamble copy 3 m ahead, 200 frames as above | at least 99% flagged | 72.0% (144 of 200), every frame that reaches the STS check | `make measure-sts` |
 | Sequence integrity, clean frames as above | at most 1% flagged | 4.5% (9 of 200: 8 STS quality, 1 path mismatch), while 59 end in preamble errors before the STS check | `make measure-sts` |
 | Sequence integrity, clean frames with a 4,096-pulse STS at 36 to 40 ppm | at most 1% flagged | 0.5% (1 of 200), while 84 of the 200 end in preamble errors before the STS check | `make measure-sts` |
