@@ -120,6 +120,9 @@ module trn_fpt_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       run_sts_done |-> eng_sts && !sts_seen && int'(fpt_sts_fp) < 64 * int'(cir_len));
 
+  a_source_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) fpt_rd_req |-> $stable(eng_sts));
+
   a_sts_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) run_sts_done |=> !run_sts_done);
 

@@ -47,6 +47,7 @@ module trn_sts_checker (
   localparam logic [2:0] StLoad = 3'd2;
   localparam logic [2:0] StArm = 3'd3;
   localparam logic [2:0] StRun = 3'd4;
+  localparam logic [2:0] StDone = 3'd5;
   localparam int FeLatencySamples = 36;
   localparam int PinLeadSamples = 192;
   localparam int WindowLimit = 24000;
@@ -163,14 +164,16 @@ module trn_sts_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       sts_mid_valid |-> $signed(sts_mid_index - fe_index) >= FeLatencySamples + PinLeadSamples);
 
-  // Drift events, at most one per pass of 128 samples or more, frozen once the window is done
+  // Drift events, at most one per pass of 128 samples or more, frozen once the window is done.
+  // The count of an attempt stays until the next SFD, so the bound uses its own blocks only
+  // while its window runs or is done.
   a_drift_count_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(sts_drift_count) <= 16 * int'(blocks) + 1);
+      state == StRun || state == StDone |-> int'(sts_drift_count) <= 16 * int'(blocks) + 1);
 
   a_drift_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == 3'd5 && $past(state) == 3'd5 |-> $stable({sts_drift_ref, sts_drift_sum, sts_drift_count}));
+      state == StDone && $past(state) == StDone |-> $stable({sts_drift_ref, sts_drift_sum, sts_drift_count}));
 
   a_stop_no_accumulation :
   assert property (@(posedge clk) disable iff (!rst_n)
