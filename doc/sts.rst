@@ -311,4 +311,4 @@ The window is 512 registers of 20 bits. Each of the three lanes has its own row 
 
 Positions are computed from ``fe_index`` with one 32-bit subtraction per cycle, and the slip offset moves by one per slip. The tracking product takes four 17 x 21 multiplies in one stage and the normalisation two more.
 
-Synthesized alone with ``make synth SYN_TOP=trn_sts SYN_LIST=rtl/sts/trn_sts.f``, the unit maps to 153,835 ASAP7 cells (19,859 um^2) and meets 332.8 MHz at the slow corner before placement, with a worst setup slack of +1,275 ps and a worst hold slack of +17.2 ps. It was not placed or routed.
+Synthesized alone with ``make synth SYN_TOP=trn_sts SYN_LIST=rtl/sts/trn_sts.f``, the unit maps to 155,100 ASAP7 cells (19,986 um^2) and meets 332.8 MHz at the slow corner before placement, with a worst setup slack of +1,297 ps and a worst hold slack of +17.2 ps. It was not placed or routed.

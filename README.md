@@ -79,10 +79,10 @@ Each unit was synthesized alone on this release with `make -f syn/Makefile synth
 | `trn_fe` | 51,734 | +439 ps | +17 ps |
 | `trn_acq` | 160,236 | +497 ps | +17.2 ps |
 | `trn_pac` | 94,841 | +848 ps | +17.2 ps |
-| `trn_sts` | 153,835 | +1,275 ps | +17.2 ps |
+| `trn_sts` | 155,100 | +1,297 ps | +17.2 ps |
 | `trn_fpt` (one engine for both CIRs, with the cross-check) | 36,936 | +1,456 ps | +17.2 ps |
 
-`trn_acq` was synthesized before the lagged carrier estimate was merged, and `trn_seq` was not synthesized again. `trn_fpt` was synthesized with the STS drift correction, and the two first-path instances it replaces took 30,474 cells each before. `trn_sts` was not synthesized again after it gained the drift event counter for the STS timestamp. The full design was not synthesized on this release. The last full run, on the previous release, gave 358,226 cells for the five units then built.
+`trn_acq` was synthesized before the lagged carrier estimate was merged, and `trn_seq` was not synthesized again. `trn_fpt` and `trn_sts` were synthesized with the STS drift correction, and the two first-path instances that `trn_fpt` replaces took 30,474 cells each before. The full design was not synthesized on this release. The last full run, on the previous release, gave 358,226 cells for the five units then built.
 
 The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one config and SDC, because the design is far past 40,000 cells. On this release it was started for `trn_fpt` alone, on the RTL at the start of the work. Placement, clock tree and global routing completed, with a worst setup slack of +1,094 ps after global routing. Detail routing was stopped in its third optimization iteration with 698 DRC violations left, so there is no routed result.
 
