@@ -92,7 +92,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 
 - Acquisition misses its detection target: 23.5% at 15 dB accumulated SNR (`make measure-acq`), against 47.0% for an ideal noncoherent detector that sums all 32 symbols of the same frames with the pulse known, at the same 1% false-alarm rate. At 0 dB per symbol no noncoherent detector can reach 99% (see the detector calculation in `doc/verification.rst`). Only 14 of the block's detections come early enough for coherent accumulation to start within the preamble, and none of the detected frames is received, because at this SNR the attempts end in an SFD timeout after the carrier estimate.
 - First-path accuracy misses its target as counted (`make measure-timing`): 7 of 200 frames give no timestamp (3 SFD timeouts, 2 false SFDs, 1 STS quality error, 1 path mismatch). The 193 timestamps give 4.06 cm RMS against the truth and 7.57 cm against the NumPy model, against 1 cm. Before the new search detector was merged the difference was split into about 7 cm from the leading-edge decision of two frames on a noise tap, 2.44 cm for the rest, and under 0.5 cm from ADC quantization (`doc/verification.rst`).
-- At the operating point of `make measure-sts` (1,024 pulses, 20 dB spread over all 32 preamble symbols) a clean STS gives a peak-to-noise ratio of 5.7 (median) and 3.2 at its 1st percentile, while the noise-only window that a wrong key produces reaches 3.94 at its 99th percentile. The quality test alone therefore cannot flag 99% of wrong keys and at most 1% of clean frames there, whatever `STS_LIMITS` holds, and about 1.5% of the clean frames fail the path test at the reset `PATH_LIMIT` of 2 samples. The reset `PNR_MIN_S` is 4.0, the 99th percentile of the noise-only window (`doc/fpt.rst`).
+- At the operating point of `make measure-sts` (1,024 pulses, 20 dB spread over all 32 preamble symbols) a clean STS gives a peak-to-noise ratio of 5.7 (median) and 3.2 at its 1st percentile, while the noise-only window that a wrong key produces reaches 3.94 at its 99th percentile. The quality test alone therefore cannot flag 99% of wrong keys and at most 1% of clean frames there, whatever `STS_LIMITS` holds, and about 1.5% of the clean frames fail the path test at the reset `PATH_LIMIT` of 2 samples, at this point and at 20 dB over the 18 committed symbols alike. In those frames the STS search stops on a later path 2.5 to 3.1 samples after the preamble first path, because the first path lies below the noise threshold of the weaker STS CIR. The reset `PNR_MIN_S` is 4.0, the 99th percentile of the noise-only window (`doc/fpt.rst`).
 - Sequence integrity misses its targets: 72.0% of wrong-key and of early-copy frames are flagged, every one that reaches the STS check, while the other 28% end in preamble errors first (`make measure-sts`). The frames of these sets lose more attempts in the preamble than those of `make measure-timing`: 59 of 200 clean frames, and 84 of 200 at 36 to 40 ppm, end in another error before the STS check. Their cases spread the 20 dB over all 32 preamble symbols, where `make measure-timing` spreads it over the 18 that a CIR commits, so they are 2.5 dB weaker per symbol, and they set `SFD_CFG` to 0x1028 (one SFD mismatch, 40 symbols). On the clean set, 20 dB over 18 symbols leaves 13 losses and the reset `SFD_CFG` leaves 42. At 36 to 40 ppm, 11 of 200 frames also get a carrier estimate more than 40 kHz off (up to 670 kHz), and 9 of them end in an SFD timeout.
 - The carrier loop pulls in plus or minus 20 kHz in 99% of frames at 8 dB per symbol, about twice the 9.5 kHz RMS error of the carrier estimate there, short of the three times asked for. At 5 dB per symbol only a residual near zero converges in 99% of frames (the table in `doc/fe.rst`, from a pass-level model).
 - `level_drop_late` fails: a 10 dB drop of the channel level that the AGC does not step on, in the second-last preamble symbol, is measured only after three passes in band, so the SFD symbols before it count at the old level and the attempt ends in an SFD timeout. A drop earlier in the preamble, with or without a gain step, is measured and passes (`gain_step_single`).
