@@ -599,15 +599,15 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
    * - Two chains
      - ``make -f dv/tb/Makefile dual``
      - ``dual_phase``: the chains load their NCO 5 to 9 symbols apart, all 8 reports equal the model, and the STS first-path tap phases differ from the channel phase by 75.7, -167.1, 143.4 and 102.6 degrees uncorrected and by 0.44, 0.41, 0.03 and -0.27 degrees after the correction by word 14. The run takes about a minute after a build of about 6 minutes on a loaded machine
-   * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
+   * - ``measure_sts_*``
      - ``make measure-sts``
-     - With the reset ``STS_LIMITS`` 0x00800600 and ``PATH_LIMIT`` 0x80, every wrong-key and early-copy frame that reaches the STS check is flagged (144 of 144 each), but 56 of each set end in a preamble error first, so 72.0% of the 200 are flagged against the target of 99%. 89 of the 141 clean frames that reach the check are flagged (44.5% of 200, target at most 1%), because a 1,024-pulse STS at this signal level gives an STS peak-to-noise ratio near ``PNR_MIN_S`` (6.0). With a 4,096-pulse STS at 36 to 40 ppm, 1 of the 116 clean frames that reach the check is flagged (0.5% of 200). The RTL equals the model on every report
+     - With the reset ``STS_LIMITS`` 0x00800400 and ``PATH_LIMIT`` 0x80, every wrong-key and early-copy frame that reaches the STS check is flagged in every set. At 20 dB over all 32 symbols with ``SFD_CFG`` 0x1028: wrong key 144 of 200 (72.0%), early copy 144 of 200 (72.0%), wrong key with 4,096 pulses 134 of 200 (67.0%), clean 9 of 200 (4.5%, 8 STS quality and 1 path mismatch), clean with 4,096 pulses at 36 to 40 ppm 1 of 200 (0.5%). 56, 56, 66, 59 and 84 frames of these sets end before the check (the clean set: 39 SFD timeouts, 8 false SFDs, 12 preamble quality errors with 10.8 committed symbols on average against 14.8 for the received frames). At 20 dB in the committed CIR with the reset ``SFD_CFG``: wrong key 197 of 200 (98.5%), early copy 195 of 200 (97.5%), clean 3 of 200 (1.5%, all path mismatches), with 3, 5 and 6 frames lost before the check. The carrier residual after the estimate has an rms of 32.8 kHz on the clean set, 9.4 kHz at 20 dB in the committed CIR and 82.9 kHz at 36 to 40 ppm, where 10 of the 11 frames beyond 40 kHz end before the check. The RTL equals the model on all 1,600 reports. The eight cases took 34 minutes two at a time on a loaded machine, 255 to 471 s each
    * - Every measurement
      - ``make -f dv/tb/Makefile measure``
-     - 493 s for the six measurement cases, three at a time
+     - 493 s for the six measurement cases, three at a time, before ``make measure-sts`` grew from four cases to eight. The longer run was not timed
    * - Every suite
      - ``make test``
-     - 239 tests pass and the listed ones fail, so the run passes. The ten suites take 14.7 minutes from a clean tree, of which 8.2 minutes are the measurements, 3.3 minutes the ``ci`` set and 1.0 minute the matched filter bench
+     - 239 tests pass and the listed ones fail, so the run passes. The ten suites take 14.7 minutes from a clean tree, of which 8.2 minutes are the measurements, 3.3 minutes the ``ci`` set and 1.0 minute the matched filter bench. That run was made before the two-chain suite, the four added integrity sets and the ``err_*``, ``sfd_last_symbol``, ``sts_window_edge_s16`` and ``sts_drift_timestamp`` cases were added, and ``make test`` has not been run as a whole since
 
 Unit testbenches
 ----------------

@@ -63,14 +63,19 @@ Every figure below was measured on this release with the make target named besid
 | False acquisition, 200 noise-only windows of equal length | at most 1% | 0.5% (1 of 200) | `make measure-acq` |
 | Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm, every frame counted | at most 5 cm | missed as counted: 177 of 200 frames give a timestamp, with 3.93 cm RMS against the truth. Of the others, 18 end in the STS quality error, 3 in SFD timeouts and 2 in false SFDs | `make measure-timing` |
 | Same frames against the floating-point NumPy timing model | within 1 cm RMS | 7.70 cm over the 177 frames | `make measure-timing` |
-| Sequence integrity, wrong key, 200 frames at 20 dB preamble CIR peak-to-noise, 1,024-pulse STS, multipath, up to 40 ppm | at least 99% flagged | 72.0% (144 of 200), every frame that reaches the STS check, while the other 56 end in preamble errors | `make measure-sts` |
-| Sequence integrity, early preamble copy 3 m ahead, 200 frames as above | at least 99% flagged | 72.0% (144 of 200), every frame that reaches the STS check | `make measure-sts` |
-| Sequence integrity, clean frames as above | at most 1% flagged | 44.5% (89 of 200) | `make measure-sts` |
-| Sequence integrity, clean frames with a 4,096-pulse STS at 36 to 40 ppm | at most 1% flagged | 0.5% (1 of 200), while 84 of the 200 end in preamble errors before the STS check | `make measure-sts` |
+| Sequence integrity, wrong key, 200 multipath frames, 1,024-pulse STS, up to 40 ppm, 20 dB preamble peak-to-noise spread over all 32 preamble symbols (about 17 dB in the committed CIR), `SFD_CFG` 0x1028 | at least 99% flagged | 72.0% (144 of 200), every frame that reaches the STS check, while 56 end in preamble errors first | `make measure-sts` |
+| Sequence integrity, early preamble copy 3 m ahead, 200 frames as above | at least 99% flagged | 72.0% (144 of 200), every frame that reaches the STS check, while 56 end in preamble errors first | `make measure-sts` |
+| Sequence integrity, clean frames as above | at most 1% flagged | 4.5% (9 of 200: 8 STS quality, 1 path mismatch), while 59 end in preamble errors | `make measure-sts` |
+| Sequence integrity, clean frames as above with a 4,096-pulse STS at 36 to 40 ppm | at most 1% flagged | 0.5% (1 of 200), while 84 end in preamble errors | `make measure-sts` |
+| Sequence integrity, wrong key as above with a 4,096-pulse STS | at least 99% flagged | 67.0% (134 of 200), every frame that reaches the STS check, while 66 end in preamble errors first | `make measure-sts` |
+| Sequence integrity, wrong key, the frames of the first row at 20 dB in the committed CIR (over 18 symbols, as `make measure-timing`) with the reset `SFD_CFG` | at least 99% flagged | 98.5% (197 of 200), every frame that reaches the STS check, while 3 end in preamble errors first | `make measure-sts` |
+| Sequence integrity, early copy, the frames of the second row at that operating point | at least 99% flagged | 97.5% (195 of 200), every frame that reaches the STS check, while 5 end in preamble errors first | `make measure-sts` |
+| Sequence integrity, clean frames of the third row at that operating point | at most 1% flagged | 1.5% (3 of 200, all path mismatches), while 6 end in preamble errors | `make measure-sts` |
+| Two chains fed one signal, armed to detect 5 to 9 symbols apart, STS first-path tap phases corrected by the NCO phase at the middle STS pulse (review R6) | difference equal to the channel phase within 2 degrees | 0.03 to 0.44 degrees over 4 frames, against up to 167 degrees uncorrected | `make -f dv/tb/Makefile dual` |
 | Timestamp moves by exactly 64 per sample of delay, noise-free frames, AGC and carrier offset on | every frame | 170 of 170 delayed frames | `make test` (case `one_sample_200`) |
 | Re-arm after every error path | within 64 cycles | 14 to 18 cycles while the output FIFO has room for the report (the sequencer waits for room by design when the host holds `m_axis_tready` low) | `make test` (cases `rearm_errors`, `rearm_fifo_room`) |
 | Abort to idle, every state | within 16 cycles | 2 to 4 cycles | `make test` (cases `abort_states`, `fifo_wait_abort`, `sts_abort_window`) |
-| Reports equal to the C reference model, bit for bit, with the preamble CIR and the STS CIR | every attempt | every scored attempt of the `ci` set and of the measurements | `make test` |
+| Reports equal to the C reference model, bit for bit, with the preamble CIR and the STS CIR | every attempt | every scored attempt of the `ci` set and of the measurements, including a planted double-bit RAM error (`err_ram_double`) and 1,600 of 1,600 reports of `make measure-sts` | `make test` |
 
 Each unit was synthesized alone on this release with `make -f syn/Makefile synth SYN_TOP=unit SYN_LIST=...` and timed at the slow corner against `syn/trn_rx.sdc` (332.8 MHz), before placement, so only data pins are timed:
 
@@ -92,8 +97,8 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 
 - Acquisition misses its detection target: 23.5% at 15 dB accumulated SNR (`make measure-acq`), against 47.0% for an ideal noncoherent detector that sums all 32 symbols of the same frames with the pulse known, at the same 1% false-alarm rate. At 0 dB per symbol no noncoherent detector can reach 99% (see the detector calculation in `doc/verification.rst`). Only 14 of the block's detections come early enough for coherent accumulation to start within the preamble, and none of the detected frames is received, because at this SNR the attempts end in an SFD timeout after the carrier estimate.
 - First-path accuracy misses its target as counted (`make measure-timing`): 23 of 200 frames give no timestamp, 18 of them because the STS quality test rejects their 1,024-pulse STS. The 177 timestamps give 3.93 cm RMS against the truth and 7.70 cm against the NumPy model, against 1 cm. Before the new search detector was merged the difference was split into about 7 cm from the leading-edge decision of two frames on a noise tap, 2.44 cm for the rest, and under 0.5 cm from ADC quantization (`doc/verification.rst`).
-- At the operating point of `make measure-sts` (1,024 pulses, 20 dB spread over all 32 preamble symbols) a clean STS gives a peak-to-noise ratio of 5.7 (median) and 3.2 at its 1st percentile, while the noise-only window that a wrong key produces reaches 3.94 at its 99th percentile. The quality test alone therefore cannot flag 99% of wrong keys and at most 1% of clean frames there, whatever `STS_LIMITS` holds, and about 1.5% of the clean frames fail the path test at the reset `PATH_LIMIT` of 2 samples. The reset `PNR_MIN_S` is 4.0, the 99th percentile of the noise-only window (`doc/fpt.rst`).
-- Sequence integrity misses its targets: 72.0% of wrong-key and of early-copy frames are flagged, every one that reaches the STS check, while the other 28% end in preamble errors first (`make measure-sts`). The frames of these sets lose more attempts in the preamble than those of `make measure-timing`: 59 of 200 clean frames, and 84 of 200 at 36 to 40 ppm, end in another error before the STS check. Their cases spread the 20 dB over all 32 preamble symbols, where `make measure-timing` spreads it over the 18 that a CIR commits, so they are 2.5 dB weaker per symbol, and they set `SFD_CFG` to 0x1028 (one SFD mismatch, 40 symbols). On the clean set, 20 dB over 18 symbols leaves 13 losses and the reset `SFD_CFG` leaves 42. At 36 to 40 ppm, 11 of 200 frames also get a carrier estimate more than 40 kHz off (up to 670 kHz), and 9 of them end in an SFD timeout.
+- Sequence integrity misses its targets (`make measure-sts`). Every wrong-key and early-copy frame that reaches the STS check is flagged, but a frame lost before the check counts as not flagged. At the operating point of the first sets (20 dB spread over all 32 preamble symbols, about 17 dB in the committed CIR, `SFD_CFG` 0x1028) 56 of 200 wrong-key and early-copy frames and 66 of the 4,096-pulse wrong-key frames end in SFD timeouts, false SFDs and preamble quality errors, which leaves 72.0% and 67.0% flagged. The same frames at 20 dB in the committed CIR with the reset `SFD_CFG` lose only 3 to 6 frames per set and give 98.5% for a wrong key and 97.5% for an early copy. The model loses exactly the same frames, so the losses come from the signal level and the SFD settings of the sets and not from a difference between block and model. At 36 to 40 ppm, 11 of 200 frames also get a carrier estimate more than 40 kHz off (up to 670 kHz), and 10 of them end before the STS check.
+- Clean frames with a 1,024-pulse STS are flagged too often. At the first operating point 4.5% are flagged, because a clean STS there gives a peak-to-noise ratio of 5.7 (median) and 3.2 at its 1st percentile, while the noise-only window that a wrong key produces reaches 3.94 at its 99th percentile, so no `STS_LIMITS` setting meets both targets there (`doc/fpt.rst`). The reset `PNR_MIN_S` is 4.0, that 99th percentile. At 20 dB in the committed CIR no clean frame fails the quality test, but 3 of 200 (1.5%) fail the path test at the reset `PATH_LIMIT` of 2 samples. With a 4,096-pulse STS at 36 to 40 ppm 0.5% are flagged.
 - The carrier loop pulls in plus or minus 20 kHz in 99% of frames at 8 dB per symbol, about twice the 9.5 kHz RMS error of the carrier estimate there, short of the three times asked for. At 5 dB per symbol only a residual near zero converges in 99% of frames (the table in `doc/fe.rst`, from a pass-level model).
 - `level_drop_late` fails: a 10 dB drop of the channel level that the AGC does not step on, in the second-last preamble symbol, is measured only after three passes in band, so the SFD symbols before it count at the old level and the attempt ends in an SFD timeout. A drop earlier in the preamble, with or without a gain step, is measured and passes (`gain_step_single`).
 - The middle-pulse index does not include a slip in its last 2,048 positions, so the NCO phase in word 14 can be taken one sample away from the middle pulse.
