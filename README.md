@@ -38,7 +38,7 @@ Not built yet: the payload decoder. Its report fields read as zero and its error
 | Folder | Content |
 | --- | --- |
 | `rtl/` | Verilog-2005 RTL, one folder per unit, `rtl/include/` localparam files, `rtl/trn_rx_sim.f` and `rtl/trn_rx_syn.f` file lists |
-| `dv/` | C reference model (`dv/model`), frame generator, NumPy timing model and detector calculation (`dv/gen`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), bound checkers (`dv/checkers`), test cases (`dv/tests/cases`), mutant table (`dv/mutants`) |
+| `dv/` | C reference model (`dv/model`), frame generator, NumPy timing model and detector calculation (`dv/gen`), top-level and two-chain testbenches (`dv/tb`), unit testbenches (`dv/unit`), bound checkers (`dv/checkers`), test cases (`dv/tests/cases`), mutant table (`dv/mutants`) |
 | `doc/` | Specification in reStructuredText: `design.rst`, `interface.rst`, `frame_format.rst`, one file per unit, `verification.rst`, `design_review.rst` |
 | `syn/` | Synthesis, timing and layout setup for the OpenROAD flow on ASAP7 |
 | `scripts/` | Elaboration check, file-list reader, constant-table generators, mutant draw, re-point and run scripts |
