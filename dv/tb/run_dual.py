@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the two-chain cases: generate, simulate, score against the model, check the phase difference."""
+"""Two-chain test runner."""
 
 import argparse
 import ctypes
