@@ -580,7 +580,7 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
      - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``, ``arrival_after_arm`` and ``search_long`` pass, every frame with its timestamp within 15 cm, and ``acq_strong_l31`` passes all 12 frames. ``acq_agc_steps_noise`` ends all 20 windows in the acquisition timeout with 8 gain steps each, and so do ``acq_quiet_noise_l127`` and ``acq_quiet_noise_l31``
    * - ``measure_timing``
      - ``make measure-timing``
-     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 177 of 200 frames give a timestamp, 18 end in the STS quality error, 3 in an SFD timeout and 2 in a false SFD. The PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and the block reported 21.0 dB on average. The 177 timestamps are 3.93 cm RMS from the truth (target 5 cm) and 7.70 cm from the floating-point model (target 1 cm). Segment 199 (+40 ppm), which missed its SFD and declared a false one in the STS, now ends in the STS quality error instead of a success 6.1 km late. The RTL equals the model on all 200 attempts
+     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 193 of 200 frames give a timestamp, 3 end in an SFD timeout, 2 in a false SFD, 1 in the STS quality error and 1 in the path mismatch error, with the reset ``PNR_MIN_S`` of 4.0 and the STS drift correction. The PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and the block reported 21.0 dB on average. The 193 timestamps are 4.06 cm RMS from the truth (target 5 cm) and 7.57 cm from the floating-point model (target 1 cm). Segment 199 (+40 ppm), which missed its SFD and declared a false one in the STS, now ends in the STS quality error instead of a success 6.1 km late. The RTL equals the model on all 200 attempts
    * - Carrier pull-in
      - ``make -f dv/tb/Makefile ci``
      - ``carrier_residual_sweep`` (5 dB per symbol) and ``carrier_residual_sweep_8db``: every frame whose residual against the estimate lies within +-20 kHz reaches a preamble timestamp, but 6 of 11 at 5 dB and 2 of 10 at 8 dB then end in the STS quality error of their 1,024-pulse STS. Before the cross-check was merged, 11 of 11 and 10 of 10 gave a timestamp within 7.1 cm of the truth. ``carrier_ppm_extremes``: all 8 frames at +40 and -40 ppm give a timestamp, the worst 7.55 cm from the truth

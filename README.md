@@ -61,8 +61,8 @@ Every figure below was measured on this release with the make target named besid
 | --- | --- | --- | --- |
 | Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 23.5% (47 of 200), against 47.0% for an ideal noncoherent detector on the same frames (1.10 dB loss) | `make measure-acq` |
 | False acquisition, 200 noise-only windows of equal length | at most 1% | 0.5% (1 of 200) | `make measure-acq` |
-| Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm, every frame counted | at most 5 cm | missed as counted: 177 of 200 frames give a timestamp, with 3.93 cm RMS against the truth. Of the others, 18 end in the STS quality error, 3 in SFD timeouts and 2 in false SFDs | `make measure-timing` |
-| Same frames against the floating-point NumPy timing model | within 1 cm RMS | 7.70 cm over the 177 frames | `make measure-timing` |
+| Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm, every frame counted | at most 5 cm | missed as counted: 193 of 200 frames give a timestamp, with 4.06 cm RMS against the truth. Of the others, 3 end in SFD timeouts, 2 in false SFDs, 1 in the STS quality error and 1 in the path mismatch error | `make measure-timing` |
+| Same frames against the floating-point NumPy timing model | within 1 cm RMS | 7.57 cm over the 193 frames | `make measure-timing` |
 | Sequence integrity, wrong key, 200 multipath frames, 1,024-pulse STS, up to 40 ppm, 20 dB preamble peak-to-noise spread over all 32 preamble symbols (about 17 dB in the committed CIR), `SFD_CFG` 0x1028 | at least 99% flagged | 72.0% (144 of 200), every frame that reaches the STS check, while 56 end in preamble errors first | `make measure-sts` |
 | Sequence integrity, early preamble copy 3 m ahead, 200 frames as above | at least 99% flagged | 72.0% (144 of 200), every frame that reaches the STS check, while 56 end in preamble errors first | `make measure-sts` |
 | Sequence integrity, clean frames as above | at most 1% flagged | 4.5% (9 of 200: 8 STS quality, 1 path mismatch), while 59 end in preamble errors | `make measure-sts` |
@@ -96,7 +96,7 @@ The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one confi
 Each line is a missed target, a failing test that stays in the suite, a feature not built yet, or a weakness found by reasoning or a probe. The failing tests are listed in `dv/known_failures.txt`, so they run and report but do not fail `make test`.
 
 - Acquisition misses its detection target: 23.5% at 15 dB accumulated SNR (`make measure-acq`), against 47.0% for an ideal noncoherent detector that sums all 32 symbols of the same frames with the pulse known, at the same 1% false-alarm rate. At 0 dB per symbol no noncoherent detector can reach 99% (see the detector calculation in `doc/verification.rst`). Only 14 of the block's detections come early enough for coherent accumulation to start within the preamble, and none of the detected frames is received, because at this SNR the attempts end in an SFD timeout after the carrier estimate.
-- First-path accuracy misses its target as counted (`make measure-timing`): 23 of 200 frames give no timestamp, 18 of them because the STS quality test rejects their 1,024-pulse STS. The 177 timestamps give 3.93 cm RMS against the truth and 7.70 cm against the NumPy model, against 1 cm. Before the new search detector was merged the difference was split into about 7 cm from the leading-edge decision of two frames on a noise tap, 2.44 cm for the rest, and under 0.5 cm from ADC quantization (`doc/verification.rst`).
+- First-path accuracy misses its target as counted (`make measure-timing`): 7 of 200 frames give no timestamp, 5 of them because they miss the SFD and 2 because the STS check flags their clean 1,024-pulse STS. The 193 timestamps give 4.06 cm RMS against the truth and 7.57 cm against the NumPy model, against 1 cm. Before the new search detector was merged the difference was split into about 7 cm from the leading-edge decision of two frames on a noise tap, 2.44 cm for the rest, and under 0.5 cm from ADC quantization (`doc/verification.rst`).
 - Sequence integrity misses its targets (`make measure-sts`). Every wrong-key and early-copy frame that reaches the STS check is flagged, but a frame lost before the check counts as not flagged. At the operating point of the first sets (20 dB spread over all 32 preamble symbols, about 17 dB in the committed CIR, `SFD_CFG` 0x1028) 56 of 200 wrong-key and early-copy frames and 66 of the 4,096-pulse wrong-key frames end in SFD timeouts, false SFDs and preamble quality errors, which leaves 72.0% and 67.0% flagged. The same frames at 20 dB in the committed CIR with the reset `SFD_CFG` lose only 3 to 6 frames per set and give 98.5% for a wrong key and 97.5% for an early copy. The model loses exactly the same frames, so the losses come from the signal level and the SFD settings of the sets and not from a difference between block and model. At 36 to 40 ppm, 11 of 200 frames also get a carrier estimate more than 40 kHz off (up to 670 kHz), and 10 of them end before the STS check.
 - Clean frames with a 1,024-pulse STS are flagged too often. At the first operating point 4.5% are flagged, because a clean STS there gives a peak-to-noise ratio of 5.7 (median) and 3.2 at its 1st percentile, while the noise-only window that a wrong key produces reaches 3.94 at its 99th percentile, so no `STS_LIMITS` setting meets both targets there (`doc/fpt.rst`). The reset `PNR_MIN_S` is 4.0, that 99th percentile. At 20 dB in the committed CIR no clean frame fails the quality test, but 3 of 200 (1.5%) fail the path test at the reset `PATH_LIMIT` of 2 samples. With a 4,096-pulse STS at 36 to 40 ppm 0.5% are flagged.
 - The carrier loop pulls in plus or minus 20 kHz in 99% of frames at 8 dB per symbol, about twice the 9.5 kHz RMS error of the carrier estimate there, short of the three times asked for. At 5 dB per symbol only a residual near zero converges in 99% of frames (the table in `doc/fe.rst`, from a pass-level model).
