@@ -681,7 +681,7 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
      - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``, ``arrival_after_arm`` and ``search_long`` pass, every frame with its timestamp within 15 cm, and ``acq_strong_l31`` passes all 12 frames. ``acq_agc_steps_noise`` ends all 20 windows in the acquisition timeout with 8 gain steps each, and so do ``acq_quiet_noise_l127`` and ``acq_quiet_noise_l31``
    * - ``measure_timing``
      - ``make measure-timing``
-     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 177 of 200 frames give a timestamp, 18 end in the STS quality error, 3 in an SFD timeout and 2 in a false SFD. The PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and the block reported 21.0 dB on average. The 177 timestamps are 3.93 cm RMS from the truth (target 5 cm) and 7.70 cm from the floating-point model (target 1 cm). Segment 199 (+40 ppm), which missed its SFD and declared a false one in the STS, now ends in the STS quality error instead of a success 6.1 km late. The RTL equals the model on all 200 attempts
+     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 193 of 200 frames give a timestamp, 3 end in an SFD timeout, 2 in a false SFD, 1 in the STS quality error and 1 in the path mismatch error, with the reset ``PNR_MIN_S`` of 4.0 and the STS drift correction. The PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and the block reported 21.0 dB on average. The 193 timestamps are 4.06 cm RMS from the truth (target 5 cm) and 7.57 cm from the floating-point model (target 1 cm). Segment 199 (+40 ppm), which missed its SFD and declared a false one in the STS, now ends in the STS quality error instead of a success 6.1 km late. The RTL equals the model on all 200 attempts
    * - Carrier pull-in
      - ``make -f dv/tb/Makefile ci``
      - ``carrier_residual_sweep`` (5 dB per symbol) and ``carrier_residual_sweep_8db``: every frame whose residual against the estimate lies within +-20 kHz reaches a preamble timestamp, but 6 of 11 at 5 dB and 2 of 10 at 8 dB then end in the STS quality error of their 1,024-pulse STS. Before the cross-check was merged, 11 of 11 and 10 of 10 gave a timestamp within 7.1 cm of the truth. ``carrier_ppm_extremes``: all 8 frames at +40 and -40 ppm give a timestamp, the worst 7.55 cm from the truth
@@ -703,15 +703,15 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
    * - Payload
      - ``make -f dv/tb/Makefile ci``
      - All twelve ``pld_*`` cases pass on the RTL with the payload unit and the sequencer's payload state: every report word, payload word, ``m_axis_tkeep`` and packet length equals the model, every ``TRN_OK`` payload equals the octets sent, and ``PLD_STATUS`` equals the model after each attempt. That includes 127 octets at 16 pulses per bit at +40 and -40 ppm after a 4,096-pulse STS (``pld_ppm_r7``), and the noisy frames of ``pld_noisy_multipath``, whose soft values spread over their range and whose weakest frame ends in the length error on a wrongly decoded length octet, as in the model. The re-arm after a CRC error and after a length error takes 14 cycles from the first word of the error report (``pld_error_rearm``). Before the payload tracking groups were widened to eight pulses, the front end dropped the fifth and sixth waiting update, which only ``pld_noisy_multipath`` showed in the reports, because its soft values are not saturated
-   * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
+   * - ``measure_sts_*``
      - ``make measure-sts``
-     - With the reset ``STS_LIMITS`` 0x00800600 and ``PATH_LIMIT`` 0x80, every wrong-key and early-copy frame that reaches the STS check is flagged (144 of 144 each), but 56 of each set end in a preamble error first, so 72.0% of the 200 are flagged against the target of 99%. 89 of the 141 clean frames that reach the check are flagged (44.5% of 200, target at most 1%), because a 1,024-pulse STS at this signal level gives an STS peak-to-noise ratio near ``PNR_MIN_S`` (6.0). With a 4,096-pulse STS at 36 to 40 ppm, 1 of the 116 clean frames that reach the check is flagged (0.5% of 200). The RTL equals the model on every report
+     - With the reset ``STS_LIMITS`` 0x00800400 and ``PATH_LIMIT`` 0x80, every wrong-key and early-copy frame that reaches the STS check is flagged in every set. At 20 dB over all 32 symbols with ``SFD_CFG`` 0x1028: wrong key 144 of 200 (72.0%), early copy 144 of 200 (72.0%), wrong key with 4,096 pulses 134 of 200 (67.0%), clean 9 of 200 (4.5%, 8 STS quality and 1 path mismatch), clean with 4,096 pulses at 36 to 40 ppm 1 of 200 (0.5%). 56, 56, 66, 59 and 84 frames of these sets end before the check (the clean set: 39 SFD timeouts, 8 false SFDs, 12 preamble quality errors with 10.8 committed symbols on average against 14.8 for the received frames). At 20 dB in the committed CIR with the reset ``SFD_CFG``: wrong key 197 of 200 (98.5%), early copy 195 of 200 (97.5%), clean 3 of 200 (1.5%, all path mismatches), with 3, 5 and 6 frames lost before the check. The carrier residual after the estimate has an rms of 32.8 kHz on the clean set, 9.4 kHz at 20 dB in the committed CIR and 82.9 kHz at 36 to 40 ppm, where 10 of the 11 frames beyond 40 kHz end before the check. The RTL equals the model on all 1,600 reports. The eight cases took 34 minutes two at a time on a loaded machine, 255 to 471 s each
    * - Every measurement
      - ``make -f dv/tb/Makefile measure``
-     - 493 s for the six measurement cases, three at a time
+     - 493 s for the six measurement cases, three at a time, before ``make measure-sts`` grew from four cases to eight. The longer run was not timed
    * - Every suite
      - ``make test``
-     - 239 tests pass and the listed ones fail, so the run passes. The ten suites take 14.7 minutes from a clean tree, of which 8.2 minutes are the measurements, 3.3 minutes the ``ci`` set and 1.0 minute the matched filter bench
+     - 239 tests pass and the listed ones fail, so the run passes. The ten suites take 14.7 minutes from a clean tree, of which 8.2 minutes are the measurements, 3.3 minutes the ``ci`` set and 1.0 minute the matched filter bench. That run was made before the two-chain suite, the four added integrity sets and the ``err_*``, ``sfd_last_symbol``, ``sts_window_edge_s16`` and ``sts_drift_timestamp`` cases were added, and ``make test`` has not been run as a whole since
 
 Unit testbenches
 ----------------
