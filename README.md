@@ -29,7 +29,7 @@ These work in this release and are tested at the top level against the bit-exact
 - Sequence unit: iterative AES-128 in counter mode under the key and counter of each attempt, with the shadow set and its fresh flag behind `STS_COMMIT`, the 256-tap STS window with 48 sign-weighted complex accumulations per cycle, drift slips at sample level, a carrier tracking error per 128-pulse block, and the STS CIR window at 0x1000.
 - First path: noise estimate, leading-edge search, parabolic interpolation to 1/64 sample (exactly invariant to integer scaling of the CIR), preamble timestamp with antenna delay and the fractional drift correction, preamble quality test (`TRN_ERR_PRE_QUALITY` below `FP_QUALITY`).
 - STS first path and cross-check: the first-path rules on the STS CIR, run by the preamble engine after the preamble CIR, the STS timestamp with its own fractional drift correction, the STS quality error (peak-to-noise, amplitude per pulse against the preamble, stale key and counter) and the path mismatch error, report words 10 to 15 with the NCO phase at the middle STS pulse.
-- Sequencer: APB4 registers, arm, automatic re-arm, abort, CIR hold, every outcome code of the specification except the payload's, with a fixed priority, one report per attempt, a separate report writer and a two-packet output FIFO, level interrupt.
+- Sequencer: APB4 registers with a C register header (`sw/trn_rx_regs.h`), arm, automatic re-arm, abort, CIR hold, every outcome code of the specification with a fixed priority, a payload state, one report per attempt, a separate report writer that appends the payload octets and checks FIFO room for each packet's own size, a two-packet output FIFO, level interrupt.
 
 Not built yet: the payload decoder. Its report fields read as zero and its error codes never occur.
 
@@ -41,6 +41,7 @@ Not built yet: the payload decoder. Its report fields read as zero and its error
 | `dv/` | C reference model (`dv/model`), frame generator, NumPy timing model and detector calculation (`dv/gen`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), bound checkers (`dv/checkers`), test cases (`dv/tests/cases`), mutant table (`dv/mutants`) |
 | `doc/` | Specification in reStructuredText: `design.rst`, `interface.rst`, `frame_format.rst`, one file per unit, `verification.rst`, `design_review.rst` |
 | `syn/` | Synthesis, timing and layout setup for the OpenROAD flow on ASAP7 |
+| `sw/` | C register header `trn_rx_regs.h`, written by hand from the register table of `doc/interface.rst` |
 | `scripts/` | Elaboration check, file-list reader, constant-table generators, mutant draw, re-point and run scripts |
 
 ## Running
@@ -81,8 +82,9 @@ Each unit was synthesized alone on this release with `make -f syn/Makefile synth
 | `trn_pac` | 94,841 | +848 ps | +17.2 ps |
 | `trn_sts` | 155,100 | +1,297 ps | +17.2 ps |
 | `trn_fpt` (one engine for both CIRs, with the cross-check) | 36,936 | +1,456 ps | +17.2 ps |
+| `trn_seq` (`SYN_LIST=rtl/seq/trn_seq.f`), with the payload state and writer | 33,846 | +1,392 ps | +28.2 ps |
 
-`trn_acq` was synthesized before the lagged carrier estimate was merged, and `trn_seq` was not synthesized again. `trn_fpt` and `trn_sts` were synthesized with the STS drift correction, and the two first-path instances that `trn_fpt` replaces took 30,474 cells each before. The full design was not synthesized on this release. The last full run, on the previous release, gave 358,226 cells for the five units then built.
+`trn_acq` was synthesized before the lagged carrier estimate was merged. `trn_fpt` and `trn_sts` were synthesized with the STS drift correction, and the two first-path instances that `trn_fpt` replaces took 30,474 cells each before. The full design was not synthesized on this release. The last full run, on the previous release, gave 358,226 cells for the five units then built.
 
 The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one config and SDC, because the design is far past 40,000 cells. On this release it was started for `trn_fpt` alone, on the RTL at the start of the work. Placement, clock tree and global routing completed, with a worst setup slack of +1,094 ps after global routing. Detail routing was stopped in its third optimization iteration with 698 DRC violations left, so there is no routed result.
 
@@ -99,7 +101,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - The middle-pulse index does not include a slip in its last 2,048 positions, so the NCO phase in word 14 can be taken one sample away from the middle pulse, at most 0.12 degree off at 40 ppm.
 - Not built: the payload decoder, so the length and CRC errors never occur.
 - Not covered by a test yet: the 64-cycle re-arm after a CIR-held error, a window readout during search, a first-path read and an APB window read in the same cycle, and the 62 ms saturation point of a search left running (2 ms are simulated).
-- `trn_seq_regs.v`, `trn_fpt_engine.v` and `trn_pac_pass.v` are longer than about 600 lines, with port lists included.
+- `trn_fpt_engine.v` and `trn_pac_pass.v` are longer than about 600 lines, with port lists included.
 - `trn_pac_norm.v` repeats the sequential divider of `trn_pac_div.v` instead of sharing it, and the matched filter and threshold table benches each carry their own reader of the threshold table listing.
 - `make pnr` has no routed result, no fast-corner hold figure and no gate-level run of the synthesized netlist from X (see Measured results).
 - `make mutants` is not part of `.ci/run`, because two of its 34 rows fail. On this release it ends 25 killed, 5 proved equivalent, 2 waived and 2 failed, in 24 minutes with four rows at a time: M007 and M010 in `trn_fpt` survive their test and were proved equivalent before the unit gained its drift, quality and phase ports, but their proofs now run past the 900 s limit of a row. The table was committed after the first run of its first 29 rows, and 11 rows were later re-pointed to the tests that kill them. The rows drawn since then were committed before their first run: M031 for a moved line, M032 to M035 for the sequence unit, and M036 to M039 for rows whose lines are gone (see the mutant section of `doc/verification.rst`).
