@@ -63,7 +63,7 @@ so both parts of every weight lie in -128 to 127 and the largest one uses the fu
     e  = number of bits of E (0 when E = 0)
     sh = SHIFT + ((b + e) >> 1)
 
-The noise of the combiner output grows with the square root of ``Nb * E``, so ``sh`` keeps the soft bits at about the same noise level for every burst length and channel. ``SHIFT`` sets that level. The reset value 3 gives a noise of about two soft-bit steps when the AGC holds the reset targets of ``AGC_TARGET``.
+With a noise of ``sigma`` per rail on the samples, the noise of ``Re(Z_i)`` below is ``sigma * sqrt(Nb * E)``, so ``sh`` keeps the soft bits at about the same noise level for every burst length and channel, between ``sigma / (1.41 * 2^SHIFT)`` and ``1.41 * sigma / 2^SHIFT`` soft-bit steps depending on the rounding of ``e`` and of the halving. ``SHIFT`` sets that level. With the reset value 3, a noise of 16 per rail lies between 1.4 and 2.8 steps.
 
 Pulse positions
 ~~~~~~~~~~~~~~~
