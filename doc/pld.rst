@@ -10,7 +10,7 @@ Every rule below is written per sample, with the sample index ``n`` of the desig
 Configuration
 -------------
 
-The unit registers its configuration at ``seq_start``. With ``PLD_EN`` clear it stays idle for the whole attempt: it makes no read, sends no event and raises none of its outputs.
+The unit registers its configuration at ``seq_start``. With ``PLD_EN`` clear it stays idle for the whole attempt. It then makes no read, sends no event and raises none of its outputs.
 
 .. list-table::
    :header-rows: 1
@@ -68,7 +68,7 @@ With a noise of ``sigma`` per rail on the samples, the noise of ``Re(Z_i)`` belo
 Pulse positions
 ~~~~~~~~~~~~~~~
 
-The unit takes ``s = pac_sfd_index`` at the first ``pac_sfd`` of the attempt and counts the drift slips exactly as the sequence unit does (see the sequence unit specification, Drift slips): every ``fe_slip_valid`` event of the attempt with ``X - s >= 0`` counts, also one that came before ``pac_sfd``, a late slip at ``X`` drops sample ``X``, and an early slip at ``X`` skips one position. With ``late(n)`` and ``early(n)`` the numbers of late and early slips with ``s <= X <= n``, sample ``n`` has the payload position
+The unit takes ``s = pac_sfd_index`` at the first ``pac_sfd`` of the attempt and counts the drift slips exactly as the sequence unit does (see the sequence unit specification, Drift slips). Every ``fe_slip_valid`` event of the attempt with ``X - s >= 0`` counts, also one that came before ``pac_sfd``. A late slip at ``X`` drops sample ``X``, and an early slip at ``X`` skips one position. With ``late(n)`` and ``early(n)`` the numbers of late and early slips with ``s <= X <= n``, sample ``n`` has the payload position
 
 .. code-block:: text
 
@@ -375,14 +375,14 @@ Status
 Accumulator read port
 ---------------------
 
-The unit reads the fingers with ``pld_rd_req`` and ``pld_rd_tap`` (a multiple of 8). The accumulator takes the request under the rules of a first-path request, at a lower priority: in a cycle in which the pipeline uses no bank, no first-path request is taken and no payload request is outstanding. It answers 3 cycles after it took the request with ``pac_pld_rd_valid`` and the eight taps on ``pac_rd_data``, the same bus as the first-path data. A window request is taken only in a cycle in which neither of the two is taken. The uncorrectable-word flag of a payload read is ignored, because the first-path unit has already read every tap of the same set in the attempt and the accumulator has ended the attempt on such a word. A corrected word counts in ``pac_corrected`` as for any read.
+The unit reads the fingers with ``pld_rd_req`` and ``pld_rd_tap`` (a multiple of 8). The accumulator takes the request under the rules of a first-path request, at a lower priority. It is taken in a cycle in which the pipeline uses no bank, no first-path request is taken and no payload request is outstanding. It answers 3 cycles after it took the request with ``pac_pld_rd_valid`` and the eight taps on ``pac_rd_data``, the same bus as the first-path data. A window request is taken only in a cycle in which neither of the two is taken. The uncorrectable-word flag of a payload read is ignored, because the first-path unit has already read every tap of the same set in the attempt and the accumulator has ended the attempt on such a word. A corrected word counts in ``pac_corrected`` as for any read.
 
 The unit raises its first request two cycles after ``fpt_pre_valid`` and the second two cycles after the first is answered. It holds each request until its valid pulse.
 
 Stop, start and reset
 ---------------------
 
-``seq_start`` clears the attempt state, the status and ``pld_length``, and the unit waits for ``pac_sfd``. A read that is outstanding at ``seq_start`` or ``seq_stop`` is completed and its data ignored. ``seq_stop`` ends the attempt in the next cycle: no further soft bit, tracking event or output pulse follows, and the decoder gets ``vit_stop``. The buffer and the status keep their values. When ``seq_stop`` and ``seq_start`` come in one cycle, the new attempt starts.
+``seq_start`` clears the attempt state, the status and ``pld_length``, and the unit waits for ``pac_sfd``. A read that is outstanding at ``seq_start`` or ``seq_stop`` is completed and its data ignored. ``seq_stop`` ends the attempt in the next cycle. No further soft bit, tracking event or output pulse follows, and the decoder gets ``vit_stop``. The buffer and the status keep their values. When ``seq_stop`` and ``seq_start`` come in one cycle, the new attempt starts.
 
 While ``rst_n`` is low every output is low or zero and the unit is idle.
 
