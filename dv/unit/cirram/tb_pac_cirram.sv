@@ -167,6 +167,8 @@ module tb_pac_cirram;
       .fe_drift_index      (fe_drift_index),
       .fpt_rd_req          (fpt_rd_req),
       .fpt_rd_tap          (fpt_rd_tap),
+      .pld_rd_req          (1'b0),
+      .pld_rd_tap          (10'd0),
       .seq_win_req         (seq_win_req),
       .seq_win_tap         (seq_win_tap),
       .pac_srch_valid      (pac_srch_valid),
@@ -197,6 +199,7 @@ module tb_pac_cirram;
       .pac_rd_valid        (pac_rd_valid),
       .pac_rd_data         (pac_rd_data),
       .pac_rd_error        (pac_rd_error),
+      .pac_pld_rd_valid    (),
       .pac_win_valid       (pac_win_valid),
       .pac_win_data        (pac_win_data),
       .pac_win_error       (pac_win_error)
