@@ -255,7 +255,7 @@ The writer takes the report in cycle ``E+1``. A packet holds the 16 report words
 - With room, it writes word 0 in ``E+2`` and one word per cycle up to the last word of the packet in ``E+1+size``.
 - Without room, it waits with ``STATUS.FIFO_WAIT`` set and sets ``IRQ_STATUS.FIFO_WAIT`` at the end of ``E+1``. It checks the room for the same size again in every cycle, and from the first cycle ``W`` with room it writes word 0 in ``W+1`` and the last word in ``W+size``.
 
-Payload word ``k`` (``k`` from 0) carries octets ``4k`` to ``4k+3`` of the payload buffer, the first in bits [7:0]. The writer reads it through ``seq_pld_rd_addr`` = ``k`` in the cycle in which it writes packet word ``15+k``, and writes ``pld_rd_data`` of the next cycle as packet word ``16+k``. ``seq_pld_rd_addr`` is zero whenever the writer is not writing a packet. On the last payload word, octets ``n`` and above read zero and their ``m_axis_tkeep`` bits are low.
+Payload word ``k`` (``k`` from 0) carries octets ``4k`` to ``4k+3`` of the payload buffer, the first in bits [7:0]. The writer reads it through ``seq_pld_rd_addr`` = ``k`` in the cycle in which it writes packet word ``15+k``, and writes ``pld_rd_data`` of the next cycle as packet word ``16+k``. ``seq_pld_rd_addr`` is zero whenever the writer is not writing a packet. The payload unit keeps its buffer from ``pld_done`` until the next ``seq_start``, and ``STATUS.BUSY`` holds that ``seq_start`` back until the last payload word has been written, so the buffer never changes under the writer. On the last payload word, octets ``n`` and above read zero and their ``m_axis_tkeep`` bits are low.
 
 ``STATUS.WRITER_BUSY`` is set from ``E+2`` until the cycle in which the last word is written. At the end of that cycle ``STATUS.LAST_CODE`` takes the outcome code, ``CNT_REPORTS`` and the attempt number advance, and ``IRQ_STATUS.REPORT`` is set, together with ``IRQ_STATUS.ERROR`` when the code is not ``TRN_OK``. Only the writer waits for the FIFO. The state machine is idle from ``E+2``, and the arm rule keeps the next attempt from ending before the writer is free.
 
@@ -485,9 +485,9 @@ Besides the configuration ports, the unit has the APB and AXI4-Stream ports and 
      - in
      - 32, 24, 1, 1
      - From the front end
-   * - ``acq_detect``, ``acq_cfo_done``
+   * - ``acq_detect``, ``acq_cfo_done``, ``acq_cfo_freq``
      - in
-     - 1 each
+     - 1, 1, 24
      - From the acquisition unit
    * - ``pac_sfd``, ``pac_done``, ``pac_error``, ``pac_error_code``, ``pac_peak_tap``, ``pac_symbols``, ``pac_saturated``, ``pac_slips``, ``pac_corrected``, ``pac_reject``
      - in
@@ -546,7 +546,7 @@ Besides the configuration ports, the unit has the APB and AXI4-Stream ports and 
      - 32
      - The value of ``PLD_STATUS``
 
-``acq_peak_index``, ``acq_cfo_freq``, ``pac_sfd_index``, ``pac_sfd_time`` and ``pac_slip_pending`` are not used by the sequencer in this release.
+The sequencer does not take ``acq_peak_index``, ``pac_sfd_index``, ``pac_sfd_time`` or ``pac_slip_pending``.
 
 Reset
 -----
@@ -601,3 +601,32 @@ Special cases
 - With ``cfg_frame_pld_en`` set, a ``TRN_OK`` outcome never comes in ``STS``, and an attempt whose payload unit never answers ends only by abort or by an error of another unit.
 - An attempt that ends with ``TRN_ERR_PRE_QUALITY`` reports ``fpt_pnr`` in word 6, so that you can see how far the CIR was below ``FP_QUALITY``. Its other first-path fields read zero.
 - ``RELEASE`` in ``HOLD`` makes the state read ``IDLE`` from the next cycle.
+
+Assertions
+----------
+
+The checker ``trn_seq_checker`` (``dv/checkers``) is bound to ``trn_seq`` in every top-level run. Its concurrent assertions state the rules above that a report comparison alone would miss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Properties
+   * - Reset
+     - ``pready``, ``m_axis_tvalid``, ``irq`` and ``seq_start`` are low in reset
+   * - APB
+     - ``pready`` only in an access phase and for one cycle, ``pslverr`` only with ``pready``, ``prdata`` zero while ``pready`` is low, at most 16 wait states, and the host holds its address and data through the wait states
+   * - AXI4-Stream
+     - A word is held until it is accepted, ``m_axis_tkeep`` is 0xF except on a last word, where it is 0x1, 0x3, 0x7 or 0xF
+   * - Output FIFO
+     - ``STATUS.FIFO_WORDS`` equals the words written minus the words accepted, never exceeds 96, and no word is written into a full FIFO
+   * - Room check
+     - The writer does not wait when the FIFO has room for its packet at the hand-off, it leaves the wait in the cycle after room appears, and a packet is at most 48 words
+   * - Payload
+     - ``PAYLOAD`` is entered only with ``cfg_frame_pld_en`` set, a successful payload has at most 127 octets, octets follow only a ``TRN_OK`` report, and ``seq_pld_rd_addr`` is zero while the writer is idle
+   * - Attempts
+     - ``seq_start`` and ``seq_stop`` are single pulses, ``seq_start`` comes from ``IDLE`` with the writer free and at least 8 cycles after ``seq_stop``, every outcome is followed by one ``REPORT`` cycle and one packet, at most one attempt is open, the configuration ports and ``seq_arm_index`` hold through the attempt, and the first-sample cycle sees ``seq_arm_index`` on the pins
+   * - Recovery
+     - An error re-arms within 64 cycles of its outcome unless the writer waited for room or a window read held the arm back, and an abort reaches ``IDLE`` within 16 cycles
+   * - Windows and interrupt
+     - A window request holds its tap until it is served, and ``irq`` equals the OR of the enabled ``IRQ_STATUS`` bits

@@ -35,7 +35,11 @@ module trn_sts_checker (
     input logic [31:0] sts_mid_index,
     input logic sts_key_used,
     input logic sts_done,
-    input logic sts_saturated
+    input logic sts_saturated,
+    input logic [5:0] blocks,
+    input logic [15:0] sts_drift_ref,
+    input logic [31:0] sts_drift_sum,
+    input logic [15:0] sts_drift_count
 );
 
   localparam logic [2:0] StIdle = 3'd0;
@@ -43,6 +47,7 @@ module trn_sts_checker (
   localparam logic [2:0] StLoad = 3'd2;
   localparam logic [2:0] StArm = 3'd3;
   localparam logic [2:0] StRun = 3'd4;
+  localparam logic [2:0] StDone = 3'd5;
   localparam int FeLatencySamples = 36;
   localparam int PinLeadSamples = 192;
   localparam int WindowLimit = 24000;
@@ -119,7 +124,8 @@ module trn_sts_checker (
 
   a_row_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fpt_sts_rd_req && !sts_rd_valid |=> fpt_sts_rd_req && $stable(fpt_sts_rd_row));
+      fpt_sts_rd_req && !sts_rd_valid && !seq_stop && !seq_start
+      |=> fpt_sts_rd_req && $stable(fpt_sts_rd_row));
 
   a_tap_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -157,6 +163,17 @@ module trn_sts_checker (
   a_mid_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
       sts_mid_valid |-> $signed(sts_mid_index - fe_index) >= FeLatencySamples + PinLeadSamples);
+
+  // Drift events, at most one per pass of 128 samples or more, frozen once the window is done.
+  // The count of an attempt stays until the next SFD, so the bound uses its own blocks only
+  // while its window runs or is done.
+  a_drift_count_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == StRun || state == StDone |-> int'(sts_drift_count) <= 16 * int'(blocks) + 1);
+
+  a_drift_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == StDone && $past(state) == StDone |-> $stable({sts_drift_ref, sts_drift_sum, sts_drift_count}));
 
   a_stop_no_accumulation :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -219,5 +236,9 @@ bind trn_sts trn_sts_checker u_sts_checker (
     .sts_mid_index(sts_mid_index),
     .sts_key_used(sts_key_used),
     .sts_done(sts_done),
-    .sts_saturated(sts_saturated)
+    .sts_saturated(sts_saturated),
+    .blocks(ctl_blocks),
+    .sts_drift_ref(sts_drift_ref),
+    .sts_drift_sum(sts_drift_sum),
+    .sts_drift_count(sts_drift_count)
 );

@@ -19,12 +19,16 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "gen"))
 
 import trn_gen  # noqa: E402
 
+sys.path.insert(0, os.path.join(ROOT, "dv", "tb"))
+import trn_reg_table  # noqa: E402
+
 BUILD = os.environ.get("BUILD", os.path.join(ROOT, "build"))
 SIM = os.environ.get("TRN_TB_SIM", os.path.join(BUILD, "tb", "obj", "Vtrn_tb"))
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 TIME_UNIT_CM = 100 * 299792458.0 / (64 * trn_gen.SAMPLE_RATE)
 CODE_NAMES = {"OK": 0, "ACQ_TIMEOUT": 1, "SFD_TIMEOUT": 2, "FALSE_SFD": 3, "RAM": 4, "STS_QUALITY": 5,
-              "PATH_MISMATCH": 6, "LENGTH": 7, "CRC": 8, "CIR_HELD": 9, "ABORTED": 10}
+              "PATH_MISMATCH": 6, "LENGTH": 7, "CRC": 8, "CIR_HELD": 9, "ABORTED": 10,
+              "PRE_QUALITY": 11}
 
 
 def register_map():
@@ -114,6 +118,50 @@ def model_nco_load_index(case, samples, truth):
     return index
 
 
+def model_probe(case, samples, truth):
+    """Coherent origin and SFD index of a segment from the reference model.
+
+    The model runs with the testbench's RF stage and ADC and an SFD timeout of
+    4,095 symbols, so the pass number does not depend on the timeout set later.
+    """
+    import numpy as np
+    lib = model_library()
+    context = lib.trn_new()
+    image = dict(RESET_VALUES)
+    for name, value in case.get("regs", {}).items():
+        image[REGS[name]] = number(value)
+    for addr, value in truth.get("regs", {}).items():
+        image[int(addr)] = value
+    image[REGS["SFD_CFG"]] |= 0xFFF
+    for addr, value in sorted(image.items()):
+        lib.trn_set_reg(context, addr, value & 0xFFFFFFFF)
+    lib.trn_set_reg(context, REGS["STS_COMMIT"], 1)
+    settle = (image[REGS["AGC_TIMING"]] >> 16) & 0xFF
+    lib.trn_arm(context, 0)
+    stim = trn_gen.to_stim(samples).astype(np.float64) / trn_gen.STIM_SCALE
+    gains = []
+    for cycle in range(len(stim) // 3):
+        gain = gains[cycle - settle] if cycle >= settle else lib.trn_rf_gain(context)
+        level = np.floor(stim[3 * cycle:3 * cycle + 3] * 10 ** ((gain - 16) / 10.0) + 0.5)
+        pins = [int(v) for v in np.clip(level, -32, 31).reshape(-1)]
+        done = lib.trn_push(context, *pins, 0, 192 * cycle)
+        gains.append(lib.trn_rf_gain(context))
+        if done:
+            break
+    sfd_index = lib.trn_trace(context, 7)
+    origin = lib.trn_trace(context, 6)
+    lib.trn_free(context)
+    return origin, sfd_index
+
+
+def model_sfd_pass(case, samples, truth):
+    """Coherent pass in which the reference model declares the SFD of a segment, or None."""
+    origin, sfd_index = model_probe(case, samples, truth)
+    if sfd_index <= 0:
+        return None
+    return int(round((sfd_index - origin) / float(truth["P"])))
+
+
 def generate(case, workdir):
     """Generate stim.bin and truth.json, one segment per attempt."""
     os.makedirs(workdir, exist_ok=True)
@@ -149,6 +197,21 @@ def generate(case, workdir):
         if segment.get("frame") is not None:
             regs = trn_gen.frame_registers(segment["frame"], truth)
             truth["regs"] = {str(k): v for k, v in regs.items()}
+        if segment.get("probe_origin"):
+            origin, sfd_index = model_probe(case, samples, truth)
+            truth["model_origin"] = origin
+            if sfd_index > 0:
+                truth["model_sfd_pass"] = int(round((sfd_index - origin) / float(truth["P"])))
+        if "sfd_timeout_at" in segment:
+            sfd_pass = model_sfd_pass(case, samples, truth)
+            if sfd_pass is None:
+                raise ValueError("segment %d: the model declares no SFD" % index)
+            image = number(case.get("regs", {}).get("SFD_CFG", RESET_VALUES[REGS["SFD_CFG"]]))
+            timeout = sfd_pass + int(segment["sfd_timeout_at"])
+            truth["regs"][str(REGS["SFD_CFG"])] = (image & ~0xFFF) | timeout
+            truth["sfd_pass"] = sfd_pass
+            print("segment %d: the model declares the SFD in pass %d, SFD_CFG.TIMEOUT %d"
+                  % (index, sfd_pass, timeout), flush=True)
         if bound is not None and truth["frame"]:
             bound.add_frame(samples, parts["signal"], truth)
         elif bound is not None:
@@ -172,10 +235,29 @@ def segment_words(truths, token):
     return "%d %d" % (truths[index]["offset"], truths[index]["length"])
 
 
+def flip_sample(truths, token):
+    """Sample, from the segment start, half a pass after coherent pass PASS has passed tap TAP.
+
+    A word planted there is read first by pass PASS + 1, and the half pass
+    keeps the planting clear of any pipeline latency of the read. PASS "sfd"
+    is the pass in which the model declares the SFD, so the test pass reads it.
+    """
+    _, index, number, tap = token.split(":")
+    truth = truths[int(index)]
+    if truth.get("model_origin", 0) <= 0:
+        raise ValueError("segment %s has no coherent origin from the model" % index)
+    if number == "sfd":
+        if "model_sfd_pass" not in truth:
+            raise ValueError("segment %s has no SFD in the model" % index)
+        number = truth["model_sfd_pass"]
+    return str(truth["model_origin"] + int(number) * truth["P"] + int(tap) + truth["P"] // 2)
+
+
 def build_script(case, truths):
     lines = []
     tb = case.get("tb", {})
-    lines.append("tready %d" % int(tb.get("tready", 100)))
+    tready = tb.get("tready", "random")
+    lines.append("tready %d" % (-1 if tready == "random" else int(tready)))
     lines.append("pstrb_random %d" % int(tb.get("pstrb_random", 0)))
     lines.append("idle_noise %d" % int(round(1000 * float(tb.get("idle_noise", 0.0)))))
     image = dict(RESET_VALUES)
@@ -197,11 +279,16 @@ def build_script(case, truths):
         lines.append("ctrl %d" % number(tb["ctrl"]))
 
     if "steps" in case:
-        for step in case["steps"]:
+        steps = list(case["steps"])
+        if case.get("register_sweep"):
+            steps = register_sweep(number(case.get("seed", 1))) + steps
+        for step in steps:
             words = []
             for token in step.split():
                 if token.startswith("seg:"):
                     token = segment_words(truths, token)
+                elif token.startswith("flip_at:"):
+                    token = flip_sample(truths, token)
                 elif token.startswith("0x"):
                     token = str(int(token, 16))
                 words.append(token)
@@ -236,6 +323,106 @@ def build_script(case, truths):
     return lines
 
 
+def strobe_mask(strobe):
+    return sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
+
+
+def register_sweep(seed):
+    """Steps that check every register of the interface table: reset value, access type, byte strobes and PSLVERR."""
+    import random
+    rng = random.Random(seed)
+    regs = trn_reg_table.registers()
+    listed = {reg.offset for reg in regs}
+    steps = ["note reset values of %d registers" % len(regs)]
+    steps += ["read %d %d %d" % (reg.offset, reg.reset, 0xFFFFFFFF) for reg in regs]
+
+    # Code chips stop at 126, because FRAME.L allows 127 chips at most
+    frame_l = next(f for f in next(r for r in regs if r.name == "FRAME").fields if f["name"] == "L")
+    chips = (1 << frame_l["width"]) - 1
+
+    steps.append("note read/write fields with random data and strobes")
+    for reg in regs:
+        writable = reg.field_mask("RW")
+        if re.match(r"CODE\d+$", reg.name):
+            first_chip = 16 * int(reg.name[4:])
+            writable &= (1 << 2 * max(0, min(16, chips - first_chip))) - 1
+        if not writable:
+            continue
+        value = reg.reset
+        for strobe in [0, 15] + [rng.randint(1, 14) for _ in range(3)]:
+            data = rng.getrandbits(32) & ~reg.field_mask("W1P")
+            steps.append("write_strb %d %d %d" % (reg.offset + rng.randint(0, 3), data, strobe))
+            value = (value & ~strobe_mask(strobe)) | (data & strobe_mask(strobe))
+            steps.append("read %d %d %d" % (reg.offset + rng.randint(0, 3), value & writable, 0xFFFFFFFF))
+        steps.append("write_strb %d %d 15" % (reg.offset, reg.reset))
+
+    steps.append("note read-only registers refuse writes")
+    for reg in regs:
+        if reg.access == "RO":
+            for strobe in (15, 0, rng.randint(1, 14)):
+                steps.append("write_strb_err %d %d %d" % (reg.offset, rng.getrandbits(32), strobe))
+            steps.append("read %d %d %d" % (reg.offset, reg.reset, 0xFFFFFFFF))
+
+    steps.append("note write-one-to-pulse and write-one-to-clear bits")
+    by_name = {reg.name: reg for reg in regs}
+    commit = by_name["STS_COMMIT"].offset
+    ctrl = by_name["CTRL"].offset
+    status = by_name["STATUS"].offset
+    sts_status = by_name["STS_STATUS"].offset
+    irq_status = by_name["IRQ_STATUS"].offset
+    steps += ["write_strb %d 1 14" % commit, "read %d 0 1" % sts_status,
+              "write_strb %d %d 1" % (commit, 0xFFFFFFFE), "read %d 0 1" % sts_status,
+              "write_strb %d 1 1" % commit, "read %d 0 4294967295" % commit, "read %d 1 1" % sts_status,
+              "write_strb %d 1 14" % ctrl, "read %d 0 4294967295" % status,
+              "write_strb %d 3 15" % ctrl, "read %d 0 4294967295" % status,
+              "write_strb %d 6 15" % ctrl, "read %d 0 4294967295" % status,
+              "read %d 0 4294967295" % ctrl,
+              "write_strb %d %d 15" % (irq_status, 0xFFFFFFFF), "read %d 0 4294967295" % irq_status]
+
+    steps.append("note unlisted addresses in the register block")
+    for offset in range(0, 0x100, 4):
+        if offset not in listed:
+            steps.append("read_err %d" % (offset + rng.randint(0, 3)))
+            steps.append("write_strb_err %d %d %d" % (offset, rng.getrandbits(32), rng.randint(0, 15)))
+
+    steps.append("note addresses outside the register block and the windows")
+    for low, high in ((0x100, 0xFFF), (0x1800, 0x1FFF)):
+        for addr in [low, high & ~3] + [rng.randrange(low, high + 1) for _ in range(6)]:
+            steps.append("read_err %d" % addr)
+            steps.append("write_strb_err %d %d %d" % (addr, rng.getrandbits(32), rng.randint(0, 15)))
+
+    steps.append("note writes to the windows, and reads of taps at or above P after reset")
+    for low, high in ((0x1000, 0x17FF), (0x2000, 0x3FFF)):
+        for addr in [low, high & ~3] + [rng.randrange(low, high + 1) for _ in range(6)]:
+            steps.append("write_strb_err %d %d %d" % (addr, rng.getrandbits(32), rng.randint(0, 15)))
+    frame = by_name["FRAME"].reset
+    period = 2 * (frame & 0x7F) * (16 if frame >> 8 & 1 else 4)
+    for tap in [period, 1023] + [rng.randrange(period, 1024) for _ in range(4)]:
+        steps.append("read %d 0 4294967295" % (0x2000 + 8 * tap + 4 * rng.randint(0, 1)))
+
+    steps.append("note every register back at its reset value")
+    steps += ["read %d %d %d" % (reg.offset, reg.reset | (1 if reg.offset == sts_status else 0), 0xFFFFFFFF)
+              for reg in regs]
+    return steps
+
+
+def codes_match(pattern, got):
+    """Report codes against a list of expected codes. An entry "A|B" takes either code, and "A+" one or more."""
+    if not pattern:
+        return not got
+    entry = pattern[0]
+    if isinstance(entry, list):
+        entry = "|".join(str(c) for c in entry)
+    entry = str(entry)
+    repeat = entry.endswith("+")
+    choices = [code_number(c) if not c.isdigit() else int(c) for c in entry.rstrip("+").split("|")]
+    if not got or got[0] not in choices:
+        return False
+    if repeat and codes_match(pattern, got[1:]):
+        return True
+    return codes_match(pattern[1:], got[1:])
+
+
 def expected_codes(truth):
     expect = truth.get("expect") or {}
     if "code" in expect:
@@ -254,6 +441,7 @@ def run_sim(case, workdir, script):
     watchdog = int(case.get("tb", {}).get("watchdog", 4000000))
     args = [SIM, "+script=" + path, "+stim=" + os.path.join(workdir, "stim.bin"), "+watchdog=%d" % watchdog,
             "+verilator+rand+reset+2", "+verilator+seed+%d" % (seed % 1000000 + 1), "+trn_ram_seed=%d" % seed,
+            "+tready_seed=%d" % (seed % 1000000 + 1),
             "+verilator+error+limit+1000"] + os.environ.get("TRN_TB_PLUSARGS", "").split()
     log_path = os.path.join(workdir, "sim.log")
     start = time.time()
@@ -318,10 +506,18 @@ def judge(case, truths, reports, log):
     if default_flow and len(reports) != len(truths):
         failures.append("%d reports for %d attempts" % (len(reports), len(truths)))
     if "expect_reports" in case:
-        wanted = [code_number(c) for c in case["expect_reports"]]
         got = [r["code"] for r in reports]
-        if got != wanted:
-            failures.append("report codes %s, expected %s" % (got, wanted))
+        if not codes_match(case["expect_reports"], got):
+            failures.append("report codes %s, expected %s" % (got, case["expect_reports"]))
+
+    if "expect_states" in case:
+        got = [r["state"] for r in reports]
+        if got != case["expect_states"]:
+            failures.append("report states %s, expected %s" % (got, case["expect_states"]))
+
+    if checks.get("zero_fields"):
+        for number_in_log, report in enumerate(reports):
+            failures += unreached_fields(number_in_log, report)
 
     errors_cm = []
     by_group = {}
@@ -350,6 +546,24 @@ def judge(case, truths, reports, log):
         figures.append("worst timestamp error %.2f cm over %d frames" % (worst, len(errors_cm)))
         if worst > tolerance:
             failures.append("timestamp error %.2f cm above %.2f cm" % (worst, tolerance))
+
+    if "sts_timestamp_cm" in checks:
+        sts_errors = []
+        for report, truth in zip(reports, truths):
+            if report["code"] != 0 or not truth["frame"]:
+                continue
+            words = report["words"]
+            truth_ts = arm_time(words) + 64 * truth["marker"]
+            sts_ts = ((words[11] & 0xFF) << 32) | words[10]
+            error = (wrap40(sts_ts - int(math.floor(truth_ts))) - (truth_ts - math.floor(truth_ts))) * TIME_UNIT_CM
+            sts_errors.append(error)
+            figures.append("segment %d at %+.1f ppm: STS timestamp %+.2f cm, preamble timestamp %+.2f cm from the truth"
+                           % (truth["segment"], truth["ppm"], error, truth_error_cm(words, truth)))
+        worst = max((abs(e) for e in sts_errors), default=0.0)
+        if not sts_errors:
+            failures.append("no STS timestamp to measure")
+        elif worst > checks["sts_timestamp_cm"]:
+            failures.append("STS timestamp error %.2f cm above %.2f cm" % (worst, checks["sts_timestamp_cm"]))
 
     if checks.get("one_sample"):
         broken = 0
@@ -426,6 +640,32 @@ def judge(case, truths, reports, log):
             failures.append("fewest gain steps %s, the case needs %d in every attempt"
                             % (min(steps) if steps else None, checks["search_gain_steps"]))
 
+    if "rearm_after_packet" in checks:
+        rule = checks["rearm_after_packet"]
+        arms = {int(n): int(c) for n, c in re.findall(r"^ARM_CYCLE (\d+) (-?\d+)", log, re.M)}
+        packet = rule["packet"]
+        if packet < len(reports) and rule["attempt"] in arms:
+            value = arms[rule["attempt"]] - reports[packet]["cycle"]
+            figures.append("re-arm %d cycles after word 0 of report %d left" % (value, packet))
+            if value != rule["cycles"]:
+                failures.append("re-arm %d cycles after word 0 of report %d left, expected %d"
+                                % (value, packet, rule["cycles"]))
+        else:
+            failures.append("no re-arm of attempt %d or no report %d" % (rule["attempt"], packet))
+
+    if checks.get("aborted_no_payload"):
+        for index, report in enumerate(reports):
+            words = report["words"]
+            if report["code"] == CODE_NAMES["ABORTED"] and (len(words) != 16 or words[0] >> 16 & 0xFF
+                                                             or words[15] >> 16 & 0xFF):
+                failures.append("aborted report %d: %d words, word 0 %08x, word 15 %08x"
+                                % (index, len(words), words[0], words[15]))
+
+    if "report_states" in checks:
+        states = [r["state"] for r in reports]
+        if states != checks["report_states"]:
+            failures.append("report states %s, expected %s" % (states, checks["report_states"]))
+
     if checks.get("reset_access"):
         if not re.search(r"^RESET_ACCESS", log, re.M):
             failures.append("access after reset not completed")
@@ -440,7 +680,23 @@ def judge(case, truths, reports, log):
         figures += measure_timing(case, truths, reports, errors_cm, checks["timing"], failures)
     if "integrity" in checks:
         figures += measure_integrity(reports, checks["integrity"], failures)
+        figures += integrity_losses(truths, reports)
     return failures, figures
+
+
+def unreached_fields(number_in_log, report):
+    """First-path and STS fields must read zero for an outcome that does not carry them."""
+    carried = (CODE_NAMES["OK"], CODE_NAMES["STS_QUALITY"], CODE_NAMES["PATH_MISMATCH"], CODE_NAMES["LENGTH"],
+               CODE_NAMES["CRC"])
+    if report["code"] in carried:
+        return []
+    words = report["words"]
+    masks = {1: 0x5, 4: 0xFFFFFFFF, 5: 0xFF, 6: 0xFFFFFFFF, 7: 0xFFFFFFFF, 8: 0xFFFFFFFF, 9: 0xFFFF,
+             10: 0xFFFFFFFF, 11: 0xFFFF00FF, 12: 0xFFFFFFFF, 13: 0xFFFFFFFF, 14: 0xFFFFFFFF, 15: 0xFFFF}
+    if report["code"] == CODE_NAMES["PRE_QUALITY"]:
+        masks[6] = 0xFFFF
+    return ["report %d (code %d): word %d is %08x, its first-path fields must read zero"
+            % (number_in_log, report["code"], k, words[k]) for k, mask in sorted(masks.items()) if words[k] & mask]
 
 
 def payload_octets(words):
@@ -455,6 +711,11 @@ def judge_payload(report, truth):
     words = report["words"]
     octets = payload_octets(words)
     segment = truth["segment"]
+    frame_reg = int(truth.get("regs", {}).get(str(REGS["FRAME"]), 0))
+    if truth.get("frame") and not (frame_reg >> 24) & 1:
+        if octets or len(words) != 16 or (words[15] >> 16) & 0xFF:
+            return ["segment %d: payload fields in a report with PLD_EN clear" % segment]
+        return []
     if payload is None:
         return ["segment %d: %d payload octets from a frame without payload" % (segment, len(octets))] if octets else []
     if report["code"] == CODE_NAMES["OK"]:
@@ -492,8 +753,43 @@ def measure_integrity(reports, target, failures):
         failures.append("%.1f%% of frames flagged, below %.1f%%" % (rate, target["min_flagged"]))
     if "max_flagged" in target and rate > target["max_flagged"]:
         failures.append("%.1f%% of frames flagged, above %.1f%%" % (rate, target["max_flagged"]))
+    names = {number: name for name, number in CODE_NAMES.items()}
+    codes = {}
+    for r in reports:
+        codes[names.get(r["code"], str(r["code"]))] = codes.get(names.get(r["code"], str(r["code"])), 0) + 1
     return ["%d of %d frames flagged (%.1f%%), %d ended in another error, %d of the %d that reached the STS check "
-            "flagged" % (flagged, len(reports), rate, other, flagged, reached)]
+            "flagged" % (flagged, len(reports), rate, other, flagged, reached),
+            "outcomes %s" % ", ".join("%s %d" % item for item in sorted(codes.items()))]
+
+
+def integrity_losses(truths, reports):
+    """Committed symbols and carrier residual of the frames that end before the STS check."""
+    before = (CODE_NAMES["SFD_TIMEOUT"], CODE_NAMES["FALSE_SFD"], CODE_NAMES["PRE_QUALITY"])
+    residual = []
+    lost_far = 0
+    far = 0
+    symbols = {}
+    for report, truth in zip(reports, truths):
+        if not truth["frame"] or report["code"] == CODE_NAMES["ACQ_TIMEOUT"]:
+            continue
+        value = carrier_residual_hz(report["words"], truth)
+        residual.append(value)
+        if abs(value) > 40e3:
+            far += 1
+            lost_far += report["code"] in before
+        count = report["words"][9] >> 16
+        if count:
+            symbols.setdefault(report["code"], []).append(count)
+    figures = []
+    if residual:
+        rms = math.sqrt(sum(v * v for v in residual) / len(residual))
+        figures.append("carrier residual after the estimate: rms %.1f kHz over %d acquired frames, %d beyond 40 kHz, "
+                       "%d of them ended before the STS check" % (rms / 1e3, len(residual), far, lost_far))
+    names = {number: name for name, number in CODE_NAMES.items()}
+    for code, counts in sorted(symbols.items()):
+        figures.append("%s: %d frames, committed symbols mean %.1f" % (names.get(code, str(code)), len(counts),
+                                                                       sum(counts) / float(len(counts))))
+    return figures
 
 
 def detection_counts(truths, codes):
@@ -752,8 +1048,15 @@ def run_case_body(case, name, lines):
     except Exception as exc:  # a case that cannot be generated fails
         say("FAIL %s generator: %s" % (name, exc))
         return False
-    script = build_script(case, truths)
-    say("tb: %s: simulating %d attempts" % (name, len(truths)))
+    try:
+        script = build_script(case, truths)
+    except trn_reg_table.TableError as exc:
+        say("FAIL %s register table: %s" % (name, exc))
+        return False
+    tready = case.get("tb", {}).get("tready", "random")
+    seed = number(case.get("seed", 1)) % 1000000 + 1
+    say("tb: %s: simulating %d attempts, random initial state seed %d, TREADY %s" % (
+        name, len(truths), seed, "random runs, seed %d" % seed if tready == "random" else "%s%%" % tready))
     if not os.path.exists(SIM):
         say("FAIL %s testbench not built" % name)
         return False

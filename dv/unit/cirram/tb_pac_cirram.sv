@@ -168,7 +168,8 @@ module tb_pac_cirram;
       .fpt_rd_req          (fpt_rd_req),
       .fpt_rd_tap          (fpt_rd_tap),
       .pld_rd_req          (1'b0),
-      .pld_rd_tap          (10'd0),
+      .pld_rd_tap          ('0),
+      .pac_pld_rd_valid    (),
       .seq_win_req         (seq_win_req),
       .seq_win_tap         (seq_win_tap),
       .pac_srch_valid      (pac_srch_valid),
@@ -199,7 +200,6 @@ module tb_pac_cirram;
       .pac_rd_valid        (pac_rd_valid),
       .pac_rd_data         (pac_rd_data),
       .pac_rd_error        (pac_rd_error),
-      .pac_pld_rd_valid    (),
       .pac_win_valid       (pac_win_valid),
       .pac_win_data        (pac_win_data),
       .pac_win_error       (pac_win_error)
