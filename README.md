@@ -11,12 +11,17 @@ Trnava-UWB is the receive baseband of an impulse-radio UWB ranging chip, one ins
                         |                +--> trn_sts: AES-128 CTR, 256-tap STS window <--+
                         |                          |  STS CIR rows                        |
                         +-- NCO load, tracking ----+                                      v
-                                                   +-----> trn_fpt: one engine, preamble CIR, then STS CIR
-                                                                        |  cross-check
-                                                                        v
- APB4 <------> trn_seq: registers, frame state machine, report writer <-+
+                        |                |         +-----> trn_fpt: one engine, preamble CIR, then STS CIR
+                        |                |                              |  cross-check    |
+                        |                |                              |     first path, |
+                        +-- tracking ----+--> trn_pld <-----------------|------ CIR reads +
+                                              fingers, soft bits,       |
+                                              Viterbi, CRC, buffer      |
+                                                   |                    |
+                                                   v                    v
+ APB4 <------> trn_seq: registers, frame state machine, report writer
                   |
-                  +--> AXI4-Stream reports, irq
+                  +--> AXI4-Stream reports and payload octets, irq
 ```
 
 ## Features
@@ -29,9 +34,8 @@ These work in this release and are tested at the top level against the bit-exact
 - Sequence unit: iterative AES-128 in counter mode under the key and counter of each attempt, with the shadow set and its fresh flag behind `STS_COMMIT`, the 256-tap STS window with 48 sign-weighted complex accumulations per cycle, drift slips at sample level, a carrier tracking error per 128-pulse block, and the STS CIR window at 0x1000.
 - First path: noise estimate, leading-edge search, parabolic interpolation to 1/64 sample (exactly invariant to integer scaling of the CIR), preamble timestamp with antenna delay and the fractional drift correction, preamble quality test (`TRN_ERR_PRE_QUALITY` below `FP_QUALITY`).
 - STS first path and cross-check: the first-path rules on the STS CIR, run by the preamble engine after the preamble CIR, the STS timestamp with its own fractional drift correction, the STS quality error (peak-to-noise, amplitude per pulse against the preamble, stale key and counter) and the path mismatch error, report words 10 to 15 with the NCO phase at the middle STS pulse.
+- Payload: finger weights from eight preamble CIR taps around the first path, read while the STS runs, payload pulse positions that follow the drift slips, 4-bit soft bits for bursts of 1, 2, 4, 8 and 16 pulses, a decision-directed carrier tracking error per group of at least eight pulses, a K = 7 Viterbi decoder with 64 add-compare-select units, 10-bit modulo path metrics and windowed traceback in blocks of 16 steps through a 128 x 64 register file, the length check, CRC-16-CCITT and a 127-octet buffer that the report writer reads.
 - Sequencer: APB4 registers, arm, automatic re-arm, abort, CIR hold, every outcome code of the specification except the payload's, with a fixed priority, one report per attempt, a separate report writer and a two-packet output FIFO, level interrupt.
-
-Not built yet: the payload decoder. Its report fields read as zero and its error codes never occur.
 
 ## Layout
 
@@ -81,8 +85,9 @@ Each unit was synthesized alone on this release with `make -f syn/Makefile synth
 | `trn_pac` | 94,841 | +848 ps | +17.2 ps |
 | `trn_sts` | 155,100 | +1,297 ps | +17.2 ps |
 | `trn_fpt` (one engine for both CIRs, with the cross-check) | 36,936 | +1,456 ps | +17.2 ps |
+| `trn_pld` (with its Viterbi decoder) | 45,620 | +946 ps | -2.3 ps |
 
-`trn_acq` was synthesized before the lagged carrier estimate was merged, and `trn_seq` was not synthesized again. `trn_fpt` and `trn_sts` were synthesized with the STS drift correction, and the two first-path instances that `trn_fpt` replaces took 30,474 cells each before. The full design was not synthesized on this release. The last full run, on the previous release, gave 358,226 cells for the five units then built.
+`trn_acq` was synthesized before the lagged carrier estimate was merged, and `trn_seq` was not synthesized again. `trn_fpt` and `trn_sts` were synthesized with the STS drift correction, and the two first-path instances that `trn_fpt` replaces took 30,474 cells each before. The hold figure of `trn_pld` is on the direct paths from the decision flops of its Viterbi decoder to the write data pins of the survivor register file, whose hold time is 50 ps. The layout's hold repair buffers such paths, and it was not run for the payload unit. The full design was not synthesized on this release. The last full run, on the previous release, gave 358,226 cells for the five units then built.
 
 The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one config and SDC, because the design is far past 40,000 cells. On this release it was started for `trn_fpt` alone, on the RTL at the start of the work. Placement, clock tree and global routing completed, with a worst setup slack of +1,094 ps after global routing. Detail routing was stopped in its third optimization iteration with 698 DRC violations left, so there is no routed result.
 
@@ -97,7 +102,6 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - The carrier loop pulls in plus or minus 20 kHz in 99% of frames at 8 dB per symbol, about twice the 9.5 kHz RMS error of the carrier estimate there, short of the three times asked for. At 5 dB per symbol only a residual near zero converges in 99% of frames (the table in `doc/fe.rst`, from a pass-level model).
 - `level_drop_late` fails: a 10 dB drop of the channel level that the AGC does not step on, in the second-last preamble symbol, is measured only after three passes in band, so the SFD symbols before it count at the old level and the attempt ends in an SFD timeout. A drop earlier in the preamble, with or without a gain step, is measured and passes (`gain_step_single`).
 - The middle-pulse index does not include a slip in its last 2,048 positions, so the NCO phase in word 14 can be taken one sample away from the middle pulse, at most 0.12 degree off at 40 ppm.
-- Not built: the payload decoder, so the length and CRC errors never occur.
 - Not covered by a test yet: the 64-cycle re-arm after a CIR-held error, a window readout during search, a first-path read and an APB window read in the same cycle, and the 62 ms saturation point of a search left running (2 ms are simulated).
 - `trn_seq_regs.v`, `trn_fpt_engine.v` and `trn_pac_pass.v` are longer than about 600 lines, with port lists included.
 - `trn_pac_norm.v` repeats the sequential divider of `trn_pac_div.v` instead of sharing it, and the matched filter and threshold table benches each carry their own reader of the threshold table listing.
