@@ -85,9 +85,9 @@ elab: $(ELAB_LIST)
 test:
 	@dv/run_tests.sh
 
-.PHONY: measure-acq measure-timing measure-sts
+.PHONY: measure-acq measure-timing measure-sts measure-pld
 
-measure-acq measure-timing measure-sts:
+measure-acq measure-timing measure-sts measure-pld:
 	@$(MAKE) --no-print-directory -f dv/tb/Makefile $@
 
 # Mutants

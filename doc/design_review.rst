@@ -46,7 +46,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The quarter-symbol carrier estimate is too coarse for the SFD and the STS, and nothing tracked.
      - High
      - A second-order tracking loop in the front end, fed by the symbol metric, the STS block sums and the payload combiner.
-     - ``multipath_ppm``, ``ppm_long_preamble`` and ``one_sample_200``. ``sts_ppm_4096`` runs a 4,096-pulse STS at +40 and -40 ppm with the STS block tracking events and compares the STS CIR with the model bit for bit. ``pld_ppm_r7`` adds a 127-octet payload at 16 pulses per bit to a 4,096-pulse STS at +40 and -40 ppm, with the payload tracking events, and compares every report and payload word with the model.
+     - ``multipath_ppm``, ``ppm_long_preamble`` and ``one_sample_200``. ``sts_ppm_4096`` runs a 4,096-pulse STS at +40 and -40 ppm with the STS block tracking events and compares the STS CIR with the model bit for bit. ``pld_ppm_r7`` adds a 127-octet payload at 16 pulses per bit to a 4,096-pulse STS at +40 and -40 ppm, with the payload tracking events, and compares every report and payload word with the model. ``measure_pld_r7`` (``make measure-pld``) runs 20 such frames through four-path channels at 36 to 40 ppm of either sign.
    * - R8
      - Sample-clock drift smeared the impulse responses.
      - Medium

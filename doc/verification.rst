@@ -59,8 +59,8 @@ You build and run it with these targets of ``dv/tb/Makefile``:
      - The test cases of set ``ci``, part of ``make test``
    * - ``make -f dv/tb/Makefile measure``
      - The 200-frame measurements, also part of ``make test``
-   * - ``make -f dv/tb/Makefile measure-acq``, ``measure-timing``, ``measure-sts``
-     - One measurement each, also ``make measure-acq``, ``make measure-timing`` and ``make measure-sts`` at the top level
+   * - ``make -f dv/tb/Makefile measure-acq``, ``measure-timing``, ``measure-sts``, ``measure-pld``
+     - One measurement each, also ``make measure-acq``, ``make measure-timing``, ``make measure-sts`` and ``make measure-pld`` at the top level
 
 To run a single case, use ``build/venv/bin/python dv/tb/run_case.py dv/tests/cases/NAME.json``. The case's stimulus, script and log are kept in ``build/tb/cases/NAME``.
 
@@ -319,6 +319,9 @@ Test plan
    * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
      - measure
      - Sequence integrity over 200 frames each, below
+   * - ``measure_pld_r7``
+     - measure
+     - Review R7 over 20 frames: a 4,096-pulse STS and a 127-octet payload at 16 pulses per bit through four-path channels, with the AGC on and carrier offsets of 36 to 40 ppm of either sign. At least 99% of the frames must be received with every octet right, as clean frames must pass the STS check, and every report equals the model
    * - ``measure_acq``
      - measure
      - Detection over 200 frames and false acquisition over 200 noise windows for the RTL and the model, and the ideal detector on the same frames and windows, below
@@ -587,6 +590,9 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
    * - Payload
      - ``make -f dv/tb/Makefile ci``
      - All twelve ``pld_*`` cases pass on the RTL with the payload unit and the sequencer's payload state: every report word, payload word, ``m_axis_tkeep`` and packet length equals the model, every ``TRN_OK`` payload equals the octets sent, and ``PLD_STATUS`` equals the model after each attempt. That includes 127 octets at 16 pulses per bit at +40 and -40 ppm after a 4,096-pulse STS (``pld_ppm_r7``), and the noisy frames of ``pld_noisy_multipath``, whose soft values spread over their range and whose weakest frame ends in the length error on a wrongly decoded length octet, as in the model. The re-arm after a CRC error and after a length error takes 14 cycles from the first word of the error report (``pld_error_rearm``). Before the payload tracking groups were widened to eight pulses, the front end dropped the fifth and sixth waiting update, which only ``pld_noisy_multipath`` showed in the reports, because its soft values are not saturated
+   * - ``measure_pld_r7``
+     - ``make measure-pld``
+     - 20 of 20 frames received with every octet right, and all 20 reports and payloads equal to the model. The case takes 234 s of simulation on one core, because each frame spans about 215,000 cycles
    * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
      - ``make measure-sts``
      - With the reset ``STS_LIMITS`` 0x00800600 and ``PATH_LIMIT`` 0x80, every wrong-key and early-copy frame that reaches the STS check is flagged (144 of 144 each), but 56 of each set end in a preamble error first, so 72.0% of the 200 are flagged against the target of 99%. 89 of the 141 clean frames that reach the check are flagged (44.5% of 200, target at most 1%), because a 1,024-pulse STS at this signal level gives an STS peak-to-noise ratio near ``PNR_MIN_S`` (6.0). With a 4,096-pulse STS at 36 to 40 ppm, 1 of the 116 clean frames that reach the check is flagged (0.5% of 200). The RTL equals the model on every report

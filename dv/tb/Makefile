@@ -16,7 +16,7 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j
 	-CFLAGS -O1 -I$(ROOT)/rtl/include -I$(ROOT)/dv/model -I$(ROOT)/dv/tb \
 	-LDFLAGS "-L$(MODEL) -ltrn_model -Wl,-rpath,$(MODEL)"
 
-.PHONY: build ci measure-acq measure-timing measure-sts measure
+.PHONY: build ci measure-acq measure-timing measure-sts measure-pld measure
 
 build: $(SIM)
 
@@ -44,5 +44,8 @@ measure-timing: build
 measure-sts: build
 	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-sts --jobs 4
 
+measure-pld: build
+	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-pld
+
 measure: build
-	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-acq,measure-timing,measure-sts --jobs 3
+	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-acq,measure-timing,measure-sts,measure-pld --jobs 3

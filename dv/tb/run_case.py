@@ -442,6 +442,8 @@ def judge(case, truths, reports, log):
         figures += measure_timing(case, truths, reports, errors_cm, checks["timing"], failures)
     if "integrity" in checks:
         figures += measure_integrity(reports, checks["integrity"], failures)
+    if "payload_received" in checks:
+        figures += measure_payload(reports, truths, checks["payload_received"], failures)
     return failures, figures
 
 
@@ -484,6 +486,20 @@ def judge_payload(report, truth):
         if sent_error and received != payload["length_octet"]:
             return ["segment %d: length octet %d in word 15, %d sent" % (segment, received, payload["length_octet"])]
     return []
+
+
+def measure_payload(reports, truths, target, failures):
+    """Share of payload frames received with every octet right."""
+    received = sum(1 for r, t in zip(reports, truths)
+                   if r["code"] == CODE_NAMES["OK"] and t.get("payload") and not judge_payload(r, t))
+    codes = sorted(set(r["code"] for r in reports))
+    rate = 100.0 * received / max(len(truths), 1)
+    if not reports:
+        failures.append("no report to measure")
+    if rate < target["min_percent"]:
+        failures.append("%.1f%% of payload frames received, below %.1f%%" % (rate, target["min_percent"]))
+    return ["%d of %d payload frames received with every octet right (%.1f%%), outcome codes %s"
+            % (received, len(truths), rate, codes)]
 
 
 def measure_integrity(reports, target, failures):

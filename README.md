@@ -76,7 +76,7 @@ Every figure below was measured on this release with the make target named besid
 | Re-arm after every error path | within 64 cycles | 14 to 18 cycles, also after the length and CRC errors, while the output FIFO has room for the report (the sequencer waits for room by design when the host holds `m_axis_tready` low) | `make test` (cases `rearm_errors`, `rearm_fifo_room`, `pld_error_rearm`) |
 | Abort to idle, every state | within 16 cycles | 2 to 4 cycles | `make test` (cases `abort_states`, `fifo_wait_abort`, `sts_abort_window`) |
 | Reports equal to the C reference model, bit for bit, with the preamble CIR, the STS CIR and the payload words | every attempt | every scored attempt of the `ci` set and of the measurements | `make test` |
-| Payload of 127 octets at 16 pulses per bit after a 4,096-pulse STS, +40 and -40 ppm with drift | received | both frames, every octet right and the report equal to the model | `make test` (case `pld_ppm_r7`) |
+| Payload of 127 octets at 16 pulses per bit after a 4,096-pulse STS, four-path channels, 36 to 40 ppm of either sign with drift (review R7) | at least 99% received, as clean frames pass the STS check | 20 of 20, every report equal to the model | `make measure-pld` |
 | Viterbi decoder against the reference decoder of the model, lengths 0 to 127, Eb/N0 0 to 6 dB, 1 to 16 pulses per bit | every bit | 446 decodes bit-exact | `make test` (`make -f dv/unit/vit/Makefile run`) |
 
 Each unit was synthesized alone on this release with `make -f syn/Makefile synth SYN_TOP=unit SYN_LIST=...` and timed at the slow corner against `syn/trn_rx.sdc` (332.8 MHz), before placement, so only data pins are timed:
