@@ -598,7 +598,7 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
      - With the reset ``STS_LIMITS`` 0x00800600 and ``PATH_LIMIT`` 0x80, every wrong-key and early-copy frame that reaches the STS check is flagged (144 of 144 each), but 56 of each set end in a preamble error first, so 72.0% of the 200 are flagged against the target of 99%. 89 of the 141 clean frames that reach the check are flagged (44.5% of 200, target at most 1%), because a 1,024-pulse STS at this signal level gives an STS peak-to-noise ratio near ``PNR_MIN_S`` (6.0). With a 4,096-pulse STS at 36 to 40 ppm, 1 of the 116 clean frames that reach the check is flagged (0.5% of 200). The RTL equals the model on every report
    * - Every measurement
      - ``make -f dv/tb/Makefile measure``
-     - 493 s for the six measurement cases, three at a time
+     - 493 s for the six measurement cases, three at a time. ``measure_pld_r7`` joined the set after this run, and it takes 234 s alone
    * - Every suite
      - ``make test``
      - 239 tests pass and the listed ones fail, so the run passes. The ten suites take 14.7 minutes from a clean tree, of which 8.2 minutes are the measurements, 3.3 minutes the ``ci`` set and 1.0 minute the matched filter bench
