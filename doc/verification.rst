@@ -309,7 +309,7 @@ Test plan
      - Twelve payload frames whose lengths, burst lengths, codes, preamble and STS lengths, multipath, levels and carrier offsets within +-40 ppm the runner draws from the case seed, with the AGC on and random strobes at 60% ready
    * - ``pld_fast_ppm``
      - ci
-     - 127 octets at 1 pulse per bit, the fastest steps (10 cycles apart at the closest), at +39, -39, +40 and -40 ppm through two-path channels with the AGC on. The model counts one drift slip after the STS window in each frame, which falls in the gap or the payload
+     - 127 octets at 1 pulse per bit, the fastest steps (10 cycles apart at the closest), at +39, -39, +40 and -40 ppm through two-path channels with the AGC on. At these offsets a slip comes about every 25,000 samples, and the payload spans about 33,500
    * - ``pld_ppm_r7``
      - ci
      - A 4,096-pulse STS and a 127-octet payload at 16 pulses per bit at +40 and -40 ppm with sample drift, STS tracking on and the payload tracking events at their reset setting: both frames succeed with every octet right and the timestamp within 30 cm
