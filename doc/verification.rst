@@ -592,7 +592,7 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
      - On the RTL with the sequence unit and the STS first path, all eight ``sts_*`` cases pass: every one of the 256 STS taps read at 0x1000 equals the model after each attempt, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, every report word equals the model including the STS first path, the cross-check outcome and the NCO phase of word 14, ``STS_STATUS`` follows the fresh rule, a stale key ends in the STS quality error, a wrong key or counter in the STS quality or path mismatch error, and the 3 m copy in one of the two
    * - Payload
      - ``make -f dv/tb/Makefile ci``
-     - All thirteen ``pld_*`` cases pass on the RTL with the payload unit and the sequencer's payload state: every report word, payload word, ``m_axis_tkeep`` and packet length equals the model, every ``TRN_OK`` payload equals the octets sent, and ``PLD_STATUS`` equals the model after each attempt. That includes 127 octets at 16 pulses per bit at +40 and -40 ppm after a 4,096-pulse STS (``pld_ppm_r7``), and the noisy frames of ``pld_noisy_multipath``, whose soft values spread over their range and whose weakest frame ends in the length error on a wrongly decoded length octet, as in the model. The re-arm after a CRC error and after a length error takes 14 cycles from the first word of the error report (``pld_error_rearm``). Before the payload tracking groups were widened to eight pulses, the front end dropped the fifth and sixth waiting update, which only ``pld_noisy_multipath`` showed in the reports, because its soft values are not saturated
+     - All thirteen ``pld_*`` cases pass on the RTL with the payload unit and the sequencer's payload state: every report word, payload word, ``m_axis_tkeep`` and packet length equals the model, every ``TRN_OK`` payload equals the octets sent, and ``PLD_STATUS`` equals the model after each attempt of the cases that read it. That includes 127 octets at 16 pulses per bit at +40 and -40 ppm after a 4,096-pulse STS (``pld_ppm_r7``), and the noisy frames of ``pld_noisy_multipath``, whose soft values spread over their range and whose weakest frame ends in the length error on a wrongly decoded length octet, as in the model. The re-arm after a CRC error and after a length error takes 14 cycles from the first word of the error report (``pld_error_rearm``). Before the payload tracking groups were widened to eight pulses, the front end dropped the fifth and sixth waiting update, which only ``pld_noisy_multipath`` showed in the reports, because its soft values are not saturated
    * - ``measure_pld_r7``
      - ``make measure-pld``
      - 20 of 20 frames received with every octet right, and all 20 reports and payloads equal to the model. The case takes 234 s of simulation on one core, because each frame spans about 215,000 cycles
