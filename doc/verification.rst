@@ -122,7 +122,7 @@ The register image that is loaded into the model covers ``FRAME`` to ``STS_COUNT
 
 Aborted attempts are not compared with the model, because the model has no abort in its pin interface. Attempts with RAM errors planted through ``inject_flip`` are not compared either, because the model does not see the RAM, and neither is an attempt that ends with the CIR-held error, because the model is not told of the hold. All of them are checked for their outcome code and state. After a CIR-held error the model keeps the committed CIR of the last compared attempt, so the held CIR is still read back against it.
 
-The packet checks are: the 0xA5 marker, ``m_axis_tlast`` exactly on the last word of the length given by word 0, and ``m_axis_tkeep``. The packet must have as many words as the model's, and every payload word and its ``m_axis_tkeep`` must equal the model's. The runner also compares the payload of every ``TRN_OK`` report with the octets the generator sent, and checks that a length or CRC error carries the length octet sent in word 15 and no payload words. ``PLD_CFG`` is loaded into the model with the other configuration registers. A case that sets ``pld_status`` reads ``PLD_STATUS`` after every attempt and compares it with the model's payload status. The cases ``pld_lengths``, ``pld_bursts``, ``pld_length_invalid``, ``pld_crc_error``, ``pld_noisy_multipath``, ``pld_soft_shift``, ``pld_enable_mismatch``, ``pld_random`` and ``pld_fast_ppm`` set it. A report of an attempt with ``PLD_EN`` clear must carry no payload fields. With ``TRN_TB_PLUSARGS=+pld_trace`` in the environment of ``run_case.py``, the testbench prints the soft pairs at the decoder ports and the payload tracking events of the block, and after each scored attempt those of the model, so that you can find the first coded bit where the two part. A cycle watchdog ends a test that runs too long, and the runner fails it.
+The packet checks are: the 0xA5 marker, ``m_axis_tlast`` exactly on the last word of the length given by word 0, and ``m_axis_tkeep``. The packet must have as many words as the model's, and every payload word and its ``m_axis_tkeep`` must equal the model's. The testbench also records the payload tracking events on ``pld_trk_*`` inside ``trn_rx``, the front end's tracking input, and every event of a compared attempt must equal the model's in its index relative to the first sample and in both parts of its vector. The runner also compares the payload of every ``TRN_OK`` report with the octets the generator sent, and checks that a length or CRC error carries the length octet sent in word 15 and no payload words. ``PLD_CFG`` is loaded into the model with the other configuration registers. A case that sets ``pld_status`` reads ``PLD_STATUS`` after every attempt and compares it with the model's payload status. The cases ``pld_lengths``, ``pld_bursts``, ``pld_length_invalid``, ``pld_crc_error``, ``pld_noisy_multipath``, ``pld_soft_shift``, ``pld_enable_mismatch``, ``pld_random`` and ``pld_fast_ppm`` set it. A report of an attempt with ``PLD_EN`` clear must carry no payload fields. With ``TRN_TB_PLUSARGS=+pld_trace`` in the environment of ``run_case.py``, the testbench prints the soft pairs at the decoder ports and the payload tracking events of the block, and after each scored attempt those of the model, so that you can find the first coded bit where the two part. A cycle watchdog ends a test that runs too long, and the runner fails it.
 
 Port checker
 ~~~~~~~~~~~~
@@ -592,7 +592,7 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
      - On the RTL with the sequence unit and the STS first path, all eight ``sts_*`` cases pass: every one of the 256 STS taps read at 0x1000 equals the model after each attempt, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, every report word equals the model including the STS first path, the cross-check outcome and the NCO phase of word 14, ``STS_STATUS`` follows the fresh rule, a stale key ends in the STS quality error, a wrong key or counter in the STS quality or path mismatch error, and the 3 m copy in one of the two
    * - Payload
      - ``make -f dv/tb/Makefile ci``
-     - All thirteen ``pld_*`` cases pass on the RTL with the payload unit and the sequencer's payload state: every report word, payload word, ``m_axis_tkeep`` and packet length equals the model, every ``TRN_OK`` payload equals the octets sent, and ``PLD_STATUS`` equals the model after each attempt of the cases that read it. That includes 127 octets at 16 pulses per bit at +40 and -40 ppm after a 4,096-pulse STS (``pld_ppm_r7``), and the noisy frames of ``pld_noisy_multipath``, whose soft values spread over their range and whose weakest frame ends in the length error on a wrongly decoded length octet, as in the model. The re-arm after a CRC error and after a length error takes 14 cycles from the first word of the error report (``pld_error_rearm``). Before the payload tracking groups were widened to eight pulses, the front end dropped the fifth and sixth waiting update, which only ``pld_noisy_multipath`` showed in the reports, because its soft values are not saturated
+     - All thirteen ``pld_*`` cases pass on the RTL with the payload unit and the sequencer's payload state: every report word, payload word, ``m_axis_tkeep`` and packet length equals the model, every ``TRN_OK`` payload equals the octets sent, ``PLD_STATUS`` equals the model after each attempt of the cases that read it, and all 15,241 payload tracking events of the 47 attempts that send them equal the model's. That includes 127 octets at 16 pulses per bit at +40 and -40 ppm after a 4,096-pulse STS (``pld_ppm_r7``), and the noisy frames of ``pld_noisy_multipath``, whose soft values spread over their range and whose weakest frame ends in the length error on a wrongly decoded length octet, as in the model. The re-arm after a CRC error and after a length error takes 14 cycles from the first word of the error report (``pld_error_rearm``). Before the payload tracking groups were widened to eight pulses, the front end dropped the fifth and sixth waiting update, which only ``pld_noisy_multipath`` showed in the reports, because its soft values are not saturated
    * - ``measure_pld_r7``
      - ``make measure-pld``
      - 20 of 20 frames received with every octet right, and all 20 reports and payloads equal to the model. The case takes 234 s of simulation on one core, because each frame spans about 215,000 cycles

@@ -268,11 +268,24 @@ module trn_tb_top;
     end
   end
 
+  // Payload tracking events on their way to the front end, kept for the
+  // scoreboard with their index relative to the attempt's first sample
+  typedef struct {
+    longint cycle;
+    int index;
+    int re;
+    int im;
+  } pld_event_t;
+  pld_event_t pld_events[$];
+
   // Payload trace: the soft pairs at the decoder ports and the tracking events
   // of the payload unit, printed with +pld_trace to compare with the model
   bit pld_trace = 1'b0;
   initial pld_trace = $test$plusargs("pld_trace");
   always @(posedge clk) begin
+    if (u_dut.pld_trk_valid === 1'b1 && rst_n && !in_reset)
+      pld_events.push_back('{cycle, int'(u_dut.pld_trk_index - u_dut.seq_arm_index), int'(u_dut.pld_trk_re),
+                             int'(u_dut.pld_trk_im)});
     if (pld_trace && u_dut.u_pld.u_vit.vit_start) $display("PLD_START_RTL cycle %0d", cycle);
     if (pld_trace && u_dut.u_pld.u_vit.vit_soft_valid)
       $display("PLD_PAIR_RTL %0d %0d cycle %0d", $signed(u_dut.u_pld.u_vit.vit_soft_a),
@@ -538,6 +551,10 @@ module trn_tb_top;
     int mismatches = 0;
     int code = int'(packet.words[0][3:0]);
     int state = int'(packet.words[0][7:4]);
+    pld_event_t events[$];
+
+    // Take the payload tracking events of this attempt
+    while (pld_events.size() > 0 && pld_events[0].cycle < packet.first_cycle) events.push_back(pld_events.pop_front());
 
     reports++;
     attempt = reports_since_reset;
@@ -692,6 +709,26 @@ module trn_tb_top;
     if (packet.words.size() > TRN_REPORT_WORDS)
       $display("PAYLOAD %0d octets %0d words %0d", reports - 1, packet.words[0][23:16],
                packet.words.size() - TRN_REPORT_WORDS);
+
+    // Compare the payload tracking events with the model's, index and vector
+    if (events.size() != int'(trn_model_pld_query(TRN_MODEL_PLD_TRACKS))) begin
+      mismatches++;
+      fail($sformatf("report %0d: %0d payload tracking events, model %0d", reports - 1, events.size(),
+                     trn_model_pld_query(TRN_MODEL_PLD_TRACKS)));
+    end
+    foreach (events[k]) begin
+      if (k >= int'(trn_model_pld_query(TRN_MODEL_PLD_TRACKS))) break;
+      if (longint'(events[k].index) != trn_model_pld_track_event(k, 0) ||
+          longint'(events[k].re) != trn_model_pld_track_event(k, 1) ||
+          longint'(events[k].im) != trn_model_pld_track_event(k, 2)) begin
+        mismatches++;
+        fail($sformatf("report %0d payload tracking event %0d: RTL %0d %0d %0d, model %0d %0d %0d", reports - 1, k,
+                       events[k].index, events[k].re, events[k].im, trn_model_pld_track_event(k, 0),
+                       trn_model_pld_track_event(k, 1), trn_model_pld_track_event(k, 2)));
+        break;
+      end
+    end
+    if (events.size() > 0) $display("PLD_TRK %0d events %0d", reports - 1, events.size());
     if (mismatches == 0) $display("SCORE %0d match", reports - 1);
     if (pld_trace) begin
       for (int i = 0; i + 1 < int'(trn_model_pld_query(TRN_MODEL_PLD_CODED)); i += 2)
