@@ -21,10 +21,10 @@ CLEAN_EBN0 = 60.0
 # Test numbers, in the order the testbench prints them
 TESTS = ("lengths", "noise", "bursts", "clean", "late_end", "early_end", "spacing", "stop", "restart", "reset")
 
-# End step timing: at the start, after the pair of step max(E, 63), or in the
-# last cycle before the pair of step 79
+# End step timing: at the start, one cycle after the length octet has left the
+# decoder, or in the last cycle before the pair of step 79
 END_AT_START = 0
-END_AFTER_PAYLOAD = 1
+END_AFTER_LENGTH = 1
 END_LATEST = 2
 
 
@@ -58,8 +58,8 @@ def combiner_soft(coded, burst_code, ebn0_db, rng):
     return [int(v) for v in np.clip(sums >> shift, -8, 7)]
 
 
-def decode_entry(test, length, burst_code, ebn0_db, rng, end_mode=END_AFTER_PAYLOAD, spacing=0, stop_step=-1,
-                 restart_step=-1):
+def decode_entry(test, length, burst_code, ebn0_db, rng, end_mode=END_AFTER_LENGTH, spacing=0, stop_step=-1,
+                 break_step=-1):
     """One decode: header and soft pairs. Spacing 0 means random spacing."""
     data = [int(v) for v in rng.integers(0, 256, length)]
     octets = trn_gen.payload_octets(data)
@@ -72,7 +72,7 @@ def decode_entry(test, length, burst_code, ebn0_db, rng, end_mode=END_AFTER_PAYL
     bits = [(octet >> (7 - b)) & 1 for octet in octets for b in range(8)]
     header = "%d %d %d %d %d %d %d %d %d %d" % (TESTS.index(test), length, end_step, burst_code,
                                                  int(round(10 * ebn0_db)), end_mode, spacing, stop_step,
-                                                 restart_step, len(soft) // 2)
+                                                 break_step, len(soft) // 2)
     lines = [header]
     lines += ["%d %d" % (soft[2 * t], soft[2 * t + 1]) for t in range(len(soft) // 2)]
     lines.append(" ".join(str(b) for b in bits))
@@ -92,7 +92,7 @@ def main():
     lengths = range(128) if seed == 1 else [int(v) for v in rng.integers(0, 128, 48)]
     for length in lengths:
         add("lengths", length, int(rng.integers(0, 5)), float(rng.choice(EBN0_POINTS)),
-            end_mode=int(rng.choice([END_AT_START, END_AFTER_PAYLOAD, END_LATEST])))
+            end_mode=int(rng.choice([END_AT_START, END_AFTER_LENGTH, END_LATEST])))
 
     # Each Eb/N0 point with each burst length
     for ebn0 in EBN0_POINTS:
@@ -117,12 +117,12 @@ def main():
         add("stop", length, 1, 4.0, stop_step=stop)
         add("stop", int(rng.integers(0, 128)), 1, 4.0)
     for length, restart in ((127, 50), (20, 100)):
-        add("restart", length, 2, 4.0, restart_step=restart)
+        add("restart", length, 2, 4.0, break_step=restart)
         add("restart", int(rng.integers(0, 128)), 2, 4.0)
 
     # Reset in mid-decode, then a start in the first cycle after it
     for length, reset in ((127, 70), (30, 200)):
-        add("reset", length, 3, 4.0, restart_step=reset)
+        add("reset", length, 3, 4.0, break_step=reset)
         add("reset", int(rng.integers(0, 128)), 3, 4.0)
 
     with open(path, "w") as handle:
