@@ -151,7 +151,7 @@ Middle pulse
 
     sts_mid_index = n + 8*K - v(n)
 
-This is the sample of the peak path of pulse ``K/2`` with the slips known 2,048 positions ahead, sent within 8 cycles after ``n`` was on ``fe_i``, which is about 680 cycles before the sample reaches the front end. A slip between the two samples is not included. It moves the point by one sample, which changes the NCO phase by far less than one phase unit at any carrier offset in range.
+This is the sample of the peak path of pulse ``K/2`` with the slips known 2,048 positions ahead, sent within 8 cycles after ``n`` was on ``fe_i``, which is about 680 cycles before the sample reaches the front end. A slip between the two samples is not included. It moves the point by one sample, which changes the NCO phase by the carrier offset times one sample period, at most 21 units of 2^-16 turn (0.12 degree) at 40 ppm.
 
 Key and counter
 ---------------
@@ -180,7 +180,7 @@ Both read ports read the taps as they are. A read is served only while the windo
      - ``seq_sts_win_req`` with ``seq_sts_win_tap`` (8 bits)
      - ``sts_win_valid`` with ``sts_win_data`` (40 bits)
 
-A tap is 40 bits, the in-phase part in bits [19:0] and the quadrature part in bits [39:20], both signed. A request is held until its valid pulse. That cycle ends it, and a request that is high in the next cycle is a new one. The valid pulse comes 2 cycles after a request is taken. When both ports request in the same cycle, the first-path read is taken first. A valid pulse with no request outstanding cannot occur.
+A tap is 40 bits, the in-phase part in bits [19:0] and the quadrature part in bits [39:20], both signed. A request is held until its valid pulse. That cycle ends it, and a request that is high in the next cycle is a new one. The valid pulse comes 2 cycles after a request is taken. ``seq_stop`` and ``seq_start`` withdraw a first-path request, which the first-path unit lowers in the next cycle, and a withdrawn request gets no valid pulse. When both ports request in the same cycle, the first-path read is taken first. A valid pulse with no request outstanding cannot occur.
 
 The register window at 0x1000 serves word ``w = (paddr - 0x1000) >> 2``, the in-phase part of tap ``w >> 1`` when ``w`` is even and its quadrature part when odd, sign-extended to 32 bits (see the interface specification, Read windows).
 
@@ -311,4 +311,4 @@ The window is 512 registers of 20 bits. Each of the three lanes has its own row 
 
 Positions are computed from ``fe_index`` with one 32-bit subtraction per cycle, and the slip offset moves by one per slip. The tracking product takes four 17 x 21 multiplies in one stage and the normalisation two more.
 
-Synthesized alone with ``make synth SYN_TOP=trn_sts SYN_LIST=rtl/sts/trn_sts.f``, the unit maps to 153,835 ASAP7 cells (19,859 um^2) and meets 332.8 MHz at the slow corner before placement, with a worst setup slack of +1,275 ps and a worst hold slack of +17.2 ps. It was not placed or routed.
+Synthesized alone with ``make synth SYN_TOP=trn_sts SYN_LIST=rtl/sts/trn_sts.f``, the unit maps to 155,100 ASAP7 cells (19,986 um^2) and meets 332.8 MHz at the slow corner before placement, with a worst setup slack of +1,297 ps and a worst hold slack of +17.2 ps. It was not placed or routed.
