@@ -205,6 +205,8 @@ def build_script(case, truths):
         steps = list(case["steps"])
         if case.get("register_sweep"):
             steps = register_sweep(number(case.get("seed", 1))) + steps
+        if "host_traffic" in case:
+            steps = host_traffic(case["host_traffic"], len(truths), number(case.get("seed", 1))) + steps
         for step in steps:
             words = []
             for token in step.split():
@@ -322,6 +324,36 @@ def register_sweep(seed):
     steps.append("note every register back at its reset value")
     steps += ["read %d %d %d" % (reg.offset, reg.reset | (1 if reg.offset == sts_status else 0), 0xFFFFFFFF)
               for reg in regs]
+    return steps
+
+
+def host_traffic(rule, attempts, seed):
+    """Steps that arm every segment and issue random APB reads, window reads, strobed writes and aborts meanwhile.
+
+    The last attempt is never aborted, so that both windows can be compared with the model after it.
+    """
+    import random
+    rng = random.Random(seed)
+    regs = trn_reg_table.registers()
+    irq_enable = next(r.offset for r in regs if r.name == "IRQ_ENABLE")
+    steps = []
+    for index in range(attempts):
+        steps += ["frame_regs %d" % index, "arm seg:%d" % index]
+        for _ in range(rng.randint(rule.get("min_ops", 20), rule.get("max_ops", 60))):
+            kind = rng.random()
+            if kind < 0.3:
+                steps.append("read_any %d" % (rng.choice(regs).offset + rng.randint(0, 3)))
+            elif kind < 0.5:
+                steps.append("read_any %d" % (0x2000 + 4 * rng.randrange(2048)))
+            elif kind < 0.7:
+                steps.append("read_any %d" % (0x1000 + 4 * rng.randrange(512)))
+            elif kind < 0.8:
+                steps.append("write_strb %d %d %d" % (irq_enable, rng.getrandbits(6), rng.randint(0, 15)))
+            else:
+                steps.append("wait_cycles %d" % rng.randint(1, rule.get("max_gap", 300)))
+        if index < attempts - 1 and rng.random() < rule.get("abort", 0.0):
+            steps.append("abort 16")
+        steps.append("wait_reports %d 300000" % (index + 1))
     return steps
 
 

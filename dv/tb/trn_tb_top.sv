@@ -1009,6 +1009,7 @@ module trn_tb_top;
           if (error || (rdata & int'(c)) != (int'(b) & int'(c)))
             fail($sformatf("read %03h: %08h error %b, expected %08h mask %08h", a, rdata, error, b, c));
         end
+        "read_any": reg_read(int'(a), rdata, error);
         "read_err": begin
           reg_read(int'(a), rdata, error);
           if (!error || rdata != 0) fail($sformatf("read %04h: %08h error %b, expected PSLVERR", a, rdata, error));
