@@ -261,7 +261,7 @@ Test plan
      - Every register of the register table of the interface specification, taken from the table itself. Each register reads its reset value first. Every read/write field gets five writes with random data and byte strobes (one with no strobe and one with all) at random ``paddr[1:0]``, each read back with the unlisted bits zero. Every read-only register refuses three writes with ``pslverr`` and keeps its value. ``STS_COMMIT`` and the ``CTRL`` commands are written with and without their strobe, ``ARM`` together with ``ABORT`` is ignored, and ones written to ``IRQ_STATUS`` leave it clear. Every unlisted address of 0x000 to 0x0FF, addresses in 0x100 to 0xFFF and 0x1800 to 0x1FFF, and window writes get ``pslverr``. Preamble taps at or above ``P`` read zero, and at the end every register holds its reset value again
    * - ``reg_irq``
      - ci
-     - ``IRQ_STATUS`` after an acquisition timeout, write-one-to-clear with all, some and no strobes, ``irq`` equal to ``IRQ_STATUS & IRQ_ENABLE`` in the cycle after every write, ``SYNC`` set by a time base load and by a load in the cycle of its clear or later (one cycle before the clear clears it), ``GAIN_STEP`` and ``RAM_CORR`` set by a frame with gain steps and a corrected RAM word, ``CNT_REPORTS`` and ``CNT_GAIN_STEP`` against the reports
+     - ``IRQ_STATUS`` after an acquisition timeout, write-one-to-clear with all, some and no strobes, ``irq`` equal to ``IRQ_STATUS & IRQ_ENABLE`` in the cycle after every write, ``SYNC`` set by a time base load and by a load in the cycle of its clear or later (one cycle before the clear clears it), ``GAIN_STEP`` and ``RAM_CORR`` set by a frame with gain steps and a corrected RAM word, ``CNT_REPORTS``, ``CNT_GAIN_STEP`` and ``CNT_RAM_CORR`` against the reports
    * - ``reg_irq_edges``
      - ci
      - ``IRQ_STATUS.REPORT`` cleared by writes placed in the cycles around the last word of an acquisition timeout report (``E+17``): a clear in ``E+16`` or ``E+17`` leaves the bit set, one in ``E+18`` clears it. ``CNT_REPORTS`` read in ``E+17`` holds the old count and in ``E+18`` the new one

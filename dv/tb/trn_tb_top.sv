@@ -144,6 +144,7 @@ module trn_tb_top;
   int reports = 0;
   int reports_since_reset = 0;
   int steps_since_reset = 0;
+  int corrections_since_reset = 0;
   int code_count[16];
   int scored = 0;
   longint expect_first_cycle[$];
@@ -515,6 +516,7 @@ module trn_tb_top;
     expect_first_cycle.delete();
     reports_since_reset = 0;
     steps_since_reset = 0;
+    corrections_since_reset = 0;
     model_cir_valid = 1'b0;
     last_report_error = 1'b0;
     last_decision_cycle = -1;
@@ -678,6 +680,10 @@ module trn_tb_top;
     if (error || rdata < steps_since_reset)
       fail($sformatf("CNT_GAIN_STEP %0d below the %0d gain steps reported", rdata, steps_since_reset));
     $display("COUNTERS reports %0d, gain steps %0d (%0d in reports)", reports_since_reset, rdata, steps_since_reset);
+    reg_read(TRN_REG_CNT_RAM_CORR, rdata, error);
+    if (error || rdata < corrections_since_reset)
+      fail($sformatf("CNT_RAM_CORR %0d below the %0d corrected words reported", rdata, corrections_since_reset));
+    $display("COUNTERS corrected RAM words %0d (%0d in reports)", rdata, corrections_since_reset);
   endtask
 
   // Reset while a window read waits. The host keeps the transfer up through
@@ -729,6 +735,7 @@ module trn_tb_top;
     attempt = reports_since_reset;
     reports_since_reset++;
     steps_since_reset += int'(packet.words[1][15:8]);
+    corrections_since_reset += int'(packet.words[1][23:16]);
     arm_time = {packet.words[3][7:0], packet.words[2]};
     $write("REPORT %0d cycle %0d code %0d state %0d words", reports - 1, packet.first_cycle, code, state);
     foreach (packet.words[k]) $write(" %08h", packet.words[k]);
