@@ -335,7 +335,7 @@ Planned for the sequence unit and the payload. These cases need units that are n
 Register header
 ---------------
 
-``dv/tb/trn_reg_table.py`` reads the register table of the interface specification. It expands the ranges (``CODE0`` to ``CODE7``, ``STS_KEY0`` to ``STS_KEY3``, ``STS_COUNTER0`` to ``STS_COUNTER3``), takes every field written as a name and a bit range, copies the fields of the register named in "Same bits as", and reads the access type of each ``CTRL`` field after its range. It fails on a row it cannot parse: a wrong number of cells, an offset, name, access type or reset value of the wrong form, a range whose names and offsets do not agree, overlapping fields, or an offset listed twice. The ``reg_map`` case takes its register list from the same parser.
+``dv/tb/trn_reg_table.py`` reads the register table of the interface specification. It expands the ranges (``CODE0`` to ``CODE7``, ``STS_KEY0`` to ``STS_KEY3``, ``STS_COUNTER0`` to ``STS_COUNTER3``), takes every field written as a name and a bit range, copies the fields of the register named in "Same bits as", and reads the access type of each ``CTRL`` field after its range. It fails on a row it cannot parse: a wrong number of cells, an offset, name, access type or reset value of the wrong form, a field name followed by a bit range it cannot read, a range whose names and offsets do not agree, overlapping fields, or an offset listed twice. The ``reg_map`` case takes its register list from the same parser.
 
 Run with ``--header sw/trn_rx_regs.h``, it writes a C program that includes the header and prints ``TRN_RX_<REG>_OFFSET``, ``TRN_RX_<REG>_RESET`` and, for every field, ``TRN_RX_<REG>_<FIELD>_SHIFT`` and ``TRN_RX_<REG>_<FIELD>_MASK``. It compiles the program with ``gcc -std=c99`` and ``g++ -std=c++11``, both with ``-Wall -Wextra -Werror -pedantic``, runs it and compares every value with the table. It also compares ``TRN_RX_PRE_WIN_BASE``, ``TRN_RX_PRE_WIN_WORDS``, ``TRN_RX_STS_WIN_BASE`` and ``TRN_RX_STS_WIN_WORDS`` with the base and size that the Read windows section gives. A missing name fails the compile, and an ``_OFFSET`` name in the header with no row in the table is a mismatch. The check is the suite ``reg_header`` of ``dv/suites.txt``.
 

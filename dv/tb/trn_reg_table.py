@@ -75,6 +75,9 @@ def table_rows(text):
 
 
 def parse_fields(text, access, line):
+    for match in re.finditer(r"``(\w+)``\s*\[[^\]]*\]", text):
+        if not FIELD.fullmatch(match.group(0)):
+            raise TableError("line %d: cannot parse the field %r" % (line, match.group(0)))
     fields = []
     for match in FIELD.finditer(text):
         high = int(match.group(2))
