@@ -288,7 +288,7 @@ Test plan
      - Reset alone in ``CFO``, ``STS``, ``HOLD``, with the writer waiting for room and six reports queued, in ``REPORT`` and while the writer sends (placed to the cycle from an abort), and during a preamble and an STS window read held across the reset, which complete 4 to 5 cycles after it. ``CTRL``, ``STATUS``, ``IRQ_STATUS``, ``STS_STATUS`` and the counters read their reset values afterwards. An APB read and an ``ARM`` complete in the first cycle after reset with noise on the ADC pins throughout, and the arm time of that attempt is the first-sample cycle. The next frame equals the model with both windows read back
    * - ``abort_payload``
      - ci
-     - A frame with a 127-octet payload aborted in ``PAYLOAD``: idle within 16 cycles, an aborted report with state ``PAYLOAD``, 16 words, no octets and a zero length octet. A second one reset in ``PAYLOAD``, with every register at its reset value after it, and a frame without payload received after them
+     - A frame with a 127-octet payload aborted in ``PAYLOAD``: idle within 16 cycles, an aborted report with state ``PAYLOAD``, 16 words, no octets and a zero length octet. A second one reset in ``PAYLOAD`` while its decoder runs, an APB read in the first cycle after reset, and every register at its reset value after it, ``PLD_STATUS`` included. A 40-octet payload frame after the reset is received with its octets equal to the model, and ``PLD_STATUS`` shows its length
    * - ``bp_payload_queue``
      - ci
      - ``m_axis_tready`` held low with a 127-octet payload packet (48 words) queued. The three acquisition timeouts that follow re-arm within 64 cycles of their outcome, the fourth waits for room with ``FIFO_WAIT``, and once ``m_axis_tready`` returns in random runs every packet completes and the re-armed attempt receives the next frame. Then two payload packets fill the FIFO (96 words) and a timeout waits with ``STATUS.FIFO_WAIT`` and ``IRQ_STATUS.FIFO_WAIT``. With ``m_axis_tready`` high again, the re-arm comes exactly 33 cycles after word 0 of the first queued packet leaves, 17 cycles after the first cycle with room for 16 words
