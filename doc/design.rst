@@ -275,6 +275,10 @@ The sequence unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index``,
      - 12
      - fpt
      - Samples from ``pac_sfd_index`` to the sample that tap 0 covers for STS pulse 0
+   * - ``sts_drift_ref``, ``sts_drift_sum``, ``sts_drift_count``
+     - 16, 32, 16
+     - fpt
+     - Drift fraction of the first front-end drift event on the STS pulse paths, the sum and the number of those events
    * - ``sts_rd_valid``, ``sts_rd_data``
      - 1, 640
      - fpt
@@ -284,7 +288,7 @@ The sequence unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index``,
      - seq
      - Tap ``seq_sts_win_tap`` (8 bits) for ``seq_sts_win_req``
 
-A read request is held until its valid pulse, and the first-path read is served first. Reads wait while the window accumulates.
+A read request is held until its valid pulse, and the first-path read is served first. Reads wait while the window accumulates. ``seq_stop`` and ``seq_start`` withdraw a first-path read, which then gets no valid pulse.
 
 Front end outputs for the timestamps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -298,7 +302,7 @@ Front end outputs for the timestamps
      - Meaning
    * - ``fe_drift_valid``, ``fe_drift_frac``, ``fe_drift_index``
      - 1, 16, 32
-     - pac
+     - pac, sts
      - Fraction of a sample that the drift accumulator holds just before sample ``fe_drift_index``, the start of a coherent pass, signed with 14 fraction bits
    * - ``fe_mid_valid``, ``fe_mid_phase``
      - 1, 16
@@ -317,6 +321,10 @@ First path outputs
      - Width
      - To
      - Meaning
+   * - ``fpt_pre_valid``
+     - 1
+     - pld
+     - Preamble results valid, ``fpt_fp`` holds the preamble first path
    * - ``fpt_done``
      - 1
      - seq

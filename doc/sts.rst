@@ -95,6 +95,25 @@ Origin for the timestamp
 
 as a 12-bit unsigned value (``R - s`` lies between 1,032 and 2,079). It is valid from ``sts_done`` until the next ``pac_sfd``.
 
+Drift for the timestamp
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The slips keep the window aligned to the signal to within a fraction of a sample, and that fraction moves during the STS at the sample clock drift. The STS CIR therefore sits at the mean fraction over its pulses, while the timestamp marks pulse 0. The unit collects the drift events of the front end (``fe_drift_valid``, ``fe_drift_frac``, ``fe_drift_index``, one per accumulator pass start, see the front end specification) that fall within the paths of the pulses. An event with ``X = fe_drift_index`` is counted when
+
+.. code-block:: text
+
+    0 <= X - R <= 16*(K - 1)
+
+and the unit keeps
+
+.. code-block:: text
+
+    sts_drift_count = number of counted events
+    sts_drift_sum   = sum of fe_drift_frac over the counted events     (signed, modulo 2^32)
+    sts_drift_ref   = fe_drift_frac of the first counted event, 0 when none
+
+Every counted event comes after ``pac_sfd``, because sample ``R`` follows the first window sample, and before the end of the window. The three values are cleared with the taps in the cycle after ``pac_sfd``, and they are valid from ``sts_done`` until the next ``pac_sfd``. ``seq_stop`` ends the counting. The first counted event lies up to ``P`` samples after the path of pulse 0, so the reference is late by the drift over at most ``P`` samples, about 2.6 time base units at 40 ppm.
+
 Carrier tracking
 ----------------
 
@@ -132,7 +151,7 @@ Middle pulse
 
     sts_mid_index = n + 8*K - v(n)
 
-This is the sample of the peak path of pulse ``K/2`` with the slips known 2,048 positions ahead, sent within 8 cycles after ``n`` was on ``fe_i``, which is about 680 cycles before the sample reaches the front end. A slip between the two samples is not included. It moves the point by one sample, which changes the NCO phase by far less than one phase unit at any carrier offset in range.
+This is the sample of the peak path of pulse ``K/2`` with the slips known 2,048 positions ahead, sent within 8 cycles after ``n`` was on ``fe_i``, which is about 680 cycles before the sample reaches the front end. A slip between the two samples is not included. It moves the point by one sample, which changes the NCO phase by the carrier offset times one sample period, at most 21 units of 2^-16 turn (0.12 degree) at 40 ppm.
 
 Key and counter
 ---------------
@@ -161,7 +180,7 @@ Both read ports read the taps as they are. A read is served only while the windo
      - ``seq_sts_win_req`` with ``seq_sts_win_tap`` (8 bits)
      - ``sts_win_valid`` with ``sts_win_data`` (40 bits)
 
-A tap is 40 bits, the in-phase part in bits [19:0] and the quadrature part in bits [39:20], both signed. A request is held until its valid pulse. That cycle ends it, and a request that is high in the next cycle is a new one. The valid pulse comes 2 cycles after a request is taken. When both ports request in the same cycle, the first-path read is taken first. A valid pulse with no request outstanding cannot occur.
+A tap is 40 bits, the in-phase part in bits [19:0] and the quadrature part in bits [39:20], both signed. A request is held until its valid pulse. That cycle ends it, and a request that is high in the next cycle is a new one. The valid pulse comes 2 cycles after a request is taken. ``seq_stop`` and ``seq_start`` withdraw a first-path request, which the first-path unit lowers in the next cycle, and a withdrawn request gets no valid pulse. When both ports request in the same cycle, the first-path read is taken first. A valid pulse with no request outstanding cannot occur.
 
 The register window at 0x1000 serves word ``w = (paddr - 0x1000) >> 2``, the in-phase part of tap ``w >> 1`` when ``w`` is even and its quadrature part when odd, sign-extended to 32 bits (see the interface specification, Read windows).
 
@@ -232,6 +251,10 @@ Ports
      - in
      - 1, 1, 32
      - Drift slip
+   * - ``fe_drift_valid``, ``fe_drift_frac``, ``fe_drift_index``
+     - in
+     - 1, 16, 32
+     - Drift fraction at a pass start
    * - ``acq_coh_start``
      - in
      - 1
@@ -268,6 +291,10 @@ Ports
      - out
      - 12
      - Samples from ``pac_sfd_index`` to tap 0 of pulse 0
+   * - ``sts_drift_ref``, ``sts_drift_sum``, ``sts_drift_count``
+     - out
+     - 16, 32, 16
+     - Drift fraction at the first counted event, the sum and the number of counted events
    * - ``sts_rd_valid``, ``sts_rd_data``
      - out
      - 1, 640
@@ -284,4 +311,4 @@ The window is 512 registers of 20 bits. Each of the three lanes has its own row 
 
 Positions are computed from ``fe_index`` with one 32-bit subtraction per cycle, and the slip offset moves by one per slip. The tracking product takes four 17 x 21 multiplies in one stage and the normalisation two more.
 
-Synthesized alone with ``make synth SYN_TOP=trn_sts SYN_LIST=rtl/sts/trn_sts.f``, the unit maps to 153,835 ASAP7 cells (19,859 um^2) and meets 332.8 MHz at the slow corner before placement, with a worst setup slack of +1,275 ps and a worst hold slack of +17.2 ps. It was not placed or routed.
+Synthesized alone with ``make synth SYN_TOP=trn_sts SYN_LIST=rtl/sts/trn_sts.f``, the unit maps to 155,100 ASAP7 cells (19,986 um^2) and meets 332.8 MHz at the slow corner before placement, with a worst setup slack of +1,297 ps and a worst hold slack of +17.2 ps. It was not placed or routed.

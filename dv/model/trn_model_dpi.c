@@ -24,6 +24,8 @@ int trn_model_push(char i0, char q0, char i1, char q1, char i2, char q2,
   return trn_push(trn_dpi_ctx(), i0, q0, i1, q1, i2, q2, sync & 1, time);
 }
 
+void trn_model_ram_flip(int tap, long long n) { trn_ram_flip(trn_dpi_ctx(), tap, n); }
+
 unsigned int trn_model_report_word(int k) {
   return trn_report_word(trn_dpi_ctx(), k);
 }
@@ -73,4 +75,52 @@ unsigned int trn_model_aes_word(unsigned int key0, unsigned int key1,
 
 long long trn_model_trace(int item) {
   return (long long)trn_trace(trn_dpi_ctx(), item);
+}
+
+int trn_model_packet_words(void) { return trn_packet_words(trn_dpi_ctx()); }
+
+unsigned int trn_model_packet_word(int k) {
+  return trn_packet_word(trn_dpi_ctx(), k);
+}
+
+int trn_model_packet_keep(int k) { return trn_packet_keep(trn_dpi_ctx(), k); }
+
+long long trn_model_pld_query(int item) {
+  return (long long)trn_pld_query(trn_dpi_ctx(), item);
+}
+
+int trn_model_pld_soft(int coded_bit) { return trn_pld_soft(trn_dpi_ctx(), coded_bit); }
+
+long long trn_model_pld_track_event(int number, int item) {
+  return (long long)trn_pld_track_event(trn_dpi_ctx(), number, item);
+}
+
+/* Reference decoder on soft pairs handed over one at a time */
+static int trn_vit_soft_a[TRN_PLD_STEPS_MAX];
+static int trn_vit_soft_b[TRN_PLD_STEPS_MAX];
+static int trn_vit_steps;
+static uint8_t trn_vit_bits[TRN_PLD_STEPS_MAX];
+static int trn_vit_count;
+
+void trn_model_vit_clear(void) {
+  trn_vit_steps = 0;
+  trn_vit_count = 0;
+}
+
+void trn_model_vit_pair(int soft_a, int soft_b) {
+  if (trn_vit_steps >= TRN_PLD_STEPS_MAX) return;
+  trn_vit_soft_a[trn_vit_steps] = soft_a;
+  trn_vit_soft_b[trn_vit_steps] = soft_b;
+  trn_vit_steps++;
+}
+
+int trn_model_vit_decode(int end_step) {
+  trn_vit_count = trn_model_viterbi(trn_vit_soft_a, trn_vit_soft_b, trn_vit_steps,
+                                    end_step, trn_vit_bits);
+  return trn_vit_count;
+}
+
+int trn_model_vit_bit(int t) {
+  if (t < 0 || t >= trn_vit_count) return -1;
+  return trn_vit_bits[t];
 }

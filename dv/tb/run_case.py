@@ -118,6 +118,50 @@ def model_nco_load_index(case, samples, truth):
     return index
 
 
+def model_probe(case, samples, truth):
+    """Coherent origin and SFD index of a segment from the reference model.
+
+    The model runs with the testbench's RF stage and ADC and an SFD timeout of
+    4,095 symbols, so the pass number does not depend on the timeout set later.
+    """
+    import numpy as np
+    lib = model_library()
+    context = lib.trn_new()
+    image = dict(RESET_VALUES)
+    for name, value in case.get("regs", {}).items():
+        image[REGS[name]] = number(value)
+    for addr, value in truth.get("regs", {}).items():
+        image[int(addr)] = value
+    image[REGS["SFD_CFG"]] |= 0xFFF
+    for addr, value in sorted(image.items()):
+        lib.trn_set_reg(context, addr, value & 0xFFFFFFFF)
+    lib.trn_set_reg(context, REGS["STS_COMMIT"], 1)
+    settle = (image[REGS["AGC_TIMING"]] >> 16) & 0xFF
+    lib.trn_arm(context, 0)
+    stim = trn_gen.to_stim(samples).astype(np.float64) / trn_gen.STIM_SCALE
+    gains = []
+    for cycle in range(len(stim) // 3):
+        gain = gains[cycle - settle] if cycle >= settle else lib.trn_rf_gain(context)
+        level = np.floor(stim[3 * cycle:3 * cycle + 3] * 10 ** ((gain - 16) / 10.0) + 0.5)
+        pins = [int(v) for v in np.clip(level, -32, 31).reshape(-1)]
+        done = lib.trn_push(context, *pins, 0, 192 * cycle)
+        gains.append(lib.trn_rf_gain(context))
+        if done:
+            break
+    sfd_index = lib.trn_trace(context, 7)
+    origin = lib.trn_trace(context, 6)
+    lib.trn_free(context)
+    return origin, sfd_index
+
+
+def model_sfd_pass(case, samples, truth):
+    """Coherent pass in which the reference model declares the SFD of a segment, or None."""
+    origin, sfd_index = model_probe(case, samples, truth)
+    if sfd_index <= 0:
+        return None
+    return int(round((sfd_index - origin) / float(truth["P"])))
+
+
 def generate(case, workdir):
     """Generate stim.bin and truth.json, one segment per attempt."""
     os.makedirs(workdir, exist_ok=True)
@@ -153,6 +197,21 @@ def generate(case, workdir):
         if segment.get("frame") is not None:
             regs = trn_gen.frame_registers(segment["frame"], truth)
             truth["regs"] = {str(k): v for k, v in regs.items()}
+        if segment.get("probe_origin"):
+            origin, sfd_index = model_probe(case, samples, truth)
+            truth["model_origin"] = origin
+            if sfd_index > 0:
+                truth["model_sfd_pass"] = int(round((sfd_index - origin) / float(truth["P"])))
+        if "sfd_timeout_at" in segment:
+            sfd_pass = model_sfd_pass(case, samples, truth)
+            if sfd_pass is None:
+                raise ValueError("segment %d: the model declares no SFD" % index)
+            image = number(case.get("regs", {}).get("SFD_CFG", RESET_VALUES[REGS["SFD_CFG"]]))
+            timeout = sfd_pass + int(segment["sfd_timeout_at"])
+            truth["regs"][str(REGS["SFD_CFG"])] = (image & ~0xFFF) | timeout
+            truth["sfd_pass"] = sfd_pass
+            print("segment %d: the model declares the SFD in pass %d, SFD_CFG.TIMEOUT %d"
+                  % (index, sfd_pass, timeout), flush=True)
         if bound is not None and truth["frame"]:
             bound.add_frame(samples, parts["signal"], truth)
         elif bound is not None:
@@ -174,6 +233,24 @@ def generate(case, workdir):
 def segment_words(truths, token):
     index = int(token.split(":")[1])
     return "%d %d" % (truths[index]["offset"], truths[index]["length"])
+
+
+def flip_sample(truths, token):
+    """Sample, from the segment start, half a pass after coherent pass PASS has passed tap TAP.
+
+    A word planted there is read first by pass PASS + 1, and the half pass
+    keeps the planting clear of any pipeline latency of the read. PASS "sfd"
+    is the pass in which the model declares the SFD, so the test pass reads it.
+    """
+    _, index, number, tap = token.split(":")
+    truth = truths[int(index)]
+    if truth.get("model_origin", 0) <= 0:
+        raise ValueError("segment %s has no coherent origin from the model" % index)
+    if number == "sfd":
+        if "model_sfd_pass" not in truth:
+            raise ValueError("segment %s has no SFD in the model" % index)
+        number = truth["model_sfd_pass"]
+    return str(truth["model_origin"] + int(number) * truth["P"] + int(tap) + truth["P"] // 2)
 
 
 def build_script(case, truths):
@@ -212,6 +289,8 @@ def build_script(case, truths):
             for token in step.split():
                 if token.startswith("seg:"):
                     token = segment_words(truths, token)
+                elif token.startswith("flip_at:"):
+                    token = flip_sample(truths, token)
                 elif token.startswith("0x"):
                     token = str(int(token, 16))
                 words.append(token)
@@ -240,6 +319,8 @@ def build_script(case, truths):
                 lines.append("check_cir")
             if case.get("sts", case.get("cir")) and (truth.get("expect") or {}).get("sts", True):
                 lines.append("check_sts")
+            if case.get("pld_status"):
+                lines.append("check_pld_status")
     lines.append("end")
     return lines
 
@@ -361,7 +442,10 @@ def codes_match(pattern, got):
     """Report codes against a list of expected codes. An entry "A|B" takes either code, and "A+" one or more."""
     if not pattern:
         return not got
-    entry = str(pattern[0])
+    entry = pattern[0]
+    if isinstance(entry, list):
+        entry = "|".join(str(c) for c in entry)
+    entry = str(entry)
     repeat = entry.endswith("+")
     choices = [code_number(c) if not c.isdigit() else int(c) for c in entry.rstrip("+").split("|")]
     if not got or got[0] not in choices:
@@ -390,7 +474,7 @@ def run_sim(case, workdir, script):
     args = [SIM, "+script=" + path, "+stim=" + os.path.join(workdir, "stim.bin"), "+watchdog=%d" % watchdog,
             "+verilator+rand+reset+2", "+verilator+seed+%d" % (seed % 1000000 + 1), "+trn_ram_seed=%d" % seed,
             "+tready_seed=%d" % (seed % 1000000 + 1),
-            "+verilator+error+limit+1000"]
+            "+verilator+error+limit+1000"] + os.environ.get("TRN_TB_PLUSARGS", "").split()
     log_path = os.path.join(workdir, "sim.log")
     start = time.time()
     with open(log_path, "w") as log:
@@ -458,6 +542,15 @@ def judge(case, truths, reports, log):
         if not codes_match(case["expect_reports"], got):
             failures.append("report codes %s, expected %s" % (got, case["expect_reports"]))
 
+    if "expect_states" in case:
+        got = [r["state"] for r in reports]
+        if got != case["expect_states"]:
+            failures.append("report states %s, expected %s" % (got, case["expect_states"]))
+
+    if checks.get("zero_fields"):
+        for number_in_log, report in enumerate(reports):
+            failures += unreached_fields(number_in_log, report)
+
     errors_cm = []
     by_group = {}
     if default_flow:
@@ -465,11 +558,19 @@ def judge(case, truths, reports, log):
             codes = expected_codes(truth)
             if checks.get("codes", True) and codes and report["code"] not in codes:
                 failures.append("segment %d: code %d, expected %s" % (truth["segment"], report["code"], codes))
+            failures += judge_payload(report, truth)
             if report["code"] != 0 or not truth["frame"] or (truth.get("expect") or {}).get("timestamp") is False:
                 continue
             errors_cm.append(truth_error_cm(report["words"], truth))
             by_group.setdefault(truth.get("group"), []).append((truth["delay"], timestamp(report["words"]),
                                                                  arm_time(report["words"])))
+
+    # Cases with their own steps and one attempt per segment check every payload in order
+    if not default_flow and checks.get("payload_in_order"):
+        if len(reports) != len(truths):
+            failures.append("%d reports for %d segments" % (len(reports), len(truths)))
+        for report, truth in zip(reports, truths):
+            failures += judge_payload(report, truth)
 
     tolerance = checks.get("timestamp_cm")
     if tolerance is not None:
@@ -477,6 +578,24 @@ def judge(case, truths, reports, log):
         figures.append("worst timestamp error %.2f cm over %d frames" % (worst, len(errors_cm)))
         if worst > tolerance:
             failures.append("timestamp error %.2f cm above %.2f cm" % (worst, tolerance))
+
+    if "sts_timestamp_cm" in checks:
+        sts_errors = []
+        for report, truth in zip(reports, truths):
+            if report["code"] != 0 or not truth["frame"]:
+                continue
+            words = report["words"]
+            truth_ts = arm_time(words) + 64 * truth["marker"]
+            sts_ts = ((words[11] & 0xFF) << 32) | words[10]
+            error = (wrap40(sts_ts - int(math.floor(truth_ts))) - (truth_ts - math.floor(truth_ts))) * TIME_UNIT_CM
+            sts_errors.append(error)
+            figures.append("segment %d at %+.1f ppm: STS timestamp %+.2f cm, preamble timestamp %+.2f cm from the truth"
+                           % (truth["segment"], truth["ppm"], error, truth_error_cm(words, truth)))
+        worst = max((abs(e) for e in sts_errors), default=0.0)
+        if not sts_errors:
+            failures.append("no STS timestamp to measure")
+        elif worst > checks["sts_timestamp_cm"]:
+            failures.append("STS timestamp error %.2f cm above %.2f cm" % (worst, checks["sts_timestamp_cm"]))
 
     if checks.get("one_sample"):
         broken = 0
@@ -593,7 +712,64 @@ def judge(case, truths, reports, log):
         figures += measure_timing(case, truths, reports, errors_cm, checks["timing"], failures)
     if "integrity" in checks:
         figures += measure_integrity(reports, checks["integrity"], failures)
+        figures += integrity_losses(truths, reports)
     return failures, figures
+
+
+def unreached_fields(number_in_log, report):
+    """First-path and STS fields must read zero for an outcome that does not carry them."""
+    carried = (CODE_NAMES["OK"], CODE_NAMES["STS_QUALITY"], CODE_NAMES["PATH_MISMATCH"], CODE_NAMES["LENGTH"],
+               CODE_NAMES["CRC"])
+    if report["code"] in carried:
+        return []
+    words = report["words"]
+    masks = {1: 0x5, 4: 0xFFFFFFFF, 5: 0xFF, 6: 0xFFFFFFFF, 7: 0xFFFFFFFF, 8: 0xFFFFFFFF, 9: 0xFFFF,
+             10: 0xFFFFFFFF, 11: 0xFFFF00FF, 12: 0xFFFFFFFF, 13: 0xFFFFFFFF, 14: 0xFFFFFFFF, 15: 0xFFFF}
+    if report["code"] == CODE_NAMES["PRE_QUALITY"]:
+        masks[6] = 0xFFFF
+    return ["report %d (code %d): word %d is %08x, its first-path fields must read zero"
+            % (number_in_log, report["code"], k, words[k]) for k, mask in sorted(masks.items()) if words[k] & mask]
+
+
+def payload_octets(words):
+    """Payload octets that follow the 16 report words, first octet in bits [7:0]."""
+    count = (words[0] >> 16) & 0xFF
+    return [(words[16 + k // 4] >> (8 * (k % 4))) & 0xFF for k in range(count) if 16 + k // 4 < len(words)]
+
+
+def judge_payload(report, truth):
+    """The payload of a report against the octets the generator sent."""
+    payload = truth.get("payload")
+    words = report["words"]
+    octets = payload_octets(words)
+    segment = truth["segment"]
+    frame_reg = int(truth.get("regs", {}).get(str(REGS["FRAME"]), 0))
+    if truth.get("frame") and not (frame_reg >> 24) & 1:
+        if octets or len(words) != 16 or (words[15] >> 16) & 0xFF:
+            return ["segment %d: payload fields in a report with PLD_EN clear" % segment]
+        return []
+    if payload is None:
+        return ["segment %d: %d payload octets from a frame without payload" % (segment, len(octets))] if octets else []
+    if report["code"] == CODE_NAMES["OK"]:
+        if octets != payload["data"] or len(words) != 16 + (len(payload["data"]) + 3) // 4:
+            return ["segment %d: payload of %d octets in %d words differs from the %d octets sent"
+                    % (segment, len(octets), len(words) - 16, len(payload["data"]))]
+        if (words[15] >> 16) & 0xFF != payload["length_octet"]:
+            return ["segment %d: length octet %d in word 15, %d sent" % (segment, (words[15] >> 16) & 0xFF,
+                                                                        payload["length_octet"])]
+    elif report["code"] in (CODE_NAMES["LENGTH"], CODE_NAMES["CRC"]):
+        received = (words[15] >> 16) & 0xFF
+        if octets or len(words) != 16:
+            return ["segment %d: error report followed by %d words" % (segment, len(words) - 16)]
+        if (received > 127) != (report["code"] == CODE_NAMES["LENGTH"]):
+            return ["segment %d: length octet %d in word 15 with outcome %d" % (segment, received, report["code"])]
+
+        # A frame sent with the error must report the length octet sent, while
+        # noise can turn any frame into an error with another length octet
+        sent_error = payload["length_octet"] > 127 or not payload["crc_ok"]
+        if sent_error and received != payload["length_octet"]:
+            return ["segment %d: length octet %d in word 15, %d sent" % (segment, received, payload["length_octet"])]
+    return []
 
 
 def measure_integrity(reports, target, failures):
@@ -609,8 +785,43 @@ def measure_integrity(reports, target, failures):
         failures.append("%.1f%% of frames flagged, below %.1f%%" % (rate, target["min_flagged"]))
     if "max_flagged" in target and rate > target["max_flagged"]:
         failures.append("%.1f%% of frames flagged, above %.1f%%" % (rate, target["max_flagged"]))
+    names = {number: name for name, number in CODE_NAMES.items()}
+    codes = {}
+    for r in reports:
+        codes[names.get(r["code"], str(r["code"]))] = codes.get(names.get(r["code"], str(r["code"])), 0) + 1
     return ["%d of %d frames flagged (%.1f%%), %d ended in another error, %d of the %d that reached the STS check "
-            "flagged" % (flagged, len(reports), rate, other, flagged, reached)]
+            "flagged" % (flagged, len(reports), rate, other, flagged, reached),
+            "outcomes %s" % ", ".join("%s %d" % item for item in sorted(codes.items()))]
+
+
+def integrity_losses(truths, reports):
+    """Committed symbols and carrier residual of the frames that end before the STS check."""
+    before = (CODE_NAMES["SFD_TIMEOUT"], CODE_NAMES["FALSE_SFD"], CODE_NAMES["PRE_QUALITY"])
+    residual = []
+    lost_far = 0
+    far = 0
+    symbols = {}
+    for report, truth in zip(reports, truths):
+        if not truth["frame"] or report["code"] == CODE_NAMES["ACQ_TIMEOUT"]:
+            continue
+        value = carrier_residual_hz(report["words"], truth)
+        residual.append(value)
+        if abs(value) > 40e3:
+            far += 1
+            lost_far += report["code"] in before
+        count = report["words"][9] >> 16
+        if count:
+            symbols.setdefault(report["code"], []).append(count)
+    figures = []
+    if residual:
+        rms = math.sqrt(sum(v * v for v in residual) / len(residual))
+        figures.append("carrier residual after the estimate: rms %.1f kHz over %d acquired frames, %d beyond 40 kHz, "
+                       "%d of them ended before the STS check" % (rms / 1e3, len(residual), far, lost_far))
+    names = {number: name for name, number in CODE_NAMES.items()}
+    for code, counts in sorted(symbols.items()):
+        figures.append("%s: %d frames, committed symbols mean %.1f" % (names.get(code, str(code)), len(counts),
+                                                                       sum(counts) / float(len(counts))))
+    return figures
 
 
 def detection_counts(truths, codes):

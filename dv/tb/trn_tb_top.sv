@@ -21,6 +21,9 @@ module trn_tb_top;
   localparam int TRN_MODEL_STS_WINDOW = 11;
   localparam longint TRN_MODEL_STS_PARTIAL = 1;
   localparam longint TRN_MODEL_STS_FINAL = 2;
+  localparam int TRN_MODEL_PLD_STATUS = 15;
+  localparam int TRN_MODEL_PLD_CODED = 11;
+  localparam int TRN_MODEL_PLD_TRACKS = 13;
   localparam int TRACE_PEAK_INDEX = 3;
   localparam int TRACE_SEARCH_PASSES = 12;
 
@@ -139,6 +142,7 @@ module trn_tb_top;
     longint first_cycle;
     longint last_cycle;
     int unsigned words[$];
+    logic [3:0] keeps[$];
   } packet_t;
   mailbox #(packet_t) packet_box = new();
   int reports = 0;
@@ -160,6 +164,14 @@ module trn_tb_top;
   int unscored = 0;
   bit unscored_keep_cir = 1'b0;
   longint last_arm_cycle = -1;
+
+  // Planted RAM words, for the model
+  typedef struct {
+    longint cycle;
+    int tap;
+    longint mask;
+  } flip_t;
+  flip_t flip_log[$];
 
   // Report an error
   task automatic fail(input string message);
@@ -272,6 +284,19 @@ module trn_tb_top;
     end
   end
 
+  // Payload trace: the soft pairs at the decoder ports and the tracking events
+  // of the payload unit, printed with +pld_trace to compare with the model
+  bit pld_trace = 1'b0;
+  initial pld_trace = $test$plusargs("pld_trace");
+  always @(posedge clk) begin
+    if (pld_trace && u_dut.u_pld.u_vit.vit_start) $display("PLD_START_RTL cycle %0d", cycle);
+    if (pld_trace && u_dut.u_pld.u_vit.vit_soft_valid)
+      $display("PLD_PAIR_RTL %0d %0d cycle %0d", $signed(u_dut.u_pld.u_vit.vit_soft_a),
+               $signed(u_dut.u_pld.u_vit.vit_soft_b), cycle);
+    if (pld_trace && u_dut.pld_trk_valid)
+      $display("PLD_TRK_RTL %0d %0d %0d", int'(u_dut.pld_trk_index - u_dut.seq_arm_index), $signed(u_dut.pld_trk_re),
+               $signed(u_dut.pld_trk_im));
+  end
   // Draw from the TREADY generator, a 32-bit xorshift with its own seed so
   // that the pattern does not move when other processes draw numbers
   function automatic int unsigned tready_draw(input int unsigned limit);
@@ -312,11 +337,13 @@ module trn_tb_top;
       if (m_axis_tvalid && m_axis_tready) begin
         if (!open) begin
           packet.words.delete();
+          packet.keeps.delete();
           packet.valid_cycle = valid_cycle;
           packet.first_cycle = cycle;
           open = 1'b1;
         end
         packet.words.push_back(m_axis_tdata);
+        packet.keeps.push_back(m_axis_tkeep);
         check_beat(packet.words.size(), packet.words[0]);
         if (m_axis_tlast) begin
           packet.last_cycle = cycle;
@@ -383,7 +410,8 @@ module trn_tb_top;
     if (error !== expect_error)
       fail($sformatf("write %03h PSLVERR %b, expected %b", addr, error, expect_error));
     if (!error && addr == TRN_REG_STS_COMMIT && strb[0] && data[0]) commit_log.push_back(access_cycle);
-    if (!error && ((addr >= CFG_FIRST && addr <= CFG_LAST) || addr == TRN_REG_STS_CFG)) begin
+    if (!error && ((addr >= CFG_FIRST && addr <= CFG_LAST) || addr == TRN_REG_STS_CFG ||
+                   addr == TRN_REG_PLD_CFG)) begin
       merged = image_at(addr, access_cycle);
       for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
       write_log.push_back('{access_cycle, addr, merged});
@@ -795,7 +823,7 @@ module trn_tb_top;
     // Skip the model for aborts, planted RAM errors and a held CIR
     if (unscored > 0) begin
       unscored--;
-      $display("SCORE %0d not compared, the model sees neither planted RAM errors nor a held CIR", reports - 1);
+      $display("SCORE %0d not compared, the model sees no planted RAM error, held CIR or forced event", reports - 1);
       last_report_error = (code != TRN_OK);
       last_report_first_cycle = packet.valid_cycle;
       last_decision_cycle = -1;
@@ -816,6 +844,7 @@ module trn_tb_top;
     for (int addr = CFG_FIRST; addr <= CFG_LAST; addr += 4)
       trn_model_set_reg(addr, image_at(addr, start - TRN_ARM_LAT));
     trn_model_set_reg(TRN_REG_STS_CFG, image_at(TRN_REG_STS_CFG, start - TRN_ARM_LAT));
+    trn_model_set_reg(TRN_REG_PLD_CFG, image_at(TRN_REG_PLD_CFG, start - TRN_ARM_LAT));
 
     // Replay the key commits up to the arm, which only set the fresh flag
     foreach (commit_log[n]) begin
@@ -825,6 +854,15 @@ module trn_tb_top;
       end
     end
     trn_model_arm(hist_time[start[HIST_BITS-1:0]]);
+
+    // Tell the model of double-bit words planted in this attempt
+    foreach (flip_log[n]) begin
+      if (flip_log[n].cycle >= start && flip_log[n].cycle <= packet.first_cycle && $countones(flip_log[n].mask) >= 2)
+      begin
+        trn_model_ram_flip(flip_log[n].tap, 3 * (flip_log[n].cycle - start));
+        $display("MODEL_FLIP tap %0d from sample %0d", flip_log[n].tap, 3 * (flip_log[n].cycle - start));
+      end
+    end
     next = start;
     done = 0;
     last = cycle + MODEL_GRACE;
@@ -866,7 +904,34 @@ module trn_tb_top;
                        model_word));
       end
     end
+
+    // Compare the payload words and their TKEEP
+    if (packet.words.size() != trn_model_packet_words()) begin
+      mismatches++;
+      fail($sformatf("report %0d: packet of %0d words, model %0d", reports - 1, packet.words.size(),
+                     trn_model_packet_words()));
+    end
+    for (int k = TRN_REPORT_WORDS; k < packet.words.size() && k < trn_model_packet_words(); k++) begin
+      model_word = trn_model_packet_word(k);
+      if (packet.words[k] != model_word || int'(packet.keeps[k]) != trn_model_packet_keep(k)) begin
+        mismatches++;
+        if (mismatches <= 8)
+          fail($sformatf("report %0d payload word %0d: RTL %08h keep %h, model %08h keep %h", reports - 1,
+                         k - TRN_REPORT_WORDS, packet.words[k], packet.keeps[k], model_word,
+                         trn_model_packet_keep(k)));
+      end
+    end
+    if (packet.words.size() > TRN_REPORT_WORDS)
+      $display("PAYLOAD %0d octets %0d words %0d", reports - 1, packet.words[0][23:16],
+               packet.words.size() - TRN_REPORT_WORDS);
     if (mismatches == 0) $display("SCORE %0d match", reports - 1);
+    if (pld_trace) begin
+      for (int i = 0; i + 1 < int'(trn_model_pld_query(TRN_MODEL_PLD_CODED)); i += 2)
+        $display("PLD_PAIR_MODEL %0d %0d", trn_model_pld_soft(i), trn_model_pld_soft(i + 1));
+      for (int k = 0; k < int'(trn_model_pld_query(TRN_MODEL_PLD_TRACKS)); k++)
+        $display("PLD_TRK_MODEL %0d %0d %0d", trn_model_pld_track_event(k, 0), trn_model_pld_track_event(k, 1),
+                 trn_model_pld_track_event(k, 2));
+    end
     model_cir_taps = 2 * int'(image_at('h014, start - TRN_ARM_LAT) & 'h7F) *
         (((image_at('h014, start - TRN_ARM_LAT) >> 8) & 1) ? 16 : 4);
     model_cir_valid = (code == TRN_OK || code == TRN_ERR_STS_QUALITY || code == TRN_ERR_PATH_MISMATCH ||
@@ -952,8 +1017,22 @@ module trn_tb_top;
              mismatches, peak_tap, peak);
   endtask
 
+  // Read PLD_STATUS and compare it with the model's payload status
+  task automatic check_pld_status();
+    int unsigned rdata;
+    bit error;
+    int unsigned expected = int'(trn_model_pld_query(TRN_MODEL_PLD_STATUS));
+    reg_read(TRN_REG_PLD_STATUS, rdata, error);
+    if (error || rdata != expected)
+      fail($sformatf("PLD_STATUS %08h error %b, model %08h", rdata, error, expected));
+    else $display("PLD_STATUS %08h", rdata);
+  endtask
+
   // Double-bit and single-bit RAM errors through the RAM model backdoor
   `include "trn_tb_inject.svh"
+
+  // Unit events forced into the sequencer
+  `include "trn_tb_force.svh"
 
   task automatic finish_test();
     $display("TB_DONE cycles %0d reports %0d errors %0d", cycle, reports, errors);
@@ -1080,7 +1159,13 @@ module trn_tb_top;
         end
         "check_cir": check_cir();
         "check_sts": check_sts();
+        "check_pld_status": check_pld_status();
         "inject": inject(int'(a), int'(b), c);
+        "inject_at": inject_at(a, int'(b), c);
+        "force_at": force_at(a, int'(b), int'(c), int'(d));
+        "force_now": force_in(cycle + 3, int'(a), int'(b), int'(c));
+        "abort_at": abort_in(last_arm_cycle + a, 16);
+        "abort_force": abort_force(int'(a), int'(b), int'(c));
         "reset": reset_block(int'(a), 1'b0, 1'b0);
         "reset_access": reset_block(int'(a), 1'b1, b != 0);
         "sync": begin
