@@ -56,7 +56,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Re-arm waited for room for a full packet while the host held TREADY low.
      - Medium
      - Room is checked only when a report is due, for that packet's own size.
-     - ``rearm_fifo_room`` with report packets only (six fit, each re-armed 18 cycles after its outcome). ``bp_payload_queue`` holds a 48-word payload packet with ``m_axis_tready`` low and checks that three acquisition timeouts after it re-arm within 64 cycles and the fourth waits for room. It stays in ``dv/known_failures.txt`` until the payload decoder is built. The cases of the ``ci`` set without their own command list run with random ``m_axis_tready`` runs.
+     - ``rearm_fifo_room`` with report packets only (six fit, each re-armed 18 cycles after its outcome). ``bp_payload_queue`` holds a 48-word payload packet with ``m_axis_tready`` low: the three acquisition timeouts after it re-arm 18 cycles after their outcome and the fourth waits for room. Behind two payload packets (96 words) a timeout waits, and the re-arm comes 17 cycles after room appears. The cases of the ``ci`` set without their own command list run with random ``m_axis_tready`` runs.
    * - R10
      - Decisions on the cycle grid broke the one-sample timestamp property.
      - Medium

@@ -68,8 +68,8 @@ Every figure below was measured on this release with the make target named besid
 | Sequence integrity, clean frames as above | at most 1% flagged | 4.5% (9 of 200: 8 STS quality, 1 path mismatch), while 59 end in preamble errors before the STS check | `make measure-sts` |
 | Sequence integrity, clean frames with a 4,096-pulse STS at 36 to 40 ppm | at most 1% flagged | 0.5% (1 of 200), while 84 of the 200 end in preamble errors before the STS check | `make measure-sts` |
 | Timestamp moves by exactly 64 per sample of delay, noise-free frames, AGC and carrier offset on | every frame | 170 of 170 delayed frames | `make test` (case `one_sample_200`) |
-| Re-arm after every error path | within 64 cycles | 14 to 18 cycles while the output FIFO has room for the report (the sequencer waits for room by design when the host holds `m_axis_tready` low) | `make test` (cases `rearm_errors`, `rearm_fifo_room`) |
-| Abort to idle, every state | within 16 cycles | 2 to 4 cycles | `make test` (cases `abort_states`, `fifo_wait_abort`, `sts_abort_window`) |
+| Re-arm after every error path | within 64 cycles | 14 to 19 cycles after word 0 of the error report is valid on the stream, which is 3 cycles after the outcome with the output FIFO empty, and 18 cycles after the outcome of an acquisition timeout, also beside a 48-word payload packet, while the output FIFO has room for the report (the sequencer waits for room by design when the host holds `m_axis_tready` low, and re-arms 17 cycles after room appears) | `make test` (cases `rearm_errors`, `rearm_quality`, `hold_readout`, `rearm_timing`, `rearm_fifo_room`, `bp_payload_queue`, `pld_error_rearm`) |
+| Abort to idle, every state | within 16 cycles | 2 to 4 cycles | `make test` (cases `abort_states`, `abort_edges`, `abort_payload`, `fifo_wait_abort`, `sts_abort_window`, `hold_readout`) |
 | Reports equal to the C reference model, bit for bit, with the preamble CIR and the STS CIR | every attempt | every scored attempt of the `ci` set and of the measurements | `make test` |
 
 Each unit was synthesized alone on this release with `make -f syn/Makefile synth SYN_TOP=unit SYN_LIST=...` and timed at the slow corner against `syn/trn_rx.sdc` (332.8 MHz), before placement, so only data pins are timed:
@@ -98,7 +98,8 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - `level_drop_late` fails: a 10 dB drop of the channel level that the AGC does not step on, in the second-last preamble symbol, is measured only after three passes in band, so the SFD symbols before it count at the old level and the attempt ends in an SFD timeout. A drop earlier in the preamble, with or without a gain step, is measured and passes (`gain_step_single`).
 - The middle-pulse index does not include a slip in its last 2,048 positions, so the NCO phase in word 14 can be taken one sample away from the middle pulse, at most 0.12 degree off at 40 ppm.
 - Not built: the payload decoder, so the length and CRC errors never occur.
-- Not covered by a test yet: the 64-cycle re-arm after a CIR-held error, a window readout during search, a first-path read and an APB window read in the same cycle, and the 62 ms saturation point of a search left running (2 ms are simulated).
+- A window read that times out after 16 wait states, and a window read launched while such a request is outstanding, cannot be provoked from the ports and are not tested.
+- Not covered by a test yet: a first-path read and an APB window read in the same cycle, and the 62 ms saturation point of a search left running (2 ms are simulated).
 - `trn_seq_regs.v`, `trn_fpt_engine.v` and `trn_pac_pass.v` are longer than about 600 lines, with port lists included.
 - `trn_pac_norm.v` repeats the sequential divider of `trn_pac_div.v` instead of sharing it, and the matched filter and threshold table benches each carry their own reader of the threshold table listing.
 - `make pnr` has no routed result, no fast-corner hold figure and no gate-level run of the synthesized netlist from X (see Measured results).
