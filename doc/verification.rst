@@ -69,7 +69,7 @@ To run a single case, use ``build/venv/bin/python dv/tb/run_case.py dv/tests/cas
 Test flow
 ~~~~~~~~~
 
-A test case is a JSON file in ``dv/tests/cases``. It lists register values, testbench settings, checks and the stimulus segments, one per attempt. ``dv/tb/run_case.py`` generates the segments with ``dv/gen/trn_gen.py``, writes a command script for the testbench, runs the simulation, and judges the log against the generator's truth. It prints one ``PASS`` or ``FAIL`` line per case. By default each segment is played from the first sample of its attempt: the testbench arms the block, and the segment starts on the pins in the cycle ``TRN_ARM_LAT`` cycles after the arm write, so the truth is known relative to the arm time. Cases with their own command list (aborts, resets, RAM errors, automatic re-arm, a full output FIFO, CIR hold) place segments explicitly. Such a list can also change the ``m_axis_tready`` rate, arm with no stimulus, write an ``ARM`` that must be ignored, and poll a register until its masked value matches. It can place an abort or a reset a given number of cycles after the access phase of the last arm, hold an APB window read across a reset, read either window in random order with random ``paddr[1:0]`` and a gap between reads, check the ``irq`` pin, wait for a report with a given code, and clear ``IRQ_STATUS.SYNC`` with a time base sync placed a given number of cycles from the clear. The expected report codes of such a case may name alternatives (``PATH_MISMATCH|STS_QUALITY``) and a code that repeats one or more times (``CIR_HELD+``).
+A test case is a JSON file in ``dv/tests/cases``. It lists register values, testbench settings, checks and the stimulus segments, one per attempt. ``dv/tb/run_case.py`` generates the segments with ``dv/gen/trn_gen.py``, writes a command script for the testbench, runs the simulation, and judges the log against the generator's truth. It prints one ``PASS`` or ``FAIL`` line per case. By default each segment is played from the first sample of its attempt: the testbench arms the block, and the segment starts on the pins in the cycle ``TRN_ARM_LAT`` cycles after the arm write, so the truth is known relative to the arm time. Cases with their own command list (aborts, resets, RAM errors, automatic re-arm, a full output FIFO, CIR hold) place segments explicitly. Such a list can also change the ``m_axis_tready`` rate, arm with no stimulus, write an ``ARM`` that must be ignored, and poll a register until its masked value matches. It can place an abort or a reset a given number of cycles after the access phase of the last arm, hold an APB window read across a reset, read either window in random order with random ``paddr[1:0]`` and a gap between reads, check the ``irq`` pin, wait for a report with a given code, and clear ``IRQ_STATUS.SYNC`` with a time base sync placed a given number of cycles from the clear. A case can also have the runner draw random host traffic for every attempt (``host_traffic``) or sweep the whole register table (``register_sweep``). The expected report codes of such a case may name alternatives (``PATH_MISMATCH|STS_QUALITY``) and a code that repeats one or more times (``CIR_HELD+``).
 
 Stimulus
 ~~~~~~~~
@@ -265,13 +265,16 @@ Test plan
      - Every register of the register table of the interface specification, taken from the table itself. Each register reads its reset value first. Every read/write field gets five writes with random data and byte strobes (one with no strobe and one with all) at random ``paddr[1:0]``, each read back with the unlisted bits zero. Every read-only register refuses three writes with ``pslverr`` and keeps its value. ``STS_COMMIT`` and the ``CTRL`` commands are written with and without their strobe, ``ARM`` together with ``ABORT`` is ignored, and ones written to ``IRQ_STATUS`` leave it clear. Every unlisted address of 0x000 to 0x0FF, addresses in 0x100 to 0xFFF and 0x1800 to 0x1FFF, and window writes get ``pslverr``. Preamble taps at or above ``P`` read zero, and at the end every register holds its reset value again
    * - ``reg_irq``
      - ci
-     - ``IRQ_STATUS`` after an acquisition timeout, write-one-to-clear with all, some and no strobes, ``irq`` equal to ``IRQ_STATUS & IRQ_ENABLE`` in the cycle after every write, ``SYNC`` set by a time base load and by a load in the cycle of its clear or later (one cycle before the clear clears it), ``GAIN_STEP`` and ``RAM_CORR`` set by a frame with gain steps and a corrected RAM word, ``CNT_REPORTS`` and ``CNT_GAIN_STEP`` against the reports
+     - ``IRQ_STATUS`` after an acquisition timeout, write-one-to-clear with all, some and no strobes, ``irq`` equal to ``IRQ_STATUS & IRQ_ENABLE`` in the cycle after every write, ``SYNC`` set by a time base load and by a load in the cycle of its clear or later (one cycle before the clear clears it), ``GAIN_STEP`` and ``RAM_CORR`` set by a frame with gain steps and a corrected RAM word, ``CNT_REPORTS``, ``CNT_GAIN_STEP`` and ``CNT_RAM_CORR`` against the reports
    * - ``reg_irq_edges``
      - ci
      - ``IRQ_STATUS.REPORT`` cleared by writes placed in the cycles around the last word of an acquisition timeout report (``E+17``): a clear in ``E+16`` or ``E+17`` leaves the bit set, one in ``E+18`` clears it. ``CNT_REPORTS`` read in ``E+17`` holds the old count and in ``E+18`` the new one
    * - ``win_busy``
      - ci
      - Reads of both windows get ``pslverr`` with zero data in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS``. After the frame both windows read back in random order with random ``paddr[1:0]`` equal the model, and 16 reads of taps at or above ``P`` return zero. A single-bit RAM error planted in a tap reads back corrected, and a double-bit error gives ``pslverr`` and zero data on both words of its tap
+   * - ``win_traffic``
+     - ci
+     - Eight frames of L = 31 and 63 with random host traffic in every attempt, drawn from the case seed: reads of random registers and of random words of both windows (served or ``pslverr`` by state), strobed writes to ``IRQ_ENABLE``, random gaps, and an abort in about a third of the attempts but never the last. Every report that is not aborted equals the model, and both windows equal it after the last frame
    * - ``hold_readout``
      - ci
      - ``CIR_HOLD`` with automatic re-arm. A preamble quality error (``FP_QUALITY`` raised for that attempt) holds its CIR and re-arms. The host reads the held CIR in random order with 8 idle cycles between reads (about 7,500 cycles) while the next frame arrives, and every detection of that frame ends in the CIR-held error and re-arms. Reads of the STS window are served during that search too. The held CIR equals the model throughout, and after ``RELEASE`` the re-armed attempt receives the next frame, whose CIR is held in turn. An abort in ``HOLD`` gives no report and keeps the CIR. Every re-arm is at most 61 cycles after word 0 of its error report (14 to 19 measured, the longer ones delayed by a window read in flight)
@@ -289,7 +292,7 @@ Test plan
      - Reset alone in ``CFO``, ``STS``, ``HOLD``, with the writer waiting for room and six reports queued, in ``REPORT`` and while the writer sends (placed to the cycle from an abort), and during a preamble and an STS window read held across the reset, which complete 4 to 5 cycles after it. ``CTRL``, ``STATUS``, ``IRQ_STATUS``, ``STS_STATUS`` and the counters read their reset values afterwards. An APB read and an ``ARM`` complete in the first cycle after reset with noise on the ADC pins throughout, and the arm time of that attempt is the first-sample cycle. The next frame equals the model with both windows read back
    * - ``abort_payload``
      - ci
-     - A frame with a 127-octet payload aborted in ``PAYLOAD``: idle within 16 cycles, an aborted report with state ``PAYLOAD``, 16 words, no octets and a zero length octet. A second one reset in ``PAYLOAD``, with every register at its reset value after it, and a frame without payload received after them
+     - A frame with a 127-octet payload aborted in ``PAYLOAD``: idle within 16 cycles, an aborted report with state ``PAYLOAD``, 16 words, no octets and a zero length octet. A second one reset in ``PAYLOAD`` while its decoder runs, an APB read in the first cycle after reset, and every register at its reset value after it, ``PLD_STATUS`` included. A 40-octet payload frame after the reset is received with its octets equal to the model, and ``PLD_STATUS`` shows its length
    * - ``bp_payload_queue``
      - ci
      - ``m_axis_tready`` held low with a 127-octet payload packet (48 words) queued. The three acquisition timeouts that follow re-arm within 64 cycles of their outcome, the fourth waits for room with ``FIFO_WAIT``, and once ``m_axis_tready`` returns in random runs every packet completes and the re-armed attempt receives the next frame. Then two payload packets fill the FIFO (96 words) and a timeout waits with ``STATUS.FIFO_WAIT`` and ``IRQ_STATUS.FIFO_WAIT``. With ``m_axis_tready`` high again, the re-arm comes exactly 33 cycles after word 0 of the first queued packet leaves, 17 cycles after the first cycle with room for 16 words
@@ -443,7 +446,7 @@ Payload code and model
 Register header
 ---------------
 
-``dv/tb/trn_reg_table.py`` reads the register table of the interface specification. It expands the ranges (``CODE0`` to ``CODE7``, ``STS_KEY0`` to ``STS_KEY3``, ``STS_COUNTER0`` to ``STS_COUNTER3``), takes every field written as a name and a bit range, copies the fields of the register named in "Same bits as", and reads the access type of each ``CTRL`` field after its range. It fails on a row it cannot parse: a wrong number of cells, an offset, name, access type or reset value of the wrong form, a range whose names and offsets do not agree, overlapping fields, or an offset listed twice. The ``reg_map`` case takes its register list from the same parser.
+``dv/tb/trn_reg_table.py`` reads the register table of the interface specification. It expands the ranges (``CODE0`` to ``CODE7``, ``STS_KEY0`` to ``STS_KEY3``, ``STS_COUNTER0`` to ``STS_COUNTER3``), takes every field written as a name and a bit range, copies the fields of the register named in "Same bits as", and reads the access type of each ``CTRL`` field after its range. It fails on a row it cannot parse: a wrong number of cells, an offset, name, access type or reset value of the wrong form, a field name followed by a bit range it cannot read, a range whose names and offsets do not agree, overlapping fields, or an offset listed twice. The ``reg_map`` case takes its register list from the same parser.
 
 Run with ``--header sw/trn_rx_regs.h``, it writes a C program that includes the header and prints ``TRN_RX_<REG>_OFFSET``, ``TRN_RX_<REG>_RESET`` and, for every field, ``TRN_RX_<REG>_<FIELD>_SHIFT`` and ``TRN_RX_<REG>_<FIELD>_MASK``. It compiles the program with ``gcc -std=c99`` and ``g++ -std=c++11``, both with ``-Wall -Wextra -Werror -pedantic``, runs it and compares every value with the table. It also compares ``TRN_RX_PRE_WIN_BASE``, ``TRN_RX_PRE_WIN_WORDS``, ``TRN_RX_STS_WIN_BASE`` and ``TRN_RX_STS_WIN_WORDS`` with the base and size that the Read windows section gives. A missing name fails the compile, and an ``_OFFSET`` name in the header with no row in the table is a mismatch. The check is the suite ``reg_header`` of ``dv/suites.txt``.
 
