@@ -286,21 +286,30 @@ module trn_tb_top;
   // Payload tracking events on their way to the front end, kept for the
   // scoreboard with their index relative to the attempt's first sample
   typedef struct {
-    longint cycle;
+    int unsigned arm_index;
     int index;
     int re;
     int im;
   } pld_event_t;
   pld_event_t pld_events[$];
 
+  // Arm index of every attempt by its seq_start cycle, to find the events of
+  // an attempt even when its report leaves after the next attempt ran
+  typedef struct {
+    longint cycle;
+    int unsigned arm_index;
+  } arm_entry_t;
+  arm_entry_t arm_log[$];
+
   // Payload trace: the soft pairs at the decoder ports and the tracking events
   // of the payload unit, printed with +pld_trace to compare with the model
   bit pld_trace = 1'b0;
   initial pld_trace = $test$plusargs("pld_trace");
   always @(posedge clk) begin
+    if (u_dut.seq_start === 1'b1 && rst_n && !in_reset) arm_log.push_back('{cycle, u_dut.seq_arm_index});
     if (u_dut.pld_trk_valid === 1'b1 && rst_n && !in_reset)
-      pld_events.push_back('{cycle, int'(u_dut.pld_trk_index - u_dut.seq_arm_index), int'(u_dut.pld_trk_re),
-                             int'(u_dut.pld_trk_im)});
+      pld_events.push_back('{u_dut.seq_arm_index, int'(u_dut.pld_trk_index - u_dut.seq_arm_index),
+                             int'(u_dut.pld_trk_re), int'(u_dut.pld_trk_im)});
     if (pld_trace && u_dut.u_pld.u_vit.vit_start) $display("PLD_START_RTL cycle %0d", cycle);
     if (pld_trace && u_dut.u_pld.u_vit.vit_soft_valid)
       $display("PLD_PAIR_RTL %0d %0d cycle %0d", $signed(u_dut.u_pld.u_vit.vit_soft_a),
@@ -765,9 +774,7 @@ module trn_tb_top;
     int code = int'(packet.words[0][3:0]);
     int state = int'(packet.words[0][7:4]);
     pld_event_t events[$];
-
-    // Take the payload tracking events of this attempt
-    while (pld_events.size() > 0 && pld_events[0].cycle < packet.first_cycle) events.push_back(pld_events.pop_front());
+    int unsigned arm_index = 0;
 
     reports++;
     code_count[code]++;
@@ -934,6 +941,11 @@ module trn_tb_top;
     if (packet.words.size() > TRN_REPORT_WORDS)
       $display("PAYLOAD %0d octets %0d words %0d", reports - 1, packet.words[0][23:16],
                packet.words.size() - TRN_REPORT_WORDS);
+
+    // Take the payload tracking events of this attempt by its arm index
+    foreach (arm_log[n]) if (arm_log[n].cycle <= start) arm_index = arm_log[n].arm_index;
+    foreach (pld_events[n]) if (pld_events[n].arm_index == arm_index) events.push_back(pld_events[n]);
+    pld_events = pld_events.find(e) with (e.arm_index != arm_index);
 
     // Compare the payload tracking events with the model's, index and vector
     if (events.size() != int'(trn_model_pld_query(TRN_MODEL_PLD_TRACKS))) begin
