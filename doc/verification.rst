@@ -124,7 +124,7 @@ The register image that is loaded into the model covers ``FRAME`` to ``STS_COUNT
 
 Aborted attempts are not compared with the model, because the model has no abort in its pin interface. Attempts with RAM errors planted through ``inject`` are not compared either, because the model does not see the RAM, unless the case plants a double-bit word with ``inject_at``, whose tap and sample the model is told, and neither is an attempt that ends with the CIR-held error, because the model is not told of the hold. All of them are checked for their outcome code and state. After a CIR-held error the model keeps the committed CIR of the last compared attempt, so the held CIR is still read back against it.
 
-The packet checks are: the 0xA5 marker, ``m_axis_tlast`` exactly on the last word of the length given by word 0, and ``m_axis_tkeep``. The packet must have as many words as the model's, and every payload word and its ``m_axis_tkeep`` must equal the model's. The testbench also records the payload tracking events on ``pld_trk_*`` inside ``trn_rx``, the front end's tracking input, and every event of a compared attempt must equal the model's in its index relative to the first sample and in both parts of its vector. The runner also compares the payload of every ``TRN_OK`` report with the octets the generator sent, and checks that a length or CRC error carries the length octet sent in word 15 and no payload words. ``PLD_CFG`` is loaded into the model with the other configuration registers. A case that sets ``pld_status`` reads ``PLD_STATUS`` after every attempt and compares it with the model's payload status. The cases ``pld_lengths``, ``pld_bursts``, ``pld_length_invalid``, ``pld_crc_error``, ``pld_noisy_multipath``, ``pld_soft_shift``, ``pld_enable_mismatch``, ``pld_random`` and ``pld_fast_ppm`` set it. A report of an attempt with ``PLD_EN`` clear must carry no payload fields. With ``TRN_TB_PLUSARGS=+pld_trace`` in the environment of ``run_case.py``, the testbench prints the soft pairs at the decoder ports and the payload tracking events of the block, and after each scored attempt those of the model, so that you can find the first coded bit where the two part. A cycle watchdog ends a test that runs too long, and the runner fails it.
+The packet checks are: the 0xA5 marker, ``m_axis_tlast`` exactly on the last word of the length given by word 0, and ``m_axis_tkeep``. The packet must have as many words as the model's, and every payload word and its ``m_axis_tkeep`` must equal the model's. The testbench also records the payload tracking events on ``pld_trk_*`` inside ``trn_rx``, the front end's tracking input, and every event of a compared attempt must equal the model's in its index relative to the first sample and in both parts of its vector. The events belong to the attempt whose ``seq_arm_index`` they carry, so a report that the stream holds back until a later attempt has run still gets its own. The runner also compares the payload of every ``TRN_OK`` report with the octets the generator sent, and checks that a length or CRC error carries the length octet sent in word 15 and no payload words. ``PLD_CFG`` is loaded into the model with the other configuration registers. A case that sets ``pld_status`` reads ``PLD_STATUS`` after every attempt and compares it with the model's payload status. The cases ``pld_lengths``, ``pld_bursts``, ``pld_length_invalid``, ``pld_crc_error``, ``pld_noisy_multipath``, ``pld_soft_shift``, ``pld_enable_mismatch``, ``pld_random`` and ``pld_fast_ppm`` set it. A report of an attempt with ``PLD_EN`` clear must carry no payload fields. With ``TRN_TB_PLUSARGS=+pld_trace`` in the environment of ``run_case.py``, the testbench prints the soft pairs at the decoder ports and the payload tracking events of the block, and after each scored attempt those of the model, so that you can find the first coded bit where the two part. A cycle watchdog ends a test that runs too long, and the runner fails it.
 
 Port checker
 ~~~~~~~~~~~~
