@@ -25,7 +25,7 @@ SLANG_LINT := slang -Wextra -Werror --error-limit 0 $(INCLUDES)
 
 COMMON_MODULES := trn_rst_sync trn_clk_gate trn_ram_sp256x64 trn_rf_128x64 trn_secded_enc trn_secded_dec
 
-.PHONY: all lint lint-common lint-sim lint-syn elab test mutants synth pnr clean
+.PHONY: all lint lint-common lint-sim lint-syn elab test formal mutants synth pnr clean
 
 all: lint test elab
 
@@ -89,6 +89,32 @@ test:
 
 measure-acq measure-timing measure-sts:
 	@$(MAKE) --no-print-directory -f dv/tb/Makefile $@
+
+# Formal proofs
+FORMAL_DIR := dv/formal
+FORMAL_OUT := $(BUILD)/formal
+FORMAL_TASKS := trn_seq_fifo:prove trn_seq_fifo:cover
+FORMAL_TIMEOUT := 600
+
+formal:
+	@mkdir -p $(FORMAL_OUT)
+	@failed=0; \
+	for entry in $(FORMAL_TASKS); do \
+	  proof=$${entry%%:*}; task=$${entry##*:}; log=$(FORMAL_OUT)/$${proof}_$$task.log; \
+	  echo "formal: $$proof $$task"; \
+	  start=$$(date +%s); \
+	  ( cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_OUT)/$${proof}_$$task $$proof.sby $$task ) > $$log 2>&1; \
+	  status=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  if [ $$status -eq 0 ] && grep -q "DONE (PASS, rc=0)" $$log; then \
+	    echo "formal: $$proof $$task PASS in $$seconds s"; \
+	  else \
+	    echo "formal: $$proof $$task FAIL (status $$status) in $$seconds s, see $$log"; \
+	    grep -E "failed|summary: .*(FAIL|UNKNOWN|ERROR)|DONE" $$log | tail -5; \
+	    failed=1; \
+	  fi; \
+	done; \
+	[ $$failed -eq 0 ] && echo "formal: PASS" || { echo "formal: FAIL"; exit 1; }
 
 # Mutants
 mutants:
