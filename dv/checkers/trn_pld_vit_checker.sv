@@ -25,6 +25,7 @@ module trn_pld_vit_checker (
     input logic trace_start,
     input logic [10:0] trace_step,
     input logic [10:0] trace_first,
+    input logic [10:0] trace_last,
     input logic trace_busy
 );
 
@@ -39,6 +40,9 @@ module trn_pld_vit_checker (
   localparam int Depth = 128;
   localparam int ScheduleDelay = 6;
   localparam int BusyLimit = 120;
+  localparam int BlockFirstBit = 66;
+  localparam int BlockBusy = 80;
+  localparam int FinalLastBit = 119;
 
   int unsigned since_pair;
   logic pair_seen;
@@ -48,6 +52,11 @@ module trn_pld_vit_checker (
   int read_first;
   int bit_count;
   int unsigned busy_run;
+  logic trace_on;
+  logic trace_final;
+  int trace_age;
+  int trace_reads;
+  int trace_bits;
 
   wire clear = vit_start || vit_stop;
   wire block_step = soft_accept && (step_count[3:0] == 4'hF) && (step_count >= FirstStep);
@@ -117,6 +126,29 @@ module trn_pld_vit_checker (
     end
   end
 
+  // Follow each traceback from its start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trace_on <= 1'b0;
+      trace_final <= 1'b0;
+      trace_age <= 0;
+      trace_reads <= 0;
+      trace_bits <= 0;
+    end else if (clear) begin
+      trace_on <= 1'b0;
+      trace_age <= 0;
+    end else if (trace_start) begin
+      trace_on <= 1'b1;
+      trace_final <= final_go;
+      trace_age <= 1;
+      trace_reads <= int'(trace_step) - int'(trace_first);
+      trace_bits <= int'(trace_last) - int'(trace_first) + 1;
+    end else if (trace_on) begin
+      trace_on <= trace_age < trace_reads + trace_bits + 2;
+      trace_age <= trace_age + 1;
+    end
+  end
+
   // Rules for the soft pairs and the end step
   a_pair_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -177,6 +209,36 @@ module trn_pld_vit_checker (
   a_engine_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) busy_run < BusyLimit);
 
+  // Traceback timing
+  a_trace_sizes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trace_start && !clear |-> (final_go
+          ? trace_step - trace_first >= 11'd13 && trace_step - trace_first <= 11'd61 && trace_last - trace_first == trace_step - trace_first - 11'd6
+          : trace_step - trace_first == 11'd63 && trace_last - trace_first == 11'd15));
+
+  a_read_schedule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_enable == (trace_on && trace_age >= 1 && trace_age <= trace_reads));
+
+  a_bit_schedule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vit_bit_valid == (trace_on && trace_age >= trace_reads + 3 && trace_age <= trace_reads + trace_bits + 2));
+
+  a_last_schedule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vit_bit_last |-> trace_final && trace_age == trace_reads + trace_bits + 2);
+
+  a_final_last_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) vit_bit_last |-> trace_age <= FinalLastBit);
+
+  a_block_first_bit :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      best_valid |-> ##BlockFirstBit vit_bit_valid);
+
+  a_block_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trace_busy && trace_on && !trace_final |-> trace_age <= BlockBusy);
+
   // Released bits
   a_bits_in_attempt :
   assert property (@(posedge clk) disable iff (!rst_n) vit_bit_valid |-> state != StIdle);
@@ -230,5 +292,6 @@ bind trn_pld_vit trn_pld_vit_checker u_pld_vit_checker (
     .trace_start(trace_start),
     .trace_step(trace_step),
     .trace_first(trace_first),
+    .trace_last(trace_last),
     .trace_busy(trace_busy)
 );

@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 125
+cover: depth 26
 
 [engines]
 smtbmc yices

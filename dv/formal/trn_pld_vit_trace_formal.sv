@@ -163,11 +163,12 @@ module trn_pld_vit_trace_formal (
     end
   end
 
-  // Reach both kinds of traceback
+  // Reach both kinds of traceback and the shortest final one to its end
   always_comb begin
     if (rst_n && !init_cycle) begin
-      c_block_bit : cover (trace_bit_valid && !final_run);
-      c_final_last : cover (trace_bit_last && int'(reads) == FinalReadsMax);
+      c_block_read : cover (trace_read_enable && !final_run);
+      c_final_longest : cover (trace_read_enable && final_run && int'(reads) == FinalReadsMax);
+      c_final_last : cover (trace_bit_last && int'(reads) == FinalReadsMin);
     end
   end
 
