@@ -93,7 +93,8 @@ measure-acq measure-timing measure-sts:
 # Formal proofs
 FORMAL_DIR := dv/formal
 FORMAL_OUT := $(BUILD)/formal
-FORMAL_TASKS := trn_seq_fifo:prove trn_seq_fifo:cover trn_pld_vit_trace:prove trn_pld_vit_trace:cover
+FORMAL_TASKS := trn_seq_fifo:prove trn_seq_fifo:cover trn_pld_vit_trace:prove trn_pld_vit_trace:cover \
+  trn_seq_fsm_abort:prove trn_seq_fsm_abort:cover
 FORMAL_TIMEOUT := 600
 
 formal:

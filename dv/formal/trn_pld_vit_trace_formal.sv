@@ -57,12 +57,12 @@ module trn_pld_vit_trace_formal (
   always_comb if (init_cycle) assume (!rst_n);
 
   // Size each traceback as the decoder does
-  int start_reads;
-  int start_bits;
+  int   start_reads;
+  int   start_bits;
   logic start_taken;
 
   assign start_reads = int'(trace_step) - int'(trace_first);
-  assign start_bits = int'(trace_last) - int'(trace_first) + 1;
+  assign start_bits  = int'(trace_last) - int'(trace_first) + 1;
   assign start_taken = trace_start && !trace_clear;
 
   always_comb begin
@@ -122,11 +122,11 @@ module trn_pld_vit_trace_formal (
   logic expect_bit;
   logic [StepW-1:0] expect_step;
 
-  assign expect_read = active && age >= 8'd1 && age <= reads;
-  assign expect_data = active && age >= 8'd2 && age <= reads + 8'd1;
+  assign expect_read  = active && age >= 8'd1 && age <= reads;
+  assign expect_data  = active && age >= 8'd2 && age <= reads + 8'd1;
   assign expect_drain = active && age >= reads + 8'd2 && age <= reads + bits + 8'd1;
-  assign expect_bit = active && age >= reads + 8'd3 && age <= done_age;
-  assign expect_step = start_step - StepW'(age) + 1'b1;
+  assign expect_bit   = active && age >= reads + 8'd3 && age <= done_age;
+  assign expect_step  = start_step - StepW'(age) + 1'b1;
 
   always_comb begin
     if (rst_n && !init_cycle) begin
@@ -136,7 +136,8 @@ module trn_pld_vit_trace_formal (
       a_bit_last : assert (trace_bit_last == (expect_bit && final_run && age == done_age));
       a_busy_window : assert (trace_busy == (expect_read || expect_data || expect_drain));
       a_final_bound : assert (!trace_bit_last || int'(age) <= FinalLastBit);
-      a_block_first_bit : assert (!(active && !final_run && int'(age) == BlockFirstBit) || trace_bit_valid);
+      a_block_first_bit :
+      assert (!(active && !final_run && int'(age) == BlockFirstBit) || trace_bit_valid);
       a_block_busy : assert (!(trace_busy && !final_run) || int'(age) <= BlockBusy);
     end
   end
@@ -145,9 +146,11 @@ module trn_pld_vit_trace_formal (
   always_comb begin
     if (rst_n && !init_cycle && active) begin
       a_age_range : assert (age >= 8'd1 && age <= done_age);
-      a_reads_range : assert (final_run ? (int'(reads) >= FinalReadsMin && int'(reads) <= FinalReadsMax)
+      a_reads_range :
+      assert (final_run ? (int'(reads) >= FinalReadsMin && int'(reads) <= FinalReadsMax)
                                         : int'(reads) == BlockReads);
-      a_bits_size : assert (final_run ? int'(bits) == int'(reads) - (TailBits - 1) : int'(bits) == BlockBits);
+      a_bits_size :
+      assert (final_run ? int'(bits) == int'(reads) - (TailBits - 1) : int'(bits) == BlockBits);
       a_final_held : assert (u_trace.final_trace == final_run);
       a_count_held : assert (u_trace.bit_count == bits[TRN_PLD_TB_COUNT_W-1:0]);
       a_stop_held : assert (u_trace.stop_step == start_step - StepW'(reads) + 1'b1);
@@ -155,11 +158,13 @@ module trn_pld_vit_trace_formal (
       a_draining : assert (u_trace.draining == expect_drain);
       a_read_step : assert (!expect_read || u_trace.read_step == expect_step);
       a_data_step : assert (!expect_data || u_trace.data_step_s1 == expect_step + 1'b1);
-      a_drain_count : assert (!expect_drain ||
+      a_drain_count :
+      assert (!expect_drain ||
           u_trace.drain_count == TRN_PLD_TB_COUNT_W'(reads + bits + 8'd2 - age));
     end
     if (rst_n && !init_cycle && !active) begin
-      a_idle : assert (!u_trace.reading && !u_trace.data_valid_s1 && !u_trace.draining && !trace_bit_valid);
+      a_idle :
+      assert (!u_trace.reading && !u_trace.data_valid_s1 && !u_trace.draining && !trace_bit_valid);
     end
   end
 

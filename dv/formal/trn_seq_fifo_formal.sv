@@ -120,15 +120,15 @@ module trn_seq_fifo_formal (
   end
 
   // Locate each tagged word inside the FIFO
-  logic [AddrW:0] first_slot_sum;
-  logic [AddrW:0] second_slot_sum;
+  logic [  AddrW:0] first_slot_sum;
+  logic [  AddrW:0] second_slot_sum;
   logic [AddrW-1:0] first_slot;
   logic [AddrW-1:0] second_slot;
-  logic [AddrW:0] write_sum;
+  logic [  AddrW:0] write_sum;
   logic [AddrW-1:0] write_slot;
 
-  assign first_slot_sum = (AddrW + 1)'(u_fifo.fifo_rd_ptr) + (AddrW + 1)'(first_ahead) - (AddrW + 1)'(u_fifo.fifo_out_valid);
-  assign second_slot_sum = (AddrW + 1)'(u_fifo.fifo_rd_ptr) + (AddrW + 1)'(second_ahead) - (AddrW + 1)'(u_fifo.fifo_out_valid);
+  assign first_slot_sum = (AddrW + 1)'(u_fifo.fifo_rd_ptr) + first_ahead - (AddrW + 1)'(u_fifo.fifo_out_valid);
+  assign second_slot_sum = (AddrW + 1)'(u_fifo.fifo_rd_ptr) + second_ahead - (AddrW + 1)'(u_fifo.fifo_out_valid);
   assign first_slot = (first_slot_sum >= Depth) ? AddrW'(first_slot_sum - Depth) : AddrW'(first_slot_sum);
   assign second_slot = (second_slot_sum >= Depth) ? AddrW'(second_slot_sum - Depth) : AddrW'(second_slot_sum);
   assign write_sum = (AddrW + 1)'(u_fifo.fifo_rd_ptr) + (AddrW + 1)'(u_fifo.fifo_count);
@@ -145,7 +145,8 @@ module trn_seq_fifo_formal (
       a_order : assert (!second_leaves || first_state == TagGone);
       a_first_queued : assert (first_state != TagHeld || first_ahead < words_held);
       a_second_queued : assert (second_state != TagHeld || second_ahead < words_held);
-      a_second_behind : assert (second_state != TagHeld || first_state != TagHeld || first_ahead < second_ahead);
+      a_second_behind :
+      assert (second_state != TagHeld || first_state != TagHeld || first_ahead < second_ahead);
     end
   end
 
@@ -159,10 +160,12 @@ module trn_seq_fifo_formal (
       a_read_range : assert (int'(u_fifo.fifo_rd_ptr) < Depth);
       a_write_range : assert (int'(u_fifo.fifo_wr_ptr) < Depth);
       a_write_slot : assert (u_fifo.fifo_wr_ptr == write_slot);
-      a_first_stored : assert (first_state != TagHeld ||
+      a_first_stored :
+      assert (first_state != TagHeld ||
           (first_ahead == '0 && u_fifo.fifo_out_valid ? u_fifo.fifo_out_word == first_word
                                                        : u_fifo.fifo_mem[first_slot] == first_word));
-      a_second_stored : assert (second_state != TagHeld ||
+      a_second_stored :
+      assert (second_state != TagHeld ||
           (second_ahead == '0 && u_fifo.fifo_out_valid ? u_fifo.fifo_out_word == second_word
                                                         : u_fifo.fifo_mem[second_slot] == second_word));
     end
