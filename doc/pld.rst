@@ -308,7 +308,7 @@ A block traceback starts 6 cycles after the soft pair of its step ``T_j``. Every
 Checks
 ~~~~~~
 
-The bound checker of the decoder asserts the soft pair spacing and the latest end step, that every survivor word is written to the address of its step and in step order, that every read addresses a step among the last 128 written and never the word written in the same cycle, that the traceback engine is idle whenever a block asks for it, and that the reads of a traceback step down by one per cycle.
+The bound checker of the decoder asserts the soft pair spacing and the latest end step, that every survivor word is written to the address of its step and in step order, that every read addresses a step among the last 128 written and never the word written in the same cycle, that the traceback engine is idle whenever a block asks for it, and that the reads of a traceback step down by one per cycle. It also follows each traceback from its start, with ``R`` words to read and ``B`` bits to release, and asserts that the reads take cycles 1 to ``R``, that the bits leave in consecutive cycles from ``R + 3`` to ``R + B + 2``, that ``vit_bit_last`` comes only with the last bit of the final traceback and at most 119 cycles after its start, and that the engine is busy 80 cycles per block. The same timing of the traceback engine is proved by ``make formal`` (see the verification guide).
 
 Length, CRC and buffer
 ----------------------

@@ -834,6 +834,85 @@ Earlier versions of the RTL failed these tests in seven ways: late zeroing after
 
 The matched filter bench checks the quarter sums only through the carrier word. The detection test uses clean synthetic sums, so it shows the arithmetic of the detector and not its performance, which the top-level measurements give.
 
+Formal proofs
+-------------
+
+You run the proofs with ``make formal``. Each proof is a SymbiYosys job in ``dv/formal``, with a wrapper module that leaves the inputs of one unit free, constrains them by the rules that the unit relies on, and states the properties as immediate assertions. A ``prove`` task uses k-induction and passes only when both the base case and the induction step pass. A ``cover`` task shows that the situations the properties speak about can be reached under the constraints. A task that fails, stays undecided or runs past 600 s fails the target, and its log is kept in ``build/formal``. ``make formal`` is not part of ``.ci/run``.
+
+The wrappers also assert how the internal registers follow the words or the schedule they track, for example the FIFO slot that holds a tagged word or the drain count of the traceback. These are invariants that let the induction close at a small depth, and they are not part of the unit specifications.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit and constraints
+     - Properties
+     - Method
+   * - ``trn_seq_fifo``
+     - ``trn_seq_fifo`` at its full size of 96 words, with free pushes, data and ``m_axis_tready``, and a push only while ``STATUS.FIFO_WORDS`` is below 96 (the room rule of the report writer)
+     - ``FIFO_WORDS`` equals the words written minus the words accepted and never exceeds 96, no word is written into a full memory, and two tagged words, the second written after the first, leave in the order written with the data, keep and last bits they were written with
+     - Prove, k-induction of depth 4. Cover of a full FIFO and of the second tagged word leaving, depth 110
+   * - ``trn_pld_vit_trace``
+     - The traceback engine ``trn_pld_vit_trace`` with free survivor words, started only when it is idle, with ``R`` reads and ``B`` bits as the decoder gives them: ``R = 63`` and ``B = 16`` for a block, ``R`` from 13 to 61 and ``B = R - 5`` for the final traceback
+     - Counted from the start cycle, reads are made in cycles 1 to ``R`` at addresses that step down by one from the start step, bits leave in consecutive cycles ``R + 3`` to ``R + B + 2``, ``vit_bit_last`` comes with the last bit of the final traceback only, and the engine is busy exactly until cycle ``R + B + 1``. The first bit of a block therefore leaves 66 cycles after its start, the engine is busy 80 cycles per block, and the last bit leaves at most 119 cycles after the final traceback starts
+     - Prove, k-induction of depth 4. Cover of a block and of the longest final traceback reading, and of the shortest one to its last bit, depth 26
+   * - ``trn_seq_fsm_abort``
+     - The state machine ``trn_seq_fsm`` with every input free
+     - After a write of ``CTRL.ABORT`` in a running state in cycle ``A``, the state is ``REPORT`` in ``A+1`` and ``IDLE`` in ``A+2``, well within the bound of 16 cycles
+     - Prove, k-induction of depth 4. Cover of an abort that reaches ``IDLE``, depth 8
+
+The properties and constraints of these proofs are also concurrent assertions in the bound checkers, which run in Verilator wherever the unit is simulated. The one exception is the order and data of the FIFO words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+   * - FIFO word count, bound and room at each push
+     - ``a_fifo_count``, ``a_fifo_bound``, ``a_fifo_push_room`` in ``trn_seq_checker``
+   * - Abort to ``REPORT`` and ``IDLE``, and the 16-cycle bound
+     - ``a_outcome_once``, ``a_report_one_cycle``, ``a_abort_bound`` in ``trn_seq_checker``
+   * - Traceback sizes and engine idle at each start
+     - ``a_trace_sizes``, ``a_engine_free`` in ``trn_pld_vit_checker``
+   * - Read cycles and addresses of a traceback
+     - ``a_read_schedule``, ``a_read_address`` in ``trn_pld_vit_checker``
+   * - Bit cycles, last bit and the bounds of 66, 80 and 119 cycles
+     - ``a_bit_schedule``, ``a_last_schedule``, ``a_block_first_bit``, ``a_block_busy``, ``a_final_last_bound`` in ``trn_pld_vit_checker``
+
+In simulation the order and data of the FIFO words are checked by the top-level testbench, which compares each report word on the stream with the model.
+
+Run times of ``make formal`` on a loaded machine of 8 cores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Result
+     - Time
+   * - ``trn_seq_fifo`` prove
+     - Pass
+     - 8 s
+   * - ``trn_seq_fifo`` cover
+     - Pass
+     - 58 s
+   * - ``trn_pld_vit_trace`` prove
+     - Pass
+     - 3 s
+   * - ``trn_pld_vit_trace`` cover
+     - Pass
+     - 2 s
+   * - ``trn_seq_fsm_abort`` prove
+     - Pass
+     - 1 s
+   * - ``trn_seq_fsm_abort`` cover
+     - Pass
+     - 2 s
+   * - ``make formal``
+     - Pass
+     - 1.2 min
+
+The proofs do not reach the whole Viterbi decoder. The six cycles from the soft pair of a block step to the start of its traceback, and the rules that every survivor read addresses a step among the last 128 written and never the word written in the same cycle, are checked only by ``trn_pld_vit_checker`` in simulation.
+
 Mutants
 -------
 

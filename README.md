@@ -103,4 +103,4 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - `trn_pac_norm.v` repeats the sequential divider of `trn_pac_div.v` instead of sharing it, and the matched filter and threshold table benches each carry their own reader of the threshold table listing.
 - `make pnr` has no routed result, no fast-corner hold figure and no gate-level run of the synthesized netlist from X (see Measured results).
 - `make mutants` is not part of `.ci/run`, because two of its 34 rows fail. On this release it ends 25 killed, 5 proved equivalent, 2 waived and 2 failed, in 24 minutes with four rows at a time: M007 and M010 in `trn_fpt` survive their test and were proved equivalent before the unit gained its drift, quality and phase ports, but their proofs now run past the 900 s limit of a row. The table was committed after the first run of its first 29 rows, and 11 rows were later re-pointed to the tests that kill them. The rows drawn since then were committed before their first run: M031 for a moved line, M032 to M035 for the sequence unit, and M036 to M039 for rows whose lines are gone (see the mutant section of `doc/verification.rst`).
-- The coverage and formal targets are not set up yet. They start once every unit runs at the top level.
+- The coverage target is not set up yet. `make formal` proves the output FIFO of the sequencer and the traceback schedule of the Viterbi decoder only, and it is not part of `.ci/run`.
