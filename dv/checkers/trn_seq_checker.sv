@@ -30,6 +30,9 @@ module trn_seq_checker (
     input logic writer_busy,
     input logic writer_done,
     input logic push,
+    input logic [31:0] push_data,
+    input logic [3:0] push_keep,
+    input logic push_last,
     input logic [7:0] fifo_words,
   input logic report_start,
   input logic writer_wait,
@@ -66,6 +69,9 @@ module trn_seq_checker (
   int unsigned stop_age;
   int attempts_open;
   int fifo_model;
+  logic [36:0] fifo_queue[$];
+  logic [36:0] fifo_head;
+  int fifo_queued;
   int unsigned rearm_age;
   logic rearm_exempt;
   localparam int RearmLimit = 64;
@@ -125,6 +131,25 @@ module trn_seq_checker (
     end else begin
       fifo_model <= fifo_model + int'(push) - int'(m_axis_tvalid && m_axis_tready);
     end
+  end
+
+  // Queue the words written and drop each one accepted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_queue.delete();
+    end else begin
+      if (m_axis_tvalid && m_axis_tready && fifo_queue.size() != 0) begin
+        void'(fifo_queue.pop_front());
+      end
+      if (push) begin
+        fifo_queue.push_back({push_last, push_keep, push_data});
+      end
+    end
+  end
+
+  always_comb begin
+    fifo_queued = fifo_queue.size();
+    fifo_head = (fifo_queued != 0) ? fifo_queue[0] : '0;
   end
 
   // Time the re-arm after an error, unless the writer or a window read held it back
@@ -197,6 +222,9 @@ module trn_seq_checker (
   assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_words) == fifo_model);
   a_fifo_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> fifo_words < FifoDepth);
+  a_fifo_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_axis_tready |-> fifo_queued != 0 && {m_axis_tlast, m_axis_tkeep, m_axis_tdata} == fifo_head);
 
   // Room is checked for the packet that is due, and the writer waits only without it
   a_room_at_handoff :
@@ -310,6 +338,9 @@ bind trn_seq trn_seq_checker u_trn_seq_checker (
     .writer_busy(writer_busy),
     .writer_done(writer_done),
     .push(push),
+    .push_data(push_data),
+    .push_keep(push_keep),
+    .push_last(push_last),
     .fifo_words(fifo_words),
     .report_start(u_fsm.report_start),
     .writer_wait(u_writer.writer_wait),
