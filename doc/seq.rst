@@ -619,7 +619,7 @@ The checker ``trn_seq_checker`` (``dv/checkers``) is bound to ``trn_seq`` in eve
    * - AXI4-Stream
      - A word is held until it is accepted, ``m_axis_tkeep`` is 0xF except on a last word, where it is 0x1, 0x3, 0x7 or 0xF
    * - Output FIFO
-     - ``STATUS.FIFO_WORDS`` equals the words written minus the words accepted, never exceeds 96, and no word is written into a full FIFO
+     - ``STATUS.FIFO_WORDS`` equals the words written minus the words accepted, never exceeds 96, no word is written into a full FIFO, and every word accepted is the oldest word written and not yet accepted
    * - Room check
      - The writer does not wait when the FIFO has room for its packet at the hand-off, it leaves the wait in the cycle after room appears, and a packet is at most 48 words
    * - Payload

@@ -861,7 +861,7 @@ The wrappers also assert how the internal registers follow the words or the sche
      - After a write of ``CTRL.ABORT`` in a running state in cycle ``A``, the state is ``REPORT`` in ``A+1`` and ``IDLE`` in ``A+2``, well within the bound of 16 cycles
      - Prove, k-induction of depth 4. Cover of an abort that reaches ``IDLE``, depth 8
 
-The properties and constraints of these proofs are also concurrent assertions in the bound checkers, which run in Verilator wherever the unit is simulated. The one exception is the order and data of the FIFO words.
+The properties and constraints of these proofs are also concurrent assertions in the bound checkers, which run in Verilator wherever the unit is simulated.
 
 .. list-table::
    :header-rows: 1
@@ -870,6 +870,8 @@ The properties and constraints of these proofs are also concurrent assertions in
      - Assertion
    * - FIFO word count, bound and room at each push
      - ``a_fifo_count``, ``a_fifo_bound``, ``a_fifo_push_room`` in ``trn_seq_checker``
+   * - FIFO order and data, against a queue of every word written
+     - ``a_fifo_order`` in ``trn_seq_checker``
    * - Abort to ``REPORT`` and ``IDLE``, and the 16-cycle bound
      - ``a_outcome_once``, ``a_report_one_cycle``, ``a_abort_bound`` in ``trn_seq_checker``
    * - Traceback sizes and engine idle at each start
@@ -878,8 +880,6 @@ The properties and constraints of these proofs are also concurrent assertions in
      - ``a_read_schedule``, ``a_read_address`` in ``trn_pld_vit_checker``
    * - Bit cycles, last bit and the bounds of 66, 80 and 119 cycles
      - ``a_bit_schedule``, ``a_last_schedule``, ``a_block_first_bit``, ``a_block_busy``, ``a_final_last_bound`` in ``trn_pld_vit_checker``
-
-In simulation the order and data of the FIFO words are checked by the top-level testbench, which compares each report word on the stream with the model.
 
 Run times of ``make formal`` on a loaded machine of 8 cores:
 
