@@ -22,7 +22,7 @@ The run ends with one line of the form ``N passed, M failed``, where ``M`` count
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` is the check that every landing must pass. It installs the Debian and Python packages it needs, checks the tools, runs ``make lint test elab``, and fails as soon as one of them fails. It passes with an empty ``HOME``. ``make mutants`` is run on its own and is not part of ``.ci/run`` yet, because rows M007 and M010 fail (see Mutants). These times were taken on a machine of 8 cores:
+``.ci/run`` is the check that every landing must pass. It installs the Debian and Python packages it needs, checks the tools, and runs ``make lint``, ``make test``, ``make elab`` and ``make mutants`` in that order. It prints the time each target took and fails as soon as one of them fails. It passes with an empty ``HOME``. These times were taken on a machine of 8 cores:
 
 .. list-table::
    :header-rows: 1
@@ -34,14 +34,16 @@ Continuous integration
      - Verilator ``-Wall`` and slang on the common cells and on the simulation and synthesis builds
      - 2.4 min on a loaded machine, and about 1 min for lint and elab together on a quiet one
    * - ``make test``
-     - The suites of ``dv/suites.txt``: model self-test, AES polarity check, the SEC-DED, RAM, matched filter, CIR RAM, AES and threshold table benches, the ``ci`` set and the three measurements of the top-level testbench
+     - The suites of ``dv/suites.txt``: model self-test, AES polarity check, the SEC-DED, RAM, matched filter, CIR RAM, AES, threshold table and Viterbi benches, the ``ci`` set and the three measurements of the top-level testbench
      - 14.7 min from a clean tree on a quiet machine
    * - ``make elab``
      - Yosys ``read_slang`` of the synthesis build with the latch, loop and driver checks
      - 3.2 min
    * - ``make mutants``
-     - Every row of the mutant table against its own test, four rows at a time (see Mutants), outside ``.ci/run``
-     - 24 min on a quiet machine, ending 25 killed, 5 proved equivalent, 2 waived and 2 failed
+     - Every row of the mutant table against its own test, with the proofs of the rows that survive (see Mutants)
+     - 34 min with three rows at a time, on a machine that other jobs kept loaded about three times over
+
+The times of ``make lint``, ``make test`` and ``make elab`` were taken on the previous release and were not measured again on this one. ``make mutants`` was timed on this release, before the payload rows were added, and ended 34 passed, 0 failed.
 
 Top-level testbench
 -------------------
@@ -636,12 +638,12 @@ The mutants are deliberate test bugs. Each one is a single-line fault in the RTL
 
 The table ``dv/mutants/mutants.tsv`` holds one row per mutant: the file and line, the kind of logic (control or data), the operator, the test that must catch the mutant and the command that runs it, and the old and new text of the line. ``scripts/mutants_draw.py`` draws the lines with ``shuf`` from a seeded random source and picks each fault from a fixed list of operators: inverted condition, swapped equality or relation, swapped add and subtract, swapped and and or, a changed constant or reset value, and a dropped last term. A line counts as control when it is a condition, sits in a reset branch, compares, or assigns a signal whose name starts with a control word (state, valid, count, clear and so on). The 30 mutants were drawn with seed ``trn-mutants-1``: 6 in the front end, 6 in acquisition, 8 in the accumulator, 5 in the first-path unit and 5 in the sequencer, 15 of them on control lines. A row leaves the table only when its line is gone or it does not build, and later draws only add rows.
 
-The sequence unit's share, M032 to M035, was drawn when its RTL landed and committed before its first run: two rows with seed ``trn-mutants-sts-1`` over the AES and polarity files, and two with ``trn-mutants-sts-2`` over the window files.
+The sequence unit's share, M032 to M035, was drawn when its RTL landed and committed before its first run: two rows with seed ``trn-mutants-sts-1`` over the AES and polarity files, and two with ``trn-mutants-sts-2`` over the window files. The payload unit's share, M040 to M043, was drawn in the same way from the payload RTL that first passed its own tests, and committed before its first run: one control and one data row with seed ``trn-mutants-pld-1`` over the Viterbi decoder files, named with ``unit_vit_noise_s1``, and one of each with seed ``trn-mutants-pld-2`` over the soft-bit, CRC and buffer files, named with ``pld_lengths``.
 
 Running the mutants
 ~~~~~~~~~~~~~~~~~~~
 
-You run every row with ``make mutants``. It is not part of ``.ci/run`` yet. On this release rows M007 and M010 in ``trn_fpt`` survive their test, and their equivalence proofs, which passed before the unit gained its drift, quality and phase ports, now run past the 900 s limit of a row, so the run ends 32 passed, 2 failed (25 killed, 5 proved equivalent, 2 waived). That run was made on the commit before the last RTL change, which moved the pending slip of ``trn_pac_ctrl.v`` and added lines to ``trn_pac_pass.v``. Rows M027 and M028 on ``trn_pac_pass.v`` were re-pointed to their unchanged text and not run again. ``scripts/mutants_run.sh`` first checks that every named test passes on the unmutated design. It builds each bench once in the work tree under ``$BUILD`` (the part of a command before its first ``&&``, already up to date after ``make test``), and then runs the commands side by side. It then copies the repository once per row under ``$BUILD/mutants/``, replaces the line, and runs the command of the row there, several rows at a time. Each copy builds its own simulator, which takes most of the time.
+You run every row with ``make mutants``, and ``.ci/run`` runs it after ``make elab``. ``scripts/mutants_run.sh`` first checks that every named test passes on the unmutated design. It builds each bench once in the work tree under ``$BUILD`` (the part of a command before its first ``&&``, already up to date after ``make test``), and then runs the commands side by side. It then copies the repository once per row under ``$BUILD/mutants/``, replaces the line, and runs the command of the row there, several rows at a time. Each copy builds its own simulator, which takes most of the time. The copies share their compiled objects through ``ccache`` in ``$BUILD/ccache``, because a one-line fault changes only a small part of the generated simulator. Only the first copy of a bench compiles it whole, and the next ones recompile one or two files. A row stops as soon as its named test or a watchdog prints ``FAIL``. The rows with a proof start first, then the CIR RAM rows, whose bench runs every case in one simulation, and then the others in table order.
 
 .. list-table::
    :header-rows: 1
@@ -655,11 +657,14 @@ You run every row with ``make mutants``. It is not part of ``.ci/run`` yet. On t
    * - ``TRN_MUTANT_TIMEOUT``
      - 900
      - Wall-clock limit of one row in seconds
+   * - ``TRN_MUTANT_PROOF_TIMEOUT``
+     - 1800
+     - Wall-clock limit of the proof of a survivor in seconds
    * - ``TRN_MUTANT_ROWS``
      - all rows
      - Row ids or units to run alone, for example ``"M012 sts"``
 
-A mutant is killed when its command prints ``FAIL`` for the named test, or a ``FAIL`` line from a testbench cycle watchdog. A build error or a wall-clock time-out is no kill. A mutant that survives is proved equivalent when ``dv/mutants/proofs/miter_ID.sv`` exists and ``dv/mutants/proofs/prove.sh ID`` passes. The script applies the row to a renamed copy of the module, and SymbiYosys proves, with k-induction or with the PDR engine of abc as the miter says, that the original and the copy agree at every output after reset. Where the whole state must be compared for the induction to hold, the script lists the registers of the original and the miter checks them all. At most two other survivors may be waived in ``dv/mutants/waivers.txt``, each with its reason. The run ends with ``N passed, M failed``, where killed, proved and waived rows pass, and it fails for any other survivor, stale line, build error or time-out. A run writes ``$BUILD/mutants/results.tsv``, and ``dv/mutants/results.tsv`` keeps the latest result of every row (``not_run`` for a row not run since its RTL changed).
+A mutant is killed when its command prints ``FAIL`` for the named test, or a ``FAIL`` line from a testbench cycle watchdog. A build error or a wall-clock time-out is no kill. A mutant that survives is proved equivalent when ``dv/mutants/proofs/miter_ID.sv`` exists and ``dv/mutants/proofs/prove.sh ID`` passes. The script applies the row to a renamed copy of the module and proves that the original and the copy agree at every output after reset. A hand-written miter is proved by SymbiYosys, with k-induction or with the PDR engine of abc as the miter says. Where the whole state must be compared for the induction to hold, the script lists the registers of the original and the miter checks them all. A miter file that holds the line ``// miter: outputs`` instead gets its miter written by the script from the ports of the module. Both copies see the same inputs, both are held in reset in the first cycle, and every output is compared in every cycle. Its proof (``// engine: abc dprove``) starts every register at zero, including the few data registers without reset, and ABC merges the equal register pairs of the two copies by induction (``scorr``) before ``dprove`` decides what is left. Each ``// assert:`` line of the file adds an invariant that the induction needs, and the invariant is proved together with the outputs. The proof passes only when ABC shows the reduced miter unsatisfiable or the two networks equivalent, so an undecided proof fails. At most two other survivors may be waived in ``dv/mutants/waivers.txt``, each with its reason. The run ends with ``N passed, M failed``, where killed, proved and waived rows pass, and it fails for any other survivor, stale line, build error or time-out. A run writes ``$BUILD/mutants/results.tsv``, and ``dv/mutants/results.tsv`` keeps the latest result of every row (``not_run`` for a row not run since its RTL changed).
 
 Keeping the table in step
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -805,7 +810,7 @@ Results
      - control
      - ``change_constant``
      - ``clean_l31_s4``
-     - Not run since the RTL changed
+     - Killed
    * - M023
      - ``trn_pac_ports.v``
      - control
@@ -871,13 +876,13 @@ Results
      - control
      - ``swap_and_or``
      - ``sts_abort_window``
-     - Not run since the RTL changed
+     - Killed
    * - M035
      - ``trn_sts_ctrl.v``
      - data
      - ``change_constant``
      - ``sts_clean``
-     - Not run since the RTL changed
+     - Killed
    * - M036
      - ``trn_acq_thr_rom.v``
      - data
@@ -902,8 +907,32 @@ Results
      - ``change_constant``
      - ``clean_l31_s4``
      - Killed
+   * - M040
+     - ``trn_pld_vit.v``
+     - control
+     - ``swap_and_or``
+     - ``unit_vit_noise_s1``
+     - Not run yet
+   * - M041
+     - ``trn_pld_vit_metric.v``
+     - data
+     - ``drop_term``
+     - ``unit_vit_noise_s1``
+     - Not run yet
+   * - M042
+     - ``trn_pld.v``
+     - control
+     - ``drop_term``
+     - ``pld_lengths``
+     - Not run yet
+   * - M043
+     - ``trn_pld_soft_pos.v``
+     - data
+     - ``drop_term``
+     - ``pld_lengths``
+     - Not run yet
 
-The rows were run in parts during this release, four at a time on a shared machine of 8 cores, while the RTL was still landing. Every row that was run passed on the RTL it was run on: M001 to M011 on the first RTL of the release, M012 to M016 and M033 after the new detector, and M017, M023 to M025, M027 and M036 to M039 after the carrier loop and level pass changes. On the final RTL, M028 to M031 pass (M031 killed, M029 and M030 proved, M028 waived). The proofs of M001, M009, M029, M030 and M032 pass on it. M019, M032, M034 and M035 were not simulated again after their units or tests changed, and the other rows have not been run through simulation on the final RTL. The first-path unit gained ports for the drift correction, the quality error and the middle-pulse phase, so the miters of M007 and M010 now connect them, and neither proof has been decided on the final RTL. A threshold table row took about 1 minute, a CIR RAM row 3 to 7 minutes and a top-level row 10 to 11 minutes, most of it in the simulator build, and the baseline took 7 minutes when nothing was built yet.
+Every row before the payload share was run on this release in one ``make mutants``, three rows at a time on a shared machine of 8 cores, and the run ended 34 passed, 0 failed: 25 killed, 7 proved equivalent and 2 waived. A threshold table or AES row took seconds, a CIR RAM row 1 to 2.5 minutes and a top-level row 1.5 to 4 minutes, most of it in the simulator build, and rows M007 and M010 about 16 minutes each with their proofs under that load. The payload rows M040 to M043 have not been run yet.
 
 In the first run 19 mutants survived, which showed where the tests were thin. Four were killed by existing tests that the table had not named: automatic re-arm for M012, a bound checker assertion at the top level for M019 (the matched filter bench stops at the assertion before it can report the test), the CIR RAM checker for M023 and the saturation test for M025. Seven needed new tests:
 
@@ -944,13 +973,13 @@ Seven survivors are equivalent, and their miters prove it:
      - Outputs equal from the second cycle after every reset, depth 3
    * - M007
      - The extra peak clear in the first cycle after reset finds the peak search already at its reset state
-     - All registers and outputs equal, depth 3
+     - Outputs equal in every cycle, with the invariant that the two peak clears differ only while the unit is idle and the peak search is at its reset state, by ``scorr`` in ABC
    * - M009
      - The bit shifted into the multiplier operand never reaches its top bit before the product is done
      - Outputs equal, depth 24
    * - M010
      - The slip count cleared at ``seq_start`` is overwritten at ``pac_done`` before it is read
-     - All other registers and outputs equal, and the slip counts equal outside ``IDLE`` and ``WAIT``, depth 3
+     - Outputs equal in every cycle, with the invariant that the slip counts are equal outside ``IDLE`` and ``WAIT``, by ``scorr`` in ABC
    * - M029
      - The initial quotient bits are shifted out before the ratio is formed
      - Outputs equal, and the quotients equal in every bit written since the start, depth 3

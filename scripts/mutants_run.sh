@@ -19,6 +19,7 @@ build=${BUILD:-build}
 [[ $build = /* ]] || build=$root/$build
 out=$build/mutants
 limit=${TRN_MUTANT_TIMEOUT:-900}
+proof_limit=${TRN_MUTANT_PROOF_TIMEOUT:-1800}
 jobs=${TRN_MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}
 only=${TRN_MUTANT_ROWS:-}
 
@@ -107,11 +108,11 @@ run_baseline() {
   (cd "$root" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD="$build" timeout -k 10 "$limit" bash -c "$command" </dev/null >"$log" 2>&1) || true
 }
 export -f run_baseline copy_tree
-export out root build limit table
+export out root build limit proof_limit table
 
 # Check that every test passes on the unmutated design. Each bench is built once (the part
 # of a command before its first "&&", up to date after make test), then the commands run side by side.
-echo "mutants: $rows rows, $jobs jobs, ${limit}s limit each"
+echo "mutants: $rows rows, $jobs jobs, ${limit}s limit each and ${proof_limit}s for a proof"
 pairs=$(tail -n +2 "$table" | grep -v '^[[:space:]]*$' | awk -F'\t' '{print $7 "\t" $8}' | sort -u)
 commands=$(cut -f2 <<<"$pairs" | sort -u)
 mkdir -p "$out/baseline"
@@ -179,7 +180,7 @@ PY
     status=$(run_watched "$dir" "$command" "$test")
     result=$(verdict "$dir/run.log" "$status" "$test")
     if [[ $result == survived && -f $root/dv/mutants/proofs/miter_$id.sv ]]; then
-      if TRN_MUTANT_TABLE=$table BUILD="$dir/build" timeout -k 10 "$limit" "$root/dv/mutants/proofs/prove.sh" "$id" >"$dir/proof.log" 2>&1 &&
+      if TRN_MUTANT_TABLE=$table BUILD="$dir/build" timeout -k 10 "$proof_limit" "$root/dv/mutants/proofs/prove.sh" "$id" >"$dir/proof.log" 2>&1 &&
         grep -q "^PASS proof_$id " "$dir/proof.log"; then
         result=equivalent
       fi
