@@ -141,7 +141,7 @@ echo "mutants: baseline passes ($((SECONDS))s)"
 run_watched() {
   local dir=$1 command=$2 test=$3 pid status=0 deadline=$((SECONDS + limit))
   (cd "$dir" && exec env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD="$dir/build" \
-    setsid bash -c "$command" </dev/null >"$dir/run.log" 2>&1) &
+    setsid -w bash -c "$command" </dev/null >"$dir/run.log" 2>&1) &
   pid=$!
   while kill -0 "$pid" 2>/dev/null; do
     if grep -qE "^FAIL ${test}( |$)|^FAIL [^ ]*watchdog" "$dir/run.log" 2>/dev/null; then
