@@ -41,9 +41,9 @@ Continuous integration
      - 3.2 min
    * - ``make mutants``
      - Every row of the mutant table against its own test, with the proofs of the rows that survive (see Mutants)
-     - 34 min with three rows at a time, on a machine that other jobs kept loaded about three times over
+     - 28 min for 38 rows with three rows at a time, on a machine that other jobs kept loaded about twice over
 
-The times of ``make lint``, ``make test`` and ``make elab`` were taken on the previous release and were not measured again on this one. ``make mutants`` was timed on this release, before the payload rows were added, and ended 34 passed, 0 failed.
+The times of ``make lint``, ``make test`` and ``make elab`` were taken on the previous release and were not measured again on this one. ``make mutants`` was timed on this release (see Mutants).
 
 Top-level testbench
 -------------------
@@ -911,28 +911,28 @@ Results
      - ``trn_pld_vit.v``
      - control
      - ``swap_and_or``
-     - ``unit_vit_noise_s1``
-     - Not run yet
+     - ``pld_lengths``
+     - Killed
    * - M041
      - ``trn_pld_vit_metric.v``
      - data
      - ``drop_term``
      - ``unit_vit_noise_s1``
-     - Not run yet
+     - Killed
    * - M042
      - ``trn_pld.v``
      - control
      - ``drop_term``
-     - ``pld_lengths``
-     - Not run yet
+     - ``pld_length_invalid``
+     - Killed
    * - M043
      - ``trn_pld_soft_pos.v``
      - data
      - ``drop_term``
      - ``pld_lengths``
-     - Not run yet
+     - Survived
 
-Every row before the payload share was run on this release in one ``make mutants``, three rows at a time on a shared machine of 8 cores, and the run ended 34 passed, 0 failed: 25 killed, 7 proved equivalent and 2 waived. A threshold table or AES row took seconds, a CIR RAM row 1 to 2.5 minutes and a top-level row 1.5 to 4 minutes, most of it in the simulator build, and rows M007 and M010 about 16 minutes each with their proofs under that load. The payload rows M040 to M043 have not been run yet.
+Every row before the payload share was run on this release in one ``make mutants``, three rows at a time on a shared machine of 8 cores, and the run ended 34 passed, 0 failed: 25 killed, 7 proved equivalent and 2 waived. A threshold table or AES row took seconds, a CIR RAM row 1 to 2.5 minutes and a top-level row 1.5 to 4 minutes, most of it in the simulator build, and rows M007 and M010 about 16 minutes each with their proofs under that load. The whole table of 38 rows was then run on a trial merge of this release with the payload unit, the single first-path engine and the new sequencer files, three rows at a time in 28 minutes on the same shared machine. Every row before the payload share passed again, with M007, M008, M010 and M011 located in ``trn_fpt_engine.v``. Of the payload rows, M041 was killed by its test, M040 and M042 were killed once named with the tests above, and M043 survived every payload case of the suite. M043 changes the soft-bit positions only when a drift slip falls between ``pac_sfd_index`` and the ``pac_sfd`` event, and no case produces such a slip yet, so ``make mutants`` fails on that row until a case does.
 
 In the first run 19 mutants survived, which showed where the tests were thin. Four were killed by existing tests that the table had not named: automatic re-arm for M012, a bound checker assertion at the top level for M019 (the matched filter bench stops at the assertion before it can report the test), the CIR RAM checker for M023 and the saturation test for M025. Seven needed new tests:
 
@@ -958,7 +958,7 @@ In the first run 19 mutants survived, which showed where the tests were thin. Fo
      - M020, M021, M022
      - Every entry of the growth table against the exact rule of the acquisition specification (``dv/unit/rho``), removed together with the growth table
 
-Two rows were named with other tests later. M034 was drawn with ``sts_clean`` and is named with ``sts_abort_window``, an abort inside the STS window that the bound assertion against accumulation after ``seq_stop`` catches. When the lagged carrier estimate landed, ``unit_mf_detect_s1`` became a known failure, because the matched filter bench still expects the former estimate, so M017 is named with ``clean_l31_s4``, which kills it.
+Four rows were named with other tests later. M034 was drawn with ``sts_clean`` and is named with ``sts_abort_window``, an abort inside the STS window that the bound assertion against accumulation after ``seq_stop`` catches. When the lagged carrier estimate landed, ``unit_mf_detect_s1`` became a known failure, because the matched filter bench still expects the former estimate, so M017 is named with ``clean_l31_s4``, which kills it. M040 was drawn with ``unit_vit_noise_s1`` and is named with ``pld_lengths``. Its Viterbi bench run stops at the checker assertion ``a_end_in_time`` before any test of the bench reports, and the top-level case receives no payload bits. M042 was drawn with ``pld_lengths``, which has no length error, and is named with ``pld_length_invalid``, where the checker assertion that no bit, step or tracking event follows a length error catches it.
 
 Seven survivors are equivalent, and their miters prove it:
 

@@ -57,9 +57,9 @@ It installs the Python packages it needs into `build/venv`, checks the tools, an
 | `make lint` | Verilator `-Wall` and slang on the common cells and on the simulation and synthesis builds | 2.4 min on a loaded machine |
 | `make test` | The suites of `dv/suites.txt`: model self-test, AES polarity check, unit benches, the `ci` set and the three measurements of the top-level testbench | 14.7 min from a clean tree |
 | `make elab` | Yosys reads the synthesis build and checks for latches, loops and undriven or multiply driven nets | 3.2 min |
-| `make mutants` | Every row of the mutant table against its own test in a copy of the repository, with the equivalence proofs of the rows that survive | 34 min with three rows at a time on a shared machine |
+| `make mutants` | Every row of the mutant table against its own test in a copy of the repository, with the equivalence proofs of the rows that survive | 28 min for 38 rows, three at a time on a shared machine |
 
-The times of `make lint`, `make test` and `make elab` were taken on the previous release and were not measured again. `make mutants` was timed on this release, while other jobs kept the machine loaded about three times over, and it ended 34 passed, 0 failed (25 killed, 7 proved equivalent, 2 waived) before the payload rows were added. You can run each target alone. `make measure-acq`, `make measure-timing` and `make measure-sts` run one measurement each, `make synth` synthesizes the full design and times it at the slow corner, and `make pnr` runs the OpenROAD flow unit by unit.
+The times of `make lint`, `make test` and `make elab` were taken on the previous release and were not measured again. `make mutants` was timed on this release, on a trial merge with the payload unit, while other jobs kept the machine loaded about twice over. It ended 35 passed, 3 failed, and after M040 and M042 were named with the tests that catch them and run again, the table stands at 28 killed, 7 proved equivalent, 2 waived and 1 failed (M043, see Known issues). You can run each target alone. `make measure-acq`, `make measure-timing` and `make measure-sts` run one measurement each, `make synth` synthesizes the full design and times it at the slow corner, and `make pnr` runs the OpenROAD flow unit by unit.
 
 ## Measured results
 
@@ -112,4 +112,5 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - `trn_pac_norm.v` repeats the sequential divider of `trn_pac_div.v` instead of sharing it, and the matched filter and threshold table benches each carry their own reader of the threshold table listing.
 - `make pnr` has no routed result, no fast-corner hold figure and no gate-level run of the synthesized netlist from X (see Measured results).
 - The mutant table was committed after the first run of its first 29 rows, and 11 rows were later re-pointed to the tests that kill them. The rows drawn since then were committed before their first run: M031 for a moved line, M032 to M035 for the sequence unit, M036 to M039 for rows whose lines are gone, and M040 to M043 for the payload unit (see the mutant section of `doc/verification.rst`).
+- `make mutants` fails on payload row M043 (`trn_pld_soft_pos.v`, the SFD index dropped from the record age). The fault only shows when a drift slip falls between `pac_sfd_index` and the `pac_sfd` event, and no payload case produces such a slip yet, so the row survives every case of the suite.
 - The coverage and formal targets are not set up yet. They start once every unit runs at the top level.
