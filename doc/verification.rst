@@ -32,18 +32,18 @@ Continuous integration
      - Time
    * - ``make lint``
      - Verilator ``-Wall`` and slang on the common cells and on the simulation and synthesis builds
-     - 2.4 min on a loaded machine, and about 1 min for lint and elab together on a quiet one
+     - 52 s
    * - ``make test``
      - The suites of ``dv/suites.txt``: model self-test, AES polarity check, the SEC-DED, RAM, matched filter, CIR RAM, AES, threshold table and Viterbi benches, the ``ci`` set and the three measurements of the top-level testbench
      - 14.7 min from a clean tree on a quiet machine
    * - ``make elab``
      - Yosys ``read_slang`` of the synthesis build with the latch, loop and driver checks
-     - 3.2 min
+     - 26 s
    * - ``make mutants``
      - Every row of the mutant table against its own test, with the proofs of the rows that survive (see Mutants)
      - 28 min for 38 rows with three rows at a time, on a machine that other jobs kept loaded about twice over
 
-The times of ``make lint``, ``make test`` and ``make elab`` were taken on the previous release and were not measured again on this one. ``make mutants`` was timed on this release (see Mutants).
+``make lint``, ``make elab`` and ``make mutants`` were timed on this release, on a trial merge with the payload unit, while other jobs shared the machine (see Mutants). ``make test`` was timed on the previous release and was not run whole again.
 
 Top-level testbench
 -------------------

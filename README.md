@@ -54,12 +54,12 @@ It installs the Python packages it needs into `build/venv`, checks the tools, an
 
 | Target | Content | Time |
 | --- | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the common cells and on the simulation and synthesis builds | 2.4 min on a loaded machine |
+| `make lint` | Verilator `-Wall` and slang on the common cells and on the simulation and synthesis builds | 52 s |
 | `make test` | The suites of `dv/suites.txt`: model self-test, AES polarity check, unit benches, the `ci` set and the three measurements of the top-level testbench | 14.7 min from a clean tree |
-| `make elab` | Yosys reads the synthesis build and checks for latches, loops and undriven or multiply driven nets | 3.2 min |
+| `make elab` | Yosys reads the synthesis build and checks for latches, loops and undriven or multiply driven nets | 26 s |
 | `make mutants` | Every row of the mutant table against its own test in a copy of the repository, with the equivalence proofs of the rows that survive | 28 min for 38 rows, three at a time on a shared machine |
 
-The times of `make lint`, `make test` and `make elab` were taken on the previous release and were not measured again. `make mutants` was timed on this release, on a trial merge with the payload unit, while other jobs kept the machine loaded about twice over. It ended 35 passed, 3 failed, and after M040 and M042 were named with the tests that catch them and run again, the table stands at 28 killed, 7 proved equivalent, 2 waived and 1 failed (M043, see Known issues). You can run each target alone. `make measure-acq`, `make measure-timing` and `make measure-sts` run one measurement each, `make synth` synthesizes the full design and times it at the slow corner, and `make pnr` runs the OpenROAD flow unit by unit.
+`make lint`, `make elab` and `make mutants` were timed on this release, on a trial merge with the payload unit, while other jobs shared the machine. `make test` was timed on the previous release and was not run whole again. `make mutants` ran while other jobs kept the machine loaded about twice over. It ended 35 passed, 3 failed, and after M040 and M042 were named with the tests that catch them and run again, the table stands at 28 killed, 7 proved equivalent, 2 waived and 1 failed (M043, see Known issues). You can run each target alone. `make measure-acq`, `make measure-timing` and `make measure-sts` run one measurement each, `make synth` synthesizes the full design and times it at the slow corner, and `make pnr` runs the OpenROAD flow unit by unit.
 
 ## Measured results
 
