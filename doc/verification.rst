@@ -34,7 +34,7 @@ Continuous integration
      - Verilator ``-Wall`` and slang on the common cells and on the simulation and synthesis builds
      - 52 s
    * - ``make test``
-     - The suites of ``dv/suites.txt``: model self-test, AES polarity check, the SEC-DED, RAM, matched filter, CIR RAM, AES, threshold table and Viterbi benches, the ``ci`` set and the three measurements of the top-level testbench
+     - The suites of ``dv/suites.txt``: model self-test, AES polarity check, the SEC-DED, RAM, matched filter, CIR RAM, AES, threshold table and Viterbi benches, the ``ci`` set and the three measurements of the top-level testbench, and the two-chain testbench
      - 14.7 min from a clean tree on a quiet machine
    * - ``make elab``
      - Yosys ``read_slang`` of the synthesis build with the latch, loop and driver checks
@@ -63,13 +63,15 @@ You build and run it with these targets of ``dv/tb/Makefile``:
      - The 200-frame measurements, also part of ``make test``
    * - ``make -f dv/tb/Makefile measure-acq``, ``measure-timing``, ``measure-sts``
      - One measurement each, also ``make measure-acq``, ``make measure-timing`` and ``make measure-sts`` at the top level
+   * - ``make -f dv/tb/Makefile dual``
+     - The cases of set ``dual`` on the two-chain testbench (see Two-chain testbench), part of ``make test``
 
 To run a single case, use ``build/venv/bin/python dv/tb/run_case.py dv/tests/cases/NAME.json``. The case's stimulus, script and log are kept in ``build/tb/cases/NAME``.
 
 Test flow
 ~~~~~~~~~
 
-A test case is a JSON file in ``dv/tests/cases``. It lists register values, testbench settings, checks and the stimulus segments, one per attempt. ``dv/tb/run_case.py`` generates the segments with ``dv/gen/trn_gen.py``, writes a command script for the testbench, runs the simulation, and judges the log against the generator's truth. It prints one ``PASS`` or ``FAIL`` line per case. By default each segment is played from the first sample of its attempt: the testbench arms the block, and the segment starts on the pins in the cycle ``TRN_ARM_LAT`` cycles after the arm write, so the truth is known relative to the arm time. Cases with their own command list (aborts, resets, RAM errors, automatic re-arm, a full output FIFO, CIR hold) place segments explicitly. Such a list can also change the ``m_axis_tready`` rate, arm with no stimulus, write an ``ARM`` that must be ignored, and poll a register until its masked value matches.
+A test case is a JSON file in ``dv/tests/cases``. It lists register values, testbench settings, checks and the stimulus segments, one per attempt. ``dv/tb/run_case.py`` generates the segments with ``dv/gen/trn_gen.py``, writes a command script for the testbench, runs the simulation, and judges the log against the generator's truth. It prints one ``PASS`` or ``FAIL`` line per case. By default each segment is played from the first sample of its attempt: the testbench arms the block, and the segment starts on the pins in the cycle ``TRN_ARM_LAT`` cycles after the arm write, so the truth is known relative to the arm time. Cases with their own command list (aborts, resets, RAM errors, automatic re-arm, a full output FIFO, CIR hold) place segments explicitly. Such a list can also change the ``m_axis_tready`` rate, arm with no stimulus, write an ``ARM`` that must be ignored, and poll a register until its masked value matches. It can place an abort or a reset a given number of cycles after the access phase of the last arm, hold an APB window read across a reset, read either window in random order with random ``paddr[1:0]`` and a gap between reads, check the ``irq`` pin, wait for a report with a given code, and clear ``IRQ_STATUS.SYNC`` with a time base sync placed a given number of cycles from the clear. The expected report codes of such a case may name alternatives (``PATH_MISMATCH|STS_QUALITY``) and a code that repeats one or more times (``CIR_HELD+``).
 
 Stimulus
 ~~~~~~~~
@@ -101,6 +103,8 @@ The generator builds frames as the frame format specification defines them, with
      - ``counter_offset`` sends the STS under ``V + offset`` while the receiver is programmed with ``V``, so an offset of 1 shifts the sequence by one block
    * - Early copy
      - ``early_copy`` adds the preamble and SFD once more on a single path ``distance_m`` (3 m by default, 9.99 samples) ahead of the first path, ``gain_db`` relative to it, with its own phase and no STS. With ``parts`` set to ``preamble`` the copy stops before the SFD
+   * - Payload
+     - ``payload`` (a list of data octets, or a count of random ones) sends a payload after the STS with ``burst`` pulses per coded bit, through the same channel, carrier offset and drift as the rest of the frame. ``length_octet`` sends another length octet than the data imply, and ``crc_error`` is XORed into the CRC that is sent. ``rx_payload`` sets ``PLD_EN`` of the receiver apart from what the frame carries. A segment entry can also draw a field from a list with ``choose`` and an integer from a range with ``random_int``, once per repeat, from the case seed. The truth lists the data octets, the length octet and the CRC sent
 
 The stimulus file holds the analog complex samples at the ADC input before the RF gain stage, as little-endian 16-bit pairs with 256 counts per ADC step. The truth file gives for every segment the first-path delay, the ranging marker's position in samples from the segment start, and the frame registers to program.
 
@@ -111,7 +115,7 @@ Time base and host
 
 At power-up ``rst_n`` falls before the first clock edge. Note that a synchronized reset net that starts low in simulation never falls, so the flops behind it take their reset only at the first rising edge, and no reset check looks at that first edge.
 
-The time base starts at 0xFF_FFF0_0000, so it wraps during every test, and adds 192 per cycle. A case can load it with a sync pulse. The APB host drives its transfers on the falling clock edge and can split every register write into random byte strobes, preceded at random by a write with all strobes clear. The AXI4-Stream sink takes a word with a programmable probability of ``m_axis_tready`` per cycle.
+The time base starts at 0xFF_FFF0_0000, so it wraps during every test, and adds 192 per cycle. A case can load it with a sync pulse. The APB host drives its transfers on the falling clock edge and can split every register write into random byte strobes, preceded at random by a write with all strobes clear. By default the AXI4-Stream sink drives ``m_axis_tready`` in random runs: high for 1 to 64 cycles, then low for 1 to 64 cycles or, in one low run of eight, for 100 to 400 cycles. The runs come from a generator of their own, seeded from the case seed, so they do not move when another process draws a number. A case can instead set a fixed probability of ``m_axis_tready`` per cycle, or hold it low. For every case the runner prints the seed of the random initial state and of the ``m_axis_tready`` runs, and the testbench prints both at its start (``TB_SEED``).
 
 Scoreboard
 ~~~~~~~~~~
@@ -120,9 +124,9 @@ The testbench records the pins of every cycle (samples, ``tb_sync``, ``tb_time``
 
 The register image that is loaded into the model covers ``FRAME`` to ``STS_COUNTER3`` and ``STS_CFG``. Every attempt of a case is preceded by a write of ``STS_COMMIT``, unless the case sets ``"sts_commit": false``. The testbench logs each commit and replays the commits up to the arm cycle into the model before it arms it, because a commit only sets the fresh flag.
 
-Aborted attempts are not compared with the model, because the model has no abort in its pin interface. Attempts with RAM errors planted through ``inject_flip`` are not compared either, because the model does not see the RAM, and neither is an attempt that ends with the CIR-held error, because the model is not told of the hold. All of them are checked for their outcome code and state. After a CIR-held error the model keeps the committed CIR of the last compared attempt, so the held CIR is still read back against it.
+Aborted attempts are not compared with the model, because the model has no abort in its pin interface. Attempts with RAM errors planted through ``inject`` are not compared either, because the model does not see the RAM, unless the case plants a double-bit word with ``inject_at``, whose tap and sample the model is told, and neither is an attempt that ends with the CIR-held error, because the model is not told of the hold. All of them are checked for their outcome code and state. After a CIR-held error the model keeps the committed CIR of the last compared attempt, so the held CIR is still read back against it.
 
-The packet checks are: the 0xA5 marker, ``m_axis_tlast`` exactly on the last word of the length given by word 0, and ``m_axis_tkeep``. A cycle watchdog ends a test that runs too long, and the runner fails it.
+The packet checks are: the 0xA5 marker, ``m_axis_tlast`` exactly on the last word of the length given by word 0, and ``m_axis_tkeep``. The packet must have as many words as the model's, and every payload word and its ``m_axis_tkeep`` must equal the model's. The runner also compares the payload of every ``TRN_OK`` report with the octets the generator sent, and checks that a length or CRC error carries the length octet sent in word 15 and no payload words. ``PLD_CFG`` is loaded into the model with the other configuration registers. A case that sets ``pld_status`` reads ``PLD_STATUS`` after every attempt and compares it with the model's payload status. The cases ``pld_lengths``, ``pld_bursts``, ``pld_length_invalid``, ``pld_crc_error``, ``pld_noisy_multipath``, ``pld_soft_shift``, ``pld_enable_mismatch`` and ``pld_random`` set it. A report of an attempt with ``PLD_EN`` clear must carry no payload fields. With ``TRN_TB_PLUSARGS=+pld_trace`` in the environment of ``run_case.py``, the testbench prints the soft pairs at the decoder ports and the payload tracking events of the block, and after each scored attempt those of the model, so that you can find the first coded bit where the two part. A cycle watchdog ends a test that runs too long, and the runner fails it.
 
 Port checker
 ~~~~~~~~~~~~
@@ -137,7 +141,7 @@ Port checker
    * - AXI4-Stream
      - A word with ``m_axis_tvalid`` high and ``m_axis_tready`` low stays, with ``tdata``, ``tkeep`` and ``tlast`` stable. ``tkeep`` is 0xF on every word that is not the last
    * - APB
-     - ``pslverr`` and ``prdata`` are zero while ``pready`` is low, a register access has no wait state, a window read has at most 16, and read data is known
+     - ``pslverr`` and ``prdata`` are zero while ``pready`` is low, ``prdata`` is zero with ``pslverr``, a register access has no wait state, a window read has at most 16, and read data is known
    * - Outputs
      - ``rf_gain``, ``pready``, ``m_axis_tvalid`` and ``irq`` are known out of reset
 
@@ -258,6 +262,39 @@ Test plan
    * - ``registers``
      - ci
      - Read-back with byte strobes, a write with no strobe, ``pslverr`` on unlisted, read-only and window addresses
+   * - ``reg_map``
+     - ci
+     - Every register of the register table of the interface specification, taken from the table itself. Each register reads its reset value first. Every read/write field gets five writes with random data and byte strobes (one with no strobe and one with all) at random ``paddr[1:0]``, each read back with the unlisted bits zero. Every read-only register refuses three writes with ``pslverr`` and keeps its value. ``STS_COMMIT`` and the ``CTRL`` commands are written with and without their strobe, ``ARM`` together with ``ABORT`` is ignored, and ones written to ``IRQ_STATUS`` leave it clear. Every unlisted address of 0x000 to 0x0FF, addresses in 0x100 to 0xFFF and 0x1800 to 0x1FFF, and window writes get ``pslverr``. Preamble taps at or above ``P`` read zero, and at the end every register holds its reset value again
+   * - ``reg_irq``
+     - ci
+     - ``IRQ_STATUS`` after an acquisition timeout, write-one-to-clear with all, some and no strobes, ``irq`` equal to ``IRQ_STATUS & IRQ_ENABLE`` in the cycle after every write, ``SYNC`` set by a time base load and by a load in the cycle of its clear or later (one cycle before the clear clears it), ``GAIN_STEP`` and ``RAM_CORR`` set by a frame with gain steps and a corrected RAM word, ``CNT_REPORTS`` and ``CNT_GAIN_STEP`` against the reports
+   * - ``reg_irq_edges``
+     - ci
+     - ``IRQ_STATUS.REPORT`` cleared by writes placed in the cycles around the last word of an acquisition timeout report (``E+17``): a clear in ``E+16`` or ``E+17`` leaves the bit set, one in ``E+18`` clears it. ``CNT_REPORTS`` read in ``E+17`` holds the old count and in ``E+18`` the new one
+   * - ``win_busy``
+     - ci
+     - Reads of both windows get ``pslverr`` with zero data in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS``. After the frame both windows read back in random order with random ``paddr[1:0]`` equal the model, and 16 reads of taps at or above ``P`` return zero. A single-bit RAM error planted in a tap reads back corrected, and a double-bit error gives ``pslverr`` and zero data on both words of its tap
+   * - ``hold_readout``
+     - ci
+     - ``CIR_HOLD`` with automatic re-arm. A preamble quality error (``FP_QUALITY`` raised for that attempt) holds its CIR and re-arms. The host reads the held CIR in random order with 8 idle cycles between reads (about 7,500 cycles) while the next frame arrives, and every detection of that frame ends in the CIR-held error and re-arms. Reads of the STS window are served during that search too. The held CIR equals the model throughout, and after ``RELEASE`` the re-armed attempt receives the next frame, whose CIR is held in turn. An abort in ``HOLD`` gives no report and keeps the CIR. Every re-arm is at most 61 cycles after word 0 of its error report (14 to 19 measured, the longer ones delayed by a window read in flight)
+   * - ``rearm_quality``
+     - ci
+     - Automatic re-arm after the preamble quality and STS quality errors (``FP_QUALITY`` and ``STS_LIMITS`` raised for the error attempt and restored during it) and after the path mismatch of an early preamble copy 3 m ahead, each followed after a short gap by a frame that the re-armed attempt receives, bit-exact with the model, windows read back. Re-arm 14 cycles after word 0 of each error report
+   * - ``rearm_timing``
+     - ci
+     - ``STATUS`` reads launched in a chosen cycle around the outcome ``E`` of an acquisition timeout (``E`` is the arm cycle plus 257 with ``TIMEOUT`` 1): ``SEARCH`` in ``E-1`` and ``E``, ``REPORT`` in ``E+1``, ``IDLE`` with ``BUSY`` and ``WRITER_BUSY`` in ``E+2``, ``E+3`` and ``E+16``, and ``LAST_CODE`` with ``BUSY`` clear in ``E+18``. With ``AUTO_REARM`` the state is ``IDLE`` in ``E+18`` and ``SEARCH`` from ``E+19``, and the re-arm measures 18 cycles after the outcome
+   * - ``abort_edges``
+     - ci
+     - Aborts placed to the cycle around an acquisition timeout with automatic re-arm: in ``SEARCH`` one cycle before the outcome and in the outcome cycle (``ABORTED`` wins), in ``REPORT`` and twice in ``IDLE`` while the writer sends (the timeout report stands and no re-arm follows), in a re-armed attempt, and ``ARM`` with ``ABORT`` in one write. Idle within 2 to 4 cycles, ``CNT_REPORTS`` counts the nine reports
+   * - ``reset_states``
+     - ci
+     - Reset alone in ``CFO``, ``STS``, ``HOLD``, with the writer waiting for room and six reports queued, in ``REPORT`` and while the writer sends (placed to the cycle from an abort), and during a preamble and an STS window read held across the reset, which complete 4 to 5 cycles after it. ``CTRL``, ``STATUS``, ``IRQ_STATUS``, ``STS_STATUS`` and the counters read their reset values afterwards. An APB read and an ``ARM`` complete in the first cycle after reset with noise on the ADC pins throughout, and the arm time of that attempt is the first-sample cycle. The next frame equals the model with both windows read back
+   * - ``abort_payload``
+     - ci
+     - A frame with a 127-octet payload aborted in ``PAYLOAD``: idle within 16 cycles, an aborted report with state ``PAYLOAD``, 16 words, no octets and a zero length octet. A second one reset in ``PAYLOAD``, with every register at its reset value after it, and a frame without payload received after them
+   * - ``bp_payload_queue``
+     - ci
+     - ``m_axis_tready`` held low with a 127-octet payload packet (48 words) queued. The three acquisition timeouts that follow re-arm within 64 cycles of their outcome, the fourth waits for room with ``FIFO_WAIT``, and once ``m_axis_tready`` returns in random runs every packet completes and the re-armed attempt receives the next frame. Then two payload packets fill the FIFO (96 words) and a timeout waits with ``STATUS.FIFO_WAIT`` and ``IRQ_STATUS.FIFO_WAIT``. With ``m_axis_tready`` high again, the re-arm comes exactly 33 cycles after word 0 of the first queued packet leaves, 17 cycles after the first cycle with room for 16 words
    * - ``sts_clean``
      - ci
      - Two frames with a 1,024-pulse STS (L = 31) and one with 2,048 pulses (L = 63), random keys and counters, random strobes: STS CIR and preamble CIR read back, timestamp within 10 cm
@@ -274,12 +311,77 @@ Test plan
      - ci
      - A 4,096-pulse STS at +40 and -40 ppm with sample drift and the STS tracking events, STS CIR and preamble CIR read back, timestamp within 30 cm
    * - ``sts_key_fresh``
+     - ci
      - ``STS_STATUS`` through five attempts with commits written by the case: a commit is used up at coherent start, an acquisition timeout leaves it and the STS window unchanged, and a commit during search outlives its attempt while that attempt's own copy reads as stale. The STS window is read back after every good frame and after the timeout
+   * - ``sts_drift_timestamp``
+     - ci
+     - Single-path frames with a 4,096-pulse STS at -40, -25, +25 and +40 ppm and noise of 0.1 rms: the STS timestamp within 3 cm and the preamble timestamp within 5 cm of the truth, which needs the drift inside the STS corrected (without the correction the STS timestamps lie up to 6 cm off), reports and STS CIR equal to the model
    * - ``sts_abort_window``
      - ci
      - An abort 2,000 cycles into the STS window: idle within 16 cycles, ``STS_STATUS.DONE`` clear, and the next frame's STS CIR, cleared at its SFD, equals the model
    * - ``sts_key_stale``
+     - ci
      - A second attempt with no new commit ends in the STS quality error, and ``STS_STATUS.STALE`` is set
+   * - ``sts_window_edge_s16``
+     - ci
+     - Three S = 16 frames whose first path lies 128, 127.5 and 126 samples before the strongest path, with ``BACK`` raised to 200. The STS first path falls on tap 0 or 1, the first positions of the STS window, and its interpolation takes tap 255 as the tap before it. Both CIRs and every report equal the model, and the timestamps lie within 15 cm of the truth
+   * - ``sfd_last_symbol``
+     - ci
+     - Two frames of L = 31, S = 4 and one of S = 16, each played twice. ``run_case.py`` first runs the model on the frame with a timeout of 4,095 to find the pass ``J`` that declares the SFD. With ``SFD_CFG.TIMEOUT`` = ``J`` the frame is received, and with ``J - 1`` it ends in the SFD timeout, both bit-exact with the model
+   * - ``err_ram_double``
+     - ci
+     - A double-bit error planted in both RAM sets of tap 300 half a pass before coherent pass 4 reads it, and one in tap 517 half a pass before the test pass reads it. The case finds the coherent origin and the SFD pass from the model before the run (``flip_at:SEG:PASS:TAP`` in its steps), and the testbench plants the word with ``inject_at`` in the cycle whose pins carry that sample and tells the model with ``trn_model_ram_flip``. Both end in the RAM error, in ``ACCUM`` and in ``STS``, bit-exact with the model, and the next frame is received with its CIR read back. The half pass keeps the planting far from the read, whatever the latency of the pipeline
+   * - ``err_meet_units``
+     - ci
+     - Unit errors forced into the sequencer in one cycle (see Forced events): an SFD timeout with an STS quality error and a RAM error with a preamble quality error in ``ACCUM``, a false SFD with a path mismatch, ``pac_done``, ``fpt_done`` and ``sts_done`` in ``STS``, and the unlisted codes 0 of ``fpt_error`` and 15 of ``pac_error``. Each ends in the code of the smaller priority number, in the state of the forced cycle, with the first-path fields zero. A last frame is then received bit-exact with the model
+   * - ``err_meet_abort``
+     - ci
+     - An abort meets a forced RAM error in ``ACCUM``, and an STS quality error with ``fpt_done`` and ``sts_done`` in ``STS``. Both end aborted, idle within 16 cycles, and the next frame is received
+   * - ``err_meet_timeout``
+     - ci
+     - With ``ACQ_TIMEOUT`` 4 the timeout falls in cycle ``A + 1025`` after the arm write in cycle ``A``. An abort in that cycle ends aborted in ``SEARCH``, one a cycle later finds the timeout report already made, a detection forced a cycle earlier moves to ``CFO``, one forced in the timeout cycle loses, and one forced in that cycle with the CIR held ends in the CIR-held error. The timeout reports equal the model
+   * - ``err_meet_search``
+     - ci
+     - In the timeout cycle ``A + 1025`` a forced RAM error wins, and a forced SFD timeout or path mismatch loses against the timeout. While the CIR is held, a forced detection meets a RAM error, which wins, and a false SFD or a preamble quality error, which lose against the CIR-held error. A good frame before and after is received bit-exact with the model
+   * - ``dual_phase``
+     - dual
+     - Two chains on one signal (see Two-chain testbench). Four frames at 18 to 40 ppm, one with three paths and one with a 4,096-pulse STS, chain 1 armed 450 to 700 cycles after chain 0 and turned by the channel phase. The NCO loads must lie at least one symbol apart, every report must equal the model, and the STS first-path tap phases corrected by report word 14 must differ by the channel phase within 2 degrees
+   * - ``pld_lengths``
+     - ci
+     - Payloads of 0, 1, 126 and 127 data octets at 2 pulses per bit, random strobes, every report and payload word equal to the model and the payload equal to the octets sent
+   * - ``pld_bursts``
+     - ci
+     - A 16-octet payload at 1, 2, 4, 8 and 16 pulses per bit, and 30 octets at 4 pulses per bit after a preamble with S = 16
+   * - ``pld_length_invalid``
+     - ci
+     - Length octets of 128 and 255 end in the length error with the length octet in word 15 and no payload words
+   * - ``pld_crc_error``
+     - ci
+     - A CRC sent with its lowest bit inverted (10 octets) and with its highest bit inverted (127 octets at 1 pulse per bit) ends in the CRC error
+   * - ``pld_noisy_multipath``
+     - ci
+     - Five payload frames through three-path channels in noise with the AGC on and carrier offsets in +-20 ppm, at levels where the soft values spread over their range, 1 to 16 pulses per bit. The two weakest frames may end in the length or CRC error, and every outcome must equal the model
+   * - ``pld_soft_shift``
+     - ci
+     - The frames of ``pld_noisy_multipath`` at levels of 2.5 and 3.0 with ``PLD_CFG`` at ``SOFT_SHIFT`` 5 and ``TRK_EN`` clear, so that the soft values are coarser and no payload tracking event is sent. Three of the five frames end in the CRC error, as in the model
+   * - ``pld_cfg_extremes``
+     - ci
+     - ``PLD_CFG`` written between attempts on noisy multipath frames: ``SOFT_SHIFT`` 0 with payload tracking, 7 with tracking and 15 without, so that the soft values saturate or carry only their sign. ``PLD_STATUS.SHIFT`` and every report equal the model, whatever the outcome
+   * - ``pld_enable_mismatch``
+     - ci
+     - A payload frame under a wrong key ends in ``PAYLOAD`` with the STS quality or path mismatch error and no payload words, a frame with no payload received with ``PLD_EN`` set decodes the empty pins into a length or CRC error, a payload frame received with ``PLD_EN`` clear succeeds after the STS with no payload fields, and a payload frame after them is received
+   * - ``pld_random``
+     - ci
+     - Twelve payload frames whose lengths, burst lengths, codes, preamble and STS lengths, multipath, levels and carrier offsets within +-40 ppm the runner draws from the case seed, with the AGC on and random strobes at 60% ready
+   * - ``pld_ppm_r7``
+     - ci
+     - A 4,096-pulse STS and a 127-octet payload at 16 pulses per bit at +40 and -40 ppm with sample drift, STS tracking on and the payload tracking events at their reset setting: both frames succeed with every octet right and the timestamp within 30 cm
+   * - ``pld_error_rearm``
+     - ci
+     - Automatic re-arm after a CRC error and after a length error, each within 64 cycles of the error report and followed by a payload frame that the re-armed attempt receives
+   * - ``pld_back_to_back``
+     - ci
+     - Three payload frames (127, 45 and 0 octets at 1, 4 and 2 pulses per bit), each armed as soon as ``STATUS.BUSY`` clears while the packet before still leaves at 30% ready, so every attempt starts with the previous payload in the output FIFO
    * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
      - measure
      - Sequence integrity over 200 frames each, below
@@ -290,13 +392,56 @@ Test plan
      - measure
      - First-path error over 200 frames, below
 
-The re-arm time is measured from the first word of the error report on the stream to the re-arm cycle (first sample minus ``TRN_ARM_LAT``), because the outcome cycle itself is not visible at the ports. The acquisition timeout is the exception, because its outcome cycle follows from the arm cycle (arm cycle plus ``1 + 256*TIMEOUT``), so with ``m_axis_tready`` low the re-arm after a timeout is measured from that outcome cycle. The abort time is measured from the abort write to the first ``STATUS`` read that shows ``IDLE`` or ``HOLD``, so it has a resolution of two cycles.
+The re-arm time is measured from the first cycle in which word 0 of the error report is valid on the stream to the re-arm cycle (first sample minus ``TRN_ARM_LAT``), because the outcome cycle itself is not visible at the ports. With the output FIFO empty, word 0 is written in ``E+2`` and valid in ``E+3``, so the cases that measure this way hold ``m_axis_tready`` high and check at most 61 cycles, which bounds the re-arm at 64 cycles after the outcome. The acquisition timeout is the exception, because its outcome cycle follows from the arm cycle (arm cycle plus ``1 + 256*TIMEOUT``), so with ``m_axis_tready`` low the re-arm after a timeout is measured from that outcome cycle. The abort time is measured from the abort write to the first ``STATUS`` read that shows ``IDLE`` or ``HOLD``, so it has a resolution of two cycles.
+
+Forced events
+~~~~~~~~~~~~~
+
+Errors of two units rarely meet in one cycle on their own, so the ``err_meet_*`` cases force them. The command ``force_now MASK PAC FPT`` of the testbench script forces the events of ``MASK`` at the sequencer inputs for exactly one cycle, three cycles after the command: ``pac_error`` with code ``PAC`` (1), ``fpt_error`` with code ``FPT`` (2), ``acq_detect`` (4), ``fpt_done`` (8), ``sts_done`` (16) and ``pac_done`` (32). ``force_at OFFSET MASK PAC FPT`` does the same in the cycle ``OFFSET`` after the access phase of the last arm write and returns at once, ``abort_at OFFSET`` writes ``ABORT`` with its access phase in that cycle, and ``abort_force MASK PAC FPT`` writes ``ABORT`` in a cycle where the forced events meet it. Each command logs the cycle it hit and fails when it missed it. The units behind the forced ports never see the events.
+
+The model has no such inputs, so an attempt whose outcome a forced event decides is not compared with it. Its outcome code and state are checked against the priority table of the sequencer specification, and every first-path and STS field (words 4 to 15 apart from the peak tap and symbols, and the two timestamp valid bits) must read zero, except the peak-to-noise ratio of a preamble quality error. An attempt whose outcome the forcing does not change, such as a detection that loses against the acquisition timeout, is still compared bit for bit.
+
+Two-chain testbench
+~~~~~~~~~~~~~~~~~~~
+
+``trn_tb_dual`` (``dv/tb/trn_tb_dual.sv``) holds two ``trn_rx`` that share the clock, reset, time base and APB address and data lines, with a ``psel`` and a stream sink each. Each chain plays its own stimulus file, with the AGC off so that the RF gain stays at code 16. ``dv/tb/run_dual.py`` generates the frame once, gives chain 0 the signal with its noise and chain 1 the same noise-free signal turned by ``phase_deg`` with noise of its own, which is what two antennas of one chip see from a far source. It arms chain 0 before the frame and chain 1 ``arm_gap_cycles`` later, inside the preamble, so that the two detect on different passes. After the run it replays each chain's pins through the reference model from that chain's first-sample cycle and compares every report word, and it reads the model's NCO load sample of each chain to show that the loads lie at least one symbol apart.
+
+The STS first-path tap phase of a chain (words 12 and 13) plus ``2*pi*w14/2^16``, the NCO phase at the middle STS pulse, gives the carrier phase of the first path at that pulse in the frame of the input. The difference of the two chains must equal the channel phase within 2 degrees. The tolerance covers the thermal noise of the two taps (about 0.1 degree at the levels of the case, from about 15 ADC steps of noise on a tap of about 10,000), the 6-bit rounding of two differently turned inputs, and the residual carrier of each chain over the STS. Each chain tracks its own carrier, and the tap holds the phase averaged over the STS rather than the phase at its middle, so a residual that changes during the STS leaves a different small offset in each chain. Two degrees is still small against the phase that angle of arrival needs, about 0.6 degree of angle for antennas half a wavelength apart. The uncorrected difference is printed beside it for comparison. You run it with ``make -f dv/tb/Makefile dual``, and ``make test`` runs it as a suite of its own.
 
 Planned for the sequence unit and the payload. These cases need units that are not built yet:
 
 - An automatic re-arm after an error frame, with the host writing the next key and counter and ``STS_COMMIT`` during search: the next attempt must use the new set, and an attempt that reaches coherent start with no fresh set must end in the STS quality error, so that a replayed sequence is never accepted.
-- Two instances fed one generated signal that detect on different passes, whose corrected first-path phase difference must match the channel.
-- A wrong key, a counter off by one and an early preamble copy 3 m ahead, each over 200 frames for the sequence-integrity target. The ``sts_*`` cases above check single frames of each kind.
+- A counter off by one over 200 frames. The ``sts_*`` cases above check single frames of each kind, and ``make measure-sts`` measures a wrong key and an early copy over 200 frames each.
+
+Payload code and model
+----------------------
+
+``dv/gen/trn_pld_check.py`` checks the generator's payload and the model's payload unit against forms written independently of both. It runs as a suite of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Check
+   * - ``pld_crc_known_answer``
+     - The CRC of the nine octets "123456789" is 0x29B1 (Catalogue of parametrised CRC algorithms, CRC-16/IBM-3740) in the generator, in the model and by polynomial division
+   * - ``pld_crc_random``
+     - 300 random messages of 0 to 130 octets give the same CRC in the three forms
+   * - ``pld_encoder_impulse``, ``pld_encoder_random``, ``pld_payload_bits``
+     - The code of a single one is the two generators, 300 random inputs equal a convolution with the generator taps, and whole payloads of 0, 1, 126 and 127 octets have ``2*(8*(N + 3) + 6)`` coded bits
+   * - ``pld_decoder_reference``, ``pld_decoder_clean``
+     - The model's decoder equals a second decoder written in NumPy from the same rules with unbounded metrics, on 200 payloads of 0 to 127 octets with soft values in noise, and decodes 200 clean payloads to the octets sent
+   * - ``pld_layout_*``
+     - The coded bits read back from noise-free generated frames at the pulse positions of the frame format, derotated by the known carrier, equal an independent encoding of the octets sent, for every burst length and a 127-octet payload at +40 and -40 ppm with drift
+   * - ``pld_model_*``
+     - Generated frames through the model with the testbench's RF stage: every burst length, a length error, a CRC error and a 127-octet payload at 16 pulses per bit at +40 and -40 ppm end with the outcome, length octet and data sent
+
+Register header
+---------------
+
+``dv/tb/trn_reg_table.py`` reads the register table of the interface specification. It expands the ranges (``CODE0`` to ``CODE7``, ``STS_KEY0`` to ``STS_KEY3``, ``STS_COUNTER0`` to ``STS_COUNTER3``), takes every field written as a name and a bit range, copies the fields of the register named in "Same bits as", and reads the access type of each ``CTRL`` field after its range. It fails on a row it cannot parse: a wrong number of cells, an offset, name, access type or reset value of the wrong form, a range whose names and offsets do not agree, overlapping fields, or an offset listed twice. The ``reg_map`` case takes its register list from the same parser.
+
+Run with ``--header sw/trn_rx_regs.h``, it writes a C program that includes the header and prints ``TRN_RX_<REG>_OFFSET``, ``TRN_RX_<REG>_RESET`` and, for every field, ``TRN_RX_<REG>_<FIELD>_SHIFT`` and ``TRN_RX_<REG>_<FIELD>_MASK``. It compiles the program with ``gcc -std=c99`` and ``g++ -std=c++11``, both with ``-Wall -Wextra -Werror -pedantic``, runs it and compares every value with the table. It also compares ``TRN_RX_PRE_WIN_BASE``, ``TRN_RX_PRE_WIN_WORDS``, ``TRN_RX_STS_WIN_BASE`` and ``TRN_RX_STS_WIN_WORDS`` with the base and size that the Read windows section gives. A missing name fails the compile, and an ``_OFFSET`` name in the header with no row in the table is a mismatch. The check is the suite ``reg_header`` of ``dv/suites.txt``.
 
 Sequence polarities
 -------------------
@@ -346,7 +491,30 @@ The first two run in the model self-test and the others in ``dv/gen/trn_sts_chec
 Sequence integrity
 ------------------
 
-``make measure-sts`` runs four cases of 200 frames each, in parallel: clean frames, frames sent under a wrong key, frames with an early copy of the preamble and SFD 3 m ahead at the level of the first path, and clean frames with a 4,096-pulse STS at 36 to 40 ppm of either sign (100 frames each), which test the drift slips and the STS tracking over the longest window. Apart from the last set, the frames are those of the timing measurement: L = 127, S = 4, 32 preamble symbols, a 1,024-pulse STS, four-path channels, 20 dB preamble CIR peak-to-noise and a carrier offset uniform in -40 to +40 ppm with its sample drift. A frame counts as flagged when its report carries the STS quality or the path mismatch error. A frame that ends in another error is not flagged, and the figure gives their number beside it. The targets are at most 1% of clean frames flagged and at least 99% of the others. Every report is also compared with the model, as in every case.
+``make measure-sts`` runs eight cases of 200 frames each, four at a time. A frame counts as flagged when its report carries the STS quality or the path mismatch error. A frame that ends in another error is not flagged, and the figure gives their number and codes beside it. The targets are at most 1% of clean frames flagged and at least 99% of the others. Every report is also compared with the model, as in every case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Frames
+   * - ``measure_sts_clean``
+     - Clean frames: L = 127, S = 4, 32 preamble symbols, a 1,024-pulse STS, four-path channels and a carrier offset uniform in -40 to +40 ppm with its sample drift. The generator sets 20 dB preamble peak-to-noise over all 32 symbols (``pnr_db`` 20 with no ``pnr_symbols``), about 5 dB per symbol. The frames commit about 15 passes, so their CIR holds about 17 dB. ``SFD_CFG`` is 0x1028 (``TIMEOUT`` 40, ``MISMATCH_MAX`` 1)
+   * - ``measure_sts_wrong_key``, ``measure_sts_early_copy``
+     - As above, sent under a wrong key, or with a copy of the preamble and SFD 3 m ahead at the level of the first path
+   * - ``measure_sts_ppm_4096``
+     - Clean frames as above with a 4,096-pulse STS at 36 to 40 ppm of either sign (100 frames each), which test the drift slips and the STS tracking over the longest window
+   * - ``measure_sts_wrong_key_4096``
+     - Frames as ``measure_sts_wrong_key`` with a 4,096-pulse STS
+   * - ``measure_sts_clean_cir20``, ``measure_sts_wrong_key_cir20``, ``measure_sts_early_copy_cir20``
+     - The frames of the first three sets (same seeds) at the operating point of ``make measure-timing``: 20 dB over 18 symbols, the count these frames commit, so 2.5 dB more per symbol, with the reset ``SFD_CFG``
+
+The first four sets were meant to run at the timing operating point, but they spread the 20 dB over all 32 symbols and use a stricter ``SFD_CFG``. They stay as they are, so that their figures can be compared from release to release, and the ``_cir20`` sets give the same frames at the operating point of the timing target.
+
+Frames that end before the STS check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every report of these sets equals the model bit for bit, so the block and the model lose the same frames. Besides the outcome codes, the measurement prints the committed symbols of every code and the carrier residual after the estimate (the truth less report word 3). The losses come from the operating point and the settings of the first four sets, not from a difference between block and model. At about 5 dB per symbol with ``MISMATCH_MAX`` 1, frames that commit as many passes as the received ones still miss the SFD and end in the SFD timeout, and frames that commit few passes end with a CIR below ``FP_QUALITY`` (6.0). The ``_cir20`` sets show the same frames 2.5 dB stronger per symbol with the reset settings (see Results). At 36 to 40 ppm gross carrier estimates add to the SFD timeouts.
 
 Accumulated SNR and the detector
 --------------------------------
@@ -515,7 +683,7 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
      - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``, ``arrival_after_arm`` and ``search_long`` pass, every frame with its timestamp within 15 cm, and ``acq_strong_l31`` passes all 12 frames. ``acq_agc_steps_noise`` ends all 20 windows in the acquisition timeout with 8 gain steps each, and so do ``acq_quiet_noise_l127`` and ``acq_quiet_noise_l31``
    * - ``measure_timing``
      - ``make measure-timing``
-     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 177 of 200 frames give a timestamp, 18 end in the STS quality error, 3 in an SFD timeout and 2 in a false SFD. The PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and the block reported 21.0 dB on average. The 177 timestamps are 3.93 cm RMS from the truth (target 5 cm) and 7.70 cm from the floating-point model (target 1 cm). Segment 199 (+40 ppm), which missed its SFD and declared a false one in the STS, now ends in the STS quality error instead of a success 6.1 km late. The RTL equals the model on all 200 attempts
+     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 193 of 200 frames give a timestamp, 3 end in an SFD timeout, 2 in a false SFD, 1 in the STS quality error and 1 in the path mismatch error, with the reset ``PNR_MIN_S`` of 4.0 and the STS drift correction. The PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and the block reported 21.0 dB on average. The 193 timestamps are 4.06 cm RMS from the truth (target 5 cm) and 7.57 cm from the floating-point model (target 1 cm). Segment 199 (+40 ppm), which missed its SFD and declared a false one in the STS, now ends in the STS quality error instead of a success 6.1 km late. The RTL equals the model on all 200 attempts
    * - Carrier pull-in
      - ``make -f dv/tb/Makefile ci``
      - ``carrier_residual_sweep`` (5 dB per symbol) and ``carrier_residual_sweep_8db``: every frame whose residual against the estimate lies within +-20 kHz reaches a preamble timestamp, but 6 of 11 at 5 dB and 2 of 10 at 8 dB then end in the STS quality error of their 1,024-pulse STS. Before the cross-check was merged, 11 of 11 and 10 of 10 gave a timestamp within 7.1 cm of the truth. ``carrier_ppm_extremes``: all 8 frames at +40 and -40 ppm give a timestamp, the worst 7.55 cm from the truth
@@ -525,20 +693,32 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
    * - STS window
      - ``make -f dv/tb/Makefile ci``
      - On the RTL with the sequence unit and the STS first path, all eight ``sts_*`` cases pass: every one of the 256 STS taps read at 0x1000 equals the model after each attempt, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, every report word equals the model including the STS first path, the cross-check outcome and the NCO phase of word 14, ``STS_STATUS`` follows the fresh rule, a stale key ends in the STS quality error, a wrong key or counter in the STS quality or path mismatch error, and the 3 m copy in one of the two
-   * - ``measure_sts_clean``, ``measure_sts_wrong_key``, ``measure_sts_early_copy``, ``measure_sts_ppm_4096``
+   * - Window edge, last SFD pass, RAM error
+     - ``make -f dv/tb/Makefile ci``
+     - ``sts_window_edge_s16``: the STS first path lies on tap 0 with fractions of 14/64 and 20/64 and on tap 1 with -31/64, the preamble first path on tap 120 or 121, both CIRs and all reports equal the model, and the timestamps equal the truth to 0.01 cm. ``sfd_last_symbol``: the model declares the SFD in pass 16 for both L = 31 frames and in pass 9 for the S = 16 frame, the three are received with ``TIMEOUT`` at that pass and end in the SFD timeout in ``ACCUM`` with one pass less, all six bit-exact. ``err_ram_double``: the RAM error in ``ACCUM`` and in ``STS`` equals the model bit for bit, and the next frame and its CIR too
+   * - Errors that meet
+     - ``make -f dv/tb/Makefile ci``
+     - ``err_meet_units``, ``err_meet_abort``, ``err_meet_timeout`` and ``err_meet_search`` pass: every forced pair ends in the code of the smaller priority number, in the state of its cycle, with the first-path fields zero. An abort in the timeout cycle ``A + 1025`` ends aborted and one in ``A + 1026`` finds the timeout report, a detection in ``A + 1024`` enters ``CFO``, and a detection in ``A + 1025`` loses against the timeout unless the CIR is held. Aborts reach idle in 2 to 4 cycles
+   * - Two chains
+     - ``make -f dv/tb/Makefile dual``
+     - ``dual_phase``: the chains load their NCO 5 to 9 symbols apart, all 8 reports equal the model, and the STS first-path tap phases differ from the channel phase by 75.7, -167.1, 143.4 and 102.6 degrees uncorrected and by 0.44, 0.41, 0.03 and -0.27 degrees after the correction by word 14. The run takes about a minute after a build of about 6 minutes on a loaded machine
+   * - Payload
+     - ``make -f dv/tb/Makefile ci``
+     - All twelve ``pld_*`` cases pass on the RTL with the payload unit and the sequencer's payload state: every report word, payload word, ``m_axis_tkeep`` and packet length equals the model, every ``TRN_OK`` payload equals the octets sent, and ``PLD_STATUS`` equals the model after each attempt. That includes 127 octets at 16 pulses per bit at +40 and -40 ppm after a 4,096-pulse STS (``pld_ppm_r7``), and the noisy frames of ``pld_noisy_multipath``, whose soft values spread over their range and whose weakest frame ends in the length error on a wrongly decoded length octet, as in the model. The re-arm after a CRC error and after a length error takes 14 cycles from the first word of the error report (``pld_error_rearm``). Before the payload tracking groups were widened to eight pulses, the front end dropped the fifth and sixth waiting update, which only ``pld_noisy_multipath`` showed in the reports, because its soft values are not saturated
+   * - ``measure_sts_*``
      - ``make measure-sts``
-     - With the reset ``STS_LIMITS`` 0x00800600 and ``PATH_LIMIT`` 0x80, every wrong-key and early-copy frame that reaches the STS check is flagged (144 of 144 each), but 56 of each set end in a preamble error first, so 72.0% of the 200 are flagged against the target of 99%. 89 of the 141 clean frames that reach the check are flagged (44.5% of 200, target at most 1%), because a 1,024-pulse STS at this signal level gives an STS peak-to-noise ratio near ``PNR_MIN_S`` (6.0). With a 4,096-pulse STS at 36 to 40 ppm, 1 of the 116 clean frames that reach the check is flagged (0.5% of 200). The RTL equals the model on every report
+     - With the reset ``STS_LIMITS`` 0x00800400 and ``PATH_LIMIT`` 0x80, every wrong-key and early-copy frame that reaches the STS check is flagged in every set. At 20 dB over all 32 symbols with ``SFD_CFG`` 0x1028: wrong key 144 of 200 (72.0%), early copy 144 of 200 (72.0%), wrong key with 4,096 pulses 134 of 200 (67.0%), clean 9 of 200 (4.5%, 8 STS quality and 1 path mismatch), clean with 4,096 pulses at 36 to 40 ppm 1 of 200 (0.5%). 56, 56, 66, 59 and 84 frames of these sets end before the check (the clean set: 39 SFD timeouts, 8 false SFDs, 12 preamble quality errors with 10.8 committed symbols on average against 14.8 for the received frames). At 20 dB in the committed CIR with the reset ``SFD_CFG``: wrong key 197 of 200 (98.5%), early copy 195 of 200 (97.5%), clean 3 of 200 (1.5%, all path mismatches), with 3, 5 and 6 frames lost before the check. The carrier residual after the estimate has an rms of 32.8 kHz on the clean set, 9.4 kHz at 20 dB in the committed CIR and 82.9 kHz at 36 to 40 ppm, where 10 of the 11 frames beyond 40 kHz end before the check. The RTL equals the model on all 1,600 reports. The eight cases took 34 minutes two at a time on a loaded machine, 255 to 471 s each
    * - Every measurement
      - ``make -f dv/tb/Makefile measure``
-     - 493 s for the six measurement cases, three at a time
+     - 493 s for the six measurement cases, three at a time, before ``make measure-sts`` grew from four cases to eight. The longer run was not timed
    * - Every suite
      - ``make test``
-     - 239 tests pass and the listed ones fail, so the run passes. The ten suites take 14.7 minutes from a clean tree, of which 8.2 minutes are the measurements, 3.3 minutes the ``ci`` set and 1.0 minute the matched filter bench
+     - 239 tests pass and the listed ones fail, so the run passes. The ten suites take 14.7 minutes from a clean tree, of which 8.2 minutes are the measurements, 3.3 minutes the ``ci`` set and 1.0 minute the matched filter bench. That run was made before the two-chain suite, the four added integrity sets and the ``err_*``, ``sfd_last_symbol``, ``sts_window_edge_s16`` and ``sts_drift_timestamp`` cases were added, and ``make test`` has not been run as a whole since
 
 Unit testbenches
 ----------------
 
-Two units have a testbench of their own, because their arithmetic is easier to check exhaustively at the unit ports than through frames: the matched filter in ``trn_acq`` (``dv/unit/mf``) and the CIR RAM pipeline in ``trn_pac`` (``dv/unit/cirram``). Each bench holds its own implementation of the unit specification and compares every output bit for bit. Neither takes an expected value from the RTL, and neither uses the C model, whose unit functions cover only parts of these checks.
+Three units have a testbench of their own, because their arithmetic is easier to check exhaustively at the unit ports than through frames: the matched filter in ``trn_acq`` (``dv/unit/mf``), the CIR RAM pipeline in ``trn_pac`` (``dv/unit/cirram``) and the Viterbi decoder in ``trn_pld`` (``dv/unit/vit``). The first two hold their own implementation of the unit specification and compare every output bit for bit. The Viterbi bench compares with the reference decoder of the C model. None takes an expected value from the RTL.
 
 You run them with ``make -f dv/unit/mf/Makefile run`` and ``make -f dv/unit/cirram/Makefile run``, and both are listed in ``dv/suites.txt``. The build goes to ``build/unittb/``. Each run repeats the bench for the seeds in ``SEEDS`` (1, 2 and 3 by default), from random initial state (``+verilator+rand+reset+2``), and the CIR RAM bench also seeds the RAM models with ``+trn_ram_seed``. Test names end in the seed, for example ``unit_cirram_gain_s2``. A cycle watchdog ends a run that hangs with a ``FAIL`` line. A simulation takes a few seconds per seed, and each build well under a minute on an idle machine. Every cycle of a bench runs from one process, because Verilator copies a task into every place that calls it, and a bench that calls its checks from many places takes minutes to build. Add ``+trace`` to the CIR RAM simulation to print the decision of every coherent pass.
 
@@ -614,6 +794,29 @@ The bench acts as the acquisition unit. It presents three matched filter outputs
 
 Note that a search sum can never reach the limit of ``2^28 - 1``. With magnitudes below ``2^20`` and ``k`` of at least 1, a sum stays at or below ``(2^20 - 1) * 2^k + 2^k - 1``, which is ``2^27 - 1`` for ``k = 7``. The ceiling test therefore shows that the sums approach ``2^27 - 1`` without setting the saturation flag. Coherent taps reach saturation through the pending scale instead.
 
+Viterbi decoder
+~~~~~~~~~~~~~~~
+
+The bench drives ``trn_pld_vit`` with soft pairs that ``dv/unit/vit/gen_pairs.py`` draws for each seed, hands the same pairs to the reference decoder of the model over DPI, and compares every released bit, its count and ``vit_bit_last``. The soft values come from the combiner rule of the payload specification: eight fingers of a random channel as 8-bit weights, 8-bit samples in complex noise at a given Eb/N0, the exact sum over 1, 2, 4, 8 or 16 pulses and the soft-bit shift with ``SOFT_SHIFT`` 3. Pairs are 8 to 14 cycles apart at random, and the bench keeps handing them over until the last bit has left. It also checks that the first bit of every regular block comes a constant number of cycles after the pair of its traceback step, that a block leaves in consecutive cycles, that the last bit comes within 6 + 119 cycles of the last pair, the end step or the last block bit, whichever is latest, and that no bit leaves after ``vit_stop``. Every start has ``vit_stop`` in the same cycle on odd lengths, which the start must win. The bound ``trn_pld_vit_checker`` is compiled in. You run it with ``make -f dv/unit/vit/Makefile run``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``unit_vit_lengths``
+     - Every payload length from 0 to 127 on seed 1 and 48 random lengths on the others, random burst length and Eb/N0, the end step at the start, one cycle after the length octet left the decoder, or in the cycle before the pair of step 79
+   * - ``unit_vit_noise``, ``unit_vit_bursts``
+     - Each Eb/N0 of 0, 2, 4 and 6 dB with each burst length, and 127 octets at 3 dB with each burst length
+   * - ``unit_vit_clean``
+     - Clean payloads of 0, 1, 4 to 7, 126 and 127 octets, which must also decode to the octets sent
+   * - ``unit_vit_late_end``, ``unit_vit_early_end``
+     - Lengths around the first regular block after block 0 (``E`` near 79) with the end step in the cycle before the pair of step 79 and at the start
+   * - ``unit_vit_spacing``
+     - Pairs exactly 8 cycles apart
+   * - ``unit_vit_stop``, ``unit_vit_restart``, ``unit_vit_reset``
+     - ``vit_stop`` before the first block, during it, in mid-payload and past a short payload, with pairs and an end step after it that must be ignored, a ``vit_start`` during a decode, and a reset during a decode followed by a start in the first cycle after it. The bits released before the stop must equal the reference, and the next decode must be exact
+
 Unit results
 ~~~~~~~~~~~~
 
@@ -626,6 +829,8 @@ Unit results
      - 24 tests, all pass (also on seeds 4 to 6)
    * - CIR RAM pipeline
      - 67 tests, all pass (also on seeds 4 to 12). Over seeds 1 to 12 the pipeline took 63 late and 80 early slips and ran 27 rescale passes with every tap exact
+   * - Viterbi decoder
+     - 30 tests, all pass, 446 decodes bit-exact with the reference decoder. The first bit of a regular block comes 72 cycles after the pair of its traceback step in every decode, and the last bit at most 123 cycles after the final traceback can start. At 0, 2, 4 and 6 dB Eb/N0 about 22%, 2%, 0.01% and none of the decoded bits differ from the bits sent
 
 Earlier versions of the RTL failed these tests in seven ways: late zeroing after ``seq_stop``, the rescale pass with a gain scale, a torn CIR after an SFD timeout, a slow first read after ``pac_done``, a missing ``pac_reject`` on the timeout pass, the commit of a pass that read an uncorrectable word at its end, and a checker assertion that forbade the RAM error after ``pac_done``. The tests in the tables above cover each of them.
 

@@ -15,6 +15,10 @@ import "DPI-C" function int trn_model_push(
   input bit tb_sync,
   input longint unsigned tb_time
 );
+import "DPI-C" function void trn_model_ram_flip(
+  input int tap,
+  input longint n
+);
 import "DPI-C" function int unsigned trn_model_report_word(input int k);
 import "DPI-C" function int trn_model_cir_i(input int tap);
 import "DPI-C" function int trn_model_cir_q(input int tap);
@@ -35,3 +39,19 @@ import "DPI-C" function int unsigned trn_model_aes_word(
   input int word
 );
 import "DPI-C" function longint trn_model_trace(input int item);
+import "DPI-C" function int trn_model_packet_words();
+import "DPI-C" function int unsigned trn_model_packet_word(input int k);
+import "DPI-C" function int trn_model_packet_keep(input int k);
+import "DPI-C" function longint trn_model_pld_query(input int item);
+import "DPI-C" function void trn_model_vit_clear();
+import "DPI-C" function void trn_model_vit_pair(
+  input int soft_a,
+  input int soft_b
+);
+import "DPI-C" function int trn_model_vit_decode(input int end_step);
+import "DPI-C" function int trn_model_vit_bit(input int t);
+import "DPI-C" function int trn_model_pld_soft(input int coded_bit);
+import "DPI-C" function longint trn_model_pld_track_event(
+  input int number,
+  input int item
+);

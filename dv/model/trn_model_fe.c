@@ -233,8 +233,11 @@ static void trn_fe_pass_events(trn_ctx *ctx, int64_t n) {
   }
 
   /* Send the fraction held just before the pass start */
-  if (n == fe->pass_start)
-    trn_pac_drift(ctx, n, (int)trn_sext((uint64_t)trn_asr(fe->drift, 26), 16));
+  if (n == fe->pass_start) {
+    int frac = (int)trn_sext((uint64_t)trn_asr(fe->drift, 26), 16);
+    trn_pac_drift(ctx, n, frac);
+    trn_sts_drift(ctx, n, frac);
+  }
 }
 
 static void trn_fe_queue_slip(trn_fe_state *fe, int64_t index, int late) {
@@ -375,11 +378,13 @@ void trn_fe_sample(trn_ctx *ctx, int64_t n, int raw_i, int raw_q, int *out_i,
         trn_pac_slip(ctx, n, 1);
         trn_fe_queue_slip(fe, n, 1);
         trn_sts_slip(ctx, n, 1);
+        trn_pld_slip(ctx, n, 1);
       } else if (fe->drift < -3 * ((int64_t)1 << 38)) {
         fe->drift += (int64_t)1 << 40;
         trn_pac_slip(ctx, n, 0);
         trn_fe_queue_slip(fe, n, 0);
         trn_sts_slip(ctx, n, 0);
+        trn_pld_slip(ctx, n, 0);
       }
     }
   } else if (fe->drift_active) {

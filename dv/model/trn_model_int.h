@@ -89,6 +89,7 @@
 #define TRN_REG_STS_COUNTER0 0x0A0
 #define TRN_REG_STS_COMMIT 0x0B0
 #define TRN_REG_STS_CFG 0x0B4
+#define TRN_REG_PLD_CFG 0x0D4
 #define TRN_REG_STS_STATUS 0x0FC
 
 /* Latched configuration */
@@ -313,6 +314,10 @@ typedef struct {
   int done_peak_tap;
   int done_symbols;
   int done_slip_pending;
+
+  int ram_flip_valid;
+  int ram_flip_tap;
+  int64_t ram_flip_index;
 } trn_pac_state;
 
 typedef struct {
@@ -382,6 +387,10 @@ typedef struct {
   int64_t mid_index;
   int coh_seen;
   int origin_valid;
+  int drift_count;
+  int drift_ref;
+  uint32_t drift_sum;
+  int drift;
   int64_t origin;
 
   int pnr_min;
@@ -390,6 +399,76 @@ typedef struct {
   int64_t path_distance;
   trn_fpt_state first;
 } trn_sts_state;
+
+#define TRN_PLD_LENGTH_MAX 127
+#define TRN_PLD_CRC_INIT 0xFFFFu
+#define TRN_PLD_CRC_POLY 0x1021u
+#define TRN_PLD_FINGERS 8
+#define TRN_PLD_FINGER_LEAD 2
+#define TRN_PLD_STEPS_MAX 1152
+#define TRN_PLD_STEPS_MIN 30
+#define TRN_PLD_BLOCK0_STEP 63
+#define TRN_PLD_SLIPS 512
+#define TRN_PLD_TRK_OPEN_BITS 60
+#define TRN_PLD_TRK_RESUME_BIT 160
+#define TRN_PLD_TRACKS 2100
+
+typedef struct {
+  int enabled;
+  int running;
+  int burst_code;
+  int burst;
+  int shift_cfg;
+  int trk_en;
+
+  /* Fingers */
+  int fingers_valid;
+  int finger_first;
+  int finger_unwrapped;
+  int weight_re[TRN_PLD_FINGERS];
+  int weight_im[TRN_PLD_FINGERS];
+  int weight_shift;
+  int64_t energy;
+  int shift;
+
+  /* Pulse positions */
+  int sfd_seen;
+  int64_t sfd_index;
+  int64_t offset;
+  int64_t slip_index[TRN_PLD_SLIPS];
+  int slip_late[TRN_PLD_SLIPS];
+  int slip_count;
+  int slip_next;
+  int late;
+  int early;
+
+  /* Coded bits and steps */
+  int coded;
+  int64_t z_re;
+  int64_t z_im;
+  int8_t soft[2 * TRN_PLD_STEPS_MAX];
+  int steps;
+  int64_t group_re;
+  int64_t group_im;
+  int track_count;
+  int64_t last_track_index;
+  int64_t track_index[TRN_PLD_TRACKS];
+  int32_t track_re[TRN_PLD_TRACKS];
+  int32_t track_im[TRN_PLD_TRACKS];
+
+  /* Decoded octets */
+  int length_valid;
+  int length;
+  int end_step;
+  int octets_seen;
+  uint8_t octets[TRN_PLD_LENGTH_MAX];
+  uint16_t crc_received;
+  uint16_t crc_computed;
+  int done;
+  int error;
+  int sts_passed;
+  int64_t end_index;
+} trn_pld_state;
 
 typedef struct {
   int track_count;
@@ -432,6 +511,7 @@ struct trn_ctx {
   trn_sts_state sts;
   int sts_fresh;
   int sts_commit_since_arm;
+  trn_pld_state pld;
 
   uint32_t report[TRN_REPORT_WORDS];
   int32_t out_cir_i[TRN_P_MAX];
@@ -493,6 +573,7 @@ int trn_pac_wants(trn_ctx *ctx, int64_t n);
 void trn_pac_tag(trn_ctx *ctx, int64_t index, int ratio);
 void trn_pac_slip(trn_ctx *ctx, int64_t index, int late);
 void trn_pac_drift(trn_ctx *ctx, int64_t index, int frac);
+int trn_fpt_drift(int ref, uint32_t sum, int count);
 
 void trn_fpt_run(trn_ctx *ctx);
 void trn_model_first_path(const int32_t *cir_i, const int32_t *cir_q,
@@ -502,6 +583,7 @@ void trn_model_first_path(const int32_t *cir_i, const int32_t *cir_q,
                           int slip_pending, trn_fpt_state *out);
 
 void trn_sts_bytes(const uint32_t *words, uint8_t bytes[16]);
+void trn_sts_drift(trn_ctx *ctx, int64_t index, int frac);
 void trn_sts_arm(trn_ctx *ctx);
 void trn_sts_sample(trn_ctx *ctx, int64_t n, int y_i, int y_q);
 void trn_sts_slip(trn_ctx *ctx, int64_t index, int late);
@@ -512,6 +594,16 @@ void trn_sts_commit(trn_ctx *ctx);
 void trn_sts_stop(trn_ctx *ctx);
 void trn_seq_sts_done(trn_ctx *ctx);
 int trn_sts_check(trn_ctx *ctx);
+
+void trn_pld_arm(trn_ctx *ctx);
+void trn_pld_fingers(trn_ctx *ctx);
+void trn_pld_sfd(trn_ctx *ctx, int64_t sfd_index);
+void trn_pld_slip(trn_ctx *ctx, int64_t index, int late);
+void trn_pld_sample(trn_ctx *ctx, int64_t n, int y_i, int y_q);
+void trn_pld_stop(trn_ctx *ctx);
+void trn_pld_report(trn_ctx *ctx, uint32_t *words);
+void trn_seq_pld_done(trn_ctx *ctx);
+void trn_seq_pld_error(trn_ctx *ctx, int code);
 
 void trn_seq_finish(trn_ctx *ctx, int outcome);
 void trn_seq_build_report(trn_ctx *ctx);

@@ -21,6 +21,9 @@ module trn_tb_top;
   localparam int TRN_MODEL_STS_WINDOW = 11;
   localparam longint TRN_MODEL_STS_PARTIAL = 1;
   localparam longint TRN_MODEL_STS_FINAL = 2;
+  localparam int TRN_MODEL_PLD_STATUS = 15;
+  localparam int TRN_MODEL_PLD_CODED = 11;
+  localparam int TRN_MODEL_PLD_TRACKS = 13;
   localparam int TRACE_PEAK_INDEX = 3;
   localparam int TRACE_SEARCH_PASSES = 12;
 
@@ -88,6 +91,9 @@ module trn_tb_top;
   int verbose = 0;
   int stim_fd = 0;
   int tready_percent = 100;
+  int unsigned tready_state = 1;
+  int tready_run = 0;
+  bit tready_level = 1'b1;
   bit pstrb_random = 1'b0;
   real idle_noise = 0.0;
   int settle = 16;
@@ -132,13 +138,17 @@ module trn_tb_top;
 
   // Reports
   typedef struct {
+    longint valid_cycle;
     longint first_cycle;
     longint last_cycle;
     int unsigned words[$];
+    logic [3:0] keeps[$];
   } packet_t;
   mailbox #(packet_t) packet_box = new();
   int reports = 0;
   int reports_since_reset = 0;
+  int steps_since_reset = 0;
+  int code_count[16];
   int scored = 0;
   longint expect_first_cycle[$];
   longint last_attempt_start = -1;
@@ -152,6 +162,15 @@ module trn_tb_top;
   bit scoring = 1'b0;
   int unscored = 0;
   bit unscored_keep_cir = 1'b0;
+  longint last_arm_cycle = -1;
+
+  // Planted RAM words, for the model
+  typedef struct {
+    longint cycle;
+    int tap;
+    longint mask;
+  } flip_t;
+  flip_t flip_log[$];
 
   // Report an error
   task automatic fail(input string message);
@@ -264,32 +283,75 @@ module trn_tb_top;
     end
   end
 
+  // Payload trace: the soft pairs at the decoder ports and the tracking events
+  // of the payload unit, printed with +pld_trace to compare with the model
+  bit pld_trace = 1'b0;
+  initial pld_trace = $test$plusargs("pld_trace");
+  always @(posedge clk) begin
+    if (pld_trace && u_dut.u_pld.u_vit.vit_start) $display("PLD_START_RTL cycle %0d", cycle);
+    if (pld_trace && u_dut.u_pld.u_vit.vit_soft_valid)
+      $display("PLD_PAIR_RTL %0d %0d cycle %0d", $signed(u_dut.u_pld.u_vit.vit_soft_a),
+               $signed(u_dut.u_pld.u_vit.vit_soft_b), cycle);
+    if (pld_trace && u_dut.pld_trk_valid)
+      $display("PLD_TRK_RTL %0d %0d %0d", int'(u_dut.pld_trk_index - u_dut.seq_arm_index), $signed(u_dut.pld_trk_re),
+               $signed(u_dut.pld_trk_im));
+  end
+  // Draw from the TREADY generator, a 32-bit xorshift with its own seed so
+  // that the pattern does not move when other processes draw numbers
+  function automatic int unsigned tready_draw(input int unsigned limit);
+    tready_state ^= tready_state << 13;
+    tready_state ^= tready_state >> 17;
+    tready_state ^= tready_state << 5;
+    return tready_state % (limit + 1);
+  endfunction
+
+  // Next TREADY level. A negative rate gives runs of random length, high for 1
+  // to 64 cycles and low for 1 to 64 cycles or, one run in eight, 100 to 400
+  function automatic bit tready_next();
+    if (tready_percent >= 0) return tready_draw(99) < tready_percent;
+    if (tready_run == 0) begin
+      tready_level = !tready_level;
+      if (tready_level) tready_run = 1 + int'(tready_draw(63));
+      else if (tready_draw(7) == 0) tready_run = 100 + int'(tready_draw(300));
+      else tready_run = 1 + int'(tready_draw(63));
+    end
+    tready_run--;
+    return tready_level;
+  endfunction
+
   // AXI4-Stream sink
   initial begin : stream_sink
     packet_t packet;
     static bit open = 1'b0;
+    static longint valid_cycle = -1;
     forever begin
       @(posedge clk);
       if (in_reset) begin
         open = 1'b0;
+        valid_cycle = -1;
         m_axis_tready <= 1'b0;
         continue;
       end
+      if (m_axis_tvalid && !open && valid_cycle < 0) valid_cycle = cycle;
       if (m_axis_tvalid && m_axis_tready) begin
         if (!open) begin
           packet.words.delete();
+          packet.keeps.delete();
+          packet.valid_cycle = valid_cycle;
           packet.first_cycle = cycle;
           open = 1'b1;
         end
         packet.words.push_back(m_axis_tdata);
+        packet.keeps.push_back(m_axis_tkeep);
         check_beat(packet.words.size(), packet.words[0]);
         if (m_axis_tlast) begin
           packet.last_cycle = cycle;
           open = 1'b0;
+          valid_cycle = -1;
           packet_box.put(packet);
         end
       end
-      m_axis_tready <= ($urandom_range(99, 0) < tready_percent);
+      m_axis_tready <= tready_next();
     end
   end
 
@@ -347,7 +409,8 @@ module trn_tb_top;
     if (error !== expect_error)
       fail($sformatf("write %03h PSLVERR %b, expected %b", addr, error, expect_error));
     if (!error && addr == TRN_REG_STS_COMMIT && strb[0] && data[0]) commit_log.push_back(access_cycle);
-    if (!error && ((addr >= CFG_FIRST && addr <= CFG_LAST) || addr == TRN_REG_STS_CFG)) begin
+    if (!error && ((addr >= CFG_FIRST && addr <= CFG_LAST) || addr == TRN_REG_STS_CFG ||
+                   addr == TRN_REG_PLD_CFG)) begin
       merged = image_at(addr, access_cycle);
       for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
       write_log.push_back('{access_cycle, addr, merged});
@@ -383,6 +446,7 @@ module trn_tb_top;
     longint access_cycle;
     apb(1'b1, TRN_REG_CTRL, ctrl_image | (1 << TRN_CTRL_ARM), 4'hF, rdata, error, access_cycle);
     if (error) fail("ARM write got PSLVERR");
+    last_arm_cycle = access_cycle;
     expect_first_cycle.push_back(access_cycle + TRN_ARM_LAT);
     if (length > 0) begin
       play_pending_offset = offset;
@@ -435,6 +499,14 @@ module trn_tb_top;
     if (scored < count) fail($sformatf("no report %0d within %0d cycles", count, timeout));
   endtask
 
+  // Wait for the next report with a given outcome code
+  task automatic wait_code(input int code, input longint timeout);
+    int seen = code_count[code];
+    longint limit = cycle + timeout;
+    while (code_count[code] == seen && cycle < limit) @(posedge clk);
+    if (code_count[code] == seen) fail($sformatf("no report with code %0d within %0d cycles", code, timeout));
+  endtask
+
   // Poll STATUS until the state matches, HOLD counting as IDLE
   task automatic wait_state(input int state, input longint timeout, output longint seen_cycle);
     int unsigned rdata;
@@ -465,10 +537,26 @@ module trn_tb_top;
       fail($sformatf("abort took %0d cycles to idle", seen_cycle - access_cycle));
   endtask
 
+  // Drop what the testbench knows of attempts before a reset
+  function automatic void forget_attempts();
+    write_log.delete();
+    expect_first_cycle.delete();
+    reports_since_reset = 0;
+    steps_since_reset = 0;
+    model_cir_valid = 1'b0;
+    last_report_error = 1'b0;
+    last_decision_cycle = -1;
+    last_timeout_outcome = -1;
+    last_attempt_start = reset_end_cycle - 1;
+    play_pending = 1'b0;
+    play_left = 0;
+  endfunction
+
   // Reset the block, optionally with an APB read at the first cycle after it.
   // With early set, the setup phase falls in the last reset cycle, so the
   // access phase is the first cycle after reset.
-  task automatic reset_block(input int length, input bit access_after, input bit early);
+  task automatic reset_block(input int length, input bit access_after, input bit early, input bit arm_after = 1'b0,
+                             input longint arm_offset = 0, input longint arm_length = 0);
     int unsigned rdata;
     bit error;
     longint access_cycle;
@@ -481,25 +569,171 @@ module trn_tb_top;
     repeat (length) @(posedge clk);
     rst_n <= 1'b1;
     reset_end_cycle = cycle + 3;
-    write_log.delete();
-    expect_first_cycle.delete();
-    reports_since_reset = 0;
-    model_cir_valid = 1'b0;
-    last_report_error = 1'b0;
-    last_decision_cycle = -1;
-    last_timeout_outcome = -1;
-    last_attempt_start = reset_end_cycle - 1;
-    play_pending = 1'b0;
-    play_left = 0;
+    forget_attempts();
     @(posedge clk);
     if (!early) @(posedge clk);
-    if (access_after) begin
+    if (arm_after) begin
+      arm(arm_offset, arm_length);
+      if (last_arm_cycle != reset_end_cycle + 1)
+        fail($sformatf("ARM after reset completed in cycle %0d (first cycle out of reset %0d)", last_arm_cycle,
+                       reset_end_cycle));
+      else $display("RESET_ARM completed %0d cycles after reset", last_arm_cycle - reset_end_cycle);
+    end else if (access_after) begin
       apb(1'b0, TRN_REG_ID, 0, 4'h0, rdata, error, access_cycle);
       if (access_cycle != reset_end_cycle + 1 || error || rdata != TRN_ID_VALUE)
         fail($sformatf("access after reset completed in cycle %0d (first cycle out of reset %0d), data %08h, error %b",
                        access_cycle, reset_end_cycle, rdata, error));
       else $display("RESET_ACCESS completed %0d cycles after reset", access_cycle - reset_end_cycle);
     end
+    while (cycle + 1 < reset_end_cycle) @(posedge clk);
+  endtask
+
+  // Wait until a transfer started now has its access phase in cycle target
+  task automatic align_access(input longint target);
+    @(posedge clk);
+    if (cycle > target - 2) fail($sformatf("access cycle %0d cannot be reached from cycle %0d", target, cycle));
+    while (cycle < target - 2) @(posedge clk);
+  endtask
+
+  // Abort with the access phase a given number of cycles after the last arm
+  task automatic abort_at(input longint offset, input int limit);
+    int unsigned rdata;
+    bit error;
+    longint access_cycle;
+    longint seen_cycle;
+    align_access(last_arm_cycle + offset);
+    apb(1'b1, TRN_REG_CTRL, ctrl_image | (1 << TRN_CTRL_ABORT), 4'hF, rdata, error, access_cycle);
+    if (error) fail("ABORT write got PSLVERR");
+    if (access_cycle != last_arm_cycle + offset)
+      fail($sformatf("abort access in cycle %0d, not arm cycle %0d plus %0d", access_cycle, last_arm_cycle, offset));
+
+    // A negative limit leaves the cycles after the abort to the next step
+    if (limit < 0) return;
+    wait_state(TRN_ST_IDLE, 64, seen_cycle);
+    $display("ABORT_AT %0d cycles after the arm", access_cycle - last_arm_cycle);
+    $display("ABORT_IDLE %0d", seen_cycle - access_cycle);
+    if (seen_cycle < 0 || seen_cycle - access_cycle > limit)
+      fail($sformatf("abort took %0d cycles to idle", seen_cycle - access_cycle));
+  endtask
+
+  // Clear IRQ_STATUS.SYNC with a time base sync offset cycles from the
+  // access phase of the clear. A sync in or after that cycle leaves the bit set.
+  task automatic sync_race(input int offset);
+    int unsigned rdata;
+    bit error;
+    longint access_cycle;
+    longint pulse_cycle;
+    bit expected;
+    @(posedge clk);
+    pulse_cycle = cycle + 3 + offset;
+    sync_cycle = pulse_cycle;
+    sync_value = tb_time + 40'd192 * 40'(3 + offset);
+    @(posedge clk);
+    apb(1'b1, TRN_REG_IRQ_STATUS, 1 << TRN_IRQ_SYNC, 4'hF, rdata, error, access_cycle);
+    if (access_cycle != pulse_cycle - offset)
+      fail($sformatf("IRQ_STATUS clear in cycle %0d, expected %0d", access_cycle, pulse_cycle - offset));
+    while (cycle < pulse_cycle + 2) @(posedge clk);
+    if (!hist_sync[pulse_cycle[HIST_BITS-1:0]]) fail($sformatf("no sync pulse in cycle %0d", pulse_cycle));
+    reg_read(TRN_REG_IRQ_STATUS, rdata, error);
+    expected = (pulse_cycle >= access_cycle);
+    $display("SYNC_RACE sync %0d cycles after the clear, SYNC bit %b", pulse_cycle - access_cycle,
+             rdata[TRN_IRQ_SYNC]);
+    if (error || rdata[TRN_IRQ_SYNC] !== expected)
+      fail($sformatf("sync %0d cycles after the clear: IRQ_STATUS %08h, SYNC expected %b", pulse_cycle - access_cycle,
+                     rdata, expected));
+    apb(1'b1, TRN_REG_IRQ_STATUS, 1 << TRN_IRQ_SYNC, 4'hF, rdata, error, access_cycle);
+  endtask
+
+  // Read a CIR window in random order with random paddr[1:0], waiting gap
+  // cycles between reads, and compare it with the model's window as it stood
+  // at the start. For the preamble window, extra reads of taps at or above P
+  // must return zero with no error.
+  task automatic check_window(input bit sts, input int gap, input int extra);
+    int unsigned rdata;
+    bit error;
+    int words;
+    int taps;
+    int mismatches = 0;
+    int tap;
+    int order[$];
+    int expected[$];
+    int base;
+    longint access_cycle;
+    longint start_cycle = cycle;
+    if (sts ? !model_sts_valid : !model_cir_valid) begin
+      fail($sformatf("%s window check requested with no model window", sts ? "STS" : "preamble"));
+      return;
+    end
+    taps = sts ? TRN_MODEL_STS_TAPS : model_cir_taps;
+    words = 2 * taps;
+    base = sts ? TRN_WIN_STS_BASE : TRN_WIN_PRE_BASE;
+    for (int word = 0; word < words; word++) begin
+      if (sts) expected.push_back((word % 2 == 0) ? trn_model_sts_cir_i(word / 2) : trn_model_sts_cir_q(word / 2));
+      else expected.push_back((word % 2 == 0) ? trn_model_cir_i(word / 2) : trn_model_cir_q(word / 2));
+      order.push_back(word);
+    end
+    order.shuffle();
+    foreach (order[n]) begin
+      apb(1'b0, base + 4 * order[n] + int'($urandom_range(3, 0)), 0, 4'h0, rdata, error, access_cycle);
+      if (error || rdata != expected[order[n]]) begin
+        mismatches++;
+        if (mismatches <= 8)
+          fail($sformatf("%s word %0d: RTL %08h error %b, model %08h", sts ? "STS CIR" : "CIR", order[n], rdata,
+                         error, expected[order[n]]));
+      end
+      if (gap > 0) repeat (gap) @(posedge clk);
+    end
+    for (int n = 0; n < extra && !sts; n++) begin
+      tap = (n == 0) ? taps : (n == 1) ? 1023 : int'($urandom_range(1023, taps));
+      apb(1'b0, base + 8 * tap + 4 * int'($urandom_range(1, 0)), 0, 4'h0, rdata, error, access_cycle);
+      if (error || rdata != 0) begin
+        mismatches++;
+        fail($sformatf("CIR tap %0d at or above P: %08h error %b, expected zero", tap, rdata, error));
+      end
+    end
+    $display("WINDOW %s %0d words in random order over %0d cycles, %0d reads above P, %0d mismatches",
+             sts ? "STS" : "preamble", words, cycle - start_cycle, sts ? 0 : extra, mismatches);
+  endtask
+
+  // Compare the counters with the reports seen since reset
+  task automatic check_counters();
+    int unsigned rdata;
+    bit error;
+    reg_read(TRN_REG_CNT_REPORTS, rdata, error);
+    if (error || rdata != reports_since_reset)
+      fail($sformatf("CNT_REPORTS %0d error %b, %0d reports since reset", rdata, error, reports_since_reset));
+    reg_read(TRN_REG_CNT_GAIN_STEP, rdata, error);
+    if (error || rdata < steps_since_reset)
+      fail($sformatf("CNT_GAIN_STEP %0d below the %0d gain steps reported", rdata, steps_since_reset));
+    $display("COUNTERS reports %0d, gain steps %0d (%0d in reports)", reports_since_reset, rdata, steps_since_reset);
+  endtask
+
+  // Reset while a window read waits. The host keeps the transfer up through
+  // reset, and it must complete after reset within the window wait bound.
+  task automatic reset_mid_read(input int addr, input int delay, input int length);
+    int unsigned rdata;
+    bit error;
+    longint access_cycle;
+    longint reset_start;
+    fork
+      apb(1'b0, addr, 0, 4'h0, rdata, error, access_cycle);
+      begin
+        repeat (delay) @(posedge clk);
+        reset_start = cycle;
+        rst_n <= 1'b0;
+        in_reset = 1'b1;
+        reset_end_cycle = 0;
+        repeat (length) @(posedge clk);
+        rst_n <= 1'b1;
+        reset_end_cycle = cycle + 3;
+        forget_attempts();
+      end
+    join
+    $display("RESET_READ %04h completed %0d cycles after reset ended, data %08h error %b", addr,
+             access_cycle - reset_end_cycle, rdata, error);
+    if (access_cycle < reset_end_cycle || access_cycle > reset_end_cycle + 17)
+      fail($sformatf("read of %04h across reset completed in cycle %0d, reset ended in cycle %0d", addr,
+                     access_cycle, reset_end_cycle));
     while (cycle + 1 < reset_end_cycle) @(posedge clk);
   endtask
 
@@ -519,8 +753,10 @@ module trn_tb_top;
     int state = int'(packet.words[0][7:4]);
 
     reports++;
+    code_count[code]++;
     attempt = reports_since_reset;
     reports_since_reset++;
+    steps_since_reset += int'(packet.words[1][15:8]);
     arm_time = {packet.words[3][7:0], packet.words[2]};
     $write("REPORT %0d cycle %0d code %0d state %0d words", reports - 1, packet.first_cycle, code, state);
     foreach (packet.words[k]) $write(" %08h", packet.words[k]);
@@ -566,6 +802,7 @@ module trn_tb_top;
     if (last_report_error && last_decision_cycle >= 0)
       $display("REARM_MODEL %0d cycles after the model's decision", start - TRN_ARM_LAT - last_decision_cycle);
     last_attempt_start = start;
+    $display("ARM_CYCLE %0d %0d", reports - 1, start - TRN_ARM_LAT);
 
     // An acquisition timeout ends in a cycle known from the pins, so the
     // re-arm after it is measured from that outcome cycle
@@ -579,9 +816,9 @@ module trn_tb_top;
     // Skip the model for aborts, planted RAM errors and a held CIR
     if (unscored > 0) begin
       unscored--;
-      $display("SCORE %0d not compared, the model sees neither planted RAM errors nor a held CIR", reports - 1);
+      $display("SCORE %0d not compared, the model sees no planted RAM error, held CIR or forced event", reports - 1);
       last_report_error = (code != TRN_OK);
-      last_report_first_cycle = packet.first_cycle;
+      last_report_first_cycle = packet.valid_cycle;
       last_decision_cycle = -1;
       if (!unscored_keep_cir) model_cir_valid = 1'b0;
       model_sts_valid = 1'b0;
@@ -600,6 +837,7 @@ module trn_tb_top;
     for (int addr = CFG_FIRST; addr <= CFG_LAST; addr += 4)
       trn_model_set_reg(addr, image_at(addr, start - TRN_ARM_LAT));
     trn_model_set_reg(TRN_REG_STS_CFG, image_at(TRN_REG_STS_CFG, start - TRN_ARM_LAT));
+    trn_model_set_reg(TRN_REG_PLD_CFG, image_at(TRN_REG_PLD_CFG, start - TRN_ARM_LAT));
 
     // Replay the key commits up to the arm, which only set the fresh flag
     foreach (commit_log[n]) begin
@@ -609,6 +847,15 @@ module trn_tb_top;
       end
     end
     trn_model_arm(hist_time[start[HIST_BITS-1:0]]);
+
+    // Tell the model of double-bit words planted in this attempt
+    foreach (flip_log[n]) begin
+      if (flip_log[n].cycle >= start && flip_log[n].cycle <= packet.first_cycle && $countones(flip_log[n].mask) >= 2)
+      begin
+        trn_model_ram_flip(flip_log[n].tap, 3 * (flip_log[n].cycle - start));
+        $display("MODEL_FLIP tap %0d from sample %0d", flip_log[n].tap, 3 * (flip_log[n].cycle - start));
+      end
+    end
     next = start;
     done = 0;
     last = cycle + MODEL_GRACE;
@@ -650,10 +897,38 @@ module trn_tb_top;
                        model_word));
       end
     end
+
+    // Compare the payload words and their TKEEP
+    if (packet.words.size() != trn_model_packet_words()) begin
+      mismatches++;
+      fail($sformatf("report %0d: packet of %0d words, model %0d", reports - 1, packet.words.size(),
+                     trn_model_packet_words()));
+    end
+    for (int k = TRN_REPORT_WORDS; k < packet.words.size() && k < trn_model_packet_words(); k++) begin
+      model_word = trn_model_packet_word(k);
+      if (packet.words[k] != model_word || int'(packet.keeps[k]) != trn_model_packet_keep(k)) begin
+        mismatches++;
+        if (mismatches <= 8)
+          fail($sformatf("report %0d payload word %0d: RTL %08h keep %h, model %08h keep %h", reports - 1,
+                         k - TRN_REPORT_WORDS, packet.words[k], packet.keeps[k], model_word,
+                         trn_model_packet_keep(k)));
+      end
+    end
+    if (packet.words.size() > TRN_REPORT_WORDS)
+      $display("PAYLOAD %0d octets %0d words %0d", reports - 1, packet.words[0][23:16],
+               packet.words.size() - TRN_REPORT_WORDS);
     if (mismatches == 0) $display("SCORE %0d match", reports - 1);
+    if (pld_trace) begin
+      for (int i = 0; i + 1 < int'(trn_model_pld_query(TRN_MODEL_PLD_CODED)); i += 2)
+        $display("PLD_PAIR_MODEL %0d %0d", trn_model_pld_soft(i), trn_model_pld_soft(i + 1));
+      for (int k = 0; k < int'(trn_model_pld_query(TRN_MODEL_PLD_TRACKS)); k++)
+        $display("PLD_TRK_MODEL %0d %0d %0d", trn_model_pld_track_event(k, 0), trn_model_pld_track_event(k, 1),
+                 trn_model_pld_track_event(k, 2));
+    end
     model_cir_taps = 2 * int'(image_at('h014, start - TRN_ARM_LAT) & 'h7F) *
         (((image_at('h014, start - TRN_ARM_LAT) >> 8) & 1) ? 16 : 4);
-    model_cir_valid = (code == TRN_OK);
+    model_cir_valid = (code == TRN_OK || code == TRN_ERR_STS_QUALITY || code == TRN_ERR_PATH_MISMATCH ||
+                       code == TRN_ERR_PRE_QUALITY);
 
     // The STS window is known when the attempt reached its end or never touched it
     case (trn_model_sts_query(TRN_MODEL_STS_WINDOW))
@@ -665,7 +940,7 @@ module trn_tb_top;
              trn_model_sts_query(TRN_MODEL_STS_WINDOW), trn_model_sts_query(TRN_MODEL_STS_REFERENCE),
              trn_model_sts_query(TRN_MODEL_STS_DONE_INDEX), trn_model_sts_query(TRN_MODEL_STS_SATURATED));
     last_report_error = (code != TRN_OK);
-    last_report_first_cycle = packet.first_cycle;
+    last_report_first_cycle = packet.valid_cycle;
     scored++;
   endtask
 
@@ -735,8 +1010,22 @@ module trn_tb_top;
              mismatches, peak_tap, peak);
   endtask
 
+  // Read PLD_STATUS and compare it with the model's payload status
+  task automatic check_pld_status();
+    int unsigned rdata;
+    bit error;
+    int unsigned expected = int'(trn_model_pld_query(TRN_MODEL_PLD_STATUS));
+    reg_read(TRN_REG_PLD_STATUS, rdata, error);
+    if (error || rdata != expected)
+      fail($sformatf("PLD_STATUS %08h error %b, model %08h", rdata, error, expected));
+    else $display("PLD_STATUS %08h", rdata);
+  endtask
+
   // Double-bit and single-bit RAM errors through the RAM model backdoor
   `include "trn_tb_inject.svh"
+
+  // Unit events forced into the sequencer
+  `include "trn_tb_force.svh"
 
   task automatic finish_test();
     $display("TB_DONE cycles %0d reports %0d errors %0d", cycle, reports, errors);
@@ -769,6 +1058,9 @@ module trn_tb_top;
     if ($value$plusargs("time0=%d", a)) tb_time = 40'(a);
     else tb_time = 40'hFF_FFF0_0000;
     void'($value$plusargs("verbose=%d", verbose));
+    if ($value$plusargs("tready_seed=%d", a)) tready_state = (a == 0) ? 1 : int'(a);
+    if (!$value$plusargs("verilator+seed+%d", b)) b = 0;
+    $display("TB_SEED random initial state with seed %0d, TREADY seed %0d", b, tready_state);
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
 
@@ -790,6 +1082,7 @@ module trn_tb_top;
         "write": reg_write_full(int'(a), int'(b));
         "write_strb": reg_write(int'(a), int'(b), 4'(c), 1'b0);
         "write_err": reg_write(int'(a), int'(b), 4'hF, 1'b1);
+        "write_strb_err": reg_write(int'(a), int'(b), 4'(c), 1'b1);
         "read": begin
           reg_read(int'(a), rdata, error);
           if (error || (rdata & int'(c)) != (int'(b) & int'(c)))
@@ -808,15 +1101,63 @@ module trn_tb_top;
         "wait_read": wait_read(int'(a), int'(b), int'(c), d);
         "play": play(a, b);
         "wait_reports": wait_reports(int'(a), b);
+        "wait_code": wait_code(int'(a), b);
         "wait_cycles": repeat (a) @(posedge clk);
         "wait_state": wait_state(int'(a), b, seen_cycle);
         "wait_idle": begin
           wait_state(TRN_ST_IDLE, a, seen_cycle);
         end
         "abort": abort_attempt(int'(a));
+        "abort_after": abort_at(a, int'(b));
+        "write_at": begin
+          align_access(last_arm_cycle + a);
+          apb(1'b1, int'(b), int'(c), 4'hF, rdata, error, seen_cycle);
+          $display("WRITE_AT %03h = %08h in cycle %0d after the arm", b, c, seen_cycle - last_arm_cycle);
+          if (seen_cycle != last_arm_cycle + a || error)
+            fail($sformatf("write %03h in cycle %0d after the arm, error %b, expected cycle %0d", b,
+                           seen_cycle - last_arm_cycle, error, a));
+        end
+        "read_at": begin
+          align_access(last_arm_cycle + a + 1);
+          apb(1'b0, int'(b), 0, 4'h0, rdata, error, seen_cycle);
+          $display("READ_AT %03h launched %0d cycles after the arm: %08h", b, seen_cycle - 1 - last_arm_cycle, rdata);
+          if (seen_cycle != last_arm_cycle + a + 1 || error || (rdata & int'(d)) != (int'(c) & int'(d)))
+            fail($sformatf("read %03h launched %0d cycles after the arm: %08h error %b, expected %08h mask %08h", b,
+                           seen_cycle - 1 - last_arm_cycle, rdata, error, c, d));
+        end
+        "sync_race": sync_race(int'(a));
+        "irq": begin
+          @(posedge clk);
+          if (irq !== a[0]) fail($sformatf("irq %b, expected %0d", irq, a));
+        end
+        "check_window": check_window(a != 0, int'(b), int'(c));
+        "counters": check_counters();
+        "reset_read": reset_mid_read(int'(a), int'(b), int'(c));
+        "reset_arm": reset_block(int'(a), 1'b0, 1'b1, 1'b1, b, c);
+        "abort_reset": begin
+          fork
+            abort_at(a, -1);
+            begin
+              while (cycle < last_arm_cycle + b - 2) @(posedge clk);
+              $display("RESET_AT reset from %0d cycles after the arm", cycle + 2 - last_arm_cycle);
+              reset_block(int'(c), 1'b0, 1'b0);
+            end
+          join
+        end
+        "reset_at": begin
+          while (cycle < last_arm_cycle + a) @(posedge clk);
+          $display("RESET_AT reset from %0d cycles after the arm", cycle + 2 - last_arm_cycle);
+          reset_block(int'(b), 1'b0, 1'b0);
+        end
         "check_cir": check_cir();
         "check_sts": check_sts();
+        "check_pld_status": check_pld_status();
         "inject": inject(int'(a), int'(b), c);
+        "inject_at": inject_at(a, int'(b), c);
+        "force_at": force_at(a, int'(b), int'(c), int'(d));
+        "force_now": force_in(cycle + 3, int'(a), int'(b), int'(c));
+        "abort_at": abort_in(last_arm_cycle + a, 16);
+        "abort_force": abort_force(int'(a), int'(b), int'(c));
         "reset": reset_block(int'(a), 1'b0, 1'b0);
         "reset_access": reset_block(int'(a), 1'b1, b != 0);
         "sync": begin

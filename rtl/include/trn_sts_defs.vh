@@ -21,6 +21,9 @@ localparam integer TRN_STS_PULSE_SPACING = 16;
 localparam integer TRN_STS_GAP_SAMPLES = 2 * TRN_GAP_CHIPS;
 localparam integer TRN_STS_MID_LEAD = 2048;
 localparam integer TRN_STS_ORIGIN_W = 12;
+localparam integer TRN_STS_DRIFT_W = 16;
+localparam integer TRN_STS_DSUM_W = 32;
+localparam integer TRN_STS_DCOUNT_W = 16;
 
 // Tracking sums and error vector
 localparam integer TRN_STS_PART_W = 17;
@@ -43,12 +46,10 @@ localparam [2:0] TRN_STS_DONE = 3'd5;
 localparam integer TRN_CHK_STATE_W = 3;
 localparam [2:0] TRN_CHK_IDLE = 3'd0;
 localparam [2:0] TRN_CHK_WAIT = 3'd1;
-localparam [2:0] TRN_CHK_SFD = 3'd2;
-localparam [2:0] TRN_CHK_START = 3'd3;
-localparam [2:0] TRN_CHK_RUN = 3'd4;
-localparam [2:0] TRN_CHK_MEASURE = 3'd5;
-localparam [2:0] TRN_CHK_DECIDE = 3'd6;
+localparam [2:0] TRN_CHK_START = 3'd2;
+localparam [2:0] TRN_CHK_RUN = 3'd3;
+localparam [2:0] TRN_CHK_MEASURE = 3'd4;
+localparam [2:0] TRN_CHK_DECIDE = 3'd5;
 localparam integer TRN_CHK_AMP_SHIFT = 2;
 localparam integer TRN_CHK_LIMIT_W = 16;
 localparam integer TRN_CHK_RATIO_W = 32;
-localparam [6:0] TRN_CHK_ENGINE_L = 7'd32;
