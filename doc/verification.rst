@@ -945,13 +945,13 @@ Results
      - ``one_sample_short``
      - Killed
    * - M007
-     - ``trn_fpt.v``
+     - ``trn_fpt_engine.v``
      - control
      - ``reset_value``
      - ``clean_l31_s4``
      - Proved equivalent
    * - M008
-     - ``trn_fpt.v``
+     - ``trn_fpt_engine.v``
      - control
      - ``change_constant``
      - ``clean_l31_s4``
@@ -963,13 +963,13 @@ Results
      - ``clean_l31_s4``
      - Proved equivalent
    * - M010
-     - ``trn_fpt.v``
+     - ``trn_fpt_engine.v``
      - data
      - ``change_constant``
      - ``clean_l31_s4``
      - Proved equivalent
    * - M011
-     - ``trn_fpt.v``
+     - ``trn_fpt_engine.v``
      - data
      - ``change_constant``
      - ``mutant_weak_first_path``
