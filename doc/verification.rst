@@ -874,7 +874,7 @@ A mutant is killed when its command prints ``FAIL`` for the named test, or a ``F
 Keeping the table in step
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When the RTL changes, you run ``scripts/mutants_repoint.py``. It moves every row whose old text no longer stands at its line to the line of its unit where that text now stands. When the text stands at several lines, it follows the diff of the file from the last committed table in which the row still matched. A row whose text stands nowhere in its unit is left as it is, and the next run reports it as stale. Such a row leaves the table, and a replacement is drawn in the same unit and of the same kind with a new seed, then committed before it is run.
+When the RTL changes, you run ``scripts/mutants_repoint.py``. It moves every row whose old text no longer stands at its line to the line of its unit where that text now stands. When the text stands at several lines, it follows the diff of the file from the last committed table in which the row still matched. When every match lies in one other file of the unit, the line moved there with its neighbours, and the script follows the diff from the old file to that one. This is how M007, M008, M010 and M011 moved from ``trn_fpt.v`` to ``trn_fpt_engine.v`` when the two first-path instances became one engine. A row whose text stands nowhere in its unit is left as it is, and the next run reports it as stale. Such a row leaves the table, and a replacement is drawn in the same unit and of the same kind with a new seed, then committed before it is run.
 
 Every run of ``scripts/mutants_run.sh`` also locates moved lines in this way on its own copy of the table, and it lists each row it moved. A run on RTL that changed after the last re-pointing therefore still applies every row to its own line, while a row whose line is gone still fails as stale.
 
