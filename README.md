@@ -114,5 +114,5 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - `trn_pac_norm.v` repeats the sequential divider of `trn_pac_div.v` instead of sharing it, and the matched filter and threshold table benches each carry their own reader of the threshold table listing.
 - `make pnr` has no routed result, no fast-corner hold figure and no gate-level run of the synthesized netlist from X (see Measured results).
 - The mutant table was committed after the first run of its first 29 rows, and 11 rows were later re-pointed to the tests that kill them. The rows drawn since then were committed before their first run: M031 for a moved line, M032 to M035 for the sequence unit, M036 to M039 for rows whose lines are gone, and M040 to M043 for the payload unit (see the mutant section of `doc/verification.rst`).
-- `make mutants` fails on payload row M043 (`trn_pld_soft_pos.v`, the SFD index dropped from the record age). The fault counts the newest drift slip before the SFD even when it came before `pac_sfd_index`, which moves the payload origin by one sample. That changes only the soft values, so it shows in a report only when it changes a decoded bit, and no payload case of the suite does. A check of the soft values against the model would catch it.
+- `make mutants` fails on payload row M043 (`trn_pld_soft_pos.v`, the SFD index dropped from the record age). The fault counts the newest drift slip before the SFD even when it came before `pac_sfd_index`, which moves the payload origin by one sample. That changes the soft values, so it shows in a report only when it changes a decoded bit, and no payload case of the suite does. `pld_ppm_r7`, `pld_lengths` and `pld_fast_ppm`, with every payload tracking event compared with the model, did not catch it either.
 - The coverage and formal targets are not set up yet. They start once every unit runs at the top level.
