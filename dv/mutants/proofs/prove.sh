@@ -130,7 +130,7 @@ YS
     echo "FAIL proof_$id (yosys could not write the miter, log $out/aiger.log)"
     exit 0
   fi
-  yosys-abc -c "read_aiger $out/miter.aig; print_stats; strash; scorr -v; print_stats; dprove -v" >"$out/abc.log" 2>&1 || true
+  (cd "$out" && yosys-abc -c "read_aiger $out/miter.aig; print_stats; strash; scorr -v; print_stats; dprove -v") >"$out/abc.log" 2>&1 || true
   # Pass only on a decided proof: CEC of the reduced miter is unsatisfiable, or dprove
   # reports the networks equivalent
   if grep -qE "^UNSATISFIABLE |Networks are equivalent" "$out/abc.log" &&
