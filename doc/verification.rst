@@ -382,6 +382,9 @@ Test plan
    * - ``pld_ppm_r7``
      - ci
      - A 4,096-pulse STS and a 127-octet payload at 16 pulses per bit at +40 and -40 ppm with sample drift, STS tracking on and the payload tracking events at their reset setting: both frames succeed with every octet right and the timestamp within 30 cm
+   * - ``pld_long_preamble_ppm``
+     - ci
+     - A 20-octet payload at 4 pulses per bit after a 1,024-symbol preamble at +40 and -40 ppm, so that several drift slips fall during the preamble and the newest one before the SFD lies before the SFD pass. Every report, payload word and payload tracking event equals the model
    * - ``pld_error_rearm``
      - ci
      - Automatic re-arm after a CRC error and after a length error, each within 64 cycles of the error report and followed by a payload frame that the re-armed attempt receives
@@ -1225,10 +1228,10 @@ Results
      - ``trn_pld_soft_pos.v``
      - data
      - ``drop_term``
-     - ``pld_lengths``
-     - Survived
+     - ``pld_long_preamble_ppm``
+     - Killed
 
-Every row before the payload share was run on this release in one ``make mutants``, three rows at a time on a shared machine of 8 cores, and the run ended 34 passed, 0 failed: 25 killed, 7 proved equivalent and 2 waived. A threshold table or AES row took seconds, a CIR RAM row 1 to 2.5 minutes and a top-level row 1.5 to 4 minutes, most of it in the simulator build, and rows M007 and M010 about 16 minutes each with their proofs under that load. The whole table of 38 rows was then run on a trial merge of this release with the payload unit, the single first-path engine and the new sequencer files, three rows at a time in 28 minutes on the same shared machine. Every row before the payload share passed again, with M007, M008, M010 and M011 located in ``trn_fpt_engine.v``. Of the payload rows, M041 was killed by its test, M040 and M042 were killed once named with the tests above, and M043 survived every payload case of the suite. M043 counts the newest drift slip before the SFD even when it came before ``pac_sfd_index``, which moves the payload origin by one sample. That changes the soft values, which no test compares with the model, so it reaches a report only when it changes a decoded bit. ``pld_ppm_r7``, ``pld_lengths`` and ``pld_fast_ppm``, which compare every payload tracking event with the model, pass with it as well. Two further cases were tried against it on a copy, 40 frames with 31-chip symbols at S = 16 and 40 ppm, and 16 frames near the decoding limit at 30 to 40 ppm, and neither caught it. ``make mutants`` fails on that row until a test does. After the merge, the 17 rows of the first-path unit, the accumulator and the sequence unit were run again on the merged RTL with its new checkers and CIR RAM bench, in 21 minutes, and all 17 passed.
+Every row before the payload share was run on this release in one ``make mutants``, three rows at a time on a shared machine of 8 cores, and the run ended 34 passed, 0 failed: 25 killed, 7 proved equivalent and 2 waived. A threshold table or AES row took seconds, a CIR RAM row 1 to 2.5 minutes and a top-level row 1.5 to 4 minutes, most of it in the simulator build, and rows M007 and M010 about 16 minutes each with their proofs under that load. The whole table of 38 rows was then run on a trial merge of this release with the payload unit, the single first-path engine and the new sequencer files, three rows at a time in 28 minutes on the same shared machine. Every row before the payload share passed again, with M007, M008, M010 and M011 located in ``trn_fpt_engine.v``. Of the payload rows, M041 was killed by its test, and M040 and M042 were killed once named with the tests above. M043 survived every payload case of the suite at first. It counts the newest drift slip before the SFD even when it came before ``pac_sfd_index``, which moves the payload origin by one sample, but the payload cases at 40 ppm have preambles too short for a drift slip to fall before the SFD. The case ``pld_long_preamble_ppm`` adds a 20-octet payload to the 1,024-symbol preambles at +40 and -40 ppm of ``ppm_long_preamble``, and the mutant fails it on the first payload tracking event of both frames (RTL 873955328, model 894009344 in the in-phase part of the first one), so the row names that case. After the merge, the 17 rows of the first-path unit, the accumulator and the sequence unit were run again on the merged RTL with its new checkers and CIR RAM bench, in 21 minutes, and all 17 passed.
 
 In the first run 19 mutants survived, which showed where the tests were thin. Four were killed by existing tests that the table had not named: automatic re-arm for M012, a bound checker assertion at the top level for M019 (the matched filter bench stops at the assertion before it can report the test), the CIR RAM checker for M023 and the saturation test for M025. Seven needed new tests:
 

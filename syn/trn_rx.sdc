@@ -10,9 +10,11 @@ set data_outputs [all_outputs]
 
 # Ports are driven and loaded by flops just outside the block. The minimum
 # input delay includes the clock insertion delay of the launching flop, which
-# the ideal clock at the port does not show.
+# the ideal clock at the port does not show. The tree of one unit has five
+# buffer levels, so 550 ps covers its insertion delay plus the clock-to-output
+# time of that flop.
 set_input_delay -clock clk -max 900 $data_inputs
-set_input_delay -clock clk -min 200 $data_inputs
+set_input_delay -clock clk -min 550 $data_inputs
 set_output_delay -clock clk -max 900 $data_outputs
 set_output_delay -clock clk -min 0 $data_outputs
 

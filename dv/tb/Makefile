@@ -65,4 +65,4 @@ measure-pld: build
 	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-pld
 
 measure: build
-	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-acq,measure-timing,measure-sts,measure-pld --jobs 3
+	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-acq,measure-timing,measure-sts,measure-pld --jobs 6
