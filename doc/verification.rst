@@ -22,7 +22,7 @@ The run ends with one line of the form ``N passed, M failed``, where ``M`` count
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` is the check that every landing must pass. It installs the Debian and Python packages it needs, checks the tools, and runs ``make lint``, ``make test``, ``make elab`` and ``make mutants`` in that order. It prints the time each target took and fails as soon as one of them fails. It passes with an empty ``HOME``. These times were taken on a machine of 8 cores:
+``.ci/run`` is the check that every landing must pass. It installs the Debian and Python packages it needs, checks the tools, and runs ``make lint``, ``make test``, ``make elab``, ``make formal`` and ``make mutants`` in that order. It prints the time each target took and fails as soon as one of them fails. It passes with an empty ``HOME``. These times were taken on a machine of 8 cores:
 
 .. list-table::
    :header-rows: 1
@@ -34,16 +34,19 @@ Continuous integration
      - Verilator ``-Wall`` and slang on the common cells and on the simulation and synthesis builds
      - 52 s
    * - ``make test``
-     - The suites of ``dv/suites.txt``: model self-test, AES polarity check, the SEC-DED, RAM, matched filter, CIR RAM, AES, threshold table and Viterbi benches, the ``ci`` set and the three measurements of the top-level testbench, and the two-chain testbench
-     - 14.7 min from a clean tree on a quiet machine
+     - The suites of ``dv/suites.txt``: model self-test, AES polarity and payload coding checks, register header check, the SEC-DED, RAM, matched filter, CIR RAM, AES, threshold table and Viterbi benches, the ``ci`` set and the four measurements of the top-level testbench, and the two-chain testbench
+     - 48.6 min from a clean tree, 27 min of it in the measurements, on a machine that other jobs kept loaded about twice over
    * - ``make elab``
      - Yosys ``read_slang`` of the synthesis build with the latch, loop and driver checks
      - 26 s
+   * - ``make formal``
+     - The SymbiYosys proofs and covers of ``dv/formal`` (see Formal proofs)
+     - 74 s
    * - ``make mutants``
      - Every row of the mutant table against its own test, with the proofs of the rows that survive (see Mutants)
      - 28 min for 38 rows with three rows at a time, on a machine that other jobs kept loaded about twice over
 
-``make lint``, ``make elab`` and ``make mutants`` were timed on this release, on a trial merge with the payload unit, while other jobs shared the machine (see Mutants). ``make test`` was timed on the previous release and was not run whole again.
+Every time was taken on this release, on trial merges with the payload unit, while other jobs shared the machine (see Mutants). The measurements have since moved from three cases at a time to six.
 
 Top-level testbench
 -------------------
@@ -854,7 +857,7 @@ The matched filter bench checks the quarter sums only through the carrier word. 
 Formal proofs
 -------------
 
-You run the proofs with ``make formal``. Each proof is a SymbiYosys job in ``dv/formal``, with a wrapper module that leaves the inputs of one unit free, constrains them by the rules that the unit relies on, and states the properties as immediate assertions. A ``prove`` task uses k-induction and passes only when both the base case and the induction step pass. A ``cover`` task shows that the situations the properties speak about can be reached under the constraints. A task that fails, stays undecided or runs past 600 s fails the target, and its log is kept in ``build/formal``. ``make formal`` is not part of ``.ci/run``.
+You run the proofs with ``make formal``. Each proof is a SymbiYosys job in ``dv/formal``, with a wrapper module that leaves the inputs of one unit free, constrains them by the rules that the unit relies on, and states the properties as immediate assertions. A ``prove`` task uses k-induction and passes only when both the base case and the induction step pass. A ``cover`` task shows that the situations the properties speak about can be reached under the constraints. A task that fails, stays undecided or runs past 600 s fails the target, and its log is kept in ``build/formal``. ``.ci/run`` runs ``make formal`` after ``make elab``.
 
 The wrappers also assert how the internal registers follow the words or the schedule they track, for example the FIFO slot that holds a tagged word or the drain count of the traceback. These are invariants that let the induction close at a small depth, and they are not part of the unit specifications.
 
