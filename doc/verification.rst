@@ -32,21 +32,21 @@ Continuous integration
      - Time
    * - ``make lint``
      - Verilator ``-Wall`` and slang on the common cells and on the simulation and synthesis builds
-     - 52 s
+     - 43 s
    * - ``make test``
      - The suites of ``dv/suites.txt``: model self-test, AES polarity and payload coding checks, register header check, the SEC-DED, RAM, matched filter, CIR RAM, AES, threshold table and Viterbi benches, the ``ci`` set and the four measurements of the top-level testbench, and the two-chain testbench
-     - 48.6 min from a clean tree, 27 min of it in the measurements, on a machine that other jobs kept loaded about twice over
+     - 23.0 min
    * - ``make elab``
      - Yosys ``read_slang`` of the synthesis build with the latch, loop and driver checks
-     - 26 s
+     - 23 s
    * - ``make formal``
      - The SymbiYosys proofs and covers of ``dv/formal`` (see Formal proofs)
-     - 74 s
+     - 68 s
    * - ``make mutants``
      - Every row of the mutant table against its own test, with the proofs of the rows that survive (see Mutants)
-     - 28 min for 38 rows with three rows at a time, on a machine that other jobs kept loaded about twice over
+     - 14.8 min for 38 rows, four rows at a time
 
-Every time was taken on this release, on trial merges with the payload unit, while other jobs shared the machine (see Mutants). The measurements have since moved from three cases at a time to six.
+The times come from one run of ``.ci/run`` on a clean clone of this release with an empty ``HOME``, on an otherwise idle machine, 40.5 min in all. ``make test`` ended 330 passed, 0 failed, and ``make mutants`` 38 passed, 0 failed (29 killed, 7 proved equivalent, 2 waived).
 
 Top-level testbench
 -------------------

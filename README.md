@@ -62,13 +62,13 @@ It installs the Python packages it needs into `build/venv`, checks the tools, an
 
 | Target | Content | Time |
 | --- | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the common cells and on the simulation and synthesis builds | 52 s |
-| `make test` | The suites of `dv/suites.txt`: model self-test, AES polarity and payload coding checks, register header check, unit benches (SEC-DED, RAM wrappers, matched filter, CIR RAM pipeline, AES, threshold table, Viterbi decoder), the `ci` set, the two-chain bench and the four measurements of the top-level testbench | 48.6 min |
-| `make elab` | Yosys reads the synthesis build and checks for latches, loops and undriven or multiply driven nets | 26 s |
-| `make formal` | SymbiYosys proofs of the output FIFO, the Viterbi traceback schedule and the abort bound, each with a cover task | 74 s |
-| `make mutants` | Every row of the mutant table against its own test in a copy of the repository, with the equivalence proofs of the rows that survive | 28 min for 38 rows, three at a time |
+| `make lint` | Verilator `-Wall` and slang on the common cells and on the simulation and synthesis builds | 43 s |
+| `make test` | The suites of `dv/suites.txt`: model self-test, AES polarity and payload coding checks, register header check, unit benches (SEC-DED, RAM wrappers, matched filter, CIR RAM pipeline, AES, threshold table, Viterbi decoder), the `ci` set, the two-chain bench and the four measurements of the top-level testbench | 23.0 min |
+| `make elab` | Yosys reads the synthesis build and checks for latches, loops and undriven or multiply driven nets | 23 s |
+| `make formal` | SymbiYosys proofs of the output FIFO, the Viterbi traceback schedule and the abort bound, each with a cover task | 68 s |
+| `make mutants` | Every row of the mutant table against its own test in a copy of the repository, with the equivalence proofs of the rows that survive | 14.8 min for 38 rows, four at a time |
 
-These times were taken on trial merges of this release while other jobs loaded the 8-core machine about twice over, so an idle machine runs them faster. `make test` spent 27 min of its 48.6 in the measurements, which now run six cases at a time. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts` and `make measure-pld` run one measurement each, `make synth` synthesizes the full design and times it at the slow corner, and `make pnr` runs the OpenROAD flow unit by unit. `doc/verification.rst` describes every suite and case.
+These times come from one run of `.ci/run` on a clean clone of this release with an empty `HOME`, on an otherwise idle machine of 8 cores, 40.5 min in all. `make test` ended 330 passed, 0 failed, with the listed known failures reported, and `make mutants` ended 38 passed, 0 failed: 29 killed, 7 proved equivalent and 2 waived (M002, M028). You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts` and `make measure-pld` run one measurement each, `make synth` synthesizes the full design and times it at the slow corner, and `make pnr` runs the OpenROAD flow unit by unit. `doc/verification.rst` describes every suite and case.
 
 ## Measured results
 
@@ -130,7 +130,6 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - `trn_fpt_engine.v` (841 lines with its ports, about 460 of logic) and `trn_pac_pass.v` are longer than about 600 lines.
 - `trn_pac_norm.v` repeats the sequential divider of `trn_pac_div.v` instead of sharing it, and the matched filter and threshold table benches each carry their own reader of the threshold table listing.
 - `make pnr` has no routed result on this release: the `trn_seq` run had not finished detail routing, and no other unit was started. There is no fast-corner hold figure and no gate-level run of the synthesized netlist from X.
-- `make mutants` was not run whole after its last changes. On trial merges of this release the 38 rows stand at 29 killed, 7 proved equivalent (M007 and M010 by new proofs on the single first-path engine) and 2 waived (M002, M028). M043 was killed by `pld_long_preamble_ppm` in a run of that row alone, after the rest of the table had run.
 - The mutant table was committed after the first run of its first 29 rows, and 11 rows were later re-pointed to the tests that kill them. The rows drawn since then were committed before their first run: M031 for a moved line, M032 to M035 for the sequence unit, M036 to M039 for rows whose lines are gone, and M040 to M043 for the payload unit (see the mutant section of `doc/verification.rst`).
 - The coverage target is not set up. `make formal` proves the output FIFO of the sequencer, the traceback schedule of the Viterbi decoder and the abort bound of the frame state machine, not the whole decoder, and the FIFO proof assumes the report writer's rule that it pushes only with room, which is asserted in simulation and not proved.
 - The full design was not synthesized on this release, and no netlist was simulated (the gate-level run from X that a release needs).
