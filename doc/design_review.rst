@@ -71,7 +71,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Automatic re-arm generates the next frame's STS polarities from the previous frame's key and counter, so a good frame can fail and a replayed sequence can pass.
      - High
      - The key and counter form a shadow set committed by ``STS_COMMIT``. The sequence unit copies a fresh set at coherent start, uses it once, and fails the STS without one (see :doc:`interface`, STS key and counter).
-     - Not built yet. The rule is in the specification and the case in the test plan.
+     - ``sts_key_stale`` (a second attempt with no new commit ends in the STS quality error) and ``sts_key_fresh`` (a commit is used up at coherent start, a commit during search outlives its attempt).
    * - S2
      - Correcting timestamps by whole slips leaves up to half a sample of drift error (about 8.7 cm RMS at 15 ppm over a long STS).
      - Medium

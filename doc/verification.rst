@@ -423,10 +423,10 @@ Two-chain testbench
 
 The STS first-path tap phase of a chain (words 12 and 13) plus ``2*pi*w14/2^16``, the NCO phase at the middle STS pulse, gives the carrier phase of the first path at that pulse in the frame of the input. The difference of the two chains must equal the channel phase within 2 degrees. The tolerance covers the thermal noise of the two taps (about 0.1 degree at the levels of the case, from about 15 ADC steps of noise on a tap of about 10,000), the 6-bit rounding of two differently turned inputs, and the residual carrier of each chain over the STS. Each chain tracks its own carrier, and the tap holds the phase averaged over the STS rather than the phase at its middle, so a residual that changes during the STS leaves a different small offset in each chain. Two degrees is still small against the phase that angle of arrival needs, about 0.6 degree of angle for antennas half a wavelength apart. The uncorrected difference is printed beside it for comparison. You run it with ``make -f dv/tb/Makefile dual``, and ``make test`` runs it as a suite of its own.
 
-Planned for the sequence unit and the payload. These cases need units that are not built yet:
+Not covered yet:
 
-- An automatic re-arm after an error frame, with the host writing the next key and counter and ``STS_COMMIT`` during search: the next attempt must use the new set, and an attempt that reaches coherent start with no fresh set must end in the STS quality error, so that a replayed sequence is never accepted.
-- A counter off by one over 200 frames. The ``sts_*`` cases above check single frames of each kind, and ``make measure-sts`` measures a wrong key and an early copy over 200 frames each.
+- An automatic re-arm after an error frame with the host writing the next key and counter and ``STS_COMMIT`` during the re-armed search. ``sts_key_fresh`` covers a commit during search with host arms only.
+- A counter off by one over 200 frames. ``sts_counter_off_by_one`` checks single frames, and ``make measure-sts`` measures a wrong key and an early copy over 200 frames each.
 
 Payload code and model
 ----------------------
