@@ -133,7 +133,7 @@ Front end inputs
    * - ``sts_trk_*``, ``pld_trk_*``
      - as above
      - sts, pld
-     - The same for the sequence unit and the payload, tied off until those units exist
+     - The same for the sequence unit and the payload
    * - ``pac_freeze``, ``pac_freeze_index``
      - 1, 32
      - pac

@@ -124,7 +124,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - The carrier loop pulls in plus or minus 20 kHz in 99% of frames at 8 dB per symbol, about twice the 9.5 kHz RMS error of the carrier estimate there, short of the three times asked for. At 5 dB per symbol only a residual near zero converges in 99% of frames (the table in `doc/fe.rst`, from a pass-level model).
 - `level_drop_late` fails: a 10 dB drop of the channel level that the AGC does not step on, in the second-last preamble symbol, is measured only after three passes in band, so the SFD symbols before it count at the old level and the attempt ends in an SFD timeout. A drop earlier in the preamble, with or without a gain step, is measured and passes (`gain_step_single`).
 - The middle-pulse index does not include a slip in its last 2,048 positions, so the NCO phase in word 14 can be taken one sample away from the middle pulse, at most 0.12 degree off at 40 ppm.
-- Not covered by a test yet: a first-path read and an APB window read in the same cycle, and the 62 ms saturation point of a search left running (2 ms are simulated). A window read that times out after 16 wait states, and a window read launched while such a request is outstanding, cannot be provoked from the ports and are not tested.
+- Not covered by a test yet: an automatic re-arm with the next key and counter committed during the re-armed search, a counter off by one over 200 frames, a first-path read and an APB window read in the same cycle, and the 62 ms saturation point of a search left running (2 ms are simulated). A window read that times out after 16 wait states, and a window read launched while such a request is outstanding, cannot be provoked from the ports and are not tested.
 - The payload has no measured bit-error rate, because the requirements set no payload target, and the reset soft-bit scale (`PLD_CFG.SOFT_SHIFT` 3) is reasoned from an assumed noise level. The decoder's rule that the end step must come before the soft pair of step 79 is checked by an assertion and not enforced in the RTL.
 - The forced-event cases (`err_meet_*`) are checked against the priority table and the zero fields only, because the model has no such inputs. The model's planted RAM words cover coherent and test-pass reads only, and the two-chain bench runs with the AGC off.
 - `trn_fpt_engine.v` (841 lines with its ports, about 460 of logic) and `trn_pac_pass.v` are longer than about 600 lines.
