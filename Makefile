@@ -23,7 +23,7 @@ STUBS := $(BUILD)/lint/trn_macro_stubs.v
 VERILATOR_LINT := verilator --lint-only --quiet -Wall scripts/verilator.vlt $(INCLUDES)
 SLANG_LINT := slang -Wextra -Werror --error-limit 0 $(INCLUDES)
 
-COMMON_MODULES := trn_rst_sync trn_clk_gate trn_ram_sp256x64 trn_rf_128x64 trn_secded_enc trn_secded_dec
+COMMON_MODULES := trn_rst_sync trn_clk_gate trn_ram_sp256x64 trn_rf_128x64 trn_secded_enc trn_secded_dec trn_slip_track
 
 .PHONY: all lint lint-common lint-sim lint-syn elab test formal mutants synth pnr clean
 

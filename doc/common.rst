@@ -1,7 +1,7 @@
 Common cells
 ============
 
-The units share a few small cells in ``rtl/common``: a reset synchronizer, a clock gate, two RAM wrappers and the SEC-DED encoder and decoder that protect the CIR RAM. Every RAM, clock gate and synchronizer in the design sits behind one of these wrappers, so that the synthesis build can swap in the ASAP7 cells and macros while simulation uses plain models. The file list is ``rtl/common/trn_common.f``, and the widths and code tables are in ``rtl/common/trn_common.vh``.
+The units share a few small cells in ``rtl/common``: a reset synchronizer, a clock gate, two RAM wrappers, the SEC-DED encoder and decoder that protect the CIR RAM, and the slip tracker of the sequence unit and the payload unit. Every RAM, clock gate and synchronizer in the design sits behind one of these wrappers, so that the synthesis build can swap in the ASAP7 cells and macros while simulation uses plain models. The file list is ``rtl/common/trn_common.f``, and the widths and code tables are in ``rtl/common/trn_common.vh``.
 
 The wrappers select their implementation with one macro. With ``TRN_ASAP7`` defined (the synthesis build, ``rtl/trn_rx_syn.f``) they instantiate the platform cells. Without it they contain behavioural models. The models hold a few simulation-only parts under ``ifndef SYNTHESIS``, so that Yosys and the lint runs see plain synthesizable code.
 
@@ -310,3 +310,8 @@ Encoder and decoder
      - The word is uncorrectable
 
 The testbench in ``dv/unit/secded`` checks the encoder against an implementation built from the positions ``h(j)``, every single-bit error (bit 63 included) on 200 random words, and every pair of errors among the 63 code bits on 16 words. The testbench in ``dv/unit/ram`` checks the RAM models: random start, read latency, back-to-back reads, the register file ports and ``inject_flip``.
+
+Slip tracker
+------------
+
+``trn_slip_track`` holds the part of the window reference that the sequence unit and the payload unit share (see Reference and Drift slips in :doc:`sts`). It registers the derotated lanes, their index and the slip event of the front end with the lane the slip falls on, keeps the last two slips seen while ``trk_wait`` is high, and captures ``pac_sfd_index`` when ``trk_capture`` is high. ``step_now`` is the slip of the registered cycle (+1 late, -1 early, 0 none), and ``record_step0`` and ``record_step1`` are the two kept slips, counted only when they lie at or after the captured index. Each unit drives ``trk_wait`` with its own state that waits for the SFD, and ``trk_capture`` with the first ``pac_sfd`` of the attempt in that state.

@@ -41,7 +41,7 @@ Trnava-UWB is one receive chain of an impulse-radio UWB ranging receiver. It run
      - ``trn_seq``
      - :doc:`seq`
    * - Common cells
-     - ``trn_rst_sync``, ``trn_clk_gate``, RAM wrappers, SEC-DED
+     - ``trn_rst_sync``, ``trn_clk_gate``, RAM wrappers, SEC-DED, ``trn_slip_track``
      - :doc:`common`
 
 Sample index

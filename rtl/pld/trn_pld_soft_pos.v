@@ -61,22 +61,18 @@ module trn_pld_soft_pos (
   output reg [TRN_PLD_POS_W-1:0] pos_lane2;
 
   // Input stage
-  reg [TRN_LANES*TRN_SMP_W-1:0] in_i;
-  reg [TRN_LANES*TRN_SMP_W-1:0] in_q;
-  reg [TRN_INDEX_W-1:0] in_index;
-  reg in_slip;
-  reg in_late;
-  reg [1:0] in_slip_lane;
+  wire [TRN_LANES*TRN_SMP_W-1:0] in_i;
+  wire [TRN_LANES*TRN_SMP_W-1:0] in_q;
+  wire [TRN_INDEX_W-1:0] in_index;
+  wire in_slip;
+  wire in_late;
+  wire [1:0] in_slip_lane;
 
   // Reference and slips
-  reg [TRN_INDEX_W-1:0] sfd_index;
+  wire [TRN_INDEX_W-1:0] sfd_index;
   reg [TRN_INDEX_W-1:0] reference;
   reg [TRN_INDEX_W-1:0] base;
   reg signed [DELTA_W-1:0] slip_delta;
-  reg [1:0] record_valid;
-  reg [1:0] record_late;
-  reg [TRN_INDEX_W-1:0] record_index0;
-  reg [TRN_INDEX_W-1:0] record_index1;
 
   // Difference stage
   reg dif_run;
@@ -89,40 +85,40 @@ module trn_pld_soft_pos (
   reg [DELTA_W-1:0] dif_offset1;
   reg [DELTA_W-1:0] dif_offset2;
 
-  wire [TRN_INDEX_W-1:0] slip_offset;
   wire signed [DELTA_W-1:0] step_now;
   wire signed [DELTA_W-1:0] record_step0;
   wire signed [DELTA_W-1:0] record_step1;
-  wire [TRN_INDEX_W-1:0] record_age0;
-  wire [TRN_INDEX_W-1:0] record_age1;
   wire [TRN_INDEX_W-1:0] step_wide;
   wire [TRN_INDEX_W-1:0] finger_wide;
   wire [TRN_INDEX_W-1:0] lane0_full;
   wire [TRN_INDEX_W-1:0] lane1_full;
   wire [TRN_INDEX_W-1:0] lane2_full;
-  wire unused_offset;
 
-  // Register the samples and the lane of a slip
-  assign slip_offset   = fe_slip_index - fe_index;
-  assign unused_offset = ^slip_offset[TRN_INDEX_W-1:2];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_i <= {(TRN_LANES * TRN_SMP_W) {1'b0}};
-      in_q <= {(TRN_LANES * TRN_SMP_W) {1'b0}};
-      in_index <= {TRN_INDEX_W{1'b0}};
-      in_slip <= 1'b0;
-      in_late <= 1'b0;
-      in_slip_lane <= 2'd0;
-    end else begin
-      in_i <= fe_i;
-      in_q <= fe_q;
-      in_index <= fe_index;
-      in_slip <= fe_slip_valid;
-      in_late <= fe_slip_late;
-      in_slip_lane <= slip_offset[1:0];
-    end
-  end
+  // Track the samples and the slips around the SFD
+  trn_slip_track u_slips (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_start(seq_start),
+      .trk_wait(pos_state == TRN_PLD_POS_WAIT),
+      .trk_capture(pos_state == TRN_PLD_POS_WAIT && pac_sfd && !ctl_kill && !seq_start),
+      .pac_sfd_index(pac_sfd_index),
+      .fe_i(fe_i),
+      .fe_q(fe_q),
+      .fe_index(fe_index),
+      .fe_slip_valid(fe_slip_valid),
+      .fe_slip_late(fe_slip_late),
+      .fe_slip_index(fe_slip_index),
+      .in_i(in_i),
+      .in_q(in_q),
+      .in_index(in_index),
+      .in_slip(in_slip),
+      .in_late(in_late),
+      .in_slip_lane(in_slip_lane),
+      .sfd_index(sfd_index),
+      .step_now(step_now),
+      .record_step0(record_step0),
+      .record_step1(record_step1)
+  );
 
   // Follow the attempt
   always @(posedge clk or negedge rst_n) begin
@@ -151,41 +147,7 @@ module trn_pld_soft_pos (
     end
   end
 
-  // Keep the last two slips until the SFD
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      record_valid  <= 2'b00;
-      record_late   <= 2'b00;
-      record_index0 <= {TRN_INDEX_W{1'b0}};
-      record_index1 <= {TRN_INDEX_W{1'b0}};
-    end else if (seq_start) begin
-      record_valid <= 2'b00;
-    end else if (pos_state == TRN_PLD_POS_WAIT && in_slip) begin
-      record_valid  <= {record_valid[0], 1'b1};
-      record_late   <= {record_late[0], in_late};
-      record_index1 <= record_index0;
-      record_index0 <= in_index + {30'd0, in_slip_lane};
-    end
-  end
-
-  // Capture the SFD pass start
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sfd_index <= {TRN_INDEX_W{1'b0}};
-    end else if (pos_state == TRN_PLD_POS_WAIT && pac_sfd && !ctl_kill && !seq_start) begin
-      sfd_index <= pac_sfd_index;
-    end
-  end
-
-  // Count the slips from the SFD pass start on
-  assign step_now = !in_slip ? 3'sd0 : in_late ? 3'sd1 : -3'sd1;
-  assign record_age0 = record_index0 - sfd_index;
-  assign record_age1 = record_index1 - sfd_index;
-  assign record_step0 = (!record_valid[0] || record_age0[TRN_INDEX_W-1]) ? 3'sd0 :
-      record_late[0] ? 3'sd1 : -3'sd1;
-  assign record_step1 = (!record_valid[1] || record_age1[TRN_INDEX_W-1]) ? 3'sd0 :
-      record_late[1] ? 3'sd1 : -3'sd1;
-  assign step_wide = {{(TRN_INDEX_W - DELTA_W) {step_now[DELTA_W-1]}}, step_now};
+  assign step_wide   = {{(TRN_INDEX_W - DELTA_W) {step_now[DELTA_W-1]}}, step_now};
   assign finger_wide = {{(TRN_INDEX_W - FINGER_W) {wgt_finger[FINGER_W-1]}}, wgt_finger};
 
   // Place the payload origin, then follow each slip

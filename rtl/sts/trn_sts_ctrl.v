@@ -86,40 +86,30 @@ module trn_sts_ctrl (
   output wire [TRN_STS_POS_W-1:0] ctl_reference;
 
   // Input stage
-  reg [TRN_LANES*TRN_SMP_W-1:0] in_i;
-  reg [TRN_LANES*TRN_SMP_W-1:0] in_q;
-  reg [TRN_INDEX_W-1:0] in_index;
-  reg in_slip;
-  reg in_late;
-  reg [1:0] in_slip_lane;
+  wire [TRN_LANES*TRN_SMP_W-1:0] in_i;
+  wire [TRN_LANES*TRN_SMP_W-1:0] in_q;
+  wire [TRN_INDEX_W-1:0] in_index;
+  wire in_slip;
+  wire in_late;
+  wire [1:0] in_slip_lane;
 
   // Attempt configuration and reference
   reg s16;
   reg coh_seen;
-  reg [TRN_INDEX_W-1:0] sfd_index;
+  wire [TRN_INDEX_W-1:0] sfd_index;
   reg [TRN_POS_W-1:0] peak_tap;
   reg [1:0] slip_pending;
   reg [TRN_STS_POS_W-1:0] reference;
   reg [TRN_STS_POS_W-1:0] base;
   reg signed [DELTA_W-1:0] slip_delta;
 
-  // Last two slips before the SFD
-  reg [1:0] record_valid;
-  reg [1:0] record_late;
-  reg [TRN_INDEX_W-1:0] record_index0;
-  reg [TRN_INDEX_W-1:0] record_index1;
-
-  wire [TRN_INDEX_W-1:0] slip_offset;
   wire signed [DELTA_W-1:0] step_now;
   wire signed [DELTA_W-1:0] record_step0;
   wire signed [DELTA_W-1:0] record_step1;
-  wire [TRN_INDEX_W-1:0] record_age0;
-  wire [TRN_INDEX_W-1:0] record_age1;
   wire [TRN_STS_POS_W-1:0] lead_samples;
   wire [TRN_STS_POS_W-1:0] difference;
   wire [TRN_STS_BLOCK_W-1:0] blocks_clamped;
   wire attempt;
-  wire unused_offset;
 
   assign attempt = (ctl_state != TRN_STS_IDLE);
   assign ctl_clear = (ctl_state == TRN_STS_LOAD);
@@ -127,27 +117,31 @@ module trn_sts_ctrl (
   assign ctl_sfd_index = sfd_index;
   assign ctl_reference = reference;
 
-  // Register the samples and the lane of a slip
-  assign slip_offset = fe_slip_index - fe_index;
-  assign unused_offset = ^slip_offset[TRN_INDEX_W-1:2];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_i <= {(TRN_LANES * TRN_SMP_W) {1'b0}};
-      in_q <= {(TRN_LANES * TRN_SMP_W) {1'b0}};
-      in_index <= {TRN_INDEX_W{1'b0}};
-      in_slip <= 1'b0;
-      in_late <= 1'b0;
-      in_slip_lane <= 2'd0;
-    end else begin
-      in_i <= fe_i;
-      in_q <= fe_q;
-      in_index <= fe_index;
-      in_slip <= fe_slip_valid;
-      in_late <= fe_slip_late;
-      in_slip_lane <= slip_offset[1:0];
-    end
-  end
+  // Track the samples and the slips around the SFD
+  trn_slip_track u_slips (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_start(seq_start),
+      .trk_wait(ctl_state == TRN_STS_WAIT),
+      .trk_capture(ctl_state == TRN_STS_WAIT && pac_sfd && !ctl_kill),
+      .pac_sfd_index(pac_sfd_index),
+      .fe_i(fe_i),
+      .fe_q(fe_q),
+      .fe_index(fe_index),
+      .fe_slip_valid(fe_slip_valid),
+      .fe_slip_late(fe_slip_late),
+      .fe_slip_index(fe_slip_index),
+      .in_i(in_i),
+      .in_q(in_q),
+      .in_index(in_index),
+      .in_slip(in_slip),
+      .in_late(in_late),
+      .in_slip_lane(in_slip_lane),
+      .sfd_index(sfd_index),
+      .step_now(step_now),
+      .record_step0(record_step0),
+      .record_step1(record_step1)
+  );
 
   // Attempt state
   always @(posedge clk or negedge rst_n) begin
@@ -214,44 +208,17 @@ module trn_sts_ctrl (
     end
   end
 
-  // Keep the last two slips until the SFD
+  // Capture the peak and the pending slip at the SFD
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      record_valid  <= 2'b00;
-      record_late   <= 2'b00;
-      record_index0 <= {TRN_INDEX_W{1'b0}};
-      record_index1 <= {TRN_INDEX_W{1'b0}};
-    end else if (seq_start) begin
-      record_valid <= 2'b00;
-    end else if (ctl_state == TRN_STS_WAIT && in_slip) begin
-      record_valid  <= {record_valid[0], 1'b1};
-      record_late   <= {record_late[0], in_late};
-      record_index1 <= record_index0;
-      record_index0 <= in_index + {30'd0, in_slip_lane};
-    end
-  end
-
-  // Capture the reference at the SFD
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sfd_index <= {TRN_INDEX_W{1'b0}};
       peak_tap <= {TRN_POS_W{1'b0}};
       slip_pending <= 2'd0;
     end else if (ctl_state == TRN_STS_WAIT && pac_sfd && !ctl_kill) begin
-      sfd_index <= pac_sfd_index;
       peak_tap <= pac_peak_tap;
       slip_pending <= pac_slip_pending;
     end
   end
 
-  // Count the slips at or after the SFD pass start
-  assign step_now = !in_slip ? 3'sd0 : in_late ? 3'sd1 : -3'sd1;
-  assign record_age0 = record_index0 - sfd_index;
-  assign record_age1 = record_index1 - sfd_index;
-  assign record_step0 = (!record_valid[0] || record_age0[TRN_INDEX_W-1]) ? 3'sd0 :
-      record_late[0] ? 3'sd1 : -3'sd1;
-  assign record_step1 = (!record_valid[1] || record_age1[TRN_INDEX_W-1]) ? 3'sd0 :
-      record_late[1] ? 3'sd1 : -3'sd1;
   assign lead_samples = s16 ? (2 * 16 + TRN_STS_GAP_SAMPLES) : (2 * 4 + TRN_STS_GAP_SAMPLES);
 
   // Place the window after the SFD, then follow each slip
