@@ -129,6 +129,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - The forced-event cases (`err_meet_*`) are checked against the priority table and the zero fields only, because the model has no such inputs. The model's planted RAM words cover coherent and test-pass reads only, and the two-chain bench runs with the AGC off.
 - `trn_fpt_engine.v` (841 lines with its ports, about 460 of logic) and `trn_pac_pass.v` are longer than about 600 lines.
 - `trn_pac_norm.v` repeats the sequential divider of `trn_pac_div.v` instead of sharing it, and the matched filter and threshold table benches each carry their own reader of the threshold table listing.
+- Further repetition seen and not mended: the reset branch and the attempt-start branch of `trn_fpt_engine.v` clear the same result registers (mutant rows M007 and M010 and their proofs sit on those lines), the lane offset function stands in both `trn_sts_ctrl.v` and `trn_pld_soft_pos.v`, the STS block count is clamped in both `trn_sts_ctrl.v` and `trn_pld.v`, the two-chain testbench repeats the script parser of the top-level testbench, and the top-level testbench has two tasks that place an ABORT write in a chosen cycle (`abort_at` and `abort_in`).
 - `make pnr` has no routed result on this release: the `trn_seq` run had not finished detail routing, and no other unit was started. There is no fast-corner hold figure and no gate-level run of the synthesized netlist from X.
 - The mutant table was committed after the first run of its first 29 rows, and 11 rows were later re-pointed to the tests that kill them. The rows drawn since then were committed before their first run: M031 for a moved line, M032 to M035 for the sequence unit, M036 to M039 for rows whose lines are gone, and M040 to M043 for the payload unit (see the mutant section of `doc/verification.rst`).
 - The coverage target is not set up. `make formal` proves the output FIFO of the sequencer, the traceback schedule of the Viterbi decoder and the abort bound of the frame state machine, not the whole decoder, and the FIFO proof assumes the report writer's rule that it pushes only with room, which is asserted in simulation and not proved.
