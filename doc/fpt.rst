@@ -155,11 +155,18 @@ In the rules, ``I(t)`` and ``Q(t)`` are the 28-bit signed parts of CIR tap ``t``
 Magnitude
 ~~~~~~~~~
 
-The magnitude of tap ``t`` is the 29-bit unsigned value
+The magnitude of tap ``t`` is formed on integers by folding the tap into the first octant and turning it towards the real axis in four vectoring steps:
 
-``m(t) = |I(t)| + |Q(t)|``
+.. code-block:: text
 
-A tap of -2^27 has magnitude 2^27, so ``m`` never exceeds 2^28.
+    X0 = 1024 * max(|I(t)|, |Q(t)|)
+    Y0 = 1024 * min(|I(t)|, |Q(t)|)
+    for k = 1 .. 4:
+        Xk = X(k-1) + (Y(k-1) >> k),  Yk = Y(k-1) - (X(k-1) >> k)    when Y(k-1) >= 0
+        Xk = X(k-1) - (Y(k-1) >> k),  Yk = Y(k-1) + (X(k-1) >> k)    when Y(k-1) < 0
+    m(t) = X4
+
+``>>`` is an arithmetic shift. No shift drops a nonzero bit, because ``X0`` and ``Y0`` carry ten zero bits below the tap value and the four steps shift by ten bits in all. ``m(t)`` therefore equals ``1024 * 1.16368 * A * cos(r)``, where ``A`` is the amplitude ``sqrt(I(t)^2 + Q(t)^2)`` and ``r`` the angle left after the four steps, at most 3.58 degrees. At any phase of the tap ``m(t)`` lies between 0.99805 and 1 times ``1191.6 * A``, and a tap scaled by a positive integer has its magnitude scaled by the same integer. ``m`` is unsigned and below 2^38 for the 28-bit preamble taps and below 2^30 for the 20-bit STS taps. ``Yk`` is signed.
 
 Peak
 ~~~~
@@ -173,14 +180,14 @@ The noise window starts at ``O = (pk + OFFSET) mod P`` and holds ``W`` taps. The
 
 ``Nsum = sum over i = 0 .. W-1 of m(O + i)``
 
-as an exact 39-bit value. When ``W`` is larger than ``P`` a tap is counted as often as the window passes it. The noise mean is ``Nsum / W``.
+as an exact 48-bit value. When ``W`` is larger than ``P`` a tap is counted as often as the window passes it. The noise mean is ``Nsum / W``.
 
 Threshold
 ~~~~~~~~~
 
 Two thresholds are formed from the noise sum and the peak:
 
-``Tn = min(floor(NOISE_MULT * Nsum / 2^(G+4)), 2^29 - 1)``
+``Tn = min(floor(NOISE_MULT * Nsum / 2^(G+4)), 2^38 - 1)``
 
 ``Tp = floor(PEAK_FRAC * Mpk / 2^8)``
 
@@ -224,7 +231,7 @@ Results
    * - ``fpt_pnr``
      - ``min(floor(Mpk * 2^(G+8) / Nsum), 65535)``, and 65535 when ``Nsum`` is zero
    * - ``fpt_amp``
-     - ``min(floor(b / pac_symbols), 65535)``, and 65535 when ``pac_symbols`` is zero
+     - ``min(floor(b / (1024 * pac_symbols)), 65535)``, and 65535 when ``pac_symbols`` is zero
    * - ``fpt_tap_i``, ``fpt_tap_q``
      - ``I(F)`` and ``Q(F)``, that is tap ``F mod P``
    * - ``fpt_mid_phase``
@@ -256,7 +263,7 @@ Quality test
 
 An attempt that acquired on noise can still pass the SFD tests, because the accumulator commits the passes whose noise agrees with its reference and so builds a false peak. Its CIR has a low peak-to-noise ratio. When ``fpt_pnr < PNR_MIN``, the unit asserts ``fpt_error`` with ``fpt_error_code = TRN_ERR_PRE_QUALITY`` in the cycle in which it would assert ``fpt_pre_valid``, and asserts neither ``fpt_pre_valid`` nor ``fpt_done`` in this attempt. The results stay on the outputs as for a completed run. ``PNR_MIN = 0`` turns the test off.
 
-The reset value of ``PNR_MIN`` is 6.0. A floating-point simulation of the commit rule of the accumulator on 2,000 noise-only CIRs of 1,016 taps (40 passes each, ``PLUS`` at its reset value) gave ``fpt_pnr`` values with a median of 3.3 and a largest value of 5.84, whatever the number of committed passes. Frames at the timing operating point gave a median of 11.4 on the reference model.
+The reset value of ``PNR_MIN`` is 6.0. A floating-point simulation of the commit rule of the accumulator on 2,000 noise-only CIRs of 1,016 taps (40 passes each, ``PLUS`` at its reset value) gave ``fpt_pnr`` values with a median of 3.3 and a largest value of 5.84, whatever the number of committed passes. That simulation used the earlier magnitude ``|I| + |Q|``. On noise-only STS windows (below) the change to the present magnitude lowered the 99th percentile of the peak-to-noise ratio by 5%, so 6.0 keeps its margin. Frames at the timing operating point gave a median of 11.4 on the reference model with the earlier magnitude.
 
 Timestamp
 ~~~~~~~~~
@@ -314,7 +321,7 @@ It gives ``F_s``, ``frac_s``, ``pk_s``, ``Mpk_s``, ``Nsum_s`` and ``b_s = m(F_s)
    * - ``fpt_sts_pnr``
      - ``min(floor(Mpk_s * 2^14 / Nsum_s), 65535)``, and 65535 when ``Nsum_s`` is zero
    * - ``fpt_sts_amp``
-     - ``min(floor(b_s / (2*B_sts)), 65535)``, the amplitude per pulse with 6 fraction bits
+     - ``min(floor(b_s / (2048*B_sts)), 65535)``, the amplitude per pulse with 6 fraction bits
    * - ``fpt_sts_tap_i``, ``fpt_sts_tap_q``
      - ``I(F_s mod 256)`` and ``Q(F_s mod 256)``, 20 bits each
 
@@ -346,9 +353,9 @@ Ports of the STS run
      - in
      - 1, 640
      - Read data, tap ``16*row + c`` in bits ``[40c+39:40c]``, in-phase in the low 20 bits
-   * - ``cfg_frame_sts_blocks``, ``cfg_sts_pnr_min``, ``cfg_sts_amp_min``, ``cfg_path_limit``
+   * - ``cfg_frame_sts_blocks``, ``cfg_sts_pnr_min``, ``cfg_sts_amp_min``, ``cfg_path_limit``, ``cfg_path_mult``
      - in
-     - 6, 16, 16, 16
+     - 6, 16, 16, 16, 8
      - ``FRAME.STS_BLOCKS``, ``STS_LIMITS`` and ``PATH_LIMIT`` fields
    * - ``cfg_code``
      - in
@@ -385,18 +392,37 @@ The STS run ends with the first of these that holds, in this order:
      - ``fpt_error`` with ``TRN_ERR_STS_QUALITY``
    * - ``fpt_sts_amp * Z * 4 < AMP_MIN * fpt_amp``
      - ``fpt_error`` with ``TRN_ERR_STS_QUALITY``
-   * - ``|D| > PATH_LIMIT``, with ``D = fpt_sts_ts - fpt_ts`` as a signed 40-bit difference
+   * - ``D < -PATH_LIMIT``, with ``D = fpt_sts_ts - fpt_ts`` as a signed 40-bit difference
+     - ``fpt_error`` with ``TRN_ERR_PATH_MISMATCH``
+   * - ``D > PATH_LIMIT`` and the path test below fails
      - ``fpt_error`` with ``TRN_ERR_PATH_MISMATCH``
    * - Otherwise
      - ``fpt_done``
 
-``PNR_MIN_S`` and ``AMP_MIN`` are the fields of ``STS_LIMITS`` and ``PATH_LIMIT`` the field of ``PATH_LIMIT`` (see the interface specification). ``Z`` is the number of nonzero chips among code chips 0 to ``L - 1``. The preamble first-path amplitude per symbol holds ``Z`` pulses and the STS amplitude per pulse (6 fraction bits) holds one, so the test compares the amplitude of one pulse in the two CIRs: it fails when that ratio is below ``AMP_MIN``, which has 8 fraction bits. The reset value 0.5 lies halfway between a matching sequence, where the ratio is about 1 at any signal level, and a wrong key or counter, where every STS tap is a sum of ``K`` terms of random sign and the ratio falls to about ``1/sqrt(K)`` of the signal or to the noise. ``AMP_MIN = 0`` turns the test off.
+``PNR_MIN_S`` and ``AMP_MIN`` are the fields of ``STS_LIMITS``, and ``PATH_LIMIT`` and ``PATH_MULT`` the fields ``LIMIT`` and ``MULT`` of ``PATH_LIMIT`` (see the interface specification). ``Z`` is the number of nonzero chips among code chips 0 to ``L - 1``. The preamble first-path amplitude per symbol holds ``Z`` pulses and the STS amplitude per pulse (6 fraction bits) holds one, so the test compares the amplitude of one pulse in the two CIRs: it fails when that ratio is below ``AMP_MIN``, which has 8 fraction bits. The reset value 0.5 lies halfway between a matching sequence, where the ratio is about 1 at any signal level, and a wrong key or counter, where every STS tap is a sum of ``K`` terms of random sign and the ratio falls to about ``1/sqrt(K)`` of the signal or to the noise. ``AMP_MIN = 0`` turns the test off.
 
-At low and moderate signal levels every STS tap of a wrong key is a sum of ``K`` terms of random sign, and the STS CIR looks like noise. For a window of noise alone, ``fpt_sts_pnr`` depends neither on the level nor on ``K``. A floating-point simulation of the rules above on 200,000 windows of complex Gaussian noise gave a median of 2.87, a 99th percentile of 3.94 and a 99.9th percentile of 4.43. The reset value of ``PNR_MIN_S`` is 4.0, above 99.25% of those windows, so the peak-to-noise test alone flags 99% of the wrong keys whose CIR looks like noise. A clean STS of ``K`` pulses, each with amplitude ``a`` at the path peak against a noise rms ``sigma`` per sample, gives about ``1.13 * a * sqrt(K) / sigma``, because the L1 magnitude of a tap of random phase averages ``4/pi`` of its amplitude and that of noise ``2/sqrt(pi)`` of its rms. The test therefore needs ``a * sqrt(K) / sigma`` of about 3.5 or more, an STS CIR peak-to-noise ratio of 11 dB, and each doubling of ``K`` adds 3 dB.
+At low and moderate signal levels every STS tap of a wrong key is a sum of ``K`` terms of random sign, and the STS CIR looks like noise. For a window of noise alone, ``fpt_sts_pnr`` depends neither on the level nor on ``K``. A floating-point simulation of the rules above on 200,000 windows of complex Gaussian noise gave a median of 2.77, a 99th percentile of 3.74 and a 99.9th percentile of 4.20. The reset value of ``PNR_MIN_S`` is 3.875, above 99.5% of those windows, so the peak-to-noise test alone flags 99% of the wrong keys whose CIR looks like noise. A clean STS of ``K`` pulses, each with amplitude ``a`` at the path peak against a complex noise rms ``sigma`` per sample, gives about ``1.13 * a * sqrt(K) / sigma``, because the mean magnitude of complex Gaussian noise is ``sqrt(pi)/2`` of its rms. The test therefore needs ``a * sqrt(K) / sigma`` of about 3.4 or more, an STS CIR peak-to-noise ratio of 11 dB, and each doubling of ``K`` adds 3 dB.
 
 At a high signal level the random sums of a wrong key stay in the rows of the path, while the 64-tap noise window spans all rows, so the peak-to-noise ratio of a wrong key grows with the signal. The reference model gave 6.5 to 35 (median 11.0) for 60 wrong-key frames at amplitude 10 and noise 0.5. The amplitude test catches those, with a ratio of one pulse of 32/1024 to 144/1024 for the same frames against about 1 for matching ones. A wrong key whose random peak lies more than ``PATH_LIMIT`` from the preamble first path also fails the path test, which catches about 98% of wrong keys at any level.
 
 At the operating point of ``make measure-sts`` (1,024 pulses, 20 dB over all 32 preamble symbols, so about 16.7 dB in a committed CIR of 15 symbols) a pulse carries 0.157 of the noise rms, and a clean STS gives 5.7 (median) with a 1st percentile of 3.2 in the block. There the clean and wrong-key distributions overlap at the 1% level, so no ``STS_LIMITS`` setting flags at most 1% of clean frames and at least 99% of wrong keys by the quality test alone. An early preamble copy moves the preamble first path but not the STS first path, which the attacker cannot predict, so the two timestamps differ by the lead of the copy (about 640 units for 3 m).
+
+Path test
+~~~~~~~~~
+
+Two cases make the STS timestamp later than the preamble timestamp. In a clean frame the STS CIR is weaker than the preamble CIR, and its leading-edge search can stop on a later path when the first path lies below the STS threshold. With an early preamble copy the preamble first path lies ahead of every path of the STS CIR. The path test tells the two apart by the STS CIR at the position of the preamble timestamp, which holds the first path in the first case and only noise in the second.
+
+When ``D > PATH_LIMIT`` the preamble timestamp lies at ``e = 64*F_s + frac_s - D`` in the STS CIR, in 1/64 tap. The path taps are ``j`` and ``j + 1``, each modulo 256, with
+
+``j = floor(((fpt_sts_fp - D) mod 16384) / 64)``
+
+which is ``floor(e / 64) mod 256``. The test passes when
+
+``max(m_s(j), m_s(j + 1)) * 2^10 > PATH_MULT * Nsum_s``
+
+that is when one of the path taps has a magnitude above ``PATH_MULT`` times the STS noise mean. ``m_s`` is the magnitude of the STS run and ``PATH_MULT`` is unsigned with 4 fraction bits. ``PATH_MULT = 0`` turns the test off, so that every ``D > PATH_LIMIT`` is a path mismatch. When the test passes, ``fpt_done`` follows and ``fpt_sts_ts`` marks the later path that the leading-edge search found.
+
+The reset ``PATH_MULT`` is 3.0. In a floating-point simulation of the magnitude on 200,000 windows of complex Gaussian noise, the larger of two noise taps exceeded 3.0 times the noise mean in 0.25% of the windows, 2.75 times in 0.69% and 2.5 times in 1.8%. The pulse of the testbench frame generator (a raised cosine of roll-off 0.5, see the frame format specification) has no amplitude four samples or more from its centre, and side lobes of up to 12% of its peak between 2.5 and 3.5 samples. A copy that leads the true first path by more than five samples (1.5 m) therefore leaves both path taps on noise alone, and it passes the test with a probability of 0.25% at the reset ``PATH_MULT`` when the STS itself passes its quality test. A copy that leads by ``PATH_LIMIT`` or less (two samples, 0.6 m, at reset) is not flagged. Between the two, the main lobe or a side lobe of the first path can reach the path taps when the STS first path is strong.
 
 The STS results stay on the outputs from the end of the STS run until the next ``seq_start``, which clears them to zero, and they are valid with ``fpt_done`` and with either STS error.
 
@@ -427,6 +453,9 @@ The reads go in these sweeps, each in increasing tap order, wrapping from ``P - 
    * - Tap
      - ``F mod P``
      - 1
+   * - Path (STS run, only when ``D > PATH_LIMIT`` and ``PATH_MULT`` is not zero)
+     - ``j`` and ``j + 1``
+     - 1 or 2
 
 Between the sweeps the unit runs short sequential steps, one operation per cycle: a reduction of ``pk + OFFSET`` modulo ``P`` by repeated subtraction (at most 16 cycles for any ``P`` of 128 or more), two shift-and-add multiplies for the thresholds (9 cycles each), one for ``N*R`` (17 cycles), and four divisions with a 16-bit quotient (18 cycles each, 2 when the quotient saturates). With a read latency of ``R`` cycles from request to valid pulse, a read takes ``R + 1`` cycles, and ``fpt_pre_valid`` or ``fpt_error`` follows ``pac_done`` after fewer than ``(R + 1) * (P/8 + W/8 + B/8 + 5) + 200`` cycles.
 

@@ -266,13 +266,13 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Th
    * - 0x084
      - ``STS_LIMITS``
      - RW
-     - 0x00800400
+     - 0x008003E0
      - ``PNR_MIN_S`` [15:0], smallest STS peak-to-noise ratio (8 fraction bits, 0 turns the test off), ``AMP_MIN`` [31:16], smallest ratio of the STS to the preamble first-path amplitude of one pulse (8 fraction bits, 0 turns the test off)
    * - 0x088
      - ``PATH_LIMIT``
      - RW
-     - 0x00000080
-     - ``LIMIT`` [15:0], largest accepted distance of the preamble and STS timestamps, time base units
+     - 0x00300080
+     - ``LIMIT`` [15:0], largest accepted distance of the preamble and STS timestamps, time base units, ``MULT`` [23:16], least STS path-tap magnitude over the STS noise mean that accepts an STS timestamp later than ``LIMIT`` (4 fraction bits, 0 turns the path test off)
    * - 0x08C
      - ``FP_QUALITY``
      - RW
@@ -517,7 +517,7 @@ A field that the attempt did not reach reads as zero.
      - STS peak-to-noise or amplitude below ``STS_LIMITS``, or no fresh key and counter
    * - 6
      - ``PATH_MISMATCH``
-     - Preamble and STS first paths further apart than ``PATH_LIMIT``
+     - Preamble and STS first paths further apart than ``PATH_LIMIT.LIMIT``, and no STS path at the preamble first path
    * - 7
      - ``LENGTH``
      - Payload length octet above 127

@@ -331,7 +331,7 @@ The register map, access types and reset values are those of the interface speci
    * - ``CNT_*``
      - Count one per event, 32 bits. All but ``CNT_REPORTS`` stop at ``2^32 - 1``. ``CNT_REPORTS`` wraps
    * - ``STS_LIMITS``, ``PATH_LIMIT``
-     - RW storage, copied to ``cfg_sts_pnr_min``, ``cfg_sts_amp_min`` and ``cfg_path_limit`` at every arm
+     - RW storage, copied to ``cfg_sts_pnr_min``, ``cfg_sts_amp_min``, ``cfg_path_limit`` and ``cfg_path_mult`` at every arm
    * - ``STS_KEY*``, ``STS_COUNTER*``
      - 32-bit RW storage, copied to ``cfg_sts_key`` and ``cfg_sts_counter`` at every arm
    * - ``STS_COMMIT``
@@ -450,8 +450,8 @@ Each ``cfg_*`` port is its register field in the shadow copy. The code ports col
    * - ``cfg_sts_pnr_min``, ``cfg_sts_amp_min``
      - 16, 16
      - ``STS_LIMITS``
-   * - ``cfg_path_limit``
-     - 16
+   * - ``cfg_path_limit``, ``cfg_path_mult``
+     - 16, 8
      - ``PATH_LIMIT``
    * - ``cfg_pld_trk_en``, ``cfg_pld_soft_shift``
      - 1, 4

@@ -96,11 +96,13 @@ localparam integer TRN_STS_STATUS_FRESH = 0;
 localparam integer TRN_STS_STATUS_DONE = 1;
 localparam integer TRN_STS_STATUS_SATURATED = 2;
 localparam integer TRN_STS_STATUS_STALE = 3;
-localparam [31:0] TRN_STS_LIMITS_RESET = 32'h00800400;
+localparam [31:0] TRN_STS_LIMITS_RESET = 32'h008003E0;
 localparam integer TRN_STS_PNR_MIN_LSB = 0;
 localparam integer TRN_STS_AMP_MIN_LSB = 16;
-localparam [31:0] TRN_PATH_LIMIT_RESET = 32'h00000080;
-localparam [31:0] TRN_PATH_LIMIT_MASK = 32'h0000FFFF;
+localparam [31:0] TRN_PATH_LIMIT_RESET = 32'h00300080;
+localparam [31:0] TRN_PATH_LIMIT_MASK = 32'h00FFFFFF;
+localparam integer TRN_PATH_LIMIT_LSB = 0;
+localparam integer TRN_PATH_MULT_LSB = 16;
 
 // FRAME fields
 localparam integer TRN_FRAME_L_LSB = 0;
