@@ -166,7 +166,7 @@ The magnitude of tap ``t`` is formed on integers by folding the tap into the fir
         Xk = X(k-1) - (Y(k-1) >> k),  Yk = Y(k-1) + (X(k-1) >> k)    when Y(k-1) < 0
     m(t) = X4
 
-``>>`` is an arithmetic shift. No shift drops a nonzero bit, because ``X0`` and ``Y0`` carry ten zero bits below the tap value and the four steps shift by ten bits in all. ``m(t)`` therefore equals ``1024 * 1.16368 * A * cos(r)``, where ``A`` is the amplitude ``sqrt(I(t)^2 + Q(t)^2)`` and ``r`` the angle left after the four steps, at most 3.58 degrees. At any phase of the tap ``m(t)`` lies between 0.99805 and 1 times ``1191.6 * A``, and a tap scaled by a positive integer has its magnitude scaled by the same integer. ``m`` is unsigned and below 2^38 for the 28-bit preamble taps and below 2^30 for the 20-bit STS taps. ``Yk`` is signed.
+``>>`` is an arithmetic shift. No shift drops a nonzero bit, because ``X0`` and ``Y0`` carry ten zero bits below the tap value and the four steps shift by ten bits in all. ``m(t)`` therefore equals ``1024 * 1.16368 * A * cos(r)``, where ``A`` is the amplitude ``sqrt(I(t)^2 + Q(t)^2)`` and ``r`` the angle left after the four steps, at most 3.58 degrees. At any phase of the tap ``m(t)`` lies between 0.99805 and 1 times ``1191.61 * A``, and a tap scaled by a positive integer has its magnitude scaled by the same integer. ``m`` is unsigned and below 2^38 for the 28-bit preamble taps and below 2^30 for the 20-bit STS taps. ``Yk`` is signed.
 
 Peak
 ~~~~
@@ -403,7 +403,7 @@ The STS run ends with the first of these that holds, in this order:
 
 At low and moderate signal levels every STS tap of a wrong key is a sum of ``K`` terms of random sign, and the STS CIR looks like noise. For a window of noise alone, ``fpt_sts_pnr`` depends neither on the level nor on ``K``. A floating-point simulation of the rules above on 200,000 windows of complex Gaussian noise gave a median of 2.77, a 99th percentile of 3.74 and a 99.9th percentile of 4.20. The reset value of ``PNR_MIN_S`` is 3.875, above 99.5% of those windows, so the peak-to-noise test alone flags 99% of the wrong keys whose CIR looks like noise. A clean STS of ``K`` pulses, each with amplitude ``a`` at the path peak against a complex noise rms ``sigma`` per sample, gives about ``1.13 * a * sqrt(K) / sigma``, because the mean magnitude of complex Gaussian noise is ``sqrt(pi)/2`` of its rms. The test therefore needs ``a * sqrt(K) / sigma`` of about 3.4 or more, an STS CIR peak-to-noise ratio of 11 dB, and each doubling of ``K`` adds 3 dB.
 
-At a high signal level the random sums of a wrong key stay in the rows of the path, while the 64-tap noise window spans all rows, so the peak-to-noise ratio of a wrong key grows with the signal. The reference model gave 6.5 to 35 (median 11.0) for 60 wrong-key frames at amplitude 10 and noise 0.5. The amplitude test catches those, with a ratio of one pulse of 32/1024 to 144/1024 for the same frames against about 1 for matching ones. A wrong key whose random peak lies more than ``PATH_LIMIT`` from the preamble first path also fails the path test, which catches about 98% of wrong keys at any level.
+At a high signal level the random sums of a wrong key stay in the rows of the path, while the 64-tap noise window spans all rows, so the peak-to-noise ratio of a wrong key grows with the signal. The reference model gave 6.5 to 35 (median 11.0) for 60 wrong-key frames at amplitude 10 and noise 0.5. The amplitude test catches those, with a ratio of one pulse of 32/1024 to 144/1024 for the same frames against about 1 for matching ones. A wrong key whose random peak lies more than ``PATH_LIMIT`` from the preamble first path can also fail the path test, which catches most wrong keys at a low level. At a high level the amplitude test carries the check.
 
 At the operating point of ``make measure-sts`` (1,024 pulses, 20 dB over all 32 preamble symbols, so about 16.7 dB in a committed CIR of 15 symbols) a pulse carries 0.157 of the noise rms, and a clean STS gives 5.7 (median) with a 1st percentile of 3.2 in the block. There the clean and wrong-key distributions overlap at the 1% level, so no ``STS_LIMITS`` setting flags at most 1% of clean frames and at least 99% of wrong keys by the quality test alone. An early preamble copy moves the preamble first path but not the STS first path, which the attacker cannot predict, so the two timestamps differ by the lead of the copy (about 640 units for 3 m).
 
@@ -412,17 +412,23 @@ Path test
 
 Two cases make the STS timestamp later than the preamble timestamp. In a clean frame the STS CIR is weaker than the preamble CIR, and its leading-edge search can stop on a later path when the first path lies below the STS threshold. With an early preamble copy the preamble first path lies ahead of every path of the STS CIR. The path test tells the two apart by the STS CIR at the position of the preamble timestamp, which holds the first path in the first case and only noise in the second.
 
-When ``D > PATH_LIMIT`` the preamble timestamp lies at ``e = 64*F_s + frac_s - D`` in the STS CIR, in 1/64 tap. The path taps are ``j`` and ``j + 1``, each modulo 256, with
+When ``D > PATH_LIMIT`` the preamble timestamp lies at
 
-``j = floor(((fpt_sts_fp - D) mod 16384) / 64)``
+``e = 64*F_s + frac_s - D``
 
-which is ``floor(e / 64) mod 256``. The test passes when
+in the STS CIR, in 1/64 tap, with ``F_s`` the unwrapped signed first path of the STS run and ``D`` the signed 40-bit difference. The test fails when ``e < 0`` or ``e >= 64*255``, because the STS window is not periodic and the preamble timestamp then lies outside it. Otherwise the path taps are ``j = floor(e / 64)`` and ``j + 1``, both within 0 to 255. The reference sum is taken over the 16 taps of the same two rows (tap number modulo 16) that lie 64 to 176 taps away:
 
-``max(m_s(j), m_s(j + 1)) * 2^10 > PATH_MULT * Nsum_s``
+``Rsum = sum over i = 4 .. 11 of m_s((j + 16*i) mod 256) + m_s((j + 1 + 16*i) mod 256)``
 
-that is when one of the path taps has a magnitude above ``PATH_MULT`` times the STS noise mean. ``m_s`` is the magnitude of the STS run and ``PATH_MULT`` is unsigned with 4 fraction bits. ``PATH_MULT = 0`` turns the test off, so that every ``D > PATH_LIMIT`` is a path mismatch. When the test passes, ``fpt_done`` follows and ``fpt_sts_ts`` marks the later path that the leading-edge search found.
+The test passes when ``PATH_MULT`` is not zero and
 
-The reset ``PATH_MULT`` is 3.0. In a floating-point simulation of the magnitude on 200,000 windows of complex Gaussian noise, the larger of two noise taps exceeded 3.0 times the noise mean in 0.25% of the windows, 2.75 times in 0.69% and 2.5 times in 1.8%. The pulse of the testbench frame generator (a raised cosine of roll-off 0.5, see the frame format specification) has no amplitude four samples or more from its centre, and side lobes of up to 12% of its peak between 2.5 and 3.5 samples. A copy that leads the true first path by more than five samples (1.5 m) therefore leaves both path taps on noise alone, and it passes the test with a probability of 0.25% at the reset ``PATH_MULT`` when the STS itself passes its quality test. A copy that leads by ``PATH_LIMIT`` or less (two samples, 0.6 m, at reset) is not flagged. Between the two, the main lobe or a side lobe of the first path can reach the path taps when the STS first path is strong.
+``max(m_s(j), m_s(j + 1)) * 2^8 > PATH_MULT * Rsum``
+
+that is when one of the path taps has a magnitude above ``PATH_MULT`` times the mean of its reference taps. ``m_s`` is the magnitude of the STS run and ``PATH_MULT`` is unsigned with 4 fraction bits. With ``PATH_MULT = 0`` the test fails, so every ``D > PATH_LIMIT`` is a path mismatch (the distance test alone). When the test passes, ``fpt_done`` follows and ``fpt_sts_ts`` marks the later path that the leading-edge search found.
+
+The reference comes from the rows of the path taps because the STS CIR away from the channel is not noise alone at a high signal level. Tap ``t`` holds the cross terms of every pulse with the channel at lags ``t + 16n``, about ``sqrt(K)`` times the channel tap each, so the rows of the channel paths carry more than the others. A reference over all rows would let a copy whose lead puts the path taps in such a row pass at a high level.
+
+The reset ``PATH_MULT`` is 3.0. In a floating-point simulation of the magnitude on 400,000 sets of complex Gaussian noise, the larger of two noise taps exceeded 3.0 times the mean of 16 other taps in 0.54% of the sets, 3.25 times in 0.23% and 3.5 times in 0.09%. The pulse of the testbench frame generator (a raised cosine of roll-off 0.5, see the frame format specification) has side lobes of up to 13.4% of its peak between 2 and 4 samples from its centre, 2.3% between 4 and 6 samples, and under 0.3% beyond 9 samples. A copy that leads the true first path by more than five samples (1.5 m) leaves both path taps on noise and self-noise when the STS CIR peak-to-noise ratio is below about 100, and it then passes the test with a probability of about 0.5% at the reset ``PATH_MULT`` when the STS itself passes its quality test. A copy that leads by ``PATH_LIMIT`` or less (two samples, 0.6 m, at reset) is not flagged. Between the two, and at higher STS peak-to-noise ratios, the main lobe or a side lobe of the first path can reach the path taps.
 
 The STS results stay on the outputs from the end of the STS run until the next ``seq_start``, which clears them to zero, and they are valid with ``fpt_done`` and with either STS error.
 
@@ -454,8 +460,8 @@ The reads go in these sweeps, each in increasing tap order, wrapping from ``P - 
      - ``F mod P``
      - 1
    * - Path (STS run, only when ``D > PATH_LIMIT`` and ``PATH_MULT`` is not zero)
-     - ``j`` and ``j + 1``
-     - 1 or 2
+     - ``j`` and ``j + 1``, then the 16 reference taps
+     - 1 or 2, then 8 or 16
 
 Between the sweeps the unit runs short sequential steps, one operation per cycle: a reduction of ``pk + OFFSET`` modulo ``P`` by repeated subtraction (at most 16 cycles for any ``P`` of 128 or more), two shift-and-add multiplies for the thresholds (9 cycles each), one for ``N*R`` (17 cycles), and four divisions with a 16-bit quotient (18 cycles each, 2 when the quotient saturates). With a read latency of ``R`` cycles from request to valid pulse, a read takes ``R + 1`` cycles, and ``fpt_pre_valid`` or ``fpt_error`` follows ``pac_done`` after fewer than ``(R + 1) * (P/8 + W/8 + B/8 + 5) + 200`` cycles.
 

@@ -272,7 +272,7 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Th
      - ``PATH_LIMIT``
      - RW
      - 0x00300080
-     - ``LIMIT`` [15:0], largest accepted distance of the preamble and STS timestamps, time base units, ``MULT`` [23:16], least STS path-tap magnitude over the STS noise mean that accepts an STS timestamp later than ``LIMIT`` (4 fraction bits, 0 turns the path test off)
+     - ``LIMIT`` [15:0], largest accepted distance of the STS timestamp before or after the preamble timestamp, time base units, ``MULT`` [23:16], least ratio of the STS CIR at the preamble timestamp to its reference taps that accepts an STS timestamp later than ``LIMIT`` (4 fraction bits, 0 makes every STS timestamp later than ``LIMIT`` a path mismatch)
    * - 0x08C
      - ``FP_QUALITY``
      - RW
@@ -517,7 +517,7 @@ A field that the attempt did not reach reads as zero.
      - STS peak-to-noise or amplitude below ``STS_LIMITS``, or no fresh key and counter
    * - 6
      - ``PATH_MISMATCH``
-     - Preamble and STS first paths further apart than ``PATH_LIMIT.LIMIT``, and no STS path at the preamble first path
+     - STS first path earlier than the preamble first path by more than ``PATH_LIMIT.LIMIT``, or later by more than ``LIMIT`` with no STS path at the preamble first path
    * - 7
      - ``LENGTH``
      - Payload length octet above 127

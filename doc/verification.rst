@@ -638,12 +638,12 @@ The timing target holds at a CIR peak-to-noise ratio (PNR) of 20 dB, and that is
 
 grows by 3 dB for every doubling of ``N``. The generator cannot know ``N``, because it depends on when the block detects the frame, so a case gives ``pnr_db`` together with ``pnr_symbols`` and the generator sets ``A`` for that PNR at ``N = pnr_symbols``. ``measure_timing`` uses 32-symbol preambles of L = 127 with ``pnr_db`` 20 at ``pnr_symbols`` 18, the mean number of passes that these frames commit after detection, the carrier estimate and the refill symbol (10 to 20, measured with ``make measure-timing``). A symbol then carries 7.4 dB at the peak tap.
 
-For every frame, ``make measure-timing`` prints the PNR that the generator set at the ``N`` that the block reported (``pnr_db + 10*log10(N / pnr_symbols)``) beside the PNR that the block reports in word 6. The block's figure is an amplitude ratio, the ``|I| + |Q|`` of the peak tap over the mean ``|I| + |Q|`` of the noise window, and it is printed as ``20*log10`` of that ratio. For complex Gaussian noise the mean of ``|I| + |Q|`` is ``2/sqrt(pi)`` times the noise RMS, while the peak's ``|I| + |Q|`` lies between 1 and ``sqrt(2)`` times its magnitude, depending on its phase. At a true PNR of 20 dB the block's figure therefore reads between 19 and 22 dB, about 21 dB on average, less what drift and carrier residual take from the peak.
+For every frame, ``make measure-timing`` prints the PNR that the generator set at the ``N`` that the block reported (``pnr_db + 10*log10(N / pnr_symbols)``) beside the PNR that the block reports in word 6. The block's figure is an amplitude ratio, the magnitude of the peak tap over the mean magnitude of the noise window, and it is printed as ``20*log10`` of that ratio. The magnitude of the first-path specification follows the amplitude of a tap to within 0.2% at any phase, and for complex Gaussian noise its mean is ``sqrt(pi)/2`` times the noise RMS. At a true PNR of 20 dB the block's figure therefore reads 21.05 dB, less what drift and carrier residual take from the peak.
 
 Timing model
 ------------
 
-``dv/gen/trn_timing_model.py`` is the floating-point model of the preamble timing. It takes the analog samples of the frame (before quantization and AGC), removes the true carrier offset, and sums the matched filter outputs of the last ``N`` preamble and +1 SFD symbols, where ``N`` is the symbol count of the block's report. Each symbol is aligned to the nearest whole sample of its drifted position, and the leftover fraction is added back exactly, so the model follows the drift without error. It then applies the rules of the first-path specification in floating point: ``|I| + |Q|`` magnitudes, the noise window, the two thresholds, the leading edge, the walk to the first local maximum and the parabolic fit. Because ``|I| + |Q|`` depends on the carrier phase, the model first turns its CIR until its first-path tap has the phase of the tap in the report. The ranging marker is the first path of the last SFD symbol plus ``2S + 1024`` samples.
+``dv/gen/trn_timing_model.py`` is the floating-point model of the preamble timing. It takes the analog samples of the frame (before quantization and AGC), removes the true carrier offset, and sums the matched filter outputs of the last ``N`` preamble and +1 SFD symbols, where ``N`` is the symbol count of the block's report. Each symbol is aligned to the nearest whole sample of its drifted position, and the leftover fraction is added back exactly, so the model follows the drift without error. It then applies the rules of the first-path specification in floating point with the exact magnitude ``sqrt(I^2 + Q^2)``: the noise window, the two thresholds, the leading edge, the walk to the first local maximum and the parabolic fit. The magnitude of the block differs from it by a constant factor and a ripple of at most 0.2% with the carrier phase, so the model needs no turn of its CIR. The ranging marker is the first path of the last SFD symbol plus ``2S + 1024`` samples.
 
 Differences from the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
