@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was raised later against the plan. The redesign of the search detector (pulse filter, per-pass threshold table, floor clip) got the same review of its specification before its RTL, and its rows start with A. Each row gives the failing case, its severity, the fix, and the test or run that covers it. A test named here is a case file in ``dv/tests/cases/`` run by ``make test`` unless the row says otherwise.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was raised later against the plan. The redesign of the search detector (pulse filter, per-pass threshold table, floor clip) got the same review of its specification before its RTL, and its rows start with A. The phase-independent first-path magnitude and the path test of the cross-check got the same review before their RTL, and their rows start with F. Each row gives the failing case, its severity, the fix, and the test or run that covers it. A test named here is a case file in ``dv/tests/cases/`` run by ``make test`` unless the row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -153,3 +153,43 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Low
      - The design overview now states 14 fraction bits and the SFD pass, and refers to the accumulator specification for the definitions.
      - Document change, no test
+   * - F1
+     - At a high signal level the STS CIR away from the channel holds the cross terms of the pulses with the channel, concentrated in the rows (tap modulo 16) of the channel paths. A path test against the mean of the 64-tap noise window passed 65% of early copies leading by 16 samples at a pulse-to-noise ratio of 20, and 6% of 3 m copies in four-path channels.
+     - High
+     - The reference of the path test is the mean of 16 taps in the rows of the two path taps, 64 to 176 taps away, and the threshold was re-derived for it (0.54% of noise-only sets pass at the reset 3.0).
+     - Model self-test cases ``path_reference_row``, ``path_reference_wraps``, ``path_reference_not_near`` and ``path_reference_not_far``. The early-copy sets of ``make measure-sts`` and the lead sweep ``sweep_sts_early_copy_lead``.
+   * - F2
+     - ``PATH_MULT = 0`` read three ways: every later STS timestamp a mismatch (first-path specification), every one accepted (the threshold formula), or the test off (register table).
+     - Medium
+     - Both documents state that the test fails with ``PATH_MULT = 0``, so the distance test stands alone.
+     - Model self-test case ``path_mult_zero``
+   * - F3
+     - The verification document still described the NumPy timing model on ``|I| + |Q|`` with a phase turn, and a reported PNR of 19 to 22 dB at 20 dB.
+     - Medium
+     - The timing model uses the exact magnitude with no turn, and the PNR paragraph gives 21.05 dB.
+     - ``make measure-timing`` (NumPy model comparison)
+   * - F4
+     - The generator pulse keeps 2.3% of its peak at 4.6 samples and 1.7% at 5 samples, so a copy leading by 5.5 samples passed the path test in 189 of 300 frames at a pulse-to-noise ratio of 20.
+     - Low
+     - The side lobes are given in the specification, and the lead down to which a copy is caught is qualified by the STS peak-to-noise ratio.
+     - Lead sweep ``sweep_sts_early_copy_lead`` at the operating point. No strong-signal sweep.
+   * - F5
+     - The path taps were taken modulo 256, so a preamble timestamp outside the STS window (``BACK`` above 128, or a lead beyond the window) picked a tap 255 lags away.
+     - Low
+     - The test fails when ``e < 0`` or ``e >= 64*255``, with ``F_s`` unwrapped.
+     - Model self-test cases ``path_e_zero``, ``path_e_negative``, ``path_first_negative``, ``path_tap_254``, ``path_e_at_end`` and ``path_distance_far``
+   * - F6
+     - The specification claimed the path test catches about 98% of wrong keys at any level. At a pulse-to-noise ratio of 20 a float model caught 323 of 400.
+     - Low
+     - The claim is dropped. The amplitude test carries wrong keys at a high level.
+     - Document change, no test
+   * - F7
+     - The outcome table and the ``LIMIT`` field text did not cover an STS timestamp earlier than the preamble timestamp by more than the limit.
+     - Low
+     - Both name the earlier and the later case.
+     - Model self-test case ``path_below_minus_limit``
+   * - F8
+     - The upper bound of the magnitude, 1191.6 times the amplitude, is exceeded by up to 0.0005% because the gain is 1191.606.
+     - Low
+     - The bound is given as 1191.61.
+     - Model self-test case ``fpt_magnitude_taps``
