@@ -9,10 +9,10 @@ rtl/pac/trn_pac_sfd.v
 rtl/pac/trn_pac_tagq.v
 rtl/pac/trn_pac_slipq.v
 rtl/pac/trn_pac_ports.v
+rtl/pac/trn_pac_commit.v
 rtl/pac/trn_pac_pass.v
 rtl/pac/trn_pac_issue.v
 rtl/pac/trn_pac_result.v
 rtl/pac/trn_pac_post.v
-rtl/pac/trn_pac_norm.v
 rtl/pac/trn_pac_ctrl.v
 rtl/pac/trn_pac.v

@@ -15,12 +15,16 @@ module trn_pac_div (
   `include "trn_defs.vh"
   `include "trn_pac_defs.vh"
 
+  // The numerator must be at least STEPS bits wider than the denominator
+  parameter integer NUM_W = TRN_PAC_X_W;
+  parameter integer DEN_W = TRN_PAC_E_W;
+
   input wire clk;
   input wire rst_n;
   input wire flush;
   input wire start;
-  input wire [TRN_PAC_X_W-1:0] num;
-  input wire [TRN_PAC_E_W-1:0] den;
+  input wire [NUM_W-1:0] num;
+  input wire [DEN_W-1:0] den;
   input wire negative;
   output reg done;
   output reg signed [TRN_PAC_R_W-1:0] ratio;
@@ -29,18 +33,18 @@ module trn_pac_div (
 
   reg busy;
   reg [3:0] count;
-  reg [TRN_PAC_X_W-1:0] remainder;
-  reg [TRN_PAC_X_W-1:0] divisor;
+  reg [NUM_W-1:0] remainder;
+  reg [NUM_W-1:0] divisor;
   reg [STEPS-1:0] quotient;
   reg over;
   reg zero;
   reg sign;
 
-  wire [TRN_PAC_X_W-1:0] den_wide;
+  wire [NUM_W-1:0] den_wide;
   wire take;
   wire [TRN_PAC_R_W:0] value;
 
-  assign den_wide = {{(TRN_PAC_X_W - TRN_PAC_E_W) {1'b0}}, den};
+  assign den_wide = {{(NUM_W - DEN_W) {1'b0}}, den};
   assign take = (remainder >= divisor);
   assign value = over ? (11'd1 << STEPS) : {2'b00, quotient};
 
@@ -49,8 +53,8 @@ module trn_pac_div (
     if (!rst_n) begin
       busy <= 1'b0;
       count <= 4'd0;
-      remainder <= {TRN_PAC_X_W{1'b0}};
-      divisor <= {TRN_PAC_X_W{1'b0}};
+      remainder <= {NUM_W{1'b0}};
+      divisor <= {NUM_W{1'b0}};
       quotient <= {STEPS{1'b0}};
       over <= 1'b0;
       zero <= 1'b0;
@@ -68,7 +72,7 @@ module trn_pac_div (
         divisor <= den_wide << (STEPS - 1);
         quotient <= {STEPS{1'b0}};
         over <= (num >= (den_wide << STEPS));
-        zero <= (den == {TRN_PAC_E_W{1'b0}});
+        zero <= (den == {DEN_W{1'b0}});
         sign <= negative;
       end else if (busy) begin
         if (count != 4'd0) begin

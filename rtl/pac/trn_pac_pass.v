@@ -160,10 +160,10 @@ module trn_pac_pass (
   output reg cur_fwd;
   output reg cur_level;
   output reg cur_wait;
-  output reg pending_shift;
+  output wire pending_shift;
   output wire sfd_shift;
   output reg [TRN_PAC_PASS_W-1:0] pass_count;
-  output reg [TRN_PAC_N_W-1:0] ref_count;
+  output wire [TRN_PAC_N_W-1:0] ref_count;
   output reg [TRN_INDEX_W-1:0] pass_start;
   output reg [TRN_INDEX_W-1:0] pass_end;
   output reg [TRN_TIME_W-1:0] pass_time;
@@ -178,41 +178,26 @@ module trn_pac_pass (
   output reg met_pass_par;
   output reg [TRN_POS_W-1:0] met_peak;
   output wire rmw_keep;
-  output reg rmw_keep_par;
+  output wire rmw_keep_par;
   output reg [TRN_PAC_SCALE_W-1:0] rmw_scale_even;
   output reg [TRN_PAC_SCALE_W-1:0] rmw_scale_odd;
-  output reg read_set;
+  output wire read_set;
   output wire port_set;
-  output reg [TRN_POS_W-1:0] pac_peak_tap;
-  output reg [TRN_PAC_N_W-1:0] pac_symbols;
-  output reg pac_saturated;
-  output reg [TRN_PAC_SLIPS_W-1:0] pac_slips;
-  output reg [TRN_PAC_DRIFT_SUM_W-1:0] pac_drift_sum;
-
-  localparam [TRN_PAC_SLIPS_W-1:0] SLIPS_MAX = 8'sd127;
-  localparam [TRN_PAC_SLIPS_W-1:0] SLIPS_MIN = -8'sd128;
+  output wire [TRN_POS_W-1:0] pac_peak_tap;
+  output wire [TRN_PAC_N_W-1:0] pac_symbols;
+  output wire pac_saturated;
+  output wire [TRN_PAC_SLIPS_W-1:0] pac_slips;
+  output wire [TRN_PAC_DRIFT_SUM_W-1:0] pac_drift_sum;
 
   // Pass state
   reg [TRN_INDEX_W-1:0] origin;
   reg pass_begun;
   reg erased_hit;
   reg level_due;
-  reg base_shift;
-  reg [TRN_POS_W-1:0] peak;
 
   // Last drift event
   reg [TRN_PAC_DRIFT_W-1:0] drift_hold_frac;
   reg [TRN_INDEX_W-1:0] drift_hold_index;
-
-  // Writes of the last commit still in flight
-  reg keep_valid;
-
-  // State before the last pass boundary, restored when that pass read an uncorrectable word
-  reg prev_read_set;
-  reg [TRN_PAC_N_W-1:0] prev_count;
-  reg [TRN_POS_W-1:0] prev_peak;
-  reg prev_shift;
-  reg [TRN_PAC_SLIPS_W-1:0] prev_slips;
 
   // Slip queue
   wire slip_head_valid;
@@ -231,17 +216,17 @@ module trn_pac_pass (
   wire slip_due;
   wire plus;
   wire take_early;
-  wire shift_after_commit;
   wire [TRN_INDEX_W-1:0] next_start;
   wire [TRN_PAC_SCALE_W-1:0] next_scale;
   wire [1:0] lead_lanes;
   wire [TRN_POS_W-1:0] quarter_tap;
   wire [TRN_POS_W-1:0] start_quarter;
+  wire [TRN_POS_W-1:0] peak;
   wire peak_follows;
+  wire base_shift;
   wire level_next;
   wire [TRN_PAC_DRIFT_W-1:0] drift_first;
   wire [TRN_PAC_DRIFT_W-1:0] drift_next;
-  wire [TRN_PAC_DRIFT_SUM_W-1:0] drift_add;
 
   assign stream_mode = (mode == TRN_MODE_SEARCH) || (mode == TRN_MODE_COHERENT);
   assign v_diff = in_index - pass_start;
@@ -264,13 +249,10 @@ module trn_pac_pass (
   assign plus = has_ref ? (met_dec_valid & met_dec_plus) : 1'b1;
   assign erased_now = erased_hit | tag_before_end;
   assign commit = coh_boundary & ~sfd_found & plus & ~erased_now & ~cur_wait;
-  assign shift_after_commit = commit ? 1'b0 : cur_shift;
   assign take_late = coh_boundary & ~sfd_found & slip_due & slip_head_late;
   assign take_early = coh_boundary & ~sfd_found & slip_due & ~slip_head_late;
-  assign next_shift = shift_after_commit | take_early;
+  assign next_shift = (cur_shift & ~commit) | take_early;
   assign next_start = pass_end + {31'd0, take_late};
-  assign next_count = (commit && (ref_count != {TRN_PAC_N_W{1'b1}})) ? ref_count + 1'b1 : ref_count;
-  assign next_set = commit ? cur_wset : read_set;
   assign next_scale = commit ? TRN_PAC_SCALE_ONE : tag_scale;
   assign lead_lanes = (pass_end[1:0] - in_index[1:0]) + {1'b0, take_late};
   assign commit_taken = commit & ~seq_start & ~seq_stop & ~ram_error & ~expire_now & ~false_now;
@@ -278,23 +260,13 @@ module trn_pac_pass (
   // Level due for the next pass, a level pass found later in that pass clears it
   assign level_next = (level_due | (erased_now & has_ref) | band_full) & ~commit;
 
-  // Hold the peak on the acquisition peak until four symbols are committed
+  // Acquisition peak of the pass length and of the length armed
   assign quarter_tap = {1'b0, pass_len[TRN_PAC_LEN_W-1:2]};
   assign start_quarter = {1'b0, start_len[TRN_PAC_LEN_W-1:2]};
-  assign peak_follows = commit && (next_count >= TRN_PAC_PEAK_SYMBOLS);
 
   // Drift fraction at the start of pass 0 and of the next pass
   assign drift_first = (drift_hold_index == pass_start) ? drift_hold_frac : {TRN_PAC_DRIFT_W{1'b0}};
   assign drift_next = (drift_hold_index == next_start) ? drift_hold_frac : {TRN_PAC_DRIFT_W{1'b0}};
-
-  assign drift_add = {
-    {(TRN_PAC_DRIFT_SUM_W - TRN_PAC_DRIFT_W) {pass_drift[TRN_PAC_DRIFT_W-1]}}, pass_drift
-  };
-
-  assign rmw_keep = keep_valid & ~undo_stop;
-
-  // Ports read the previous set until the last write of a new commit is done
-  assign port_set = read_set ^ (keep_valid & rmw_par_busy[rmw_keep_par]);
 
   trn_pac_slipq u_slipq (
       .clk       (clk),
@@ -309,10 +281,56 @@ module trn_pac_pass (
       .head_late (slip_head_late)
   );
 
-  // Drop stale slips and the one taken at a boundary
+  trn_pac_commit u_commit (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_start      (seq_start),
+      .seq_stop       (seq_stop),
+      .ram_error      (ram_error),
+      .expire_now     (expire_now),
+      .false_now      (false_now),
+      .undo_error     (undo_error),
+      .undo_stop      (undo_stop),
+      .mode           (mode),
+      .start_quarter  (start_quarter),
+      .coh_boundary   (coh_boundary),
+      .sfd_found      (sfd_found),
+      .commit         (commit),
+      .commit_taken   (commit_taken),
+      .take_late      (take_late),
+      .cur_par        (cur_par),
+      .cur_wset       (cur_wset),
+      .cur_shift      (cur_shift),
+      .next_shift     (next_shift),
+      .pass_drift     (pass_drift),
+      .rmw_par_busy   (rmw_par_busy),
+      .rmw_srch_sat   (rmw_srch_sat),
+      .rmw_peak_tap   (rmw_peak_tap),
+      .post_drain_done(post_drain_done),
+      .post_sat       (post_sat),
+      .sat_hit        (sat_hit),
+      .next_count     (next_count),
+      .next_set       (next_set),
+      .peak           (peak),
+      .peak_follows   (peak_follows),
+      .base_shift     (base_shift),
+      .pending_shift  (pending_shift),
+      .ref_count      (ref_count),
+      .read_set       (read_set),
+      .port_set       (port_set),
+      .rmw_keep       (rmw_keep),
+      .rmw_keep_par   (rmw_keep_par),
+      .pac_peak_tap   (pac_peak_tap),
+      .pac_symbols    (pac_symbols),
+      .pac_saturated  (pac_saturated),
+      .pac_slips      (pac_slips),
+      .pac_drift_sum  (pac_drift_sum)
+  );
+
   // Shift of the SFD pass after its commit, without the slip taken at the test pass
   assign sfd_shift = base_shift;
 
+  // Drop stale slips and the one taken at a boundary
   always @(*) begin
     slip_pop = 1'b0;
     if (mode == TRN_MODE_COHERENT) begin
@@ -345,18 +363,8 @@ module trn_pac_pass (
       cur_level <= 1'b0;
       cur_wait <= 1'b0;
       level_due <= 1'b0;
-      base_shift <= 1'b0;
       erased_hit <= 1'b0;
       pass_count <= {TRN_PAC_PASS_W{1'b0}};
-      ref_count <= {TRN_PAC_N_W{1'b0}};
-      peak <= {TRN_POS_W{1'b0}};
-      pending_shift <= 1'b0;
-      read_set <= 1'b0;
-      prev_read_set <= 1'b0;
-      prev_count <= {TRN_PAC_N_W{1'b0}};
-      prev_peak <= {TRN_POS_W{1'b0}};
-      prev_shift <= 1'b0;
-      prev_slips <= {TRN_PAC_SLIPS_W{1'b0}};
       tag_fold_run <= 1'b0;
       tag_fold_limit <= {TRN_INDEX_W{1'b0}};
       tag_fold_floor <= {TRN_INDEX_W{1'b0}};
@@ -368,11 +376,6 @@ module trn_pac_pass (
       met_pass_start <= 1'b0;
       met_pass_par <= 1'b0;
       met_peak <= {TRN_POS_W{1'b0}};
-      pac_peak_tap <= {TRN_POS_W{1'b0}};
-      pac_symbols <= {TRN_PAC_N_W{1'b0}};
-      pac_saturated <= 1'b0;
-      pac_slips <= {TRN_PAC_SLIPS_W{1'b0}};
-      pac_drift_sum <= {TRN_PAC_DRIFT_SUM_W{1'b0}};
     end else begin
       tag_scale_load <= 1'b0;
       met_pass_start <= 1'b0;
@@ -387,33 +390,16 @@ module trn_pac_pass (
         cur_par <= 1'b0;
         pass_begun <= 1'b0;
         pass_count <= {TRN_PAC_PASS_W{1'b0}};
-        ref_count <= {TRN_PAC_N_W{1'b0}};
-        peak <= start_quarter;
-        pending_shift <= 1'b0;
         erased_hit <= 1'b0;
         tag_fold_run <= 1'b0;
-        pac_peak_tap <= start_quarter;
-        pac_symbols <= {TRN_PAC_N_W{1'b0}};
-        pac_saturated <= 1'b0;
-        pac_slips <= {TRN_PAC_SLIPS_W{1'b0}};
-        pac_drift_sum <= {TRN_PAC_DRIFT_SUM_W{1'b0}};
-        if (undo_stop) begin
-          read_set <= prev_read_set;
-        end
       end else if (seq_stop) begin
         // End the attempt, a pass with reads still to decode does not commit
         attempt <= 1'b0;
         mode <= TRN_MODE_OFF;
         tag_fold_run <= 1'b0;
-        if (undo_stop) begin
-          restore_boundary();
-        end
       end else if (ram_error) begin
         mode <= TRN_MODE_OFF;
         tag_fold_run <= 1'b0;
-        if (undo_error) begin
-          restore_boundary();
-        end
       end else if (expire_now || false_now) begin
         mode <= TRN_MODE_OFF;
         tag_fold_run <= 1'b0;
@@ -472,7 +458,6 @@ module trn_pac_pass (
           // The test pass ends, fold the tags up to its end
           mode <= TRN_MODE_FROZEN;
           tag_fold_limit <= pass_end - 1'b1;
-          pending_shift <= base_shift;
         end else if (coh_boundary) begin
           pass_start <= next_start;
           pass_end <= next_start + {21'd0, pass_len};
@@ -488,16 +473,7 @@ module trn_pac_pass (
           cur_level <= level_next;
           cur_wait <= 1'b0;
           level_due <= level_next;
-          base_shift <= shift_after_commit;
           erased_hit <= 1'b0;
-          prev_read_set <= read_set;
-          prev_count <= ref_count;
-          prev_peak <= peak;
-          prev_shift <= pending_shift;
-          prev_slips <= pac_slips;
-          read_set <= next_set;
-          ref_count <= next_count;
-          pending_shift <= next_shift;
           tag_scale_load <= 1'b1;
           tag_scale_value <= next_scale;
           tag_fold_limit <= next_start;
@@ -509,23 +485,8 @@ module trn_pac_pass (
             rmw_scale_odd <= next_scale;
           end
           met_pass_start <= 1'b1;
-          met_pass_par   <= ~cur_par;
-          if (peak_follows) begin
-            peak <= rmw_peak_tap;
-            met_peak <= rmw_peak_tap;
-            pac_peak_tap <= rmw_peak_tap;
-          end else begin
-            met_peak <= peak;
-          end
-          if (commit) begin
-            pac_symbols   <= next_count;
-            pac_drift_sum <= pac_drift_sum + drift_add;
-          end
-          if (commit && cur_shift && !take_late) begin
-            pac_slips <= sat_slips(pac_slips, 1'b1);
-          end else if (take_late && !(commit && cur_shift)) begin
-            pac_slips <= sat_slips(pac_slips, 1'b0);
-          end
+          met_pass_par <= ~cur_par;
+          met_peak <= peak_follows ? rmw_peak_tap : peak;
         end
 
         // A level pass makes the running pass its wait pass
@@ -550,58 +511,9 @@ module trn_pac_pass (
           tag_fold_run <= 1'b0;
         end
 
-        // Commit the rescale pass
-        if (post_drain_done) begin
-          read_set <= ~read_set;
-          if (ref_count >= TRN_PAC_PEAK_SYMBOLS) begin
-            peak <= rmw_peak_tap;
-            pac_peak_tap <= rmw_peak_tap;
-          end
-          pending_shift <= 1'b0;
-          if (pending_shift) begin
-            pac_slips <= sat_slips(pac_slips, 1'b1);
-          end
-          if (post_sat) begin
-            pac_saturated <= 1'b1;
-          end
-        end
-
-        // Search saturation and committed saturation
-        if (rmw_srch_sat && (mode == TRN_MODE_SEARCH)) begin
-          pac_saturated <= 1'b1;
-        end
-        if (sat_hit) begin
-          pac_saturated <= 1'b1;
-        end
       end
     end
   end
-
-  // Step the net slip count
-  function automatic [TRN_PAC_SLIPS_W-1:0] sat_slips;
-    input [TRN_PAC_SLIPS_W-1:0] count;
-    input down;
-    begin
-      if (down) begin
-        sat_slips = (count == SLIPS_MIN) ? count : count - 1'b1;
-      end else begin
-        sat_slips = (count == SLIPS_MAX) ? count : count + 1'b1;
-      end
-    end
-  endfunction
-
-  // Return to the state before the last pass boundary
-  task restore_boundary;
-    begin
-      read_set <= prev_read_set;
-      ref_count <= prev_count;
-      pac_symbols <= prev_count;
-      peak <= prev_peak;
-      pac_peak_tap <= prev_peak;
-      pending_shift <= prev_shift;
-      pac_slips <= prev_slips;
-    end
-  endtask
 
   // Hold the last drift event
   always @(posedge clk or negedge rst_n) begin
@@ -611,21 +523,6 @@ module trn_pac_pass (
     end else if (fe_drift_valid) begin
       drift_hold_frac  <= fe_drift_frac;
       drift_hold_index <= fe_drift_index;
-    end
-  end
-
-  // Keep the writes of a committed pass through a flush until its last lane is written
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      keep_valid   <= 1'b0;
-      rmw_keep_par <= 1'b0;
-    end else if (undo_stop || (ram_error && undo_error)) begin
-      keep_valid <= 1'b0;
-    end else if (commit_taken) begin
-      keep_valid   <= 1'b1;
-      rmw_keep_par <= cur_par;
-    end else if (!rmw_par_busy[rmw_keep_par]) begin
-      keep_valid <= 1'b0;
     end
   end
 

@@ -168,11 +168,13 @@ module trn_pac_result (
   reg [1:0] band_run;
 
   // Wait pass metric at the new level
+  localparam integer NORM_NUM_W = TRN_PAC_R_W + 10;
   reg norm_busy;
   reg norm_ready;
   wire norm_start;
   wire norm_done;
   wire signed [TRN_PAC_R_W-1:0] norm_ratio;
+  wire [NORM_NUM_W-1:0] norm_num;
 
   wire coh_boundary;
   wire step;
@@ -203,6 +205,7 @@ module trn_pac_result (
   assign raw_dec = rec_ref ? met_res_dec : TRN_TERN_PLUS;
   assign raw_mag = raw_ratio[TRN_PAC_R_W-1] ? (~{raw_ratio[TRN_PAC_R_W-1], raw_ratio} + 1'b1) :
       {1'b0, raw_ratio};
+  assign norm_num = {1'b0, raw_mag, 8'd0};
   assign faint = (raw_mag <= {5'd0, plus_thr[7:2]});
   assign is_level = rec_level & rec_ref & ~rec_erased & (raw_dec != TRN_TERN_PLUS) & ~faint;
   assign in_band = rec_ref & ~rec_erased & ~is_level & ~rec_wait & ~faint &
@@ -427,15 +430,20 @@ module trn_pac_result (
     end
   end
 
-  trn_pac_norm u_norm (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .clear (seq_start | seq_stop | ram_error | expire_now | false_now),
-      .start (norm_start),
-      .ratio (raw_ratio),
-      .level (level_mag),
-      .done  (norm_done),
-      .result(norm_ratio)
+  // Bring the wait pass metric to the new level, |r| * 256 / level
+  trn_pac_div #(
+      .NUM_W(NORM_NUM_W),
+      .DEN_W(TRN_PAC_R_W + 1)
+  ) u_norm (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (seq_start | seq_stop | ram_error | expire_now | false_now),
+      .start   (norm_start),
+      .num     (norm_num),
+      .den     (level_mag),
+      .negative(raw_ratio[TRN_PAC_R_W-1]),
+      .done    (norm_done),
+      .ratio   (norm_ratio)
   );
 
   // Decision of a metric value
