@@ -271,7 +271,13 @@ Level passes
 
 A gain step follows a change of the channel level, and the tag ratio corrects only the gain. The passes after the step can still differ from the level of the committed CIR by the part of the change that the step did not cancel, and a level can also change with no gain step at all while the AGC window holds it. The metric ``r`` measures the level of a pass against the reference, so a pass 10 dB below the reference gives ``r`` near 81 and fails the commit test at any signal-to-noise ratio. The unit therefore measures the level on one pass, scales the reference to it, and reports that pass and the next one to the SFD detector in units of the new level.
 
-These rules apply to the passes ``j <= J``. A pass is in band when it is not erased, is neither a level pass nor a wait pass, has ``N > 0`` at its start, and has ``PLUS/4 < |r| <= PLUS`` (``PLUS/4`` rounded down). ``B_j`` is the number of consecutive passes in band that end with pass ``j``.
+These rules apply to the passes ``j <= J``. A pass is in band when it is not erased, is neither a level pass nor a wait pass, has ``N > 0`` at its start, and has ``PLUS/4 < |r| <= PLUS`` (``PLUS/4`` rounded down). A pass that meets the same conditions with ``|r| <= PLUS/4`` is faint. ``B_j`` counts the passes in band up to pass ``j``, and a faint pass neither adds to the count nor ends it:
+
+.. code-block:: text
+
+    B_j = B_{j-1} + 1    when pass j is in band
+    B_j = B_{j-1}        when pass j is faint
+    B_j = 0              otherwise, and before pass 0
 
 The flag ``D`` (level due) is cleared at coherent start. At the end of each pass ``j``, in this order:
 
@@ -300,9 +306,9 @@ The wait pass started before ``lambda_v`` was known, so its writes hold the refe
 
 The test pass ``J + 1`` is never a level candidate. It is a wait pass when pass ``J`` is a level pass.
 
-The second rule of ``D`` looks at ``B_{j-1}`` because the metric of a pass is known only after the next pass has started. It needs three passes in band so that noise at a low signal level does not start a level pass, which would scale the reference down and raise the noise of every later metric. Empty SFD symbols do not count, because their ``|r|`` stays below ``PLUS/4`` at a fair signal level.
+The second rule of ``D`` looks at ``B_{j-1}`` because the metric of a pass is known only after the next pass has started. It needs three passes in band so that noise at a low signal level does not start a level pass, which would scale the reference down and raise the noise of every later metric. Empty SFD symbols are faint at a fair signal level, so they do not count. They do not end the count either, because a drop just before an SFD that begins with empty symbols must still be measured on its first nonzero symbols.
 
-A gain step costs the two erased passes, and a level change makes the level pass and the wait pass count at the new level. A level drop with no gain step needs about seven passes before it is measured (the pass in which it happens, three passes in band, the pass in which ``D`` is set, the level pass and the wait pass), and the passes in band enter the SFD history at the old level. A drop in the last seven passes before the end of the SFD can therefore still lose the SFD. A level below ``PLUS/1024`` of the reference is not measured.
+A gain step costs the two erased passes, and a level change makes the level pass and the wait pass count at the new level. A level drop with no gain step needs about seven passes that are not faint before it is measured (the pass in which it happens, three passes in band, the pass in which ``D`` is set, the level pass and the wait pass), and the passes in band enter the SFD history at the old level. For example, a 10 dB drop at the start of the second-last preamble symbol, followed by the SFD pattern 0, 0, +1, -1, +1, -1, -1, +1 with the reset thresholds, gives ``|r|`` near 81 on the two preamble passes and the first two nonzero SFD symbols, the empty symbols are faint, the fifth SFD symbol is the level pass, and the SFD is declared at its last symbol with ``C_J`` near 1,186 against ``CORR * Z = 960`` and two mismatches. A drop later than that, or before an SFD with fewer empty symbols, can still lose the SFD. A level below ``PLUS/1024`` of the reference is not measured.
 
 Drift slips
 ~~~~~~~~~~~
