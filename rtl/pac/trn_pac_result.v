@@ -185,6 +185,7 @@ module trn_pac_result (
   wire faint;
   wire is_level;
   wire in_band;
+  wire band_hold;
   wire [TRN_PAC_R_W:0] level_next;
   wire signed [TRN_PAC_R_W-1:0] step_ratio;
   wire [1:0] step_dec;
@@ -210,6 +211,7 @@ module trn_pac_result (
   assign is_level = rec_level & rec_ref & ~rec_erased & (raw_dec != TRN_TERN_PLUS) & ~faint;
   assign in_band = rec_ref & ~rec_erased & ~is_level & ~rec_wait & ~faint &
       (raw_mag <= {3'd0, plus_thr});
+  assign band_hold = rec_ref & ~rec_erased & ~rec_wait & faint;
   assign level_next = (raw_mag < 11'd16) ? 11'd16 : ((raw_mag > 11'd512) ? 11'd512 : raw_mag);
   assign band_full = (band_run == 2'd3);
 
@@ -356,7 +358,12 @@ module trn_pac_result (
         if (step) begin
           rec_valid <= 1'b0;
           if (!rec_test) begin
-            band_run <= in_band ? ((band_run == 2'd3) ? band_run : band_run + 2'd1) : 2'd0;
+            // An empty symbol keeps the run, so a drop just before the SFD is still measured
+            if (in_band) begin
+              band_run <= (band_run == 2'd3) ? band_run : band_run + 2'd1;
+            end else if (!band_hold) begin
+              band_run <= 2'd0;
+            end
             if (is_level) begin
               level_hit   <= 1'b1;
               level_mag   <= level_next;
