@@ -64,8 +64,8 @@ You build and run it with these targets of ``dv/tb/Makefile``:
      - The test cases of set ``ci``, part of ``make test``
    * - ``make -f dv/tb/Makefile measure``
      - The 200-frame measurements, also part of ``make test``
-   * - ``make -f dv/tb/Makefile measure-acq``, ``measure-timing``, ``measure-sts``, ``measure-pld``
-     - One measurement each, also ``make measure-acq``, ``make measure-timing``, ``make measure-sts`` and ``make measure-pld`` at the top level
+   * - ``make -f dv/tb/Makefile measure-acq``, ``measure-timing``, ``measure-sts``, ``measure-pld``, ``measure-cfo``
+     - One measurement each, also ``make measure-acq``, ``make measure-timing``, ``make measure-sts``, ``make measure-pld`` and ``make measure-cfo`` at the top level
    * - ``make -f dv/tb/Makefile dual``
      - The cases of set ``dual`` on the two-chain testbench (see Two-chain testbench), part of ``make test``
 
@@ -406,6 +406,9 @@ Test plan
    * - ``measure_timing``
      - measure
      - First-path error over 200 frames, below
+   * - ``measure_cfo``
+     - measure-cfo
+     - Carrier estimate over 200 frames at 36 to 40 ppm of either sign with the matching drift, at the operating point of ``measure_timing``. For every frame it prints the estimate of report word 3 less the true offset, and it counts the frames whose residual lies outside the pull-in range of the tracking loop (plus or minus 20 kHz, see the front end specification) or that are not acquired, against at most 1%, the share of frames that the pull-in range itself allows to fail. Every report equals the model, so the estimate of the block is checked bit for bit as well
 
 The re-arm time is measured from the first cycle in which word 0 of the error report is valid on the stream to the re-arm cycle (first sample minus ``TRN_ARM_LAT``), because the outcome cycle itself is not visible at the ports. With the output FIFO empty, word 0 is written in ``E+2`` and valid in ``E+3``, so the cases that measure this way hold ``m_axis_tready`` high and check at most 61 cycles, which bounds the re-arm at 64 cycles after the outcome. The acquisition timeout is the exception, because its outcome cycle follows from the arm cycle (arm cycle plus ``1 + 256*TIMEOUT``), so with ``m_axis_tready`` low the re-arm after a timeout is measured from that outcome cycle. The abort time is measured from the abort write to the first ``STATUS`` read that shows ``IDLE`` or ``HOLD``, so it has a resolution of two cycles.
 

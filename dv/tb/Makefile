@@ -19,7 +19,7 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j
 DUAL := $(BUILD)/tbdual/obj/Vtrn_tb_dual
 DUAL_SOURCES := $(ROOT)/dv/tb/trn_rx_port_checker.sv $(wildcard $(ROOT)/dv/checkers/*.sv) $(ROOT)/dv/tb/trn_tb_dual.sv
 
-.PHONY: build build-dual dual ci measure-acq measure-timing measure-sts measure-pld measure
+.PHONY: build build-dual dual ci measure-acq measure-timing measure-sts measure-pld measure-cfo measure
 
 build: $(SIM)
 
@@ -64,5 +64,8 @@ measure-sts: build
 measure-pld: build
 	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-pld
 
+measure-cfo: build
+	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-cfo
+
 measure: build
-	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-acq,measure-timing,measure-sts,measure-pld --jobs 6
+	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-acq,measure-timing,measure-sts,measure-pld,measure-cfo --jobs 6

@@ -710,6 +710,8 @@ def judge(case, truths, reports, log):
         figures += measure_detection(case, truths, reports, log, checks["detect"], failures)
     if "timing" in checks:
         figures += measure_timing(case, truths, reports, errors_cm, checks["timing"], failures)
+    if "carrier" in checks:
+        figures += measure_carrier(truths, reports, checks["carrier"], failures)
     if "integrity" in checks:
         figures += measure_integrity(reports, checks["integrity"], failures)
         figures += integrity_losses(truths, reports)
@@ -970,6 +972,63 @@ def measure_pull_in(truths, reports, limit, limit_cm, failures):
                    % (inside - missed, inside, limit / 1e3))
     if inside == 0:
         failures.append("no frame inside the pull-in range")
+    return figures
+
+
+
+def measure_carrier(truths, reports, target, failures):
+    """Carrier estimate of report word 3 against the true offset, and the frames it leaves outside the pull-in range."""
+    limit = float(target["pull_in_hz"])
+    errors = []
+    outside = []
+    timeouts = 0
+    names = {number: name for name, number in CODE_NAMES.items()}
+    figures = ["frame     ppm  truth (kHz)  estimate (kHz)  error (kHz)  code  pull-in"]
+    for report, truth in zip(reports, truths):
+        if not truth["frame"]:
+            continue
+        offset = truth["ppm"] * 1e-6 * trn_gen.CARRIER + truth.get("residual_hz", 0.0)
+        if report["code"] == CODE_NAMES["ACQ_TIMEOUT"]:
+            timeouts += 1
+            figures.append("%5d  %+6.2f  %11.1f  %14s  %11s  %4d  -" % (truth["segment"], truth["ppm"], offset / 1e3,
+                                                                      "-", "-", report["code"]))
+            continue
+
+        # The residual that the loop must pull in is the truth less the estimate
+        residual = carrier_residual_hz(report["words"], truth)
+        error = -residual
+        errors.append(error)
+        if abs(residual) > limit:
+            outside.append((truth["segment"], error, report["code"]))
+        figures.append("%5d  %+6.2f  %11.1f  %14.1f  %+11.1f  %4d  %s"
+                       % (truth["segment"], truth["ppm"], offset / 1e3, (offset - residual) / 1e3, error / 1e3,
+                          report["code"], "outside" if abs(residual) > limit else "inside"))
+
+    total = sum(1 for truth in truths if truth["frame"])
+    if not errors:
+        failures.append("no carrier estimate to measure")
+        return figures
+    rms = math.sqrt(sum(e * e for e in errors) / len(errors))
+    gross = [e for e in errors if abs(e) > 120e3]
+    fine = [e for e in errors if abs(e) <= 120e3]
+    rms_fine = math.sqrt(sum(e * e for e in fine) / len(fine)) if fine else 0.0
+    figures.append("carrier estimate error over %d acquired of %d frames: rms %.1f kHz, %.1f kHz without the %d beyond "
+                   "120 kHz, largest %+.1f kHz" % (len(errors), total, rms / 1e3, rms_fine / 1e3, len(gross),
+                                                  max(errors, key=abs) / 1e3))
+    codes = {}
+    for _, _, code in outside:
+        codes[names.get(code, str(code))] = codes.get(names.get(code, str(code)), 0) + 1
+    rate = 100.0 * (len(outside) + timeouts) / max(total, 1)
+    figures.append("%d of %d frames outside the pull-in range of %.0f kHz and %d not acquired (%.1f%%, target at most "
+                   "%.1f%%), outcomes of those outside %s"
+                   % (len(outside), total, limit / 1e3, timeouts, rate, target["max_outside_percent"],
+                      ", ".join("%s %d" % item for item in sorted(codes.items())) or "none"))
+    for sign, label in ((1, "positive"), (-1, "negative")):
+        count = sum(1 for segment, _, _ in outside if truths[segment]["ppm"] * sign > 0)
+        figures.append("%s offsets: %d outside" % (label, count))
+    if rate > target["max_outside_percent"]:
+        failures.append("%d of %d frames outside the pull-in range or not acquired (%.1f%%), above %.1f%%"
+                        % (len(outside) + timeouts, total, rate, target["max_outside_percent"]))
     return figures
 
 
