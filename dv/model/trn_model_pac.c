@@ -425,11 +425,12 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
   if (erased && had_reference) p->level_due = 1;
   if (p->band_count >= 3) p->level_due = 1;
   if (commit || level) p->level_due = 0;
-  p->band_count = !erased && !level && !wait && had_reference &&
-                          magnitude > c->sfd_plus / 4 &&
-                          magnitude <= c->sfd_plus
-                      ? p->band_count + 1
-                      : 0;
+
+  /* Count passes in band, where a faint pass keeps the count */
+  if (erased || level || wait || !had_reference || magnitude > c->sfd_plus)
+    p->band_count = 0;
+  else if (magnitude > c->sfd_plus / 4)
+    p->band_count++;
 
   /* Track, freeze and commit */
   if (had_reference && !erased && d != 0) trn_pac_track(ctx, d, event_index);

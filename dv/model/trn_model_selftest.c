@@ -1259,6 +1259,74 @@ static void test_pac_level_no_tag(void) {
   trn_free(ctx);
 }
 
+/* A 10 dB drop with no gain step at the second-last preamble symbol, before
+   the SFD 0, 0, +1, -1, +1, -1, -1, +1: the empty SFD symbols are faint and
+   keep the count in band, so the fifth SFD symbol is the level pass */
+static void test_pac_level_faint(void) {
+  static const int pattern[8] = {0, 0, 1, -1, 1, -1, -1, 1};
+  trn_ctx *ctx = trn_new();
+  int period = 2 * 16 * 4;
+  int tap = 33;
+  int64_t origin = 5 * period + 32;
+  int before = 300;
+  int after = 95;
+  int preamble = 14;
+  int64_t drop = origin + (int64_t)(preamble - 2) * period;
+  int64_t committed = (int64_t)(preamble - 2) * before;
+  int64_t r;
+  int64_t level;
+  int64_t scaled;
+  int64_t expect;
+  int64_t n;
+  int j;
+  unsigned code = 0;
+  char detail[256];
+
+  for (j = 0; j < 8; j++)
+    code |= (pattern[j] > 0 ? 1u : (pattern[j] < 0 ? 3u : 0u)) << (2 * j);
+  trn_set_reg(ctx, 0x014, 16u | (8u << 16));
+  trn_set_reg(ctx, 0x018, code);
+  trn_unit_pac_arm(ctx);
+  trn_unit_pac_coh_start(ctx, origin);
+  for (n = period; n < origin + (int64_t)(preamble + 12) * period; n++) {
+    int64_t pass = (n - origin) / period;
+    int t = (int)((n - origin) % period);
+    int value = 0;
+    int sign = 1;
+    if (n >= origin && pass < preamble + 8) {
+      if (pass >= preamble) sign = pattern[pass - preamble];
+      if (t == tap) value = sign * (n >= drop ? after : before);
+    }
+    trn_unit_pac_output(ctx, n, value, 0, 0, (uint64_t)n * 64u);
+    if (trn_unit_pac_query(ctx, TRN_UNIT_DONE) || trn_unit_pac_query(ctx, TRN_UNIT_ERROR))
+      break;
+  }
+
+  /* Passes 12, 13, 16 and 17 are in band, 14 and 15 faint, 18 the level
+     pass, 19 the wait pass, 20 reads the scaled reference and 21 commits
+     with C = 81 + 81 + 4*256 = 1,186 and two mismatches */
+  r = 256 * (int64_t)after * (preamble - 2) / committed;
+  level = 64 * (r < 16 ? 16 : (r > 512 ? 512 : r));
+  scaled = (committed * level + 8192) >> 14;
+  expect = scaled + after;
+  snprintf(detail, sizeof(detail),
+           "r=%lld level=%lld value=%d expect=%lld symbols=%lld sfd_index=%lld "
+           "error=%lld",
+           (long long)r, (long long)level, trn_unit_pac_tap(ctx, tap, 0),
+           (long long)expect,
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_SYMBOLS),
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_SFD_INDEX),
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_ERROR));
+  check(r == 81 && expect == 1234 &&
+            trn_unit_pac_query(ctx, TRN_UNIT_DONE) == 1 &&
+            trn_unit_pac_tap(ctx, tap, 0) == expect &&
+            trn_unit_pac_query(ctx, TRN_UNIT_SYMBOLS) == preamble - 1 &&
+            trn_unit_pac_query(ctx, TRN_UNIT_SFD_INDEX) ==
+                origin + (int64_t)(preamble + 7) * period,
+        "pac_unit_level_faint", detail);
+  trn_free(ctx);
+}
+
 static int report_freq(const run_result *r) {
   return (int)((int32_t)r->words[3] >> 8);
 }
@@ -1475,6 +1543,7 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 41)) test_pac_level();
   if (selected(argc, argv, 42)) test_pac_peak_window();
   if (selected(argc, argv, 43)) test_pac_level_no_tag();
+  if (selected(argc, argv, 80)) test_pac_level_faint();
   printf("model self-test: carrier, loop, AGC window and quality\n");
   if (selected(argc, argv, 44)) test_cfo_lags(2, 0.1);
   if (selected(argc, argv, 45)) test_cfo_lags(4, -0.3);
