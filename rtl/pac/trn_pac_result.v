@@ -168,11 +168,13 @@ module trn_pac_result (
   reg [1:0] band_run;
 
   // Wait pass metric at the new level
+  localparam integer NORM_NUM_W = TRN_PAC_R_W + 10;
   reg norm_busy;
   reg norm_ready;
   wire norm_start;
   wire norm_done;
   wire signed [TRN_PAC_R_W-1:0] norm_ratio;
+  wire [NORM_NUM_W-1:0] norm_num;
 
   wire coh_boundary;
   wire step;
@@ -183,6 +185,7 @@ module trn_pac_result (
   wire faint;
   wire is_level;
   wire in_band;
+  wire band_hold;
   wire [TRN_PAC_R_W:0] level_next;
   wire signed [TRN_PAC_R_W-1:0] step_ratio;
   wire [1:0] step_dec;
@@ -203,10 +206,12 @@ module trn_pac_result (
   assign raw_dec = rec_ref ? met_res_dec : TRN_TERN_PLUS;
   assign raw_mag = raw_ratio[TRN_PAC_R_W-1] ? (~{raw_ratio[TRN_PAC_R_W-1], raw_ratio} + 1'b1) :
       {1'b0, raw_ratio};
+  assign norm_num = {1'b0, raw_mag, 8'd0};
   assign faint = (raw_mag <= {5'd0, plus_thr[7:2]});
   assign is_level = rec_level & rec_ref & ~rec_erased & (raw_dec != TRN_TERN_PLUS) & ~faint;
   assign in_band = rec_ref & ~rec_erased & ~is_level & ~rec_wait & ~faint &
       (raw_mag <= {3'd0, plus_thr});
+  assign band_hold = rec_ref & ~rec_erased & ~rec_wait & faint;
   assign level_next = (raw_mag < 11'd16) ? 11'd16 : ((raw_mag > 11'd512) ? 11'd512 : raw_mag);
   assign band_full = (band_run == 2'd3);
 
@@ -353,7 +358,12 @@ module trn_pac_result (
         if (step) begin
           rec_valid <= 1'b0;
           if (!rec_test) begin
-            band_run <= in_band ? ((band_run == 2'd3) ? band_run : band_run + 2'd1) : 2'd0;
+            // An empty symbol keeps the run, so a drop just before the SFD is still measured
+            if (in_band) begin
+              band_run <= (band_run == 2'd3) ? band_run : band_run + 2'd1;
+            end else if (!band_hold) begin
+              band_run <= 2'd0;
+            end
             if (is_level) begin
               level_hit   <= 1'b1;
               level_mag   <= level_next;
@@ -427,15 +437,20 @@ module trn_pac_result (
     end
   end
 
-  trn_pac_norm u_norm (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .clear (seq_start | seq_stop | ram_error | expire_now | false_now),
-      .start (norm_start),
-      .ratio (raw_ratio),
-      .level (level_mag),
-      .done  (norm_done),
-      .result(norm_ratio)
+  // Bring the wait pass metric to the new level, |r| * 256 / level
+  trn_pac_div #(
+      .NUM_W(NORM_NUM_W),
+      .DEN_W(TRN_PAC_R_W + 1)
+  ) u_norm (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (seq_start | seq_stop | ram_error | expire_now | false_now),
+      .start   (norm_start),
+      .num     (norm_num),
+      .den     (level_mag),
+      .negative(raw_ratio[TRN_PAC_R_W-1]),
+      .done    (norm_done),
+      .ratio   (norm_ratio)
   );
 
   // Decision of a metric value
