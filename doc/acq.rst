@@ -344,14 +344,22 @@ Carrier estimate
 Products
 ~~~~~~~~
 
-The estimate uses the matched filter outputs with indices ``t[i] = n_pk + i*P`` for ``i = 2 .. N+1``. The outputs with ``i = 1`` are not used, because for short symbols they have already passed when the detection is made. At each ``t[i]`` the unit takes the four quarter sums ``Q[m][t[i]]`` and the output ``y[t[i]]``, and it forms the quarter sum and one symbol sum per lag ``D``:
+The estimate uses the matched filter outputs with indices ``t[i] = n_pk + i*P`` for ``i = 2 .. N+1``. The outputs with ``i = 1`` are not used, because for short symbols they have already passed when the detection is made. At each ``t[i]`` the unit takes the four quarter sums ``Q[m][t[i]]`` and the pulse-filtered output centred on ``t[i]``, scaled back to the range of ``y``:
+
+.. code-block:: text
+
+    w[i] = (y[t[i]-1] + 2*y[t[i]] + y[t[i]+1]) >>> 2        per rail, floor
+
+This is ``z[t[i]+4] >>> 2`` of the pulse filter, and ``|w|`` is at most 16,256. From them it forms the quarter sum and one symbol sum per lag ``D``:
 
 .. code-block:: text
 
     Zq   = sum over i = 2 .. N+1, m = 0 .. 2 of  Q[m+1][t[i]] * conj(Q[m][t[i]])
-    Z[D] = sum over i = 2+D .. N+1 of  y[t[i]] * conj(y[t[i-D]])
+    Z[D] = sum over i = 2+D .. N+1 of  w[i] * conj(w[i-D])
 
 The lags are ``D`` = 1, 2, 4 and 8, and a lag is used when ``D <= N - 1``. ``D*`` is the largest lag used (1 for ``N`` = 2, 2 for ``N`` = 3 and 4, 4 for ``N`` = 5 to 8, 8 for ``N`` = 9 to 15). Every sum is exact. ``Zq`` has 32-bit signed components and each ``Z[D]`` 34-bit signed components, which hold the largest possible sums. The product of ``u`` with the conjugate of ``v`` is ``(uI*vI + uQ*vQ) + j*(uQ*vI - uI*vQ)``.
+
+The symbol products take the pulse-filtered output because a single output of the code filter holds only part of the pulse energy. It loses 2.77 dB against a filter matched to the whole pulse on average over the sample phase, where the (1, 2, 1) filter loses 0.37 dB (see Pulse filter and magnitude). The quarter sums stay unfiltered, because they are used only with ``N = 1``.
 
 Angles
 ~~~~~~
@@ -428,40 +436,47 @@ All shifts are floor shifts of signed values. ``f`` is the residual frequency in
 
     acq_nco_freq = acq_cfo_freq = (NCO_FREQ + f) modulo 2^24
 
-The lag-1 angle covers plus or minus half a turn per symbol, which is at least plus or minus 487 kHz for every allowed ``P`` and so covers the capture range of plus or minus 320 kHz without help. The quarter estimate is therefore not used to unwrap it. At 5 dB per symbol, unwrapping with ``4 * theta_q`` picked the wrong turn in 11 of 200 frames (``N`` = 8), and the tracking loop can never pull in a whole turn per symbol. The longer lags reduce the error, because the phase noise of one product stays the same while the advance it measures grows with ``D``. Each unwrap step fails only when the error of the previous estimate exceeds a quarter turn per ``D`` symbols, which is more than six times its RMS error at that operating point.
+The lag-1 angle covers plus or minus half a turn per symbol, which is at least plus or minus 487 kHz for every allowed ``P`` and so covers the capture range of plus or minus 320 kHz without help. The quarter estimate is therefore not used to unwrap it, because its noise is far larger. The longer lags reduce the error, because the phase noise of one product stays the same while the advance it measures grows with ``D``.
 
-The table gives the error of the estimate against the true carrier offset, measured with a copy of the C reference model changed to each rule, over the multipath frames of ``measure_timing`` (up to 40 ppm). Frames whose error exceeds 120 kHz, a wrong turn or a false detection, are counted apart and left out of the RMS.
+The unwrap chain is only as good as the phase noise of each lag sum. Step ``D`` picks the wrong turn when ``2*e[D/2] - e[D]`` exceeds half a turn, where ``e[D]`` is the angle error of ``Z[D]``, and a lag-1 angle near half a turn wraps when its error carries it over. At 36 to 40 ppm the lag-1 advance of ``P = 1016`` is 0.29 to 0.33 turn, so an error of 0.17 turn is enough. With products of single filter outputs, the frames of ``measure_sts_ppm_4096`` (about 5 dB per symbol) gave angle errors of 0.053, 0.055 and 0.084 turn RMS at lags 1, 2 and 4, with tails up to 0.36 turn, and 11 of 200 estimates fell more than 40 kHz off (up to 670 kHz). Four of them came from the lag-1 angle (one wrap and three errors beyond a quarter turn) and seven from the steps to lags 2 and 4. The symbol also turns by a third of a turn within the span of the filter at that offset, which costs another 1.4 dB. The pulse-filtered products raise the signal-to-noise ratio of every product by about 2.4 dB on average and remove these failures.
+
+The table gives the error of the estimate against the true carrier offset. The matched filter outputs of the C reference model were recorded for every frame, and each rule was applied to them, with the exact vectoring angle in place of the CORDIC. RMS errors count the frames within 120 kHz.
 
 .. list-table::
    :header-rows: 1
 
-   * - Rule
-     - ``N``
+   * - Frames
      - Per symbol
+     - Products
      - RMS error
-     - Beyond 120 kHz
-   * - Lag 1, unwrapped with the quarters
-     - 8
-     - 5 dB
-     - 27 kHz
-     - 21 of 200
-   * - Lags 1 to 4
-     - 8
-     - 5 dB
-     - 15.9 kHz
-     - 2 of 100
-   * - Lags 1 to 8
-     - 12
-     - 5 dB
-     - 8.2 kHz
-     - 4 of 100
-   * - Lags 1 to 4
-     - 8
+     - Largest error
+     - Beyond 40 kHz
+   * - ``measure_timing``, up to 40 ppm
      - 8 dB
-     - 9.5 kHz
-     - 0 of 100
+     - ``y``
+     - 9.4 kHz
+     - 28 kHz
+     - 0 of 200
+   * - ``measure_timing``, up to 40 ppm
+     - 8 dB
+     - ``w``
+     - 7.2 kHz
+     - 19 kHz
+     - 0 of 200
+   * - ``measure_sts_ppm_4096``, 36 to 40 ppm
+     - 5 dB
+     - ``y``
+     - 17.9 kHz
+     - 670 kHz
+     - 11 of 200
+   * - ``measure_sts_ppm_4096``, 36 to 40 ppm
+     - 5 dB
+     - ``w``
+     - 11.9 kHz
+     - 49 kHz
+     - 1 of 200
 
-The last row is the timing operating point, 8 dB per symbol at the matched filter peak, at which a 32-symbol preamble commits about 19 passes and so reaches about 20.8 dB CIR peak-to-noise. A larger ``N`` delays the coherent start by ``N - 8`` symbols, which a 32-symbol preamble cannot spare.
+All rows use ``N = 8``. The timing operating point is 8 dB per symbol at the matched filter peak, at which a 32-symbol preamble commits about 19 passes and so reaches about 20.8 dB CIR peak-to-noise. A larger ``N`` delays the coherent start by ``N - 8`` symbols, which a 32-symbol preamble cannot spare.
 
 NCO load and coherent start
 ---------------------------
@@ -500,10 +515,10 @@ Latency and margins
    * - End of pass ``n-1`` (returned) to ``T[n]`` ready
      - 29
    * - Output ``t[N+1]`` on ``acq_mf_i`` to the load and start events
-     - at most 110 (34 when ``N = 1``)
+     - at most 112 (34 when ``N = 1``)
 
 The threshold of pass ``n`` is ready before pass ``n`` ends, because the shortest pass (``P = 128``) lasts 42 or 43 cycles. The floor ``M[n-1]`` comes out of the same pipeline about 15 cycles after the end of pass ``n-1``, so it is ready when the clip of pass ``n+1`` is set at the end of pass ``n``. The checker flags a threshold or a floor that is late.
 
 The first carrier output ``t[2]`` must not have passed the capture point when the detection is made. In the worst case (``P = 128`` and the crossing element at position 0) ``t[2]`` reaches the capture point, filter stage 2, 38 cycles after the element that ends the pass leaves the filter. The first capture test comes 5 cycles after the accumulator returns that element. The accumulator must therefore return the sum of matched filter output ``n`` at most 29 cycles after ``n`` was on ``acq_mag``, which leaves 5 cycles of slack. The checker flags a capture that is missed.
 
-The sample ``acq_nco_index`` is 768 samples, exactly 256 cycles, after ``t[N+1]``. Count from the cycle in which sample ``t[N+1]`` is on ``fe_i``. The events are sent at most 116 cycles later, and with the front end latency of 12 cycles the sample ``acq_nco_index`` is on the pins 244 cycles later. The load therefore reaches the front end at least 128 cycles before its sample is on the pins, against the 64 required. ``acq_coh_origin`` is at least ``P`` samples after the load, so the start reaches the accumulator more than 200 cycles before the origin leaves the filter, against the 32 required.
+The sample ``acq_nco_index`` is 768 samples, exactly 256 cycles, after ``t[N+1]``. Count from the cycle in which sample ``t[N+1]`` is on ``fe_i``. The events are sent at most 118 cycles later, and with the front end latency of 12 cycles the sample ``acq_nco_index`` is on the pins 244 cycles later. The load therefore reaches the front end at least 126 cycles before its sample is on the pins, against the 64 required. ``acq_coh_origin`` is at least ``P`` samples after the load, so the start reaches the accumulator more than 200 cycles before the origin leaves the filter, against the 32 required.
