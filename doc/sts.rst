@@ -145,13 +145,13 @@ normalised to 31 bits as the accumulator does it:
 Middle pulse
 ------------
 
-``sts_mid_valid`` is sent once per attempt, for the first sample ``n`` that is not dropped and has ``v(n) >= 8*K - 2048``, with
+The middle pulse is the first sample ``x`` that is not dropped and has ``v(x) >= 8*K``, the peak path of pulse ``K/2``. The front end needs the request long before that sample, so ``sts_mid_valid`` is sent once per attempt, for the first sample ``n`` that is not dropped and has ``v(n) >= 8*K - 2048``, with
 
 .. code-block:: text
 
-    sts_mid_index = n + 8*K - v(n)
+    sts_mid_index = n + 2048
 
-This is the sample of the peak path of pulse ``K/2`` with the slips known 2,048 positions ahead, sent within 8 cycles after ``n`` was on ``fe_i``, which is about 680 cycles before the sample reaches the front end. A slip between the two samples is not included. It moves the point by one sample, which changes the NCO phase by the carrier offset times one sample period, at most 21 units of 2^-16 turn (0.12 degree) at 40 ppm.
+within 8 cycles after ``n`` was on ``fe_i``, which is about 680 cycles before the sample reaches the front end. The request carries the slips up to ``n - 1``. The front end moves the index by every slip from sample ``n`` on (see the front end specification, Phase capture), which gives ``x`` exactly. An early slip at ``n`` itself makes ``v(n) = 8*K - 2047``, and the front end then moves the index back to ``n + 2047``.
 
 Key and counter
 ---------------
