@@ -122,8 +122,8 @@ module trn_acq (
   wire [TRN_LANES*QUARTER_BITS-1:0] quarters_i_s2;
   wire [TRN_LANES*QUARTER_BITS-1:0] quarters_q_s2;
   wire [TRN_INDEX_W-1:0] index_s2;
-  wire [TRN_LANES*TRN_MF_W-1:0] mf_i_s3;
-  wire [TRN_LANES*TRN_MF_W-1:0] mf_q_s3;
+  wire [TRN_LANES*ACQ_PULSE_W-1:0] pulse_i_s4;
+  wire [TRN_LANES*ACQ_PULSE_W-1:0] pulse_q_s4;
 
   // Detector and threshold
   wire pass_end;
@@ -249,8 +249,8 @@ module trn_acq (
       .quarters_i_s2(quarters_i_s2),
       .quarters_q_s2(quarters_q_s2),
       .index_s2     (index_s2),
-      .mf_i_s3      (mf_i_s3),
-      .mf_q_s3      (mf_q_s3),
+      .pulse_i_s4   (pulse_i_s4),
+      .pulse_q_s4   (pulse_q_s4),
       .acq_mf_i     (acq_mf_i),
       .acq_mf_q     (acq_mf_q),
       .acq_mag      (acq_mag),
@@ -325,8 +325,8 @@ module trn_acq (
       .quarters_i_s2      (quarters_i_s2),
       .quarters_q_s2      (quarters_q_s2),
       .index_s2           (index_s2),
-      .mf_i_s3            (mf_i_s3),
-      .mf_q_s3            (mf_q_s3),
+      .pulse_i_s4         (pulse_i_s4),
+      .pulse_q_s4         (pulse_q_s4),
       .acq_cfo_done       (acq_cfo_done),
       .acq_cfo_freq       (acq_cfo_freq),
       .acq_nco_load       (acq_nco_load),

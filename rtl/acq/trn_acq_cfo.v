@@ -13,8 +13,8 @@ module trn_acq_cfo (
     quarters_i_s2,
     quarters_q_s2,
     index_s2,
-    mf_i_s3,
-    mf_q_s3,
+    pulse_i_s4,
+    pulse_q_s4,
     acq_cfo_done,
     acq_cfo_freq,
     acq_nco_load,
@@ -58,8 +58,8 @@ module trn_acq_cfo (
   input wire [TRN_LANES*QUARTER_BITS-1:0] quarters_i_s2;
   input wire [TRN_LANES*QUARTER_BITS-1:0] quarters_q_s2;
   input wire [TRN_INDEX_W-1:0] index_s2;
-  input wire [TRN_LANES*TRN_MF_W-1:0] mf_i_s3;
-  input wire [TRN_LANES*TRN_MF_W-1:0] mf_q_s3;
+  input wire [TRN_LANES*ACQ_PULSE_W-1:0] pulse_i_s4;
+  input wire [TRN_LANES*ACQ_PULSE_W-1:0] pulse_q_s4;
   output reg acq_cfo_done;
   output reg [TRN_FREQ_W-1:0] acq_cfo_freq;
   output reg acq_nco_load;
@@ -79,7 +79,7 @@ module trn_acq_cfo (
   reg [TRN_INDEX_W-1:0] target;
   reg [ACQ_SYM_W-1:0] captures_left;
   reg [ACQ_SYM_W-1:0] taken;
-  reg y_pending;
+  reg [1:0] y_wait;
   reg [1:0] y_lane;
   reg [QUARTER_BITS-1:0] capture_i;
   reg [QUARTER_BITS-1:0] capture_q;
@@ -89,6 +89,14 @@ module trn_acq_cfo (
   reg [HIST*TRN_MF_W-1:0] hist_q;
   wire [TRN_INDEX_W-1:0] target_distance;
   wire capture_hit;
+  wire y_pending = (y_wait != 2'd0);
+  wire y_take = (y_wait == 2'd1);
+  wire [1:0] pulse_lane = (y_lane == 2'd2) ? 2'd0 : y_lane + 2'd1;
+  // The floor shift by two drops the low bits of the pulse filter
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ACQ_PULSE_W-1:0] pulse_pick_i = pulse_i_s4[pulse_lane*ACQ_PULSE_W+:ACQ_PULSE_W];
+  wire [ACQ_PULSE_W-1:0] pulse_pick_q = pulse_q_s4[pulse_lane*ACQ_PULSE_W+:ACQ_PULSE_W];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Product state
   reg product_busy;
@@ -250,7 +258,7 @@ module trn_acq_cfo (
       target <= {TRN_INDEX_W{1'b0}};
       captures_left <= {ACQ_SYM_W{1'b0}};
       taken <= {ACQ_SYM_W{1'b0}};
-      y_pending <= 1'b0;
+      y_wait <= 2'd0;
       y_lane <= 2'd0;
       capture_i <= {QUARTER_BITS{1'b0}};
       capture_q <= {QUARTER_BITS{1'b0}};
@@ -293,7 +301,7 @@ module trn_acq_cfo (
     end else if (clear) begin
       phase <= PHASE_IDLE;
       captures_left <= {ACQ_SYM_W{1'b0}};
-      y_pending <= 1'b0;
+      y_wait <= 2'd0;
       product_busy <= 1'b0;
       product_valid <= 1'b0;
       cordic_start <= 1'b0;
@@ -319,11 +327,11 @@ module trn_acq_cfo (
         else if (cfg_acq_cfo_symbols >= 4'd3) last_lag <= 2'd1;
         else last_lag <= 2'd0;
         target <= peak_index + {period_ext[TRN_INDEX_W-2:0], 1'b0};
-        taken <= {ACQ_SYM_W{1'b0}};
-        zq_re <= {ACQ_ZQ_W{1'b0}};
-        zq_im <= {ACQ_ZQ_W{1'b0}};
-        zs_re <= {LAGS * ACQ_ZS_W{1'b0}};
-        zs_im <= {LAGS * ACQ_ZS_W{1'b0}};
+        taken  <= {ACQ_SYM_W{1'b0}};
+        zq_re  <= {ACQ_ZQ_W{1'b0}};
+        zq_im  <= {ACQ_ZQ_W{1'b0}};
+        zs_re  <= {LAGS * ACQ_ZS_W{1'b0}};
+        zs_im  <= {LAGS * ACQ_ZS_W{1'b0}};
       end
 
       // Take the quarter sums of the target lane
@@ -331,7 +339,9 @@ module trn_acq_cfo (
         capture_i <= quarters_i_s2[target_distance[1:0]*QUARTER_BITS+:QUARTER_BITS];
         capture_q <= quarters_q_s2[target_distance[1:0]*QUARTER_BITS+:QUARTER_BITS];
         y_lane <= target_distance[1:0];
-        y_pending <= 1'b1;
+        if (quarter_mode) y_wait <= 2'd1;
+        else if (target_distance[1:0] == 2'd2) y_wait <= 2'd3;
+        else y_wait <= 2'd2;
         target <= target + period_ext;
         captures_left <= captures_left - 1'b1;
         if (captures_left == 4'd1) begin
@@ -343,13 +353,15 @@ module trn_acq_cfo (
         target <= target + period_ext;
       end
 
-      // Take the filter output of the same lane one stage later, keep the last eight
-      if (y_pending) begin
-        y_pending <= 1'b0;
+      // Take the pulse filter output centred on the target once its newest output is in, keep
+      // the last eight. The centre of pulse lane k is the output one before lane k of its cycle.
+      if (y_pending && !y_take) y_wait <= y_wait - 2'd1;
+      if (y_take) begin
+        y_wait <= 2'd0;
         hist_i <= {hist_i[(HIST-1)*TRN_MF_W-1:0], y_now_i};
         hist_q <= {hist_q[(HIST-1)*TRN_MF_W-1:0], y_now_q};
-        y_now_i <= mf_i_s3[y_lane*TRN_MF_W+:TRN_MF_W];
-        y_now_q <= mf_q_s3[y_lane*TRN_MF_W+:TRN_MF_W];
+        y_now_i <= pulse_pick_i[ACQ_PULSE_W-1:2];
+        y_now_q <= pulse_pick_q[ACQ_PULSE_W-1:2];
         product_busy <= capture_products;
         step_last <= lag_steps;
         step <= {ACQ_STEP_W{1'b0}};

@@ -26,8 +26,8 @@ module trn_acq_mf (
     quarters_i_s2,
     quarters_q_s2,
     index_s2,
-    mf_i_s3,
-    mf_q_s3,
+    pulse_i_s4,
+    pulse_q_s4,
     acq_mf_i,
     acq_mf_q,
     acq_mag,
@@ -43,7 +43,7 @@ module trn_acq_mf (
   localparam integer LANE_BITS = TRN_LANES * TRN_SMP_W;
   localparam integer TAP_BITS = ACQ_TAPS * TRN_SMP_W;
   localparam integer QUARTER_BITS = ACQ_QUARTERS * TRN_QSUM_W;
-  localparam integer PULSE_W = TRN_MF_W + 2;
+  localparam integer PULSE_W = ACQ_PULSE_W;
   localparam integer SQUARE_W = 2 * PULSE_W;
   localparam integer POWER_W = SQUARE_W + 1;
 
@@ -72,8 +72,8 @@ module trn_acq_mf (
   output wire [TRN_LANES*QUARTER_BITS-1:0] quarters_i_s2;
   output wire [TRN_LANES*QUARTER_BITS-1:0] quarters_q_s2;
   output wire [TRN_INDEX_W-1:0] index_s2;
-  output wire [TRN_LANES*TRN_MF_W-1:0] mf_i_s3;
-  output wire [TRN_LANES*TRN_MF_W-1:0] mf_q_s3;
+  output wire [TRN_LANES*ACQ_PULSE_W-1:0] pulse_i_s4;
+  output wire [TRN_LANES*ACQ_PULSE_W-1:0] pulse_q_s4;
   output reg [TRN_LANES*TRN_MF_W-1:0] acq_mf_i;
   output reg [TRN_LANES*TRN_MF_W-1:0] acq_mf_q;
   output reg [TRN_LANES*TRN_MAG_W-1:0] acq_mag;
@@ -98,6 +98,8 @@ module trn_acq_mf (
   wire [TRN_LANES-1:0] lane_reached;
   wire [(TRN_LANES+2)*TRN_MF_W-1:0] port_i;
   wire [(TRN_LANES+2)*TRN_MF_W-1:0] port_q;
+  wire [TRN_LANES*TRN_MF_W-1:0] mf_i_s3;
+  wire [TRN_LANES*TRN_MF_W-1:0] mf_q_s3;
   reg [TRN_LANES*PULSE_W-1:0] pulse_i_s3;
   reg [TRN_LANES*PULSE_W-1:0] pulse_q_s3;
 
@@ -124,6 +126,8 @@ module trn_acq_mf (
   end
 
   assign index_s2 = index_pipe[2];
+  assign pulse_i_s4 = pulse_i_s3;
+  assign pulse_q_s4 = pulse_q_s3;
   assign acq_mf_index = index_pipe[ACQ_MF_LAT-1];
   assign acq_mf_time = time_pipe[ACQ_MF_LAT-1];
   assign acq_mf_sync = sync_pipe[ACQ_MF_LAT-1];
@@ -206,8 +210,8 @@ module trn_acq_mf (
       end
 
       // Form the magnitude, zero until the lane opens
-      wire [ POWER_W-1:0] power;
-      wire [ POWER_W-1:0] power_shifted;
+      wire [  POWER_W-1:0] power;
+      wire [  POWER_W-1:0] power_shifted;
       wire [TRN_MAG_W-1:0] magnitude;
 
       assign power = {1'b0, square_i_s4[lane*SQUARE_W+:SQUARE_W]} +

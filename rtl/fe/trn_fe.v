@@ -346,6 +346,10 @@ module trn_fe (
   );
 
   // Capture the phase at the middle STS pulse, s4 to s12
+  wire       slip_valid_s8;
+  wire       slip_late_s8;
+  wire [1:0] slip_lane_s8;
+
   trn_fe_mid u_mid (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -354,8 +358,11 @@ module trn_fe (
       .active       (active),
       .mid_valid    (sts_mid_valid),
       .mid_index    (sts_mid_index),
-      .index_s4     (index_pipe[4]),
       .angle_s4     (angle_s4),
+      .index_s8     (index_pipe[8]),
+      .slip_valid_s8(slip_valid_s8),
+      .slip_late_s8 (slip_late_s8),
+      .slip_lane_s8 (slip_lane_s8),
       .mid_valid_s12(fe_mid_valid),
       .mid_phase_s12(fe_mid_phase)
   );
@@ -375,6 +382,9 @@ module trn_fe (
       .coh_start     (acq_coh_start),
       .coh_origin    (acq_coh_origin),
       .period        (period),
+      .slip_valid_s8 (slip_valid_s8),
+      .slip_late_s8  (slip_late_s8),
+      .slip_lane_s8  (slip_lane_s8),
       .slip_valid_s12(fe_slip_valid),
       .slip_late_s12 (fe_slip_late),
       .slip_index_s12(fe_slip_index),

@@ -14,6 +14,9 @@ module trn_fe_drift (
     input  wire        coh_start,
     input  wire [31:0] coh_origin,
     input  wire [11:0] period,
+    output wire        slip_valid_s8,
+    output wire        slip_late_s8,
+    output wire [ 1:0] slip_lane_s8,
     output reg         slip_valid_s12,
     output reg         slip_late_s12,
     output reg  [31:0] slip_index_s12,
@@ -153,8 +156,8 @@ module trn_fe_drift (
   wire [DW-1:0] wrap = first_late ? {2'b11, {(DW - 2) {1'b0}}} : {2'b01, {(DW - 2) {1'b0}}};
   wire wrap_last = (crossed != 3'd0) && !zero_s7[2];
 
-  reg slip_valid_s8;
-  reg slip_late_s8;
+  reg slip_valid_r8;
+  reg slip_late_r8;
   reg [31:0] slip_index_s8;
   reg [3:0] slip_valid_pipe;
   reg [3:0] slip_late_pipe;
@@ -163,8 +166,8 @@ module trn_fe_drift (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drift           <= {DW{1'b0}};
-      slip_valid_s8   <= 1'b0;
-      slip_late_s8    <= 1'b0;
+      slip_valid_r8   <= 1'b0;
+      slip_late_r8    <= 1'b0;
       slip_index_s8   <= 32'd0;
       slip_valid_pipe <= 4'd0;
       slip_late_pipe  <= 4'd0;
@@ -172,11 +175,11 @@ module trn_fe_drift (
     end else begin
       if (!run) drift <= {DW{1'b0}};
       else drift <= cand[2*DW+:DW] + (wrap_last ? wrap : {DW{1'b0}});
-      slip_valid_s8   <= run && (crossed != 3'd0);
-      slip_late_s8    <= first_late;
+      slip_valid_r8   <= run && (crossed != 3'd0);
+      slip_late_r8    <= first_late;
       slip_index_s8   <= index_s7 + {30'd0, first};
-      slip_valid_pipe <= {slip_valid_pipe[2:0], slip_valid_s8 && run};
-      slip_late_pipe  <= {slip_late_pipe[2:0], slip_late_s8};
+      slip_valid_pipe <= {slip_valid_pipe[2:0], slip_valid_s8};
+      slip_late_pipe  <= {slip_late_pipe[2:0], slip_late_r8};
       slip_index_pipe <= {slip_index_pipe[95:0], slip_index_s8};
     end
   end
@@ -200,43 +203,48 @@ module trn_fe_drift (
 
   reg [3*FRW-1:0] frac_s8;
   reg [FRW-1:0] frac_before_s8;
-  reg [1:0] slip_lane_s8;
+  reg [1:0] slip_lane_r8;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frac_s8        <= {3 * FRW{1'b0}};
       frac_before_s8 <= {FRW{1'b0}};
-      slip_lane_s8   <= 2'd0;
+      slip_lane_r8   <= 2'd0;
     end else begin
       frac_s8        <= frac_next;
       frac_before_s8 <= run ? frac_s8[2*FRW+:FRW] : {FRW{1'b0}};
-      slip_lane_s8   <= first;
+      slip_lane_r8   <= first;
     end
   end
 
+  // Give the slip of the cycle at s8 to the phase capture
+  assign slip_valid_s8 = slip_valid_r8 && run;
+  assign slip_late_s8  = slip_late_r8;
+  assign slip_lane_s8  = slip_lane_r8;
+
   // Follow the pass starts of the accumulator, s8
-  reg        pass_on;
-  reg        pass_started;
-  reg        pass_emit;
+  reg pass_on;
+  reg pass_started;
+  reg pass_emit;
   reg [31:0] pass_next;
   reg [31:0] pass_diff;
-  reg [ 1:0] wait_count;
-  reg [ 1:0] wait_late;
+  reg [1:0] wait_count;
+  reg [1:0] wait_late;
 
-  wire       pass_here = pass_on && (pass_diff < 32'd3);
+  wire pass_here = pass_on && (pass_diff < 32'd3);
   wire [1:0] pass_lane = pass_diff[1:0];
-  wire       slip_here = slip_valid_s8 && run;
+  wire slip_here = slip_valid_s8;
   wire       slip_counted = slip_here && (pass_started ||
       (pass_here && pass_emit && slip_lane_s8 >= pass_lane));
-  wire       slip_before = slip_here && (slip_lane_s8 < pass_lane);
-  wire       boundary = pass_here && !pass_emit;
-  wire       take_wait = boundary && (wait_count != 2'd0);
-  wire       take_new = boundary && !take_wait && slip_counted && slip_before;
-  wire       take_late = take_wait ? wait_late[0] : (take_new && slip_late_s8);
+  wire slip_before = slip_here && (slip_lane_s8 < pass_lane);
+  wire boundary = pass_here && !pass_emit;
+  wire take_wait = boundary && (wait_count != 2'd0);
+  wire take_new = boundary && !take_wait && slip_counted && slip_before;
+  wire take_late = take_wait ? wait_late[0] : (take_new && slip_late_s8);
   wire [2:0] emit_lane = {1'b0, pass_lane} + {2'b00, boundary && take_late};
-  wire       emit_after = (emit_lane == 3'd3);
-  wire       emit_now = pass_here && (pass_emit || !emit_after);
-  wire       emit_next = boundary && emit_after;
-  wire       slip_queued = slip_counted && !take_new;
+  wire emit_after = (emit_lane == 3'd3);
+  wire emit_now = pass_here && (pass_emit || !emit_after);
+  wire emit_next = boundary && emit_after;
+  wire slip_queued = slip_counted && !take_new;
 
   reg [FRW-1:0] emit_frac;
   always @* begin

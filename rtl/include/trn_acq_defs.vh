@@ -26,6 +26,7 @@ localparam integer ACQ_Q3_TAPS = ACQ_Q3_HI - ACQ_Q3_LO + 1;
 localparam integer ACQ_BSUM_W = 11;
 localparam [19:0] ACQ_MAG_MAX = 20'hFFFFF;
 localparam integer ACQ_MF_LAT = 6;
+localparam integer ACQ_PULSE_W = TRN_MF_W + 2;
 
 // Setup
 localparam integer ACQ_REM_W = 7;

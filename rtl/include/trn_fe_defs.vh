@@ -43,3 +43,8 @@ localparam integer TRN_FE_GEAR_W = 5;
 localparam integer TRN_FE_DRIFT_W = 42;
 localparam integer TRN_FE_RATE_LIMIT_LOG2 = 37;
 localparam integer TRN_FE_FRAC_W = 16;
+
+// Middle-pulse capture: slip history in cycles, its net count and the request lead in samples
+localparam integer TRN_FE_MID_HIST = 17;
+localparam integer TRN_FE_MID_NET_W = 6;
+localparam [31:0] TRN_FE_MID_LEAD = 32'd2048;

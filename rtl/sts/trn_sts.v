@@ -135,7 +135,6 @@ module trn_sts (
   wire [TRN_INDEX_W-1:0] sign_block_index;
   wire sign_mid;
   wire [TRN_INDEX_W-1:0] sign_mid_index;
-  wire [TRN_STS_POS_W-1:0] sign_mid_position;
   wire sign_end;
   wire sign_zero;
   wire [TRN_INDEX_W-1:0] sign_zero_base;
@@ -241,7 +240,6 @@ module trn_sts (
       .sign_block_index(sign_block_index),
       .sign_mid(sign_mid),
       .sign_mid_index(sign_mid_index),
-      .sign_mid_position(sign_mid_position),
       .sign_end(sign_end),
       .sign_zero(sign_zero),
       .sign_zero_base(sign_zero_base)
@@ -290,7 +288,6 @@ module trn_sts (
       .sign_block_index(sign_block_index),
       .sign_mid(sign_mid),
       .sign_mid_index(sign_mid_index),
-      .sign_mid_position(sign_mid_position),
       .sign_zero(sign_zero),
       .sign_zero_base(sign_zero_base),
       .ctl_sfd_index(ctl_sfd_index),

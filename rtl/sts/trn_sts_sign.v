@@ -30,7 +30,6 @@ module trn_sts_sign (
     sign_block_index,
     sign_mid,
     sign_mid_index,
-    sign_mid_position,
     sign_end,
     sign_zero,
     sign_zero_base
@@ -70,7 +69,6 @@ module trn_sts_sign (
   output reg [TRN_INDEX_W-1:0] sign_block_index;
   output reg sign_mid;
   output reg [TRN_INDEX_W-1:0] sign_mid_index;
-  output reg [TRN_STS_POS_W-1:0] sign_mid_position;
   output reg sign_end;
   output reg sign_zero;
   output reg [TRN_INDEX_W-1:0] sign_zero_base;
@@ -218,7 +216,6 @@ module trn_sts_sign (
       sign_block_index <= {TRN_INDEX_W{1'b0}};
       sign_mid <= 1'b0;
       sign_mid_index <= {TRN_INDEX_W{1'b0}};
-      sign_mid_position <= {TRN_STS_POS_W{1'b0}};
       sign_end <= 1'b0;
       zero_seen <= 1'b0;
       sign_zero <= 1'b0;
@@ -251,7 +248,6 @@ module trn_sts_sign (
       if (|at_mid) begin
         mid_sent <= 1'b1;
         sign_mid_index <= pos_index + {30'd0, first_mid_lane};
-        sign_mid_position <= lane_position[first_mid_lane];
       end
       if (|at_last) begin
         ended <= 1'b1;

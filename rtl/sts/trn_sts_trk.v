@@ -18,7 +18,6 @@ module trn_sts_trk (
     sign_block_index,
     sign_mid,
     sign_mid_index,
-    sign_mid_position,
     sign_zero,
     sign_zero_base,
     ctl_sfd_index,
@@ -55,7 +54,6 @@ module trn_sts_trk (
   input wire [TRN_INDEX_W-1:0] sign_block_index;
   input wire sign_mid;
   input wire [TRN_INDEX_W-1:0] sign_mid_index;
-  input wire [TRN_STS_POS_W-1:0] sign_mid_position;
   input wire sign_zero;
   input wire [TRN_INDEX_W-1:0] sign_zero_base;
   input wire [TRN_INDEX_W-1:0] ctl_sfd_index;
@@ -260,7 +258,7 @@ module trn_sts_trk (
     end
   end
 
-  // Place the middle pulse from the position of its mark
+  // Name the sample 2,048 after the mark, the front end adds the later slips
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sts_mid_valid <= 1'b0;
@@ -268,7 +266,7 @@ module trn_sts_trk (
     end else begin
       sts_mid_valid <= sign_mid && !ctl_kill;
       if (sign_mid) begin
-        sts_mid_index <= sign_mid_index + {16'd0, ctl_blocks, 10'd0} - sign_mid_position;
+        sts_mid_index <= sign_mid_index + TRN_STS_MID_LEAD;
       end
     end
   end
