@@ -17,6 +17,8 @@ module trn_fe_checker (
     input logic fe_drift_valid,
     input logic [31:0] fe_drift_index,
     input logic fe_mid_valid,
+    input logic sts_mid_valid,
+    input logic [31:0] sts_mid_index,
     input logic signed [16:0] trk_corr,
     input logic [15:0] trk_limit,
     input logic [3:0] nco_push_at,
@@ -49,6 +51,8 @@ module trn_fe_checker (
   localparam int FreezeLead = 3 * 8;
   localparam int TrackSpacing = 20;
   localparam int SlipSpacing = 5;
+  localparam int MidLead = 2048;
+  localparam int MidBaseAge = 3 * 12 + 2;
 
   logic [3:0] filled;
   logic [4:0] since_track;
@@ -162,6 +166,13 @@ module trn_fe_checker (
 
   assert property (@(posedge clk) disable iff (!rst_n) fe_mid_valid |-> active);
 
+  // Take a middle-pulse request while its base is still in the slip history
+  assert property (@(posedge clk) disable iff (!rst_n) active && sts_mid_valid |->
+      $signed(fe_index - sts_mid_index + MidLead) >= -2 &&
+      $signed(fe_index - sts_mid_index + MidLead) <= MidBaseAge)
+  else $error("middle-pulse request %0d beside samples %0d to %0d", sts_mid_index, fe_index,
+              fe_index + 32'd2);
+
   cover property (@(posedge clk) disable iff (!rst_n)
       fe_drift_valid && drift_seen && fe_drift_index - last_drift_index == {20'd0, period} + 32'd1);
 
@@ -225,6 +236,8 @@ bind trn_fe trn_fe_checker u_fe_checker (
     .fe_drift_valid(fe_drift_valid),
     .fe_drift_index(fe_drift_index),
     .fe_mid_valid(fe_mid_valid),
+    .sts_mid_valid(sts_mid_valid),
+    .sts_mid_index(sts_mid_index),
     .trk_corr(u_trk.corr),
     .trk_limit(cfg_trk_limit),
     .nco_push_at(u_nco.push_at),
