@@ -137,6 +137,8 @@ The matched filter and the CIR RAM pipeline testbenches can use these functions 
      - The CIR RAM code. Decode returns 0 for a clean word, 1 for a corrected one, 2 for an uncorrectable one
    * - ``trn_model_derotate``, ``trn_model_vector_angle``, ``trn_model_acq_angle``
      - Rotation CORDIC and the two vectoring CORDICs
+   * - ``trn_model_acq_pulse(before, centre, after)``, ``trn_model_acq_lag_freq(w_i, w_q, N, recip)``
+     - Pulse-filtered output ``w`` of a carrier capture, and the residual frequency word ``f`` from ``w[2]`` to ``w[N+1]`` for ``N`` of 2 or more
    * - ``trn_model_thr_factor(k, n)``
      - Threshold factor ``H(k, n)`` of the search detector, with ``k`` of 0 read as 1 and passes from 63 on read as 63
    * - ``trn_model_aes128(key, in, out)``, ``trn_model_aes128_expand(key, round_keys)``, ``trn_model_aes_sbox(x)``
@@ -197,7 +199,9 @@ Self-test
    * - ``pac_unit_peak_window``
      - A path 56 taps after ``P/4`` that is stronger than the path at ``P/4 + 1``: once four symbols are committed the peak tap moves to ``P/4 + 1``, because the peak is searched only within 16 taps of ``P/4``
    * - ``cfo_lags_*``
-     - Noise-free frames with a carrier of 0.1 to 0.45 turn per symbol and ``CFO_SYMBOLS`` of 2, 4, 8 and 15, so that every longest lag ``D*`` is used and lags 2 to 8 must be unwrapped: the loaded word is within 4 of the true one
+     - Noise-free frames with a carrier of 0.1 to 0.45 turn per symbol and ``CFO_SYMBOLS`` of 2, 4, 8 and 15, so that every longest lag ``D*`` is used and lags 2 to 8 must be unwrapped: the loaded word is within 8 of the true one
+   * - ``cfo_products``
+     - The pulse filter of the capture outputs with its floor, and the frequency word of ``N`` = 2 and of ``N`` = 3 at 0.4 turn per symbol, where lag 2 must be unwrapped, against values worked by hand from the carrier estimate rules
    * - ``track_limit``
      - With ``TRK_LIMIT`` zero the final frequency word equals the loaded word, and with the reset limit it does not
    * - ``agc_window_rule``

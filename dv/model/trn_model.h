@@ -71,6 +71,9 @@ void trn_model_derotate(int gi, int gq, uint32_t phase, int *out_i,
                         int *out_q);
 int trn_model_vector_angle(int32_t re, int32_t im);
 int trn_model_acq_angle(int64_t re, int64_t im);
+int32_t trn_model_acq_pulse(int32_t before, int32_t centre, int32_t after);
+int64_t trn_model_acq_lag_freq(const int32_t *w_i, const int32_t *w_q,
+                               int symbols, uint32_t recip);
 
 /* AES-128 and the STS polarities */
 uint8_t trn_model_aes_sbox(uint8_t x);

@@ -298,6 +298,40 @@ void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
   }
 }
 
+/* Pulse-filtered output around a capture, scaled back by 4 */
+int32_t trn_model_acq_pulse(int32_t before, int32_t centre, int32_t after) {
+  return (int32_t)trn_asr((int64_t)before + 2 * (int64_t)centre + after, 2);
+}
+
+/* Residual frequency word from the lag products of w[2] .. w[N+1] */
+int64_t trn_model_acq_lag_freq(const int32_t *w_i, const int32_t *w_q,
+                               int symbols, uint32_t recip) {
+  int64_t unwrapped = 0;
+  int lag;
+  int lag_log2 = 0;
+
+  /* Unwrap each lag with the estimate of the lag before it */
+  for (lag = 1; lag <= symbols - 1 && lag <= 8; lag *= 2) {
+    int64_t z_i = 0;
+    int64_t z_q = 0;
+    int64_t theta;
+    int i;
+    for (i = 2 + lag; i <= symbols + 1; i++) {
+      z_i += (int64_t)w_i[i] * w_i[i - lag] + (int64_t)w_q[i] * w_q[i - lag];
+      z_q += (int64_t)w_q[i] * w_i[i - lag] - (int64_t)w_i[i] * w_q[i - lag];
+    }
+    theta = trn_model_acq_angle(z_i, z_q);
+    if (lag == 1) {
+      unwrapped = theta;
+    } else {
+      int64_t e = 2 * unwrapped - theta;
+      unwrapped = theta + trn_asr(e + 32768, 16) * 65536;
+      lag_log2++;
+    }
+  }
+  return trn_asr(unwrapped * recip, 16 + lag_log2);
+}
+
 /* Finish the carrier estimate and start coherent accumulation */
 static void trn_acq_cfo_finish(trn_ctx *ctx) {
   trn_acq_state *a = &ctx->acq;
@@ -311,32 +345,7 @@ static void trn_acq_cfo_finish(trn_ctx *ctx) {
     int theta_q = trn_model_acq_angle(a->zq_i, a->zq_q);
     f = trn_asr(4 * (int64_t)theta_q * c->recip_p, 16);
   } else {
-    int64_t unwrapped = 0;
-    int lag;
-    int lag_log2 = 0;
-
-    /* Unwrap each lag with the estimate of the lag before it */
-    for (lag = 1; lag <= a->symbols - 1 && lag <= 8; lag *= 2) {
-      int64_t z_i = 0;
-      int64_t z_q = 0;
-      int64_t theta;
-      int i;
-      for (i = 2 + lag; i <= a->symbols + 1; i++) {
-        z_i += (int64_t)a->cap_i[i] * a->cap_i[i - lag] +
-               (int64_t)a->cap_q[i] * a->cap_q[i - lag];
-        z_q += (int64_t)a->cap_q[i] * a->cap_i[i - lag] -
-               (int64_t)a->cap_i[i] * a->cap_q[i - lag];
-      }
-      theta = trn_model_acq_angle(z_i, z_q);
-      if (lag == 1) {
-        unwrapped = theta;
-      } else {
-        int64_t e = 2 * unwrapped - theta;
-        unwrapped = theta + trn_asr(e + 32768, 16) * 65536;
-        lag_log2++;
-      }
-    }
-    f = trn_asr(unwrapped * c->recip_p, 16 + lag_log2);
+    f = trn_model_acq_lag_freq(a->cap_i, a->cap_q, a->symbols, c->recip_p);
   }
   a->cfo_freq = (int32_t)trn_sext((uint64_t)((int64_t)c->nco_freq + f), 24);
   a->nco_index = a->peak_index + (int64_t)(a->symbols + 1) * period + TRN_NCO_LEAD;
@@ -377,21 +386,24 @@ void trn_acq_sample(trn_ctx *ctx, int64_t n, int x_i, int x_q) {
   int64_t power;
   uint32_t mag;
   int capture = 0;
+  int filtered = 0;
   int k;
 
   a->x_i[slot] = (int16_t)x_i;
   a->x_q[slot] = (int16_t)x_q;
   if (n < period) return;
 
-  /* Check for a carrier capture output */
+  /* Check for a carrier capture output, or the output that completes its
+     pulse filter */
   if (a->detected && !a->cfo_done) {
     int64_t offset = n - a->peak_index;
-    if (offset >= 2 * period && offset % period == 0 &&
-        offset / period <= a->symbols + 1)
-      capture = (int)(offset / period);
+    if (offset >= 2 * period && offset / period <= a->symbols + 1) {
+      if (offset % period == 0) capture = (int)(offset / period);
+      if (offset % period == 1) filtered = (int)(offset / period);
+    }
   }
 
-  if (!capture && !trn_pac_wants(ctx, n)) return;
+  if (!capture && !filtered && !trn_pac_wants(ctx, n)) return;
 
   /* Run the filter */
   if (capture) {
@@ -440,8 +452,27 @@ void trn_acq_sample(trn_ctx *ctx, int64_t n, int x_i, int x_q) {
       a->zq_q += (int64_t)quarter_q[m + 1] * quarter_i[m] -
                  (int64_t)quarter_i[m + 1] * quarter_q[m];
     }
-    a->cap_i[capture] = y_i;
-    a->cap_q[capture] = y_q;
-    if (capture == a->symbols + 1) trn_acq_cfo_finish(ctx);
+    if (a->symbols == 1) trn_acq_cfo_finish(ctx);
+  }
+
+  /* Filter the capture output with its neighbours */
+  if (filtered) {
+    int32_t before_i = 0;
+    int32_t before_q = 0;
+    int32_t centre_i = 0;
+    int32_t centre_q = 0;
+    int at = (int)((n - 1) & (TRN_ACQ_OUT_RING - 1));
+    if (a->out_index[at] == n - 1) {
+      centre_i = a->out_i[at];
+      centre_q = a->out_q[at];
+    }
+    at = (int)((n - 2) & (TRN_ACQ_OUT_RING - 1));
+    if (a->out_index[at] == n - 2) {
+      before_i = a->out_i[at];
+      before_q = a->out_q[at];
+    }
+    a->cap_i[filtered] = trn_model_acq_pulse(before_i, centre_i, y_i);
+    a->cap_q[filtered] = trn_model_acq_pulse(before_q, centre_q, y_q);
+    if (filtered == a->symbols + 1) trn_acq_cfo_finish(ctx);
   }
 }

@@ -1331,7 +1331,8 @@ static int report_freq(const run_result *r) {
   return (int)((int32_t)r->words[3] >> 8);
 }
 
-/* The lagged estimate of a noise-free frame is within 4 of the true word */
+/* The lagged estimate of a noise-free frame is within 8 of the true word,
+   because the single product of N = 2 carries the ADC rounding of six outputs */
 static void test_cfo_lags(int symbols, double turns_per_symbol) {
   frame_cfg c;
   run_result r;
@@ -1349,8 +1350,48 @@ static void test_cfo_lags(int symbols, double turns_per_symbol) {
   snprintf(name, sizeof(name), "cfo_lags_n%d_%gturn", symbols, turns_per_symbol);
   snprintf(detail, sizeof(detail), "code=%u freq=%d expect=%.1f", r.words[0] & 0xF,
            report_freq(&r), expect);
-  check(r.done && (r.words[0] & 0xF) == 0 && fabs(report_freq(&r) - expect) <= 4.0,
+  check(r.done && (r.words[0] & 0xF) == 0 && fabs(report_freq(&r) - expect) <= 8.0,
         name, detail);
+}
+
+/* Pulse filter and lag unwrap of the carrier estimate, worked by hand for
+   P = 1016 (RECIP 16513) */
+static void test_cfo_products(void) {
+  int32_t w_i[17] = {0};
+  int32_t w_q[17] = {0};
+  int64_t two;
+  int64_t three;
+  int floors;
+  char detail[160];
+
+  /* Floor of (a + 2b + c) / 4 */
+  floors = trn_model_acq_pulse(-1, -1, 0) == -1 &&
+           trn_model_acq_pulse(1, 1, 0) == 0 &&
+           trn_model_acq_pulse(-3, -2, -1) == -2;
+
+  /* N = 2: w[2] = (40, 100, 40) / 4 = 70 and w[3] = (100, 100j, 0) / 4 =
+     25 + 50j, so Z[1] = 1750 + 3500j, theta[1] = 11548 and
+     f = (11548 * 16513) >> 16 = 2909 */
+  w_i[2] = trn_model_acq_pulse(40, 100, 40);
+  w_q[2] = trn_model_acq_pulse(0, 0, 0);
+  w_i[3] = trn_model_acq_pulse(100, 0, 0);
+  w_q[3] = trn_model_acq_pulse(0, 100, 0);
+  two = trn_model_acq_lag_freq(w_i, w_q, 2, 16513);
+
+  /* N = 3 at 0.4 turn per symbol: theta[1] = 26214 and theta[2] = -13108,
+     so e = 65536, m = 1, u[2] = 52428 and f = (52428 * 16513) >> 17 = 6605 */
+  w_i[2] = 1000;
+  w_q[2] = 0;
+  w_i[3] = -809;
+  w_q[3] = 588;
+  w_i[4] = 309;
+  w_q[4] = -951;
+  three = trn_model_acq_lag_freq(w_i, w_q, 3, 16513);
+
+  snprintf(detail, sizeof(detail), "floors=%d w3=%d%+dj N2=%lld N3=%lld",
+           floors, trn_model_acq_pulse(100, 0, 0),
+           trn_model_acq_pulse(0, 100, 0), (long long)two, (long long)three);
+  check(floors && two == 2909 && three == 6605, "cfo_products", detail);
 }
 
 /* A tracking limit of zero leaves the loaded word, the reset limit does not */
@@ -1549,6 +1590,7 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 45)) test_cfo_lags(4, -0.3);
   if (selected(argc, argv, 46)) test_cfo_lags(8, 0.45);
   if (selected(argc, argv, 47)) test_cfo_lags(15, -0.45);
+  if (selected(argc, argv, 81)) test_cfo_products();
   if (selected(argc, argv, 48)) test_track_limit();
   if (selected(argc, argv, 49)) test_agc_window_rule();
   if (selected(argc, argv, 50)) test_quality();
