@@ -8,7 +8,7 @@ The model runs sample by sample in sample-index order. Each sample passes the fr
 STS window
 ----------
 
-The sequence unit is modelled in ``trn_model_sts.c``. At arm the model copies the key, the counter, the fresh flag and ``STS_CFG``, and computes the ``128*B`` polarities with its own AES-128. When the accumulator declares the SFD, the model places the window at ``R`` from the SFD pass start, the peak tap and the pending slip, clears the taps, and replays the derotated samples since ``R - 128`` from a ring of 2,048 samples. The ring is needed because the model decides the SFD at the end of the pass, while the block decides it soon after the peak taps, and for ``P`` near 1,024 the window can start before the pass ends. From then on every sample goes through the rules of the sequence unit specification: the slips with ``X >= s``, the dropped sample of a late slip, the 16 saturating additions, the centre-tap block sums with their tracking event at ``n_b + 384``, and the middle pulse. When both the preamble first path and the end of the window have come, the model runs the first-path engine of ``trn_model_fpt.c`` on the 256 STS taps with ``P = 256``, ``BACK`` limited to 255, a noise window of 64 taps at 128 taps from the peak, and ``2*B`` in place of the symbol count, so that the amplitude comes out per pulse. It rebuilds the STS timestamp from ``pac_sfd_time``, the origin of tap 0 (``sts_origin``), the drift correction of the front-end drift events that fall within the paths of the pulses (``0 <= X - R <= 16*(K - 1)``, counted from the placement of the window) and the antenna delay, and applies the cross-check in the order of the first-path specification: a stale key and counter, ``PNR_MIN_S``, ``AMP_MIN``, then ``PATH_LIMIT``. The outcome of the attempt is ``TRN_OK``, ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, and report words 4 to 15 are filled for all three. At the middle pulse the window asks the front end for the NCO phase of that sample, and word 14 carries it.
+The sequence unit is modelled in ``trn_model_sts.c``. At arm the model copies the key, the counter, the fresh flag and ``STS_CFG``, and computes the ``128*B`` polarities with its own AES-128. When the accumulator declares the SFD, the model places the window at ``R`` from the SFD pass start, the peak tap and the pending slip, clears the taps, and replays the derotated samples since ``R - 128`` from a ring of 2,048 samples. The ring is needed because the model decides the SFD at the end of the pass, while the block decides it soon after the peak taps, and for ``P`` near 1,024 the window can start before the pass ends. From then on every sample goes through the rules of the sequence unit specification: the slips with ``X >= s``, the dropped sample of a late slip, the 16 saturating additions, the centre-tap block sums with their tracking event at ``n_b + 384``, and the middle pulse. When both the preamble first path and the end of the window have come, the model runs the first-path engine of ``trn_model_fpt.c`` on the 256 STS taps with ``P = 256``, ``BACK`` limited to 255, a noise window of 64 taps at 128 taps from the peak, and ``2*B`` in place of the symbol count, so that the amplitude comes out per pulse. It rebuilds the STS timestamp from ``pac_sfd_time``, the origin of tap 0 (``sts_origin``), the drift correction of the front-end drift events that fall within the paths of the pulses (``0 <= X - R <= 16*(K - 1)``, counted from the placement of the window) and the antenna delay, and applies the cross-check in the order of the first-path specification: a stale key and counter, ``PNR_MIN_S``, ``AMP_MIN``, then ``PATH_LIMIT``. The outcome of the attempt is ``TRN_OK``, ``TRN_ERR_STS_QUALITY`` or ``TRN_ERR_PATH_MISMATCH``, and report words 4 to 15 are filled for all three. 2,048 positions before the middle pulse the window asks the front end for the NCO phase of the sample 2,048 later, the front end moves that sample by its own slips from the request on, and word 14 carries the phase of the sample it reaches.
 
 The window keeps its taps across attempts and is cleared only by the next SFD, as in the block. ``trn_sts_query(ctx, TRN_STS_WINDOW)`` says what the taps hold after an attempt:
 
@@ -109,7 +109,7 @@ The shared library gives the same calls on an explicit context: ``trn_new``, ``t
     lib.trn_report_word.argtypes = [ctypes.c_void_p, ctypes.c_int]
     lib.trn_report_word.restype = ctypes.c_uint32
 
-``trn_sts_cir_i``, ``trn_sts_cir_q`` and ``trn_sts_query(ctx, item)`` give the STS window. The items of ``trn_sts_query`` are listed in ``trn_model.h``: placed, ``R``, done and its sample, saturated, the middle pulse and its sample, the tracking events sent, stale, the fresh flag, the samples accumulated, the window state, and the late and early slips counted. ``trn_sts_track_event(ctx, k, item)`` returns the index (item 0), real part (1) and imaginary part (2) of tracking event ``k``.
+``trn_sts_cir_i``, ``trn_sts_cir_q`` and ``trn_sts_query(ctx, item)`` give the STS window. The items of ``trn_sts_query`` are listed in ``trn_model.h``: placed, ``R``, done and its sample, saturated, the middle-pulse request and the sample it names, the tracking events sent, stale, the fresh flag, the samples accumulated, the window state, and the late and early slips counted. ``trn_sts_track_event(ctx, k, item)`` returns the index (item 0), real part (1) and imaginary part (2) of tracking event ``k``.
 
 ``trn_pld_query(ctx, item)`` returns the payload results listed in ``trn_model.h``: enabled, the length octet and its flag, the octets decoded, the received and computed CRC, done and error, the fingers and their first tap, the soft-bit shift, the coded bits and steps made, the tracking events sent, the sample of the last step, the value of ``PLD_STATUS`` and the slips counted. ``trn_pld_soft(ctx, i)`` returns the soft value of coded bit ``i``, and ``trn_packet_words``, ``trn_packet_word`` and ``trn_packet_keep`` give the packet.
 
@@ -137,6 +137,8 @@ The matched filter and the CIR RAM pipeline testbenches can use these functions 
      - The CIR RAM code. Decode returns 0 for a clean word, 1 for a corrected one, 2 for an uncorrectable one
    * - ``trn_model_derotate``, ``trn_model_vector_angle``, ``trn_model_acq_angle``
      - Rotation CORDIC and the two vectoring CORDICs
+   * - ``trn_model_mid_sample(request, slip_index, slip_late, count)``
+     - Sample whose NCO phase the front end captures for a middle-pulse request, moved by the slips from ``request - 2048`` on
    * - ``trn_model_acq_pulse(before, centre, after)``, ``trn_model_acq_lag_freq(w_i, w_q, N, recip)``
      - Pulse-filtered output ``w`` of a carrier capture, and the residual frequency word ``f`` from ``w[2]`` to ``w[N+1]`` for ``N`` of 2 or more
    * - ``trn_model_thr_factor(k, n)``
@@ -200,6 +202,8 @@ Self-test
      - A path 56 taps after ``P/4`` that is stronger than the path at ``P/4 + 1``: once four symbols are committed the peak tap moves to ``P/4 + 1``, because the peak is searched only within 16 taps of ``P/4``
    * - ``cfo_lags_*``
      - Noise-free frames with a carrier of 0.1 to 0.45 turn per symbol and ``CFO_SYMBOLS`` of 2, 4, 8 and 15, so that every longest lag ``D*`` is used and lags 2 to 8 must be unwrapped: the loaded word is within 8 of the true one
+   * - ``mid_sample``, ``sts_mid_request``
+     - The capture sample of a middle-pulse request against late and early slips before, at and after it and before its base, and the request of the sequence unit alone with no slip, an early slip and a late slip at the first sample past ``8*K - 2048``
    * - ``cfo_products``
      - The pulse filter of the capture outputs with its floor, and the frequency word of ``N`` = 2 and of ``N`` = 3 at 0.4 turn per symbol, where lag 2 must be unwrapped, against values worked by hand from the carrier estimate rules
    * - ``track_limit``

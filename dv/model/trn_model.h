@@ -70,6 +70,8 @@ int trn_model_thr_factor(int k, int n);
 void trn_model_derotate(int gi, int gq, uint32_t phase, int *out_i,
                         int *out_q);
 int trn_model_vector_angle(int32_t re, int32_t im);
+int64_t trn_model_mid_sample(int64_t request, const int64_t *slip_index,
+                             const int *slip_late, int count);
 int trn_model_acq_angle(int64_t re, int64_t im);
 int32_t trn_model_acq_pulse(int32_t before, int32_t centre, int32_t after);
 int64_t trn_model_acq_lag_freq(const int32_t *w_i, const int32_t *w_q,

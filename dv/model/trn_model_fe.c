@@ -248,11 +248,39 @@ static void trn_fe_queue_slip(trn_fe_state *fe, int64_t index, int late) {
   fe->slip_count++;
 }
 
-/* Hold a phase capture request until its sample */
+/* Sample of a phase capture request, moved by the slips from its base on */
+int64_t trn_model_mid_sample(int64_t request, const int64_t *slip_index,
+                             const int *slip_late, int count) {
+  int64_t x = request;
+  int j;
+  for (j = 0; j < count; j++) {
+    if (slip_index[j] < request - 2048) continue;
+    if (slip_late[j] && slip_index[j] <= x)
+      x++;
+    else if (!slip_late[j] && slip_index[j] < x)
+      x--;
+  }
+  return x;
+}
+
 void trn_fe_mid_request(trn_ctx *ctx, int64_t index) {
   trn_fe_state *fe = &ctx->fe;
   fe->mid_pending = 1;
   fe->mid_index = index;
+}
+
+/* Keep the last slips for the phase capture */
+static void trn_fe_note_slip(trn_fe_state *fe, int64_t index, int late) {
+  if (fe->recent_slips == TRN_FE_RECENT_SLIPS) {
+    memmove(fe->recent_slip_index, fe->recent_slip_index + 1,
+            sizeof(fe->recent_slip_index[0]) * (TRN_FE_RECENT_SLIPS - 1));
+    memmove(fe->recent_slip_late, fe->recent_slip_late + 1,
+            sizeof(fe->recent_slip_late[0]) * (TRN_FE_RECENT_SLIPS - 1));
+    fe->recent_slips--;
+  }
+  fe->recent_slip_index[fe->recent_slips] = index;
+  fe->recent_slip_late[fe->recent_slips] = late;
+  fe->recent_slips++;
 }
 
 /* Close an AGC window and decide the step */
@@ -304,6 +332,7 @@ void trn_fe_sample(trn_ctx *ctx, int64_t n, int raw_i, int raw_q, int *out_i,
   int clipped;
   int g_i;
   int g_q;
+  uint32_t phase;
 
   /* Remove DC */
   if (c->dc_en) {
@@ -355,15 +384,9 @@ void trn_fe_sample(trn_ctx *ctx, int64_t n, int raw_i, int raw_q, int *out_i,
     fe->track_count--;
   }
 
-  /* Derotate, and capture the phase of a requested sample */
-  trn_model_derotate(g_i, g_q, fe->phase, out_i, out_q);
-  if (fe->mid_pending && n >= fe->mid_index) {
-    fe->mid_pending = 0;
-    if (n == fe->mid_index) {
-      fe->mid_valid = 1;
-      fe->mid_phase = (int)((fe->phase & 0xFFFFFFu) >> 8);
-    }
-  }
+  /* Derotate */
+  phase = fe->phase;
+  trn_model_derotate(g_i, g_q, phase, out_i, out_q);
 
   /* Accumulate drift and issue slips */
   trn_fe_pass_events(ctx, n);
@@ -377,18 +400,35 @@ void trn_fe_sample(trn_ctx *ctx, int64_t n, int raw_i, int raw_q, int *out_i,
         fe->drift -= (int64_t)1 << 40;
         trn_pac_slip(ctx, n, 1);
         trn_fe_queue_slip(fe, n, 1);
+        trn_fe_note_slip(fe, n, 1);
         trn_sts_slip(ctx, n, 1);
         trn_pld_slip(ctx, n, 1);
       } else if (fe->drift < -3 * ((int64_t)1 << 38)) {
         fe->drift += (int64_t)1 << 40;
         trn_pac_slip(ctx, n, 0);
         trn_fe_queue_slip(fe, n, 0);
+        trn_fe_note_slip(fe, n, 0);
         trn_sts_slip(ctx, n, 0);
         trn_pld_slip(ctx, n, 0);
       }
     }
   } else if (fe->drift_active) {
     fe->drift_start = 0;
+  }
+
+  /* Capture the phase of the requested sample, after a slip of this sample
+     has moved it */
+  if (fe->mid_pending) {
+    int64_t x = trn_model_mid_sample(fe->mid_index, fe->recent_slip_index,
+                                     fe->recent_slip_late, fe->recent_slips);
+    if (n >= x) {
+      fe->mid_pending = 0;
+      fe->mid_sample = x;
+      if (n == x) {
+        fe->mid_valid = 1;
+        fe->mid_phase = (int)((phase & 0xFFFFFFu) >> 8);
+      }
+    }
   }
 
   fe->freq_of_sample = fe->freq;

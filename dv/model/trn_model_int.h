@@ -22,6 +22,7 @@
 #define TRN_ACQ_CLIP 16
 #define TRN_ACQ_PULSE_DELAY 4
 #define TRN_ACQ_OUT_RING 8
+#define TRN_FE_RECENT_SLIPS 8
 #define TRN_ACQ_THR_PASSES 63
 #define TRN_PAC_PEAK_SYMBOLS 4
 #define TRN_TIME_RING 16384
@@ -189,8 +190,12 @@ typedef struct {
   int32_t track_correction;
   int mid_pending;
   int64_t mid_index;
+  int64_t mid_sample;
   int mid_valid;
   int mid_phase;
+  int64_t recent_slip_index[TRN_FE_RECENT_SLIPS];
+  int recent_slip_late[TRN_FE_RECENT_SLIPS];
+  int recent_slips;
 
   int drift_active;
   int drift_start;

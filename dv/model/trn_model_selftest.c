@@ -1394,6 +1394,63 @@ static void test_cfo_products(void) {
   check(floors && two == 2909 && three == 6605, "cfo_products", detail);
 }
 
+/* The capture sample of the front end follows the slips from m - 2048 on:
+   a late slip at X <= x moves it later, an early slip at X < x earlier */
+static void test_mid_sample(void) {
+  static const struct {
+    int count;
+    int64_t index[2];
+    int late[2];
+    int64_t expect;
+  } cases[] = {
+      {0, {0, 0}, {0, 0}, 10000},          {1, {9000, 0}, {1, 0}, 10001},
+      {1, {10000, 0}, {1, 0}, 10001},      {1, {10001, 0}, {1, 0}, 10000},
+      {1, {9999, 0}, {0, 0}, 9999},        {1, {10000, 0}, {0, 0}, 10000},
+      {1, {7951, 0}, {1, 0}, 10000},       {1, {7952, 0}, {1, 0}, 10001},
+      {2, {10000, 10001}, {1, 0}, 10001},  {2, {9990, 9999}, {0, 1}, 10000},
+  };
+  int failures = 0;
+  int k;
+  char detail[96] = "";
+  for (k = 0; k < (int)(sizeof(cases) / sizeof(cases[0])); k++) {
+    int64_t x = trn_model_mid_sample(10000, cases[k].index, cases[k].late,
+                                     cases[k].count);
+    if (x != cases[k].expect) {
+      if (!failures)
+        snprintf(detail, sizeof(detail), "case %d: %lld, expected %lld", k,
+                 (long long)x, (long long)cases[k].expect);
+      failures++;
+    }
+  }
+  check(failures == 0, "mid_sample", detail);
+}
+
+/* The request names the sample 2,048 after the first sample at or past
+   8*K - 2048, also when an early slip there skips a position. With s = 1000,
+   q = 32, d = 0 and S = 4 the reference is R = 2064 and 8*K - 2048 = 6144 */
+static void test_sts_mid_request(void) {
+  static const int slip_late[3] = {-1, 0, 1};
+  static const int64_t expect[3] = {10256, 10256, 10257};
+  int64_t got[3];
+  int k;
+  char detail[96];
+  for (k = 0; k < 3; k++) {
+    trn_ctx *ctx = trn_new();
+    int64_t n;
+    trn_set_reg(ctx, 0x014, 16u | (8u << 16));
+    trn_unit_sts_arm(ctx);
+    trn_unit_sts_sfd(ctx, 1000, 32, 0);
+    if (slip_late[k] >= 0) trn_unit_sts_slip(ctx, 8208, slip_late[k]);
+    for (n = 1000; n < 9000; n++) trn_unit_sts_sample(ctx, n, 1, 0);
+    got[k] = trn_sts_query(ctx, TRN_STS_MID_VALID) ? trn_sts_query(ctx, TRN_STS_MID_INDEX) : -1;
+    trn_free(ctx);
+  }
+  snprintf(detail, sizeof(detail), "none %lld, early %lld, late %lld",
+           (long long)got[0], (long long)got[1], (long long)got[2]);
+  check(got[0] == expect[0] && got[1] == expect[1] && got[2] == expect[2],
+        "sts_mid_request", detail);
+}
+
 /* A tracking limit of zero leaves the loaded word, the reset limit does not */
 static void test_track_limit(void) {
   frame_cfg c;
@@ -1591,6 +1648,8 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 46)) test_cfo_lags(8, 0.45);
   if (selected(argc, argv, 47)) test_cfo_lags(15, -0.45);
   if (selected(argc, argv, 81)) test_cfo_products();
+  if (selected(argc, argv, 82)) test_mid_sample();
+  if (selected(argc, argv, 83)) test_sts_mid_request();
   if (selected(argc, argv, 48)) test_track_limit();
   if (selected(argc, argv, 49)) test_agc_window_rule();
   if (selected(argc, argv, 50)) test_quality();

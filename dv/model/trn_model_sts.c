@@ -319,7 +319,7 @@ static void trn_sts_window(trn_ctx *ctx, int64_t n, int y_i, int y_q) {
   }
   if (!w->mid_valid && v >= 8 * (int64_t)w->pulses - 2048) {
     w->mid_valid = 1;
-    w->mid_index = n + 8 * (int64_t)w->pulses - v;
+    w->mid_index = n + 2048;
     trn_fe_mid_request(ctx, w->mid_index);
   }
 
