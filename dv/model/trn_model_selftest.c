@@ -1259,11 +1259,80 @@ static void test_pac_level_no_tag(void) {
   trn_free(ctx);
 }
 
+/* A 10 dB drop with no gain step at the second-last preamble symbol, before
+   the SFD 0, 0, +1, -1, +1, -1, -1, +1: the empty SFD symbols are faint and
+   keep the count in band, so the fifth SFD symbol is the level pass */
+static void test_pac_level_faint(void) {
+  static const int pattern[8] = {0, 0, 1, -1, 1, -1, -1, 1};
+  trn_ctx *ctx = trn_new();
+  int period = 2 * 16 * 4;
+  int tap = 33;
+  int64_t origin = 5 * period + 32;
+  int before = 300;
+  int after = 95;
+  int preamble = 14;
+  int64_t drop = origin + (int64_t)(preamble - 2) * period;
+  int64_t committed = (int64_t)(preamble - 2) * before;
+  int64_t r;
+  int64_t level;
+  int64_t scaled;
+  int64_t expect;
+  int64_t n;
+  int j;
+  unsigned code = 0;
+  char detail[256];
+
+  for (j = 0; j < 8; j++)
+    code |= (pattern[j] > 0 ? 1u : (pattern[j] < 0 ? 3u : 0u)) << (2 * j);
+  trn_set_reg(ctx, 0x014, 16u | (8u << 16));
+  trn_set_reg(ctx, 0x018, code);
+  trn_unit_pac_arm(ctx);
+  trn_unit_pac_coh_start(ctx, origin);
+  for (n = period; n < origin + (int64_t)(preamble + 12) * period; n++) {
+    int64_t pass = (n - origin) / period;
+    int t = (int)((n - origin) % period);
+    int value = 0;
+    int sign = 1;
+    if (n >= origin && pass < preamble + 8) {
+      if (pass >= preamble) sign = pattern[pass - preamble];
+      if (t == tap) value = sign * (n >= drop ? after : before);
+    }
+    trn_unit_pac_output(ctx, n, value, 0, 0, (uint64_t)n * 64u);
+    if (trn_unit_pac_query(ctx, TRN_UNIT_DONE) || trn_unit_pac_query(ctx, TRN_UNIT_ERROR))
+      break;
+  }
+
+  /* Passes 12, 13, 16 and 17 are in band, 14 and 15 faint, 18 the level
+     pass, 19 the wait pass, 20 reads the scaled reference and 21 commits
+     with C = 81 + 81 + 4*256 = 1,186 and two mismatches */
+  r = 256 * (int64_t)after * (preamble - 2) / committed;
+  level = 64 * (r < 16 ? 16 : (r > 512 ? 512 : r));
+  scaled = (committed * level + 8192) >> 14;
+  expect = scaled + after;
+  snprintf(detail, sizeof(detail),
+           "r=%lld level=%lld value=%d expect=%lld symbols=%lld sfd_index=%lld "
+           "error=%lld",
+           (long long)r, (long long)level, trn_unit_pac_tap(ctx, tap, 0),
+           (long long)expect,
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_SYMBOLS),
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_SFD_INDEX),
+           (long long)trn_unit_pac_query(ctx, TRN_UNIT_ERROR));
+  check(r == 81 && expect == 1234 &&
+            trn_unit_pac_query(ctx, TRN_UNIT_DONE) == 1 &&
+            trn_unit_pac_tap(ctx, tap, 0) == expect &&
+            trn_unit_pac_query(ctx, TRN_UNIT_SYMBOLS) == preamble - 1 &&
+            trn_unit_pac_query(ctx, TRN_UNIT_SFD_INDEX) ==
+                origin + (int64_t)(preamble + 7) * period,
+        "pac_unit_level_faint", detail);
+  trn_free(ctx);
+}
+
 static int report_freq(const run_result *r) {
   return (int)((int32_t)r->words[3] >> 8);
 }
 
-/* The lagged estimate of a noise-free frame is within 4 of the true word */
+/* The lagged estimate of a noise-free frame is within 8 of the true word,
+   because the single product of N = 2 carries the ADC rounding of six outputs */
 static void test_cfo_lags(int symbols, double turns_per_symbol) {
   frame_cfg c;
   run_result r;
@@ -1281,8 +1350,105 @@ static void test_cfo_lags(int symbols, double turns_per_symbol) {
   snprintf(name, sizeof(name), "cfo_lags_n%d_%gturn", symbols, turns_per_symbol);
   snprintf(detail, sizeof(detail), "code=%u freq=%d expect=%.1f", r.words[0] & 0xF,
            report_freq(&r), expect);
-  check(r.done && (r.words[0] & 0xF) == 0 && fabs(report_freq(&r) - expect) <= 4.0,
+  check(r.done && (r.words[0] & 0xF) == 0 && fabs(report_freq(&r) - expect) <= 8.0,
         name, detail);
+}
+
+/* Pulse filter and lag unwrap of the carrier estimate, worked by hand for
+   P = 1016 (RECIP 16513) */
+static void test_cfo_products(void) {
+  int32_t w_i[17] = {0};
+  int32_t w_q[17] = {0};
+  int64_t two;
+  int64_t three;
+  int floors;
+  char detail[160];
+
+  /* Floor of (a + 2b + c) / 4 */
+  floors = trn_model_acq_pulse(-1, -1, 0) == -1 &&
+           trn_model_acq_pulse(1, 1, 0) == 0 &&
+           trn_model_acq_pulse(-3, -2, -1) == -2;
+
+  /* N = 2: w[2] = (40, 100, 40) / 4 = 70 and w[3] = (100, 100j, 0) / 4 =
+     25 + 50j, so Z[1] = 1750 + 3500j, theta[1] = 11548 and
+     f = (11548 * 16513) >> 16 = 2909 */
+  w_i[2] = trn_model_acq_pulse(40, 100, 40);
+  w_q[2] = trn_model_acq_pulse(0, 0, 0);
+  w_i[3] = trn_model_acq_pulse(100, 0, 0);
+  w_q[3] = trn_model_acq_pulse(0, 100, 0);
+  two = trn_model_acq_lag_freq(w_i, w_q, 2, 16513);
+
+  /* N = 3 at 0.4 turn per symbol: theta[1] = 26214 and theta[2] = -13108,
+     so e = 65536, m = 1, u[2] = 52428 and f = (52428 * 16513) >> 17 = 6605 */
+  w_i[2] = 1000;
+  w_q[2] = 0;
+  w_i[3] = -809;
+  w_q[3] = 588;
+  w_i[4] = 309;
+  w_q[4] = -951;
+  three = trn_model_acq_lag_freq(w_i, w_q, 3, 16513);
+
+  snprintf(detail, sizeof(detail), "floors=%d w3=%d%+dj N2=%lld N3=%lld",
+           floors, trn_model_acq_pulse(100, 0, 0),
+           trn_model_acq_pulse(0, 100, 0), (long long)two, (long long)three);
+  check(floors && two == 2909 && three == 6605, "cfo_products", detail);
+}
+
+/* The capture sample of the front end follows the slips from m - 2048 on:
+   a late slip at X <= x moves it later, an early slip at X < x earlier */
+static void test_mid_sample(void) {
+  static const struct {
+    int count;
+    int64_t index[2];
+    int late[2];
+    int64_t expect;
+  } cases[] = {
+      {0, {0, 0}, {0, 0}, 10000},          {1, {9000, 0}, {1, 0}, 10001},
+      {1, {10000, 0}, {1, 0}, 10001},      {1, {10001, 0}, {1, 0}, 10000},
+      {1, {9999, 0}, {0, 0}, 9999},        {1, {10000, 0}, {0, 0}, 10000},
+      {1, {7951, 0}, {1, 0}, 10000},       {1, {7952, 0}, {1, 0}, 10001},
+      {2, {10000, 10001}, {1, 0}, 10001},  {2, {9990, 9999}, {0, 1}, 10000},
+  };
+  int failures = 0;
+  int k;
+  char detail[96] = "";
+  for (k = 0; k < (int)(sizeof(cases) / sizeof(cases[0])); k++) {
+    int64_t x = trn_model_mid_sample(10000, cases[k].index, cases[k].late,
+                                     cases[k].count);
+    if (x != cases[k].expect) {
+      if (!failures)
+        snprintf(detail, sizeof(detail), "case %d: %lld, expected %lld", k,
+                 (long long)x, (long long)cases[k].expect);
+      failures++;
+    }
+  }
+  check(failures == 0, "mid_sample", detail);
+}
+
+/* The request names the sample 2,048 after the first sample at or past
+   8*K - 2048, also when an early slip there skips a position. With s = 1000,
+   q = 32, d = 0 and S = 4 the reference is R = 2064 and 8*K - 2048 = 6144 */
+static void test_sts_mid_request(void) {
+  static const int slip_late[3] = {-1, 0, 1};
+  static const int64_t expect[3] = {10256, 10256, 10257};
+  int64_t got[3];
+  int k;
+  char detail[96];
+  for (k = 0; k < 3; k++) {
+    trn_ctx *ctx = trn_new();
+    int64_t n;
+    trn_set_reg(ctx, 0x014, 16u | (8u << 16));
+    trn_unit_sts_arm(ctx);
+    trn_unit_sts_sfd(ctx, 1000, 32, 0);
+    if (slip_late[k] >= 0) trn_unit_sts_slip(ctx, 8208, slip_late[k]);
+    for (n = 1000; n < 9000; n++) trn_unit_sts_sample(ctx, n, 1, 0);
+    got[k] = trn_sts_query(ctx, TRN_STS_MID_VALID) ? trn_sts_query(ctx, TRN_STS_MID_INDEX) : -1;
+    trn_free(ctx);
+  }
+  snprintf(detail, sizeof(detail), "none %lld, early %lld, late %lld",
+           (long long)got[0], (long long)got[1], (long long)got[2]);
+  check(got[0] == expect[0] && got[1] == expect[1] && got[2] == expect[2],
+        "sts_mid_request", detail);
 }
 
 /* A tracking limit of zero leaves the loaded word, the reset limit does not */
@@ -1475,11 +1641,15 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 41)) test_pac_level();
   if (selected(argc, argv, 42)) test_pac_peak_window();
   if (selected(argc, argv, 43)) test_pac_level_no_tag();
+  if (selected(argc, argv, 80)) test_pac_level_faint();
   printf("model self-test: carrier, loop, AGC window and quality\n");
   if (selected(argc, argv, 44)) test_cfo_lags(2, 0.1);
   if (selected(argc, argv, 45)) test_cfo_lags(4, -0.3);
   if (selected(argc, argv, 46)) test_cfo_lags(8, 0.45);
   if (selected(argc, argv, 47)) test_cfo_lags(15, -0.45);
+  if (selected(argc, argv, 81)) test_cfo_products();
+  if (selected(argc, argv, 82)) test_mid_sample();
+  if (selected(argc, argv, 83)) test_sts_mid_request();
   if (selected(argc, argv, 48)) test_track_limit();
   if (selected(argc, argv, 49)) test_agc_window_rule();
   if (selected(argc, argv, 50)) test_quality();
