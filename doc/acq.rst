@@ -463,6 +463,12 @@ The table gives the error of the estimate against the true carrier offset. The m
      - 7.2 kHz
      - 19 kHz
      - 0 of 200
+   * - ``measure_cfo``, 36 to 40 ppm
+     - 8 dB
+     - ``w``
+     - 8.3 kHz
+     - 22 kHz
+     - 0 of 200
    * - ``measure_sts_ppm_4096``, 36 to 40 ppm
      - 5 dB
      - ``y``
@@ -476,7 +482,7 @@ The table gives the error of the estimate against the true carrier offset. The m
      - 49 kHz
      - 1 of 200
 
-All rows use ``N = 8``. The timing operating point is 8 dB per symbol at the matched filter peak, at which a 32-symbol preamble commits about 19 passes and so reaches about 20.8 dB CIR peak-to-noise. A larger ``N`` delays the coherent start by ``N - 8`` symbols, which a 32-symbol preamble cannot spare.
+All rows use ``N = 8``. The ``measure_cfo`` row is the bit-exact result of ``make -f dv/tb/Makefile measure-cfo``, where 4 of the 200 estimates lie more than 20 kHz off. The turn of the symbol within the span of the filter explains most of the difference from the first two rows. The timing operating point is 8 dB per symbol at the matched filter peak, at which a 32-symbol preamble commits about 19 passes and so reaches about 20.8 dB CIR peak-to-noise. A larger ``N`` delays the coherent start by ``N - 8`` symbols, which a 32-symbol preamble cannot spare.
 
 NCO load and coherent start
 ---------------------------
