@@ -549,7 +549,8 @@ module tb_acq_mf;
     end
   endtask
 
-  // Frequency from the symbol products at lags 1, 2, 4 and 8, each unwrapped by the lag before
+  // Frequency from the pulse-filtered symbol products at lags 1, 2, 4 and 8, each unwrapped by
+  // the lag before
   task automatic lag_frequency(output longint frequency);
     longint out_i[16];
     longint out_q[16];
@@ -561,9 +562,15 @@ module tb_acq_mf;
     longint error;
     int lag_shift;
     for (int i = 2; i <= detect_symbols + 1; i++) begin
-      quarter_sums(expect_peak + 32'(i * detect_p), quarter_i, quarter_q);
-      out_i[i] = quarter_i[0] + quarter_i[1] + quarter_i[2] + quarter_i[3];
-      out_q[i] = quarter_q[0] + quarter_q[1] + quarter_q[2] + quarter_q[3];
+      out_i[i] = 0;
+      out_q[i] = 0;
+      for (int k = -1; k <= 1; k++) begin
+        quarter_sums(expect_peak + 32'(i * detect_p + k), quarter_i, quarter_q);
+        out_i[i] += (k == 0 ? 2 : 1) * (quarter_i[0] + quarter_i[1] + quarter_i[2] + quarter_i[3]);
+        out_q[i] += (k == 0 ? 2 : 1) * (quarter_q[0] + quarter_q[1] + quarter_q[2] + quarter_q[3]);
+      end
+      out_i[i] = out_i[i] >>> 2;
+      out_q[i] = out_q[i] >>> 2;
     end
     unwrapped = 0;
     lag_shift = 0;
@@ -644,7 +651,7 @@ module tb_acq_mf;
         ) >= 0) begin
       expected_carrier();
       carrier_ready = 1'b1;
-      carrier_due   = cycle + ((detect_symbols == 1) ? 34 : 110);
+      carrier_due   = cycle + ((detect_symbols == 1) ? 34 : 112);
     end
     if (acq_cfo_done || acq_nco_load || acq_coh_start) begin
       carrier_events++;
