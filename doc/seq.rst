@@ -312,6 +312,8 @@ The STS window serves word ``w`` = ``(paddr - 0x1000) >> 2`` in the same layout,
 
 A read completes after at most 16 wait states. When ``pac_win_valid`` has not come by the 16th cycle after launch, the transfer completes in the 17th with ``pslverr`` and zero data. The request then stays raised until its ``pac_win_valid``, whose data is dropped, and a window read launched while it is outstanding gets ``pslverr`` in the cycle after launch. A ``pac_win_valid`` with no request outstanding is ignored. The same rules hold for the STS window with ``sts_win_valid``.
 
+The time-out and the relaunch error cannot be reached from the ports while the accumulator and the sequence unit keep their read latencies, because both answer within 6 cycles of the request, so a window read completes after at most 7 wait states and its request has fallen before the next transfer can launch. ``make formal`` proves this for every input sequence (``trn_seq``, see the verification specification). The logic stays in the RTL as a guard, so that a unit that stops answering, through a fault or a later change of its arbitration, ends the transfer with ``pslverr`` instead of hanging the APB bus and the re-arm behind it.
+
 Registers
 ---------
 
@@ -630,3 +632,5 @@ The checker ``trn_seq_checker`` (``dv/checkers``) is bound to ``trn_seq`` in eve
      - An error re-arms within 64 cycles of its outcome unless the writer waited for room or a window read held the arm back, and an abort reaches ``IDLE`` within 16 cycles
    * - Windows and interrupt
      - A window request holds its tap until it is served, and ``irq`` equals the OR of the enabled ``IRQ_STATUS`` bits
+
+The checker ``trn_seq_proof_checker`` is bound to ``trn_seq`` in the same way. It holds the concurrent form of the properties that ``make formal`` proves on the whole unit: one report per attempt, the re-arm bounds, the APB wait states, the unused window guards, and the window and hold ownership rules (see the verification specification, Formal proofs).

@@ -857,9 +857,9 @@ The matched filter bench checks the quarter sums only through the carrier word. 
 Formal proofs
 -------------
 
-You run the proofs with ``make formal``. Each proof is a SymbiYosys job in ``dv/formal``, with a wrapper module that leaves the inputs of one unit free, constrains them by the rules that the unit relies on, and states the properties as immediate assertions. A ``prove`` task uses k-induction and passes only when both the base case and the induction step pass. A ``cover`` task shows that the situations the properties speak about can be reached under the constraints. A task that fails, stays undecided or runs past 600 s fails the target, and its log is kept in ``build/formal``. ``.ci/run`` runs ``make formal`` after ``make elab``.
+You run the proofs with ``make formal``. Each proof is a SymbiYosys job in ``dv/formal``, with a wrapper module that leaves the inputs of one unit free, constrains them by the rules that the unit relies on, and states the properties as immediate assertions. Every proof runs on the RTL at its full size. A ``prove`` task passes only when the property holds on every input sequence from reset: with ``smtbmc`` it is k-induction of the stated depth, and it passes only when both the base case and the induction step pass, and with ``abc pdr`` it is property-directed reachability, which needs no depth. No prove task is a bounded check. A ``cover`` task shows that the situations the properties speak about can be reached under the constraints, so that no property holds only because its trigger cannot occur. A task that fails, stays undecided or runs past 600 s fails the target, and its log is kept in ``build/formal``. ``.ci/run`` runs ``make formal`` after ``make elab``. The covers of ``trn_seq`` and ``trn_seq_writer`` use the Boolector solver, so ``boolector`` must be on ``PATH`` next to ``yices-smt2``.
 
-The wrappers also assert how the internal registers follow the words or the schedule they track, for example the FIFO slot that holds a tagged word or the drain count of the traceback. These are invariants that let the induction close at a small depth, and they are not part of the unit specifications.
+The wrappers also assert how the internal registers follow the words, packets or schedules they track, for example the FIFO slot that holds a tagged word, the index of the word that the writer sends next, or the wait count of an APB window read. These are invariants that let the induction close at a small depth, and they are not part of the unit specifications. Wherever the unit specification states a time or a bound, the wrapper counts it from the ports or from the events the specification names.
 
 .. list-table::
    :header-rows: 1
@@ -868,18 +868,40 @@ The wrappers also assert how the internal registers follow the words or the sche
      - Unit and constraints
      - Properties
      - Method
+   * - ``trn_seq``
+     - The whole sequencer ``trn_seq`` with every input free, reset included. The APB port is driven by an APB4 host (``penable`` only in the cycle after a setup phase or during a wait, address, direction, data and strobes held from the setup phase to ``pready``). The accumulator and the sequence unit answer a window request at most 6 cycles after it is raised (the accumulator specification, Read ports, and the sequence unit specification, Read ports). Every other unit event is free, in any state and in any cycle
+     - One report per attempt: ``seq_start`` never comes while an attempt is open or a report is still being written, every ``seq_stop`` closes an open attempt and hands over one report, every word written into the FIFO belongs to the report being written, and the last word of a packet is the only one with ``m_axis_tlast``. A pending re-arm arms the receiver at most 26 cycles after the outcome cycle, or at most 25 cycles after the first cycle in which the writer found room, and at most 9 cycles after the last word of its report. An abort reaches ``IDLE`` 2 cycles after its write. APB: ``pslverr`` only with ``pready``, ``prdata`` zero without ``pready``, ``pready`` only in an access phase, no wait state for any transfer but a served window read, and at most 7 wait states for those. AXI4-Stream: ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tkeep`` and ``m_axis_tlast`` hold while ``m_axis_tvalid`` is high and ``m_axis_tready`` low, and the ports are quiet in reset. Windows: a window request is raised only from a launch in which no attempt runs or the CIR is held, the 16-wait-state time-out is never taken, and no window read is launched while a request of the same window is outstanding. ``seq_cir_hold`` rises only with the ``seq_stop`` of an attempt that saw ``pac_done``, and while it is high the attempt never leaves ``SEARCH``. A write into the output FIFO always finds room
+     - Prove, k-induction of depth 8. Cover of a re-arm, of a window read with 7 wait states, of a window read during a held search, of a stalled last word and of a complete report, depth 30, with the host restricted to ``CTRL`` and the two window bases to keep the traces short
+   * - ``trn_seq_writer``
+     - The report writer ``trn_seq_writer`` with the output FIFO ``trn_seq_fifo`` behind it, free reports of any octet count, free report and payload words and a free ``m_axis_tready``. A report is handed over only while the writer is idle, as the state machine does
+     - A word is pushed only while the FIFO holds fewer than 96, so the room rule that ``trn_seq_fifo`` assumes is proved. The packet is ``16 + ceil(n/4)`` words, written in consecutive cycles from the cycle after the hand-off when the FIFO has room for the whole packet, or from the cycle after the first cycle with room. Report word ``k`` comes from word index ``k``, payload word ``k`` is read at ``seq_pld_rd_addr = k`` one cycle ahead, octets past ``n`` read zero with their ``m_axis_tkeep`` bits low, ``push_last`` and ``writer_done`` come with the last word only, and ``STATUS.WRITER_BUSY`` and ``STATUS.FIFO_WAIT`` follow the packet
+     - Prove, k-induction of depth 4. Cover of a writer that waits until room appears, of the longest packet and of a last word with one octet, depth 72
    * - ``trn_seq_fifo``
-     - ``trn_seq_fifo`` at its full size of 96 words, with free pushes, data and ``m_axis_tready``, and a push only while ``STATUS.FIFO_WORDS`` is below 96 (the room rule of the report writer)
+     - ``trn_seq_fifo`` at its full size of 96 words, with free pushes, data and ``m_axis_tready``, and a push only while ``STATUS.FIFO_WORDS`` is below 96 (the room rule, proved on the writer by ``trn_seq_writer``)
      - ``FIFO_WORDS`` equals the words written minus the words accepted and never exceeds 96, no word is written into a full memory, and two tagged words, the second written after the first, leave in the order written with the data, keep and last bits they were written with
      - Prove, k-induction of depth 4. Cover of a full FIFO and of the second tagged word leaving, depth 110
-   * - ``trn_pld_vit_trace``
-     - The traceback engine ``trn_pld_vit_trace`` with free survivor words, started only when it is idle, with ``R`` reads and ``B`` bits as the decoder gives them: ``R = 63`` and ``B = 16`` for a block, ``R`` from 13 to 61 and ``B = R - 5`` for the final traceback
-     - Counted from the start cycle, reads are made in cycles 1 to ``R`` at addresses that step down by one from the start step, bits leave in consecutive cycles ``R + 3`` to ``R + B + 2``, ``vit_bit_last`` comes with the last bit of the final traceback only, and the engine is busy exactly until cycle ``R + B + 1``. The first bit of a block therefore leaves 66 cycles after its start, the engine is busy 80 cycles per block, and the last bit leaves at most 119 cycles after the final traceback starts
-     - Prove, k-induction of depth 4. Cover of a block and of the longest final traceback reading, and of the shortest one to its last bit, depth 26
    * - ``trn_seq_fsm_abort``
      - The state machine ``trn_seq_fsm`` with every input free
      - After a write of ``CTRL.ABORT`` in a running state in cycle ``A``, the state is ``REPORT`` in ``A+1`` and ``IDLE`` in ``A+2``, well within the bound of 16 cycles
      - Prove, k-induction of depth 4. Cover of an abort that reaches ``IDLE``, depth 8
+   * - ``trn_secded``
+     - ``trn_secded_enc`` feeding ``trn_secded_dec``, with free 56-bit data and none, one or two flipped bits among the 63 code bits, at any positions
+     - A clean word and every single-bit error come out with the data encoded, a clean word with no flag, a single-bit error with ``single_error`` alone, and every double-bit error with ``double_error`` alone
+     - Prove, property-directed reachability (complete). Cover of a clean word, a corrected data bit, a corrected parity bit and a double error, depth 4
+   * - ``trn_pac_leak``
+     - The tap update ``trn_pac_lane`` of the accumulator with free magnitudes, leak shifts held through the attempt, and a search sum read back at unit scale with a zero quadrature field and at most ``2^(20+k) - 1`` for leak shift ``k``
+     - Every search update writes exactly ``E - (E >> k) + mag`` and sets no saturation, the first search pass writes ``mag`` exactly, and the updated sum stays at or below ``2^(20+k) - 1``
+     - Prove, k-induction of depth 4. Cover of the largest sum ``2^27 - 1`` at leak shift 7, depth 6
+   * - ``trn_pld_vit_trace``
+     - The traceback engine ``trn_pld_vit_trace`` with free survivor words, started only when it is idle, with ``R`` reads and ``B`` bits as the decoder gives them: ``R = 63`` and ``B = 16`` for a block, ``R`` from 13 to 61 and ``B = R - 5`` for the final traceback
+     - Counted from the start cycle, reads are made in cycles 1 to ``R`` at addresses that step down by one from the start step, bits leave in consecutive cycles ``R + 3`` to ``R + B + 2``, ``vit_bit_last`` comes with the last bit of the final traceback only, and the engine is busy exactly until cycle ``R + B + 1``. The first bit of a block therefore leaves 66 cycles after its start, the engine is busy 80 cycles per block, and the last bit leaves at most 119 cycles after the final traceback starts
+     - Prove, k-induction of depth 4. Cover of a block and of the longest final traceback reading, and of the shortest one to its last bit, depth 26
+
+Three proofs together give the rule that every armed attempt yields exactly one report. ``trn_seq`` shows that each attempt is closed by one ``seq_stop`` and that each ``seq_stop`` hands the writer one report, which it finishes before the next attempt can start. ``trn_seq_writer`` shows that each report becomes one packet of the right size with one last word, written only into room. ``trn_seq_fifo`` shows that the FIFO passes every word to the stream once, in order and unchanged, under any ``m_axis_tready`` pattern. Only a reset loses a report, as the interface specification states.
+
+The re-arm bound of 26 cycles is the 18 cycles of the sequencer specification (Re-arm) and 8 cycles for a window read that the host launches just before the arm, its launch cycle and at most 7 wait states. A re-arm therefore meets the 64-cycle target from the outcome whenever the FIFO has room for the report, and otherwise from the first cycle in which room appears. The wait for room itself depends on the host, which can hold ``m_axis_tready`` low for ever, so no proof can bound it.
+
+The window time-out and the check against a launch while a request is outstanding can be reached only when the accumulator or the sequence unit breaks its read latency, so the RTL keeps them as a guard (see the sequencer specification, Window reads). ``trn_pac_leak`` closes the 62 ms question of a search left running: the stored sum starts from one magnitude below ``2^20`` and each update keeps it below ``2^(20+k)``, so by induction over the passes every search sum stays below ``2^27`` for any search length, and the minimum with ``2^28 - 1`` is never taken. This step relies on the CIR RAM returning the word written, which the SEC-DED proof and the RAM model bench cover.
 
 The properties and constraints of these proofs are also concurrent assertions in the bound checkers, which run in Verilator wherever the unit is simulated.
 
@@ -888,12 +910,30 @@ The properties and constraints of these proofs are also concurrent assertions in
 
    * - Property
      - Assertion
+   * - One report per attempt, packets only for a due report, one last word
+     - ``a_proof_start_closed``, ``a_proof_stop_open``, ``a_proof_push_due``, ``a_proof_done_last``, ``a_proof_running_open`` in ``trn_seq_proof_checker``, and ``a_one_report_open``, ``a_outcome_once``, ``a_report_one_cycle`` in ``trn_seq_checker``
+   * - Re-arm within 26 and 64 cycles of the outcome or of room, and within 9 cycles of the last word
+     - ``a_proof_rearm_tight``, ``a_proof_rearm_bound``, ``a_proof_rearm_after_last`` in ``trn_seq_proof_checker``
+   * - Abort to ``REPORT`` and ``IDLE``, and the 16-cycle bound
+     - ``a_outcome_once``, ``a_report_one_cycle``, ``a_abort_bound`` in ``trn_seq_checker``
+   * - APB launch, no wait state for register transfers, at most 7 for window reads, ``pslverr`` only with ``pready``, quiet ``prdata``
+     - ``a_proof_apb_launch``, ``a_proof_apb_no_wait``, ``a_proof_apb_window_waits`` in ``trn_seq_proof_checker``, and ``a_apb_error_with_ready``, ``a_apb_data_quiet``, ``a_apb_ready_in_access``, ``a_apb_wait_bound`` in ``trn_seq_checker``
+   * - AXI4-Stream words held until accepted, quiet ports in reset
+     - ``a_axis_hold``, ``a_reset_quiet`` in ``trn_seq_checker``
+   * - Window time-out and relaunch never taken
+     - ``a_proof_no_timeout``, ``a_proof_no_pre_relaunch``, ``a_proof_no_sts_relaunch`` in ``trn_seq_proof_checker``
+   * - Window requests only while allowed, the CIR held only after ``pac_done`` and only in search
+     - ``a_proof_own_pre_window``, ``a_proof_own_sts_window``, ``a_proof_own_hold_rise``, ``a_proof_own_hold_search`` in ``trn_seq_proof_checker``
+   * - Writer room, packet size and wait
+     - ``a_fifo_push_room``, ``a_room_at_handoff``, ``a_wait_ends_with_room``, ``a_packet_size``, ``a_pld_addr_quiet`` in ``trn_seq_checker``
    * - FIFO word count, bound and room at each push
      - ``a_fifo_count``, ``a_fifo_bound``, ``a_fifo_push_room`` in ``trn_seq_checker``
    * - FIFO order and data, against a queue of every word written
      - ``a_fifo_order`` in ``trn_seq_checker``
-   * - Abort to ``REPORT`` and ``IDLE``, and the 16-cycle bound
-     - ``a_outcome_once``, ``a_report_one_cycle``, ``a_abort_bound`` in ``trn_seq_checker``
+   * - SEC-DED flags alone and with data, clean words as stored, a corrected word one bit from its code word
+     - ``a_secded_flags_alone``, ``a_secded_flags_valid``, ``a_secded_clean``, ``a_secded_single`` in ``trn_secded_checker``, bound to every decoder in the top-level testbench and in the SEC-DED bench
+   * - Search sums read back within their bound, exact updates with no saturation
+     - ``a_leak_stored_bound``, ``a_leak_exact``, ``a_leak_first`` in ``trn_pac_lane_checker``
    * - Traceback sizes and engine idle at each start
      - ``a_trace_sizes``, ``a_engine_free`` in ``trn_pld_vit_checker``
    * - Read cycles and addresses of a traceback
@@ -901,7 +941,7 @@ The properties and constraints of these proofs are also concurrent assertions in
    * - Bit cycles, last bit and the bounds of 66, 80 and 119 cycles
      - ``a_bit_schedule``, ``a_last_schedule``, ``a_block_first_bit``, ``a_block_busy``, ``a_final_last_bound`` in ``trn_pld_vit_checker``
 
-Run times of ``make formal`` on a loaded machine of 8 cores:
+Run times of ``make formal``, as it prints them, on a machine of 8 cores that carried a load of about 22 other processes at the time, so an idle machine takes less:
 
 .. list-table::
    :header-rows: 1
@@ -914,7 +954,7 @@ Run times of ``make formal`` on a loaded machine of 8 cores:
      - 8 s
    * - ``trn_seq_fifo`` cover
      - Pass
-     - 58 s
+     - 73 s
    * - ``trn_pld_vit_trace`` prove
      - Pass
      - 3 s
@@ -923,15 +963,41 @@ Run times of ``make formal`` on a loaded machine of 8 cores:
      - 2 s
    * - ``trn_seq_fsm_abort`` prove
      - Pass
-     - 1 s
+     - 4 s
    * - ``trn_seq_fsm_abort`` cover
      - Pass
      - 2 s
+   * - ``trn_seq_writer`` prove
+     - Pass
+     - 1 s
+   * - ``trn_seq_writer`` cover
+     - Pass
+     - 126 s
+   * - ``trn_seq`` prove
+     - Pass
+     - 29 s
+   * - ``trn_seq`` cover
+     - Pass
+     - 184 s
+   * - ``trn_secded`` prove
+     - Pass
+     - 18 s
+   * - ``trn_secded`` cover
+     - Pass
+     - 2 s
+   * - ``trn_pac_leak`` prove
+     - Pass
+     - 10 s
+   * - ``trn_pac_leak`` cover
+     - Pass
+     - 1 s
    * - ``make formal``
      - Pass
-     - 1.2 min
+     - 7.7 min
 
-The proofs do not reach the whole Viterbi decoder. The six cycles from the soft pair of a block step to the start of its traceback, and the rules that every survivor read addresses a step among the last 128 written and never the word written in the same cycle, are checked only by ``trn_pld_vit_checker`` in simulation.
+The proofs do not reach the exclusive ownership of the CIR RAM sets inside the accumulator. ``trn_seq`` proves the sequencer's share of it (window reads only while no attempt runs or the CIR is held, the hold only after ``pac_done`` and only in search), but the rules that search and coherent passes write only the set that is not committed, that a held set is never written and that the ports move to a new set only after its last write are checked by ``a_hold_kept``, ``a_port_set_whole``, ``a_port_free`` and ``a_bank_disjoint`` of ``trn_pac_checker`` in simulation only. A pass lasts at least 42 cycles, so a proof from reset would need a depth of more than 100 cycles over the whole accumulator, and an induction would need invariants over its whole pass and pipeline state.
+
+The proofs do not reach the whole Viterbi decoder either. The six cycles from the soft pair of a block step to the start of its traceback, and the rules that every survivor read addresses a step among the last 128 written and never the word written in the same cycle, are checked only by ``trn_pld_vit_checker`` in simulation.
 
 Mutants
 -------

@@ -6,6 +6,7 @@ OUT := $(BUILD)/unit/secded
 
 SOURCES := $(ROOT)/rtl/common/trn_secded_enc.v \
 	$(ROOT)/rtl/common/trn_secded_dec.v \
+	$(ROOT)/dv/checkers/trn_secded_checker.sv \
 	$(ROOT)/dv/unit/secded/tb_secded.sv
 
 .PHONY: run
