@@ -95,7 +95,8 @@ FORMAL_DIR := dv/formal
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_TASKS := trn_seq_fifo:prove trn_seq_fifo:cover trn_pld_vit_trace:prove trn_pld_vit_trace:cover \
   trn_seq_fsm_abort:prove trn_seq_fsm_abort:cover trn_seq_writer:prove trn_seq_writer:cover \
-  trn_seq:prove trn_seq:cover trn_secded:prove trn_secded:cover trn_pac_leak:prove trn_pac_leak:cover
+  trn_seq:prove trn_seq:cover trn_secded:prove trn_secded:cover trn_pac_leak:prove trn_pac_leak:cover \
+  trn_pac_ports:prove trn_pac_ports:cover
 FORMAL_TIMEOUT := 600
 
 formal:

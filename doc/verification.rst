@@ -871,7 +871,7 @@ The wrappers also assert how the internal registers follow the words, packets or
    * - ``trn_seq``
      - The whole sequencer ``trn_seq`` with every input free, reset included. The APB port is driven by an APB4 host (``penable`` only in the cycle after a setup phase or during a wait, address, direction, data and strobes held from the setup phase to ``pready``). The accumulator and the sequence unit answer a window request at most 6 cycles after it is raised (the accumulator specification, Read ports, and the sequence unit specification, Read ports). Every other unit event is free, in any state and in any cycle
      - One report per attempt: ``seq_start`` never comes while an attempt is open or a report is still being written, every ``seq_stop`` closes an open attempt and hands over one report, every word written into the FIFO belongs to the report being written, and the last word of a packet is the only one with ``m_axis_tlast``. A pending re-arm arms the receiver at most 26 cycles after the outcome cycle, or at most 25 cycles after the first cycle in which the writer found room, and at most 9 cycles after the last word of its report. An abort reaches ``IDLE`` 2 cycles after its write. APB: ``pslverr`` only with ``pready``, ``prdata`` zero without ``pready``, ``pready`` only in an access phase, no wait state for any transfer but a served window read, and at most 7 wait states for those. AXI4-Stream: ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tkeep`` and ``m_axis_tlast`` hold while ``m_axis_tvalid`` is high and ``m_axis_tready`` low, and the ports are quiet in reset. Windows: a window request is raised only from a launch in which no attempt runs or the CIR is held, the 16-wait-state time-out is never taken, and no window read is launched while a request of the same window is outstanding. ``seq_cir_hold`` rises only with the ``seq_stop`` of an attempt that saw ``pac_done``, and while it is high the attempt never leaves ``SEARCH``. A write into the output FIFO always finds room
-     - Prove, k-induction of depth 8. Cover of a re-arm, of a window read with 7 wait states, of a window read during a held search, of a stalled last word and of a complete report, depth 30, with the host restricted to ``CTRL`` and the two window bases to keep the traces short
+     - Prove, k-induction of depth 8. Cover of a re-arm, of an abort that reaches ``IDLE``, of a window read with 7 wait states, of a window read during a held search, of a stalled last word and of a complete report, depth 30, with the host restricted to ``CTRL`` and the two window bases to keep the traces short
    * - ``trn_seq_writer``
      - The report writer ``trn_seq_writer`` with the output FIFO ``trn_seq_fifo`` behind it, free reports of any octet count, free report and payload words and a free ``m_axis_tready``. A report is handed over only while the writer is idle, as the state machine does
      - A word is pushed only while the FIFO holds fewer than 96, so the room rule that ``trn_seq_fifo`` assumes is proved. The packet is ``16 + ceil(n/4)`` words, written in consecutive cycles from the cycle after the hand-off when the FIFO has room for the whole packet, or from the cycle after the first cycle with room. Report word ``k`` comes from word index ``k``, payload word ``k`` is read at ``seq_pld_rd_addr = k`` one cycle ahead, octets past ``n`` read zero with their ``m_axis_tkeep`` bits low, ``push_last`` and ``writer_done`` come with the last word only, and ``STATUS.WRITER_BUSY`` and ``STATUS.FIFO_WAIT`` follow the packet
@@ -892,6 +892,10 @@ The wrappers also assert how the internal registers follow the words, packets or
      - The tap update ``trn_pac_lane`` of the accumulator with free magnitudes, leak shifts held through the attempt, and a search sum read back at unit scale with a zero quadrature field and at most ``2^(20+k) - 1`` for leak shift ``k``
      - Every search update writes exactly ``E - (E >> k) + mag`` and sets no saturation, the first search pass writes ``mag`` exactly, and the updated sum stays at or below ``2^(20+k) - 1``
      - Prove, k-induction of depth 4. Cover of the largest sum ``2^27 - 1`` at leak shift 7, depth 6
+   * - ``trn_pac_ports``
+     - The CIR read ports ``trn_pac_ports`` of the accumulator with free bank use of the pipeline, free bank data and flags, and free first-path, payload and window requests, each held with its tap until its valid pulse. Every bank is left free by the pipeline at least once in any four cycles (the accumulator specification, Read ports)
+     - At most one reader is taken per cycle, a first-path or payload read only when the pipeline uses no bank and a window read only on its own free bank, every port read addresses the set the ports own, each valid pulse comes exactly 3 cycles after its read was taken and alone in its cycle, and the window data come from the bank that was read. A window request raised while no first-path or payload request is up gets its valid pulse at most 6 cycles later, which is the latency that ``trn_seq`` assumes
+     - Prove, k-induction of depth 6. Cover of a window read answered 6 cycles after its request, of a window read beside a first-path read and of a payload read, depth 12
    * - ``trn_pld_vit_trace``
      - The traceback engine ``trn_pld_vit_trace`` with free survivor words, started only when it is idle, with ``R`` reads and ``B`` bits as the decoder gives them: ``R = 63`` and ``B = 16`` for a block, ``R`` from 13 to 61 and ``B = R - 5`` for the final traceback
      - Counted from the start cycle, reads are made in cycles 1 to ``R`` at addresses that step down by one from the start step, bits leave in consecutive cycles ``R + 3`` to ``R + B + 2``, ``vit_bit_last`` comes with the last bit of the final traceback only, and the engine is busy exactly until cycle ``R + B + 1``. The first bit of a block therefore leaves 66 cycles after its start, the engine is busy 80 cycles per block, and the last bit leaves at most 119 cycles after the final traceback starts
@@ -899,9 +903,9 @@ The wrappers also assert how the internal registers follow the words, packets or
 
 Three proofs together give the rule that every armed attempt yields exactly one report. ``trn_seq`` shows that each attempt is closed by one ``seq_stop`` and that each ``seq_stop`` hands the writer one report, which it finishes before the next attempt can start. ``trn_seq_writer`` shows that each report becomes one packet of the right size with one last word, written only into room. ``trn_seq_fifo`` shows that the FIFO passes every word to the stream once, in order and unchanged, under any ``m_axis_tready`` pattern. Only a reset loses a report, as the interface specification states.
 
-The re-arm bound of 26 cycles is the 18 cycles of the sequencer specification (Re-arm) and 8 cycles for a window read that the host launches just before the arm, its launch cycle and at most 7 wait states. A re-arm therefore meets the 64-cycle target from the outcome whenever the FIFO has room for the report, and otherwise from the first cycle in which room appears. The wait for room itself depends on the host, which can hold ``m_axis_tready`` low for ever, so no proof can bound it.
+The re-arm bound of 26 cycles is the 18 cycles of the sequencer specification (Re-arm) and 8 cycles for a window read that the host launches just before the arm, its launch cycle and at most 7 wait states. A re-arm therefore meets the 64-cycle target from the outcome whenever the FIFO has room for the report, and otherwise from the first cycle in which room appears. A word leaves the FIFO at least 2 cycles after it is written, so the re-arm also comes at most 7 cycles after the last word of the report is accepted on the stream, or before it. The wait for room itself depends on the host, which can hold ``m_axis_tready`` low for ever, so no proof can bound it.
 
-The window time-out and the check against a launch while a request is outstanding can be reached only when the accumulator or the sequence unit breaks its read latency, so the RTL keeps them as a guard (see the sequencer specification, Window reads). ``trn_pac_leak`` closes the 62 ms question of a search left running: the stored sum starts from one magnitude below ``2^20`` and each update keeps it below ``2^(20+k)``, so by induction over the passes every search sum stays below ``2^27`` for any search length, and the minimum with ``2^28 - 1`` is never taken. This step relies on the CIR RAM returning the word written, which the SEC-DED proof and the RAM model bench cover.
+The window time-out and the check against a launch while a request is outstanding can be reached only when the accumulator or the sequence unit breaks its read latency, so the RTL keeps them as a guard (see the sequencer specification, Window reads). The accumulator's latency of 6 cycles is proved by ``trn_pac_ports`` from the rule of its specification that the pipeline frees every bank at least once in four cycles, a rule that no proof covers and that ``a_win_latency`` of ``trn_pac_checker`` checks in simulation through its result. The sequence unit's latency is taken from its specification. ``trn_pac_leak`` closes the 62 ms question of a search left running: the stored sum starts from one magnitude below ``2^20`` and each update keeps it below ``2^(20+k)``, so by induction over the passes every search sum stays below ``2^27`` for any search length, and the minimum with ``2^28 - 1`` is never taken. This step relies on the CIR RAM returning the word written, which the SEC-DED proof and the RAM model bench cover.
 
 The properties and constraints of these proofs are also concurrent assertions in the bound checkers, which run in Verilator wherever the unit is simulated.
 
@@ -932,6 +936,8 @@ The properties and constraints of these proofs are also concurrent assertions in
      - ``a_fifo_order`` in ``trn_seq_checker``
    * - SEC-DED flags alone and with data, clean words as stored, a corrected word one bit from its code word
      - ``a_secded_flags_alone``, ``a_secded_flags_valid``, ``a_secded_clean``, ``a_secded_single`` in ``trn_secded_checker``, bound to every decoder in the top-level testbench and in the SEC-DED bench
+   * - One reader per cycle on free banks of the owned set, valid pulses 3 cycles after the take, window data from the bank read
+     - ``a_ports_one_reader``, ``a_ports_banks_free``, ``a_ports_set``, ``a_ports_fpt_valid``, ``a_ports_pld_valid``, ``a_ports_win_valid``, ``a_ports_win_bank``, ``a_ports_one_valid`` in ``trn_pac_ports_checker``, and ``a_win_latency``, ``a_port_free`` in ``trn_pac_checker``
    * - Search sums read back within their bound, exact updates with no saturation
      - ``a_leak_stored_bound``, ``a_leak_exact``, ``a_leak_first`` in ``trn_pac_lane_checker``
    * - Traceback sizes and engine idle at each start
@@ -995,7 +1001,7 @@ Run times of ``make formal``, as it prints them, on a machine of 8 cores that ca
      - Pass
      - 7.7 min
 
-The proofs do not reach the exclusive ownership of the CIR RAM sets inside the accumulator. ``trn_seq`` proves the sequencer's share of it (window reads only while no attempt runs or the CIR is held, the hold only after ``pac_done`` and only in search), but the rules that search and coherent passes write only the set that is not committed, that a held set is never written and that the ports move to a new set only after its last write are checked by ``a_hold_kept``, ``a_port_set_whole``, ``a_port_free`` and ``a_bank_disjoint`` of ``trn_pac_checker`` in simulation only. A pass lasts at least 42 cycles, so a proof from reset would need a depth of more than 100 cycles over the whole accumulator, and an induction would need invariants over its whole pass and pipeline state.
+The proofs reach the exclusive ownership of the CIR RAM sets only in part. ``trn_seq`` proves the sequencer's share of it (window reads only while no attempt runs or the CIR is held, the hold only after ``pac_done`` and only in search), and ``trn_pac_ports`` proves that the three readers of the ports never meet on a bank, never meet the pipeline, and read the set the ports own. The rules that search and coherent passes write only the set that is not committed, that a held set is never written and that the ports move to a new set only after its last write are checked by ``a_hold_kept``, ``a_port_set_whole``, ``a_port_free`` and ``a_bank_disjoint`` of ``trn_pac_checker`` in simulation only. A pass lasts at least 42 cycles, so a proof from reset would need a depth of more than 100 cycles over the whole accumulator, and an induction would need invariants over its whole pass and pipeline state.
 
 The proofs do not reach the whole Viterbi decoder either. The six cycles from the soft pair of a block step to the start of its traceback, and the rules that every survivor read addresses a step among the last 128 written and never the word written in the same cycle, are checked only by ``trn_pld_vit_checker`` in simulation.
 

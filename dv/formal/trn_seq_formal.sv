@@ -711,7 +711,7 @@ module trn_seq_formal (
   end
 `endif
 
-  // Reach a re-armed attempt, a window read with waits, and a stalled stream
+  // Reach a re-arm, an abort, window reads with waits and while held, and a stalled stream
   always_comb begin
     if (rst_n && !init_cycle) begin
       c_rearm : cover (u_seq.arm_go && rearm_pending);
@@ -719,6 +719,7 @@ module trn_seq_formal (
       c_stream_stall : cover (out_valid && !out_ready && m_axis_tlast);
       c_report_done : cover (writer_done && attempt_open == 1'b0);
       c_held_window : cover (seq_win_req && seq_cir_hold && u_seq.running);
+      c_abort : cover (abort_age == 2 && state == TRN_ST_IDLE);
     end
   end
 
