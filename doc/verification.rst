@@ -903,9 +903,9 @@ The wrappers also assert how the internal registers follow the words, packets or
 
 Three proofs together give the rule that every armed attempt yields exactly one report. ``trn_seq`` shows that each attempt is closed by one ``seq_stop`` and that each ``seq_stop`` hands the writer one report, which it finishes before the next attempt can start. ``trn_seq_writer`` shows that each report becomes one packet of the right size with one last word, written only into room. ``trn_seq_fifo`` shows that the FIFO passes every word to the stream once, in order and unchanged, under any ``m_axis_tready`` pattern. Only a reset loses a report, as the interface specification states.
 
-The re-arm bound of 26 cycles is the 18 cycles of the sequencer specification (Re-arm) and 8 cycles for a window read that the host launches just before the arm, its launch cycle and at most 7 wait states. A re-arm therefore meets the 64-cycle target from the outcome whenever the FIFO has room for the report, and otherwise from the first cycle in which room appears. A word leaves the FIFO at least 2 cycles after it is written, so the re-arm also comes at most 7 cycles after the last word of the report is accepted on the stream, or before it. The wait for room itself depends on the host, which can hold ``m_axis_tready`` low for ever, so no proof can bound it.
+The re-arm bound of 26 cycles is the 18 cycles of the sequencer specification (Re-arm) and 8 cycles for a window read that the host launches just before the arm, its launch cycle and at most 7 wait states. A re-arm therefore meets the 64-cycle target from the outcome whenever the FIFO has room for the report, and otherwise from the first cycle in which room appears. A word leaves the FIFO at least 2 cycles after it is written, so the re-arm comes no later than 7 cycles after the last word of the report is accepted on the stream. The wait for room itself depends on the host, which can hold ``m_axis_tready`` low for ever, so no proof can bound it.
 
-The window time-out and the check against a launch while a request is outstanding can be reached only when the accumulator or the sequence unit breaks its read latency, so the RTL keeps them as a guard (see the sequencer specification, Window reads). The accumulator's latency of 6 cycles is proved by ``trn_pac_ports`` from the rule of its specification that the pipeline frees every bank at least once in four cycles, a rule that no proof covers and that ``a_win_latency`` of ``trn_pac_checker`` checks in simulation through its result. The sequence unit's latency is taken from its specification. ``trn_pac_leak`` closes the 62 ms question of a search left running: the stored sum starts from one magnitude below ``2^20`` and each update keeps it below ``2^(20+k)``, so by induction over the passes every search sum stays below ``2^27`` for any search length, and the minimum with ``2^28 - 1`` is never taken. This step relies on the CIR RAM returning the word written, which the SEC-DED proof and the RAM model bench cover.
+The window time-out and the check against a launch while a request is outstanding can be reached only when the accumulator or the sequence unit breaks its read latency, so the RTL keeps them as a guard (see the sequencer specification, Window reads). The accumulator's latency of 6 cycles is proved by ``trn_pac_ports`` from the rule of its specification that the pipeline frees every bank at least once in four cycles, a rule that no proof covers and that ``a_win_latency`` of ``trn_pac_checker`` checks in simulation through its result. The sequence unit's latency is taken from its specification. ``trn_pac_leak`` shows that a search left running never saturates, where plain sums would after about 62 ms (see the design review). The stored sum starts from one magnitude below ``2^20`` and each update keeps it below ``2^(20+k)``, so by induction over the passes every search sum stays below ``2^27`` for any search length, and the minimum with ``2^28 - 1`` is never taken. This step relies on the CIR RAM returning the word written, which the SEC-DED proof and the RAM model bench cover.
 
 The properties and constraints of these proofs are also concurrent assertions in the bound checkers, which run in Verilator wherever the unit is simulated.
 
@@ -947,7 +947,7 @@ The properties and constraints of these proofs are also concurrent assertions in
    * - Bit cycles, last bit and the bounds of 66, 80 and 119 cycles
      - ``a_bit_schedule``, ``a_last_schedule``, ``a_block_first_bit``, ``a_block_busy``, ``a_final_last_bound`` in ``trn_pld_vit_checker``
 
-Run times of ``make formal``, as it prints them, on a machine of 8 cores that carried a load of about 22 other processes at the time, so an idle machine takes less:
+Run times of ``make formal``, as it prints them, on a machine of 8 cores that carried a load average of 24 to 38 from other jobs at the time. The cover tasks vary most with the load, for example 36 s to 184 s for the ``trn_seq`` cover in two runs, so an idle machine takes less:
 
 .. list-table::
    :header-rows: 1
@@ -957,49 +957,55 @@ Run times of ``make formal``, as it prints them, on a machine of 8 cores that ca
      - Time
    * - ``trn_seq_fifo`` prove
      - Pass
-     - 8 s
+     - 17 s
    * - ``trn_seq_fifo`` cover
      - Pass
-     - 73 s
+     - 197 s
    * - ``trn_pld_vit_trace`` prove
      - Pass
-     - 3 s
+     - 6 s
    * - ``trn_pld_vit_trace`` cover
      - Pass
      - 2 s
    * - ``trn_seq_fsm_abort`` prove
      - Pass
-     - 4 s
+     - 2 s
    * - ``trn_seq_fsm_abort`` cover
      - Pass
      - 2 s
    * - ``trn_seq_writer`` prove
      - Pass
-     - 1 s
+     - 2 s
    * - ``trn_seq_writer`` cover
      - Pass
-     - 126 s
+     - 103 s
    * - ``trn_seq`` prove
      - Pass
-     - 29 s
+     - 8 s
    * - ``trn_seq`` cover
      - Pass
-     - 184 s
+     - 36 s
    * - ``trn_secded`` prove
      - Pass
-     - 18 s
+     - 14 s
    * - ``trn_secded`` cover
      - Pass
-     - 2 s
+     - 1 s
    * - ``trn_pac_leak`` prove
      - Pass
-     - 10 s
+     - 12 s
    * - ``trn_pac_leak`` cover
      - Pass
      - 1 s
+   * - ``trn_pac_ports`` prove
+     - Pass
+     - 4 s
+   * - ``trn_pac_ports`` cover
+     - Pass
+     - 2 s
    * - ``make formal``
      - Pass
-     - 7.7 min
+     - 6.8 min
 
 The proofs reach the exclusive ownership of the CIR RAM sets only in part. ``trn_seq`` proves the sequencer's share of it (window reads only while no attempt runs or the CIR is held, the hold only after ``pac_done`` and only in search), and ``trn_pac_ports`` proves that the three readers of the ports never meet on a bank, never meet the pipeline, and read the set the ports own. The rules that search and coherent passes write only the set that is not committed, that a held set is never written and that the ports move to a new set only after its last write are checked by ``a_hold_kept``, ``a_port_set_whole``, ``a_port_free`` and ``a_bank_disjoint`` of ``trn_pac_checker`` in simulation only. A pass lasts at least 42 cycles, so a proof from reset would need a depth of more than 100 cycles over the whole accumulator, and an induction would need invariants over its whole pass and pipeline state.
 

@@ -34,9 +34,19 @@ module trn_pac_lane_checker (
   assert property (@(posedge clk) warm > Latency && update |->
       scale_s6 == ScaleOne && c_s6[55:28] == 28'd0 && {1'b0, c_s6[27:0]} <= bound);
 
-  // Every search update is exact and never saturates
+  // Every search update is exact and never saturates, unless a reset reloaded the leak shift under it
+  logic [2:0] leak_history[Latency];
+  logic leak_steady;
+
+  always_ff @(posedge clk) begin
+    leak_history[0] <= leak_shift;
+    for (int stage = 1; stage < Latency; stage++) leak_history[stage] <= leak_history[stage-1];
+  end
+
+  assign leak_steady = (leak_history[0] == leak_history[1]) && (leak_history[1] == leak_history[2]);
+
   a_leak_exact :
-  assert property (@(posedge clk) warm > Latency && $past(
+  assert property (@(posedge clk) warm > Latency && leak_steady && $past(
       update, Latency
   ) |-> new_s9 == 56'($past(
       exact, Latency
