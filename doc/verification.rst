@@ -947,7 +947,7 @@ The properties and constraints of these proofs are also concurrent assertions in
    * - Bit cycles, last bit and the bounds of 66, 80 and 119 cycles
      - ``a_bit_schedule``, ``a_last_schedule``, ``a_block_first_bit``, ``a_block_busy``, ``a_final_last_bound`` in ``trn_pld_vit_checker``
 
-Run times of ``make formal``, as it prints them, on a machine of 8 cores that carried a load average of 24 to 38 from other jobs at the time. The cover tasks vary most with the load, for example 36 s to 184 s for the ``trn_seq`` cover in two runs, so an idle machine takes less:
+Run times of ``make formal``, as it prints them, on a machine of 8 cores that carried a load average of 24 to 38 from other jobs at the time. The cover tasks vary most with the load, and an idle machine takes less:
 
 .. list-table::
    :header-rows: 1
