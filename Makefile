@@ -96,7 +96,7 @@ FORMAL_OUT := $(BUILD)/formal
 FORMAL_TASKS := trn_seq_fifo:prove trn_seq_fifo:cover trn_pld_vit_trace:prove trn_pld_vit_trace:cover \
   trn_seq_fsm_abort:prove trn_seq_fsm_abort:cover trn_seq_writer:prove trn_seq_writer:cover \
   trn_seq:prove trn_seq:cover trn_secded:prove trn_secded:cover trn_pac_leak:prove trn_pac_leak:cover \
-  trn_pac_ports:prove trn_pac_ports:cover
+  trn_pac_ports:prove trn_pac_ports:cover trn_pac_hold:prove trn_pac_hold:cover
 FORMAL_TIMEOUT := 600
 
 formal:

@@ -896,6 +896,10 @@ The wrappers also assert how the internal registers follow the words, packets or
      - The CIR read ports ``trn_pac_ports`` of the accumulator with free bank use of the pipeline, free bank data and flags, and free first-path, payload and window requests, each held with its tap until its valid pulse. Every bank is left free by the pipeline at least once in any four cycles (the accumulator specification, Read ports)
      - At most one reader is taken per cycle, a first-path or payload read only when the pipeline uses no bank and a window read only on its own free bank, every port read addresses the set the ports own, each valid pulse comes exactly 3 cycles after its read was taken and alone in its cycle, and the window data come from the bank that was read. A window request raised while no first-path or payload request is up gets its valid pulse at most 6 cycles later, which is the latency that ``trn_seq`` assumes
      - Prove, k-induction of depth 6. Cover of a window read answered 6 cycles after its request, of a window read beside a first-path read and of a payload read, depth 12
+   * - ``trn_pac_hold``
+     - The whole accumulator ``trn_pac`` with every input free but these rules of the sequencer and the front end: ``seq_start`` only with no attempt open and at least 18 cycles after ``seq_stop``, ``seq_stop`` only in an attempt, ``seq_cir_hold`` rising only with the ``seq_stop`` of an attempt that saw ``pac_done`` (proved by ``trn_seq``), the configuration held between arms and inside the frame format, and ``acq_mf_index`` advancing by 3 per cycle. The RAM wrapper is replaced by one that returns any word, so the proof holds for every RAM content and every bit error
+     - While ``seq_cir_hold`` is high, the unit stays in search or idle, runs no coherent, test or rescale pass and holds no pass record, the committed set does not change, and every lane it issues writes the other set, so a held CIR is never written by a lane issued while it is held
+     - Prove, k-induction of depth 6. Cover of a later attempt that searches and issues lanes while the CIR is held, depth 40, with the hold allowed at any ``seq_stop`` and the gap between attempts shortened to 2 cycles to keep the trace short
    * - ``trn_pld_vit_trace``
      - The traceback engine ``trn_pld_vit_trace`` with free survivor words, started only when it is idle, with ``R`` reads and ``B`` bits as the decoder gives them: ``R = 63`` and ``B = 16`` for a block, ``R`` from 13 to 61 and ``B = R - 5`` for the final traceback
      - Counted from the start cycle, reads are made in cycles 1 to ``R`` at addresses that step down by one from the start step, bits leave in consecutive cycles ``R + 3`` to ``R + B + 2``, ``vit_bit_last`` comes with the last bit of the final traceback only, and the engine is busy exactly until cycle ``R + B + 1``. The first bit of a block therefore leaves 66 cycles after its start, the engine is busy 80 cycles per block, and the last bit leaves at most 119 cycles after the final traceback starts
@@ -938,6 +942,8 @@ The properties and constraints of these proofs are also concurrent assertions in
      - ``a_secded_flags_alone``, ``a_secded_flags_valid``, ``a_secded_clean``, ``a_secded_single`` in ``trn_secded_checker``, bound to every decoder in the top-level testbench and in the SEC-DED bench
    * - One reader per cycle on free banks of the owned set, valid pulses 3 cycles after the take, window data from the bank read
      - ``a_ports_one_reader``, ``a_ports_banks_free``, ``a_ports_set``, ``a_ports_fpt_valid``, ``a_ports_pld_valid``, ``a_ports_win_valid``, ``a_ports_win_bank``, ``a_ports_one_valid`` in ``trn_pac_ports_checker``, and ``a_win_latency``, ``a_port_free`` in ``trn_pac_checker``
+   * - Lanes issued while the CIR is held write the other set, the committed set holds, the unit stays in search
+     - ``a_hold_issue``, ``a_hold_set``, ``a_hold_search`` in ``trn_pac_hold_checker``, and ``a_hold_kept`` in ``trn_pac_checker`` for every write
    * - Search sums read back within their bound, exact updates with no saturation
      - ``a_leak_stored_bound``, ``a_leak_exact``, ``a_leak_first`` in ``trn_pac_lane_checker``
    * - Traceback sizes and engine idle at each start
@@ -1007,7 +1013,7 @@ Run times of ``make formal``, as it prints them, on a machine of 8 cores that ca
      - Pass
      - 6.8 min
 
-The proofs reach the exclusive ownership of the CIR RAM sets only in part. ``trn_seq`` proves the sequencer's share of it (window reads only while no attempt runs or the CIR is held, the hold only after ``pac_done`` and only in search), and ``trn_pac_ports`` proves that the three readers of the ports never meet on a bank, never meet the pipeline, and read the set the ports own. The rules that search and coherent passes write only the set that is not committed, that a held set is never written and that the ports move to a new set only after its last write are checked by ``a_hold_kept``, ``a_port_set_whole``, ``a_port_free`` and ``a_bank_disjoint`` of ``trn_pac_checker`` in simulation only. A pass lasts at least 42 cycles, so a proof from reset would need a depth of more than 100 cycles over the whole accumulator, and an induction would need invariants over its whole pass and pipeline state.
+The proofs reach the exclusive ownership of the CIR RAM sets in part. ``trn_seq`` proves the sequencer's share of it (window reads only while no attempt runs or the CIR is held, the hold only after ``pac_done`` and only in search), ``trn_pac_ports`` proves that the three readers of the ports never meet on a bank, never meet the pipeline, and read the set the ports own, and ``trn_pac_hold`` proves that no lane issued while the CIR is held writes the held set. Three rules stay unproved and are checked by ``a_hold_kept``, ``a_port_set_whole``, ``a_done_free`` and ``a_bank_disjoint`` of ``trn_pac_checker`` in simulation only: that no write of an earlier pass is still in flight when the hold starts, that coherent passes write only the set that is not committed apart from the trailing writes of a commit, and that the ports move to a new set only after its last write. Each rests on a pass lasting at least 42 cycles against the 12 cycles of the pipeline, so an induction would need invariants that tie the position in the pass to every lane in the pipeline, and a proof from reset would need a depth of more than 100 cycles over the whole accumulator.
 
 The proofs do not reach the whole Viterbi decoder either. The six cycles from the soft pair of a block step to the start of its traceback, and the rules that every survivor read addresses a step among the last 128 written and never the word written in the same cycle, are checked only by ``trn_pld_vit_checker`` in simulation.
 
