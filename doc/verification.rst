@@ -953,7 +953,7 @@ The properties and constraints of these proofs are also concurrent assertions in
    * - Bit cycles, last bit and the bounds of 66, 80 and 119 cycles
      - ``a_bit_schedule``, ``a_last_schedule``, ``a_block_first_bit``, ``a_block_busy``, ``a_final_last_bound`` in ``trn_pld_vit_checker``
 
-Run times of ``make formal``, as it prints them, on a machine of 8 cores that carried a load average of 24 to 38 from other jobs at the time. The cover tasks vary most with the load, and an idle machine takes less:
+Run times of ``make formal``, as it prints them, on a machine of 8 cores that carried a load average of about 26 to 30 from other jobs at the time. The cover tasks vary most with the load, and an idle machine takes less:
 
 .. list-table::
    :header-rows: 1
@@ -963,55 +963,61 @@ Run times of ``make formal``, as it prints them, on a machine of 8 cores that ca
      - Time
    * - ``trn_seq_fifo`` prove
      - Pass
-     - 17 s
+     - 9 s
    * - ``trn_seq_fifo`` cover
      - Pass
-     - 197 s
+     - 54 s
    * - ``trn_pld_vit_trace`` prove
      - Pass
-     - 6 s
+     - 3 s
    * - ``trn_pld_vit_trace`` cover
      - Pass
      - 2 s
    * - ``trn_seq_fsm_abort`` prove
      - Pass
-     - 2 s
+     - 1 s
    * - ``trn_seq_fsm_abort`` cover
      - Pass
-     - 2 s
+     - 1 s
    * - ``trn_seq_writer`` prove
      - Pass
      - 2 s
    * - ``trn_seq_writer`` cover
      - Pass
-     - 103 s
+     - 64 s
    * - ``trn_seq`` prove
      - Pass
      - 8 s
    * - ``trn_seq`` cover
      - Pass
-     - 36 s
+     - 75 s
    * - ``trn_secded`` prove
      - Pass
-     - 14 s
+     - 27 s
    * - ``trn_secded`` cover
      - Pass
-     - 1 s
+     - 2 s
    * - ``trn_pac_leak`` prove
      - Pass
-     - 12 s
+     - 17 s
    * - ``trn_pac_leak`` cover
      - Pass
-     - 1 s
+     - 2 s
    * - ``trn_pac_ports`` prove
      - Pass
-     - 4 s
+     - 5 s
    * - ``trn_pac_ports`` cover
      - Pass
      - 2 s
+   * - ``trn_pac_hold`` prove
+     - Pass
+     - 18 s
+   * - ``trn_pac_hold`` cover
+     - Pass
+     - 28 s
    * - ``make formal``
      - Pass
-     - 6.8 min
+     - 5.4 min
 
 The proofs reach the exclusive ownership of the CIR RAM sets in part. ``trn_seq`` proves the sequencer's share of it (window reads only while no attempt runs or the CIR is held, the hold only after ``pac_done`` and only in search), ``trn_pac_ports`` proves that the three readers of the ports never meet on a bank, never meet the pipeline, and read the set the ports own, and ``trn_pac_hold`` proves that no lane issued while the CIR is held writes the held set. Three rules stay unproved and are checked by ``a_hold_kept``, ``a_port_set_whole``, ``a_done_free`` and ``a_bank_disjoint`` of ``trn_pac_checker`` in simulation only: that no write of an earlier pass is still in flight when the hold starts, that coherent passes write only the set that is not committed apart from the trailing writes of a commit, and that the ports move to a new set only after its last write. Each rests on a pass lasting at least 42 cycles against the 12 cycles of the pipeline, so an induction would need invariants that tie the position in the pass to every lane in the pipeline, and a proof from reset would need a depth of more than 100 cycles over the whole accumulator.
 
