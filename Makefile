@@ -25,7 +25,7 @@ SLANG_LINT := slang -Wextra -Werror --error-limit 0 $(INCLUDES)
 
 COMMON_MODULES := trn_rst_sync trn_clk_gate trn_ram_sp256x64 trn_rf_128x64 trn_secded_enc trn_secded_dec trn_slip_track
 
-.PHONY: all lint lint-common lint-sim lint-syn elab test formal mutants synth pnr clean
+.PHONY: all lint lint-common lint-sim lint-syn elab test cover-points formal mutants synth pnr clean
 
 all: lint test elab
 
@@ -86,6 +86,10 @@ test:
 	@dv/run_tests.sh
 
 .PHONY: measure-acq measure-timing measure-sts measure-pld
+
+# Test plan cover points, from the coverage data that the ci set leaves behind
+cover-points:
+	@$(MAKE) --no-print-directory -f dv/tb/Makefile cover-points
 
 measure-acq measure-timing measure-sts measure-pld:
 	@$(MAKE) --no-print-directory -f dv/tb/Makefile $@

@@ -11,7 +11,7 @@ TB_SOURCES := $(ROOT)/dv/tb/trn_rx_port_checker.sv $(wildcard $(ROOT)/dv/checker
 TB_HEADERS := $(ROOT)/dv/tb/trn_tb_inject.svh $(ROOT)/dv/tb/trn_tb_force.svh $(ROOT)/dv/model/trn_model_dpi.svh
 RTL_DEPS := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*.v $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.f $(ROOT)/rtl/include/*.vh)
 
-VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 \
+VERILATOR_FLAGS := --binary --timing --assert --coverage-user -Wno-fatal -Wno-lint -Wno-style -j 4 \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps --top-module trn_tb_top \
 	-CFLAGS -O1 -I$(ROOT)/rtl/include -I$(ROOT)/dv/model -I$(ROOT)/dv/tb \
 	-LDFLAGS "-L$(MODEL) -ltrn_model -Wl,-rpath,$(MODEL)"
@@ -19,7 +19,7 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j
 DUAL := $(BUILD)/tbdual/obj/Vtrn_tb_dual
 DUAL_SOURCES := $(ROOT)/dv/tb/trn_rx_port_checker.sv $(wildcard $(ROOT)/dv/checkers/*.sv) $(ROOT)/dv/tb/trn_tb_dual.sv
 
-.PHONY: build build-dual dual ci measure-acq measure-timing measure-sts measure-pld measure
+.PHONY: build build-dual dual ci cover-points measure-acq measure-timing measure-sts measure-pld measure
 
 build: $(SIM)
 
@@ -51,6 +51,9 @@ dual: build-dual $(MODEL)/libtrn_model.so
 
 ci: build
 	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set ci
+
+cover-points:
+	@cd $(ROOT) && $(PYTHON) dv/tb/cover_points.py --set ci
 
 measure-acq: build
 	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-acq

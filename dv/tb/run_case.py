@@ -194,6 +194,7 @@ def generate(case, workdir):
         truth["segment"] = index
         truth["expect"] = segment.get("expect")
         truth["group"] = segment.get("group")
+        truth["counter_offset"] = int(frame.get("counter_offset", 0))
         if segment.get("frame") is not None:
             regs = trn_gen.frame_registers(segment["frame"], truth)
             truth["regs"] = {str(k): v for k, v in regs.items()}
@@ -240,16 +241,17 @@ def flip_sample(truths, token):
 
     A word planted there is read first by pass PASS + 1, and the half pass
     keeps the planting clear of any pipeline latency of the read. PASS "sfd"
-    is the pass in which the model declares the SFD, so the test pass reads it.
+    is the pass in which the model declares the SFD, so the test pass reads it,
+    and "sfd+1" is the test pass, so the first-path reads meet it first.
     """
     _, index, number, tap = token.split(":")
     truth = truths[int(index)]
     if truth.get("model_origin", 0) <= 0:
         raise ValueError("segment %s has no coherent origin from the model" % index)
-    if number == "sfd":
+    if number.startswith("sfd"):
         if "model_sfd_pass" not in truth:
             raise ValueError("segment %s has no SFD in the model" % index)
-        number = truth["model_sfd_pass"]
+        number = truth["model_sfd_pass"] + int(number[3:] or 0)
     return str(truth["model_origin"] + int(number) * truth["P"] + int(tap) + truth["P"] // 2)
 
 
@@ -295,7 +297,7 @@ def build_script(case, truths):
                     token = str(int(token, 16))
                 words.append(token)
             step = " ".join(words)
-            if step.startswith("reset"):
+            if step.startswith("reset") or step.startswith("abort_reset"):
                 image = dict(RESET_VALUES)
             if step.startswith("frame_regs "):
                 truth = truths[int(step.split()[1])]
@@ -465,7 +467,15 @@ def expected_codes(truth):
 
 # Simulation and log
 
-def run_sim(case, workdir, script):
+def stimulus_plusargs(case, truths):
+    """Counter offsets of the frames by attempt, for the cover points that the receiver cannot see."""
+    if "steps" in case:
+        return []
+    return ["+counter_offset_%d=%d" % (index, truth["counter_offset"])
+            for index, truth in enumerate(truths) if truth.get("counter_offset")]
+
+
+def run_sim(case, workdir, script, extra=()):
     path = os.path.join(workdir, "tb_script.txt")
     with open(path, "w") as handle:
         handle.write("\n".join(script) + "\n")
@@ -474,7 +484,7 @@ def run_sim(case, workdir, script):
     args = [SIM, "+script=" + path, "+stim=" + os.path.join(workdir, "stim.bin"), "+watchdog=%d" % watchdog,
             "+verilator+rand+reset+2", "+verilator+seed+%d" % (seed % 1000000 + 1), "+trn_ram_seed=%d" % seed,
             "+tready_seed=%d" % (seed % 1000000 + 1),
-            "+verilator+error+limit+1000"] + os.environ.get("TRN_TB_PLUSARGS", "").split()
+            "+verilator+error+limit+1000"] + list(extra) + os.environ.get("TRN_TB_PLUSARGS", "").split()
     log_path = os.path.join(workdir, "sim.log")
     start = time.time()
     with open(log_path, "w") as log:
@@ -1108,7 +1118,10 @@ def run_case_body(case, name, lines):
     if not os.path.exists(SIM):
         say("FAIL %s testbench not built" % name)
         return False
-    status, log, seconds = run_sim(case, workdir, script)
+    coverage = os.path.join(workdir, "coverage.dat")
+    if os.path.exists(coverage):
+        os.remove(coverage)
+    status, log, seconds = run_sim(case, workdir, script, stimulus_plusargs(case, truths))
     reports, errors, done = parse_log(log)
     failures = []
     if status != 0:
