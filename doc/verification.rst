@@ -68,6 +68,8 @@ You build and run it with these targets of ``dv/tb/Makefile``:
      - One measurement each, also ``make measure-acq``, ``make measure-timing``, ``make measure-sts`` and ``make measure-pld`` at the top level
    * - ``make -f dv/tb/Makefile dual``
      - The cases of set ``dual`` on the two-chain testbench (see Two-chain testbench), part of ``make test``
+   * - ``make -f dv/tb/Makefile cover-points``
+     - The cover points of the test plan over the data of the last ``ci`` run (see Cover points), also ``make cover-points`` at the top level
 
 To run a single case, use ``build/venv/bin/python dv/tb/run_case.py dv/tests/cases/NAME.json``. The case's stimulus, script and log are kept in ``build/tb/cases/NAME``.
 
@@ -280,6 +282,9 @@ Test plan
    * - ``win_traffic``
      - ci
      - Eight frames of L = 31 and 63 with random host traffic in every attempt, drawn from the case seed: reads of random registers and of random words of both windows (served or ``pslverr`` by state), strobed writes to ``IRQ_ENABLE``, random gaps, and an abort in about a third of the attempts but never the last. Every report that is not aborted equals the model, and both windows equal it after the last frame
+   * - ``win_meets_fpt_read``
+     - ci
+     - A frame is received and its CIR read back, then played again eight times, each aborted in ``STS`` one cycle later than the one before while the first-path unit reads the CIR, with a preamble window read launched in the ``REPORT`` cycle right after the abort. In two of the eight that cycle is one in which a first-path read starts. The accumulator serves the first-path read first, and every window read completes within 16 wait states with the model's CIR, because each replay commits the same CIR before its first-path run. A last attempt is received bit-exact with both windows read back
    * - ``hold_readout``
      - ci
      - ``CIR_HOLD`` with automatic re-arm. A preamble quality error (``FP_QUALITY`` raised for that attempt) holds its CIR and re-arms. The host reads the held CIR in random order with 8 idle cycles between reads (about 7,500 cycles) while the next frame arrives, and every detection of that frame ends in the CIR-held error and re-arms. Reads of the STS window are served during that search too. The held CIR equals the model throughout, and after ``RELEASE`` the re-armed attempt receives the next frame, whose CIR is held in turn. An abort in ``HOLD`` gives no report and keeps the CIR. Every re-arm is at most 61 cycles after word 0 of its error report (14 to 19 measured, the longer ones delayed by a window read in flight)
@@ -295,6 +300,9 @@ Test plan
    * - ``reset_states``
      - ci
      - Reset alone in ``CFO``, ``STS``, ``HOLD``, with the writer waiting for room and six reports queued, in ``REPORT`` and while the writer sends (placed to the cycle from an abort), and during a preamble and an STS window read held across the reset, which complete 4 to 5 cycles after it. ``CTRL``, ``STATUS``, ``IRQ_STATUS``, ``STS_STATUS`` and the counters read their reset values afterwards. An APB read and an ``ARM`` complete in the first cycle after reset with noise on the ADC pins throughout, and the arm time of that attempt is the first-sample cycle. The next frame equals the model with both windows read back
+   * - ``reset_report``
+     - ci
+     - A reset that falls at the end of the ``REPORT`` cycle of an abort, before the writer writes word 0: no packet leaves, ``CTRL``, ``STATUS``, ``IRQ_STATUS`` and ``CNT_REPORTS`` read their reset values, and the next frame is received bit-exact with both windows read back
    * - ``abort_payload``
      - ci
      - A frame with a 127-octet payload aborted in ``PAYLOAD``: idle within 16 cycles, an aborted report with state ``PAYLOAD``, 16 words, no octets and a zero length octet. A second one reset in ``PAYLOAD`` while its decoder runs, an APB read in the first cycle after reset, and every register at its reset value after it, ``PLD_STATUS`` included. A 40-octet payload frame after the reset is received with its octets equal to the model, and ``PLD_STATUS`` shows its length
@@ -328,15 +336,24 @@ Test plan
    * - ``sts_key_stale``
      - ci
      - A second attempt with no new commit ends in the STS quality error, and ``STS_STATUS.STALE`` is set
+   * - ``rearm_key_commit``
+     - ci
+     - Automatic re-arm with the next key and counter committed during the re-armed search. A wrong-key frame uses up its commit and re-arms, and ``STS_STATUS`` shows ``STALE`` set and ``FRESH`` clear. The host writes the next key, counter and ``STS_COMMIT`` during the re-armed search, which sets ``FRESH`` while ``STALE`` stays set. The frame that arrives in that attempt ends in the STS quality error, ``FRESH`` outlives it, and the attempt re-armed after it starts with ``STALE`` clear, receives the next frame and clears ``FRESH``. Every report equals the model, both windows are read back, and both re-arms come 14 cycles after word 0 of the error report
    * - ``sts_window_edge_s16``
      - ci
      - Three S = 16 frames whose first path lies 128, 127.5 and 126 samples before the strongest path, with ``BACK`` raised to 200. The STS first path falls on tap 0 or 1, the first positions of the STS window, and its interpolation takes tap 255 as the tap before it. Both CIRs and every report equal the model, and the timestamps lie within 15 cm of the truth
+   * - ``fp_window_edges``
+     - ci
+     - Frames with ``P`` = 512, a random ternary code of L = 64 with S = 4 and of L = 16 with S = 16, whose first path lies 127.5 to 129 samples before the strongest path. The acquisition puts the strongest path on tap ``P/4`` = 128, so the preamble first path lies within one tap of the wrap of the preamble CIR and the STS first path within one tap of the wrap of the STS window, with ``BACK`` at 200 and the noise window 64 to 96 taps after the peak. Both CIRs and every report equal the model
    * - ``sfd_last_symbol``
      - ci
      - Two frames of L = 31, S = 4 and one of S = 16, each played twice. ``run_case.py`` first runs the model on the frame with a timeout of 4,095 to find the pass ``J`` that declares the SFD. With ``SFD_CFG.TIMEOUT`` = ``J`` the frame is received, and with ``J - 1`` it ends in the SFD timeout, both bit-exact with the model
    * - ``err_ram_double``
      - ci
      - A double-bit error planted in both RAM sets of tap 300 half a pass before coherent pass 4 reads it, and one in tap 517 half a pass before the test pass reads it. The case finds the coherent origin and the SFD pass from the model before the run (``flip_at:SEG:PASS:TAP`` in its steps), and the testbench plants the word with ``inject_at`` in the cycle whose pins carry that sample and tells the model with ``trn_model_ram_flip``. Both end in the RAM error, in ``ACCUM`` and in ``STS``, bit-exact with the model, and the next frame is received with its CIR read back. The half pass keeps the planting far from the read, whatever the latency of the pipeline
+   * - ``ram_double_ports``
+     - ci
+     - A double-bit word planted in both RAM sets of tap 40 during a search in noise ends in the RAM error in ``SEARCH``, and one planted half a pass after the test pass has read the tap (``flip_at:SEG:sfd+1:TAP``) is met first by a first-path read and ends in the RAM error in ``STS`` with the first-path fields zero. Both are checked for their code, state and zero fields only, because the model sees neither read. A last frame is received bit-exact with both windows read back
    * - ``err_meet_units``
      - ci
      - Unit errors forced into the sequencer in one cycle (see Forced events): an SFD timeout with an STS quality error and a RAM error with a preamble quality error in ``ACCUM``, a false SFD with a path mismatch, ``pac_done``, ``fpt_done`` and ``sts_done`` in ``STS``, and the unlisted codes 0 of ``fpt_error`` and 15 of ``pac_error``. Each ends in the code of the smaller priority number, in the state of the forced cycle, with the first-path fields zero. A last frame is then received bit-exact with the model
@@ -352,6 +369,9 @@ Test plan
    * - ``dual_phase``
      - dual
      - Two chains on one signal (see Two-chain testbench). Four frames at 18 to 40 ppm, one with three paths and one with a 4,096-pulse STS, chain 1 armed 450 to 700 cycles after chain 0 and turned by the channel phase. The NCO loads must lie at least one symbol apart, every report must equal the model, and the STS first-path tap phases corrected by report word 14 must differ by the channel phase within 2 degrees
+   * - ``dual_phase_agc``
+     - dual
+     - The frames of ``dual_phase`` at levels of 4 to 20 with the AGC on in both chains, and a +6 dB level step in the preamble of the third frame on chain 0 alone. Each chain's gain code must equal the model's in every cycle, every report must equal the model, and the corrected tap phases must differ by the channel phase within 2 degrees
    * - ``pld_lengths``
      - ci
      - Payloads of 0, 1, 126 and 127 data octets at 2 pulses per bit, random strobes, every report and payload word equal to the model and the payload equal to the octets sent
@@ -419,14 +439,254 @@ The model has no such inputs, so an attempt whose outcome a forced event decides
 Two-chain testbench
 ~~~~~~~~~~~~~~~~~~~
 
-``trn_tb_dual`` (``dv/tb/trn_tb_dual.sv``) holds two ``trn_rx`` that share the clock, reset, time base and APB address and data lines, with a ``psel`` and a stream sink each. Each chain plays its own stimulus file, with the AGC off so that the RF gain stays at code 16. ``dv/tb/run_dual.py`` generates the frame once, gives chain 0 the signal with its noise and chain 1 the same noise-free signal turned by ``phase_deg`` with noise of its own, which is what two antennas of one chip see from a far source. It arms chain 0 before the frame and chain 1 ``arm_gap_cycles`` later, inside the preamble, so that the two detect on different passes. After the run it replays each chain's pins through the reference model from that chain's first-sample cycle and compares every report word, and it reads the model's NCO load sample of each chain to show that the loads lie at least one symbol apart.
+``trn_tb_dual`` (``dv/tb/trn_tb_dual.sv``) holds two ``trn_rx`` that share the clock, reset, time base and APB address and data lines, with a ``psel`` and a stream sink each. Each chain plays its own stimulus file through an RF stage and ADC of its own, modelled as in the top-level testbench, so that a gain code that appears on a chain's ``rf_gain`` in cycle ``c`` applies to that chain's samples from cycle ``c + SETTLE`` on. The bench logs every new gain code of each chain with its cycle. ``dv/tb/run_dual.py`` generates the frame once, gives chain 0 the signal with its noise and chain 1 the same noise-free signal turned by ``phase_deg`` with noise of its own, which is what two antennas of one chip see from a far source. It arms chain 0 before the frame and chain 1 ``arm_gap_cycles`` later, inside the preamble, so that the two detect on different passes. After the run it rebuilds each chain's pins from the stimulus and the logged gain codes, replays them through the reference model from that chain's first-sample cycle, and compares the model's gain code with the chain's in every cycle and every report word, and it reads the model's NCO load sample of each chain to show that the loads lie at least one symbol apart.
 
 The STS first-path tap phase of a chain (words 12 and 13) plus ``2*pi*w14/2^16``, the NCO phase at the middle STS pulse, gives the carrier phase of the first path at that pulse in the frame of the input. The difference of the two chains must equal the channel phase within 2 degrees. The tolerance covers the thermal noise of the two taps (about 0.1 degree at the levels of the case, from about 15 ADC steps of noise on a tap of about 10,000), the 6-bit rounding of two differently turned inputs, and the residual carrier of each chain over the STS. Each chain tracks its own carrier, and the tap holds the phase averaged over the STS rather than the phase at its middle, so a residual that changes during the STS leaves a different small offset in each chain. Two degrees is still small against the phase that angle of arrival needs, about 0.6 degree of angle for antennas half a wavelength apart. The uncorrected difference is printed beside it for comparison. You run it with ``make -f dv/tb/Makefile dual``, and ``make test`` runs it as a suite of its own.
 
+``dual_phase`` runs with the AGC off, so the gain stays at code 16, and ``dual_phase_agc`` runs the same frames with the AGC on in both chains.
+
 Not covered yet:
 
-- An automatic re-arm after an error frame with the host writing the next key and counter and ``STS_COMMIT`` during the re-armed search. ``sts_key_fresh`` covers a commit during search with host arms only.
 - A counter off by one over 200 frames. ``sts_counter_off_by_one`` checks single frames, and ``make measure-sts`` measures a wrong key and an early copy over 200 frames each.
+
+Cover points
+------------
+
+The cover points of the test plan are SVA cover properties in checkers of their own, ``trn_seq_cover``, ``trn_pac_cover``, ``trn_fpt_cover``, ``trn_sts_cover`` and ``trn_pld_cover`` in ``dv/checkers``, each bound to its unit like the assertion checkers. They look at the unit ports and at the sequencer state, outcome and writer signals that ``trn_seq_checker`` also takes, and at nothing else inside a unit. The top-level testbench is built with ``--coverage-user``, so every case writes the counts of its run to ``coverage.dat`` in its folder under ``build/tb/cases``.
+
+You check them with ``make cover-points`` (``dv/tb/cover_points.py``) after the ``ci`` set has run, for example after ``make test`` or ``make -f dv/tb/Makefile ci``. The script does not run any case. It takes the point names from the table below, reads the data of every case of the ``ci`` set, and prints each point with its count and the first cases that hit it. It fails when a point has no hit, when a point is missing from the data or held by two checkers, and when a case of the set has no data or data older than the testbench.
+
+The points are defined as follows where the table is too short:
+
+- A reset falls together with a rising clock edge, so the state of a reset point is the state of the last cycle before reset. ``HOLD`` is ``IDLE`` with the CIR held, as ``STATUS.STATE`` shows it, for the abort and reset points alike.
+- A first path counts only in an attempt whose STS check passed (``fpt_done``), because a first path on noise can land anywhere. Within one tap of the wrap means ``fpt_fp`` below 64 or at least ``64*(P-1)``, and ``fpt_sts_fp`` below 64 or at least 16,320.
+- The receiver cannot tell a frame sent under another counter. The runner therefore passes the counter offset of the frame of attempt ``N`` as the plusarg ``+counter_offset_N``, for the cases that have no steps of their own.
+- The windows are served only outside the running states, and the first-path unit reads from ``pac_done`` until the cycle after ``seq_stop``. The one cycle in which a served window read can be launched while a first-path read starts is therefore the ``REPORT`` cycle of an attempt that ends during the first-path run. The accumulator then takes the first-path request, and the window request, raised in the next cycle, is served after it.
+- The accumulator sends the AGC freeze for the SFD pass at the latest, so the gain step points cover ``SEARCH``, ``CFO`` and ``ACCUM``, the last before and after the first commit. A read by the payload unit has no point, because the accumulator does not report its uncorrectable-word flag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Checker
+     - Hit when
+     - Cases of the ``ci`` set that hit it
+   * - ``c_outcome_ok``
+     - ``trn_seq_cover``
+     - Outcome ``TRN_OK``
+     - HITBY_c_outcome_ok
+   * - ``c_outcome_acq_timeout``
+     - ``trn_seq_cover``
+     - Outcome ``TRN_ERR_ACQ_TIMEOUT``
+     - HITBY_c_outcome_acq_timeout
+   * - ``c_outcome_sfd_timeout``
+     - ``trn_seq_cover``
+     - Outcome ``TRN_ERR_SFD_TIMEOUT``
+     - HITBY_c_outcome_sfd_timeout
+   * - ``c_outcome_false_sfd``
+     - ``trn_seq_cover``
+     - Outcome ``TRN_ERR_FALSE_SFD``
+     - HITBY_c_outcome_false_sfd
+   * - ``c_outcome_ram``
+     - ``trn_seq_cover``
+     - Outcome ``TRN_ERR_RAM``
+     - HITBY_c_outcome_ram
+   * - ``c_outcome_sts_quality``
+     - ``trn_seq_cover``
+     - Outcome ``TRN_ERR_STS_QUALITY``
+     - HITBY_c_outcome_sts_quality
+   * - ``c_outcome_path_mismatch``
+     - ``trn_seq_cover``
+     - Outcome ``TRN_ERR_PATH_MISMATCH``
+     - HITBY_c_outcome_path_mismatch
+   * - ``c_outcome_length``
+     - ``trn_seq_cover``
+     - Outcome ``TRN_ERR_LENGTH``
+     - HITBY_c_outcome_length
+   * - ``c_outcome_crc``
+     - ``trn_seq_cover``
+     - Outcome ``TRN_ERR_CRC``
+     - HITBY_c_outcome_crc
+   * - ``c_outcome_cir_held``
+     - ``trn_seq_cover``
+     - Outcome ``TRN_ERR_CIR_HELD``
+     - HITBY_c_outcome_cir_held
+   * - ``c_outcome_aborted``
+     - ``trn_seq_cover``
+     - Outcome ``TRN_ERR_ABORTED``
+     - HITBY_c_outcome_aborted
+   * - ``c_outcome_pre_quality``
+     - ``trn_seq_cover``
+     - Outcome ``TRN_ERR_PRE_QUALITY``
+     - HITBY_c_outcome_pre_quality
+   * - ``c_outcome_two_units``
+     - ``trn_seq_cover``
+     - Errors of two units in the outcome cycle
+     - HITBY_c_outcome_two_units
+   * - ``c_outcome_abort_meets_unit``
+     - ``trn_seq_cover``
+     - An abort and a unit error in the outcome cycle
+     - HITBY_c_outcome_abort_meets_unit
+   * - ``c_abort_idle``
+     - ``trn_seq_cover``
+     - ``CTRL.ABORT`` written in ``IDLE``
+     - HITBY_c_abort_idle
+   * - ``c_abort_search``
+     - ``trn_seq_cover``
+     - ``CTRL.ABORT`` written in ``SEARCH``
+     - HITBY_c_abort_search
+   * - ``c_abort_cfo``
+     - ``trn_seq_cover``
+     - ``CTRL.ABORT`` written in ``CFO``
+     - HITBY_c_abort_cfo
+   * - ``c_abort_accum``
+     - ``trn_seq_cover``
+     - ``CTRL.ABORT`` written in ``ACCUM``
+     - HITBY_c_abort_accum
+   * - ``c_abort_sts``
+     - ``trn_seq_cover``
+     - ``CTRL.ABORT`` written in ``STS``
+     - HITBY_c_abort_sts
+   * - ``c_abort_payload``
+     - ``trn_seq_cover``
+     - ``CTRL.ABORT`` written in ``PAYLOAD``
+     - HITBY_c_abort_payload
+   * - ``c_abort_report``
+     - ``trn_seq_cover``
+     - ``CTRL.ABORT`` written in ``REPORT``
+     - HITBY_c_abort_report
+   * - ``c_abort_hold``
+     - ``trn_seq_cover``
+     - ``CTRL.ABORT`` written in ``HOLD``
+     - HITBY_c_abort_hold
+   * - ``c_reset_idle``
+     - ``trn_seq_cover``
+     - Reset after a cycle in ``IDLE``
+     - HITBY_c_reset_idle
+   * - ``c_reset_search``
+     - ``trn_seq_cover``
+     - Reset after a cycle in ``SEARCH``
+     - HITBY_c_reset_search
+   * - ``c_reset_cfo``
+     - ``trn_seq_cover``
+     - Reset after a cycle in ``CFO``
+     - HITBY_c_reset_cfo
+   * - ``c_reset_accum``
+     - ``trn_seq_cover``
+     - Reset after a cycle in ``ACCUM``
+     - HITBY_c_reset_accum
+   * - ``c_reset_sts``
+     - ``trn_seq_cover``
+     - Reset after a cycle in ``STS``
+     - HITBY_c_reset_sts
+   * - ``c_reset_payload``
+     - ``trn_seq_cover``
+     - Reset after a cycle in ``PAYLOAD``
+     - HITBY_c_reset_payload
+   * - ``c_reset_report``
+     - ``trn_seq_cover``
+     - Reset after a cycle in ``REPORT``
+     - HITBY_c_reset_report
+   * - ``c_reset_hold``
+     - ``trn_seq_cover``
+     - Reset after a cycle in ``HOLD``
+     - HITBY_c_reset_hold
+   * - ``c_gain_step_search``
+     - ``trn_seq_cover``
+     - ``fe_gain_step`` in ``SEARCH``
+     - HITBY_c_gain_step_search
+   * - ``c_gain_step_cfo``
+     - ``trn_seq_cover``
+     - ``fe_gain_step`` in ``CFO``
+     - HITBY_c_gain_step_cfo
+   * - ``c_gain_step_accum_empty``
+     - ``trn_seq_cover``
+     - ``fe_gain_step`` in ``ACCUM`` before the first commit
+     - HITBY_c_gain_step_accum_empty
+   * - ``c_gain_step_accum_committed``
+     - ``trn_seq_cover``
+     - ``fe_gain_step`` in ``ACCUM`` after a commit
+     - HITBY_c_gain_step_accum_committed
+   * - ``c_fifo_full_report_due``
+     - ``trn_seq_cover``
+     - The writer waits for room with 96 words in the FIFO
+     - HITBY_c_fifo_full_report_due
+   * - ``c_hold_detect``
+     - ``trn_seq_cover``
+     - A detection in ``SEARCH`` while the CIR is held
+     - HITBY_c_hold_detect
+   * - ``c_sfd_last_pass``
+     - ``trn_pac_cover``
+     - SFD declared in pass ``SFD_CFG.TIMEOUT``, the last one allowed
+     - HITBY_c_sfd_last_pass
+   * - ``c_ram_double_search``
+     - ``trn_pac_cover``
+     - RAM error from a search pass read
+     - HITBY_c_ram_double_search
+   * - ``c_ram_double_coherent``
+     - ``trn_pac_cover``
+     - RAM error from a coherent pass read
+     - HITBY_c_ram_double_coherent
+   * - ``c_ram_double_test``
+     - ``trn_pac_cover``
+     - RAM error from a read after the SFD (test or rescale pass)
+     - HITBY_c_ram_double_test
+   * - ``c_ram_double_first_path``
+     - ``trn_pac_cover``
+     - Uncorrectable word on a first-path read (``pac_rd_error``)
+     - HITBY_c_ram_double_first_path
+   * - ``c_ram_double_window``
+     - ``trn_pac_cover``
+     - Uncorrectable word on a window read (``pac_win_error``)
+     - HITBY_c_ram_double_window
+   * - ``c_window_meets_first_path``
+     - ``trn_pac_cover``
+     - A preamble window read launched in a cycle in which a first-path read starts
+     - HITBY_c_window_meets_first_path
+   * - ``c_first_path_pre_edge_s4``
+     - ``trn_fpt_cover``
+     - Preamble first path within one tap of the CIR wrap, S = 4
+     - HITBY_c_first_path_pre_edge_s4
+   * - ``c_first_path_pre_edge_s16``
+     - ``trn_fpt_cover``
+     - Preamble first path within one tap of the CIR wrap, S = 16
+     - HITBY_c_first_path_pre_edge_s16
+   * - ``c_first_path_sts_edge_s4``
+     - ``trn_fpt_cover``
+     - STS first path within one tap of the window wrap, S = 4
+     - HITBY_c_first_path_sts_edge_s4
+   * - ``c_first_path_sts_edge_s16``
+     - ``trn_fpt_cover``
+     - STS first path within one tap of the window wrap, S = 16
+     - HITBY_c_first_path_sts_edge_s16
+   * - ``c_sts_counter_plus_one``
+     - ``trn_sts_cover``
+     - STS window completed on a frame sent under the counter plus one
+     - HITBY_c_sts_counter_plus_one
+   * - ``c_sts_counter_minus_one``
+     - ``trn_sts_cover``
+     - STS window completed on a frame sent under the counter minus one
+     - HITBY_c_sts_counter_minus_one
+   * - ``c_pld_burst_1``
+     - ``trn_pld_cover``
+     - Payload decoded with its CRC matched at 1 pulse per bit
+     - HITBY_c_pld_burst_1
+   * - ``c_pld_burst_2``
+     - ``trn_pld_cover``
+     - The same at 2 pulses per bit
+     - HITBY_c_pld_burst_2
+   * - ``c_pld_burst_4``
+     - ``trn_pld_cover``
+     - The same at 4 pulses per bit
+     - HITBY_c_pld_burst_4
+   * - ``c_pld_burst_8``
+     - ``trn_pld_cover``
+     - The same at 8 pulses per bit
+     - HITBY_c_pld_burst_8
+   * - ``c_pld_burst_16``
+     - ``trn_pld_cover``
+     - The same at 16 pulses per bit
+     - HITBY_c_pld_burst_16
 
 Payload code and model
 ----------------------

@@ -49,13 +49,26 @@ def chain_samples(segment, seed):
     return samples, second, truth
 
 
-def pins_of(stim):
-    """ADC codes of a stimulus array at the unit RF gain, as the bench quantizes them."""
-    level = np.floor(stim.astype(np.float64) / trn_gen.STIM_SCALE + 0.5)
-    return np.clip(level, -32, 31).astype(np.int64)
+class GainLog:
+    """The gain codes of one chain by cycle, from the GAIN lines of the bench."""
+
+    def __init__(self, entries):
+        self.cycles = np.array([c for c, _ in entries], dtype=np.int64)
+        self.codes = np.array([g for _, g in entries], dtype=np.int64)
+
+    def at(self, cycles):
+        """The code on rf_gain in each of the given cycles."""
+        position = np.searchsorted(self.cycles, np.asarray(cycles, dtype=np.int64), side="right") - 1
+        return self.codes[np.maximum(position, 0)]
 
 
-def score(lib, image, pins, first, time0, words):
+def pins_of(stim, gains):
+    """ADC codes of a stimulus array as the bench quantizes them, with the gain of each sample."""
+    scaled = stim.astype(np.float64) / trn_gen.STIM_SCALE * 10 ** ((gains.astype(np.float64) - 16) / 10.0)
+    return np.clip(np.floor(scaled + 0.5), -32, 31).astype(np.int64)
+
+
+def score(lib, image, pins, first, time0, words, gain_at):
     """Run the model on one chain's pins from sample first on and compare the report."""
     context = lib.trn_new()
     for addr, value in sorted(image.items()):
@@ -65,7 +78,7 @@ def score(lib, image, pins, first, time0, words):
     total = len(pins) // 3
     done = 0
     cycle = 0
-    gain_ok = True
+    gain_bad = 0
     while not done and cycle < total + 400000:
         index = first + 3 * cycle
         lanes = []
@@ -74,8 +87,8 @@ def score(lib, image, pins, first, time0, words):
             lanes.append(pins[n] if 0 <= n < len(pins) else (0, 0))
         done = lib.trn_push(context, int(lanes[0][0]), int(lanes[0][1]), int(lanes[1][0]), int(lanes[1][1]),
                             int(lanes[2][0]), int(lanes[2][1]), 0, (time0 + TIME_STEP * cycle) % (1 << 40))
-        if lib.trn_rf_gain(context) != 16:
-            gain_ok = False
+        if lib.trn_rf_gain(context) != gain_at(cycle):
+            gain_bad += 1
         cycle += 1
     model = [lib.trn_report_word(context, k) for k in range(16)]
     trace = {"detect": lib.trn_trace(context, TRACE_DETECT_INDEX), "nco": lib.trn_trace(context, TRACE_NCO_INDEX)}
@@ -83,8 +96,8 @@ def score(lib, image, pins, first, time0, words):
     failures = []
     if not done:
         failures.append("model did not decide")
-    if not gain_ok:
-        failures.append("model stepped the RF gain, which this bench does not follow")
+    if gain_bad:
+        failures.append("rf_gain differs from the model in %d cycles" % gain_bad)
     for k in range(16):
         mask = 0xFFFF00FF if k == 0 else 0xFFFFFFFF
         if (words[k] ^ model[k]) & mask:
@@ -140,6 +153,7 @@ def run_case_file(path, lib):
                 if 0x014 <= addr <= 0x0AC or addr == run_case.REGS["STS_CFG"]:
                     lines.append("write %d %d %d" % (chain, addr, value))
             lines.append("write %d %d 1" % (chain, run_case.REGS["STS_COMMIT"]))
+        lines.append("settle %d" % ((image[run_case.REGS["AGC_TIMING"]] >> 16) & 0xFF))
         lines.append("arm 0")
         lines.append("play %d" % truth["length"])
         lines.append("wait_cycles %d" % truth["arm_gap"])
@@ -174,6 +188,13 @@ def run_case_file(path, lib):
     arms = {0: [], 1: []}
     for chain, cycle in re.findall(r"^ARM chain (\d) cycle (\d+)", text, re.M):
         arms[int(chain)].append(int(cycle))
+    gain_entries = {0: [], 1: []}
+    for chain, cycle, code in re.findall(r"^GAIN chain (\d) cycle (\d+) code (\d+)", text, re.M):
+        gain_entries[int(chain)].append((int(cycle), int(code)))
+    gain_logs = [GainLog(gain_entries[chain]) for chain in range(2)]
+    if not gain_entries[0] or not gain_entries[1]:
+        failures.append("no gain code logged")
+        truths = []
     reports = {0: [], 1: []}
     for chain, words in re.findall(r"^REPORT chain (\d) cycle \d+ words((?: [0-9a-f]{8})+)", text, re.M):
         reports[int(chain)].append([int(w, 16) for w in words.split()])
@@ -194,11 +215,15 @@ def run_case_file(path, lib):
         nco_stream = []
         for chain in range(2):
             words = reports[chain][index]
-            pins = pins_of(stims[chain][stream_base:stream_base + truth["length"]])
+            settle = (images[index][run_case.REGS["AGC_TIMING"]] >> 16) & 0xFF
+            stim = stims[chain][stream_base:stream_base + truth["length"]]
+            sample_cycles = play_cycle + np.arange(len(stim)) // 3
+            pins = pins_of(stim, gain_logs[chain].at(sample_cycles - settle).reshape(-1, 1))
             first_cycle = arms[chain][index] + ARM_LAT
             first = 3 * (first_cycle - play_cycle)
             time0 = (play_time + TIME_STEP * (first_cycle - play_cycle)) % (1 << 40)
-            problems, trace = score(lib, images[index], pins, first, time0, words)
+            problems, trace = score(lib, images[index], pins, first, time0, words,
+                                    lambda cycle, log=gain_logs[chain], base=first_cycle: int(log.at([base + cycle])[0]))
             failures += ["frame %d chain %d: %s" % (index, chain, p) for p in problems]
             if words[0] & 0xF != 0:
                 failures.append("frame %d chain %d: code %d, expected OK" % (index, chain, words[0] & 0xF))

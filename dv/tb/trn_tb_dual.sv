@@ -8,6 +8,7 @@ module trn_tb_dual;
   `include "trn_regs.vh"
 
   localparam int CHAINS = 2;
+  localparam int MAX_SETTLE = 256;
 
   // Pins shared by the chains
   logic clk = 1'b0;
@@ -84,10 +85,16 @@ module trn_tb_dual;
     $display("ERROR cycle %0d: %s", cycle, message);
   endtask
 
-  // Quantize like the ADC at the unit RF gain. The AGC stays off in this
-  // bench, so the gain code never leaves its initial value.
-  function automatic logic [5:0] adc_quantize(input real analog);
-    int level = int'($floor(analog + 0.5));
+  // RF gain stage and ADC of each chain. A code that appears on rf_gain in
+  // cycle c applies to the samples of cycle c + settle on.
+  int settle = 16;
+  logic [4:0] gain_line[CHAINS][MAX_SETTLE];
+  logic [4:0] gain_logged[CHAINS];
+  bit gain_known[CHAINS];
+
+  function automatic logic [5:0] adc_quantize(input real analog, input int gain);
+    real scaled = analog * (10.0 ** ((real'(gain) - 16.0) / 10.0));
+    int level = int'($floor(scaled + 0.5));
     if (level > 31) level = 31;
     if (level < -32) level = -32;
     return level[5:0];
@@ -98,20 +105,34 @@ module trn_tb_dual;
     logic [31:0] word;
     logic [17:0] next_i;
     logic [17:0] next_q;
+    int gain;
     for (int chain = 0; chain < CHAINS; chain++) begin
       adc_i[chain] = '0;
       adc_q[chain] = '0;
+      gain_logged[chain] = 5'd0;
+      gain_known[chain] = 1'b0;
     end
     forever begin
       @(posedge clk);
       tb_time <= tb_time + 40'd192;
       if (play_start == cycle + 1) $display("PLAY cycle %0d time %0d", cycle + 1, tb_time + 40'd192);
       for (int chain = 0; chain < CHAINS; chain++) begin
+
+        // Log every new gain code with the cycle that carried it
+        if (!$isunknown(rf_gain[chain]) && (!gain_known[chain] || rf_gain[chain] != gain_logged[chain])) begin
+          $display("GAIN chain %0d cycle %0d code %0d", chain, cycle, rf_gain[chain]);
+          gain_logged[chain] = rf_gain[chain];
+          gain_known[chain] = 1'b1;
+        end
+        gain_line[chain][cycle%MAX_SETTLE] = rf_gain[chain];
+        if (cycle + 1 >= settle) gain = int'(gain_line[chain][(cycle+1-settle)%MAX_SETTLE]);
+        else gain = int'(rf_gain[chain]);
+
         for (int lane = 0; lane < 3; lane++) begin
           if (play_start >= 0 && cycle + 1 >= play_start && play_left > 0) begin
             void'($fread(word, stim_fd[chain]));
-            next_i[6*lane+:6] = adc_quantize(real'($signed({word[23:16], word[31:24]})) / 256.0);
-            next_q[6*lane+:6] = adc_quantize(real'($signed({word[7:0], word[15:8]})) / 256.0);
+            next_i[6*lane+:6] = adc_quantize(real'($signed({word[23:16], word[31:24]})) / 256.0, gain);
+            next_q[6*lane+:6] = adc_quantize(real'($signed({word[7:0], word[15:8]})) / 256.0, gain);
           end else begin
             next_i[6*lane+:6] = '0;
             next_q[6*lane+:6] = '0;
@@ -243,6 +264,7 @@ module trn_tb_dual;
           play_start = cycle + 2;
         end
         "wait_cycles": repeat (a) @(posedge clk);
+        "settle": settle = int'(a);
         "wait_reports": begin
           limit = cycle + b;
           while ((reports[0] + reports[1]) < a && cycle < limit) @(posedge clk);
