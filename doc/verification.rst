@@ -125,7 +125,7 @@ The time base starts at 0xFF_FFF0_0000, so it wraps during every test, and adds 
 Scoreboard
 ~~~~~~~~~~
 
-The testbench records the pins of every cycle (samples, ``tb_sync``, ``tb_time`` and ``rf_gain``). When a report packet arrives, it finds the attempt's first-sample cycle from the arm time in words 2 and 3. For an attempt armed by the host, that cycle must be exactly ``TRN_ARM_LAT`` cycles after the access phase of the arm write. It then loads the register image in force at the arm into the model, arms the model with the arm time, and pushes every recorded cycle from the first sample on until the model has decided. The ``rf_gain`` of every pushed cycle must equal the model's, and the 16 report words must equal the model's bit for bit. Only the attempt number is masked, because the model counts its own arms. The testbench checks the attempt number itself against the reports since reset. After a successful attempt the case can read the preamble CIR window over APB, ``P`` taps, and compare every word with the model's committed CIR. In the same way it can read the STS CIR window at 0x1000 (512 words) and compare it with the model's window. That check needs a window that the model knows exactly, so it fails when the last scored attempt ended inside its window. The preamble check follows every attempt that is expected to succeed in a case that sets ``cir``. The STS check follows every attempt of a case that sets ``sts``, or ``cir`` when ``sts`` is not given, and a segment can turn it off with ``"expect": {"sts": false}``. In the ``ci`` set that makes 34 STS window comparisons in 20 cases, with AGC steps, multipath and drift among them.
+The testbench records the pins of every cycle (samples, ``tb_sync``, ``tb_time`` and ``rf_gain``). When a report packet arrives, it finds the attempt's first-sample cycle from the arm time in words 2 and 3. For an attempt armed by the host, that cycle must be exactly ``TRN_ARM_LAT`` cycles after the access phase of the arm write. It then loads the register image in force at the arm into the model, arms the model with the arm time, and pushes every recorded cycle from the first sample on until the model has decided. The ``rf_gain`` of every pushed cycle must equal the model's, and the 16 report words must equal the model's bit for bit. Only the attempt number is masked, because the model counts its own arms. The testbench checks the attempt number itself against the reports since reset. After a successful attempt the case can read the preamble CIR window over APB, ``P`` taps, and compare every word with the model's committed CIR. In the same way it can read the STS CIR window at 0x1000 (512 words) and compare it with the model's window. That check needs a window that the model knows exactly, so it fails when the last scored attempt ended inside its window. The preamble check follows every attempt that is expected to succeed in a case that sets ``cir``. The STS check follows every attempt of a case that sets ``sts``, or ``cir`` when ``sts`` is not given, and a segment can turn it off with ``"expect": {"sts": false}``. In the ``ci`` set that makes 62 STS window comparisons in 31 cases, with AGC steps, multipath and drift among them.
 
 The register image that is loaded into the model covers ``FRAME`` to ``STS_COUNTER3`` and ``STS_CFG``. Every attempt of a case is preceded by a write of ``STS_COMMIT``, unless the case sets ``"sts_commit": false``. The testbench logs each commit and replays the commits up to the arm cycle into the model before it arms it, because a commit only sets the fresh flag.
 
@@ -461,7 +461,7 @@ The points are defined as follows where the table is too short:
 - A reset falls together with a rising clock edge, so the state of a reset point is the state of the last cycle before reset. ``HOLD`` is ``IDLE`` with the CIR held, as ``STATUS.STATE`` shows it, for the abort and reset points alike.
 - A first path counts only in an attempt whose STS check passed (``fpt_done``), because a first path on noise can land anywhere. Within one tap of the wrap means ``fpt_fp`` below 64 or at least ``64*(P-1)``, and ``fpt_sts_fp`` below 64 or at least 16,320.
 - The receiver cannot tell a frame sent under another counter. The runner therefore passes the counter offset of the frame of attempt ``N`` as the plusarg ``+counter_offset_N``, for the cases that have no steps of their own.
-- The windows are served only outside the running states, and the first-path unit reads from ``pac_done`` until the cycle after ``seq_stop``. The one cycle in which a served window read can be launched while a first-path read starts is therefore the ``REPORT`` cycle of an attempt that ends during the first-path run. The accumulator then takes the first-path request, and the window request, raised in the next cycle, is served after it.
+- The windows are served only outside the running states, and the first-path unit reads from ``pac_done`` on and lowers its request in the cycle after ``seq_stop``. The one cycle in which a served window read can be launched while a first-path read starts is therefore the ``REPORT`` cycle of an attempt that ends during the first-path run. The accumulator then takes the first-path request, and the window request, raised in the next cycle, is served after it.
 - The accumulator sends the AGC freeze for the SFD pass at the latest, so the gain step points cover ``SEARCH``, ``CFO`` and ``ACCUM``, the last before and after the first commit. A read by the payload unit has no point, because the accumulator does not report its uncorrectable-word flag.
 
 .. list-table::
@@ -474,219 +474,219 @@ The points are defined as follows where the table is too short:
    * - ``c_outcome_ok``
      - ``trn_seq_cover``
      - Outcome ``TRN_OK``
-     - HITBY_c_outcome_ok
+     - ``abort_payload``, ``acq_strong_l31``, ``agc_window_short``, ``arm_ahead_0us`` and 70 more
    * - ``c_outcome_acq_timeout``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_ACQ_TIMEOUT``
-     - HITBY_c_outcome_acq_timeout
+     - ``abort_edges``, ``acq_agc_steps_noise``, ``acq_quiet_noise_l127``, ``acq_quiet_noise_l31`` and 14 more
    * - ``c_outcome_sfd_timeout``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_SFD_TIMEOUT``
-     - HITBY_c_outcome_sfd_timeout
+     - ``carrier_residual_sweep``, ``err_meet_units``, ``level_drop_late``, ``noise_forced_acq`` and 3 more
    * - ``c_outcome_false_sfd``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_FALSE_SFD``
-     - HITBY_c_outcome_false_sfd
+     - ``err_meet_units``, ``false_sfd``, ``noise_forced_acq``, ``rearm_errors``
    * - ``c_outcome_ram``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_RAM``
-     - HITBY_c_outcome_ram
+     - ``err_meet_search``, ``err_meet_units``, ``err_ram_double``, ``ram_double_error`` and 2 more
    * - ``c_outcome_sts_quality``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_STS_QUALITY``
-     - HITBY_c_outcome_sts_quality
+     - ``pld_enable_mismatch``, ``rearm_key_commit``, ``rearm_quality``, ``sts_counter_off_by_one`` and 4 more
    * - ``c_outcome_path_mismatch``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_PATH_MISMATCH``
-     - HITBY_c_outcome_path_mismatch
+     - ``rearm_quality``
    * - ``c_outcome_length``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_LENGTH``
-     - HITBY_c_outcome_length
+     - ``pld_error_rearm``, ``pld_length_invalid``, ``pld_noisy_multipath``
    * - ``c_outcome_crc``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_CRC``
-     - HITBY_c_outcome_crc
+     - ``pld_cfg_extremes``, ``pld_crc_error``, ``pld_enable_mismatch``, ``pld_error_rearm`` and 1 more
    * - ``c_outcome_cir_held``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_CIR_HELD``
-     - HITBY_c_outcome_cir_held
+     - ``cir_hold``, ``err_meet_search``, ``err_meet_timeout``, ``hold_readout``
    * - ``c_outcome_aborted``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_ABORTED``
-     - HITBY_c_outcome_aborted
+     - ``abort_edges``, ``abort_payload``, ``abort_states``, ``err_meet_abort`` and 8 more
    * - ``c_outcome_pre_quality``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_PRE_QUALITY``
-     - HITBY_c_outcome_pre_quality
+     - ``err_meet_units``, ``hold_readout``, ``noise_forced_acq``, ``rearm_quality``
    * - ``c_outcome_two_units``
      - ``trn_seq_cover``
      - Errors of two units in the outcome cycle
-     - HITBY_c_outcome_two_units
+     - ``err_meet_units``
    * - ``c_outcome_abort_meets_unit``
      - ``trn_seq_cover``
      - An abort and a unit error in the outcome cycle
-     - HITBY_c_outcome_abort_meets_unit
+     - ``err_meet_abort``
    * - ``c_abort_idle``
      - ``trn_seq_cover``
      - ``CTRL.ABORT`` written in ``IDLE``
-     - HITBY_c_abort_idle
+     - ``abort_edges``, ``fifo_wait_abort``, ``reg_map``
    * - ``c_abort_search``
      - ``trn_seq_cover``
      - ``CTRL.ABORT`` written in ``SEARCH``
-     - HITBY_c_abort_search
+     - ``abort_edges``, ``abort_states``, ``err_meet_timeout``, ``fifo_wait_abort`` and 3 more
    * - ``c_abort_cfo``
      - ``trn_seq_cover``
      - ``CTRL.ABORT`` written in ``CFO``
-     - HITBY_c_abort_cfo
+     - ``abort_states``, ``err_meet_timeout``, ``win_traffic``
    * - ``c_abort_accum``
      - ``trn_seq_cover``
      - ``CTRL.ABORT`` written in ``ACCUM``
-     - HITBY_c_abort_accum
+     - ``abort_states``, ``err_meet_abort``
    * - ``c_abort_sts``
      - ``trn_seq_cover``
      - ``CTRL.ABORT`` written in ``STS``
-     - HITBY_c_abort_sts
+     - ``abort_states``, ``err_meet_abort``, ``sts_abort_window``, ``win_meets_fpt_read``
    * - ``c_abort_payload``
      - ``trn_seq_cover``
      - ``CTRL.ABORT`` written in ``PAYLOAD``
-     - HITBY_c_abort_payload
+     - ``abort_payload``
    * - ``c_abort_report``
      - ``trn_seq_cover``
      - ``CTRL.ABORT`` written in ``REPORT``
-     - HITBY_c_abort_report
+     - ``abort_edges``, ``err_meet_timeout``
    * - ``c_abort_hold``
      - ``trn_seq_cover``
      - ``CTRL.ABORT`` written in ``HOLD``
-     - HITBY_c_abort_hold
+     - ``hold_readout``
    * - ``c_reset_idle``
      - ``trn_seq_cover``
      - Reset after a cycle in ``IDLE``
-     - HITBY_c_reset_idle
+     - ``reset_states``, ``reset_traffic``
    * - ``c_reset_search``
      - ``trn_seq_cover``
      - Reset after a cycle in ``SEARCH``
-     - HITBY_c_reset_search
+     - ``reset_states``
    * - ``c_reset_cfo``
      - ``trn_seq_cover``
      - Reset after a cycle in ``CFO``
-     - HITBY_c_reset_cfo
+     - ``reset_states``
    * - ``c_reset_accum``
      - ``trn_seq_cover``
      - Reset after a cycle in ``ACCUM``
-     - HITBY_c_reset_accum
+     - ``reset_traffic``
    * - ``c_reset_sts``
      - ``trn_seq_cover``
      - Reset after a cycle in ``STS``
-     - HITBY_c_reset_sts
+     - ``reset_states``
    * - ``c_reset_payload``
      - ``trn_seq_cover``
      - Reset after a cycle in ``PAYLOAD``
-     - HITBY_c_reset_payload
+     - ``abort_payload``
    * - ``c_reset_report``
      - ``trn_seq_cover``
      - Reset after a cycle in ``REPORT``
-     - HITBY_c_reset_report
+     - ``reset_report``
    * - ``c_reset_hold``
      - ``trn_seq_cover``
      - Reset after a cycle in ``HOLD``
-     - HITBY_c_reset_hold
+     - ``reset_states``
    * - ``c_gain_step_search``
      - ``trn_seq_cover``
      - ``fe_gain_step`` in ``SEARCH``
-     - HITBY_c_gain_step_search
+     - ``acq_agc_steps_noise``, ``agc_window_short``, ``arrival_after_arm``, ``clean_l127_s4_agc`` and 13 more
    * - ``c_gain_step_cfo``
      - ``trn_seq_cover``
      - ``fe_gain_step`` in ``CFO``
-     - HITBY_c_gain_step_cfo
+     - ``arrival_after_arm``, ``first_pass_gain_step``, ``gain_step_single``, ``pld_cfg_extremes`` and 4 more
    * - ``c_gain_step_accum_empty``
      - ``trn_seq_cover``
      - ``fe_gain_step`` in ``ACCUM`` before the first commit
-     - HITBY_c_gain_step_accum_empty
+     - ``gain_step_refill``, ``pld_cfg_extremes``, ``pld_fast_ppm``, ``pld_noisy_multipath`` and 2 more
    * - ``c_gain_step_accum_committed``
      - ``trn_seq_cover``
      - ``fe_gain_step`` in ``ACCUM`` after a commit
-     - HITBY_c_gain_step_accum_committed
+     - ``agc_window_short``, ``clean_l127_s4_agc``, ``first_pass_gain_step``, ``gain_step_double`` and 13 more
    * - ``c_fifo_full_report_due``
      - ``trn_seq_cover``
      - The writer waits for room with 96 words in the FIFO
-     - HITBY_c_fifo_full_report_due
+     - ``bp_payload_queue``, ``fifo_wait_abort``, ``rearm_fifo_room``, ``reset_states``
    * - ``c_hold_detect``
      - ``trn_seq_cover``
      - A detection in ``SEARCH`` while the CIR is held
-     - HITBY_c_hold_detect
+     - ``cir_hold``, ``err_meet_search``, ``err_meet_timeout``, ``hold_readout``
    * - ``c_sfd_last_pass``
      - ``trn_pac_cover``
      - SFD declared in pass ``SFD_CFG.TIMEOUT``, the last one allowed
-     - HITBY_c_sfd_last_pass
+     - ``noise_forced_acq``, ``sfd_last_symbol``
    * - ``c_ram_double_search``
      - ``trn_pac_cover``
      - RAM error from a search pass read
-     - HITBY_c_ram_double_search
+     - ``ram_double_ports``
    * - ``c_ram_double_coherent``
      - ``trn_pac_cover``
      - RAM error from a coherent pass read
-     - HITBY_c_ram_double_coherent
+     - ``err_ram_double``, ``ram_double_error``, ``rearm_errors``
    * - ``c_ram_double_test``
      - ``trn_pac_cover``
      - RAM error from a read after the SFD (test or rescale pass)
-     - HITBY_c_ram_double_test
+     - ``err_ram_double``
    * - ``c_ram_double_first_path``
      - ``trn_pac_cover``
      - Uncorrectable word on a first-path read (``pac_rd_error``)
-     - HITBY_c_ram_double_first_path
+     - ``ram_double_ports``
    * - ``c_ram_double_window``
      - ``trn_pac_cover``
      - Uncorrectable word on a window read (``pac_win_error``)
-     - HITBY_c_ram_double_window
+     - ``win_busy``
    * - ``c_window_meets_first_path``
      - ``trn_pac_cover``
      - A preamble window read launched in a cycle in which a first-path read starts
-     - HITBY_c_window_meets_first_path
+     - ``win_meets_fpt_read``
    * - ``c_first_path_pre_edge_s4``
      - ``trn_fpt_cover``
      - Preamble first path within one tap of the CIR wrap, S = 4
-     - HITBY_c_first_path_pre_edge_s4
+     - ``fp_window_edges``
    * - ``c_first_path_pre_edge_s16``
      - ``trn_fpt_cover``
      - Preamble first path within one tap of the CIR wrap, S = 16
-     - HITBY_c_first_path_pre_edge_s16
+     - ``fp_window_edges``
    * - ``c_first_path_sts_edge_s4``
      - ``trn_fpt_cover``
      - STS first path within one tap of the window wrap, S = 4
-     - HITBY_c_first_path_sts_edge_s4
+     - ``fp_window_edges``
    * - ``c_first_path_sts_edge_s16``
      - ``trn_fpt_cover``
      - STS first path within one tap of the window wrap, S = 16
-     - HITBY_c_first_path_sts_edge_s16
+     - ``fp_window_edges``, ``sts_window_edge_s16``
    * - ``c_sts_counter_plus_one``
      - ``trn_sts_cover``
      - STS window completed on a frame sent under the counter plus one
-     - HITBY_c_sts_counter_plus_one
+     - ``sts_counter_off_by_one``
    * - ``c_sts_counter_minus_one``
      - ``trn_sts_cover``
      - STS window completed on a frame sent under the counter minus one
-     - HITBY_c_sts_counter_minus_one
+     - ``sts_counter_off_by_one``
    * - ``c_pld_burst_1``
      - ``trn_pld_cover``
      - Payload decoded with its CRC matched at 1 pulse per bit
-     - HITBY_c_pld_burst_1
+     - ``abort_payload``, ``bp_payload_queue``, ``pld_back_to_back``, ``pld_bursts`` and 3 more
    * - ``c_pld_burst_2``
      - ``trn_pld_cover``
      - The same at 2 pulses per bit
-     - HITBY_c_pld_burst_2
+     - ``pld_back_to_back``, ``pld_bursts``, ``pld_error_rearm``, ``pld_lengths`` and 3 more
    * - ``c_pld_burst_4``
      - ``trn_pld_cover``
      - The same at 4 pulses per bit
-     - HITBY_c_pld_burst_4
+     - ``pld_back_to_back``, ``pld_bursts``, ``pld_cfg_extremes``, ``pld_long_preamble_ppm`` and 3 more
    * - ``c_pld_burst_8``
      - ``trn_pld_cover``
      - The same at 8 pulses per bit
-     - HITBY_c_pld_burst_8
+     - ``pld_bursts``, ``pld_enable_mismatch``, ``pld_random``
    * - ``c_pld_burst_16``
      - ``trn_pld_cover``
      - The same at 16 pulses per bit
-     - HITBY_c_pld_burst_16
+     - ``pld_bursts``, ``pld_noisy_multipath``, ``pld_ppm_r7``, ``pld_random``
 
 Payload code and model
 ----------------------

@@ -27,13 +27,13 @@ module trn_seq_cover (
   logic [3:0] shown_state;
   assign shown_state = (fsm_state == TRN_ST_IDLE && seq_cir_hold) ? TRN_ST_HOLD : fsm_state;
 
-  // Keep the state of each cycle from its falling edge, because a reset that
-  // falls with a rising edge clears the state in the same time step
-  bit out_of_reset = 1'b0;
-  logic [3:0] state_before_reset = '0;
-  always @(negedge clk) begin
-    out_of_reset <= rst_n;
-    state_before_reset <= shown_state;
+  // Keep the state and the reset of the last edge in flops of their own, so
+  // that the first edge in reset still sees the state of the cycle before it
+  bit was_out_of_reset = 1'b0;
+  logic [3:0] last_state = '0;
+  always @(posedge clk) begin
+    was_out_of_reset <= rst_n;
+    last_state <= shown_state;
   end
 
   // Count the outcome requests of one cycle
@@ -94,21 +94,21 @@ module trn_seq_cover (
 
   // Reset in every state, power-up aside
   c_reset_idle :
-  cover property (@(negedge rst_n) out_of_reset && state_before_reset == TRN_ST_IDLE);
+  cover property (@(posedge clk) !rst_n && was_out_of_reset && last_state == TRN_ST_IDLE);
   c_reset_search :
-  cover property (@(negedge rst_n) out_of_reset && state_before_reset == TRN_ST_SEARCH);
+  cover property (@(posedge clk) !rst_n && was_out_of_reset && last_state == TRN_ST_SEARCH);
   c_reset_cfo :
-  cover property (@(negedge rst_n) out_of_reset && state_before_reset == TRN_ST_CFO);
+  cover property (@(posedge clk) !rst_n && was_out_of_reset && last_state == TRN_ST_CFO);
   c_reset_accum :
-  cover property (@(negedge rst_n) out_of_reset && state_before_reset == TRN_ST_ACCUM);
+  cover property (@(posedge clk) !rst_n && was_out_of_reset && last_state == TRN_ST_ACCUM);
   c_reset_sts :
-  cover property (@(negedge rst_n) out_of_reset && state_before_reset == TRN_ST_STS);
+  cover property (@(posedge clk) !rst_n && was_out_of_reset && last_state == TRN_ST_STS);
   c_reset_payload :
-  cover property (@(negedge rst_n) out_of_reset && state_before_reset == TRN_ST_PAYLOAD);
+  cover property (@(posedge clk) !rst_n && was_out_of_reset && last_state == TRN_ST_PAYLOAD);
   c_reset_report :
-  cover property (@(negedge rst_n) out_of_reset && state_before_reset == TRN_ST_REPORT);
+  cover property (@(posedge clk) !rst_n && was_out_of_reset && last_state == TRN_ST_REPORT);
   c_reset_hold :
-  cover property (@(negedge rst_n) out_of_reset && state_before_reset == TRN_ST_HOLD);
+  cover property (@(posedge clk) !rst_n && was_out_of_reset && last_state == TRN_ST_HOLD);
 
   // Gain steps in the states of accumulation
   c_gain_step_search :
