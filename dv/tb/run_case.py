@@ -242,7 +242,8 @@ def flip_sample(truths, token):
     A word planted there is read first by pass PASS + 1, and the half pass
     keeps the planting clear of any pipeline latency of the read. PASS "sfd"
     is the pass in which the model declares the SFD, so the test pass reads it,
-    and "sfd+1" is the test pass, so the first-path reads meet it first.
+    and "sfd+1" plants it after the test pass has read the tap, so that the
+    first-path reads meet it first.
     """
     _, index, number, tap = token.split(":")
     truth = truths[int(index)]
