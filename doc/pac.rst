@@ -296,7 +296,7 @@ A level pass measures the level ratio
 
 which is folded into the pending scale after the tags of the wait pass (fold list ``F_{v+1}``), so the reference is read at the new level from pass ``v + 2`` on. The level pass does not commit, because ``d != +1``. It enters the SFD history, the mismatch count, the tracking rule and the freeze rule with ``r = +256, d = +1`` when ``r_v > 0`` and ``r = -256, d = -1`` otherwise, because its magnitude is the level and its sign the symbol.
 
-The wait pass started before ``lambda_v`` was known, so its writes hold the reference at the old level and it never commits. Its metric is brought to the new level, and the result replaces ``r`` and ``d`` everywhere (SFD history, mismatch count, tracking, freeze, and the false-SFD test when the wait pass is the test pass):
+The wait pass started before ``lambda_v`` was known, so its writes hold the reference at the old level and it never commits. Its metric is brought to the new level, and the result replaces ``r`` and ``d`` everywhere (SFD history, mismatch count, tracking, freeze, and the false-SFD test when the wait pass is pass ``J + 1``):
 
 .. code-block:: text
 
@@ -304,7 +304,7 @@ The wait pass started before ``lambda_v`` was known, so its writes hold the refe
     r' = -min(floor(|r| * 256 / m_v), 512)    when r < 0
     d' = +1 when r' > PLUS, -1 when r' < -PLUS, 0 otherwise
 
-The test pass ``J + 1`` is never a level candidate. It is a wait pass when pass ``J`` is a level pass.
+The test passes ``J + 1`` and ``J + 2`` are never level candidates. Pass ``J + 1`` is a wait pass when pass ``J`` is a level pass.
 
 The second rule of ``D`` looks at ``B_{j-1}`` because the metric of a pass is known only after the next pass has started. It needs three passes in band so that noise at a low signal level does not start a level pass, which would scale the reference down and raise the noise of every later metric. Empty SFD symbols are faint at a fair signal level, so they do not count. They do not end the count either, because a drop just before an SFD that begins with empty symbols must still be measured on its first nonzero symbols.
 
@@ -320,7 +320,7 @@ A slip is an ``fe_slip_valid`` event with index ``X = fe_slip_index``, late when
 
 At a boundary the commit of the ending pass acts before the slip is taken. ``pac_slip_pending`` gives ``d`` as a 2-bit signed value. Slips are ignored in search, and no slip is taken after the start of the pass after the SFD.
 
-An early slip taken at the start of the test pass ``J + 1`` is dropped at the end of that pass: ``d`` returns to its value before that slip for the rescale pass, and ``pac_slips`` does not count it. From ``pac_sfd`` to the end of the test pass, ``pac_slip_pending`` gives ``d`` of pass ``J`` after its commit, so that slip is never in it. Such a slip lies inside the SFD pass (``s_J <= X < s_J + P``), so the drift fraction ``f_J`` at the start of pass ``J`` does not include it, and applying it would move the final CIR one tap against ``pac_drift_ref``. A late slip taken there only moves the start of the test pass.
+An early slip taken at the start of the first test pass ``J + 1`` holds for both test passes and is dropped at the end of pass ``J + 2``: ``d`` returns to its value before that slip for the rescale pass, and ``pac_slips`` does not count it. From ``pac_sfd`` to the end of pass ``J + 2``, ``pac_slip_pending`` gives ``d`` of pass ``J`` after its commit, so that slip is never in it. Such a slip lies inside the SFD pass (``s_J <= X < s_J + P``), so the drift fraction ``f_J`` at the start of pass ``J`` does not include it, and applying it would move the final CIR one tap against ``pac_drift_ref``. A late slip taken there only moves the start of the test passes.
 
 Peak tap
 ~~~~~~~~
@@ -334,7 +334,7 @@ While ``N < 4`` the peak tap is ``P/4``. From the commit that brings ``N`` to 4 
 Tracking and AGC freeze
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A pass with ``N > 0`` that is not erased, has ``d != 0`` and is not the test pass (see After the SFD) sends a tracking event ``pac_trk_valid`` with ``pac_trk_index = s_j + P + TRN_EVENT_LEAD``. The error vector is ``(d*M_re, d*M_im)`` normalised to 31 bits:
+A pass with ``N > 0`` that is not erased, has ``d != 0`` and is not a test pass (see After the SFD) sends a tracking event ``pac_trk_valid`` with ``pac_trk_index = s_j + P + TRN_EVENT_LEAD``. The error vector is ``(d*M_re, d*M_im)`` normalised to 31 bits:
 
 .. code-block:: text
 
@@ -370,6 +370,8 @@ Every coherent pass up to the SFD, erased or not, enters a history of its result
 
 The SFD is declared at pass ``J``, the first pass with ``J >= N_sfd - 1``, ``C_J >= CORR * Z`` and ``MM_J <= MISMATCH_MAX``. A pass with ``j >= N_sfd - 1`` and ``C_j >= CORR * Z`` but ``MM_j > MISMATCH_MAX`` is a rejected candidate, and gives one ``pac_reject`` pulse.
 
+The reset ``CORR`` of 0.5 places the threshold halfway between zero and a clean SFD (``256 * Z``). At the operating point of ``make measure-timing``, with the pattern 0, +1, 0, -1, +1, 0, 0, -1 (``Z`` = 4), the SFD pass correlates to 959 on average with a spread of 126. A Gaussian correlation then falls below 512 on 0.02% of the frames, against 0.57% below 640 (``CORR`` = 0.625). A preamble that continues correlates with this pattern to 0 with the same spread and reaches 512 on 2.4e-5 of its passes. Such a pass must also pass the mismatch test, so at least four of the six preamble symbols that meet the pattern values 0 and -1 must decide that value, which a preamble symbol does on at most 2.3% of passes.
+
 ``pac_sfd`` is sent for pass ``J`` with ``pac_sfd_index = s_J`` and ``pac_sfd_time`` the time base of sample ``s_J``, that is ``acq_mf_time + 64*lane`` of the cycle and lane in which output ``s_J`` was presented. Both hold until the next ``seq_start``.
 
 When pass number ``TIMEOUT`` ends without a declaration, the attempt ends with ``TRN_ERR_SFD_TIMEOUT``. Passes count from 0 at coherent start, erased passes included, and pass ``TIMEOUT`` itself may still declare.
@@ -377,13 +379,20 @@ When pass number ``TIMEOUT`` ends without a declaration, the attempt ends with `
 After the SFD
 -------------
 
-The pass ``J + 1`` after the SFD is the test pass. It runs as a coherent pass (reads, metric, writes to the set that is not committed) but never commits and sends no tracking event. If it is not erased and ``r > FALSE``, the attempt ends with ``TRN_ERR_FALSE_SFD``.
-
-Otherwise, at the end of the test pass, the final scale is
+The two passes ``J + 1`` and ``J + 2`` after the SFD are the test passes. Each runs as a coherent pass (reads, metric, writes to the set that is not committed) but never commits and sends no tracking event. At the end of pass ``J + 2`` the SFD is false when
 
 .. code-block:: text
 
-    g_R = fold(g_{J+1}, F_{J+1} followed by every tag with s_{J+1} < T < s_{J+1} + P in index order)
+    K = number of test passes that are not erased
+    K > 0  and  sum of r over those K passes > K * FALSE
+
+and the attempt then ends with ``TRN_ERR_FALSE_SFD``. The result of pass ``J + 1`` alone never ends the attempt.
+
+Otherwise, at the end of pass ``J + 2``, the final scale is
+
+.. code-block:: text
+
+    g_R = fold(g_{J+1}, F_{J+1} followed by every tag with s_{J+1} < T < s_{J+2} + P in index order)
 
 If ``g_R != 2^14`` or ``d != 0``, one rescale pass runs. It reads the committed set, writes the other set with
 
@@ -391,7 +400,31 @@ If ``g_R != 2^14`` or ``d != 0``, one rescale pass runs. It reads the committed 
 
     new(t) = sat((c(t - d) * g_R + 2^13) >> 14)      for t = 0 .. P-1
 
-and commits (steps 1 and 3 to 6 of Commit, ``N`` unchanged). ``pac_done`` follows, with ``pac_slip_pending`` then always zero. Tags with ``T >= s_{J+1} + P`` are not applied to the CIR.
+and commits (steps 1 and 3 to 6 of Commit, ``N`` unchanged). ``pac_done`` follows, with ``pac_slip_pending`` then always zero. Tags with ``T >= s_{J+2} + P`` are not applied to the CIR.
+
+False-SFD test
+~~~~~~~~~~~~~~
+
+A false SFD is declared early, with preamble symbols still to come, so its test passes score about the full symbol level (``r`` near 256). After a true SFD the test passes hold the gap and score noise. The sum of two passes keeps the mean distance between the two cases per pass and lowers the noise of the decision by ``sqrt(2)``. The erased test passes are left out of the sum, and the threshold is scaled to the passes that remain.
+
+The figures below hold at the operating point of ``make measure-timing`` (``L`` = 127, ``S`` = 4, 20 dB CIR peak-to-noise over 18 symbols). There a preamble symbol scores 238 on average and the noise spread of ``r`` is 53 to 62. The pass after a true SFD averages 0.4 with a spread of 52.8 over the 197 good frames of one run. The rates follow from a Gaussian metric with ``FALSE`` at its reset value of 128.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Good frames rejected
+     - Continuing preambles accepted
+   * - One pass, ``r > FALSE``
+     - 0.78% (2.4 standard deviations)
+     - 2.3% (2.0 standard deviations)
+   * - Two passes, ``r_{J+1} + r_{J+2} > 2 * FALSE``
+     - 0.04% (3.3 standard deviations)
+     - 0.23% (2.8 standard deviations)
+
+The 512-chip gap covers ``1024 / P`` passes. When ``P`` is at most ``512 + S``, both test passes lie in the gap. For a longer pass, the metric taps of pass ``J + 2`` also see the first STS pulses through the matched filter. Their polarities are random, so they add a term of zero mean to ``r_{J+2}``, with a spread of ``256 * sqrt(n) / Z_c`` for ``n`` nonzero code chips that meet a pulse out of the ``Z_c`` nonzero chips of the code. That term is 16 at the operating point above (``n`` = 63), which brings the spread of the two-pass sum from 74.7 to 76.4. It never exceeds ``256 / sqrt(Z_c)``, which is 64 for a code of 16 nonzero chips. The test on pass ``J + 1`` alone would gain nothing in those configurations, because the gap then holds a single pass.
+
+The second test pass delays ``pac_done`` and the false-SFD outcome by one pass (at most 1,024 samples). The STS window is placed by ``pac_sfd`` and does not wait for either, and the shortest STS lasts 16,384 samples.
 
 Errors
 ------
@@ -402,11 +435,11 @@ Errors
    * - Code
      - Condition
    * - ``TRN_ERR_RAM``
-     - A read of the pipeline (search pass 1 and later, coherent passes with ``N > 0``, the test pass, the rescale pass) or a first-path read between ``seq_start`` and ``seq_stop`` returns an uncorrectable word
+     - A read of the pipeline (search pass 1 and later, coherent passes with ``N > 0``, the test passes, the rescale pass) or a first-path read between ``seq_start`` and ``seq_stop`` returns an uncorrectable word
    * - ``TRN_ERR_SFD_TIMEOUT``
      - No SFD by the end of pass ``TIMEOUT``
    * - ``TRN_ERR_FALSE_SFD``
-     - The test pass has ``r > FALSE``
+     - The test passes fail the false-SFD test
 
 ``pac_error`` is sent at most once per attempt. When several conditions are found in one cycle, the code is the first in the table. After ``pac_error`` the unit stops its pipeline, sends no further event in the attempt, and keeps serving the read ports.
 
