@@ -141,18 +141,23 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - P3
      - A 10 dB level drop with no gain step in the second-last preamble symbol is never measured, because the SFD symbols break the run of passes in band. Every non-empty symbol gives ``|r|`` near 81, so ``C_J = 486 < 960`` and the attempt ends in an SFD timeout.
      - Medium
-     - Partly fixed. The band now uses ``|r|``, so -1 symbols count. A drop in the last seven passes before the end of the SFD still loses the SFD, which the specification states. Deciding the SFD relative to the level of its own window would also change its behaviour on noise, and it is not done in this release.
-     - ``level_drop_late`` (this case, listed in the known issues). The CIR RAM unit testbench covers a drop with no gain step in mid-preamble.
+     - The band uses ``|r|``, so -1 symbols count, and a faint pass (``|r| <= PLUS/4``) neither adds to the run in band nor ends it. The empty SFD symbols then keep the run, and the drop of this case is measured on the fifth SFD symbol. A drop later than that, or before an SFD with fewer empty symbols, can still lose the SFD, which the specification states. Deciding the SFD relative to the level of its own window would also change its behaviour on noise, and it is not done in this release.
+     - ``level_drop_late`` (this case), bit-exact against the model. The CIR RAM unit testbench covers a drop with no gain step in mid-preamble.
    * - P4
      - An early slip inside the SFD pass (``s_J <= X < s_J + P``) was taken at the start of the test pass and applied by the rescale pass, so the final CIR moved one tap against ``pac_drift_ref`` and the timestamp came out 64 units early in about 1% of frames at 40 ppm.
      - High
-     - An early slip taken at the start of the test pass is dropped at its end, for the rescale pass, ``pac_slip_pending`` and ``pac_slips``.
+     - An early slip taken at the start of the first test pass is dropped at the end of the test passes, for the rescale pass, ``pac_slip_pending`` and ``pac_slips``.
      - CIR RAM unit testbench case with an early slip inside the SFD pass (``unit_cirram_slip_rescale``)
    * - P5
      - The design overview gave ``fe_drift_frac`` 16 fraction bits and ``pac_drift_ref`` at the last committed pass, the accumulator specification 14 bits and the SFD pass. They differ by a factor of 4 and by the drift of a pass when the SFD ends in a -1 symbol.
      - Low
      - The design overview now states 14 fraction bits and the SFD pass, and refers to the accumulator specification for the definitions.
      - Document change, no test
+   * - P6
+     - At the operating point of ``make measure-timing`` the metric of one pass has a noise spread of 53 to 62 against 238 for a symbol. Two of 200 frames ended in a false SFD because the one test pass scored 133 and 129 against ``FALSE`` = 128 (about 1% of good frames), and two in an SFD timeout because the SFD pass correlated to 581 and 624 against ``CORR * Z`` = 640.
+     - High
+     - The SFD is false when the metrics of the two passes after it, erased passes left out, sum to more than ``FALSE`` per pass. Good frames are then rejected on 0.04% and continuing preambles accepted on 0.23%, against 0.78% and 2.3% for one pass. ``CORR`` is 0.5 at reset, below which a true SFD falls on 0.02% of frames, against 0.57% at 0.625.
+     - ``false_sfd``, ``sfd_timeout``, ``sfd_last_symbol`` and ``sfd_pattern_agc`` bit-exact against the model, the CIR RAM unit testbench (``unit_cirram_outcomes`` with a second test pass erased and with one preamble symbol after the SFD, ``unit_cirram_gain`` with a step in the second test pass), and ``make measure-timing``
    * - F1
      - At a high signal level the STS CIR away from the channel holds the cross terms of the pulses with the channel, concentrated in the rows (tap modulo 16) of the channel paths. A path test against the mean of the 64-tap noise window passed 65% of early copies leading by 16 samples at a pulse-to-noise ratio of 20, and 6% of 3 m copies in four-path channels.
      - High

@@ -773,7 +773,7 @@ Every attempt runs random samples, a transmitted code, extreme values, single pu
 CIR RAM pipeline
 ~~~~~~~~~~~~~~~~
 
-The bench acts as the acquisition unit. It presents three matched filter outputs and magnitudes per cycle with their index and time base, sends ``acq_coh_start``, gain tags, slips and read requests, and plants bit errors with ``inject_flip``. Its model follows the accumulator specification output by output: search sums with the leak shift, coherent passes with the pending scale, the pending slip and saturation, the symbol metric with exact 128-bit division, commit and discard, the peak tap (``P/4`` until ``N`` reaches 4), tracking, freeze, SFD detection and rejection, the test pass, the rescale pass, and the contents of both RAM sets. Every returned search sum is compared within its 12-cycle limit, and every event within 20 cycles of the end of its pass. Committed CIRs are read back through both read ports. The configuration ports are scrambled after ``seq_start``, because the unit must keep its own copy. Coherent passes carry a channel of one strong path with a few echoes times a symbol of +1, -1 or 0, plus noise, and the channel moves by one sample with every slip.
+The bench acts as the acquisition unit. It presents three matched filter outputs and magnitudes per cycle with their index and time base, sends ``acq_coh_start``, gain tags, slips and read requests, and plants bit errors with ``inject_flip``. Its model follows the accumulator specification output by output: search sums with the leak shift, coherent passes with the pending scale, the pending slip and saturation, the symbol metric with exact 128-bit division, commit and discard, the peak tap (``P/4`` until ``N`` reaches 4), tracking, freeze, SFD detection and rejection, the two test passes, the rescale pass, and the contents of both RAM sets. Every returned search sum is compared within its 12-cycle limit, and every event within 20 cycles of the end of its pass. Committed CIRs are read back through both read ports. The configuration ports are scrambled after ``seq_start``, because the unit must keep its own copy. Coherent passes carry a channel of one strong path with a few echoes times a symbol of +1, -1 or 0, plus noise, and the channel moves by one sample with every slip.
 
 .. list-table::
    :header-rows: 1
@@ -787,9 +787,9 @@ The bench acts as the acquisition unit. It presents three matched filter outputs
    * - ``unit_cirram_clean_*``
      - Preamble, SFD and gap for five values of ``L`` and ``S``, two with the strongest path away from ``P/4``, then the whole CIR through the first-path port and random taps through the window port
    * - ``unit_cirram_gain``
-     - A step down after five passes, two steps up 1.2 symbols apart, a step in the last search symbol before the origin, and a step in the test pass, which needs the rescale pass
+     - A step down after five passes, two steps up 1.2 symbols apart, a step in the last search symbol before the origin, and a step in each test pass, which needs the rescale pass
    * - ``unit_cirram_outcomes``
-     - SFD timeout, false SFD, rejected candidates on every pass up to the timeout pass, and a second ``acq_coh_start`` that must be ignored
+     - SFD timeout, false SFD, false SFD with the second test pass erased, one preamble symbol after the SFD that passes one test pass but not the sum of two (``FALSE`` = 200), rejected candidates on every pass up to the timeout pass, and a second ``acq_coh_start`` that must be ignored
    * - ``unit_cirram_random``
      - Eight attempts with random ``L``, ``S``, SFD length and pattern, thresholds, noise, peak position and symbol sequences, and in some of them up to three slips and a gain step
    * - ``unit_cirram_saturation``

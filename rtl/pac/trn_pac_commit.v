@@ -14,6 +14,7 @@ module trn_pac_commit (
     start_quarter,
     coh_boundary,
     sfd_found,
+    test_last,
     commit,
     commit_taken,
     take_late,
@@ -62,6 +63,7 @@ module trn_pac_commit (
   input wire [TRN_POS_W-1:0] start_quarter;
   input wire coh_boundary;
   input wire sfd_found;
+  input wire test_last;
   input wire commit;
   input wire commit_taken;
   input wire take_late;
@@ -166,12 +168,14 @@ module trn_pac_commit (
           restore_boundary();
         end
       end else if (!expire_now && !false_now) begin
-        // The test pass ends
-        if (coh_boundary && sfd_found) begin
+        // The last test pass ends
+        if (coh_boundary && sfd_found && test_last) begin
           pending_shift <= base_shift;
         end else if (coh_boundary) begin
-          // Commit or discard the ending pass
-          base_shift <= shift_after_commit;
+          // Commit or discard the ending pass, and keep the SFD pass shift through the test passes
+          if (!sfd_found) begin
+            base_shift <= shift_after_commit;
+          end
           prev_read_set <= read_set;
           prev_count <= ref_count;
           prev_peak <= peak;

@@ -240,6 +240,7 @@ module trn_pac_ctrl (
   wire cur_fwd;
   wire cur_level;
   wire cur_wait;
+  wire cur_test_last;
   wire level_hit;
   wire band_full;
   wire pending_shift;
@@ -343,6 +344,7 @@ module trn_pac_ctrl (
       .cur_fwd        (cur_fwd),
       .cur_level      (cur_level),
       .cur_wait       (cur_wait),
+      .cur_test_last  (cur_test_last),
       .pending_shift  (pending_shift),
       .sfd_shift      (sfd_shift),
       .pass_count     (pass_count),
@@ -424,6 +426,7 @@ module trn_pac_ctrl (
       .cur_par         (cur_par),
       .cur_level       (cur_level),
       .cur_wait        (cur_wait),
+      .cur_test_last   (cur_test_last),
       .pass_count      (pass_count),
       .pass_start      (pass_start),
       .pass_end        (pass_end),

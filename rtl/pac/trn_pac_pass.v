@@ -64,6 +64,7 @@ module trn_pac_pass (
     cur_fwd,
     cur_level,
     cur_wait,
+    cur_test_last,
     pending_shift,
     sfd_shift,
     pass_count,
@@ -160,6 +161,7 @@ module trn_pac_pass (
   output reg cur_fwd;
   output reg cur_level;
   output reg cur_wait;
+  output reg cur_test_last;
   output wire pending_shift;
   output wire sfd_shift;
   output reg [TRN_PAC_PASS_W-1:0] pass_count;
@@ -236,7 +238,7 @@ module trn_pac_pass (
   assign boundary = stream_mode & ~u_last[TRN_INDEX_W-1];
   assign coh_boundary = boundary & (mode == TRN_MODE_COHERENT);
   assign first_begin = (mode == TRN_MODE_COHERENT) & ~pass_begun & ~v_last[TRN_INDEX_W-1];
-  assign test_end = coh_boundary & sfd_found;
+  assign test_end = coh_boundary & sfd_found & cur_test_last;
 
   // Slip at the boundary
   assign slip_minus_end = slip_head_index - pass_end;
@@ -295,6 +297,7 @@ module trn_pac_pass (
       .start_quarter  (start_quarter),
       .coh_boundary   (coh_boundary),
       .sfd_found      (sfd_found),
+      .test_last      (cur_test_last),
       .commit         (commit),
       .commit_taken   (commit_taken),
       .take_late      (take_late),
@@ -362,6 +365,7 @@ module trn_pac_pass (
       cur_fwd <= 1'b0;
       cur_level <= 1'b0;
       cur_wait <= 1'b0;
+      cur_test_last <= 1'b0;
       level_due <= 1'b0;
       erased_hit <= 1'b0;
       pass_count <= {TRN_PAC_PASS_W{1'b0}};
@@ -391,6 +395,7 @@ module trn_pac_pass (
         pass_begun <= 1'b0;
         pass_count <= {TRN_PAC_PASS_W{1'b0}};
         erased_hit <= 1'b0;
+        cur_test_last <= 1'b0;
         tag_fold_run <= 1'b0;
       end else if (seq_stop) begin
         // End the attempt, a pass with reads still to decode does not commit
@@ -454,8 +459,8 @@ module trn_pac_pass (
         end
 
         // Coherent pass boundary
-        if (coh_boundary && sfd_found) begin
-          // The test pass ends, fold the tags up to its end
+        if (coh_boundary && sfd_found && cur_test_last) begin
+          // The last test pass ends, fold the tags up to its end
           mode <= TRN_MODE_FROZEN;
           tag_fold_limit <= pass_end - 1'b1;
         end else if (coh_boundary) begin
@@ -472,6 +477,7 @@ module trn_pac_pass (
           cur_fwd <= commit & cur_shift & ~next_shift;
           cur_level <= level_next;
           cur_wait <= 1'b0;
+          cur_test_last <= sfd_found;
           level_due <= level_next;
           erased_hit <= 1'b0;
           tag_scale_load <= 1'b1;

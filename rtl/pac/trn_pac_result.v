@@ -15,6 +15,7 @@ module trn_pac_result (
     cur_par,
     cur_level,
     cur_wait,
+    cur_test_last,
     pass_count,
     pass_start,
     pass_end,
@@ -85,6 +86,7 @@ module trn_pac_result (
   input wire cur_par;
   input wire cur_level;
   input wire cur_wait;
+  input wire cur_test_last;
   input wire [TRN_PAC_PASS_W-1:0] pass_count;
   input wire [TRN_INDEX_W-1:0] pass_start;
   input wire [TRN_INDEX_W-1:0] pass_end;
@@ -151,11 +153,16 @@ module trn_pac_result (
   reg rec_par;
   reg rec_level;
   reg rec_wait;
+  reg rec_last;
   reg [TRN_PAC_PASS_W-1:0] rec_pass;
   reg [TRN_INDEX_W-1:0] rec_start;
   reg [TRN_INDEX_W-1:0] rec_end;
   reg [TRN_TIME_W-1:0] rec_time;
   reg [TRN_PAC_DRIFT_W-1:0] rec_drift;
+
+  // Metric sum of the first test pass, and whether that pass was counted
+  reg signed [TRN_PAC_R_W:0] test_sum;
+  reg test_counted;
 
   // SFD candidate
   reg [TRN_INDEX_W-1:0] cand_start;
@@ -190,6 +197,13 @@ module trn_pac_result (
   wire signed [TRN_PAC_R_W-1:0] step_ratio;
   wire [1:0] step_dec;
   wire step_false;
+  wire signed [TRN_PAC_R_W+1:0] test_first;
+  wire signed [TRN_PAC_R_W+1:0] test_next;
+  wire signed [TRN_PAC_R_W+1:0] test_total;
+  wire signed [TRN_PAC_R_W+1:0] false_single;
+  wire signed [TRN_PAC_R_W+1:0] false_double;
+  wire signed [TRN_PAC_R_W+1:0] test_limit;
+  wire test_any;
   wire own_error;
   wire other_error;
   wire results_busy;
@@ -224,8 +238,17 @@ module trn_pac_result (
   assign step_dec = rec_wait ? decide(
       norm_ratio
   ) : (is_level ? (raw_ratio[TRN_PAC_R_W-1] ? TRN_TERN_MINUS : TRN_TERN_PLUS) : raw_dec);
-  assign step_false = step & rec_test & ~rec_erased & (step_ratio > $signed({2'b00, false_thr}));
-  assign step_test = step & rec_test;
+
+  // Test the sum of the test passes that are not erased against FALSE per pass
+  assign test_first = test_counted ? {test_sum[TRN_PAC_R_W], test_sum} : {(TRN_PAC_R_W + 2) {1'b0}};
+  assign test_next = rec_erased ? {(TRN_PAC_R_W + 2) {1'b0}} : {{2{step_ratio[TRN_PAC_R_W-1]}}, step_ratio};
+  assign test_total = test_first + test_next;
+  assign false_single = {4'b0000, false_thr};
+  assign false_double = {3'b000, false_thr, 1'b0};
+  assign test_limit = (test_counted & ~rec_erased) ? false_double : false_single;
+  assign test_any = test_counted | ~rec_erased;
+  assign step_false = step & rec_test & rec_last & test_any & (test_total > test_limit);
+  assign step_test = step & rec_test & rec_last;
 
   // A read error of the ending pass cancels it, a later one waits for its results
   assign own_error = rec_valid & rmw_double_par[rec_par];
@@ -253,6 +276,9 @@ module trn_pac_result (
       rec_par <= 1'b0;
       rec_level <= 1'b0;
       rec_wait <= 1'b0;
+      rec_last <= 1'b0;
+      test_sum <= {(TRN_PAC_R_W + 1) {1'b0}};
+      test_counted <= 1'b0;
       level_hit <= 1'b0;
       level_ratio <= {TRN_RATIO_W{1'b0}};
       level_mag <= 11'd256;
@@ -301,6 +327,7 @@ module trn_pac_result (
         sfd_found <= 1'b0;
         freeze_sent <= 1'b0;
         rec_valid <= 1'b0;
+        test_counted <= 1'b0;
         band_run <= 2'd0;
         error_wait <= 1'b0;
         pac_sfd_index <= {TRN_INDEX_W{1'b0}};
@@ -346,6 +373,7 @@ module trn_pac_result (
           rec_par <= cur_par;
           rec_level <= cur_level & ~sfd_found;
           rec_wait <= cur_wait;
+          rec_last <= cur_test_last;
           rec_pass <= pass_count;
           rec_start <= pass_start;
           rec_end <= pass_end;
@@ -357,6 +385,13 @@ module trn_pac_result (
         // Report the pass once its metric is in
         if (step) begin
           rec_valid <= 1'b0;
+
+          // Keep the first test pass for the sum
+          if (rec_test && !rec_last) begin
+            test_sum <= {step_ratio[TRN_PAC_R_W-1], step_ratio};
+            test_counted <= ~rec_erased;
+          end
+
           if (!rec_test) begin
             // An empty symbol keeps the run, so a drop just before the SFD is still measured
             if (in_band) begin

@@ -312,6 +312,8 @@ module tb_pac_cirram;
   int band_count;
   int level_size;
   int slip_base;
+  int test_sum;
+  int test_count;
   bit level_step_on;
   logic [31:0] level_step_index;
   real level_step_factor;
@@ -570,6 +572,7 @@ module tb_pac_cirram;
     longint magnitude;
     bit erased;
     bit test_pass;
+    bit test_last;
     bit commit;
     longint track_re;
     longint track_im;
@@ -598,7 +601,8 @@ module tb_pac_cirram;
     end
     decision = (r > cfg_plus) ? 1 : ((r < -cfg_plus) ? -1 : 0);
     erased = erased_by_tag(previous_start, pass_start + 32'(cfg_p));
-    test_pass = (sfd_pass >= 0) && (pass_number == sfd_pass + 1);
+    test_pass = (sfd_pass >= 0) && (pass_number == sfd_pass + 1 || pass_number == sfd_pass + 2);
+    test_last = (sfd_pass >= 0) && (pass_number == sfd_pass + 2);
     r_size = (r < 0) ? -r : r;
     faint = r_size <= cfg_plus / 4;
     level_pass = !test_pass && level_due && !erased && pass_reads && decision != 1 && !faint;
@@ -617,8 +621,8 @@ module tb_pac_cirram;
       if (erased && pass_reads) level_due = 1'b1;
       if (band_count >= 3) level_due = 1'b1;
       if (commit || level_pass) level_due = 1'b0;
-      band_count = (pass_reads && !erased && !level_pass && !wait_pass && !faint &&
-                    r_size <= cfg_plus) ? band_count + 1 : 0;
+      if (!pass_reads || erased || level_pass || wait_pass) band_count = 0;
+      else if (!faint) band_count = (r_size <= cfg_plus) ? band_count + 1 : 0;
     end
 
     // Report a level pass as a full symbol and a wait pass at the new level
@@ -701,9 +705,19 @@ module tb_pac_cirram;
       expect_event(EvFreeze, result_due, pass_start + 32'(cfg_p + TRN_EVENT_LEAD), 0, 0, 40'd0, 0);
     end
 
-    if (test_pass) begin
-      if (!erased && r > cfg_false) begin
-        $display("cirram:   model: false SFD, test pass r %0d", r);
+    // Keep the first test pass for the sum
+    if (test_pass && !test_last) begin
+      test_sum = erased ? 0 : r;
+      test_count = erased ? 0 : 1;
+    end
+
+    if (test_last) begin
+      if (!erased) begin
+        test_sum += r;
+        test_count++;
+      end
+      if (test_count > 0 && test_sum > test_count * cfg_false) begin
+        $display("cirram:   model: false SFD, test pass sum %0d over %0d", test_sum, test_count);
         end_attempt_error(TRN_ERR_FALSE_SFD, result_due);
         return;
       end
@@ -735,8 +749,12 @@ module tb_pac_cirram;
     pass_number++;
     pass_opened = 1'b0;
     previous_start = pass_start;
-    slip_base = pending_slip;
-    pass_start = pass_start + 32'(cfg_p) + 32'(take_slip(previous_start + 32'(cfg_p)));
+    if (test_pass) begin
+      pass_start = pass_start + 32'(cfg_p);
+    end else begin
+      slip_base  = pending_slip;
+      pass_start = pass_start + 32'(cfg_p) + 32'(take_slip(previous_start + 32'(cfg_p)));
+    end
     if (pass_number >= MaxPasses) mode = ModeEnded;
   endfunction
 
@@ -745,6 +763,7 @@ module tb_pac_cirram;
     logic [31:0] boundary;
     if (mode == ModeSearch || !pass_opened) return pass_start;
     boundary = pass_start + 32'(cfg_p);
+    if (sfd_pass >= 0 && pass_number > sfd_pass) return boundary;
     for (int i = 0; i < slip_count; i++) begin
       if (slip_done[i] || earlier(slip_index[i], origin_index)) continue;
       if (!earlier(slip_index[i], boundary)) continue;
@@ -1730,6 +1749,17 @@ module tb_pac_cirram;
     check(done_seen, "no pac_done after a step in the test pass");
     read_cir(1'b1);
 
+    // A step inside the second test pass, also applied by the rescale pass
+    config_value = default_config(20, 1'b0);
+    start_attempt(config_value, 2);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 5000, 30);
+    frame_symbols(6, 0);
+    add_tag(coh_origin + 32'((7 + cfg_nsfd) * cfg_p + cfg_p / 2), 10338);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done after a step in the second test pass");
+    read_cir(1'b1);
+
     // The channel falls by 10 dB and the gain steps up by 6 dB
     config_value = default_config(31, 1'b0);
     start_attempt(config_value, 4);
@@ -1895,6 +1925,28 @@ module tb_pac_cirram;
     frame_symbols(9, 1);
     run_to_outcome(40 * cfg_p / 3 + 400);
     check(error_seen && error_code_seen == TRN_ERR_FALSE_SFD, "no false SFD");
+
+    // Preamble that goes on after the SFD, with the second test pass erased
+    config_value = default_config(16, 1'b0);
+    start_attempt(config_value, 0);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 4000, 30);
+    frame_symbols(9, 1);
+    add_tag(coh_origin + 32'((10 + cfg_nsfd) * cfg_p + cfg_p / 2), 16384);
+    run_to_outcome(40 * cfg_p / 3 + 400);
+    check(error_seen && error_code_seen == TRN_ERR_FALSE_SFD,
+          "no false SFD with the second test pass erased");
+
+    // One preamble symbol after the SFD, which passes one test pass but not the sum of two
+    config_value = default_config(16, 1'b0);
+    config_value.false_limit = 200;
+    start_attempt(config_value, 0);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 4000, 30);
+    frame_symbols(9, 0);
+    pass_symbol[pass_symbol_count++] = 1;
+    run_to_outcome(40 * cfg_p / 3 + 400);
+    check(done_seen && !error_seen, "one preamble symbol after the SFD ended the attempt");
 
     // Rejected candidates on every pass up to and including the timeout pass
     config_value = default_config(16, 1'b0);
