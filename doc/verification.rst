@@ -322,6 +322,9 @@ Test plan
    * - ``sts_drift_timestamp``
      - ci
      - Single-path frames with a 4,096-pulse STS at -40, -25, +25 and +40 ppm and noise of 0.1 rms: the STS timestamp within 3 cm and the preamble timestamp within 5 cm of the truth, which needs the drift inside the STS corrected (without the correction the STS timestamps lie up to 6 cm off), reports and STS CIR equal to the model
+   * - ``sts_mid_slip``
+     - ci
+     - Single-path frames with a 4,096-pulse STS at +20, -20, +20.5 and -20.5 ppm, where an early or a late slip falls between the middle-pulse request and the middle pulse, so the front end must move its capture sample by one. Every report equals the model. With the capture left at the requested sample, word 14 differs from the model by 10 to 11 units in each frame
    * - ``sts_abort_window``
      - ci
      - An abort 2,000 cycles into the STS window: idle within 16 cycles, ``STS_STATUS.DONE`` clear, and the next frame's STS CIR, cleared at its SFD, equals the model
