@@ -292,6 +292,9 @@ typedef struct {
 
   int level_due;
   int band_count;
+  int test_passes;
+  int64_t test_sum;
+  int test_count;
   int prev_level;
   int level_m;
   int slip_before_test;

@@ -322,14 +322,12 @@ static int trn_pac_take_slip(trn_pac_state *p, int64_t limit) {
 static void trn_pac_finish(trn_ctx *ctx) {
   trn_pac_state *p = &ctx->pac;
   int period = ctx->cfg.period;
-  int64_t final_scale = trn_pac_fold_range(p, p->scale, p->pass_boundary,
-                                            p->pass_start, p->origin - period);
 
-  /* Fold the level ratio of the SFD pass between the two tag ranges */
-  if (p->prev_level) final_scale = trn_fold(final_scale, 64 * p->level_m);
-  final_scale = trn_pac_fold_range(p, final_scale, p->pass_start,
-                                   p->pass_start + period - 1,
-                                   p->origin - period);
+  /* The pending scale of the second test pass already holds the fold list
+     of the first, so only the tags since its start are left */
+  int64_t final_scale = trn_pac_fold_range(p, p->scale, p->pass_boundary,
+                                            p->pass_start + period - 1,
+                                            p->origin - period);
 
   if (final_scale != TRN_UNITY || p->slip_pending) {
     int t;
@@ -402,9 +400,24 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
     d = trn_pac_decision(c, r);
   }
 
-  /* Test the pass after the SFD */
+  /* Sum the two test passes after the SFD */
   if (p->mode == TRN_PAC_TEST) {
-    if (!erased && r > c->sfd_false) {
+    if (!erased) {
+      p->test_sum += r;
+      p->test_count++;
+    }
+    if (p->test_passes == 0) {
+      p->test_passes = 1;
+      p->scale = trn_pac_fold_range(p, p->scale, boundary, start, floor_index);
+      if (wait) p->scale = trn_fold(p->scale, 64 * p->level_m);
+      p->prev_level = 0;
+      p->pass_boundary = start;
+      p->pass_start = start + period;
+      p->pass_number = j + 1;
+      return;
+    }
+    if (p->test_count > 0 &&
+        p->test_sum > (int64_t)p->test_count * c->sfd_false) {
       p->mode = TRN_PAC_OFF;
       trn_seq_finish(ctx, TRN_ERR_FALSE_SFD);
       return;

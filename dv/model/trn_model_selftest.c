@@ -1327,6 +1327,82 @@ static void test_pac_level_faint(void) {
   trn_free(ctx);
 }
 
+/* One attempt of the accumulator alone with an impulse of 300 at tap 33 over
+   14 preamble symbols and the SFD 0, +1, 0, -1, +1, 0, 0, -1, then y1 and y2
+   in the two passes after it. Returns the error code, or 0 when done */
+static int pac_false_sfd_run(int first, int second, int tag_first) {
+  static const int pattern[8] = {0, 1, 0, -1, 1, 0, 0, -1};
+  trn_ctx *ctx = trn_new();
+  int period = 128;
+  int64_t origin = 5 * period + 32;
+  int preamble = 14;
+  int64_t n;
+  int outcome;
+  int j;
+  unsigned code = 0;
+
+  for (j = 0; j < 8; j++)
+    code |= (pattern[j] > 0 ? 1u : (pattern[j] < 0 ? 3u : 0u)) << (2 * j);
+  trn_set_reg(ctx, 0x014, 16u | (8u << 16));
+  trn_set_reg(ctx, 0x018, code);
+  trn_set_reg(ctx, 0x074, 0x00808080);
+  trn_unit_pac_arm(ctx);
+  trn_unit_pac_coh_start(ctx, origin);
+  if (tag_first) trn_unit_pac_tag(ctx, origin + (int64_t)(preamble + 8) * period, 16384);
+  for (n = period; n < origin + (int64_t)(preamble + 14) * period; n++) {
+    int64_t pass = (n - origin) / period;
+    int t = (int)((n - origin) % period);
+    int value = 0;
+    if (n >= origin && t == 33) {
+      if (pass < preamble) value = 300;
+      else if (pass < preamble + 8) value = 300 * pattern[pass - preamble];
+      else if (pass == preamble + 8) value = first;
+      else if (pass == preamble + 9) value = second;
+    }
+    trn_unit_pac_output(ctx, n, value, 0, 0, (uint64_t)n * 64u);
+    if (trn_unit_pac_query(ctx, TRN_UNIT_DONE) || trn_unit_pac_query(ctx, TRN_UNIT_ERROR))
+      break;
+  }
+  outcome = trn_unit_pac_query(ctx, TRN_UNIT_DONE)
+                ? (trn_unit_pac_tap(ctx, 33, 0) == 16 * 300 ? 0 : -1)
+                : (int)trn_unit_pac_query(ctx, TRN_UNIT_ERROR);
+  if (trn_unit_pac_query(ctx, TRN_UNIT_SFD_INDEX) != origin + (int64_t)(preamble + 7) * period)
+    outcome = -2;
+  trn_free(ctx);
+  return outcome;
+}
+
+/* The SFD is declared at pass 21 with 16 symbols committed, so a test pass
+   scores r = floor(256 * y / 300). FALSE is 128, and the SFD is false when
+   the passes that are not erased sum to more than 128 each */
+static void test_pac_false_sfd_sum(void) {
+  static const struct {
+    int first;
+    int second;
+    int tag;
+    int expect;
+  } cases[] = {
+      {200, 0, 0, 0},                    /* 170 + 0 */
+      {120, 181, 0, 0},                  /* 102 + 154 = 256 */
+      {120, 182, 0, 3},                  /* 102 + 155 = 257, false SFD */
+      {300, 120, 1, 0},                  /* first erased, 102 */
+      {300, 160, 1, 3},                  /* first erased, 136, false SFD */
+  };
+  char detail[96] = "";
+  int failures = 0;
+  int k;
+  for (k = 0; k < (int)(sizeof(cases) / sizeof(cases[0])); k++) {
+    int got = pac_false_sfd_run(cases[k].first, cases[k].second, cases[k].tag);
+    if (got != cases[k].expect) {
+      if (!failures)
+        snprintf(detail, sizeof(detail), "case %d: outcome %d, expected %d", k, got,
+                 cases[k].expect);
+      failures++;
+    }
+  }
+  check(failures == 0, "pac_unit_false_sfd_sum", detail);
+}
+
 static int report_freq(const run_result *r) {
   return (int)((int32_t)r->words[3] >> 8);
 }
@@ -1642,6 +1718,7 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 42)) test_pac_peak_window();
   if (selected(argc, argv, 43)) test_pac_level_no_tag();
   if (selected(argc, argv, 80)) test_pac_level_faint();
+  if (selected(argc, argv, 84)) test_pac_false_sfd_sum();
   printf("model self-test: carrier, loop, AGC window and quality\n");
   if (selected(argc, argv, 44)) test_cfo_lags(2, 0.1);
   if (selected(argc, argv, 45)) test_cfo_lags(4, -0.3);
