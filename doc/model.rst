@@ -199,7 +199,7 @@ Self-test
    * - ``pac_unit_level_faint``
      - A 10 dB drop with no gain tag at the second-last preamble symbol, before the SFD pattern 0, 0, +1, -1, +1, -1, -1, +1: the empty SFD symbols are faint and keep the count in band, the fifth SFD symbol is the level pass, and the SFD is declared at its last symbol with the hand-computed committed tap
    * - ``pac_unit_false_sfd_sum``
-     - The false-SFD test on the two passes after the SFD, with the metrics worked by hand: one strong test pass alone does not end the attempt, a sum equal to ``2*FALSE`` passes and one above it is false, and with the first test pass erased by a tag the second is tested alone against ``FALSE``
+     - The false-SFD test on the two passes after the SFD, with the metrics worked by hand: one strong test pass alone does not end the attempt, a sum equal to ``2*FALSE`` passes and one above it is false, with the first test pass erased by a tag the second is tested alone against ``FALSE``, and an early slip in the SFD pass holds for both test passes and is dropped before the final CIR
    * - ``pac_unit_peak_window``
      - A path 56 taps after ``P/4`` that is stronger than the path at ``P/4 + 1``: once four symbols are committed the peak tap moves to ``P/4 + 1``, because the peak is searched only within 16 taps of ``P/4``
    * - ``cfo_lags_*``

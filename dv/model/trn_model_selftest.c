@@ -1330,7 +1330,8 @@ static void test_pac_level_faint(void) {
 /* One attempt of the accumulator alone with an impulse of 300 at tap 33 over
    14 preamble symbols and the SFD 0, +1, 0, -1, +1, 0, 0, -1, then y1 and y2
    in the two passes after it. Returns the error code, or 0 when done */
-static int pac_false_sfd_run(int first, int second, int tag_first) {
+static int pac_false_sfd_run(int first, int second, int tag_first,
+                             int early_slip, int first_tap, int second_tap) {
   static const int pattern[8] = {0, 1, 0, -1, 1, 0, 0, -1};
   trn_ctx *ctx = trn_new();
   int period = 128;
@@ -1349,22 +1350,26 @@ static int pac_false_sfd_run(int first, int second, int tag_first) {
   trn_unit_pac_arm(ctx);
   trn_unit_pac_coh_start(ctx, origin);
   if (tag_first) trn_unit_pac_tag(ctx, origin + (int64_t)(preamble + 8) * period, 16384);
+  if (early_slip) trn_unit_pac_slip(ctx, origin + (int64_t)(preamble + 7) * period + 10, 0);
   for (n = period; n < origin + (int64_t)(preamble + 14) * period; n++) {
     int64_t pass = (n - origin) / period;
     int t = (int)((n - origin) % period);
     int value = 0;
-    if (n >= origin && t == 33) {
-      if (pass < preamble) value = 300;
-      else if (pass < preamble + 8) value = 300 * pattern[pass - preamble];
-      else if (pass == preamble + 8) value = first;
-      else if (pass == preamble + 9) value = second;
-    }
+    if (n >= origin && pass < preamble + 8 && t == 33)
+      value = pass < preamble ? 300 : 300 * pattern[pass - preamble];
+    else if (n >= origin && pass == preamble + 8 && t == first_tap)
+      value = first;
+    else if (n >= origin && pass == preamble + 9 && t == second_tap)
+      value = second;
     trn_unit_pac_output(ctx, n, value, 0, 0, (uint64_t)n * 64u);
     if (trn_unit_pac_query(ctx, TRN_UNIT_DONE) || trn_unit_pac_query(ctx, TRN_UNIT_ERROR))
       break;
   }
   outcome = trn_unit_pac_query(ctx, TRN_UNIT_DONE)
-                ? (trn_unit_pac_tap(ctx, 33, 0) == 16 * 300 ? 0 : -1)
+                ? (trn_unit_pac_tap(ctx, 33, 0) == 16 * 300 &&
+                           trn_unit_pac_query(ctx, TRN_UNIT_SLIPS) == 0
+                       ? 0
+                       : -1)
                 : (int)trn_unit_pac_query(ctx, TRN_UNIT_ERROR);
   if (trn_unit_pac_query(ctx, TRN_UNIT_SFD_INDEX) != origin + (int64_t)(preamble + 7) * period)
     outcome = -2;
@@ -1374,25 +1379,34 @@ static int pac_false_sfd_run(int first, int second, int tag_first) {
 
 /* The SFD is declared at pass 21 with 16 symbols committed, so a test pass
    scores r = floor(256 * y / 300). FALSE is 128, and the SFD is false when
-   the passes that are not erased sum to more than 128 each */
+   the passes that are not erased sum to more than 128 each. An early slip in
+   the SFD pass makes both test passes read tap t + 1 for tap t, so their
+   metric sees tap 32 of the input, and it is dropped before the final CIR */
 static void test_pac_false_sfd_sum(void) {
   static const struct {
     int first;
     int second;
     int tag;
+    int slip;
+    int first_tap;
+    int second_tap;
     int expect;
   } cases[] = {
-      {200, 0, 0, 0},                    /* 170 + 0 */
-      {120, 181, 0, 0},                  /* 102 + 154 = 256 */
-      {120, 182, 0, 3},                  /* 102 + 155 = 257, false SFD */
-      {300, 120, 1, 0},                  /* first erased, 102 */
-      {300, 160, 1, 3},                  /* first erased, 136, false SFD */
+      {200, 0, 0, 0, 33, 33, 0},    /* 170 + 0 */
+      {120, 181, 0, 0, 33, 33, 0},  /* 102 + 154 = 256 */
+      {120, 182, 0, 0, 33, 33, 3},  /* 102 + 155 = 257, false SFD */
+      {300, 120, 1, 0, 33, 33, 0},  /* first erased, 102 */
+      {300, 160, 1, 0, 33, 33, 3},  /* first erased, 136, false SFD */
+      {200, 200, 0, 1, 32, 32, 3},  /* slip held, 170 + 170 */
+      {200, 200, 0, 1, 32, 33, 0},  /* slip held, 170 + 0 */
   };
   char detail[96] = "";
   int failures = 0;
   int k;
   for (k = 0; k < (int)(sizeof(cases) / sizeof(cases[0])); k++) {
-    int got = pac_false_sfd_run(cases[k].first, cases[k].second, cases[k].tag);
+    int got = pac_false_sfd_run(cases[k].first, cases[k].second, cases[k].tag,
+                                cases[k].slip, cases[k].first_tap,
+                                cases[k].second_tap);
     if (got != cases[k].expect) {
       if (!failures)
         snprintf(detail, sizeof(detail), "case %d: outcome %d, expected %d", k, got,
