@@ -370,7 +370,7 @@ Every coherent pass up to the SFD, erased or not, enters a history of its result
 
 The SFD is declared at pass ``J``, the first pass with ``J >= N_sfd - 1``, ``C_J >= CORR * Z`` and ``MM_J <= MISMATCH_MAX``. A pass with ``j >= N_sfd - 1`` and ``C_j >= CORR * Z`` but ``MM_j > MISMATCH_MAX`` is a rejected candidate, and gives one ``pac_reject`` pulse.
 
-The reset ``CORR`` of 0.5 places the threshold halfway between zero and a clean SFD (``256 * Z``). At the operating point of ``make measure-timing``, with the pattern 0, +1, 0, -1, +1, 0, 0, -1 (``Z`` = 4), the SFD pass correlates to 959 on average with a spread of 126. A Gaussian correlation then falls below 512 on 0.02% of the frames, against 0.57% below 640 (``CORR`` = 0.625). A preamble that continues correlates with this pattern to 0 with the same spread and reaches 512 on 2.4e-5 of its passes. Such a pass must also pass the mismatch test, so at least four of the six preamble symbols that meet the pattern values 0 and -1 must decide that value, which a preamble symbol does on at most 2.3% of passes.
+The reset ``CORR`` is 0.625. At the operating point of ``make measure-timing``, with the pattern 0, +1, 0, -1, +1, 0, 0, -1 (``Z`` = 4), the SFD pass correlates to 959 on average with a spread of 126, so a Gaussian correlation falls below 640 on 0.57% of the frames, and below 512 (``CORR`` = 0.5) on 0.02%. A preamble that continues correlates with this pattern to 0 with the same spread and would reach 512 on 2.4e-5 of its passes. The lower threshold is not used because of windows that hold erasures. With two gain steps at the start of the SFD 0, 0, +1, -1, +1, -1, -1, +1, the window that ends three passes early has its nonzero values -1, +1, -1 erased. Its other three nonzero values meet a preamble symbol, the level pass and the wait pass, which match them, and its two empty values meet preamble symbols, which make the two mismatches allowed. That window correlates to 769 in ``gain_step_two_close``, above 768 for ``CORR`` = 0.5, and the SFD would be declared three passes early.
 
 ``pac_sfd`` is sent for pass ``J`` with ``pac_sfd_index = s_J`` and ``pac_sfd_time`` the time base of sample ``s_J``, that is ``acq_mf_time + 64*lane`` of the cycle and lane in which output ``s_J`` was presented. Both hold until the next ``seq_start``.
 
