@@ -308,7 +308,7 @@ The test passes ``J + 1`` and ``J + 2`` are never level candidates. Pass ``J + 1
 
 The second rule of ``D`` looks at ``B_{j-1}`` because the metric of a pass is known only after the next pass has started. It needs three passes in band so that noise at a low signal level does not start a level pass, which would scale the reference down and raise the noise of every later metric. Empty SFD symbols are faint at a fair signal level, so they do not count. They do not end the count either, because a drop just before an SFD that begins with empty symbols must still be measured on its first nonzero symbols.
 
-A gain step costs the two erased passes, and a level change makes the level pass and the wait pass count at the new level. A level drop with no gain step needs about seven passes that are not faint before it is measured (the pass in which it happens, three passes in band, the pass in which ``D`` is set, the level pass and the wait pass), and the passes in band enter the SFD history at the old level. For example, a 10 dB drop at the start of the second-last preamble symbol, followed by the SFD pattern 0, 0, +1, -1, +1, -1, -1, +1 with the reset thresholds, gives ``|r|`` near 81 on the two preamble passes and the first two nonzero SFD symbols, the empty symbols are faint, the fifth SFD symbol is the level pass, and the SFD is declared at its last symbol with ``C_J`` near 1,186 against ``CORR * Z = 768`` and two mismatches. A drop later than that, or before an SFD with fewer empty symbols, can still lose the SFD. A level below ``PLUS/1024`` of the reference is not measured.
+A gain step costs the two erased passes, and a level change makes the level pass and the wait pass count at the new level. A level drop with no gain step needs about seven passes that are not faint before it is measured (the pass in which it happens, three passes in band, the pass in which ``D`` is set, the level pass and the wait pass), and the passes in band enter the SFD history at the old level. For example, a 10 dB drop at the start of the second-last preamble symbol, followed by the SFD pattern 0, 0, +1, -1, +1, -1, -1, +1 with the reset thresholds, gives ``|r|`` near 81 on the two preamble passes and the first two nonzero SFD symbols, the empty symbols are faint, the fifth SFD symbol is the level pass, and the SFD is declared at its last symbol with ``C_J`` near 1,186 against ``CORR * Z = 960`` and two mismatches. A drop later than that, or before an SFD with fewer empty symbols, can still lose the SFD. A level below ``PLUS/1024`` of the reference is not measured.
 
 Drift slips
 ~~~~~~~~~~~
