@@ -683,7 +683,7 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
      - Result
    * - ``ci`` set
      - ``make -f dv/tb/Makefile ci``
-     - 56 cases, 52 pass in 195 s with four cases in parallel, including the build. ``level_drop_late`` fails as the accumulator specification predicts, and ``arm_ahead_20us_24db``, ``carrier_residual_sweep`` and ``carrier_residual_sweep_8db`` fail on frames whose 1,024-pulse STS ends in the STS quality error. Every scored report and every CIR read back equals the model
+     - 56 cases, 52 pass in 195 s with four cases in parallel, including the build. ``level_drop_late`` failed in that run, before the faint-pass rule of the level passes, and ``arm_ahead_20us_24db``, ``carrier_residual_sweep`` and ``carrier_residual_sweep_8db`` fail on frames whose 1,024-pulse STS ends in the STS quality error. Every scored report and every CIR read back equals the model
    * - One-sample property
      - ``make -f dv/tb/Makefile ci``
      - Held on all 170 delayed frames of ``one_sample_200``
@@ -704,13 +704,13 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
      - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``, ``arrival_after_arm`` and ``search_long`` pass, every frame with its timestamp within 15 cm, and ``acq_strong_l31`` passes all 12 frames. ``acq_agc_steps_noise`` ends all 20 windows in the acquisition timeout with 8 gain steps each, and so do ``acq_quiet_noise_l127`` and ``acq_quiet_noise_l31``
    * - ``measure_timing``
      - ``make measure-timing``
-     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 193 of 200 frames give a timestamp, 3 end in an SFD timeout, 2 in a false SFD, 1 in the STS quality error and 1 in the path mismatch error, with the reset ``PNR_MIN_S`` of 4.0 and the STS drift correction. The PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and the block reported 21.0 dB on average. The 193 timestamps are 4.06 cm RMS from the truth (target 5 cm) and 7.57 cm from the floating-point model (target 1 cm). Segment 199 (+40 ppm), which missed its SFD and declared a false one in the STS, now ends in the STS quality error instead of a success 6.1 km late. The RTL equals the model on all 200 attempts
+     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 197 of 200 frames give a timestamp, 1 ends in an SFD timeout and 2 in the STS quality error, with the two-pass false-SFD test, the reset ``PNR_MIN_S`` of 4.0 and the STS drift correction. No frame ends in a false SFD, where the one-pass test lost 2. The PNR set at the reported symbols was 18.2 to 21.1 dB (mean 20.1 dB), and the block reported 20.9 dB on average. The 197 timestamps are 4.21 cm RMS from the truth (target 5 cm) and 7.62 cm from the floating-point model (target 1 cm). Segment 199 (+40 ppm), which missed its SFD and declared a false one in the STS, now ends in the STS quality error instead of a success 6.1 km late. The RTL equals the model on all 200 attempts
    * - Carrier pull-in
      - ``make -f dv/tb/Makefile ci``
      - ``carrier_residual_sweep`` (5 dB per symbol) and ``carrier_residual_sweep_8db``: every frame whose residual against the estimate lies within +-20 kHz reaches a preamble timestamp, but 6 of 11 at 5 dB and 2 of 10 at 8 dB then end in the STS quality error of their 1,024-pulse STS. Before the cross-check was merged, 11 of 11 and 10 of 10 gave a timestamp within 7.1 cm of the truth. ``carrier_ppm_extremes``: all 8 frames at +40 and -40 ppm give a timestamp, the worst 7.55 cm from the truth
    * - Drift, level changes, quality and AGC window
      - ``make -f dv/tb/Makefile ci``
-     - ``drift_fraction``: all 12 frames at +-15 and +-40 ppm within 3 cm of the truth. ``gain_step_single`` passes bit-exact with its -10 dB drop. ``noise_forced_acq``: 200 of 200 windows acquire and none reports success. ``agc_window_short``: each frame takes at most two gain steps with ``WIN_LOG2`` 8. ``level_drop_late`` fails as the accumulator specification predicts
+     - ``drift_fraction``: all 12 frames at +-15 and +-40 ppm within 3 cm of the truth. ``gain_step_single`` passes bit-exact with its -10 dB drop. ``noise_forced_acq``: 200 of 200 windows acquire and none reports success. ``agc_window_short``: each frame takes at most two gain steps with ``WIN_LOG2`` 8. ``level_drop_late`` passes bit-exact with the model, run alone with the SFD and gain-step cases
    * - STS window
      - ``make -f dv/tb/Makefile ci``
      - On the RTL with the sequence unit and the STS first path, all eight ``sts_*`` cases pass: every one of the 256 STS taps read at 0x1000 equals the model after each attempt, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, every report word equals the model including the STS first path, the cross-check outcome and the NCO phase of word 14, ``STS_STATUS`` follows the fresh rule, a stale key ends in the STS quality error, a wrong key or counter in the STS quality or path mismatch error, and the 3 m copy in one of the two
