@@ -246,7 +246,7 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Th
    * - 0x074
      - ``SFD_THRESH``
      - RW
-     - 0x0080A080
+     - 0x00809080
      - ``PLUS`` [7:0], ``CORR`` [15:8], ``FALSE`` [23:16], each unsigned with 8 fraction bits
    * - 0x078
      - ``FP_CFG``

@@ -308,7 +308,7 @@ The test passes ``J + 1`` and ``J + 2`` are never level candidates. Pass ``J + 1
 
 The second rule of ``D`` looks at ``B_{j-1}`` because the metric of a pass is known only after the next pass has started. It needs three passes in band so that noise at a low signal level does not start a level pass, which would scale the reference down and raise the noise of every later metric. Empty SFD symbols are faint at a fair signal level, so they do not count. They do not end the count either, because a drop just before an SFD that begins with empty symbols must still be measured on its first nonzero symbols.
 
-A gain step costs the two erased passes, and a level change makes the level pass and the wait pass count at the new level. A level drop with no gain step needs about seven passes that are not faint before it is measured (the pass in which it happens, three passes in band, the pass in which ``D`` is set, the level pass and the wait pass), and the passes in band enter the SFD history at the old level. For example, a 10 dB drop at the start of the second-last preamble symbol, followed by the SFD pattern 0, 0, +1, -1, +1, -1, -1, +1 with the reset thresholds, gives ``|r|`` near 81 on the two preamble passes and the first two nonzero SFD symbols, the empty symbols are faint, the fifth SFD symbol is the level pass, and the SFD is declared at its last symbol with ``C_J`` near 1,186 against ``CORR * Z = 960`` and two mismatches. A drop later than that, or before an SFD with fewer empty symbols, can still lose the SFD. A level below ``PLUS/1024`` of the reference is not measured.
+A gain step costs the two erased passes, and a level change makes the level pass and the wait pass count at the new level. A level drop with no gain step needs about seven passes that are not faint before it is measured (the pass in which it happens, three passes in band, the pass in which ``D`` is set, the level pass and the wait pass), and the passes in band enter the SFD history at the old level. For example, a 10 dB drop at the start of the second-last preamble symbol, followed by the SFD pattern 0, 0, +1, -1, +1, -1, -1, +1 with the reset thresholds, gives ``|r|`` near 81 on the two preamble passes and the first two nonzero SFD symbols, the empty symbols are faint, the fifth SFD symbol is the level pass, and the SFD is declared at its last symbol with ``C_J`` near 1,186 against ``CORR * Z = 864`` and two mismatches. A drop later than that, or before an SFD with fewer empty symbols, can still lose the SFD. A level below ``PLUS/1024`` of the reference is not measured.
 
 Drift slips
 ~~~~~~~~~~~
@@ -370,7 +370,7 @@ Every coherent pass up to the SFD, erased or not, enters a history of its result
 
 The SFD is declared at pass ``J``, the first pass with ``J >= N_sfd - 1``, ``C_J >= CORR * Z`` and ``MM_J <= MISMATCH_MAX``. A pass with ``j >= N_sfd - 1`` and ``C_j >= CORR * Z`` but ``MM_j > MISMATCH_MAX`` is a rejected candidate, and gives one ``pac_reject`` pulse.
 
-The reset ``CORR`` is 0.625. At the operating point of ``make measure-timing``, with the pattern 0, +1, 0, -1, +1, 0, 0, -1 (``Z`` = 4), the SFD pass correlates to 959 on average with a spread of 126, so a Gaussian correlation falls below 640 on 0.57% of the frames, and below 512 (``CORR`` = 0.5) on 0.02%. A preamble that continues correlates with this pattern to 0 with the same spread and would reach 512 on 2.4e-5 of its passes. The lower threshold is not used because of windows that hold erasures. With two gain steps at the start of the SFD 0, 0, +1, -1, +1, -1, -1, +1, the window that ends three passes early has its nonzero values -1, +1, -1 erased. Its other three nonzero values meet a preamble symbol, the level pass and the wait pass, which match them, and its two empty values meet preamble symbols, which make the two mismatches allowed. That window correlates to 769 in ``gain_step_two_close``, above 768 for ``CORR`` = 0.5, and the SFD would be declared three passes early.
+The reset ``CORR`` is 0.5625. At the operating point of ``make measure-timing``, with the pattern 0, +1, 0, -1, +1, 0, 0, -1 (``Z`` = 4), the SFD pass correlated to 957 on average with a spread of 123 over the 197 good frames of one run, and two frames missed 640 with 585 and 595. A Gaussian correlation falls below 576 on 0.10% of the frames, against 0.49% below 640 (``CORR`` = 0.625) and 0.01% below 512 (``CORR`` = 0.5). A preamble that continues correlates with this pattern to 0 with the same spread and reaches 576 on 1.3e-6 of its passes. ``CORR`` is not lowered to 0.5 because of windows that hold erasures. With two gain steps at the start of the SFD 0, 0, +1, -1, +1, -1, -1, +1, the window that ends three passes early has its nonzero values -1, +1, -1 erased. Its other three nonzero values meet a preamble symbol, the level pass and the wait pass, which match them, and its two empty values meet preamble symbols, which make the two mismatches allowed. That window correlates to 769 in ``gain_step_two_close``, above 768 for ``CORR`` = 0.5 and below 864 for the reset ``CORR``.
 
 ``pac_sfd`` is sent for pass ``J`` with ``pac_sfd_index = s_J`` and ``pac_sfd_time`` the time base of sample ``s_J``, that is ``acq_mf_time + 64*lane`` of the cycle and lane in which output ``s_J`` was presented. Both hold until the next ``seq_start``.
 
