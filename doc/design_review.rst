@@ -156,7 +156,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - P6
      - At the operating point of ``make measure-timing`` the metric of one pass has a noise spread of 53 to 62 against 238 for a symbol. Two of 200 frames ended in a false SFD because the one test pass scored 133 and 129 against ``FALSE`` = 128 (about 1% of good frames), and two in an SFD timeout because the SFD pass correlated to 581 and 624 against ``CORR * Z`` = 640.
      - High
-     - The SFD is false when the metrics of the two passes after it, erased passes left out, sum to more than ``FALSE`` per pass. Good frames are then rejected on 0.04% and continuing preambles accepted on 0.23%, against 0.78% and 2.3% for one pass. ``CORR`` stays 0.625 at reset. At 0.5 a true SFD would fall below it on 0.02% of frames instead of 0.57%, but in ``gain_step_two_close`` a window with three erasures, three passes before the end of the SFD, correlates to 769 against 768 and the SFD would be declared early.
+     - The SFD is false when the metrics of the two passes after it, erased passes left out, sum to more than ``FALSE`` per pass. Good frames are then rejected on 0.04% and continuing preambles accepted on 0.23%, against 0.78% and 2.3% for one pass. ``CORR`` is 0.5625 at reset, below which a true SFD falls on 0.10% of frames, against 0.49% at 0.625. It is not 0.5, because in ``gain_step_two_close`` a window with three erasures, three passes before the end of the SFD, correlates to 769 against 768 and the SFD would be declared early.
      - ``false_sfd``, ``sfd_timeout``, ``sfd_last_symbol``, ``sfd_pattern_agc`` and ``gain_step_two_close`` bit-exact against the model, the CIR RAM unit testbench (``unit_cirram_outcomes`` with a second test pass erased and with one preamble symbol after the SFD, ``unit_cirram_gain`` with a step in the second test pass), and ``make measure-timing``
    * - F1
      - At a high signal level the STS CIR away from the channel holds the cross terms of the pulses with the channel, concentrated in the rows (tap modulo 16) of the channel paths. A path test against the mean of the 64-tap noise window passed 65% of early copies leading by 16 samples at a pulse-to-noise ratio of 20, and 6% of 3 m copies in four-path channels.
