@@ -704,7 +704,7 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
      - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``, ``arrival_after_arm`` and ``search_long`` pass, every frame with its timestamp within 15 cm, and ``acq_strong_l31`` passes all 12 frames. ``acq_agc_steps_noise`` ends all 20 windows in the acquisition timeout with 8 gain steps each, and so do ``acq_quiet_noise_l127`` and ``acq_quiet_noise_l31``
    * - ``measure_timing``
      - ``make measure-timing``
-     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 197 of 200 frames give a timestamp, 1 ends in an SFD timeout and 2 in the STS quality error, with the two-pass false-SFD test, the reset ``PNR_MIN_S`` of 4.0 and the STS drift correction. No frame ends in a false SFD, where the one-pass test lost 2. The PNR set at the reported symbols was 18.2 to 21.1 dB (mean 20.1 dB), and the block reported 20.9 dB on average. The 197 timestamps are 4.21 cm RMS from the truth (target 5 cm) and 7.62 cm from the floating-point model (target 1 cm). Segment 199 (+40 ppm), which missed its SFD and declared a false one in the STS, now ends in the STS quality error instead of a success 6.1 km late. The RTL equals the model on all 200 attempts
+     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings (``CORR`` 0.5625), 199 of 200 frames give a timestamp and 1 ends in the STS quality error, with the two-pass false-SFD test, the reset ``PNR_MIN_S`` of 4.0 and the STS drift correction. No frame ends in a false SFD or an SFD timeout. With ``CORR`` 0.625 two frames missed their SFD (correlations 585 and 595 against 640), one ending in the SFD timeout and one in the STS quality error after a declaration in the STS, and the one-pass false-SFD test had lost two frames before. The model's pass trace (``TRN_MODEL_DEBUG``) of the run with ``CORR`` 0.625 shows, over its 197 received frames, that the first test pass gave ``r`` of -0.2 on average with a spread of 52.4 (2 above 128), and the sum of both test passes -1.5 with a spread of 78.0 (at most 213, none above 256). The PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and the block reported 21.0 dB on average. The 199 timestamps are 4.19 cm RMS from the truth (target 5 cm) and 7.59 cm from the floating-point model (target 1 cm). Segment 199 (+40 ppm), which missed its SFD and declared a false one in the STS, now ends in the STS quality error instead of a success 6.1 km late. The RTL equals the model on all 200 attempts
    * - Carrier pull-in
      - ``make -f dv/tb/Makefile ci``
      - ``carrier_residual_sweep`` (5 dB per symbol) and ``carrier_residual_sweep_8db``: every frame whose residual against the estimate lies within +-20 kHz reaches a preamble timestamp, but 6 of 11 at 5 dB and 2 of 10 at 8 dB then end in the STS quality error of their 1,024-pulse STS. Before the cross-check was merged, 11 of 11 and 10 of 10 gave a timestamp within 7.1 cm of the truth. ``carrier_ppm_extremes``: all 8 frames at +40 and -40 ppm give a timestamp, the worst 7.55 cm from the truth
