@@ -1346,7 +1346,6 @@ static int pac_false_sfd_run(int first, int second, int tag_first,
     code |= (pattern[j] > 0 ? 1u : (pattern[j] < 0 ? 3u : 0u)) << (2 * j);
   trn_set_reg(ctx, 0x014, 16u | (8u << 16));
   trn_set_reg(ctx, 0x018, code);
-  trn_set_reg(ctx, 0x074, 0x00808080);
   trn_unit_pac_arm(ctx);
   trn_unit_pac_coh_start(ctx, origin);
   if (tag_first) trn_unit_pac_tag(ctx, origin + (int64_t)(preamble + 8) * period, 16384);
