@@ -633,7 +633,7 @@ module tb_pac_cirram;
       decision = (r > cfg_plus) ? 1 : ((r < -cfg_plus) ? -1 : 0);
     end
     if (level_pass) begin
-      level_size = (r_size < 16) ? 16 : ((r_size > 512) ? 512 : r_size);
+      level_size  = (r_size < 16) ? 16 : ((r_size > 512) ? 512 : r_size);
       level_ratio = 64 * level_size;
       $display("cirram:   model: level pass %0d, r %0d, ratio %0d", pass_number, r, level_ratio);
       r = (r > 0) ? 256 : -256;
@@ -689,7 +689,7 @@ module tb_pac_cirram;
       end
       if (correlation >= cfg_corr * nonzero) begin
         if (mismatches <= cfg_mm_max) begin
-          sfd_pass = pass_number;
+          sfd_pass  = pass_number;
           drift_ref = pass_drift;
           expect_event(EvSfd, result_due, pass_start, 0, 0, time_of(pass_start), 0);
           $display("cirram:   model: SFD at pass %0d, index %h", pass_number, pass_start);
@@ -707,7 +707,7 @@ module tb_pac_cirram;
 
     // Keep the first test pass for the sum
     if (test_pass && !test_last) begin
-      test_sum = erased ? 0 : r;
+      test_sum   = erased ? 0 : r;
       test_count = erased ? 0 : 1;
     end
 
@@ -1104,8 +1104,12 @@ module tb_pac_cirram;
           pac_slip_pending,
           pac_slips,
           pac_saturated,
-          $signed(pac_drift_sum),
-          $signed(pac_drift_ref),
+          $signed(
+              pac_drift_sum
+          ),
+          $signed(
+              pac_drift_ref
+          ),
           symbols,
           peak_tap,
           slips_net,
@@ -1201,14 +1205,15 @@ module tb_pac_cirram;
     if (mode == ModeCoherent || (coh_cycle >= 0 && mode == ModeSearch)) begin
       logic [31:0] next_start;
       next_start = next_pass_start();
-      if ((!drift_sent_any || drift_sent_index != next_start) &&
-          $signed(next_start - index) < 30) begin
-        drift_sent_any = 1'b1;
+      if ((!drift_sent_any || drift_sent_index != next_start) && $signed(
+              next_start - index
+          ) < 30) begin
+        drift_sent_any   = 1'b1;
         drift_sent_index = next_start;
-        drift_held_frac = 16'($urandom());
+        drift_held_frac  = 16'($urandom());
         drift_held_index = ($urandom_range(0, 7) == 0) ? next_start + 32'd1 : next_start;
         fe_drift_valid <= 1'b1;
-        fe_drift_frac <= drift_held_frac;
+        fe_drift_frac  <= drift_held_frac;
         fe_drift_index <= drift_held_index;
       end
     end
