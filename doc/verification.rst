@@ -330,6 +330,9 @@ Test plan
    * - ``sts_drift_timestamp``
      - ci
      - Single-path frames with a 4,096-pulse STS at -40, -25, +25 and +40 ppm and noise of 0.1 rms: the STS timestamp within 3 cm and the preamble timestamp within 5 cm of the truth, which needs the drift inside the STS corrected (without the correction the STS timestamps lie up to 6 cm off), reports and STS CIR equal to the model
+   * - ``sts_mid_slip``
+     - ci
+     - Single-path frames with a 4,096-pulse STS at +20, -20, +20.5 and -20.5 ppm, where an early or a late slip falls between the middle-pulse request and the middle pulse, so the front end must move its capture sample by one. Every report equals the model. With the capture left at the requested sample, word 14 differs from the model by 10 to 11 units in each frame
    * - ``sts_abort_window``
      - ci
      - An abort 2,000 cycles into the STS window: idle within 16 cycles, ``STS_STATUS.DONE`` clear, and the next frame's STS CIR, cleared at its SFD, equals the model
@@ -942,7 +945,7 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
      - Result
    * - ``ci`` set
      - ``make -f dv/tb/Makefile ci``
-     - 56 cases, 52 pass in 195 s with four cases in parallel, including the build. ``level_drop_late`` fails as the accumulator specification predicts, and ``arm_ahead_20us_24db``, ``carrier_residual_sweep`` and ``carrier_residual_sweep_8db`` fail on frames whose 1,024-pulse STS ends in the STS quality error. Every scored report and every CIR read back equals the model
+     - 56 cases, 52 pass in 195 s with four cases in parallel, including the build. ``level_drop_late`` failed in that run, before the faint-pass rule of the level passes, and ``arm_ahead_20us_24db``, ``carrier_residual_sweep`` and ``carrier_residual_sweep_8db`` fail on frames whose 1,024-pulse STS ends in the STS quality error. Every scored report and every CIR read back equals the model
    * - One-sample property
      - ``make -f dv/tb/Makefile ci``
      - Held on all 170 delayed frames of ``one_sample_200``
@@ -963,13 +966,13 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
      - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``, ``arrival_after_arm`` and ``search_long`` pass, every frame with its timestamp within 15 cm, and ``acq_strong_l31`` passes all 12 frames. ``acq_agc_steps_noise`` ends all 20 windows in the acquisition timeout with 8 gain steps each, and so do ``acq_quiet_noise_l127`` and ``acq_quiet_noise_l31``
    * - ``measure_timing``
      - ``make measure-timing``
-     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 193 of 200 frames give a timestamp, 3 end in an SFD timeout, 2 in a false SFD, 1 in the STS quality error and 1 in the path mismatch error, with the reset ``PNR_MIN_S`` of 4.0 and the STS drift correction. The PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and the block reported 21.0 dB on average. The 193 timestamps are 4.06 cm RMS from the truth (target 5 cm) and 7.57 cm from the floating-point model (target 1 cm). Segment 199 (+40 ppm), which missed its SFD and declared a false one in the STS, now ends in the STS quality error instead of a success 6.1 km late. The RTL equals the model on all 200 attempts
+     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings (``CORR`` 0.5625), 199 of 200 frames give a timestamp and 1 ends in the STS quality error, with the two-pass false-SFD test, the reset ``PNR_MIN_S`` of 4.0 and the STS drift correction. No frame ends in a false SFD or an SFD timeout. With ``CORR`` 0.625 two frames missed their SFD (correlations 585 and 595 against 640), one ending in the SFD timeout and one in the STS quality error after a declaration in the STS, and the one-pass false-SFD test had lost two frames before. The model's pass trace (``TRN_MODEL_DEBUG``) of the run with ``CORR`` 0.625 shows, over its 197 received frames, that the first test pass gave ``r`` of -0.2 on average with a spread of 52.4 (2 above 128), and the sum of both test passes -1.5 with a spread of 78.0 (at most 213, none above 256). The PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and the block reported 21.0 dB on average. The 199 timestamps are 4.19 cm RMS from the truth (target 5 cm) and 7.59 cm from the floating-point model (target 1 cm). Segment 199 (+40 ppm), which missed its SFD and declared a false one in the STS, now ends in the STS quality error instead of a success 6.1 km late. The RTL equals the model on all 200 attempts
    * - Carrier pull-in
      - ``make -f dv/tb/Makefile ci``
      - ``carrier_residual_sweep`` (5 dB per symbol) and ``carrier_residual_sweep_8db``: every frame whose residual against the estimate lies within +-20 kHz reaches a preamble timestamp, but 6 of 11 at 5 dB and 2 of 10 at 8 dB then end in the STS quality error of their 1,024-pulse STS. Before the cross-check was merged, 11 of 11 and 10 of 10 gave a timestamp within 7.1 cm of the truth. ``carrier_ppm_extremes``: all 8 frames at +40 and -40 ppm give a timestamp, the worst 7.55 cm from the truth
    * - Drift, level changes, quality and AGC window
      - ``make -f dv/tb/Makefile ci``
-     - ``drift_fraction``: all 12 frames at +-15 and +-40 ppm within 3 cm of the truth. ``gain_step_single`` passes bit-exact with its -10 dB drop. ``noise_forced_acq``: 200 of 200 windows acquire and none reports success. ``agc_window_short``: each frame takes at most two gain steps with ``WIN_LOG2`` 8. ``level_drop_late`` fails as the accumulator specification predicts
+     - ``drift_fraction``: all 12 frames at +-15 and +-40 ppm within 3 cm of the truth. ``gain_step_single`` passes bit-exact with its -10 dB drop. ``noise_forced_acq``: 200 of 200 windows acquire and none reports success. ``agc_window_short``: each frame takes at most two gain steps with ``WIN_LOG2`` 8. ``level_drop_late`` passes bit-exact with the model, run alone with the SFD and gain-step cases
    * - STS window
      - ``make -f dv/tb/Makefile ci``
      - On the RTL with the sequence unit and the STS first path, all eight ``sts_*`` cases pass: every one of the 256 STS taps read at 0x1000 equals the model after each attempt, including 4,096 pulses at +40 and -40 ppm with slips and tracking events, every report word equals the model including the STS first path, the cross-check outcome and the NCO phase of word 14, ``STS_STATUS`` follows the fresh rule, a stale key ends in the STS quality error, a wrong key or counter in the STS quality or path mismatch error, and the 3 m copy in one of the two
@@ -1035,7 +1038,7 @@ Every attempt runs random samples, a transmitted code, extreme values, single pu
 CIR RAM pipeline
 ~~~~~~~~~~~~~~~~
 
-The bench acts as the acquisition unit. It presents three matched filter outputs and magnitudes per cycle with their index and time base, sends ``acq_coh_start``, gain tags, slips and read requests, and plants bit errors with ``inject_flip``. Its model follows the accumulator specification output by output: search sums with the leak shift, coherent passes with the pending scale, the pending slip and saturation, the symbol metric with exact 128-bit division, commit and discard, the peak tap (``P/4`` until ``N`` reaches 4), tracking, freeze, SFD detection and rejection, the test pass, the rescale pass, and the contents of both RAM sets. Every returned search sum is compared within its 12-cycle limit, and every event within 20 cycles of the end of its pass. Committed CIRs are read back through both read ports. The configuration ports are scrambled after ``seq_start``, because the unit must keep its own copy. Coherent passes carry a channel of one strong path with a few echoes times a symbol of +1, -1 or 0, plus noise, and the channel moves by one sample with every slip.
+The bench acts as the acquisition unit. It presents three matched filter outputs and magnitudes per cycle with their index and time base, sends ``acq_coh_start``, gain tags, slips and read requests, and plants bit errors with ``inject_flip``. Its model follows the accumulator specification output by output: search sums with the leak shift, coherent passes with the pending scale, the pending slip and saturation, the symbol metric with exact 128-bit division, commit and discard, the peak tap (``P/4`` until ``N`` reaches 4), tracking, freeze, SFD detection and rejection, the two test passes, the rescale pass, and the contents of both RAM sets. Every returned search sum is compared within its 12-cycle limit, and every event within 20 cycles of the end of its pass. Committed CIRs are read back through both read ports. The configuration ports are scrambled after ``seq_start``, because the unit must keep its own copy. Coherent passes carry a channel of one strong path with a few echoes times a symbol of +1, -1 or 0, plus noise, and the channel moves by one sample with every slip.
 
 .. list-table::
    :header-rows: 1
@@ -1049,9 +1052,9 @@ The bench acts as the acquisition unit. It presents three matched filter outputs
    * - ``unit_cirram_clean_*``
      - Preamble, SFD and gap for five values of ``L`` and ``S``, two with the strongest path away from ``P/4``, then the whole CIR through the first-path port and random taps through the window port
    * - ``unit_cirram_gain``
-     - A step down after five passes, two steps up 1.2 symbols apart, a step in the last search symbol before the origin, and a step in the test pass, which needs the rescale pass
+     - A step down after five passes, two steps up 1.2 symbols apart, a step in the last search symbol before the origin, and a step in each test pass, which needs the rescale pass
    * - ``unit_cirram_outcomes``
-     - SFD timeout, false SFD, rejected candidates on every pass up to the timeout pass, and a second ``acq_coh_start`` that must be ignored
+     - SFD timeout, false SFD, false SFD with the second test pass erased, one preamble symbol after the SFD that passes one test pass but not the sum of two (``FALSE`` = 200), rejected candidates on every pass up to the timeout pass, and a second ``acq_coh_start`` that must be ignored
    * - ``unit_cirram_random``
      - Eight attempts with random ``L``, ``S``, SFD length and pattern, thresholds, noise, peak position and symbol sequences, and in some of them up to three slips and a gain step
    * - ``unit_cirram_saturation``
