@@ -66,21 +66,18 @@ module trn_fpt_engine (
   localparam integer DATA_W = TAPS * TRN_CIR_DATA_W;
   localparam integer MAG_W = TRN_FPT_MAG_W;
   localparam integer SUM_W = TRN_FPT_SUM_W;
-  localparam integer NUM_W = TRN_FPT_NUM_W;
-  localparam integer DEN_W = TRN_FPT_DEN_W;
   localparam integer QUO_W = TRN_FPT_QUO_W;
-  localparam integer PROD_W = TRN_FPT_MUL_W;
   localparam integer FRAC_W = TRN_FPT_FRAC_W;
   localparam integer FP_W = TRN_FPT_FP_W;
   localparam integer TIME_W = TRN_TIME_W;
   localparam integer SHIFT_W = $clog2(TRN_FPT_LOG2_MAX + 1);
   localparam integer OFFSET_W = POS_W + TRN_FPT_FRAC_BITS + 1;
+  localparam integer DPROD_W = TRN_FPT_DPROD_W;
+  localparam integer DV_W = TRN_FPT_DV_W;
   localparam integer RAW_W = TRN_L_W + 5;
-  localparam integer SCALE_W = 5;
   localparam [RAW_W-1:0] RAW_MAX = TRN_FPT_LEN_MAX[RAW_W-1:0];
   localparam [RAW_W-1:0] RAW_MIN = TRN_FPT_LEN_MIN[RAW_W-1:0];
   localparam [TRN_FP_NOISE_LOG2_W-1:0] LOG2_MAX = TRN_FPT_LOG2_MAX[TRN_FP_NOISE_LOG2_W-1:0];
-  localparam [QUO_W-1:0] FRAC_LIMIT = TRN_FPT_FRAC_MAX[QUO_W-1:0];
 
   // Marker distance from the last code chip, 2S + 1024 samples
   localparam [TIME_W-1:0] MARKER_S4 = (2 * 4 + 2 * TRN_GAP_CHIPS) * TRN_TIME_PER_SAMPLE;
@@ -124,23 +121,23 @@ module trn_fpt_engine (
   output wire eng_rd_req;
   output wire [TAP_W-1:0] eng_rd_tap;
   output reg eng_sts;
-  output reg fpt_pre_valid;
-  output reg fpt_error;
-  output reg [TRN_CODE_W-1:0] fpt_error_code;
-  output reg [TIME_W-1:0] fpt_ts;
-  output reg [FP_W-1:0] fpt_fp;
-  output reg [TRN_FPT_PNR_W-1:0] fpt_pnr;
-  output reg [TRN_CIR_W-1:0] fpt_tap_i;
-  output reg [TRN_CIR_W-1:0] fpt_tap_q;
-  output reg [TRN_FPT_AMP_W-1:0] fpt_amp;
-  output reg [TRN_FPT_DRIFT_W-1:0] fpt_drift;
-  output reg run_sts_done;
-  output reg [TIME_W-1:0] fpt_sts_ts;
-  output reg [FP_W-1:0] fpt_sts_fp;
-  output reg [TRN_FPT_PNR_W-1:0] fpt_sts_pnr;
-  output reg [TRN_STS_ACC_W-1:0] fpt_sts_tap_i;
-  output reg [TRN_STS_ACC_W-1:0] fpt_sts_tap_q;
-  output reg [TRN_FPT_AMP_W-1:0] fpt_sts_amp;
+  output wire fpt_pre_valid;
+  output wire fpt_error;
+  output wire [TRN_CODE_W-1:0] fpt_error_code;
+  output wire [TIME_W-1:0] fpt_ts;
+  output wire [FP_W-1:0] fpt_fp;
+  output wire [TRN_FPT_PNR_W-1:0] fpt_pnr;
+  output wire [TRN_CIR_W-1:0] fpt_tap_i;
+  output wire [TRN_CIR_W-1:0] fpt_tap_q;
+  output wire [TRN_FPT_AMP_W-1:0] fpt_amp;
+  output wire [TRN_FPT_DRIFT_W-1:0] fpt_drift;
+  output wire run_sts_done;
+  output wire [TIME_W-1:0] fpt_sts_ts;
+  output wire [FP_W-1:0] fpt_sts_fp;
+  output wire [TRN_FPT_PNR_W-1:0] fpt_sts_pnr;
+  output wire [TRN_STS_ACC_W-1:0] fpt_sts_tap_i;
+  output wire [TRN_STS_ACC_W-1:0] fpt_sts_tap_q;
+  output wire [TRN_FPT_AMP_W-1:0] fpt_sts_amp;
 
   // Attempt settings
   reg [LEN_W-1:0] len_r;
@@ -163,8 +160,6 @@ module trn_fpt_engine (
   reg [TRN_FPT_DSUM_W-1:0] drift_sum_r;
 
   // Drift correction
-  localparam integer DPROD_W = TRN_FPT_DPROD_W;
-  localparam integer DV_W = TRN_FPT_DV_W;
   reg signed [DPROD_W-1:0] drift_prod_r;
   reg [DV_W-1:0] drift_abs_r;
   reg drift_neg_r;
@@ -204,16 +199,8 @@ module trn_fpt_engine (
 
   wire rd_clear;
   wire grp_valid;
-  wire grp_last;
-  wire signed [POS_W-1:0] grp_base;
-  wire [TAPS-1:0] grp_mask;
   wire [DATA_W-1:0] grp_data;
   wire rd_error;
-  wire mag_valid;
-  wire mag_last;
-  wire signed [POS_W-1:0] mag_base;
-  wire [TAPS-1:0] mag_mask;
-  wire [TAPS*MAG_W-1:0] mag_data;
   wire peak_done;
   wire [TAP_W-1:0] peak_tap;
   wire [MAG_W-1:0] peak_mag;
@@ -225,54 +212,41 @@ module trn_fpt_engine (
   wire [MAG_W-1:0] edge_mid;
   wire [MAG_W-1:0] edge_next;
   wire mul_done;
-  wire [PROD_W-1:0] mul_prod;
-  reg [7:0] mul_a;
-  reg [TRN_FPT_MUL_B_W-1:0] mul_b;
   wire div_done;
   wire [QUO_W-1:0] div_quo;
-  reg [NUM_W-1:0] div_num;
-  reg [DEN_W-1:0] div_den;
 
   wire stop;
   wire sts_load;
+  wire publish;
   wire [TRN_FP_BACK_W-1:0] sts_back;
   wire [RAW_W-1:0] len_raw;
   wire [LEN_W-1:0] len_next;
   wire [LEN_W-1:0] len_less;
   wire [TRN_FP_BACK_W-1:0] back_limit;
-  wire [SCALE_W-1:0] noise_shift;
-  wire [SCALE_W-1:0] ratio_shift;
   wire [LEN_W-1:0] wrap_start;
-  wire [PROD_W-1:0] thr_noise_full;
+  wire signed [POS_W-1:0] edge_low;
+  wire signed [POS_W-1:0] edge_high;
+  wire [MAG_W-1:0] thr_noise_next;
   wire [MAG_W-1:0] thr_peak_next;
-  wire [MAG_W+1:0] sides;
   wire signed [MAG_W+2:0] curve;
   wire signed [MAG_W+1:0] slope;
   wire [FRAC_W-2:0] frac_mag;
+  wire signed [DPROD_W-1:0] drift_prod_next;
+  wire drift_neg_next;
+  wire [DV_W-1:0] drift_abs_next;
+  wire [QUO_W-1:0] drift_quo;
   wire [TAP_W-1:0] first_wrap;
   wire signed [POS_W:0] first_slip;
   wire signed [OFFSET_W-1:0] fine_pos;
   wire signed [OFFSET_W-1:0] fine_wrap;
   wire [TIME_W-1:0] ant_ext;
-  wire [TIME_W-1:0] fine_ext;
   wire signed [OFFSET_W-1:0] frac_ext;
-  wire [FP_W-1:0] len_fine;
-
-  // Drift step operands: N*R - T, its magnitude times 64, and the rounded quotient
-  wire signed [DPROD_W-1:0] drift_prod_next = $signed({1'b0, drift_count_r}) * $signed(drift_ref_r);
-  wire signed [DPROD_W-1:0] drift_diff = drift_prod_r - $signed(
-      {{(DPROD_W - TRN_FPT_DSUM_W) {drift_sum_r[TRN_FPT_DSUM_W-1]}}, drift_sum_r}
-  );
-  wire [DPROD_W-1:0] drift_mag = drift_diff[DPROD_W-1] ? -drift_diff : drift_diff;
-  wire [QUO_W-1:0] drift_quo = (div_quo > TRN_FPT_DRIFT_MAX[QUO_W-1:0]) ?
-      TRN_FPT_DRIFT_MAX[QUO_W-1:0] : div_quo;
-  wire [TIME_W-1:0] drift_ext = {
-    {(TIME_W - TRN_FPT_DRIFT_W) {drift_r[TRN_FPT_DRIFT_W-1]}}, drift_r
-  };
+  wire [TIME_W-1:0] drift_ext;
 
   assign stop = seq_stop || rd_error;
   assign rd_clear = stop || seq_start;
   assign sts_load = run_sts_start && (state_r == TRN_FPT_ST_IDLE) && !stop && !seq_start;
+  assign publish = (state_r == TRN_FPT_ST_SUM) && !stop && !seq_start;
   assign sts_back = (back_raw_r < STS_BACK_MAX) ? back_raw_r : STS_BACK_MAX;
 
   // Symbol length P = 2LS, limited to 8 .. 1024
@@ -287,17 +261,9 @@ module trn_fpt_engine (
   // Noise window start before reduction modulo P
   assign wrap_start = {1'b0, peak_tap} + {1'b0, offset_r};
 
-  // Threshold scaling
-  assign noise_shift = {1'b0, log2_r} + TRN_FPT_THR_SHIFT[SCALE_W-1:0];
-  assign ratio_shift = {1'b0, log2_r} + TRN_FPT_FRAC_SHIFT[SCALE_W-1:0];
-  assign thr_noise_full = mul_prod >> noise_shift;
-  assign thr_peak_next = mul_prod[TRN_FPT_FRAC_SHIFT+MAG_W-1:TRN_FPT_FRAC_SHIFT];
-
-  // Parabola curvature 2b - a - c and slope c - a
-  assign sides = {2'b00, edge_prev} + {2'b00, edge_next};
-  assign curve = $signed({2'b00, edge_mid, 1'b0}) - $signed({1'b0, sides});
-  assign slope = $signed({2'b00, edge_next}) - $signed({2'b00, edge_prev});
-  assign frac_mag = (div_quo > FRAC_LIMIT) ? FRAC_LIMIT[FRAC_W-2:0] : div_quo[FRAC_W-2:0];
+  // Search window pk - B to pk
+  assign edge_high = $signed({{(POS_W - TAP_W) {1'b0}}, peak_tap_r});
+  assign edge_low = edge_high - $signed({{(POS_W - TRN_FP_BACK_W) {1'b0}}, back_r});
 
   // First path as a tap number in 0 .. P-1
   assign first_wrap = first_r[TAP_W-1:0] + len_r[TAP_W-1:0];
@@ -307,49 +273,8 @@ module trn_fpt_engine (
   assign frac_ext = {{(OFFSET_W - FRAC_W) {frac_r[FRAC_W-1]}}, frac_r};
   assign fine_pos = $signed({first_slip, {TRN_FPT_FRAC_BITS{1'b0}}}) + frac_ext;
   assign fine_wrap = $signed({first_r[POS_W-1], first_r, {TRN_FPT_FRAC_BITS{1'b0}}}) + frac_ext;
-  assign len_fine = {len_r[LEN_W-2:0], {TRN_FPT_FRAC_BITS{1'b0}}};
   assign ant_ext = {{(TIME_W - TRN_FPT_ANT_W) {ant_r[TRN_FPT_ANT_W-1]}}, ant_r};
-  assign fine_ext = {{(TIME_W - OFFSET_W) {offset_fine_r[OFFSET_W-1]}}, offset_fine_r};
-
-  // Divider operands by step
-  always @* begin
-    case (state_r)
-      TRN_FPT_ST_PNR: begin
-        div_num = {{(NUM_W - MAG_W) {1'b0}}, peak_mag_r} << ratio_shift;
-        div_den = {{(DEN_W - SUM_W) {1'b0}}, noise_sum_r};
-      end
-      TRN_FPT_ST_FRAC: begin
-        div_num = {{(NUM_W - MAG_W - TRN_FPT_FRAC_BITS) {1'b0}}, slope_r, {TRN_FPT_FRAC_BITS{1'b0}}} +
-            {{(NUM_W - MAG_W - 3) {1'b0}}, curve_r};
-        div_den = {{(DEN_W - MAG_W - 4) {1'b0}}, curve_r, 1'b0};
-      end
-      TRN_FPT_ST_DRIFT_DIV: begin
-        div_num = {{(NUM_W - DV_W - 1) {1'b0}}, drift_abs_r, 1'b0} +
-            {{(NUM_W - TRN_FPT_SYM_W - TRN_FPT_DRIFT_FRAC) {1'b0}}, drift_count_r,
-            {TRN_FPT_DRIFT_FRAC{1'b0}}};
-        div_den = {
-          {(DEN_W - TRN_FPT_SYM_W - TRN_FPT_DRIFT_FRAC - 1) {1'b0}},
-          drift_count_r,
-          {(TRN_FPT_DRIFT_FRAC + 1) {1'b0}}
-        };
-      end
-      default: begin
-        div_num = {{(NUM_W - MAG_W) {1'b0}}, mid_r};
-        div_den = {{(DEN_W - TRN_FPT_SYM_W) {1'b0}}, symbols_r};
-      end
-    endcase
-  end
-
-  // Multiplier operands by step
-  always @* begin
-    if (state_r == TRN_FPT_ST_NOISE_MUL) begin
-      mul_a = noise_mult_r;
-      mul_b = {{(TRN_FPT_MUL_B_W - SUM_W) {1'b0}}, noise_sum_r};
-    end else begin
-      mul_a = peak_frac_r;
-      mul_b = {{(TRN_FPT_MUL_B_W - MAG_W) {1'b0}}, peak_mag_r};
-    end
-  end
+  assign drift_ext = {{(TIME_W - TRN_FPT_DRIFT_W) {drift_r[TRN_FPT_DRIFT_W-1]}}, drift_r};
 
   // Register the attempt settings, then the fixed STS settings when the STS run starts
   always @(posedge clk or negedge rst_n) begin
@@ -401,7 +326,6 @@ module trn_fpt_engine (
       drift_abs_r <= {DV_W{1'b0}};
       drift_neg_r <= 1'b0;
       drift_r <= {TRN_FPT_DRIFT_W{1'b0}};
-      fpt_drift <= {TRN_FPT_DRIFT_W{1'b0}};
       peak_tap_r <= {TAP_W{1'b0}};
       peak_mag_r <= {MAG_W{1'b0}};
       wrap_r <= {LEN_W{1'b0}};
@@ -430,22 +354,6 @@ module trn_fpt_engine (
       mul_start_r <= 1'b0;
       div_start_r <= 1'b0;
       eng_sts <= 1'b0;
-      fpt_pre_valid <= 1'b0;
-      fpt_error <= 1'b0;
-      fpt_error_code <= TRN_OK;
-      fpt_ts <= {TIME_W{1'b0}};
-      fpt_fp <= {FP_W{1'b0}};
-      fpt_pnr <= {TRN_FPT_PNR_W{1'b0}};
-      fpt_tap_i <= {TRN_CIR_W{1'b0}};
-      fpt_tap_q <= {TRN_CIR_W{1'b0}};
-      fpt_amp <= {TRN_FPT_AMP_W{1'b0}};
-      run_sts_done <= 1'b0;
-      fpt_sts_ts <= {TIME_W{1'b0}};
-      fpt_sts_fp <= {FP_W{1'b0}};
-      fpt_sts_pnr <= {TRN_FPT_PNR_W{1'b0}};
-      fpt_sts_tap_i <= {TRN_STS_ACC_W{1'b0}};
-      fpt_sts_tap_q <= {TRN_STS_ACC_W{1'b0}};
-      fpt_sts_amp <= {TRN_FPT_AMP_W{1'b0}};
     end else begin
       rd_start_r <= 1'b0;
       peak_clear_r <= 1'b0;
@@ -453,9 +361,6 @@ module trn_fpt_engine (
       edge_clear_r <= 1'b0;
       mul_start_r <= 1'b0;
       div_start_r <= 1'b0;
-      fpt_pre_valid <= 1'b0;
-      fpt_error <= 1'b0;
-      run_sts_done <= 1'b0;
 
       if (stop) begin
         state_r <= TRN_FPT_ST_IDLE;
@@ -469,19 +374,6 @@ module trn_fpt_engine (
         slip_r <= {TRN_FPT_SLIP_W{1'b0}};
         drift_ref_r <= {TRN_FPT_DRIFT_W{1'b0}};
         drift_sum_r <= {TRN_FPT_DSUM_W{1'b0}};
-        fpt_drift <= {TRN_FPT_DRIFT_W{1'b0}};
-        fpt_ts <= {TIME_W{1'b0}};
-        fpt_fp <= {FP_W{1'b0}};
-        fpt_pnr <= {TRN_FPT_PNR_W{1'b0}};
-        fpt_tap_i <= {TRN_CIR_W{1'b0}};
-        fpt_tap_q <= {TRN_CIR_W{1'b0}};
-        fpt_amp <= {TRN_FPT_AMP_W{1'b0}};
-        fpt_sts_ts <= {TIME_W{1'b0}};
-        fpt_sts_fp <= {FP_W{1'b0}};
-        fpt_sts_pnr <= {TRN_FPT_PNR_W{1'b0}};
-        fpt_sts_tap_i <= {TRN_STS_ACC_W{1'b0}};
-        fpt_sts_tap_q <= {TRN_STS_ACC_W{1'b0}};
-        fpt_sts_amp <= {TRN_FPT_AMP_W{1'b0}};
       end else begin
         case (state_r)
 
@@ -561,8 +453,7 @@ module trn_fpt_engine (
 
           // Limit the noise threshold to the magnitude range
           TRN_FPT_ST_NOISE_THR: begin
-            thr_noise_r <= (thr_noise_full[PROD_W-1:MAG_W] != 0) ? {MAG_W{1'b1}} :
-                thr_noise_full[MAG_W-1:0];
+            thr_noise_r <= thr_noise_next;
             mul_start_r <= 1'b1;
             state_r <= TRN_FPT_ST_PEAK_MUL;
           end
@@ -656,8 +547,8 @@ module trn_fpt_engine (
 
           // Drift correction, 64 (N R - T) / (N 2^14) rounded half away from zero
           TRN_FPT_ST_DRIFT_MUL: begin
-            drift_abs_r <= {drift_mag, 6'd0};
-            drift_neg_r <= drift_diff[DPROD_W-1];
+            drift_abs_r <= drift_abs_next;
+            drift_neg_r <= drift_neg_next;
             if (drift_count_r == {TRN_FPT_SYM_W{1'b0}}) begin
               drift_r <= {TRN_FPT_DRIFT_W{1'b0}};
               state_r <= TRN_FPT_ST_SUM;
@@ -679,31 +570,8 @@ module trn_fpt_engine (
             state_r <= TRN_FPT_ST_SUM;
           end
 
-          // Publish the results of the run with its done pulse
+          // Hand the run to the result registers
           TRN_FPT_ST_SUM: begin
-            if (eng_sts) begin
-              fpt_sts_ts <= stamp_r + fine_ext;
-              fpt_sts_fp <= fine_wrap[OFFSET_W-1] ? fine_wrap[FP_W-1:0] + len_fine : fine_wrap[FP_W-1:0];
-              fpt_sts_pnr <= pnr_r;
-              fpt_sts_tap_i <= tap_i_r[TRN_STS_ACC_W-1:0];
-              fpt_sts_tap_q <= tap_q_r[TRN_STS_ACC_W-1:0];
-              fpt_sts_amp <= amp_r;
-              run_sts_done <= 1'b1;
-            end else begin
-              fpt_ts <= stamp_r + fine_ext;
-              fpt_fp <= fine_wrap[OFFSET_W-1] ? fine_wrap[FP_W-1:0] + len_fine : fine_wrap[FP_W-1:0];
-              fpt_pnr <= pnr_r;
-              fpt_tap_i <= tap_i_r;
-              fpt_tap_q <= tap_q_r;
-              fpt_amp <= amp_r;
-              fpt_drift <= drift_r;
-              if (pnr_r < pnr_min_r) begin
-                fpt_error <= 1'b1;
-                fpt_error_code <= TRN_ERR_PRE_QUALITY;
-              end else begin
-                fpt_pre_valid <= 1'b1;
-              end
-            end
             state_r <= TRN_FPT_ST_IDLE;
           end
 
@@ -716,12 +584,12 @@ module trn_fpt_engine (
     end
   end
 
-  trn_fpt_reader #(
+  trn_fpt_sweep #(
       .TAPS (TAPS),
       .TAP_W(TAP_W),
       .LEN_W(LEN_W),
       .POS_W(POS_W)
-  ) u_reader (
+  ) u_sweep (
       .clk         (clk),
       .rst_n       (rst_n),
       .rd_clear    (rd_clear),
@@ -729,113 +597,110 @@ module trn_fpt_engine (
       .rd_first    (rd_first_r),
       .rd_last     (rd_last_r),
       .cir_len     (len_r),
-      .pac_rd_valid(eng_rd_valid),
-      .pac_rd_data (eng_rd_data),
-      .pac_rd_error(eng_rd_error),
-      .fpt_rd_req  (eng_rd_req),
-      .fpt_rd_tap  (eng_rd_tap),
+      .eng_rd_valid(eng_rd_valid),
+      .eng_rd_data (eng_rd_data),
+      .eng_rd_error(eng_rd_error),
+      .eng_rd_req  (eng_rd_req),
+      .eng_rd_tap  (eng_rd_tap),
+      .peak_clear  (peak_clear_r),
+      .peak_en     (state_r == TRN_FPT_ST_PEAK),
+      .noise_clear (noise_clear_r),
+      .noise_en    (state_r == TRN_FPT_ST_NOISE),
+      .edge_clear  (edge_clear_r),
+      .edge_en     (state_r == TRN_FPT_ST_EDGE),
+      .edge_low    (edge_low),
+      .edge_high   (edge_high),
+      .thr_noise   (thr_noise_r),
+      .thr_peak    (thr_peak_r),
       .grp_valid   (grp_valid),
-      .grp_last    (grp_last),
-      .grp_base    (grp_base),
-      .grp_mask    (grp_mask),
       .grp_data    (grp_data),
-      .rd_error    (rd_error)
+      .rd_error    (rd_error),
+      .peak_done   (peak_done),
+      .peak_tap    (peak_tap),
+      .peak_mag    (peak_mag),
+      .noise_done  (noise_done),
+      .noise_sum   (noise_sum),
+      .edge_done   (edge_done),
+      .edge_pos    (edge_pos),
+      .edge_prev   (edge_prev),
+      .edge_mid    (edge_mid),
+      .edge_next   (edge_next)
   );
 
-  trn_fpt_mag #(
-      .TAPS (TAPS),
+  trn_fpt_ops u_ops (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .op_clear       (rd_clear),
+      .mul_start      (mul_start_r),
+      .div_start      (div_start_r),
+      .state_r        (state_r),
+      .log2_r         (log2_r),
+      .noise_mult_r   (noise_mult_r),
+      .peak_frac_r    (peak_frac_r),
+      .noise_sum_r    (noise_sum_r),
+      .peak_mag_r     (peak_mag_r),
+      .mid_r          (mid_r),
+      .curve_r        (curve_r),
+      .slope_r        (slope_r),
+      .symbols_r      (symbols_r),
+      .drift_count_r  (drift_count_r),
+      .drift_ref_r    (drift_ref_r),
+      .drift_sum_r    (drift_sum_r),
+      .drift_prod_r   (drift_prod_r),
+      .drift_abs_r    (drift_abs_r),
+      .edge_prev      (edge_prev),
+      .edge_mid       (edge_mid),
+      .edge_next      (edge_next),
+      .mul_done       (mul_done),
+      .div_done       (div_done),
+      .div_quo        (div_quo),
+      .thr_noise_next (thr_noise_next),
+      .thr_peak_next  (thr_peak_next),
+      .curve          (curve),
+      .slope          (slope),
+      .frac_mag       (frac_mag),
+      .drift_prod_next(drift_prod_next),
+      .drift_neg_next (drift_neg_next),
+      .drift_abs_next (drift_abs_next),
+      .drift_quo      (drift_quo)
+  );
+
+  trn_fpt_result #(
+      .TAP_W(TAP_W),
       .POS_W(POS_W)
-  ) u_mag (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .grp_valid(grp_valid),
-      .grp_last (grp_last),
-      .grp_base (grp_base),
-      .grp_mask (grp_mask),
-      .grp_data (grp_data),
-      .mag_valid(mag_valid),
-      .mag_last (mag_last),
-      .mag_base (mag_base),
-      .mag_mask (mag_mask),
-      .mag_data (mag_data)
-  );
-
-  trn_fpt_peak #(
-      .TAPS (TAPS),
-      .TAP_W(TAP_W)
-  ) u_peak (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .peak_clear(peak_clear_r),
-      .mag_valid (mag_valid && state_r == TRN_FPT_ST_PEAK),
-      .mag_last  (mag_last),
-      .mag_base  (mag_base[TAP_W-1:0]),
-      .mag_data  (mag_data),
-      .peak_done (peak_done),
-      .peak_tap  (peak_tap),
-      .peak_mag  (peak_mag)
-  );
-
-  trn_fpt_noise #(
-      .TAPS(TAPS)
-  ) u_noise (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .noise_clear(noise_clear_r),
-      .mag_valid  (mag_valid && state_r == TRN_FPT_ST_NOISE),
-      .mag_last   (mag_last),
-      .mag_mask   (mag_mask),
-      .mag_data   (mag_data),
-      .noise_done (noise_done),
-      .noise_sum  (noise_sum)
-  );
-
-  trn_fpt_edge #(
-      .TAPS (TAPS),
-      .POS_W(POS_W)
-  ) u_edge (
-      .clk(clk),
-      .rst_n(rst_n),
-      .edge_clear(edge_clear_r),
-      .edge_low($signed(
-          {{(POS_W - TAP_W) {1'b0}}, peak_tap_r}
-      ) - $signed(
-          {{(POS_W - TRN_FP_BACK_W) {1'b0}}, back_r}
-      )),
-      .edge_high($signed({{(POS_W - TAP_W) {1'b0}}, peak_tap_r})),
-      .thr_noise(thr_noise_r),
-      .thr_peak(thr_peak_r),
-      .mag_valid(mag_valid && state_r == TRN_FPT_ST_EDGE),
-      .mag_last(mag_last),
-      .mag_base(mag_base),
-      .mag_data(mag_data),
-      .edge_done(edge_done),
-      .edge_pos(edge_pos),
-      .edge_prev(edge_prev),
-      .edge_mid(edge_mid),
-      .edge_next(edge_next)
-  );
-
-  trn_fpt_mul u_mul (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .mul_clear(rd_clear),
-      .mul_start(mul_start_r),
-      .mul_a    (mul_a),
-      .mul_b    (mul_b),
-      .mul_done (mul_done),
-      .mul_prod (mul_prod)
-  );
-
-  trn_fpt_div u_div (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .div_clear(rd_clear),
-      .div_start(div_start_r),
-      .div_num  (div_num),
-      .div_den  (div_den),
-      .div_done (div_done),
-      .div_quo  (div_quo)
+  ) u_result (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .res_clear     (seq_start && !stop),
+      .res_publish   (publish),
+      .res_sts       (eng_sts),
+      .cir_len       (len_r[TAP_W-1:0]),
+      .pnr_min       (pnr_min_r),
+      .stamp_base    (stamp_r),
+      .stamp_fine    (offset_fine_r),
+      .fine_pos      (fine_wrap),
+      .pnr           (pnr_r),
+      .amp           (amp_r),
+      .drift         (drift_r),
+      .tap_i         (tap_i_r),
+      .tap_q         (tap_q_r),
+      .fpt_pre_valid (fpt_pre_valid),
+      .fpt_error     (fpt_error),
+      .fpt_error_code(fpt_error_code),
+      .fpt_ts        (fpt_ts),
+      .fpt_fp        (fpt_fp),
+      .fpt_pnr       (fpt_pnr),
+      .fpt_tap_i     (fpt_tap_i),
+      .fpt_tap_q     (fpt_tap_q),
+      .fpt_amp       (fpt_amp),
+      .fpt_drift     (fpt_drift),
+      .run_sts_done  (run_sts_done),
+      .fpt_sts_ts    (fpt_sts_ts),
+      .fpt_sts_fp    (fpt_sts_fp),
+      .fpt_sts_pnr   (fpt_sts_pnr),
+      .fpt_sts_tap_i (fpt_sts_tap_i),
+      .fpt_sts_tap_q (fpt_sts_tap_q),
+      .fpt_sts_amp   (fpt_sts_amp)
   );
 
 endmodule
