@@ -151,7 +151,9 @@ module trn_fpt_ops (
       end
       default: begin
         div_num = {{(NUM_W - MAG_W) {1'b0}}, mid_r};
-        div_den = {{(DEN_W - TRN_FPT_SYM_W) {1'b0}}, symbols_r};
+        div_den = {
+          {(DEN_W - TRN_FPT_SYM_W - TRN_FPT_AMP_SHIFT) {1'b0}}, symbols_r, {TRN_FPT_AMP_SHIFT{1'b0}}
+        };
       end
     endcase
   end

@@ -1,8 +1,10 @@
 // First-path unit widths and states
 
 // Magnitudes and sums
-localparam integer TRN_FPT_MAG_W = 29;
-localparam integer TRN_FPT_SUM_W = 39;
+localparam integer TRN_FPT_MAG_W = 38;
+localparam integer TRN_FPT_MAG_STEPS = 4;
+localparam integer TRN_FPT_MAG_SCALE = 10;
+localparam integer TRN_FPT_SUM_W = 48;
 localparam integer TRN_FPT_LOG2_MAX = 10;
 localparam integer TRN_FPT_THR_SHIFT = 4;
 localparam integer TRN_FPT_FRAC_SHIFT = 8;
@@ -16,10 +18,10 @@ localparam integer TRN_FPT_LEN_MAX = 1024;
 
 // Sequential multiplier and divider
 localparam integer TRN_FPT_MUL_A_W = 8;
-localparam integer TRN_FPT_MUL_B_W = 40;
-localparam integer TRN_FPT_MUL_W = 48;
-localparam integer TRN_FPT_NUM_W = 48;
-localparam integer TRN_FPT_DEN_W = 40;
+localparam integer TRN_FPT_MUL_B_W = 49;
+localparam integer TRN_FPT_MUL_W = 57;
+localparam integer TRN_FPT_NUM_W = 56;
+localparam integer TRN_FPT_DEN_W = 49;
 localparam integer TRN_FPT_QUO_W = 16;
 
 // Interpolation
@@ -41,6 +43,7 @@ localparam integer TRN_FPT_DPROD_W = 34;
 localparam integer TRN_FPT_DV_W = 40;
 localparam integer TRN_FPT_DRIFT_FRAC = 14;
 localparam integer TRN_FPT_DRIFT_MAX = 32767;
+localparam integer TRN_FPT_AMP_SHIFT = 10;
 
 // STS run of the engine
 localparam integer TRN_FPT_STS_BACK_MAX = 255;
