@@ -230,6 +230,7 @@ module trn_rx (
   wire [15:0] cfg_sts_pnr_min;
   wire [15:0] cfg_sts_amp_min;
   wire [15:0] cfg_path_limit;
+  wire [7:0] cfg_path_mult;
 
   wire [TRN_FP_DRIFT_W-1:0] fpt_drift;
 
@@ -531,6 +532,7 @@ module trn_rx (
       .cfg_sts_pnr_min(cfg_sts_pnr_min),
       .cfg_sts_amp_min(cfg_sts_amp_min),
       .cfg_path_limit(cfg_path_limit),
+      .cfg_path_mult(cfg_path_mult),
       .pac_sfd(pac_sfd),
       .pac_sfd_time(pac_sfd_time),
       .pac_done(pac_done),
@@ -745,6 +747,7 @@ module trn_rx (
       .cfg_sts_pnr_min(cfg_sts_pnr_min),
       .cfg_sts_amp_min(cfg_sts_amp_min),
       .cfg_path_limit(cfg_path_limit),
+      .cfg_path_mult(cfg_path_mult),
       .fpt_mid_phase(fpt_mid_phase),
       .pld_length_valid(pld_length_valid),
       .pld_length(pld_length),

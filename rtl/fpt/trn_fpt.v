@@ -19,6 +19,7 @@ module trn_fpt (
     cfg_sts_pnr_min,
     cfg_sts_amp_min,
     cfg_path_limit,
+    cfg_path_mult,
     pac_sfd,
     pac_sfd_time,
     pac_done,
@@ -88,6 +89,7 @@ module trn_fpt (
   input wire [TRN_FPT_PNR_W-1:0] cfg_sts_pnr_min;
   input wire [TRN_FPT_AMP_W-1:0] cfg_sts_amp_min;
   input wire [TRN_CHK_LIMIT_W-1:0] cfg_path_limit;
+  input wire [TRN_FPT_PATH_MULT_W-1:0] cfg_path_mult;
   input wire pac_sfd;
   input wire [TRN_TIME_W-1:0] pac_sfd_time;
   input wire pac_done;
@@ -140,6 +142,12 @@ module trn_fpt (
   wire [TRN_FPT_DSUM_W-1:0] run_sts_drift_sum;
   wire [TRN_FPT_SYM_W-1:0] run_sts_drift_count;
   wire run_sts_done;
+  wire signed [TRN_FPT_POS_W+TRN_FPT_FRAC_BITS:0] run_sts_fine;
+  wire run_path_start;
+  wire [TRN_STS_TAP_AW-1:0] run_path_tap;
+  wire run_path_done;
+  wire [TRN_FPT_MAG_W-1:0] run_path_mag;
+  wire [TRN_FPT_SUM_W-1:0] run_path_ref;
   wire eng_sts;
   wire eng_rd_req;
   wire [TRN_FPT_TAP_W-1:0] eng_rd_tap;
@@ -175,6 +183,8 @@ module trn_fpt (
       .run_sts_drift_ref(run_sts_drift_ref),
       .run_sts_drift_sum(run_sts_drift_sum),
       .run_sts_drift_count(run_sts_drift_count),
+      .run_path_start(run_path_start),
+      .run_path_tap(run_path_tap),
       .eng_rd_valid(eng_rd_valid),
       .eng_rd_data(eng_rd_data),
       .eng_rd_error(eng_rd_error),
@@ -197,7 +207,11 @@ module trn_fpt (
       .fpt_sts_pnr(fpt_sts_pnr),
       .fpt_sts_tap_i(fpt_sts_tap_i),
       .fpt_sts_tap_q(fpt_sts_tap_q),
-      .fpt_sts_amp(fpt_sts_amp)
+      .fpt_sts_amp(fpt_sts_amp),
+      .run_sts_fine(run_sts_fine),
+      .run_path_done(run_path_done),
+      .run_path_mag(run_path_mag),
+      .run_path_ref(run_path_ref)
   );
 
   trn_fpt_src u_src (
@@ -229,6 +243,7 @@ module trn_fpt (
       .cfg_sts_pnr_min(cfg_sts_pnr_min),
       .cfg_sts_amp_min(cfg_sts_amp_min),
       .cfg_path_limit(cfg_path_limit),
+      .cfg_path_mult(cfg_path_mult),
       .pre_done(fpt_pre_valid),
       .pre_error(pre_error),
       .pre_error_code(pre_error_code),
@@ -246,12 +261,18 @@ module trn_fpt (
       .fpt_sts_ts(fpt_sts_ts),
       .fpt_sts_pnr(fpt_sts_pnr),
       .fpt_sts_amp(fpt_sts_amp),
+      .run_sts_fine(run_sts_fine),
+      .run_path_done(run_path_done),
+      .run_path_mag(run_path_mag),
+      .run_path_ref(run_path_ref),
       .run_sts_start(run_sts_start),
       .run_sts_symbols(run_sts_symbols),
       .run_sts_origin(run_sts_origin),
       .run_sts_drift_ref(run_sts_drift_ref),
       .run_sts_drift_sum(run_sts_drift_sum),
       .run_sts_drift_count(run_sts_drift_count),
+      .run_path_start(run_path_start),
+      .run_path_tap(run_path_tap),
       .chk_done(fpt_done),
       .chk_error(fpt_error),
       .chk_error_code(fpt_error_code),

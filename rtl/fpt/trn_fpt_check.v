@@ -11,6 +11,7 @@ module trn_fpt_check (
     cfg_sts_pnr_min,
     cfg_sts_amp_min,
     cfg_path_limit,
+    cfg_path_mult,
     pre_done,
     pre_error,
     pre_error_code,
@@ -28,12 +29,18 @@ module trn_fpt_check (
     fpt_sts_ts,
     fpt_sts_pnr,
     fpt_sts_amp,
+    run_sts_fine,
+    run_path_done,
+    run_path_mag,
+    run_path_ref,
     run_sts_start,
     run_sts_symbols,
     run_sts_origin,
     run_sts_drift_ref,
     run_sts_drift_sum,
     run_sts_drift_count,
+    run_path_start,
+    run_path_tap,
     chk_done,
     chk_error,
     chk_error_code,
@@ -43,6 +50,16 @@ module trn_fpt_check (
   `include "trn_defs.vh"
   `include "trn_fpt_defs.vh"
   `include "trn_sts_defs.vh"
+
+  localparam integer MAG_W = TRN_FPT_MAG_W;
+  localparam integer SUM_W = TRN_FPT_SUM_W;
+  localparam integer MULT_W = TRN_FPT_PATH_MULT_W;
+  localparam integer FINE_W = TRN_FPT_POS_W + TRN_FPT_FRAC_BITS + 1;
+  localparam integer SPOT_W = TRN_FPT_PATH_POS_W;
+  localparam integer FLOOR_W = MULT_W + SUM_W;
+  localparam integer NEAR_W = SPOT_W - 2;
+  localparam integer SPAN_FINE = TRN_FPT_PATH_SPAN * TRN_TIME_PER_SAMPLE;
+  localparam [SPOT_W-1:0] SPOT_END = SPAN_FINE[SPOT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -54,6 +71,7 @@ module trn_fpt_check (
   input wire [TRN_FPT_PNR_W-1:0] cfg_sts_pnr_min;
   input wire [TRN_FPT_AMP_W-1:0] cfg_sts_amp_min;
   input wire [TRN_CHK_LIMIT_W-1:0] cfg_path_limit;
+  input wire [MULT_W-1:0] cfg_path_mult;
   input wire pre_done;
   input wire pre_error;
   input wire [TRN_CODE_W-1:0] pre_error_code;
@@ -71,12 +89,18 @@ module trn_fpt_check (
   input wire [TRN_TIME_W-1:0] fpt_sts_ts;
   input wire [TRN_FPT_PNR_W-1:0] fpt_sts_pnr;
   input wire [TRN_FPT_AMP_W-1:0] fpt_sts_amp;
+  input signed [FINE_W-1:0] run_sts_fine;
+  input wire run_path_done;
+  input wire [MAG_W-1:0] run_path_mag;
+  input wire [SUM_W-1:0] run_path_ref;
   output reg run_sts_start;
   output wire [TRN_FPT_SYM_W-1:0] run_sts_symbols;
   output wire [TRN_STS_ORIGIN_W-1:0] run_sts_origin;
   output reg [TRN_FPT_DRIFT_W-1:0] run_sts_drift_ref;
   output reg [TRN_FPT_DSUM_W-1:0] run_sts_drift_sum;
   output reg [TRN_FPT_SYM_W-1:0] run_sts_drift_count;
+  output reg run_path_start;
+  output reg [TRN_STS_TAP_AW-1:0] run_path_tap;
   output reg chk_done;
   output reg chk_error;
   output reg [TRN_CODE_W-1:0] chk_error_code;
@@ -87,6 +111,7 @@ module trn_fpt_check (
   reg [TRN_FPT_PNR_W-1:0] pnr_min;
   reg [TRN_FPT_AMP_W-1:0] amp_min;
   reg [TRN_CHK_LIMIT_W-1:0] limit;
+  reg [MULT_W-1:0] mult;
   reg pre_seen;
   reg sts_seen;
   reg stale;
@@ -94,6 +119,11 @@ module trn_fpt_check (
   reg [TRN_TIME_W-1:0] reference_ts;
   reg [TRN_FPT_AMP_W-1:0] reference_amp;
   reg [TRN_TIME_W-1:0] distance;
+  reg late_r;
+  reg early_r;
+  reg in_window_r;
+  reg [MAG_W-1:0] path_peak;
+  reg [FLOOR_W-1:0] path_floor;
   reg [TRN_CHK_RATIO_W-1:0] amp_floor;
   reg [TRN_CHK_RATIO_W-1:0] amp_scaled;
   reg [TRN_L_W-1:0] nonzero;
@@ -101,13 +131,18 @@ module trn_fpt_check (
   reg [TRN_L_W-1:0] chip_index;
 
   wire [TRN_TIME_W-1:0] difference;
-  wire [TRN_TIME_W-1:0] magnitude;
+  wire signed [TRN_TIME_W:0] distance_ext;
+  wire signed [TRN_TIME_W:0] limit_ext;
+  wire late;
+  wire early;
+  wire signed [SPOT_W-1:0] spot;
+  wire in_window;
+  wire path_found;
   wire [TRN_STS_BLOCK_W-1:0] blocks_clamped;
   wire [TRN_FPT_AMP_W+TRN_L_W-1:0] amp_product;
   wire chip_nonzero;
   wire low_pnr;
   wire low_amp;
-  wire far_path;
 
   // Register the limits at the start of an attempt
   assign blocks_clamped =
@@ -124,11 +159,13 @@ module trn_fpt_check (
       pnr_min <= {TRN_FPT_PNR_W{1'b0}};
       amp_min <= {TRN_FPT_AMP_W{1'b0}};
       limit   <= {TRN_CHK_LIMIT_W{1'b0}};
+      mult    <= {MULT_W{1'b0}};
     end else if (seq_start) begin
       blocks  <= blocks_clamped;
       pnr_min <= cfg_sts_pnr_min;
       amp_min <= cfg_sts_amp_min;
       limit   <= cfg_path_limit;
+      mult    <= cfg_path_mult;
     end
   end
 
@@ -208,14 +245,19 @@ module trn_fpt_check (
     if (!rst_n) begin
       state <= TRN_CHK_IDLE;
       run_sts_start <= 1'b0;
+      run_path_start <= 1'b0;
+      run_path_tap <= {TRN_STS_TAP_AW{1'b0}};
     end else if (seq_start) begin
       state <= TRN_CHK_WAIT;
       run_sts_start <= 1'b0;
+      run_path_start <= 1'b0;
     end else if (seq_stop) begin
       state <= TRN_CHK_IDLE;
       run_sts_start <= 1'b0;
+      run_path_start <= 1'b0;
     end else begin
-      run_sts_start <= 1'b0;
+      run_sts_start  <= 1'b0;
+      run_path_start <= 1'b0;
       case (state)
         TRN_CHK_WAIT: begin
           if (pre_error) begin
@@ -225,13 +267,29 @@ module trn_fpt_check (
             run_sts_start <= 1'b1;
           end
         end
-        TRN_CHK_START: state <= TRN_CHK_RUN;
+        TRN_CHK_START:   state <= TRN_CHK_RUN;
         TRN_CHK_RUN: begin
           if (run_sts_done) begin
             state <= TRN_CHK_MEASURE;
           end
         end
-        TRN_CHK_MEASURE: state <= TRN_CHK_DECIDE;
+        TRN_CHK_MEASURE: state <= TRN_CHK_LOCATE;
+
+        // Read the path taps only when the STS timestamp is late and the preamble one in the window
+        TRN_CHK_LOCATE: begin
+          if (late && in_window && mult != {MULT_W{1'b0}}) begin
+            state <= TRN_CHK_PATH;
+            run_path_start <= 1'b1;
+            run_path_tap <= spot[TRN_FPT_FRAC_BITS+:TRN_STS_TAP_AW];
+          end else begin
+            state <= TRN_CHK_DECIDE;
+          end
+        end
+        TRN_CHK_PATH: begin
+          if (run_path_done) begin
+            state <= TRN_CHK_DECIDE;
+          end
+        end
         TRN_CHK_DECIDE: state <= TRN_CHK_IDLE;
         default: state <= state;
       endcase
@@ -245,7 +303,7 @@ module trn_fpt_check (
       amp_floor  <= {TRN_CHK_RATIO_W{1'b0}};
       amp_scaled <= {TRN_CHK_RATIO_W{1'b0}};
     end else if (state == TRN_CHK_MEASURE) begin
-      distance <= magnitude;
+      distance <= difference;
       amp_floor <= amp_min * reference_amp;
       amp_scaled <= {
         {(TRN_CHK_RATIO_W - TRN_FPT_AMP_W - TRN_L_W - TRN_CHK_AMP_SHIFT) {1'b0}},
@@ -260,12 +318,45 @@ module trn_fpt_check (
 
   // Compare the two timestamps as a signed 40-bit difference
   assign difference = fpt_sts_ts - reference_ts;
-  assign magnitude = difference[TRN_TIME_W-1] ? -difference : difference;
+  assign distance_ext = {distance[TRN_TIME_W-1], distance};
+  assign limit_ext = {{(TRN_TIME_W - TRN_CHK_LIMIT_W + 1) {1'b0}}, limit};
+  assign late = distance_ext > limit_ext;
+  assign early = distance_ext < -limit_ext;
+
+  // Place the preamble timestamp in the STS window. A late distance of 2^(SPOT_W-2) or more
+  // puts it before tap 0, and the short subtraction keeps the step within one cycle.
+  assign spot = {{(SPOT_W - FINE_W) {run_sts_fine[FINE_W-1]}}, run_sts_fine} - $signed(
+      {2'b00, distance[NEAR_W-1:0]}
+  );
+  assign in_window = (distance[TRN_TIME_W-1:NEAR_W] == 0) && !spot[SPOT_W-1] && (spot < SPOT_END);
+
+  // Keep the distance tests, the larger path tap and the reference level
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_r <= 1'b0;
+      early_r <= 1'b0;
+      in_window_r <= 1'b0;
+      path_peak <= {MAG_W{1'b0}};
+      path_floor <= {FLOOR_W{1'b0}};
+    end else begin
+      if (state == TRN_CHK_LOCATE) begin
+        late_r <= late;
+        early_r <= early;
+        in_window_r <= in_window;
+      end
+      if (state == TRN_CHK_PATH) begin
+        path_peak  <= run_path_mag;
+        path_floor <= mult * run_path_ref;
+      end
+    end
+  end
 
   // Decide the outcome, the quality errors first
   assign low_pnr = (pnr_min != {TRN_FPT_PNR_W{1'b0}}) && (fpt_sts_pnr < pnr_min);
   assign low_amp = (amp_scaled < amp_floor);
-  assign far_path = (distance > {{(TRN_TIME_W - TRN_CHK_LIMIT_W) {1'b0}}, limit});
+  assign path_found = (mult != {MULT_W{1'b0}}) && in_window_r &&
+      ({{(FLOOR_W - MAG_W - TRN_FPT_PATH_SHIFT) {1'b0}}, path_peak, {TRN_FPT_PATH_SHIFT{1'b0}}} >
+       path_floor);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -282,7 +373,7 @@ module trn_fpt_check (
         if (stale || low_pnr || low_amp) begin
           chk_error <= 1'b1;
           chk_error_code <= TRN_ERR_STS_QUALITY;
-        end else if (far_path) begin
+        end else if (early_r || late_r && !path_found) begin
           chk_error <= 1'b1;
           chk_error_code <= TRN_ERR_PATH_MISMATCH;
         end else begin

@@ -27,6 +27,8 @@ module trn_fpt_engine (
     run_sts_drift_ref,
     run_sts_drift_sum,
     run_sts_drift_count,
+    run_path_start,
+    run_path_tap,
     eng_rd_valid,
     eng_rd_data,
     eng_rd_error,
@@ -49,7 +51,11 @@ module trn_fpt_engine (
     fpt_sts_pnr,
     fpt_sts_tap_i,
     fpt_sts_tap_q,
-    fpt_sts_amp
+    fpt_sts_amp,
+    run_sts_fine,
+    run_path_done,
+    run_path_mag,
+    run_path_ref
 );
 
   `include "trn_defs.vh"
@@ -74,6 +80,12 @@ module trn_fpt_engine (
   localparam integer OFFSET_W = POS_W + TRN_FPT_FRAC_BITS + 1;
   localparam integer DPROD_W = TRN_FPT_DPROD_W;
   localparam integer DV_W = TRN_FPT_DV_W;
+  localparam integer REF_W = $clog2(TRN_FPT_REF_READS);
+  localparam integer REF_COUNT = TRN_FPT_REF_READS - 1;
+  localparam integer REF_START = TRN_FPT_REF_FIRST * TRN_FPT_REF_STEP;
+  localparam [REF_W-1:0] REF_LAST = REF_COUNT[REF_W-1:0];
+  localparam [TRN_STS_TAP_AW-1:0] REF_OFFSET = REF_START[TRN_STS_TAP_AW-1:0];
+  localparam [TRN_STS_TAP_AW-1:0] REF_STEP = TRN_FPT_REF_STEP[TRN_STS_TAP_AW-1:0];
   localparam integer RAW_W = TRN_L_W + 5;
   localparam [RAW_W-1:0] RAW_MAX = TRN_FPT_LEN_MAX[RAW_W-1:0];
   localparam [RAW_W-1:0] RAW_MIN = TRN_FPT_LEN_MIN[RAW_W-1:0];
@@ -115,6 +127,8 @@ module trn_fpt_engine (
   input wire [TRN_FPT_DRIFT_W-1:0] run_sts_drift_ref;
   input wire [TRN_FPT_DSUM_W-1:0] run_sts_drift_sum;
   input wire [TRN_FPT_SYM_W-1:0] run_sts_drift_count;
+  input wire run_path_start;
+  input wire [TRN_STS_TAP_AW-1:0] run_path_tap;
   input wire eng_rd_valid;
   input wire [DATA_W-1:0] eng_rd_data;
   input wire eng_rd_error;
@@ -138,6 +152,10 @@ module trn_fpt_engine (
   output wire [TRN_STS_ACC_W-1:0] fpt_sts_tap_i;
   output wire [TRN_STS_ACC_W-1:0] fpt_sts_tap_q;
   output wire [TRN_FPT_AMP_W-1:0] fpt_sts_amp;
+  output signed [OFFSET_W-1:0] run_sts_fine;
+  output reg run_path_done;
+  output reg [MAG_W-1:0] run_path_mag;
+  output wire [SUM_W-1:0] run_path_ref;
 
   // Attempt settings
   reg [LEN_W-1:0] len_r;
@@ -187,6 +205,10 @@ module trn_fpt_engine (
   reg [TIME_W-1:0] stamp_r;
   reg signed [OFFSET_W-1:0] offset_fine_r;
 
+  // Path test reads
+  reg [TRN_STS_TAP_AW-1:0] ref_tap_r;
+  reg [REF_W-1:0] ref_left_r;
+
   // Launch pulses for the sequential blocks
   reg rd_start_r;
   reg signed [POS_W-1:0] rd_first_r;
@@ -217,6 +239,8 @@ module trn_fpt_engine (
 
   wire stop;
   wire sts_load;
+  wire path_load;
+  wire signed [POS_W-1:0] ref_first;
   wire publish;
   wire [TRN_FP_BACK_W-1:0] sts_back;
   wire [RAW_W-1:0] len_raw;
@@ -246,6 +270,7 @@ module trn_fpt_engine (
   assign stop = seq_stop || rd_error;
   assign rd_clear = stop || seq_start;
   assign sts_load = run_sts_start && (state_r == TRN_FPT_ST_IDLE) && !stop && !seq_start;
+  assign path_load = run_path_start && eng_sts && (state_r == TRN_FPT_ST_IDLE) && !stop && !seq_start;
   assign publish = (state_r == TRN_FPT_ST_SUM) && !stop && !seq_start;
   assign sts_back = (back_raw_r < STS_BACK_MAX) ? back_raw_r : STS_BACK_MAX;
 
@@ -274,6 +299,9 @@ module trn_fpt_engine (
   assign fine_pos = $signed({first_slip, {TRN_FPT_FRAC_BITS{1'b0}}}) + frac_ext;
   assign fine_wrap = $signed({first_r[POS_W-1], first_r, {TRN_FPT_FRAC_BITS{1'b0}}}) + frac_ext;
   assign ant_ext = {{(TIME_W - TRN_FPT_ANT_W) {ant_r[TRN_FPT_ANT_W-1]}}, ant_r};
+  assign run_sts_fine = fine_wrap;
+  assign run_path_ref = noise_sum;
+  assign ref_first = $signed({{(POS_W - TRN_STS_TAP_AW) {1'b0}}, ref_tap_r});
   assign drift_ext = {{(TIME_W - TRN_FPT_DRIFT_W) {drift_r[TRN_FPT_DRIFT_W-1]}}, drift_r};
 
   // Register the attempt settings, then the fixed STS settings when the STS run starts
@@ -345,6 +373,10 @@ module trn_fpt_engine (
       tap_q_r <= {TRN_CIR_W{1'b0}};
       stamp_r <= {TIME_W{1'b0}};
       offset_fine_r <= {OFFSET_W{1'b0}};
+      ref_tap_r <= {TRN_STS_TAP_AW{1'b0}};
+      ref_left_r <= {REF_W{1'b0}};
+      run_path_done <= 1'b0;
+      run_path_mag <= {MAG_W{1'b0}};
       rd_start_r <= 1'b0;
       rd_first_r <= {POS_W{1'b0}};
       rd_last_r <= {POS_W{1'b0}};
@@ -355,6 +387,7 @@ module trn_fpt_engine (
       div_start_r <= 1'b0;
       eng_sts <= 1'b0;
     end else begin
+      run_path_done <= 1'b0;
       rd_start_r <= 1'b0;
       peak_clear_r <= 1'b0;
       noise_clear_r <= 1'b0;
@@ -392,6 +425,13 @@ module trn_fpt_engine (
               rd_last_r <= $signed({{(POS_W - LEN_W) {1'b0}}, STS_LEN}) - 1;
               peak_clear_r <= 1'b1;
               state_r <= TRN_FPT_ST_PEAK;
+            end else if (path_load) begin
+              rd_start_r <= 1'b1;
+              rd_first_r <= $signed({{(POS_W - TRN_STS_TAP_AW) {1'b0}}, run_path_tap});
+              rd_last_r <= $signed({{(POS_W - TRN_STS_TAP_AW) {1'b0}}, run_path_tap}) + 1;
+              ref_tap_r <= run_path_tap + REF_OFFSET;
+              peak_clear_r <= 1'b1;
+              state_r <= TRN_FPT_ST_PATH;
             end
           end
 
@@ -575,6 +615,33 @@ module trn_fpt_engine (
             state_r <= TRN_FPT_ST_IDLE;
           end
 
+          // Larger path tap, then the reference taps of the same rows, one pair a sweep
+          TRN_FPT_ST_PATH: begin
+            if (peak_done) begin
+              run_path_mag <= peak_mag;
+              rd_start_r <= 1'b1;
+              rd_first_r <= ref_first;
+              rd_last_r <= ref_first + 1;
+              ref_tap_r <= ref_tap_r + REF_STEP;
+              ref_left_r <= REF_LAST;
+              noise_clear_r <= 1'b1;
+              state_r <= TRN_FPT_ST_REF;
+            end
+          end
+
+          TRN_FPT_ST_REF: begin
+            if (noise_done && ref_left_r == {REF_W{1'b0}}) begin
+              run_path_done <= 1'b1;
+              state_r <= TRN_FPT_ST_IDLE;
+            end else if (noise_done) begin
+              rd_start_r <= 1'b1;
+              rd_first_r <= ref_first;
+              rd_last_r  <= ref_first + 1;
+              ref_tap_r  <= ref_tap_r + REF_STEP;
+              ref_left_r <= ref_left_r - 1'b1;
+            end
+          end
+
           default: begin
             state_r <= state_r;
           end
@@ -603,9 +670,9 @@ module trn_fpt_engine (
       .eng_rd_req  (eng_rd_req),
       .eng_rd_tap  (eng_rd_tap),
       .peak_clear  (peak_clear_r),
-      .peak_en     (state_r == TRN_FPT_ST_PEAK),
+      .peak_en     (state_r == TRN_FPT_ST_PEAK || state_r == TRN_FPT_ST_PATH),
       .noise_clear (noise_clear_r),
-      .noise_en    (state_r == TRN_FPT_ST_NOISE),
+      .noise_en    (state_r == TRN_FPT_ST_NOISE || state_r == TRN_FPT_ST_REF),
       .edge_clear  (edge_clear_r),
       .edge_en     (state_r == TRN_FPT_ST_EDGE),
       .edge_low    (edge_low),

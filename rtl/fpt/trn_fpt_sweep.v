@@ -94,6 +94,16 @@ module trn_fpt_sweep (
   wire signed [POS_W-1:0] mag_base;
   wire [TAPS-1:0] mag_mask;
   wire [TAPS*MAG_W-1:0] mag_data;
+  reg [TAPS*MAG_W-1:0] mag_kept;
+
+  integer lane;
+
+  // Keep only the lanes of the read range for the peak, so that a range of two taps gives their larger
+  always @* begin
+    for (lane = 0; lane < TAPS; lane = lane + 1) begin
+      mag_kept[lane*MAG_W+:MAG_W] = mag_mask[lane] ? mag_data[lane*MAG_W+:MAG_W] : {MAG_W{1'b0}};
+    end
+  end
 
   trn_fpt_reader #(
       .TAPS (TAPS),
@@ -149,7 +159,7 @@ module trn_fpt_sweep (
       .mag_valid (mag_valid && peak_en),
       .mag_last  (mag_last),
       .mag_base  (mag_base[TAP_W-1:0]),
-      .mag_data  (mag_data),
+      .mag_data  (mag_kept),
       .peak_done (peak_done),
       .peak_tap  (peak_tap),
       .peak_mag  (peak_mag)

@@ -50,6 +50,15 @@ localparam integer TRN_FPT_STS_BACK_MAX = 255;
 localparam integer TRN_FPT_STS_OFFSET = 128;
 localparam integer TRN_FPT_STS_LOG2 = 6;
 
+// Path test of the STS run
+localparam integer TRN_FPT_REF_FIRST = 4;
+localparam integer TRN_FPT_REF_READS = 8;
+localparam integer TRN_FPT_REF_STEP = 16;
+localparam integer TRN_FPT_PATH_MULT_W = 8;
+localparam integer TRN_FPT_PATH_SHIFT = 8;
+localparam integer TRN_FPT_PATH_SPAN = 255;
+localparam integer TRN_FPT_PATH_POS_W = 23;
+
 // Engine states
 localparam integer TRN_FPT_ST_W = 5;
 localparam [4:0] TRN_FPT_ST_IDLE = 5'd0;
@@ -72,3 +81,9 @@ localparam [4:0] TRN_FPT_ST_SUM = 5'd16;
 localparam [4:0] TRN_FPT_ST_DRIFT_MUL = 5'd17;
 localparam [4:0] TRN_FPT_ST_DRIFT_DIV = 5'd18;
 localparam [4:0] TRN_FPT_ST_DRIFT_ADD = 5'd19;
+localparam [4:0] TRN_FPT_ST_PATH = 5'd20;
+localparam [4:0] TRN_FPT_ST_REF = 5'd21;
+
+// Cross-check states past those of the sequence unit include file
+localparam [2:0] TRN_CHK_LOCATE = 3'd6;
+localparam [2:0] TRN_CHK_PATH = 3'd7;

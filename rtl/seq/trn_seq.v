@@ -128,6 +128,7 @@ module trn_seq (
     cfg_sts_pnr_min,
     cfg_sts_amp_min,
     cfg_path_limit,
+    cfg_path_mult,
     fpt_mid_phase,
     pld_length_valid,
     pld_length,
@@ -274,6 +275,7 @@ module trn_seq (
   output wire [15:0] cfg_sts_pnr_min;
   output wire [15:0] cfg_sts_amp_min;
   output wire [15:0] cfg_path_limit;
+  output wire [7:0] cfg_path_mult;
   input wire [15:0] fpt_mid_phase;
   input wire pld_length_valid;
   input wire [TRN_PLD_LEN_W-1:0] pld_length;
@@ -560,6 +562,7 @@ module trn_seq (
       .cfg_sts_pnr_min(cfg_sts_pnr_min),
       .cfg_sts_amp_min(cfg_sts_amp_min),
       .cfg_path_limit(cfg_path_limit),
+      .cfg_path_mult(cfg_path_mult),
       .cfg_pld_trk_en(cfg_pld_trk_en),
       .cfg_pld_soft_shift(cfg_pld_soft_shift)
   );

@@ -90,6 +90,7 @@ module trn_seq_shadow (
     cfg_sts_pnr_min,
     cfg_sts_amp_min,
     cfg_path_limit,
+    cfg_path_mult,
     cfg_pld_trk_en,
     cfg_pld_soft_shift
 );
@@ -188,6 +189,7 @@ module trn_seq_shadow (
   output reg [15:0] cfg_sts_pnr_min;
   output reg [15:0] cfg_sts_amp_min;
   output reg [15:0] cfg_path_limit;
+  output reg [7:0] cfg_path_mult;
   output reg cfg_pld_trk_en;
   output reg [TRN_PLD_CFG_SOFT_SHIFT_W-1:0] cfg_pld_soft_shift;
 
@@ -217,7 +219,7 @@ module trn_seq_shadow (
     reg_fp_noise[15:10],
     reg_ant_delay[31:16],
     reg_fp_quality[31:16],
-    reg_path_limit[31:16]
+    reg_path_limit[31:24]
   };
 
   // Copy the key and counter set at arm
@@ -229,7 +231,8 @@ module trn_seq_shadow (
       cfg_sts_trk_en <= TRN_STS_CFG_RESET[TRN_STS_CFG_TRK_EN];
       cfg_sts_pnr_min <= TRN_STS_LIMITS_RESET[TRN_STS_PNR_MIN_LSB+:16];
       cfg_sts_amp_min <= TRN_STS_LIMITS_RESET[TRN_STS_AMP_MIN_LSB+:16];
-      cfg_path_limit <= TRN_PATH_LIMIT_RESET[15:0];
+      cfg_path_limit <= TRN_PATH_LIMIT_RESET[TRN_PATH_LIMIT_LSB+:16];
+      cfg_path_mult <= TRN_PATH_LIMIT_RESET[TRN_PATH_MULT_LSB+:8];
     end else if (arm_go) begin
       cfg_sts_key <= sts_key;
       cfg_sts_counter <= sts_counter;
@@ -237,7 +240,8 @@ module trn_seq_shadow (
       cfg_sts_trk_en <= reg_sts_cfg[TRN_STS_CFG_TRK_EN];
       cfg_sts_pnr_min <= reg_sts_limits[TRN_STS_PNR_MIN_LSB+:16];
       cfg_sts_amp_min <= reg_sts_limits[TRN_STS_AMP_MIN_LSB+:16];
-      cfg_path_limit <= reg_path_limit[15:0];
+      cfg_path_limit <= reg_path_limit[TRN_PATH_LIMIT_LSB+:16];
+      cfg_path_mult <= reg_path_limit[TRN_PATH_MULT_LSB+:8];
     end
   end
 
