@@ -71,6 +71,7 @@ void trn_model_derotate(int gi, int gq, uint32_t phase, int *out_i,
                         int *out_q);
 int trn_model_vector_angle(int32_t re, int32_t im);
 int trn_model_acq_angle(int64_t re, int64_t im);
+int64_t trn_model_fpt_magnitude(int32_t tap_i, int32_t tap_q);
 
 /* AES-128 and the STS polarities */
 uint8_t trn_model_aes_sbox(uint8_t x);

@@ -2,11 +2,26 @@
 
 #include "trn_model_int.h"
 
+/* Fold into the first octant and take four vectoring steps */
+int64_t trn_model_fpt_magnitude(int32_t tap_i, int32_t tap_q) {
+  int64_t a = trn_abs64(tap_i);
+  int64_t b = trn_abs64(tap_q);
+  int64_t x = 1024 * (a > b ? a : b);
+  int64_t y = 1024 * (a > b ? b : a);
+  int k;
+  for (k = 1; k <= 4; k++) {
+    int64_t x_next = y >= 0 ? x + trn_asr(y, k) : x - trn_asr(y, k);
+    y = y >= 0 ? y - trn_asr(x, k) : y + trn_asr(x, k);
+    x = x_next;
+  }
+  return x;
+}
+
 static int64_t trn_fpt_mag(const int32_t *cir_i, const int32_t *cir_q,
                            int period, int64_t tap) {
   int64_t t = tap % period;
   if (t < 0) t += period;
-  return trn_abs64(cir_i[t]) + trn_abs64(cir_q[t]);
+  return trn_model_fpt_magnitude(cir_i[t], cir_q[t]);
 }
 
 void trn_model_first_path(const int32_t *cir_i, const int32_t *cir_q,
@@ -51,7 +66,7 @@ void trn_model_first_path(const int32_t *cir_i, const int32_t *cir_q,
 
   /* Form both thresholds */
   tn = trn_asr((int64_t)noise_mult * nsum, g + 4);
-  if (tn > ((int64_t)1 << 29) - 1) tn = ((int64_t)1 << 29) - 1;
+  if (tn > ((int64_t)1 << 38) - 1) tn = ((int64_t)1 << 38) - 1;
   tp = trn_asr((int64_t)peak_frac * peak_m, 8);
 
   /* Search the leading edge back from the peak */
@@ -100,7 +115,7 @@ void trn_model_first_path(const int32_t *cir_i, const int32_t *cir_q,
   if (symbols == 0) {
     out->amp = 65535;
   } else {
-    int64_t amp = b / symbols;
+    int64_t amp = b / (1024 * (int64_t)symbols);
     out->amp = (int)(amp > 65535 ? 65535 : amp);
   }
   t = first % p;
@@ -108,6 +123,10 @@ void trn_model_first_path(const int32_t *cir_i, const int32_t *cir_q,
   out->tap_i = cir_i[t];
   out->tap_q = cir_q[t];
   out->peak = (int)pk;
+  out->nsum = nsum;
+  out->edge = edge;
+  out->first = first;
+  out->frac = (int)frac;
 }
 
 /* Drift inside the accumulation, in time base units */

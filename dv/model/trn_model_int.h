@@ -332,6 +332,10 @@ typedef struct {
   int32_t tap_q;
   int amp;
   int peak;
+  int64_t nsum;
+  int64_t edge;
+  int64_t first;
+  int frac;
 } trn_fpt_state;
 
 #define TRN_STS_TAPS 256

@@ -1422,6 +1422,75 @@ static void test_pac_peak_window(void) {
   trn_free(ctx);
 }
 
+/* Magnitudes worked by hand through the four vectoring steps */
+static void test_fpt_magnitude(void) {
+  static const struct {
+    int32_t i;
+    int32_t q;
+    int64_t expect;
+  } taps[] = {
+      {1, 0, 1191},
+      {0, -1, 1191},
+      {1, 1, 1685},
+      {3, 4, 5958},
+      {-4, 3, 5958},
+      {4, -3, 5958},
+      {21, 28, 41706},
+      {-(1 << 27), 0, 1191LL << 27},
+      {0, -(1 << 27), 1191LL << 27},
+      {-(1 << 27), -(1 << 27), 1685LL << 27},
+      {-(1 << 19), -(1 << 19), 1685LL << 19},
+      {0, 0, 0}};
+  char detail[200] = "";
+  double gain = 1024.0;
+  double worst_low = 2.0;
+  double worst_high = 0.0;
+  int ok = 1;
+  int k;
+
+  /* Check the hand-worked values */
+  for (k = 0; k < (int)(sizeof(taps) / sizeof(taps[0])); k++) {
+    int64_t got = trn_model_fpt_magnitude(taps[k].i, taps[k].q);
+    if (got != taps[k].expect) {
+      ok = 0;
+      snprintf(detail, sizeof(detail), "m(%d, %d) = %lld, expected %lld",
+               (int)taps[k].i, (int)taps[k].q, (long long)got,
+               (long long)taps[k].expect);
+      break;
+    }
+  }
+  check(ok, "fpt_magnitude_taps", detail);
+
+  /* Scale random taps by integers and bound them by the amplitude */
+  for (k = 1; k <= 4; k++) gain *= sqrt(1.0 + pow(4.0, -k));
+  rng_state = 71u;
+  ok = 1;
+  detail[0] = 0;
+  for (k = 0; k < 100000; k++) {
+    int32_t i = (int32_t)(uniform() * 2097152.0) - 1048576;
+    int32_t q = (int32_t)(uniform() * 2097152.0) - 1048576;
+    int32_t scale = 1 + (int32_t)(uniform() * 127.0);
+    int64_t m = trn_model_fpt_magnitude(i, q);
+    double ratio = (double)m / (gain * sqrt((double)i * i + (double)q * q));
+    if (i == 0 && q == 0) continue;
+    if (ratio < worst_low) worst_low = ratio;
+    if (ratio > worst_high) worst_high = ratio;
+    if (trn_model_fpt_magnitude(i * scale, q * scale) != m * scale) {
+      ok = 0;
+      snprintf(detail, sizeof(detail), "m(%d, %d) times %d differs", (int)i,
+               (int)q, (int)scale);
+      break;
+    }
+  }
+  if (ok)
+    snprintf(detail, sizeof(detail),
+             "m / (%.2f A) from %.6f to %.6f over 100,000 taps", gain,
+             worst_low, worst_high);
+  check(ok && worst_low >= cos(atan(1.0 / 16.0)) - 1e-9 &&
+            worst_high <= 1.0 + 1e-9,
+        "fpt_magnitude_scaling", detail);
+}
+
 static int selected(int argc, char **argv, int number) {
   int k;
   if (argc < 2) return 1;
@@ -1490,6 +1559,8 @@ int main(int argc, char **argv) {
   printf("model self-test: AES and STS polarities\n");
   if (selected(argc, argv, 51)) test_aes_fips197();
   if (selected(argc, argv, 52)) test_sts_counter_mode();
+  printf("model self-test: first-path magnitude\n");
+  if (selected(argc, argv, 71)) test_fpt_magnitude();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
