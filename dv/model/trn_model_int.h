@@ -400,6 +400,8 @@ typedef struct {
   int pnr_min;
   int amp_min;
   int path_limit;
+  int path_mult;
+  int path_tap;
   int64_t path_distance;
   trn_fpt_state first;
 } trn_sts_state;

@@ -1491,6 +1491,75 @@ static void test_fpt_magnitude(void) {
         "fpt_magnitude_scaling", detail);
 }
 
+/* Path test of the cross-check on a hand-built STS CIR */
+static void test_sts_path(void) {
+  static const struct {
+    const char *name;
+    int sts_fp;
+    int64_t distance;
+    int limit;
+    int mult;
+    int tap;
+    int32_t tap_i;
+    int32_t tap_q;
+    int accept;
+    int path_tap;
+  } cases[] = {
+      {"path_near_tap", 8330, 640, 128, 0x30, 120, 4, 0, 1, 120},
+      {"path_far_tap", 8330, 640, 128, 0x30, 121, 0, -4, 1, 120},
+      {"path_outside_pair", 8330, 640, 128, 0x30, 122, 100, 0, 0, 120},
+      {"path_at_mult", 8330, 640, 128, 0x30, 120, 3, 0, 0, 120},
+      {"path_distance_wraps", 8330, 16384 + 640, 128, 0x30, 120, 4, 0, 1, 120},
+      {"path_wrap_255", 133, 150, 128, 0x30, 0, 0, 5, 1, 255},
+      {"path_wrap_255_empty", 133, 150, 128, 0x30, 1, 0, 5, 0, 255},
+      {"path_fp_top", 16383, 200, 128, 0x30, 252, 5, 0, 1, 252},
+      {"path_fp_zero", 0, 129, 128, 0x30, 253, 5, 0, 1, 253},
+      {"path_at_plus_limit", 8330, 128, 128, 0x30, 0, 0, 0, 1, -1},
+      {"path_at_minus_limit", 8330, -128, 128, 0x30, 0, 0, 0, 1, -1},
+      {"path_below_minus_limit", 8330, -129, 128, 0x30, 128, 9000, 0, 0, -1},
+      {"path_above_limit_empty", 8330, 129, 128, 0x30, 0, 0, 0, 0, 128},
+      {"path_mult_zero", 8330, 640, 128, 0, 120, 9000, 0, 0, -1},
+      {"path_limit_zero", 8330, 1, 0, 0x10, 130, 2, 0, 1, 130}};
+  int k;
+
+  for (k = 0; k < (int)(sizeof(cases) / sizeof(cases[0])); k++) {
+    int32_t sts_i[256];
+    int32_t sts_q[256];
+    char detail[200];
+    int path_tap = 0;
+    int accept;
+    memset(sts_i, 0, sizeof(sts_i));
+    memset(sts_q, 0, sizeof(sts_q));
+    sts_i[cases[k].tap] = cases[k].tap_i;
+    sts_q[cases[k].tap] = cases[k].tap_q;
+
+    /* Noise mean of m(1, 0) over the 64-tap window */
+    accept = trn_model_sts_path(sts_i, sts_q, cases[k].sts_fp,
+                                cases[k].distance, 64 * 1191, cases[k].limit,
+                                cases[k].mult, &path_tap);
+    snprintf(detail, sizeof(detail),
+             "D %lld, fp %d: %s with tap j %d, expected %s with %d",
+             (long long)cases[k].distance, cases[k].sts_fp,
+             accept ? "accepted" : "mismatch", path_tap,
+             cases[k].accept ? "accepted" : "mismatch", cases[k].path_tap);
+    check(accept == cases[k].accept && path_tap == cases[k].path_tap,
+          cases[k].name, detail);
+  }
+}
+
+/* Reset values of the STS limits */
+static void test_sts_limit_resets(void) {
+  trn_ctx *ctx = trn_new();
+  char detail[100];
+  uint32_t limits = trn_get_reg(ctx, 0x084);
+  uint32_t path = trn_get_reg(ctx, 0x088);
+  snprintf(detail, sizeof(detail), "STS_LIMITS %08x, PATH_LIMIT %08x", limits,
+           path);
+  check(limits == 0x008003E0u && path == 0x00300080u, "sts_limit_resets",
+        detail);
+  trn_free(ctx);
+}
+
 static int selected(int argc, char **argv, int number) {
   int k;
   if (argc < 2) return 1;
@@ -1559,8 +1628,10 @@ int main(int argc, char **argv) {
   printf("model self-test: AES and STS polarities\n");
   if (selected(argc, argv, 51)) test_aes_fips197();
   if (selected(argc, argv, 52)) test_sts_counter_mode();
-  printf("model self-test: first-path magnitude\n");
+  printf("model self-test: first-path magnitude and path test\n");
   if (selected(argc, argv, 71)) test_fpt_magnitude();
+  if (selected(argc, argv, 72)) test_sts_path();
+  if (selected(argc, argv, 73)) test_sts_limit_resets();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

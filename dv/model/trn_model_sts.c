@@ -198,6 +198,8 @@ void trn_sts_arm(trn_ctx *ctx) {
   w->pnr_min = (int)trn_field(r[TRN_REG_STS_LIMITS >> 2], 0, 16);
   w->amp_min = (int)trn_field(r[TRN_REG_STS_LIMITS >> 2], 16, 16);
   w->path_limit = (int)trn_field(r[TRN_REG_PATH_LIMIT >> 2], 0, 16);
+  w->path_mult = (int)trn_field(r[TRN_REG_PATH_LIMIT >> 2], 16, 8);
+  w->path_tap = -1;
   w->path_distance = 0;
   memset(&w->first, 0, sizeof(w->first));
 }
@@ -428,6 +430,8 @@ int64_t trn_sts_query(trn_ctx *ctx, int item) {
       return w->origin;
     case TRN_STS_PATH_DISTANCE:
       return w->path_distance;
+    case TRN_STS_PATH_TAP:
+      return w->path_tap;
     default:
       return 0;
   }
@@ -460,6 +464,30 @@ void trn_unit_sts_sfd(trn_ctx *ctx, int64_t sfd_index, int peak_tap,
   trn_sts_sfd(ctx, sfd_index, peak_tap, slip_pending);
 }
 
+int trn_model_sts_path(const int32_t *sts_i, const int32_t *sts_q, int sts_fp,
+                       int64_t distance, int64_t nsum, int path_limit,
+                       int path_mult, int *path_tap) {
+  int64_t position;
+  int64_t near;
+  int64_t far;
+  int j;
+
+  *path_tap = -1;
+  if (distance < -(int64_t)path_limit) return 0;
+  if (distance <= path_limit) return 1;
+  if (path_mult == 0) return 0;
+
+  /* Look for a path at the preamble timestamp in the STS CIR */
+  position = (sts_fp - distance) % 16384;
+  if (position < 0) position += 16384;
+  j = (int)(position / 64);
+  *path_tap = j;
+  near = trn_model_fpt_magnitude(sts_i[j], sts_q[j]);
+  far = trn_model_fpt_magnitude(sts_i[(j + 1) % TRN_STS_TAPS],
+                                sts_q[(j + 1) % TRN_STS_TAPS]);
+  return (near > far ? near : far) * 1024 > (int64_t)path_mult * nsum;
+}
+
 /* STS first path and cross-check, once both runs have come */
 int trn_sts_check(trn_ctx *ctx) {
   trn_sts_state *w = &ctx->sts;
@@ -490,6 +518,8 @@ int trn_sts_check(trn_ctx *ctx) {
     if (c->code[j] != 0) nonzero++;
   if ((int64_t)f->amp * nonzero * 4 < (int64_t)w->amp_min * ctx->fpt.amp)
     return TRN_ERR_STS_QUALITY;
-  if (trn_abs64(distance) > w->path_limit) return TRN_ERR_PATH_MISMATCH;
+  if (!trn_model_sts_path(w->tap_i, w->tap_q, f->fp, distance, f->nsum,
+                          w->path_limit, w->path_mult, &w->path_tap))
+    return TRN_ERR_PATH_MISMATCH;
   return TRN_OK;
 }
