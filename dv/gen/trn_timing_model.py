@@ -51,26 +51,17 @@ def coherent_cir(analog, truth, symbols):
     return cir / max(len(used), 1), reference
 
 
-def first_path(cir, regs, reference_value=None):
-    """Leading-edge search of the first-path specification in floating point.
-
-    The magnitude |I| + |Q| depends on the carrier phase of the CIR, so the
-    CIR is first turned until its first-path tap has the phase of the tap
-    that the block reported.
-    """
-    period = len(cir)
-    if reference_value is not None and abs(reference_value) > 0:
-        tap = int(np.floor(search(np.abs(cir), regs))) % period
-        if abs(cir[tap]) > 0:
-            cir = cir * np.exp(1j * (np.angle(reference_value) - np.angle(cir[tap])))
-    return search(np.abs(cir.real) + np.abs(cir.imag), regs)
+def first_path(cir, regs):
+    """Leading-edge search of the first-path specification on the exact magnitude |I + jQ|."""
+    return search(np.abs(cir), regs)
 
 
 def search(magnitude, regs):
+    """Peak, noise mean, threshold, leading edge, first-path tap and fraction of one CIR."""
     period = len(magnitude)
-    noise_mult = field(regs, 0x078, 0x00402040, 0, 8) / 16.0
-    peak_frac = field(regs, 0x078, 0x00402040, 8, 8) / 256.0
-    back = min(field(regs, 0x078, 0x00402040, 16, 10), period - 1)
+    noise_mult = field(regs, 0x078, 0x00404040, 0, 8) / 16.0
+    peak_frac = field(regs, 0x078, 0x00404040, 8, 8) / 256.0
+    back = min(field(regs, 0x078, 0x00404040, 16, 10), period - 1)
     offset = field(regs, 0x07C, 0x00060100, 0, 10)
     window = 1 << min(field(regs, 0x07C, 0x00060100, 16, 4), 10)
 
@@ -82,24 +73,37 @@ def search(magnitude, regs):
     def m(t):
         return magnitude[t % period]
 
+    # Search back from the peak, then walk to the first local maximum
     edge = peak
-    for t in range(peak - back, peak + 1):
+    for t in range(peak - back, peak):
         if m(t) > threshold:
             edge = t
             break
     tap = edge
     while m(tap) < m(tap + 1):
         tap += 1
+
+    # Fit the parabola through the lobe
     a, b, c = m(tap - 1), m(tap), m(tap + 1)
     denominator = 2 * b - a - c
     fraction = 0.0 if denominator <= 0 else float(np.clip((c - a) / (2 * denominator), -0.5, 0.5))
-    return tap + fraction
+    return {"peak": peak, "noise_mean": noise_mean, "threshold": float(threshold), "edge": edge, "tap": tap,
+            "fraction": fraction, "position": tap + fraction}
 
 
-def marker_estimate(analog, truth, symbols, regs, reference_value=None):
-    """Ranging marker in samples from the segment start, or None when the CIR cannot be formed."""
+def marker_detail(analog, truth, symbols, regs):
+    """Ranging marker in samples from the segment start with the search values, or None without a CIR."""
     cir, base = coherent_cir(analog, truth, symbols)
     if cir is None:
         return None
-    position = first_path(cir, regs, reference_value)
-    return base + position + 2 * truth["S"] + GAP_SAMPLES
+    detail = first_path(cir, regs)
+    detail["cir"] = cir
+    detail["base"] = base
+    detail["marker"] = base + detail["position"] + 2 * truth["S"] + GAP_SAMPLES
+    return detail
+
+
+def marker_estimate(analog, truth, symbols, regs):
+    """Ranging marker in samples from the segment start, or None when the CIR cannot be formed."""
+    detail = marker_detail(analog, truth, symbols, regs)
+    return None if detail is None else detail["marker"]

@@ -1026,8 +1026,7 @@ def measure_timing(case, truths, reports, errors_cm, target, failures):
             truth_errors.append(error)
             truth_text = "%+.2f" % error
             analog = np.load(os.path.join(workdir, "analog_%d.npy" % index))
-            reference = complex(signed(words[7], 32), signed(words[8], 32))
-            marker = trn_timing_model.marker_estimate(analog, truth, symbols, regs, reference)
+            marker = trn_timing_model.marker_estimate(analog, truth, symbols, regs)
             if marker is not None:
                 model_ts = arm_time(words) + 64 * marker
                 difference = (wrap40(timestamp(words) - int(math.floor(model_ts)))
