@@ -42,13 +42,13 @@ def coherent_cir(analog, truth, symbols):
     for symbol in used:
         start = base(symbol)
         if start - span < 0 or start + period > len(analog):
-            return None, None
+            return None, None, None
         window = analog[start - span:start + period]
         cir += np.convolve(window, kernel, mode="valid")[:period]
         left_over.append(position(symbol) - start)
     last_sfd = len(sequence) - 1
     reference = base(last_sfd) + (position(last_sfd) - base(last_sfd)) - float(np.mean(left_over))
-    return cir / max(len(used), 1), reference
+    return cir / max(len(used), 1), reference, base(last_sfd)
 
 
 def first_path(cir, regs):
@@ -93,13 +93,14 @@ def search(magnitude, regs):
 
 def marker_detail(analog, truth, symbols, regs):
     """Ranging marker in samples from the segment start with the search values, or None without a CIR."""
-    cir, base = coherent_cir(analog, truth, symbols)
+    cir, reference, origin = coherent_cir(analog, truth, symbols)
     if cir is None:
         return None
     detail = first_path(cir, regs)
     detail["cir"] = cir
-    detail["base"] = base
-    detail["marker"] = base + detail["position"] + 2 * truth["S"] + GAP_SAMPLES
+    detail["origin"] = origin
+    detail["drift"] = reference - origin
+    detail["marker"] = reference + detail["position"] + 2 * truth["S"] + GAP_SAMPLES
     return detail
 
 

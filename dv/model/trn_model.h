@@ -121,6 +121,19 @@ enum trn_pld_item {
   TRN_PLD_SLIPS_EARLY = 17
 };
 
+/* Preamble first-path values of the last attempt */
+int64_t trn_fpt_query(trn_ctx *ctx, int item);
+enum trn_fpt_item {
+  TRN_FPT_SFD_TIME = 0,
+  TRN_FPT_SLIP_PENDING = 1,
+  TRN_FPT_SYMBOLS = 2,
+  TRN_FPT_PEAK = 3,
+  TRN_FPT_NSUM = 4,
+  TRN_FPT_EDGE = 5,
+  TRN_FPT_FIRST = 6,
+  TRN_FPT_FRAC = 7,
+  TRN_FPT_DRIFT = 8
+};
 /* STS window of the last attempt that reached its SFD */
 int trn_sts_cir_i(trn_ctx *ctx, int tap);
 int trn_sts_cir_q(trn_ctx *ctx, int tap);

@@ -163,3 +163,28 @@ void trn_fpt_run(trn_ctx *ctx) {
     ctx->fpt.error = TRN_ERR_PRE_QUALITY;
   }
 }
+
+int64_t trn_fpt_query(trn_ctx *ctx, int item) {
+  switch (item) {
+    case TRN_FPT_SFD_TIME:
+      return (int64_t)ctx->pac.sfd_time;
+    case TRN_FPT_SLIP_PENDING:
+      return ctx->pac.done_slip_pending;
+    case TRN_FPT_SYMBOLS:
+      return ctx->pac.done_symbols;
+    case TRN_FPT_PEAK:
+      return ctx->fpt.peak;
+    case TRN_FPT_NSUM:
+      return ctx->fpt.nsum;
+    case TRN_FPT_EDGE:
+      return ctx->fpt.edge;
+    case TRN_FPT_FIRST:
+      return ctx->fpt.first;
+    case TRN_FPT_FRAC:
+      return ctx->fpt.frac;
+    case TRN_FPT_DRIFT:
+      return ctx->fpt.drift;
+    default:
+      return 0;
+  }
+}

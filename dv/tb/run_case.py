@@ -59,6 +59,9 @@ def reset_values():
 REGS = register_map()
 RESET_VALUES = reset_values()
 PRINT_LOCK = threading.Lock()
+MODEL_ONLY = False
+JOBS = 4
+FPT_ITEMS = ("sfd_time", "slip_pending", "symbols", "peak", "nsum", "edge", "first", "frac", "drift")
 
 
 def number(value):
@@ -160,6 +163,80 @@ def model_sfd_pass(case, samples, truth):
     if sfd_index <= 0:
         return None
     return int(round((sfd_index - origin) / float(truth["P"])))
+
+
+def segment_image(case, truth):
+    image = dict(RESET_VALUES)
+    for name, value in case.get("regs", {}).items():
+        image[REGS[name]] = number(value)
+    for addr, value in truth.get("regs", {}).items():
+        image[int(addr)] = value
+    return image
+
+
+def model_attempt(job):
+    """Report words, first-path values and preamble CIR of one segment from the reference model alone.
+
+    The model runs with the testbench's RF stage and ADC from arm time 0 at
+    the first sample, and gets idle zeros after the segment until it decides.
+    """
+    import ctypes
+    import numpy as np
+    image, stim, commit = job
+    lib = model_library()
+    lib.trn_report_word.argtypes = [ctypes.c_void_p, ctypes.c_int]
+    lib.trn_report_word.restype = ctypes.c_uint32
+    lib.trn_fpt_query.argtypes = [ctypes.c_void_p, ctypes.c_int]
+    lib.trn_fpt_query.restype = ctypes.c_int64
+    lib.trn_cir_i.argtypes = lib.trn_cir_q.argtypes = [ctypes.c_void_p, ctypes.c_int]
+    context = lib.trn_new()
+    for addr, value in sorted(image.items()):
+        lib.trn_set_reg(context, addr, value & 0xFFFFFFFF)
+    if commit:
+        lib.trn_set_reg(context, REGS["STS_COMMIT"], 1)
+    settle = (image[REGS["AGC_TIMING"]] >> 16) & 0xFF
+    lib.trn_arm(context, 0)
+
+    # Feed the pins through the RF gain, one level table per gain code
+    scaled = stim.astype(np.float64) / trn_gen.STIM_SCALE
+    cycles = len(scaled) // 3
+    levels = {}
+    gains = []
+    done = 0
+    for cycle in range(cycles + 300000):
+        gain = gains[cycle - settle] if cycle >= settle else lib.trn_rf_gain(context)
+        if cycle < cycles:
+            if gain not in levels:
+                levels[gain] = np.clip(np.floor(scaled * 10 ** ((gain - 16) / 10.0) + 0.5), -32, 31).astype(int)
+                levels[gain] = levels[gain].reshape(-1).tolist()
+            pins = levels[gain][6 * cycle:6 * cycle + 6]
+        else:
+            pins = [0] * 6
+        done = lib.trn_push(context, *pins, 0, 192 * cycle)
+        gains.append(lib.trn_rf_gain(context))
+        if done:
+            break
+    words = [lib.trn_report_word(context, k) for k in range(16)]
+    values = {name: lib.trn_fpt_query(context, k) for k, name in enumerate(FPT_ITEMS)}
+    values["arm_time"] = arm_time(words)
+    period = 2 * (image[REGS["FRAME"]] & 0x7F) * (16 if image[REGS["FRAME"]] >> 8 & 1 else 4)
+    values["cir"] = [complex(lib.trn_cir_i(context, t), lib.trn_cir_q(context, t)) for t in range(min(period, 1024))]
+    lib.trn_free(context)
+    return {"code": words[0] & 0xF, "words": words, "done": bool(done), "model": values}
+
+
+def model_jobs(case, truths, workdir, indices):
+    import numpy as np
+    stim = np.fromfile(os.path.join(workdir, "stim.bin"), dtype="<i2").reshape(-1, 2)
+    return [(segment_image(case, truths[n]), stim[truths[n]["offset"]:truths[n]["offset"] + truths[n]["length"]],
+             case.get("sts_commit", True)) for n in indices]
+
+
+def model_reports(case, truths, workdir):
+    """Reports of every segment from the reference model alone, in place of the simulation."""
+    jobs = model_jobs(case, truths, workdir, range(len(truths)))
+    with concurrent.futures.ProcessPoolExecutor(max_workers=JOBS) as pool:
+        return list(pool.map(model_attempt, jobs))
 
 
 def generate(case, workdir):
@@ -991,6 +1068,63 @@ def measure_noise_success(truths, reports, rule, failures):
     return figures
 
 
+TIMING_CAUSES = ("different leading-edge tap", "interpolation rounding", "noise estimate or threshold arithmetic",
+                 "drift correction", "carrier residual", "other")
+
+
+def cir_alignment(cir, reference, shift):
+    """Fractional shift e near shift at which cir(t) best matches reference(t + e), both periodic."""
+    import numpy as np
+    spectrum = np.fft.fft(reference)
+    frequency = np.fft.fftfreq(len(reference))
+    best = None
+    for offset in np.arange(-2.0, 2.0 + 1e-9, 1.0 / 256):
+        moved = np.fft.ifft(spectrum * np.exp(2j * np.pi * frequency * (shift + offset)))
+        gain = np.vdot(moved, cir) / np.vdot(moved, moved)
+        residual = float(np.sum(np.abs(cir - gain * moved) ** 2))
+        if best is None or residual < best[0]:
+            best = (residual, shift + offset)
+    return best[1]
+
+
+def timing_cause(truth, words, model, numpy_detail, regs):
+    """Cause of a timestamp that differs from the floating-point model, from the intermediate values of both.
+
+    The C CIR is matched to the floating-point CIR at a fractional shift, which
+    splits the difference into three parts: the drift correction against that
+    shift, the fixed-point search against the floating-point rules on the C
+    CIR, and the floating-point rules on the two CIRs. The largest part names
+    the cause.
+    """
+    import numpy as np
+    import trn_timing_model
+    cir = np.array(model["cir"])
+    shift = wrap40(model["sfd_time"] - model["arm_time"]) // 64 + model["slip_pending"] - numpy_detail["origin"]
+    aligned = cir_alignment(cir, numpy_detail["cir"], shift)
+    float_c = trn_timing_model.search(np.abs(cir), regs)
+    drift = model["drift"] - 64 * (aligned - shift + numpy_detail["drift"])
+    arithmetic = model["frac"] + 64 * (model["first"] - float_c["position"])
+    cir_part = 64 * (float_c["position"] - (numpy_detail["position"] - aligned))
+    turn = 360.0 * abs(carrier_residual_hz(words, truth)) * model["symbols"] * truth["P"] / trn_gen.SAMPLE_RATE
+    parts = ("C tap %d%+d/64 drift %+d, float rules on the C CIR tap %d%+.1f/64, NumPy tap %d%+.1f/64 drift %+.1f "
+             "with the C CIR %+.3f samples off, so drift %+.1f, fixed point %+.1f, CIR %+.1f units, residual turn "
+             "%.0f deg" % (model["first"], model["frac"], model["drift"], float_c["tap"], 64 * float_c["fraction"],
+                           numpy_detail["tap"] - shift, 64 * numpy_detail["fraction"], 64 * numpy_detail["drift"],
+                           aligned - shift, drift, arithmetic, cir_part, turn))
+    largest = max(abs(drift), abs(arithmetic), abs(cir_part))
+    if abs(drift) == largest:
+        return "drift correction", parts
+    if abs(arithmetic) == largest:
+        if model["first"] != float_c["tap"]:
+            return "noise estimate or threshold arithmetic", parts
+        return "interpolation rounding", parts
+    if turn > 45:
+        return "carrier residual", parts
+    if float_c["tap"] != int(round(numpy_detail["tap"] - aligned)):
+        return "different leading-edge tap", parts
+    return "other", parts
+
+
 def measure_timing(case, truths, reports, errors_cm, target, failures):
     """First-path error of every frame against the truth and the floating-point model."""
     import numpy as np
@@ -1004,6 +1138,7 @@ def measure_timing(case, truths, reports, errors_cm, target, failures):
     block_pnr_db = []
     cir_pnr_db = []
     outcomes = {}
+    apart = []
     figures.append("frame  code  symbols  PNR set (dB)  PNR block (dB)  error truth (cm)  error model (cm)")
     for index, report, truth in frames:
         words = report["words"]
@@ -1026,24 +1161,25 @@ def measure_timing(case, truths, reports, errors_cm, target, failures):
             truth_errors.append(error)
             truth_text = "%+.2f" % error
             analog = np.load(os.path.join(workdir, "analog_%d.npy" % index))
-            marker = trn_timing_model.marker_estimate(analog, truth, symbols, regs)
-            if marker is not None:
-                model_ts = arm_time(words) + 64 * marker
-                difference = (wrap40(timestamp(words) - int(math.floor(model_ts)))
-                              - (model_ts - math.floor(model_ts))) * TIME_UNIT_CM
-                model_errors.append(difference)
-                model_text = "%+.2f" % difference
+            detail = trn_timing_model.marker_detail(analog, truth, symbols, regs)
+            if detail is not None:
+                model_ts = arm_time(words) + 64 * detail["marker"]
+                units = wrap40(timestamp(words) - int(math.floor(model_ts))) - (model_ts - math.floor(model_ts))
+                model_errors.append(units * TIME_UNIT_CM)
+                model_text = "%+.2f" % (units * TIME_UNIT_CM)
+                if abs(units) > 16:
+                    apart.append((index, report, truth, detail, units))
         figures.append("%5d  %4d  %7d  %12s  %14s  %16s  %16s" % (truth["segment"], report["code"], symbols, pnr_set,
                                                                   pnr_block, truth_text, model_text))
 
     total = sum(1 for truth in truths if truth["frame"])
-    figures.append("%d of %d frames gave a timestamp, outcome codes %s" % (len(truth_errors), total,
-                                                                           dict(sorted(outcomes.items()))))
+    figures.append("frames with a timestamp %d of %d (target %d of %d), outcome codes %s"
+                   % (len(truth_errors), total, total, total, dict(sorted(outcomes.items()))))
     if cir_pnr_db:
         figures.append("CIR peak-to-noise set by the generator at the accumulated symbols: mean %.1f dB, %.1f to %.1f dB"
                        % (float(np.mean(cir_pnr_db)), min(cir_pnr_db), max(cir_pnr_db)))
     if block_pnr_db:
-        figures.append("peak-to-noise reported by the block (20 log10 of word 6): mean %.1f dB" % float(np.mean(block_pnr_db)))
+        figures.append("peak-to-noise reported in word 6, as 20 log10: mean %.1f dB" % float(np.mean(block_pnr_db)))
     if len(truth_errors) < total:
         failures.append("%d of %d frames gave no timestamp" % (total - len(truth_errors), total))
     if truth_errors:
@@ -1066,6 +1202,32 @@ def measure_timing(case, truths, reports, errors_cm, target, failures):
     if len(model_errors) < len(truth_errors):
         failures.append("%d frames with a timestamp had no floating-point model result"
                         % (len(truth_errors) - len(model_errors)))
+
+    # Trace every frame more than a quarter sample from the floating-point model
+    figures.append("%d frames differ from the floating-point model by more than 16 units" % len(apart))
+    if apart and any("model" not in entry[1] for entry in apart):
+        jobs = model_jobs(case, truths, workdir, [entry[0] for entry in apart])
+        for entry, job in zip(apart, jobs):
+            replay = model_attempt(job)
+            entry[1]["model"] = replay["model"]
+            block = entry[1]["words"]
+            if (replay["code"] != entry[1]["code"]
+                    or wrap40(timestamp(replay["words"]) - arm_time(replay["words"])) != wrap40(timestamp(block) - arm_time(block))):
+                failures.append("segment %d: the model replay differs from the report" % entry[2]["segment"])
+    counts = dict((cause, 0) for cause in TIMING_CAUSES)
+    squares = dict((cause, 0.0) for cause in TIMING_CAUSES)
+    for index, report, truth, detail, units in apart:
+        cause, parts = timing_cause(truth, report["words"], report["model"], detail, regs)
+        counts[cause] += 1
+        squares[cause] += (units * TIME_UNIT_CM) ** 2
+        figures.append("frame %d: %+.1f units (%+.2f cm) from the floating-point model, %s (%s)"
+                       % (truth["segment"], units, units * TIME_UNIT_CM, cause, parts))
+    if model_errors:
+        figures.append("cause  frames  share of the frames apart  share of the squared difference over all frames")
+        total_square = float(np.sum(np.square(model_errors))) or 1.0
+        for cause in TIMING_CAUSES:
+            figures.append("%s  %d  %.0f%%  %.0f%%" % (cause, counts[cause], 100.0 * counts[cause] / max(len(apart), 1),
+                                                    100.0 * squares[cause] / total_square))
     return figures
 
 
@@ -1102,19 +1264,30 @@ def run_case_body(case, name, lines):
         return False
     tready = case.get("tb", {}).get("tready", "random")
     seed = number(case.get("seed", 1)) % 1000000 + 1
-    say("tb: %s: simulating %d attempts, random initial state seed %d, TREADY %s" % (
-        name, len(truths), seed, "random runs, seed %d" % seed if tready == "random" else "%s%%" % tready))
-    if not os.path.exists(SIM):
-        say("FAIL %s testbench not built" % name)
-        return False
-    status, log, seconds = run_sim(case, workdir, script)
-    reports, errors, done = parse_log(log)
     failures = []
-    if status != 0:
-        failures.append("simulator exit status %d" % status)
-    if not done:
-        failures.append("simulation did not finish")
-    failures += errors[:10]
+    if MODEL_ONLY:
+        if "steps" in case:
+            say("FAIL %s the reference model alone runs only cases without steps" % name)
+            return False
+        say("tb: %s: running %d attempts on the reference model alone, no RTL simulated" % (name, len(truths)))
+        start = time.time()
+        reports = model_reports(case, truths, workdir)
+        log = ""
+        seconds = time.time() - start
+        failures += ["model gave no report for segment %d" % n for n, r in enumerate(reports) if not r["done"]]
+    else:
+        say("tb: %s: simulating %d attempts, random initial state seed %d, TREADY %s" % (
+            name, len(truths), seed, "random runs, seed %d" % seed if tready == "random" else "%s%%" % tready))
+        if not os.path.exists(SIM):
+            say("FAIL %s testbench not built" % name)
+            return False
+        status, log, seconds = run_sim(case, workdir, script)
+        reports, errors, done = parse_log(log)
+        if status != 0:
+            failures.append("simulator exit status %d" % status)
+        if not done:
+            failures.append("simulation did not finish")
+        failures += errors[:10]
     more, figures = judge(case, truths, reports, log)
     failures += more
     for figure in figures:
@@ -1123,7 +1296,8 @@ def run_case_body(case, name, lines):
     say("%s %s (%d reports, %.0f s)" % (verdict, name, len(reports), seconds))
     for failure in failures[:12]:
         say("    " + failure)
-    say("    log: %s" % os.path.join(workdir, "sim.log"))
+    if not MODEL_ONLY:
+        say("    log: %s" % os.path.join(workdir, "sim.log"))
     return not failures
 
 
@@ -1132,7 +1306,12 @@ def main():
     parser.add_argument("cases", nargs="*", help="case files")
     parser.add_argument("--set", help="run every case of these sets, separated by commas")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("TRN_TB_JOBS", "4")))
+    parser.add_argument("--model-only", action="store_true",
+                        help="judge the reports of the reference model alone, one case at a time, without the RTL")
     args = parser.parse_args()
+    global MODEL_ONLY, JOBS
+    MODEL_ONLY = args.model_only
+    JOBS = args.jobs
     paths = list(args.cases)
     if args.set:
         for path in sorted(glob.glob(os.path.join(CASES, "*.json"))):
@@ -1142,9 +1321,17 @@ def main():
     if not paths:
         print("FAIL tb_%s no case found" % (args.set or "cases"))
         return 1
-    print("tb: running %d cases, %d at a time" % (len(paths), args.jobs), flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        list(pool.map(run_case, paths))
+    start = time.time()
+    if MODEL_ONLY:
+        print("tb: running %d cases on the reference model alone, %d attempts at a time" % (len(paths), args.jobs),
+              flush=True)
+        for path in paths:
+            run_case(path)
+    else:
+        print("tb: running %d cases, %d at a time" % (len(paths), args.jobs), flush=True)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            list(pool.map(run_case, paths))
+    print("tb: %d cases in %.0f s with --jobs %d" % (len(paths), time.time() - start, args.jobs), flush=True)
     return 0
 
 
