@@ -72,12 +72,12 @@ void trn_model_derotate(int gi, int gq, uint32_t phase, int *out_i,
 int trn_model_vector_angle(int32_t re, int32_t im);
 int trn_model_acq_angle(int64_t re, int64_t im);
 int64_t trn_model_fpt_magnitude(int32_t tap_i, int32_t tap_q);
-/* Cross-check of the STS and preamble timestamps, distance = STS - preamble.
-   Returns 1 when accepted. path_tap gets the first path tap j, or -1 when
-   the path test did not run. */
-int trn_model_sts_path(const int32_t *sts_i, const int32_t *sts_q, int sts_fp,
-                       int64_t distance, int64_t nsum, int path_limit,
-                       int path_mult, int *path_tap);
+/* Cross-check of the STS and preamble timestamps, distance = STS - preamble,
+   with the unwrapped STS first path and fraction. Returns 1 when accepted.
+   path_tap gets the path tap j, or -1 when no path tap was compared. */
+int trn_model_sts_path(const int32_t *sts_i, const int32_t *sts_q,
+                       int64_t first, int frac, int64_t distance,
+                       int path_limit, int path_mult, int *path_tap);
 
 /* AES-128 and the STS polarities */
 uint8_t trn_model_aes_sbox(uint8_t x);

@@ -1495,31 +1495,42 @@ static void test_fpt_magnitude(void) {
 static void test_sts_path(void) {
   static const struct {
     const char *name;
-    int sts_fp;
+    int first;
+    int frac;
     int64_t distance;
     int limit;
     int mult;
     int tap;
     int32_t tap_i;
     int32_t tap_q;
+    int row_tap;
     int accept;
     int path_tap;
   } cases[] = {
-      {"path_near_tap", 8330, 640, 128, 0x30, 120, 4, 0, 1, 120},
-      {"path_far_tap", 8330, 640, 128, 0x30, 121, 0, -4, 1, 120},
-      {"path_outside_pair", 8330, 640, 128, 0x30, 122, 100, 0, 0, 120},
-      {"path_at_mult", 8330, 640, 128, 0x30, 120, 3, 0, 0, 120},
-      {"path_distance_wraps", 8330, 16384 + 640, 128, 0x30, 120, 4, 0, 1, 120},
-      {"path_wrap_255", 133, 150, 128, 0x30, 0, 0, 5, 1, 255},
-      {"path_wrap_255_empty", 133, 150, 128, 0x30, 1, 0, 5, 0, 255},
-      {"path_fp_top", 16383, 200, 128, 0x30, 252, 5, 0, 1, 252},
-      {"path_fp_zero", 0, 129, 128, 0x30, 253, 5, 0, 1, 253},
-      {"path_at_plus_limit", 8330, 128, 128, 0x30, 0, 0, 0, 1, -1},
-      {"path_at_minus_limit", 8330, -128, 128, 0x30, 0, 0, 0, 1, -1},
-      {"path_below_minus_limit", 8330, -129, 128, 0x30, 128, 9000, 0, 0, -1},
-      {"path_above_limit_empty", 8330, 129, 128, 0x30, 0, 0, 0, 0, 128},
-      {"path_mult_zero", 8330, 640, 128, 0, 120, 9000, 0, 0, -1},
-      {"path_limit_zero", 8330, 1, 0, 0x10, 130, 2, 0, 1, 130}};
+      {"path_near_tap", 130, 10, 640, 128, 0x30, 120, 4, 0, -1, 1, 120},
+      {"path_far_tap", 130, 10, 640, 128, 0x30, 121, 0, -4, -1, 1, 120},
+      {"path_outside_pair", 130, 10, 640, 128, 0x30, 122, 100, 0, -1, 0, 120},
+      {"path_at_mult", 130, 10, 640, 128, 0x30, 120, 3, 0, -1, 0, 120},
+      {"path_reference_row", 130, 10, 640, 128, 0x30, 120, 4, 0, 184, 0, 120},
+      {"path_reference_wraps", 130, 10, 640, 128, 0x30, 120, 4, 0, 40, 0, 120},
+      {"path_reference_not_near", 130, 10, 640, 128, 0x30, 120, 4, 0, 168, 1,
+       120},
+      {"path_reference_not_far", 130, 10, 640, 128, 0x30, 120, 4, 0, 56, 1,
+       120},
+      {"path_e_zero", 3, 0, 192, 128, 0x30, 0, 4, 0, -1, 1, 0},
+      {"path_e_negative", 2, 0, 200, 128, 0x30, 0, 4, 0, -1, 0, -1},
+      {"path_first_negative", -3, 0, 129, 128, 0x30, 0, 4, 0, -1, 0, -1},
+      {"path_distance_far", 130, 10, 16384 + 640, 128, 0x30, 120, 4, 0, -1, 0,
+       -1},
+      {"path_tap_254", 255, 31, 32, 0, 0x30, 255, 4, 0, -1, 1, 254},
+      {"path_e_at_end", 255, 31, 31, 0, 0x30, 255, 4, 0, -1, 0, -1},
+      {"path_at_plus_limit", 130, 10, 128, 128, 0x30, 0, 0, 0, -1, 1, -1},
+      {"path_at_minus_limit", 130, 10, -128, 128, 0x30, 0, 0, 0, -1, 1, -1},
+      {"path_below_minus_limit", 130, 10, -129, 128, 0x30, 130, 9000, 0, -1, 0,
+       -1},
+      {"path_above_limit_empty", 130, 10, 129, 128, 0x30, 0, 1, 0, -1, 0, 128},
+      {"path_mult_zero", 130, 10, 640, 128, 0, 120, 9000, 0, -1, 0, -1},
+      {"path_limit_zero", 130, 10, 1, 0, 0x10, 130, 2, 0, -1, 1, 130}};
   int k;
 
   for (k = 0; k < (int)(sizeof(cases) / sizeof(cases[0])); k++) {
@@ -1528,18 +1539,23 @@ static void test_sts_path(void) {
     char detail[200];
     int path_tap = 0;
     int accept;
-    memset(sts_i, 0, sizeof(sts_i));
-    memset(sts_q, 0, sizeof(sts_q));
+    int t;
+
+    /* Every tap at m(1, 0), so that the 16 reference taps sum to 16 * 1191 */
+    for (t = 0; t < 256; t++) {
+      sts_i[t] = 1;
+      sts_q[t] = 0;
+    }
     sts_i[cases[k].tap] = cases[k].tap_i;
     sts_q[cases[k].tap] = cases[k].tap_q;
+    if (cases[k].row_tap >= 0) sts_i[cases[k].row_tap] = 100;
 
-    /* Noise mean of m(1, 0) over the 64-tap window */
-    accept = trn_model_sts_path(sts_i, sts_q, cases[k].sts_fp,
-                                cases[k].distance, 64 * 1191, cases[k].limit,
+    accept = trn_model_sts_path(sts_i, sts_q, cases[k].first, cases[k].frac,
+                                cases[k].distance, cases[k].limit,
                                 cases[k].mult, &path_tap);
     snprintf(detail, sizeof(detail),
-             "D %lld, fp %d: %s with tap j %d, expected %s with %d",
-             (long long)cases[k].distance, cases[k].sts_fp,
+             "F_s %d, frac %d, D %lld: %s with tap j %d, expected %s with %d",
+             cases[k].first, cases[k].frac, (long long)cases[k].distance,
              accept ? "accepted" : "mismatch", path_tap,
              cases[k].accept ? "accepted" : "mismatch", cases[k].path_tap);
     check(accept == cases[k].accept && path_tap == cases[k].path_tap,

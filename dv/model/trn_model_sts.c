@@ -464,28 +464,36 @@ void trn_unit_sts_sfd(trn_ctx *ctx, int64_t sfd_index, int peak_tap,
   trn_sts_sfd(ctx, sfd_index, peak_tap, slip_pending);
 }
 
-int trn_model_sts_path(const int32_t *sts_i, const int32_t *sts_q, int sts_fp,
-                       int64_t distance, int64_t nsum, int path_limit,
-                       int path_mult, int *path_tap) {
-  int64_t position;
+int trn_model_sts_path(const int32_t *sts_i, const int32_t *sts_q,
+                       int64_t first, int frac, int64_t distance,
+                       int path_limit, int path_mult, int *path_tap) {
+  int64_t position = 64 * first + frac - distance;
   int64_t near;
   int64_t far;
+  int64_t reference = 0;
   int j;
+  int i;
 
   *path_tap = -1;
   if (distance < -(int64_t)path_limit) return 0;
   if (distance <= path_limit) return 1;
   if (path_mult == 0) return 0;
 
-  /* Look for a path at the preamble timestamp in the STS CIR */
-  position = (sts_fp - distance) % 16384;
-  if (position < 0) position += 16384;
+  /* The window is not periodic, so a timestamp outside it finds no path */
+  if (position < 0 || position >= 64 * (TRN_STS_TAPS - 1)) return 0;
   j = (int)(position / 64);
   *path_tap = j;
+
+  /* Compare the path taps with the taps of their rows 64 to 176 away */
   near = trn_model_fpt_magnitude(sts_i[j], sts_q[j]);
-  far = trn_model_fpt_magnitude(sts_i[(j + 1) % TRN_STS_TAPS],
-                                sts_q[(j + 1) % TRN_STS_TAPS]);
-  return (near > far ? near : far) * 1024 > (int64_t)path_mult * nsum;
+  far = trn_model_fpt_magnitude(sts_i[j + 1], sts_q[j + 1]);
+  for (i = 4; i <= 11; i++) {
+    int t = (j + 16 * i) % TRN_STS_TAPS;
+    int u = (j + 1 + 16 * i) % TRN_STS_TAPS;
+    reference += trn_model_fpt_magnitude(sts_i[t], sts_q[t]) +
+                 trn_model_fpt_magnitude(sts_i[u], sts_q[u]);
+  }
+  return (near > far ? near : far) * 256 > (int64_t)path_mult * reference;
 }
 
 /* STS first path and cross-check, once both runs have come */
@@ -518,7 +526,7 @@ int trn_sts_check(trn_ctx *ctx) {
     if (c->code[j] != 0) nonzero++;
   if ((int64_t)f->amp * nonzero * 4 < (int64_t)w->amp_min * ctx->fpt.amp)
     return TRN_ERR_STS_QUALITY;
-  if (!trn_model_sts_path(w->tap_i, w->tap_q, f->fp, distance, f->nsum,
+  if (!trn_model_sts_path(w->tap_i, w->tap_q, f->first, f->frac, distance,
                           w->path_limit, w->path_mult, &w->path_tap))
     return TRN_ERR_PATH_MISMATCH;
   return TRN_OK;

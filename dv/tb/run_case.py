@@ -788,7 +788,7 @@ def judge(case, truths, reports, log):
     if "timing" in checks:
         figures += measure_timing(case, truths, reports, errors_cm, checks["timing"], failures)
     if "integrity" in checks:
-        figures += measure_integrity(reports, checks["integrity"], failures)
+        figures += measure_integrity(reports, checks["integrity"], failures, truths)
         figures += integrity_losses(truths, reports)
     if "payload_received" in checks:
         figures += measure_payload(reports, truths, checks["payload_received"], failures)
@@ -865,26 +865,64 @@ def measure_payload(reports, truths, target, failures):
             % (received, len(truths), rate, codes)]
 
 
-def measure_integrity(reports, target, failures):
-    """Share of frames flagged by the STS quality or path mismatch error."""
-    flagged_codes = (CODE_NAMES["STS_QUALITY"], CODE_NAMES["PATH_MISMATCH"])
-    flagged = sum(1 for r in reports if r["code"] in flagged_codes)
-    other = sum(1 for r in reports if r["code"] not in flagged_codes + (CODE_NAMES["OK"],))
+def integrity_counts(reports):
+    """Frames flagged, that is ended in any report but success, split into the STS checks and earlier errors."""
+    sts_codes = (CODE_NAMES["STS_QUALITY"], CODE_NAMES["PATH_MISMATCH"])
+    names = {number: name for name, number in CODE_NAMES.items()}
+    flagged = sum(1 for r in reports if r["code"] != CODE_NAMES["OK"])
+    by_sts = sum(1 for r in reports if r["code"] in sts_codes)
+    earlier = {}
+    for r in reports:
+        if r["code"] not in sts_codes + (CODE_NAMES["OK"],):
+            name = names.get(r["code"], str(r["code"]))
+            earlier[name] = earlier.get(name, 0) + 1
+    text = ("%d of %d flagged (%.1f%%): %d by the STS checks (%d STS quality, %d path mismatch), %d by earlier errors%s"
+            % (flagged, len(reports), 100.0 * flagged / max(len(reports), 1), by_sts,
+               sum(1 for r in reports if r["code"] == CODE_NAMES["STS_QUALITY"]),
+               sum(1 for r in reports if r["code"] == CODE_NAMES["PATH_MISMATCH"]), flagged - by_sts,
+               " (%s)" % ", ".join("%s %d" % item for item in sorted(earlier.items())) if earlier else ""))
+    return flagged, text
+
+
+def measure_integrity(reports, target, failures, truths=None):
+    """Share of frames flagged, with the STS checks and the earlier errors apart."""
+    flagged, text = integrity_counts(reports)
     rate = 100.0 * flagged / max(len(reports), 1)
-    reached = flagged + sum(1 for r in reports if r["code"] == CODE_NAMES["OK"])
     if not reports:
         failures.append("no report to measure")
-    if "min_flagged" in target and rate < target["min_flagged"]:
-        failures.append("%.1f%% of frames flagged, below %.1f%%" % (rate, target["min_flagged"]))
-    if "max_flagged" in target and rate > target["max_flagged"]:
-        failures.append("%.1f%% of frames flagged, above %.1f%%" % (rate, target["max_flagged"]))
-    names = {number: name for name, number in CODE_NAMES.items()}
-    codes = {}
-    for r in reports:
-        codes[names.get(r["code"], str(r["code"]))] = codes.get(names.get(r["code"], str(r["code"])), 0) + 1
-    return ["%d of %d frames flagged (%.1f%%), %d ended in another error, %d of the %d that reached the STS check "
-            "flagged" % (flagged, len(reports), rate, other, flagged, reached),
-            "outcomes %s" % ", ".join("%s %d" % item for item in sorted(codes.items()))]
+    limits = []
+    if "min_flagged" in target:
+        limits.append("target at least %.0f%%" % target["min_flagged"])
+        if rate < target["min_flagged"]:
+            failures.append("%.1f%% of frames flagged, below %.1f%%" % (rate, target["min_flagged"]))
+    if "max_flagged" in target:
+        limits.append("target at most %.0f%%" % target["max_flagged"])
+        if rate > target["max_flagged"]:
+            failures.append("%.1f%% of frames flagged, above %.1f%%" % (rate, target["max_flagged"]))
+    figures = ["%s, %s" % (text, ", ".join(limits) or "no target")]
+
+    # STS peak-to-noise of the frames that reached the check, and the distance of every path mismatch
+    checked = sorted((r["words"][14] >> 16) / 256.0 for r in reports
+                     if r["code"] in (CODE_NAMES["OK"], CODE_NAMES["STS_QUALITY"], CODE_NAMES["PATH_MISMATCH"]))
+    if checked:
+        figures.append("STS peak-to-noise of the %d frames checked: 1st percentile %.2f, median %.2f, 99th percentile %.2f"
+                       % (len(checked), checked[len(checked) // 100], checked[len(checked) // 2],
+                          checked[min(len(checked) - 1, (99 * len(checked)) // 100)]))
+    distances = sorted(wrap40(((r["words"][11] & 0xFF) << 32 | r["words"][10]) - timestamp(r["words"]))
+                       for r in reports if r["code"] == CODE_NAMES["PATH_MISMATCH"])
+    if distances:
+        figures.append("STS minus preamble timestamp of the path mismatches, units: %s" % distances)
+
+    # Split a lead sweep by the lead of the copy
+    if target.get("by_lead") and truths:
+        leads = {}
+        for report, truth in zip(reports, truths):
+            lead = truth.get("early_copy", {}).get("advance", 0.0) * trn_gen.SPEED_OF_LIGHT / trn_gen.SAMPLE_RATE
+            leads.setdefault(round(lead, 2), []).append(report)
+        for lead in sorted(leads):
+            figures.append("lead %.2f m (%.2f samples): %s" % (lead, lead * trn_gen.SAMPLE_RATE / trn_gen.SPEED_OF_LIGHT,
+                                                              integrity_counts(leads[lead])[1]))
+    return figures
 
 
 def integrity_losses(truths, reports):
