@@ -910,7 +910,10 @@ def measure_integrity(reports, target, failures, truths=None):
                           checked[min(len(checked) - 1, (99 * len(checked)) // 100)]))
     distances = sorted(wrap40(((r["words"][11] & 0xFF) << 32 | r["words"][10]) - timestamp(r["words"]))
                        for r in reports if r["code"] == CODE_NAMES["PATH_MISMATCH"])
-    if distances:
+    if len(distances) > 10:
+        figures.append("STS minus preamble timestamp of the %d path mismatches: %d to %d units, median %d"
+                       % (len(distances), distances[0], distances[-1], distances[len(distances) // 2]))
+    elif distances:
         figures.append("STS minus preamble timestamp of the path mismatches, units: %s" % distances)
 
     # Split a lead sweep by the lead of the copy
@@ -1149,18 +1152,19 @@ def timing_cause(truth, words, model, numpy_detail, regs):
              "%.0f deg" % (model["first"], model["frac"], model["drift"], float_c["tap"], 64 * float_c["fraction"],
                            numpy_detail["tap"] - shift, 64 * numpy_detail["fraction"], 64 * numpy_detail["drift"],
                            aligned - shift, drift, arithmetic, cir_part, turn))
+    split = (drift, arithmetic, cir_part)
     largest = max(abs(drift), abs(arithmetic), abs(cir_part))
     if abs(drift) == largest:
-        return "drift correction", parts
+        return "drift correction", parts, split
     if abs(arithmetic) == largest:
         if model["first"] != float_c["tap"]:
-            return "noise estimate or threshold arithmetic", parts
-        return "interpolation rounding", parts
+            return "noise estimate or threshold arithmetic", parts, split
+        return "interpolation rounding", parts, split
     if turn > 45:
-        return "carrier residual", parts
+        return "carrier residual", parts, split
     if float_c["tap"] != int(round(numpy_detail["tap"] - aligned)):
-        return "different leading-edge tap", parts
-    return "other", parts
+        return "different leading-edge tap", parts, split
+    return "other", parts, split
 
 
 def measure_timing(case, truths, reports, errors_cm, target, failures):
@@ -1177,6 +1181,7 @@ def measure_timing(case, truths, reports, errors_cm, target, failures):
     cir_pnr_db = []
     outcomes = {}
     apart = []
+    compared = []
     figures.append("frame  code  symbols  PNR set (dB)  PNR block (dB)  error truth (cm)  error model (cm)")
     for index, report, truth in frames:
         words = report["words"]
@@ -1205,6 +1210,7 @@ def measure_timing(case, truths, reports, errors_cm, target, failures):
                 units = wrap40(timestamp(words) - int(math.floor(model_ts))) - (model_ts - math.floor(model_ts))
                 model_errors.append(units * TIME_UNIT_CM)
                 model_text = "%+.2f" % (units * TIME_UNIT_CM)
+                compared.append((index, report, truth, detail, units))
                 if abs(units) > 16:
                     apart.append((index, report, truth, detail, units))
         figures.append("%5d  %4d  %7d  %12s  %14s  %16s  %16s" % (truth["segment"], report["code"], symbols, pnr_set,
@@ -1255,11 +1261,18 @@ def measure_timing(case, truths, reports, errors_cm, target, failures):
     counts = dict((cause, 0) for cause in TIMING_CAUSES)
     squares = dict((cause, 0.0) for cause in TIMING_CAUSES)
     for index, report, truth, detail, units in apart:
-        cause, parts = timing_cause(truth, report["words"], report["model"], detail, regs)
+        cause, parts, _ = timing_cause(truth, report["words"], report["model"], detail, regs)
         counts[cause] += 1
         squares[cause] += (units * TIME_UNIT_CM) ** 2
         figures.append("frame %d: %+.1f units (%+.2f cm) from the floating-point model, %s (%s)"
                        % (truth["segment"], units, units * TIME_UNIT_CM, cause, parts))
+    # With the model values of every frame at hand, split the whole difference into its three parts
+    if compared and all("model" in entry[1] for entry in compared):
+        splits = np.array([timing_cause(truth, report["words"], report["model"], detail, regs)[2]
+                           for _, report, truth, detail, _ in compared]) * TIME_UNIT_CM
+        figures.append("difference from the floating-point model over the %d frames, RMS of each part: drift correction "
+                       "%.2f cm, fixed-point search %.2f cm, CIR %.2f cm" % ((len(compared),)
+                                                                             + tuple(np.sqrt(np.mean(splits ** 2, 0)))))
     if model_errors:
         figures.append("cause  frames  share of the frames apart  share of the squared difference over all frames")
         total_square = float(np.sum(np.square(model_errors))) or 1.0
