@@ -71,6 +71,13 @@ void trn_model_derotate(int gi, int gq, uint32_t phase, int *out_i,
                         int *out_q);
 int trn_model_vector_angle(int32_t re, int32_t im);
 int trn_model_acq_angle(int64_t re, int64_t im);
+int64_t trn_model_fpt_magnitude(int32_t tap_i, int32_t tap_q);
+/* Cross-check of the STS and preamble timestamps, distance = STS - preamble,
+   with the unwrapped STS first path and fraction. Returns 1 when accepted.
+   path_tap gets the path tap j, or -1 when no path tap was compared. */
+int trn_model_sts_path(const int32_t *sts_i, const int32_t *sts_q,
+                       int64_t first, int frac, int64_t distance,
+                       int path_limit, int path_mult, int *path_tap);
 
 /* AES-128 and the STS polarities */
 uint8_t trn_model_aes_sbox(uint8_t x);
@@ -114,6 +121,19 @@ enum trn_pld_item {
   TRN_PLD_SLIPS_EARLY = 17
 };
 
+/* Preamble first-path values of the last attempt */
+int64_t trn_fpt_query(trn_ctx *ctx, int item);
+enum trn_fpt_item {
+  TRN_FPT_SFD_TIME = 0,
+  TRN_FPT_SLIP_PENDING = 1,
+  TRN_FPT_SYMBOLS = 2,
+  TRN_FPT_PEAK = 3,
+  TRN_FPT_NSUM = 4,
+  TRN_FPT_EDGE = 5,
+  TRN_FPT_FIRST = 6,
+  TRN_FPT_FRAC = 7,
+  TRN_FPT_DRIFT = 8
+};
 /* STS window of the last attempt that reached its SFD */
 int trn_sts_cir_i(trn_ctx *ctx, int tap);
 int trn_sts_cir_q(trn_ctx *ctx, int tap);
@@ -136,7 +156,8 @@ enum trn_sts_item {
   TRN_STS_SLIPS_LATE = 12,
   TRN_STS_SLIPS_EARLY = 13,
   TRN_STS_ORIGIN = 14,
-  TRN_STS_PATH_DISTANCE = 15
+  TRN_STS_PATH_DISTANCE = 15,
+  TRN_STS_PATH_TAP = 16
 };
 
 /* Sequence unit alone, indices relative to seq_arm_index */
