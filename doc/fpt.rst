@@ -459,11 +459,13 @@ The reads go in these sweeps, each in increasing tap order, wrapping from ``P - 
    * - Tap
      - ``F mod P``
      - 1
-   * - Path (STS run, only when ``D > PATH_LIMIT`` and ``PATH_MULT`` is not zero)
+   * - Path (STS run, only when ``D > PATH_LIMIT``, ``PATH_MULT`` is not zero and ``e`` lies in the window)
      - ``j`` and ``j + 1``, then the 16 reference taps
      - 1 or 2, then 8 or 16
 
-Between the sweeps the unit runs short sequential steps, one operation per cycle: a reduction of ``pk + OFFSET`` modulo ``P`` by repeated subtraction (at most 16 cycles for any ``P`` of 128 or more), two shift-and-add multiplies for the thresholds (9 cycles each), one for ``N*R`` (17 cycles), and four divisions with a 16-bit quotient (18 cycles each, 2 when the quotient saturates). With a read latency of ``R`` cycles from request to valid pulse, a read takes ``R + 1`` cycles, and ``fpt_pre_valid`` or ``fpt_error`` follows ``pac_done`` after fewer than ``(R + 1) * (P/8 + W/8 + B/8 + 5) + 200`` cycles.
+The magnitudes of a group leave the pipeline six cycles after its read data, one cycle for the absolute values, one for the fold and one for each vectoring step. Between the sweeps the unit runs short sequential steps, one operation per cycle: a reduction of ``pk + OFFSET`` modulo ``P`` by repeated subtraction (at most 16 cycles for any ``P`` of 128 or more), two shift-and-add multiplies for the thresholds (9 cycles each), a single-cycle multiply for ``N*R``, and four divisions with a 16-bit quotient (18 cycles each, 2 when the quotient saturates). With a read latency of ``R`` cycles from request to valid pulse, a read takes ``R + 1`` cycles, and ``fpt_pre_valid`` or ``fpt_error`` follows ``pac_done`` after fewer than ``(R + 1) * (P/8 + W/8 + B/8 + 5) + 200`` cycles. The bound checker of the engine asserts both parts of this bound on every preamble run.
+
+The path test reads the two path taps in one sweep and each reference pair in a sweep of its own, ``j + 64`` first and ``j + 176`` last.
 
 Stop, errors and reset
 ----------------------
