@@ -340,6 +340,10 @@ typedef struct {
   int32_t tap_q;
   int amp;
   int peak;
+  int64_t nsum;
+  int64_t edge;
+  int64_t first;
+  int frac;
 } trn_fpt_state;
 
 #define TRN_STS_TAPS 256
@@ -404,6 +408,8 @@ typedef struct {
   int pnr_min;
   int amp_min;
   int path_limit;
+  int path_mult;
+  int path_tap;
   int64_t path_distance;
   trn_fpt_state first;
 } trn_sts_state;

@@ -1677,6 +1677,160 @@ static void test_pac_peak_window(void) {
   trn_free(ctx);
 }
 
+/* Magnitudes worked by hand through the four vectoring steps */
+static void test_fpt_magnitude(void) {
+  static const struct {
+    int32_t i;
+    int32_t q;
+    int64_t expect;
+  } taps[] = {
+      {1, 0, 1191},
+      {0, -1, 1191},
+      {1, 1, 1685},
+      {3, 4, 5958},
+      {-4, 3, 5958},
+      {4, -3, 5958},
+      {21, 28, 41706},
+      {-(1 << 27), 0, 1191LL << 27},
+      {0, -(1 << 27), 1191LL << 27},
+      {-(1 << 27), -(1 << 27), 1685LL << 27},
+      {-(1 << 19), -(1 << 19), 1685LL << 19},
+      {0, 0, 0}};
+  char detail[200] = "";
+  double gain = 1024.0;
+  double worst_low = 2.0;
+  double worst_high = 0.0;
+  int ok = 1;
+  int k;
+
+  /* Check the hand-worked values */
+  for (k = 0; k < (int)(sizeof(taps) / sizeof(taps[0])); k++) {
+    int64_t got = trn_model_fpt_magnitude(taps[k].i, taps[k].q);
+    if (got != taps[k].expect) {
+      ok = 0;
+      snprintf(detail, sizeof(detail), "m(%d, %d) = %lld, expected %lld",
+               (int)taps[k].i, (int)taps[k].q, (long long)got,
+               (long long)taps[k].expect);
+      break;
+    }
+  }
+  check(ok, "fpt_magnitude_taps", detail);
+
+  /* Scale random taps by integers and bound them by the amplitude */
+  for (k = 1; k <= 4; k++) gain *= sqrt(1.0 + pow(4.0, -k));
+  rng_state = 71u;
+  ok = 1;
+  detail[0] = 0;
+  for (k = 0; k < 100000; k++) {
+    int32_t i = (int32_t)(uniform() * 2097152.0) - 1048576;
+    int32_t q = (int32_t)(uniform() * 2097152.0) - 1048576;
+    int32_t scale = 1 + (int32_t)(uniform() * 127.0);
+    int64_t m = trn_model_fpt_magnitude(i, q);
+    double ratio = (double)m / (gain * sqrt((double)i * i + (double)q * q));
+    if (i == 0 && q == 0) continue;
+    if (ratio < worst_low) worst_low = ratio;
+    if (ratio > worst_high) worst_high = ratio;
+    if (trn_model_fpt_magnitude(i * scale, q * scale) != m * scale) {
+      ok = 0;
+      snprintf(detail, sizeof(detail), "m(%d, %d) times %d differs", (int)i,
+               (int)q, (int)scale);
+      break;
+    }
+  }
+  if (ok)
+    snprintf(detail, sizeof(detail),
+             "m / (%.2f A) from %.6f to %.6f over 100,000 taps", gain,
+             worst_low, worst_high);
+  check(ok && worst_low >= cos(atan(1.0 / 16.0)) - 1e-9 &&
+            worst_high <= 1.0 + 1e-9,
+        "fpt_magnitude_scaling", detail);
+}
+
+/* Path test of the cross-check on a hand-built STS CIR */
+static void test_sts_path(void) {
+  static const struct {
+    const char *name;
+    int first;
+    int frac;
+    int64_t distance;
+    int limit;
+    int mult;
+    int tap;
+    int32_t tap_i;
+    int32_t tap_q;
+    int row_tap;
+    int accept;
+    int path_tap;
+  } cases[] = {
+      {"path_near_tap", 130, 10, 640, 128, 0x30, 120, 4, 0, -1, 1, 120},
+      {"path_far_tap", 130, 10, 640, 128, 0x30, 121, 0, -4, -1, 1, 120},
+      {"path_outside_pair", 130, 10, 640, 128, 0x30, 122, 100, 0, -1, 0, 120},
+      {"path_at_mult", 130, 10, 640, 128, 0x30, 120, 3, 0, -1, 0, 120},
+      {"path_reference_row", 130, 10, 640, 128, 0x30, 120, 4, 0, 184, 0, 120},
+      {"path_reference_wraps", 130, 10, 640, 128, 0x30, 120, 4, 0, 40, 0, 120},
+      {"path_reference_not_near", 130, 10, 640, 128, 0x30, 120, 4, 0, 168, 1,
+       120},
+      {"path_reference_not_far", 130, 10, 640, 128, 0x30, 120, 4, 0, 56, 1,
+       120},
+      {"path_e_zero", 3, 0, 192, 128, 0x30, 0, 4, 0, -1, 1, 0},
+      {"path_e_negative", 2, 0, 200, 128, 0x30, 0, 4, 0, -1, 0, -1},
+      {"path_first_negative", -3, 0, 129, 128, 0x30, 0, 4, 0, -1, 0, -1},
+      {"path_distance_far", 130, 10, 16384 + 640, 128, 0x30, 120, 4, 0, -1, 0,
+       -1},
+      {"path_tap_254", 255, 31, 32, 0, 0x30, 255, 4, 0, -1, 1, 254},
+      {"path_e_at_end", 255, 31, 31, 0, 0x30, 255, 4, 0, -1, 0, -1},
+      {"path_at_plus_limit", 130, 10, 128, 128, 0x30, 0, 0, 0, -1, 1, -1},
+      {"path_at_minus_limit", 130, 10, -128, 128, 0x30, 0, 0, 0, -1, 1, -1},
+      {"path_below_minus_limit", 130, 10, -129, 128, 0x30, 130, 9000, 0, -1, 0,
+       -1},
+      {"path_above_limit_empty", 130, 10, 129, 128, 0x30, 0, 1, 0, -1, 0, 128},
+      {"path_mult_zero", 130, 10, 640, 128, 0, 120, 9000, 0, -1, 0, -1},
+      {"path_limit_zero", 130, 10, 1, 0, 0x10, 130, 2, 0, -1, 1, 130}};
+  int k;
+
+  for (k = 0; k < (int)(sizeof(cases) / sizeof(cases[0])); k++) {
+    int32_t sts_i[256];
+    int32_t sts_q[256];
+    char detail[200];
+    int path_tap = 0;
+    int accept;
+    int t;
+
+    /* Every tap at m(1, 0), so that the 16 reference taps sum to 16 * 1191 */
+    for (t = 0; t < 256; t++) {
+      sts_i[t] = 1;
+      sts_q[t] = 0;
+    }
+    sts_i[cases[k].tap] = cases[k].tap_i;
+    sts_q[cases[k].tap] = cases[k].tap_q;
+    if (cases[k].row_tap >= 0) sts_i[cases[k].row_tap] = 100;
+
+    accept = trn_model_sts_path(sts_i, sts_q, cases[k].first, cases[k].frac,
+                                cases[k].distance, cases[k].limit,
+                                cases[k].mult, &path_tap);
+    snprintf(detail, sizeof(detail),
+             "F_s %d, frac %d, D %lld: %s with tap j %d, expected %s with %d",
+             cases[k].first, cases[k].frac, (long long)cases[k].distance,
+             accept ? "accepted" : "mismatch", path_tap,
+             cases[k].accept ? "accepted" : "mismatch", cases[k].path_tap);
+    check(accept == cases[k].accept && path_tap == cases[k].path_tap,
+          cases[k].name, detail);
+  }
+}
+
+/* Reset values of the STS limits */
+static void test_sts_limit_resets(void) {
+  trn_ctx *ctx = trn_new();
+  char detail[100];
+  uint32_t limits = trn_get_reg(ctx, 0x084);
+  uint32_t path = trn_get_reg(ctx, 0x088);
+  snprintf(detail, sizeof(detail), "STS_LIMITS %08x, PATH_LIMIT %08x", limits,
+           path);
+  check(limits == 0x008003E0u && path == 0x00300080u, "sts_limit_resets",
+        detail);
+  trn_free(ctx);
+}
+
 static int selected(int argc, char **argv, int number) {
   int k;
   if (argc < 2) return 1;
@@ -1750,6 +1904,10 @@ int main(int argc, char **argv) {
   printf("model self-test: AES and STS polarities\n");
   if (selected(argc, argv, 51)) test_aes_fips197();
   if (selected(argc, argv, 52)) test_sts_counter_mode();
+  printf("model self-test: first-path magnitude and path test\n");
+  if (selected(argc, argv, 71)) test_fpt_magnitude();
+  if (selected(argc, argv, 72)) test_sts_path();
+  if (selected(argc, argv, 73)) test_sts_limit_resets();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

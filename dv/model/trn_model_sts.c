@@ -198,6 +198,8 @@ void trn_sts_arm(trn_ctx *ctx) {
   w->pnr_min = (int)trn_field(r[TRN_REG_STS_LIMITS >> 2], 0, 16);
   w->amp_min = (int)trn_field(r[TRN_REG_STS_LIMITS >> 2], 16, 16);
   w->path_limit = (int)trn_field(r[TRN_REG_PATH_LIMIT >> 2], 0, 16);
+  w->path_mult = (int)trn_field(r[TRN_REG_PATH_LIMIT >> 2], 16, 8);
+  w->path_tap = -1;
   w->path_distance = 0;
   memset(&w->first, 0, sizeof(w->first));
 }
@@ -428,6 +430,8 @@ int64_t trn_sts_query(trn_ctx *ctx, int item) {
       return w->origin;
     case TRN_STS_PATH_DISTANCE:
       return w->path_distance;
+    case TRN_STS_PATH_TAP:
+      return w->path_tap;
     default:
       return 0;
   }
@@ -460,6 +464,38 @@ void trn_unit_sts_sfd(trn_ctx *ctx, int64_t sfd_index, int peak_tap,
   trn_sts_sfd(ctx, sfd_index, peak_tap, slip_pending);
 }
 
+int trn_model_sts_path(const int32_t *sts_i, const int32_t *sts_q,
+                       int64_t first, int frac, int64_t distance,
+                       int path_limit, int path_mult, int *path_tap) {
+  int64_t position = 64 * first + frac - distance;
+  int64_t near;
+  int64_t far;
+  int64_t reference = 0;
+  int j;
+  int i;
+
+  *path_tap = -1;
+  if (distance < -(int64_t)path_limit) return 0;
+  if (distance <= path_limit) return 1;
+  if (path_mult == 0) return 0;
+
+  /* The window is not periodic, so a timestamp outside it finds no path */
+  if (position < 0 || position >= 64 * (TRN_STS_TAPS - 1)) return 0;
+  j = (int)(position / 64);
+  *path_tap = j;
+
+  /* Compare the path taps with the taps of their rows 64 to 176 away */
+  near = trn_model_fpt_magnitude(sts_i[j], sts_q[j]);
+  far = trn_model_fpt_magnitude(sts_i[j + 1], sts_q[j + 1]);
+  for (i = 4; i <= 11; i++) {
+    int t = (j + 16 * i) % TRN_STS_TAPS;
+    int u = (j + 1 + 16 * i) % TRN_STS_TAPS;
+    reference += trn_model_fpt_magnitude(sts_i[t], sts_q[t]) +
+                 trn_model_fpt_magnitude(sts_i[u], sts_q[u]);
+  }
+  return (near > far ? near : far) * 256 > (int64_t)path_mult * reference;
+}
+
 /* STS first path and cross-check, once both runs have come */
 int trn_sts_check(trn_ctx *ctx) {
   trn_sts_state *w = &ctx->sts;
@@ -490,6 +526,8 @@ int trn_sts_check(trn_ctx *ctx) {
     if (c->code[j] != 0) nonzero++;
   if ((int64_t)f->amp * nonzero * 4 < (int64_t)w->amp_min * ctx->fpt.amp)
     return TRN_ERR_STS_QUALITY;
-  if (trn_abs64(distance) > w->path_limit) return TRN_ERR_PATH_MISMATCH;
+  if (!trn_model_sts_path(w->tap_i, w->tap_q, f->first, f->frac, distance,
+                          w->path_limit, w->path_mult, &w->path_tap))
+    return TRN_ERR_PATH_MISMATCH;
   return TRN_OK;
 }

@@ -1,8 +1,10 @@
 // First-path unit widths and states
 
 // Magnitudes and sums
-localparam integer TRN_FPT_MAG_W = 29;
-localparam integer TRN_FPT_SUM_W = 39;
+localparam integer TRN_FPT_MAG_W = 38;
+localparam integer TRN_FPT_MAG_STEPS = 4;
+localparam integer TRN_FPT_MAG_SCALE = 10;
+localparam integer TRN_FPT_SUM_W = 48;
 localparam integer TRN_FPT_LOG2_MAX = 10;
 localparam integer TRN_FPT_THR_SHIFT = 4;
 localparam integer TRN_FPT_FRAC_SHIFT = 8;
@@ -16,10 +18,10 @@ localparam integer TRN_FPT_LEN_MAX = 1024;
 
 // Sequential multiplier and divider
 localparam integer TRN_FPT_MUL_A_W = 8;
-localparam integer TRN_FPT_MUL_B_W = 40;
-localparam integer TRN_FPT_MUL_W = 48;
-localparam integer TRN_FPT_NUM_W = 48;
-localparam integer TRN_FPT_DEN_W = 40;
+localparam integer TRN_FPT_MUL_B_W = 49;
+localparam integer TRN_FPT_MUL_W = 57;
+localparam integer TRN_FPT_NUM_W = 56;
+localparam integer TRN_FPT_DEN_W = 49;
 localparam integer TRN_FPT_QUO_W = 16;
 
 // Interpolation
@@ -41,11 +43,21 @@ localparam integer TRN_FPT_DPROD_W = 34;
 localparam integer TRN_FPT_DV_W = 40;
 localparam integer TRN_FPT_DRIFT_FRAC = 14;
 localparam integer TRN_FPT_DRIFT_MAX = 32767;
+localparam integer TRN_FPT_AMP_SHIFT = 10;
 
 // STS run of the engine
 localparam integer TRN_FPT_STS_BACK_MAX = 255;
 localparam integer TRN_FPT_STS_OFFSET = 128;
 localparam integer TRN_FPT_STS_LOG2 = 6;
+
+// Path test of the STS run
+localparam integer TRN_FPT_REF_FIRST = 4;
+localparam integer TRN_FPT_REF_READS = 8;
+localparam integer TRN_FPT_REF_STEP = 16;
+localparam integer TRN_FPT_PATH_MULT_W = 8;
+localparam integer TRN_FPT_PATH_SHIFT = 8;
+localparam integer TRN_FPT_PATH_SPAN = 255;
+localparam integer TRN_FPT_PATH_POS_W = 23;
 
 // Engine states
 localparam integer TRN_FPT_ST_W = 5;
@@ -69,3 +81,9 @@ localparam [4:0] TRN_FPT_ST_SUM = 5'd16;
 localparam [4:0] TRN_FPT_ST_DRIFT_MUL = 5'd17;
 localparam [4:0] TRN_FPT_ST_DRIFT_DIV = 5'd18;
 localparam [4:0] TRN_FPT_ST_DRIFT_ADD = 5'd19;
+localparam [4:0] TRN_FPT_ST_PATH = 5'd20;
+localparam [4:0] TRN_FPT_ST_REF = 5'd21;
+
+// Cross-check states past those of the sequence unit include file
+localparam [2:0] TRN_CHK_LOCATE = 3'd6;
+localparam [2:0] TRN_CHK_PATH = 3'd7;
