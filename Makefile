@@ -85,9 +85,9 @@ elab: $(ELAB_LIST)
 test:
 	@dv/run_tests.sh
 
-.PHONY: measure-acq measure-timing measure-sts measure-pld measure-cfo
+.PHONY: measure-acq measure-timing measure-sts measure-pld measure-cfo sweep-sts
 
-measure-acq measure-timing measure-sts measure-pld measure-cfo:
+measure-acq measure-timing measure-sts measure-pld measure-cfo sweep-sts:
 	@$(MAKE) --no-print-directory -f dv/tb/Makefile $@
 
 # Formal proofs

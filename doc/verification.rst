@@ -68,6 +68,8 @@ You build and run it with these targets of ``dv/tb/Makefile``:
      - One measurement each, also ``make measure-acq``, ``make measure-timing``, ``make measure-sts``, ``make measure-pld`` and ``make measure-cfo`` at the top level
    * - ``make -f dv/tb/Makefile dual``
      - The cases of set ``dual`` on the two-chain testbench (see Two-chain testbench), part of ``make test``
+   * - ``make -f dv/tb/Makefile sweep-sts``
+     - The strong-signal early-copy sweeps (see Early copies at a high signal level), also ``make sweep-sts``, not part of ``make test``
 
 To run a single case, use ``build/venv/bin/python dv/tb/run_case.py dv/tests/cases/NAME.json``. The case's stimulus, script and log are kept in ``build/tb/cases/NAME``.
 
@@ -534,6 +536,32 @@ Frames that end before the STS check
 
 Every report of these sets equals the model bit for bit, so the block and the model lose the same frames. Besides the outcome codes, the measurement prints the committed symbols of every code and the carrier residual after the estimate (the truth less report word 3). The losses come from the operating point and the settings of the first four sets, not from a difference between block and model. At about 5 dB per symbol with ``MISMATCH_MAX`` 1, frames that commit as many passes as the received ones still miss the SFD and end in the SFD timeout, and frames that commit few passes end with a CIR below ``FP_QUALITY`` (6.0). The ``_cir20`` sets show the same frames 2.5 dB stronger per symbol with the reset settings (see Results). At 36 to 40 ppm gross carrier estimates add to the SFD timeouts.
 
+Early copies at a high signal level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make sweep-sts`` runs two sweeps with no target of their own, two cases at a time. It is not part of ``make test``. They test the path test where the STS CIR away from the channel holds the cross terms of the pulses with the channel, far above the operating point of the integrity sets. Each frame is drawn once and sent three times: clean, with a copy of the preamble and SFD 16 samples (4.80 m) ahead, and with a copy 3 m (10 samples) ahead, both copies at the level of the first path. A lead of exactly 16 samples puts the path taps in the row of the first path. The frames are L = 127, S = 4, 32 preamble symbols and a 1,024-pulse STS, with a delay of 100 to 400 samples, a carrier offset of up to 40 ppm and the registers of ``measure_timing``.
+
+The generator sets the level with ``amplitude`` and ``noise_rms`` instead of a peak-to-noise target. Their ratio is the pulse-to-noise amplitude ratio of the first path, the pulse peak over the rms of the complex noise on one sample, and the sweeps use 5 and 20 with ``noise_rms`` 1.0. That gives a preamble CIR of about 35 and 47 dB per symbol, and the frames commit 20 symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Channel
+     - Attempts
+   * - ``sweep_sts_early_copy_strong_single``
+     - One path
+     - 50 frames at each ratio, each clean and with both copies, 300 in all
+   * - ``sweep_sts_early_copy_strong_multipath``
+     - The channels of the integrity sets (``count`` 4, the first path and four later ones)
+     - As above
+
+A frame counts as flagged when its report is not a success. The figures split the flagged frames into the STS checks and earlier errors, for each channel, ratio and form, and every report is compared with the model as in every case.
+
+Every clean frame of the sweeps ends in success. The copies that pass end in success with the STS timestamp 1,012 to 1,029 units (16 samples) or 639 and 655 units (10 samples) after the preamble timestamp, so the distance test found them and the path test let them through. On one path every copy that passed had an STS peak-to-noise ratio of 110 or more, and 12 of the 60 copies 16 samples ahead that reached the path test above a ratio of 100 passed, against none of the 10-sample copies. In the multipath channels 3 of the 89 copies that reached the path test below a ratio of 100 passed, at 92.0 to 95.3, where the first-path specification gives about 0.5% for a lead of more than five samples.
+
+The STS CIR of these frames, read from the model, shows two causes. The cross term of a path at a lag of one pulse or more is a real multiple of the channel tap, because the polarities are real, so its magnitude is half-normal and exceeds three times its mean far more often than the complex noise that ``PATH_MULT`` was set from. The two path taps also lie in rows of different level when a pulse falls near one sample, and the mean over both rows then puts the threshold near 1.5 times the level of the stronger row. In segment 4 of ``sweep_sts_early_copy_strong_multipath`` (ratio 5, 16 samples ahead), for example, the path tap holds about 1,410, its own row about 560 and the other row about 330 on average, so the tap passes 3.0 times the mean of the 16 reference taps but not 3.0 times the mean of its own row.
+
 Accumulated SNR and the detector
 --------------------------------
 
@@ -729,6 +757,9 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
    * - ``measure_sts_*``
      - ``make measure-sts``
      - With the reset ``STS_LIMITS`` 0x00800400 and ``PATH_LIMIT`` 0x80, every wrong-key and early-copy frame that reaches the STS check is flagged in every set. At 20 dB over all 32 symbols with ``SFD_CFG`` 0x1028: wrong key 144 of 200 (72.0%), early copy 144 of 200 (72.0%), wrong key with 4,096 pulses 134 of 200 (67.0%), clean 9 of 200 (4.5%, 8 STS quality and 1 path mismatch), clean with 4,096 pulses at 36 to 40 ppm 1 of 200 (0.5%). 56, 56, 66, 59 and 84 frames of these sets end before the check (the clean set: 39 SFD timeouts, 8 false SFDs, 12 preamble quality errors with 10.8 committed symbols on average against 14.8 for the received frames). At 20 dB in the committed CIR with the reset ``SFD_CFG``: wrong key 197 of 200 (98.5%), early copy 195 of 200 (97.5%), clean 3 of 200 (1.5%, all path mismatches), with 3, 5 and 6 frames lost before the check. The carrier residual after the estimate has an rms of 32.8 kHz on the clean set, 9.4 kHz at 20 dB in the committed CIR and 82.9 kHz at 36 to 40 ppm, where 10 of the 11 frames beyond 40 kHz end before the check. The RTL equals the model on all 1,600 reports. The eight cases took 34 minutes two at a time on a loaded machine, 255 to 471 s each
+   * - ``sweep_sts_early_copy_strong_*``
+     - ``make sweep-sts``
+     - At pulse-to-noise ratios of 5 and 20, 50 frames per point, with the reset ``PATH_MULT`` of 3.0. Clean: 0 of 50 flagged at each ratio on one path and in multipath. Copies 3 m ahead: 50 and 50 of 50 flagged on one path, 49 and 49 of 50 in multipath. Copies 16 samples (4.80 m) ahead: 44 and 44 of 50 on one path, 49 and 46 of 50 in multipath. All 381 flagged frames end in the STS checks (72 STS quality, 309 path mismatch), none in an earlier error. The STS peak-to-noise ratio of the 600 frames has a median of 118 on one path and 93 in multipath, a 1st percentile of 14 and a 99th percentile at the saturated 256. The RTL equals the model on all 600 reports. The two cases took 1,353 s two at a time on a loaded machine, and 432 s on the model alone (``dv/tb/run_case.py --model-only --jobs 2``)
    * - Every measurement
      - ``make -f dv/tb/Makefile measure``
      - 493 s for the six measurement cases, three at a time, before ``make measure-sts`` grew from four cases to eight. The longer run was not timed. ``measure_pld_r7`` joined the set after this, and it takes 234 s alone

@@ -437,7 +437,7 @@ def to_stim(samples):
 # Case expansion
 
 FRAME_KEYS = ("ppm", "residual_hz", "payload", "burst", "length_octet", "crc_error", "code", "preamble",
-              "sts_blocks", "channel")
+              "sts_blocks", "channel", "early_copy")
 
 
 def set_field(segment, key, value):

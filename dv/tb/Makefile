@@ -19,7 +19,7 @@ VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j
 DUAL := $(BUILD)/tbdual/obj/Vtrn_tb_dual
 DUAL_SOURCES := $(ROOT)/dv/tb/trn_rx_port_checker.sv $(wildcard $(ROOT)/dv/checkers/*.sv) $(ROOT)/dv/tb/trn_tb_dual.sv
 
-.PHONY: build build-dual dual ci measure-acq measure-timing measure-sts measure-pld measure-cfo measure
+.PHONY: build build-dual dual ci measure-acq measure-timing measure-sts measure-pld measure-cfo measure sweep-sts
 
 build: $(SIM)
 
@@ -69,3 +69,6 @@ measure-cfo: build
 
 measure: build
 	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-acq,measure-timing,measure-sts,measure-pld,measure-cfo --jobs 6
+
+sweep-sts: build
+	@cd $(ROOT) && nice $(PYTHON) dv/tb/run_case.py --set sweep-sts --jobs 2

@@ -927,6 +927,19 @@ def measure_integrity(reports, target, failures, truths=None):
         for lead in sorted(leads):
             figures.append("lead %.2f m (%.2f samples): %s" % (lead, lead * trn_gen.SAMPLE_RATE / trn_gen.SPEED_OF_LIGHT,
                                                               integrity_counts(leads[lead])[1]))
+
+    # Split a sweep by channel paths, pulse-to-noise amplitude ratio and lead
+    if target.get("by_point") and truths:
+        points = {}
+        for report, truth in zip(reports, truths):
+            lead = truth.get("early_copy", {}).get("advance", 0.0) * trn_gen.SPEED_OF_LIGHT / trn_gen.SAMPLE_RATE
+            ratio = truth["amplitude"] / truth["noise_rms"]
+            points.setdefault((len(truth["paths"]), round(ratio, 1), round(lead, 2)), []).append(report)
+        for paths, ratio, lead in sorted(points):
+            form = "clean" if lead == 0 else "lead %.2f m (%.2f samples)" % (
+                lead, lead * trn_gen.SAMPLE_RATE / trn_gen.SPEED_OF_LIGHT)
+            figures.append("%d path%s, pulse-to-noise %.1f, %s: %s" % (
+                paths, "s" if paths > 1 else "", ratio, form, integrity_counts(points[paths, ratio, lead])[1]))
     return figures
 
 
