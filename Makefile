@@ -85,13 +85,13 @@ elab: $(ELAB_LIST)
 test:
 	@dv/run_tests.sh
 
-.PHONY: measure-acq measure-timing measure-sts measure-pld measure-cfo
+.PHONY: measure-acq measure-timing measure-sts measure-pld measure-cfo sweep-sts
 
 # Test plan cover points, from the coverage data that the ci set leaves behind
 cover-points:
 	@$(MAKE) --no-print-directory -f dv/tb/Makefile cover-points
 
-measure-acq measure-timing measure-sts measure-pld measure-cfo:
+measure-acq measure-timing measure-sts measure-pld measure-cfo sweep-sts:
 	@$(MAKE) --no-print-directory -f dv/tb/Makefile $@
 
 # Formal proofs
