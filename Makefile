@@ -25,7 +25,7 @@ SLANG_LINT := slang -Wextra -Werror --error-limit 0 $(INCLUDES)
 
 COMMON_MODULES := trn_rst_sync trn_clk_gate trn_ram_sp256x64 trn_rf_128x64 trn_secded_enc trn_secded_dec trn_slip_track
 
-.PHONY: all lint lint-common lint-sim lint-syn elab test formal mutants synth pnr clean
+.PHONY: all lint lint-common lint-sim lint-syn elab test coverage formal mutants synth pnr clean
 
 all: lint test elab
 
@@ -81,9 +81,13 @@ elab: $(ELAB_LIST)
 	  { echo "elab: yosys failed, see $(ELAB_OUT)/yosys.log"; grep -iE "error|warning" $(ELAB_OUT)/yosys.log | head -40; exit 1; }
 	@python3 scripts/elab_check.py $(ELAB_OUT)
 
-# Tests
+# Tests and coverage
 test:
 	@dv/run_tests.sh
+
+# Coverage of the runs of the last make test, one result per unit
+coverage:
+	@dv/run_tests.sh "python3 scripts/coverage_report.py"
 
 .PHONY: measure-acq measure-timing measure-sts measure-pld
 

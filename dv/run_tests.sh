@@ -2,12 +2,18 @@
 # Test suite runner
 #
 # Every non-empty line of dv/suites.txt that does not start with '#' is one
-# suite: a shell command run from the repository root. A suite prints one line
-# "PASS name" or "FAIL name" for each test it ran (text may follow the name) and
-# exits non-zero if it could not run. A suite that exits non-zero, times out or
-# prints no result line counts as one failed test named after the suite.
-# Tests named in dv/known_failures.txt ("name  # reason") are run and reported,
-# but do not fail the run. The last line printed is "N passed, M failed".
+# suite: a shell command run from the repository root. Lines that start with
+# "build:" are builds shared by several suites. They run first, one after
+# another, and a failed build counts as one failed test named build_N. The
+# suites then run side by side, TRN_TEST_JOBS at a time, each with its output in
+# its own log, printed whole when the suite ends.
+#
+# A suite prints one line "PASS name" or "FAIL name" for each test it ran (text
+# may follow the name) and exits non-zero if it could not run. A suite that
+# exits non-zero, times out or prints no result line counts as one failed test
+# named after the suite. Tests named in dv/known_failures.txt ("name  # reason")
+# are run and reported, but do not fail the run. Suite commands given as
+# arguments replace the suites file. The last line printed is "N passed, M failed".
 
 set -u
 cd "$(dirname "$0")/.."
@@ -15,11 +21,13 @@ cd "$(dirname "$0")/.."
 suites_file=${TRN_SUITES:-dv/suites.txt}
 known_file=${TRN_KNOWN_FAILURES:-dv/known_failures.txt}
 suite_timeout=${TRN_SUITE_TIMEOUT:-1800}
+jobs=${TRN_TEST_JOBS:-3}
 build=${BUILD:-build}
 [[ $build = /* ]] || build=$PWD/$build
 export BUILD=$build
 log_dir=$build/tests
 mkdir -p "$log_dir"
+start=$SECONDS
 
 declare -A known=()
 if [[ -f $known_file ]]; then
@@ -52,7 +60,20 @@ record() {
   fi
 }
 
-mapfile -t suites < <(grep -v '^[[:space:]]*\(#\|$\)' "$suites_file")
+# Read the builds and suites
+builds=()
+suites=()
+if (($# > 0)); then
+  suites=("$@")
+else
+  while IFS= read -r line; do
+    if [[ $line =~ ^build:[[:space:]]*(.*)$ ]]; then
+      builds+=("${BASH_REMATCH[1]}")
+    else
+      suites+=("$line")
+    fi
+  done < <(grep -v '^[[:space:]]*\(#\|$\)' "$suites_file")
+fi
 total=${#suites[@]}
 if ((total == 0)); then
   echo "no suites listed in $suites_file"
@@ -60,18 +81,36 @@ if ((total == 0)); then
   exit 1
 fi
 
+# Run the shared builds in order
 index=0
-for suite in "${suites[@]}"; do
+for command in "${builds[@]}"; do
   index=$((index + 1))
-  log=$log_dir/suite_$index.log
-  echo "=== [$index/$total] $suite"
-  start=$SECONDS
-  timeout -k 10 "$suite_timeout" bash -c "$suite" </dev/null >"$log" 2>&1 &
-  runner=$!
-  tail -n +1 -f --pid=$runner "$log" 2>/dev/null
-  wait $runner
+  log=$log_dir/build_$index.log
+  echo "=== build $index: $command"
+  timeout -k 10 "$suite_timeout" bash -c "$command" </dev/null >"$log" 2>&1
   status=$?
-  results=0
+  cat "$log"
+  if ((status != 0)); then
+    echo "FAIL build $index ($command): exit status $status, log in $log"
+    record FAIL "build_$index"
+  fi
+done
+echo "=== builds done in $((SECONDS - start))s, running $total suites, $jobs at a time"
+
+# Run one suite into its log and leave its exit status and time beside it
+run_suite() {
+  local index=$1 command=$2 log=$log_dir/suite_$1.log began=$SECONDS status
+  timeout -k 10 "$suite_timeout" bash -c "$command" </dev/null >"$log" 2>&1
+  status=$?
+  echo "$status $((SECONDS - began))" >"$log.status"
+}
+
+# Print a finished suite and count its results
+finish_suite() {
+  local index=$1 log=$log_dir/suite_$1.log status seconds results=0 reason
+  read -r status seconds <"$log.status"
+  echo "=== [$index/$total] ${suites[index - 1]}"
+  cat "$log"
   while read -r verdict name _; do
     record "$verdict" "$name"
     results=$((results + 1))
@@ -82,17 +121,37 @@ for suite in "${suites[@]}"; do
     reason="exit status $status"
     ((status == 124)) && reason="timed out after ${suite_timeout}s"
     ((results == 0)) && reason="$reason, no results"
-    echo "FAIL suite $index ($suite): $reason, log in $log"
+    echo "FAIL suite $index (${suites[index - 1]}): $reason, log in $log"
     record FAIL "suite_$index"
   fi
-  echo "=== [$index/$total] done in $((SECONDS - start))s"
+  echo "=== [$index/$total] done in ${seconds}s"
+}
+
+# Keep the given number of suites running, reporting each as it ends
+declare -A running=()
+next=1
+while ((next <= total || ${#running[@]} > 0)); do
+  while ((next <= total && ${#running[@]} < jobs)); do
+    rm -f "$log_dir/suite_$next.log.status"
+    echo "=== [$next/$total] started: ${suites[next - 1]}"
+    run_suite "$next" "${suites[next - 1]}" &
+    running[$!]=$next
+    next=$((next + 1))
+  done
+  wait -n -p done_pid
+  index=${running[$done_pid]}
+  unset "running[$done_pid]"
+  finish_suite "$index"
 done
+echo "=== suites done in $((SECONDS - start))s"
 
 # Summarize
 echo
-for name in "${!known[@]}"; do
-  [[ -z ${seen[$name]:-} ]] && echo "known failure not run: $name"
-done
+if (($# == 0)); then
+  for name in "${!known[@]}"; do
+    [[ -z ${seen[$name]:-} && $name != coverage_* ]] && echo "known failure not run: $name"
+  done
+fi
 for name in "${fixed[@]}"; do
   echo "known failure now passes: $name (remove it from $known_file)"
 done

@@ -491,7 +491,7 @@ def parse_log(text):
         reports.append({"cycle": int(match.group(2)), "code": int(match.group(3)), "state": int(match.group(4)),
                         "words": words})
     errors = re.findall(r"^(?:ERROR .*|%Error.*|.*Assertion failed.*)$", text, re.M)
-    done = re.search(r"^TB_DONE cycles (\d+) reports (\d+) errors (\d+)", text, re.M)
+    done = re.search(r"^TB_DONE cycles (\d+) reports (\d+(?: \d+)*) errors (\d+)", text, re.M)
     return reports, errors, done
 
 

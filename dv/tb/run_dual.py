@@ -164,12 +164,13 @@ def run_case_file(path, lib):
                                 stdout=log, stderr=subprocess.STDOUT, cwd=workdir)
     with open(log_path) as handle:
         text = handle.read()
+    _, errors, done = run_case.parse_log(text)
     failures = []
     if result.returncode != 0:
         failures.append("simulator exit status %d" % result.returncode)
-    if not re.search(r"^TB_DONE", text, re.M):
+    if not done:
         failures.append("simulation did not finish")
-    failures += re.findall(r"^(?:ERROR .*|%Error.*|.*Assertion failed.*)$", text, re.M)[:10]
+    failures += errors[:10]
     plays = [(int(c), int(t)) for c, t in re.findall(r"^PLAY cycle (\d+) time (\d+)", text, re.M)]
     arms = {0: [], 1: []}
     for chain, cycle in re.findall(r"^ARM chain (\d) cycle (\d+)", text, re.M):

@@ -188,10 +188,10 @@ module trn_tb_dual;
     string line;
     string command;
     int fd;
-    int count;
     longint a;
     longint b;
     longint c;
+    longint d;
     longint access_cycle;
     longint limit;
     int unsigned rdata;
@@ -218,15 +218,7 @@ module trn_tb_dual;
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
 
-    while (!$feof(fd)) begin
-      line = "";
-      count = $fgets(line, fd);
-      if (count <= 1 || line.substr(0, 0) == "#") continue;
-      command = "";
-      a = 0;
-      b = 0;
-      c = 0;
-      count = $sscanf(line, "%s %d %d %d", command, a, b, c);
+    while (trn_tb_script_pkg::next_command(fd, line, command, a, b, c, d)) begin
       case (command)
         "write": begin
           apb(int'(a), 1'b1, int'(b), int'(c), rdata, error, access_cycle);

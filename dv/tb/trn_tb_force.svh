@@ -49,25 +49,6 @@
     release u_dut.u_seq.pac_done;
   endtask
 
-  // Write ABORT with its access phase in the given cycle and measure the cycles to idle
-  task automatic abort_in(input longint target, input int limit);
-    int unsigned rdata;
-    bit error;
-    longint access_cycle;
-    longint seen_cycle;
-    if (target <= cycle + 1) begin
-      fail($sformatf("abort for cycle %0d requested in cycle %0d", target, cycle));
-      return;
-    end
-    do @(posedge clk); while (cycle < target - 2);
-    apb(1'b1, TRN_REG_CTRL, ctrl_image | (1 << TRN_CTRL_ABORT), 4'hF, rdata, error, access_cycle);
-    if (access_cycle != target) fail($sformatf("ABORT access phase in cycle %0d, not %0d", access_cycle, target));
-    wait_state(TRN_ST_IDLE, 64, seen_cycle);
-    $display("ABORT_IDLE %0d", seen_cycle - access_cycle);
-    if (seen_cycle < 0 || seen_cycle - access_cycle > limit)
-      fail($sformatf("abort took %0d cycles to idle", seen_cycle - access_cycle));
-  endtask
-
   // Force events in the cycle offset after the last arm write, without blocking the script
   task automatic force_at(input longint offset, input int mask, input int pac_code, input int fpt_code);
     longint target = last_arm_cycle + offset;

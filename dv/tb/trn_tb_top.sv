@@ -619,17 +619,16 @@ module trn_tb_top;
     while (cycle < target - 2) @(posedge clk);
   endtask
 
-  // Abort with the access phase a given number of cycles after the last arm
-  task automatic abort_at(input longint offset, input int limit);
+  // Write ABORT with its access phase in the given cycle and measure the cycles to idle
+  task automatic abort_in(input longint target, input int limit);
     int unsigned rdata;
     bit error;
     longint access_cycle;
     longint seen_cycle;
-    align_access(last_arm_cycle + offset);
+    align_access(target);
     apb(1'b1, TRN_REG_CTRL, ctrl_image | (1 << TRN_CTRL_ABORT), 4'hF, rdata, error, access_cycle);
     if (error) fail("ABORT write got PSLVERR");
-    if (access_cycle != last_arm_cycle + offset)
-      fail($sformatf("abort access in cycle %0d, not arm cycle %0d plus %0d", access_cycle, last_arm_cycle, offset));
+    if (access_cycle != target) fail($sformatf("ABORT access phase in cycle %0d, not %0d", access_cycle, target));
 
     // A negative limit leaves the cycles after the abort to the next step
     if (limit < 0) return;
@@ -1096,7 +1095,6 @@ module trn_tb_top;
     string line;
     string command;
     int fd;
-    int count;
     longint a;
     longint b;
     longint c;
@@ -1123,16 +1121,7 @@ module trn_tb_top;
     #0.5 rst_n = 1'b0;
     reset_block(8, 1'b0, 1'b0);
 
-    while (!$feof(fd)) begin
-      line = "";
-      count = $fgets(line, fd);
-      if (count <= 1 || line.substr(0, 0) == "#") continue;
-      command = "";
-      a = 0;
-      b = 0;
-      c = 0;
-      d = 0;
-      count = $sscanf(line, "%s %d %d %d %d", command, a, b, c, d);
+    while (trn_tb_script_pkg::next_command(fd, line, command, a, b, c, d)) begin
       if (verbose != 0) $display("CMD cycle %0d: %s", cycle, line.substr(0, line.len() - 2));
       case (command)
         "write": reg_write_full(int'(a), int'(b));
@@ -1165,7 +1154,7 @@ module trn_tb_top;
           wait_state(TRN_ST_IDLE, a, seen_cycle);
         end
         "abort": abort_attempt(int'(a));
-        "abort_after": abort_at(a, int'(b));
+        "abort_after": abort_in(last_arm_cycle + a, int'(b));
         "write_at": begin
           align_access(last_arm_cycle + a);
           apb(1'b1, int'(b), int'(c), 4'hF, rdata, error, seen_cycle);
@@ -1193,7 +1182,7 @@ module trn_tb_top;
         "reset_arm": reset_block(int'(a), 1'b0, 1'b1, 1'b1, b, c);
         "abort_reset": begin
           fork
-            abort_at(a, -1);
+            abort_in(last_arm_cycle + a, -1);
             begin
               while (cycle < last_arm_cycle + b - 2) @(posedge clk);
               $display("RESET_AT reset from %0d cycles after the arm", cycle + 2 - last_arm_cycle);

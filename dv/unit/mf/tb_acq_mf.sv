@@ -402,36 +402,6 @@ module tb_acq_mf;
     magnitude = (power > longint'(MagMax)) ? MagMax : int'(power);
   endtask
 
-  // Read the threshold table from the listing in the acquisition specification
-  function automatic bit load_thr_table(string path);
-    int file;
-    int rows;
-    int passes;
-    int fields;
-    int value[7];
-    string line;
-    bit in_listing;
-    file = $fopen(path, "r");
-    if (file == 0) return 1'b0;
-    rows = 0;
-    in_listing = 1'b0;
-    while (!$feof(file) && rows < 62) begin
-      void'($fgets(line, file));
-      if (!in_listing) begin
-        in_listing = (line.len() > 12 && line.substr(0, 12) == "    n    k = ");
-        continue;
-      end
-      fields = $sscanf(line, "%d %d %d %d %d %d %d %d", passes, value[0], value[1], value[2],
-                       value[3], value[4], value[5], value[6]);
-      if (fields != 8 || passes != rows + 2) break;
-      for (int k = 1; k < 8; k++) thr_table[k][passes] = value[k-1];
-      thr_table[0][passes] = value[0];
-      rows++;
-    end
-    $fclose(file);
-    return rows == 62;
-  endfunction
-
   // Follow the detector over one returned element
   function automatic void detector_element(logic [31:0] index, int sum, int position);
     longint clip;
@@ -1067,7 +1037,7 @@ module tb_acq_mf;
     static int s16_lengths[3] = '{16, 31, 32};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("spec=%s", spec_path)) spec_path = "doc/acq.rst";
-    if (!load_thr_table(spec_path)) begin
+    if (tb_thr_listing_pkg::read_listing(spec_path, thr_table) != 62) begin
       $display("FAIL unit_mf_table_s%0d threshold table not found in %s", seed, spec_path);
       $finish;
     end

@@ -18,37 +18,10 @@ module tb_acq_thr;
   int rows = 0;
   string spec_path;
 
-  // Read the listing of the acquisition specification, columns k = 1 to 7
-  task automatic read_listing(string path);
-    int file;
-    int passes;
-    int fields;
-    int value[7];
-    string line;
-    bit in_listing;
-    file = $fopen(path, "r");
-    if (file == 0) return;
-    in_listing = 1'b0;
-    while (!$feof(file) && rows < 62) begin
-      void'($fgets(line, file));
-      if (!in_listing) begin
-        in_listing = (line.len() > 12 && line.substr(0, 12) == "    n    k = ");
-        continue;
-      end
-      fields = $sscanf(line, "%d %d %d %d %d %d %d %d", passes, value[0], value[1], value[2],
-                       value[3], value[4], value[5], value[6]);
-      if (fields != 8 || passes != rows + 2) break;
-      for (int k = 1; k < 8; k++) table_entry[k][passes] = value[k-1];
-      table_entry[0][passes] = value[0];
-      rows++;
-    end
-    $fclose(file);
-  endtask
-
   initial begin
     if (!$value$plusargs("spec=%s", spec_path)) spec_path = "doc/acq.rst";
     $display("thr: checking the threshold table against the listing in %s", spec_path);
-    read_listing(spec_path);
+    rows = tb_thr_listing_pkg::read_listing(spec_path, table_entry);
     if (rows != 62) begin
       $display("FAIL unit_thr_table listing has %0d of 62 rows", rows);
       $finish;
