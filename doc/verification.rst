@@ -4,16 +4,16 @@ Verification
 Running the tests
 -----------------
 
-You run every test suite of the project with ``make test``. It calls ``dv/run_tests.sh``, which runs the suites listed in ``dv/suites.txt`` one after the other and shows their output as they run. Build products go under ``build/`` (set ``BUILD`` to move them).
+You run every test suite of the project with ``make test``. It calls ``dv/run_tests.sh``, which first runs the builds that several suites share and then runs the suites of ``dv/suites.txt`` side by side, three at a time (``TRN_TEST_JOBS`` sets the number). Each suite writes its output to its own log in ``build/tests/``, and the runner prints a line when a suite starts and the whole log when it ends, so the output of two suites is never mixed. Build products go under ``build/`` (set ``BUILD`` to move them).
 
-Each line of ``dv/suites.txt`` is one suite, a shell command that is run from the repository root. Blank lines and lines that start with ``#`` are skipped. A suite must follow these rules:
+Each line of ``dv/suites.txt`` is one suite, a shell command that is run from the repository root. Blank lines and lines that start with ``#`` are skipped. A line that starts with ``build:`` is a shared build, for example the reference model or the top-level and two-chain testbenches. The builds run one after the other before any suite starts, because two suites that build the same files at once would corrupt them. A failed build counts as one failed test named ``build_N``, and the suites still run. The suites are listed longest first, so that the ``ci`` set and the measurements start at once. A suite must follow these rules:
 
 - It prints one line ``PASS name`` or ``FAIL name`` for every test it runs, with the test name as the second word. Any text may follow the name.
 - Test names are unique across all suites.
 - It exits with a non-zero status when it could not build or run.
-- It finishes within 30 minutes (``TRN_SUITE_TIMEOUT`` in seconds changes the limit).
+- It finishes within 60 minutes while the other suites run beside it (``TRN_SUITE_TIMEOUT`` in seconds changes the limit).
 
-A suite that exits non-zero, times out or prints no result line counts as one failed test, named ``suite_N`` after its line number among the suites, and its log is kept in ``build/tests/``.
+A suite that exits non-zero, times out or prints no result line counts as one failed test, named ``suite_N`` after its line number among the suites, and its log is kept in ``build/tests/``. The runner also prints the wall-clock and CPU time of every suite. You can give suite commands as arguments to ``dv/run_tests.sh`` instead, and their logs then go to ``build/tests/given``, which is how ``make coverage`` runs.
 
 A test that is known to fail is listed in ``dv/known_failures.txt``, one name per line with the reason after a ``#``. Such a test is still run and reported, but its failure does not fail the run. When a listed test passes, the summary says so, and you should remove it from the list.
 
@@ -22,7 +22,7 @@ The run ends with one line of the form ``N passed, M failed``, where ``M`` count
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``.ci/run`` is the check that every landing must pass. It installs the Debian and Python packages it needs, checks the tools, and runs ``make lint``, ``make test``, ``make elab``, ``make formal`` and ``make mutants`` in that order. It prints the time each target took and fails as soon as one of them fails. It passes with an empty ``HOME``. These times were taken on a machine of 8 cores:
+``.ci/run`` is the check that every landing must pass. It installs the Debian and Python packages it needs, checks the tools, and runs ``make lint``, ``make test``, ``make coverage``, ``make elab``, ``make formal`` and ``make mutants`` in that order. It prints the time each target took and fails as soon as one of them fails. It passes with an empty ``HOME``. These times were taken on a machine of 8 cores:
 
 .. list-table::
    :header-rows: 1
@@ -36,6 +36,9 @@ Continuous integration
    * - ``make test``
      - The suites of ``dv/suites.txt``: model self-test, AES polarity and payload coding checks, register header check, the SEC-DED, RAM, matched filter, CIR RAM, AES, threshold table and Viterbi benches, the ``ci`` set and the four measurements of the top-level testbench, and the two-chain testbench
      - 23.0 min
+   * - ``make coverage``
+     - Merges the coverage data of the runs of ``make test`` and reports it per unit (see Coverage)
+     - 4 s
    * - ``make elab``
      - Yosys ``read_slang`` of the synthesis build with the latch, loop and driver checks
      - 23 s
@@ -46,7 +49,7 @@ Continuous integration
      - Every row of the mutant table against its own test, with the proofs of the rows that survive (see Mutants)
      - 14.8 min for 38 rows, four rows at a time
 
-The times come from one run of ``.ci/run`` on a clean clone of this release with an empty ``HOME``, on an otherwise idle machine, 40.5 min in all. ``make test`` ended 330 passed, 0 failed, and ``make mutants`` 38 passed, 0 failed (29 killed, 7 proved equivalent, 2 waived).
+The times of ``make lint``, ``make test``, ``make elab``, ``make formal`` and ``make mutants`` come from one run of ``.ci/run`` on a clean clone with an empty ``HOME``, on an otherwise idle machine, 40.5 min in all. That run predates the coverage build and the side-by-side suites, and ``make test`` then ran its suites one after the other. ``make test`` ended 330 passed, 0 failed, and ``make mutants`` 38 passed, 0 failed (29 killed, 7 proved equivalent, 2 waived). The ``make coverage`` time comes from a run on a machine shared with other jobs, where the new ``make test`` has not been timed to the end (see Coverage).
 
 Top-level testbench
 -------------------
@@ -853,6 +856,73 @@ Unit results
 Earlier versions of the RTL failed these tests in seven ways: late zeroing after ``seq_stop``, the rescale pass with a gain scale, a torn CIR after an SFD timeout, a slow first read after ``pac_done``, a missing ``pac_reject`` on the timeout pass, the commit of a pass that read an uncorrectable word at its end, and a checker assertion that forbade the RAM error after ``pac_done``. The tests in the tables above cover each of them.
 
 The matched filter bench checks the quarter sums only through the carrier word. The detection test uses clean synthetic sums, so it shows the arithmetic of the detector and not its performance, which the top-level measurements give.
+
+Coverage
+--------
+
+Every simulator that ``make test`` builds counts Verilator line and branch coverage of the RTL (``--coverage-line``, toggle coverage off): the top-level and two-chain testbenches and the unit testbenches. ``dv/tb/coverage.vlt`` switches coverage off in the testbench, the checkers and the model interface, so that only the files under ``rtl/`` have coverage points. Each run writes its own data file: ``coverage.dat`` in the case folder under ``build/tb/cases`` or ``build/tbdual/cases``, and ``coverage_sN.dat`` beside the unit testbench for seed ``N``. The instrumented simulators are the ones the tests use, so no test is run twice. You build without coverage with ``COVERAGE=0``, for example ``make -f dv/tb/Makefile ci COVERAGE=0``.
+
+You read the figures with ``make coverage`` after ``make test``. It runs ``scripts/coverage_report.py`` as a suite of ``dv/run_tests.sh``. The script takes every data file that is newer than the simulator that wrote it, merges them with ``verilator_coverage --write`` into ``build/coverage/merged.dat``, and has ``verilator_coverage --annotate`` write a copy of every RTL file into ``build/coverage/annotate``, where a line that holds an uncovered point starts with ``%``. It lists every uncovered point with its file, line and source text in ``build/coverage/missed.txt``.
+
+Verilator places a line point on every block of statements (a procedural block, an arm of an ``if`` or ``case``, a function body) and a branch point on every arm of an ``if``, ``case`` or ``?:``. Continuous assignments carry no point. A point counts as covered when any instance of its module reached it in any run. The points are grouped into units by folder: ``rtl/fe``, ``rtl/acq``, ``rtl/pac``, ``rtl/sts``, ``rtl/fpt``, ``rtl/pld``, ``rtl/seq`` and ``rtl/common``, with ``rtl/trn_rx.v`` as unit ``top``. ``trn_rx.v`` holds only instances and assignments, so ``top`` has no point and passes with a note.
+
+The target is 90% of the line points and 90% of the branch points of every unit and of the whole RTL. The script prints a table of both figures per unit and one result line per unit, ``PASS coverage_fe`` or ``FAIL coverage_fe`` with the figures under the target, and ``coverage_total`` for the whole RTL. A unit under the target is a missed target: it is listed in ``dv/known_failures.txt`` with its figures, so that ``make coverage`` reports it and passes. ``make coverage`` fails when a simulator or its data files are missing, when a line of the merged data cannot be parsed or holds another kind of point, when ``verilator_coverage`` fails, when an RTL file with an ``always`` block has no point, and when an exclusion matches no point or has no reason.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_waivers.txt`` holds every exclusion, one source line per entry: the file, the text of the line as it stands (without leading and trailing blanks), and the reason after a ``#``. Every point on a line with that text in that file is left out. An exclusion names the text rather than the line number, so that it stays in place when lines move, and it fails the target when its text is gone.
+
+The file holds two kinds of exclusion. Constant functions (the tree sizing of ``trn_acq_csa_tree.v`` and the branch codes of ``trn_pld_vit_metric.v``) are evaluated when the design is elaborated and never run. Default arms of ``case`` statements are excluded where the listed items cover every value of the selector (the AES S-box and the report word multiplexer) or every state that a reset flop can reach (the report writer). A default arm that some input or state can reach is never excluded.
+
+Cost of the instrumented build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Line coverage makes a simulation slower, because every block increments a counter. On five cases of the ``ci`` set (``clean_l31_s4``, ``sts_clean``, ``pld_lengths``, ``one_sample_short`` and ``abort_edges``), the instrumented top-level simulator took 1.19 to 1.68 times the CPU time of the simulator built with ``COVERAGE=0``, measured on the same stimulus and script. The generation and judgement of a case in Python are not affected. One instrumented build is still cheaper than a second build and a second run of every case. The coverage set-up is one C++ function of some 20,000 calls, which ``gcc -O1`` takes over a quarter of an hour to compile, so ``dv/tb/Makefile`` compiles the code that runs once without optimization (``OPT_SLOW``) and the rest at ``-O1``. A build of the top-level testbench then took 218 s with coverage and 187 s without it on the same shared machine.
+
+Results
+~~~~~~~
+
+``make coverage`` gave these figures after one ``make test`` on a machine shared with other jobs. In that run the ``measure`` suite and the ``ci`` cases ``one_sample_200`` and ``search_long`` reached the suite time limit, then 30 min, and wrote no coverage data, so the figures come from the other 88 cases of the ``ci`` set, the two-chain case and the unit testbenches. A full run can only raise them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - fe
+     - 159 of 165, 96.4%
+     - 187 of 192, 97.4%
+   * - acq
+     - 652 of 653, 99.8%
+     - 156 of 158, 98.7%
+   * - pac
+     - 215 of 218, 98.6%
+     - 340 of 356, 95.5%
+   * - sts
+     - 379 of 379, 100.0%
+     - 117 of 120, 97.5%
+   * - fpt
+     - 123 of 124, 99.2%
+     - 163 of 168, 97.0%
+   * - pld
+     - 158 of 158, 100.0%
+     - 227 of 228, 99.6%
+   * - seq
+     - 200 of 200, 100.0%
+     - 153 of 156, 98.1%
+   * - common
+     - 20 of 20, 100.0%
+     - 37 of 38, 97.4%
+   * - top
+     - no point
+     - no point
+   * - Total
+     - 1,906 of 1,917, 99.4%
+     - 1,380 of 1,416, 97.5%
+
+Every unit meets the 90% target, with 12 points excluded. The 47 points left uncovered include codes of 8 chips or fewer in the period width of ``trn_fe.v``, the clamping of ``DC_SHIFT`` values outside its range in ``trn_fe_dc_rail.v``, the saturation arms of the pass counter, the slip count and the STS accumulator, and a slip queue push while a slip is popped in ``trn_pac_slipq.v``.
 
 Formal proofs
 -------------

@@ -13,19 +13,21 @@
 # exits non-zero, times out or prints no result line counts as one failed test
 # named after the suite. Tests named in dv/known_failures.txt ("name  # reason")
 # are run and reported, but do not fail the run. Suite commands given as
-# arguments replace the suites file. The last line printed is "N passed, M failed".
+# arguments replace the suites file and keep their logs in tests/given. The last
+# line printed is "N passed, M failed".
 
 set -u
 cd "$(dirname "$0")/.."
 
 suites_file=${TRN_SUITES:-dv/suites.txt}
 known_file=${TRN_KNOWN_FAILURES:-dv/known_failures.txt}
-suite_timeout=${TRN_SUITE_TIMEOUT:-1800}
+suite_timeout=${TRN_SUITE_TIMEOUT:-3600}
 jobs=${TRN_TEST_JOBS:-3}
 build=${BUILD:-build}
 [[ $build = /* ]] || build=$PWD/$build
 export BUILD=$build
 log_dir=$build/tests
+(($# > 0)) && log_dir=$build/tests/given
 mkdir -p "$log_dir"
 start=$SECONDS
 
@@ -97,18 +99,21 @@ for command in "${builds[@]}"; do
 done
 echo "=== builds done in $((SECONDS - start))s, running $total suites, $jobs at a time"
 
-# Run one suite into its log and leave its exit status and time beside it
+# Run one suite into its log and leave its exit status, wall time and CPU time beside it
 run_suite() {
-  local index=$1 command=$2 log=$log_dir/suite_$1.log began=$SECONDS status
+  local index=$1 command=$2 log=$log_dir/suite_$1.log began=$SECONDS status cpu
   timeout -k 10 "$suite_timeout" bash -c "$command" </dev/null >"$log" 2>&1
   status=$?
-  echo "$status $((SECONDS - began))" >"$log.status"
+  times >"$log.times"
+  cpu=$(awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($i, part, /[ms]/); total += part[1] * 60 + part[2] }
+    printf "%d", total + 0.5 }' "$log.times")
+  echo "$status $((SECONDS - began)) $cpu" >"$log.status"
 }
 
 # Print a finished suite and count its results
 finish_suite() {
-  local index=$1 log=$log_dir/suite_$1.log status seconds results=0 reason
-  read -r status seconds <"$log.status"
+  local index=$1 log=$log_dir/suite_$1.log status seconds cpu results=0 reason
+  read -r status seconds cpu <"$log.status"
   echo "=== [$index/$total] ${suites[index - 1]}"
   cat "$log"
   while read -r verdict name _; do
@@ -124,7 +129,7 @@ finish_suite() {
     echo "FAIL suite $index (${suites[index - 1]}): $reason, log in $log"
     record FAIL "suite_$index"
   fi
-  echo "=== [$index/$total] done in ${seconds}s"
+  echo "=== [$index/$total] done in ${seconds}s, ${cpu}s of CPU"
 }
 
 # Keep the given number of suites running, reporting each as it ends
@@ -132,7 +137,7 @@ declare -A running=()
 next=1
 while ((next <= total || ${#running[@]} > 0)); do
   while ((next <= total && ${#running[@]} < jobs)); do
-    rm -f "$log_dir/suite_$next.log.status"
+    rm -f "$log_dir/suite_$next.log.status" "$log_dir/suite_$next.log.times"
     echo "=== [$next/$total] started: ${suites[next - 1]}"
     run_suite "$next" "${suites[next - 1]}" &
     running[$!]=$next

@@ -33,6 +33,7 @@ def fail(message):
 
 
 def data_files():
+    """Coverage files written since each simulator was last built."""
     files = []
     stale = 0
     for binary, pattern in BENCHES:
@@ -51,6 +52,7 @@ def data_files():
 
 
 def unit_of(path):
+    """Unit of an RTL file, None outside rtl/."""
     parts = path.split("/")
     if parts[0] != "rtl":
         return None
@@ -76,8 +78,8 @@ def read_points(path):
             fields = dict(item.split("\x02") for item in match.group(1).split("\x01")[1:])
             if fields.get("t") not in ("line", "branch") or not all(k in fields for k in "fln"):
                 fail("%s line %d is not a line or branch point: %r" % (path, number, text[:80]))
-            path = os.path.relpath(fields["f"], ROOT) if os.path.isabs(fields["f"]) else fields["f"]
-            key = (path, int(fields["l"]), fields["n"], fields["t"], fields.get("o", ""))
+            source = os.path.relpath(fields["f"], ROOT) if os.path.isabs(fields["f"]) else fields["f"]
+            key = (source, int(fields["l"]), fields["n"], fields["t"], fields.get("o", ""))
             points[key] += int(match.group(2))
     return points
 
@@ -109,7 +111,7 @@ def main():
             fail("%s failed:\n%s" % (command[1], result.stdout))
     print("coverage: merged data in %s, annotated sources in %s" % (merged, annotate), flush=True)
 
-    # Apply the waivers
+    # Count the points of each unit, leaving out the waived lines
     points = read_points(merged)
     waivers = read_waivers()
     used = set()
@@ -135,6 +137,7 @@ def main():
             counts[name][slot + 1] += hits > 0
         if not hits:
             missed.append("%s:%d %s %s  %s" % (path, line, kind, comment, waiver[1]))
+    # Check that every file with procedural code was counted and every waiver used
     for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "**", "*.v"), recursive=True)):
         path = os.path.relpath(path, ROOT)
         with open(os.path.join(ROOT, path)) as handle:
@@ -142,6 +145,8 @@ def main():
                 fail("%s has always blocks and no coverage point" % path)
     for waiver in sorted(set(waivers) - used):
         fail("waiver %s %r matches no coverage point" % waiver)
+
+    # List the missed points
     with open(os.path.join(OUT, "missed.txt"), "w") as handle:
         handle.write("\n".join(missed) + "\n")
     print("coverage: %d points waived by %s, %d missed points listed in %s"
