@@ -883,7 +883,7 @@ Line coverage makes a simulation slower, because every block increments a counte
 Results
 ~~~~~~~
 
-``make coverage`` gave these figures after one ``make test`` on a machine shared with other jobs. In that run the ``measure`` suite and the ``ci`` cases ``one_sample_200`` and ``search_long`` reached the suite time limit, then 30 min, and wrote no coverage data, so the figures come from the other 88 cases of the ``ci`` set, the two-chain case and the unit testbenches. A full run can only raise them.
+``make coverage`` gave these figures after one ``make test`` on a machine shared with other jobs. In that run the ``measure`` suite and the ``ci`` cases ``one_sample_200`` and ``search_long`` reached the suite time limit, then 30 min. The two cases were then run alone with ``dv/tb/run_case.py`` and passed, so the figures cover the whole ``ci`` set, the two-chain case and the unit testbenches, and not the measurements. A run that adds the measurements can only raise them.
 
 .. list-table::
    :header-rows: 1

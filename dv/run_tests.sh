@@ -113,7 +113,9 @@ run_suite() {
 # Print a finished suite and count its results
 finish_suite() {
   local index=$1 log=$log_dir/suite_$1.log status seconds cpu results=0 reason
-  read -r status seconds cpu <"$log.status"
+  if ! read -r status seconds cpu <"$log.status"; then
+    status=1 seconds=0 cpu=0
+  fi
   echo "=== [$index/$total] ${suites[index - 1]}"
   cat "$log"
   while read -r verdict name _; do
