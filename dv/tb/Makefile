@@ -8,7 +8,8 @@ PYTHON ?= $(shell test -x $(BUILD)/venv/bin/python3 && echo $(BUILD)/venv/bin/py
 SIM := $(OUT)/obj/Vtrn_tb
 
 TB_SOURCES := $(ROOT)/dv/tb/trn_tb_script_pkg.sv $(ROOT)/dv/tb/trn_rx_port_checker.sv $(wildcard $(ROOT)/dv/checkers/*.sv) $(ROOT)/dv/tb/trn_tb_top.sv
-TB_HEADERS := $(ROOT)/dv/tb/trn_tb_inject.svh $(ROOT)/dv/tb/trn_tb_force.svh $(ROOT)/dv/model/trn_model_dpi.svh
+TB_HEADERS := $(ROOT)/dv/tb/trn_tb_inject.svh $(ROOT)/dv/tb/trn_tb_force.svh $(ROOT)/dv/model/trn_model_dpi.svh \
+	$(ROOT)/dv/tb/coverage.vlt
 RTL_DEPS := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*.v $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.f $(ROOT)/rtl/include/*.vh)
 
 # Code that runs once is compiled without optimization, because the coverage
@@ -55,7 +56,7 @@ $(SIM): $(TB_SOURCES) $(TB_HEADERS) $(RTL_DEPS) $(MODEL)/libtrn_model.so $(FLAGS
 
 build-dual: $(DUAL)
 
-$(DUAL): $(DUAL_SOURCES) $(RTL_DEPS) $(DUAL_FLAGS_STAMP)
+$(DUAL): $(DUAL_SOURCES) $(RTL_DEPS) $(DUAL_FLAGS_STAMP) $(ROOT)/dv/tb/coverage.vlt
 	@echo "tb: building the two-chain testbench in $(BUILD)/tbdual"
 	@mkdir -p $(BUILD)/tbdual
 	@cd $(ROOT) && verilator $(subst trn_tb_top,trn_tb_dual,$(VERILATOR_FLAGS)) --Mdir $(BUILD)/tbdual/obj \
