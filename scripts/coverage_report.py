@@ -76,6 +76,9 @@ def read_points(path):
             if not match:
                 fail("%s line %d cannot be parsed: %r" % (path, number, text[:80]))
             fields = dict(item.split("\x02") for item in match.group(1).split("\x01")[1:])
+            # Skip the cover properties of the checkers, which make cover-points reports
+            if fields.get("t") == "user" and fields.get("page", "").startswith("v_user/"):
+                continue
             if fields.get("t") not in ("line", "branch") or not all(k in fields for k in "fln"):
                 fail("%s line %d is not a line or branch point: %r" % (path, number, text[:80]))
             source = os.path.relpath(fields["f"], ROOT) if os.path.isabs(fields["f"]) else fields["f"]

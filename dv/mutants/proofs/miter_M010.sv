@@ -212,13 +212,15 @@ module miter_M010 (
   always @(posedge clk) init <= 1'b0;
   always @(*) if (init) assume (!rst_n && state_equal && (gold.slip_r == mutant.slip_r));
 
-  // The slip register may differ only while the engine idles or waits for the CIR,
-  // where every path out of those states loads it. The rest of the state is equal.
+  // The slip register may differ only while the engine idles, waits for the CIR or
+  // reads the path taps, because the timestamp states are entered only through a
+  // load of it. The rest of the state is equal.
 
   always @(*) begin
     if (!init) begin
       assert (state_equal);
-      assert ((gold.state_r == TRN_FPT_ST_IDLE) || (gold.state_r == TRN_FPT_ST_WAIT) || (gold.slip_r == mutant.slip_r));
+      assert ((gold.state_r == TRN_FPT_ST_IDLE) || (gold.state_r == TRN_FPT_ST_WAIT) || (gold.state_r == TRN_FPT_ST_PATH) ||
+              (gold.state_r == TRN_FPT_ST_REF) || (gold.slip_r == mutant.slip_r));
       assert (gold_eng_rd_req == mutant_eng_rd_req);
       assert (gold_eng_rd_tap == mutant_eng_rd_tap);
       assert (gold_eng_sts == mutant_eng_sts);
