@@ -992,6 +992,9 @@ These rows have left the table:
    * - M018
      - Its line in ``trn_acq_cfo.v`` is gone with the lagged carrier estimate
      - M039, seed ``trn-mutants-4``
+   * - M035
+     - Its line in ``trn_sts_ctrl.v`` is gone, because the lane offset function moved to ``rtl/include/trn_funcs.vh``, shared with the payload unit
+     - M044, seed ``trn-mutants-5``, drawn on the window files of the sequence unit and named with ``sts_clean``
 
 Results
 ~~~~~~~
@@ -1179,12 +1182,6 @@ Results
      - ``swap_and_or``
      - ``sts_abort_window``
      - Killed
-   * - M035
-     - ``trn_sts_ctrl.v``
-     - data
-     - ``change_constant``
-     - ``sts_clean``
-     - Killed
    * - M036
      - ``trn_acq_thr_rom.v``
      - data
@@ -1233,6 +1230,12 @@ Results
      - ``drop_term``
      - ``pld_long_preamble_ppm``
      - Killed
+   * - M044
+     - ``trn_sts_ctrl.v``
+     - data
+     - ``change_constant``
+     - ``sts_clean``
+     - Not run
 
 Every row before the payload share was run on this release in one ``make mutants``, three rows at a time on a shared machine of 8 cores, and the run ended 34 passed, 0 failed: 25 killed, 7 proved equivalent and 2 waived. A threshold table or AES row took seconds, a CIR RAM row 1 to 2.5 minutes and a top-level row 1.5 to 4 minutes, most of it in the simulator build, and rows M007 and M010 about 16 minutes each with their proofs under that load. The whole table of 38 rows was then run on a trial merge of this release with the payload unit, the single first-path engine and the new sequencer files, three rows at a time in 28 minutes on the same shared machine. Every row before the payload share passed again, with M007, M008, M010 and M011 located in ``trn_fpt_engine.v``. Of the payload rows, M041 was killed by its test, and M040 and M042 were killed once named with the tests above. M043 survived every payload case of the suite at first. It counts the newest drift slip before the SFD even when it came before ``pac_sfd_index``, which moves the payload origin by one sample, but the payload cases at 40 ppm have preambles too short for a drift slip to fall before the SFD. The case ``pld_long_preamble_ppm`` adds a 20-octet payload to the 1,024-symbol preambles at +40 and -40 ppm of ``ppm_long_preamble``, and the mutant fails it on the first payload tracking event of both frames (RTL 873955328, model 894009344 in the in-phase part of the first one), so the row names that case. The line later moved, with the slip recording that the payload unit and the sequence unit had each written, into the shared ``rtl/common/trn_slip_track.v``, so the fault now moves the STS window of such a frame as well. After the merge, the 17 rows of the first-path unit, the accumulator and the sequence unit were run again on the merged RTL with its new checkers and CIR RAM bench, in 21 minutes, and all 17 passed.
 

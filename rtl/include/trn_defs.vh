@@ -12,6 +12,9 @@ localparam integer TRN_GAIN_W = 5;
 localparam integer TRN_RATIO_W = 16;
 localparam integer TRN_RATIO_FRAC = 14;
 
+// Lane offset within a cycle, two's complement, -1 to 3
+localparam integer TRN_LANE_OFFSET_W = 3;
+
 // Frame format limits
 localparam integer TRN_L_MIN = 16;
 localparam integer TRN_L_MAX = 127;

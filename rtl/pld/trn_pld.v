@@ -43,6 +43,7 @@ module trn_pld (
   `include "trn_defs.vh"
   `include "trn_sts_defs.vh"
   `include "trn_pld_defs.vh"
+  `include "trn_funcs.vh"
 
   localparam integer TAPS_W = TRN_POS_W + 1;
   localparam integer FINGER_W = TRN_POS_W + 2;
@@ -158,11 +159,7 @@ module trn_pld (
   // Register the configuration at the start of an attempt
   assign burst_clamped = (cfg_frame_pld_burst > TRN_PLD_BURST_MAX_CODE[TRN_PLD_BURST_W-1:0]) ?
       TRN_PLD_BURST_MAX_CODE[TRN_PLD_BURST_W-1:0] : cfg_frame_pld_burst;
-  assign blocks_clamped =
-      (cfg_frame_sts_blocks < TRN_STS_BLOCKS_MIN[TRN_STS_BLOCK_W-1:0]) ?
-      TRN_STS_BLOCKS_MIN[TRN_STS_BLOCK_W-1:0] :
-      (cfg_frame_sts_blocks > TRN_STS_BLOCKS_MAX[TRN_STS_BLOCK_W-1:0]) ?
-      TRN_STS_BLOCKS_MAX[TRN_STS_BLOCK_W-1:0] : cfg_frame_sts_blocks;
+  assign blocks_clamped = trn_sts_blocks_clamp(cfg_frame_sts_blocks);
   assign taps_long = cfg_frame_s16 ? {cfg_frame_l, 5'd0} : {2'd0, cfg_frame_l, 3'd0};
   assign taps_late_long = cfg_frame_s16 ? {cfg_frame_l, 4'd0} + {1'b0, cfg_frame_l, 3'd0} :
       {2'd0, cfg_frame_l, 2'd0} + {3'd0, cfg_frame_l, 1'b0};

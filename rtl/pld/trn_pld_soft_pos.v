@@ -29,7 +29,9 @@ module trn_pld_soft_pos (
 );
 
   `include "trn_defs.vh"
+  `include "trn_sts_defs.vh"
   `include "trn_pld_defs.vh"
+  `include "trn_funcs.vh"
 
   localparam integer DELTA_W = 3;
   localparam integer FINGER_W = TRN_POS_W + 2;
@@ -81,9 +83,9 @@ module trn_pld_soft_pos (
   reg [TRN_LANES*TRN_SMP_W-1:0] dif_q;
   reg [TRN_INDEX_W-1:0] dif_index;
   reg [TRN_INDEX_W-1:0] dif_diff;
-  reg [DELTA_W-1:0] dif_offset0;
-  reg [DELTA_W-1:0] dif_offset1;
-  reg [DELTA_W-1:0] dif_offset2;
+  reg [TRN_LANE_OFFSET_W-1:0] dif_offset0;
+  reg [TRN_LANE_OFFSET_W-1:0] dif_offset1;
+  reg [TRN_LANE_OFFSET_W-1:0] dif_offset2;
 
   wire signed [DELTA_W-1:0] step_now;
   wire signed [DELTA_W-1:0] record_step0;
@@ -169,17 +171,6 @@ module trn_pld_soft_pos (
     end
   end
 
-  // Offset of a lane from lane 0, moved by a slip in this cycle at or before it
-  function automatic [DELTA_W-1:0] lane_offset;
-    input [1:0] lane;
-    begin
-      lane_offset = {1'b0, lane};
-      if (in_slip && lane >= in_slip_lane) begin
-        lane_offset = in_late ? lane_offset - 1'b1 : lane_offset + 1'b1;
-      end
-    end
-  endfunction
-
   // Subtract the origin from lane 0
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -189,9 +180,9 @@ module trn_pld_soft_pos (
       dif_q <= {(TRN_LANES * TRN_SMP_W) {1'b0}};
       dif_index <= {TRN_INDEX_W{1'b0}};
       dif_diff <= {TRN_INDEX_W{1'b0}};
-      dif_offset0 <= {DELTA_W{1'b0}};
-      dif_offset1 <= {DELTA_W{1'b0}};
-      dif_offset2 <= {DELTA_W{1'b0}};
+      dif_offset0 <= {TRN_LANE_OFFSET_W{1'b0}};
+      dif_offset1 <= {TRN_LANE_OFFSET_W{1'b0}};
+      dif_offset2 <= {TRN_LANE_OFFSET_W{1'b0}};
     end else begin
       dif_run <= (pos_state == TRN_PLD_POS_RUN) && !ctl_kill && !seq_start;
       dif_drop[0] <= in_slip && in_late && in_slip_lane == 2'd0;
@@ -201,16 +192,19 @@ module trn_pld_soft_pos (
       dif_q <= in_q;
       dif_index <= in_index;
       dif_diff <= in_index - base;
-      dif_offset0 <= lane_offset(2'd0);
-      dif_offset1 <= lane_offset(2'd1);
-      dif_offset2 <= lane_offset(2'd2);
+      dif_offset0 <= trn_lane_offset(2'd0, in_slip, in_late, in_slip_lane);
+      dif_offset1 <= trn_lane_offset(2'd1, in_slip, in_late, in_slip_lane);
+      dif_offset2 <= trn_lane_offset(2'd2, in_slip, in_late, in_slip_lane);
     end
   end
 
   // Add the lane offsets and keep the lanes inside the payload range
-  assign lane0_full = dif_diff + {{(TRN_INDEX_W - DELTA_W) {dif_offset0[DELTA_W-1]}}, dif_offset0};
-  assign lane1_full = dif_diff + {{(TRN_INDEX_W - DELTA_W) {dif_offset1[DELTA_W-1]}}, dif_offset1};
-  assign lane2_full = dif_diff + {{(TRN_INDEX_W - DELTA_W) {dif_offset2[DELTA_W-1]}}, dif_offset2};
+  assign lane0_full = dif_diff +
+      {{(TRN_INDEX_W - TRN_LANE_OFFSET_W) {dif_offset0[TRN_LANE_OFFSET_W-1]}}, dif_offset0};
+  assign lane1_full = dif_diff +
+      {{(TRN_INDEX_W - TRN_LANE_OFFSET_W) {dif_offset1[TRN_LANE_OFFSET_W-1]}}, dif_offset1};
+  assign lane2_full = dif_diff +
+      {{(TRN_INDEX_W - TRN_LANE_OFFSET_W) {dif_offset2[TRN_LANE_OFFSET_W-1]}}, dif_offset2};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

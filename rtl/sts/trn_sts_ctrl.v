@@ -43,8 +43,10 @@ module trn_sts_ctrl (
 
   `include "trn_defs.vh"
   `include "trn_sts_defs.vh"
+  `include "trn_funcs.vh"
 
   localparam integer DELTA_W = 3;
+  localparam integer OFFSET_EXT_W = TRN_STS_POS_W - TRN_LANE_OFFSET_W;
 
   input wire clk;
   input wire rst_n;
@@ -109,6 +111,9 @@ module trn_sts_ctrl (
   wire [TRN_STS_POS_W-1:0] lead_samples;
   wire [TRN_STS_POS_W-1:0] difference;
   wire [TRN_STS_BLOCK_W-1:0] blocks_clamped;
+  wire [TRN_LANE_OFFSET_W-1:0] offset0;
+  wire [TRN_LANE_OFFSET_W-1:0] offset1;
+  wire [TRN_LANE_OFFSET_W-1:0] offset2;
   wire attempt;
 
   assign attempt = (ctl_state != TRN_STS_IDLE);
@@ -171,11 +176,7 @@ module trn_sts_ctrl (
   end
 
   // Register the configuration at the start of an attempt
-  assign blocks_clamped =
-      (cfg_frame_sts_blocks < TRN_STS_BLOCKS_MIN[TRN_STS_BLOCK_W-1:0]) ?
-      TRN_STS_BLOCKS_MIN[TRN_STS_BLOCK_W-1:0] :
-      (cfg_frame_sts_blocks > TRN_STS_BLOCKS_MAX[TRN_STS_BLOCK_W-1:0]) ?
-      TRN_STS_BLOCKS_MAX[TRN_STS_BLOCK_W-1:0] : cfg_frame_sts_blocks;
+  assign blocks_clamped = trn_sts_blocks_clamp(cfg_frame_sts_blocks);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,19 +240,11 @@ module trn_sts_ctrl (
     end
   end
 
-  // Offset of a lane from lane 0, moved by a slip in this cycle at or before it
-  function automatic [TRN_STS_POS_W-1:0] lane_offset;
-    input [1:0] lane;
-    begin
-      lane_offset = {30'd0, lane};
-      if (in_slip && lane >= in_slip_lane) begin
-        lane_offset = in_late ? lane_offset - 1'b1 : lane_offset + 1'b1;
-      end
-    end
-  endfunction
-
   // Compute the position of each lane, a late slip drops its own sample
   assign difference = in_index - base;
+  assign offset0 = trn_lane_offset(2'd0, in_slip, in_late, in_slip_lane);
+  assign offset1 = trn_lane_offset(2'd1, in_slip, in_late, in_slip_lane);
+  assign offset2 = trn_lane_offset(2'd2, in_slip, in_late, in_slip_lane);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,9 +264,9 @@ module trn_sts_ctrl (
       pos_i <= in_i;
       pos_q <= in_q;
       pos_index <= in_index;
-      pos_lane0 <= difference + lane_offset(2'd0);
-      pos_lane1 <= difference + lane_offset(2'd1);
-      pos_lane2 <= difference + lane_offset(2'd2);
+      pos_lane0 <= difference + {{OFFSET_EXT_W{offset0[TRN_LANE_OFFSET_W-1]}}, offset0};
+      pos_lane1 <= difference + {{OFFSET_EXT_W{offset1[TRN_LANE_OFFSET_W-1]}}, offset1};
+      pos_lane2 <= difference + {{OFFSET_EXT_W{offset2[TRN_LANE_OFFSET_W-1]}}, offset2};
     end
   end
 
