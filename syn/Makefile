@@ -57,5 +57,5 @@ pnr:
 	  mkdir -p $(PNR_OUT)/$$unit; \
 	  $(ORFS) DESIGN_NAME=$$unit WORK_HOME=$(PNR_OUT)/$$unit > $(PNR_OUT)/$$unit/flow.log 2>&1 || \
 	    { tail -n 40 $(PNR_OUT)/$$unit/flow.log; echo "pnr: FAIL, $$unit stopped"; exit 1; }; \
-	  python3 $(ROOT)/scripts/pnr_check.py $(PNR_OUT)/$$unit $$unit || exit 1; \
+	  python3 $(ROOT)/scripts/pnr_check.py --flow-home $(FLOW_HOME) $(PNR_OUT)/$$unit $$unit || exit 1; \
 	done
