@@ -1235,9 +1235,9 @@ Results
      - data
      - ``change_constant``
      - ``sts_clean``
-     - Not run
+     - Killed
 
-Every row before the payload share was run on this release in one ``make mutants``, three rows at a time on a shared machine of 8 cores, and the run ended 34 passed, 0 failed: 25 killed, 7 proved equivalent and 2 waived. A threshold table or AES row took seconds, a CIR RAM row 1 to 2.5 minutes and a top-level row 1.5 to 4 minutes, most of it in the simulator build, and rows M007 and M010 about 16 minutes each with their proofs under that load. The whole table of 38 rows was then run on a trial merge of this release with the payload unit, the single first-path engine and the new sequencer files, three rows at a time in 28 minutes on the same shared machine. Every row before the payload share passed again, with M007, M008, M010 and M011 located in ``trn_fpt_engine.v``. Of the payload rows, M041 was killed by its test, and M040 and M042 were killed once named with the tests above. M043 survived every payload case of the suite at first. It counts the newest drift slip before the SFD even when it came before ``pac_sfd_index``, which moves the payload origin by one sample, but the payload cases at 40 ppm have preambles too short for a drift slip to fall before the SFD. The case ``pld_long_preamble_ppm`` adds a 20-octet payload to the 1,024-symbol preambles at +40 and -40 ppm of ``ppm_long_preamble``, and the mutant fails it on the first payload tracking event of both frames (RTL 873955328, model 894009344 in the in-phase part of the first one), so the row names that case. The line later moved, with the slip recording that the payload unit and the sequence unit had each written, into the shared ``rtl/common/trn_slip_track.v``, so the fault now moves the STS window of such a frame as well. After the merge, the 17 rows of the first-path unit, the accumulator and the sequence unit were run again on the merged RTL with its new checkers and CIR RAM bench, in 21 minutes, and all 17 passed.
+Every row before the payload share was run on this release in one ``make mutants``, three rows at a time on a shared machine of 8 cores, and the run ended 34 passed, 0 failed: 25 killed, 7 proved equivalent and 2 waived. A threshold table or AES row took seconds, a CIR RAM row 1 to 2.5 minutes and a top-level row 1.5 to 4 minutes, most of it in the simulator build, and rows M007 and M010 about 16 minutes each with their proofs under that load. The whole table of 38 rows was then run on a trial merge of this release with the payload unit, the single first-path engine and the new sequencer files, three rows at a time in 28 minutes on the same shared machine. Every row before the payload share passed again, with M007, M008, M010 and M011 located in ``trn_fpt_engine.v``. Of the payload rows, M041 was killed by its test, and M040 and M042 were killed once named with the tests above. M043 survived every payload case of the suite at first. It counts the newest drift slip before the SFD even when it came before ``pac_sfd_index``, which moves the payload origin by one sample, but the payload cases at 40 ppm have preambles too short for a drift slip to fall before the SFD. The case ``pld_long_preamble_ppm`` adds a 20-octet payload to the 1,024-symbol preambles at +40 and -40 ppm of ``ppm_long_preamble``, and the mutant fails it on the first payload tracking event of both frames (RTL 873955328, model 894009344 in the in-phase part of the first one), so the row names that case. The line later moved, with the slip recording that the payload unit and the sequence unit had each written, into the shared ``rtl/common/trn_slip_track.v``, so the fault now moves the STS window of such a frame as well. After the merge, the 17 rows of the first-path unit, the accumulator and the sequence unit were run again on the merged RTL with its new checkers and CIR RAM bench, in 21 minutes, and all 17 passed. When the lane offset and the STS block clamp moved into ``rtl/include/trn_funcs.vh``, the rows on moved lines (M034, M042) and the new row M044 were run alone with ``TRN_MUTANT_ROWS``, and all three were killed.
 
 In the first run 19 mutants survived, which showed where the tests were thin. Four were killed by existing tests that the table had not named: automatic re-arm for M012, a bound checker assertion at the top level for M019 (the matched filter bench stops at the assertion before it can report the test), the CIR RAM checker for M023 and the saturation test for M025. Seven needed new tests:
 
