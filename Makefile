@@ -25,7 +25,7 @@ SLANG_LINT := slang -Wextra -Werror --error-limit 0 $(INCLUDES)
 
 COMMON_MODULES := trn_rst_sync trn_clk_gate trn_ram_sp256x64 trn_rf_128x64 trn_secded_enc trn_secded_dec trn_slip_track
 
-.PHONY: all lint lint-common lint-sim lint-syn elab test formal mutants synth pnr clean
+.PHONY: all lint lint-common lint-sim lint-syn elab test formal mutants synth pnr gate clean
 
 all: lint test elab
 
@@ -127,6 +127,10 @@ synth:
 
 pnr:
 	@$(MAKE) --no-print-directory -f syn/Makefile pnr
+
+# Gate-level runs of the netlist of make synth
+gate:
+	@$(MAKE) --no-print-directory -f dv/gate/Makefile gate
 
 clean:
 	rm -rf $(BUILD)

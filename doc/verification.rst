@@ -1296,3 +1296,47 @@ Seven survivors are equivalent, and their miters prove it:
      - All other state and the outputs equal, and the round counters equal while busy, depth 3 with the PDR engine of abc, because k-induction fails while the S-box ROMs are free state in the induction step
 
 M002 and M028 are waived with the reasons in ``dv/mutants/waivers.txt``. Neither could be proved at unit level, and a case that aborts in accumulation and then arms for a scored frame did not kill M002.
+
+Synthesis, layout and gate-level runs
+-------------------------------------
+
+These targets run outside CI, because each takes from minutes to hours. They call the stock OpenROAD flow on ASAP7 (``FLOW_HOME``, by default ``/opt/orfs/flow``) with one configuration, ``syn/config.mk``, and one set of constraints, ``syn/trn_rx.sdc``, for the whole block and for each unit.
+
+Synthesis
+~~~~~~~~~
+
+``make synth`` synthesizes ``SYN_TOP`` (by default ``trn_rx``) from ``SYN_LIST`` (by default ``rtl/trn_rx_syn.f``) and keeps each unit as a module of its own. It prints the cells and the area of every module and then times the netlist at the slow corner with OpenSTA. The reset net is not buffered before placement, so recovery and removal checks are off and only data pins are timed. The summary is written to ``build/synth/timing_summary.txt`` and the 20 worst setup and hold paths to ``worst_setup.txt`` and ``worst_hold.txt`` beside it. To synthesize one unit, you set ``SYN_TOP`` to the unit and ``SYN_LIST`` to a file list that holds the common cells and the unit.
+
+Layout
+~~~~~~
+
+``make pnr`` runs the flow for every unit of ``UNITS`` (by default every unit) in ``build/pnr/UNIT`` and then ``scripts/pnr_check.py`` on the run. The check reads the router DRC count from the metrics of detail routing and the worst slack over both corners from the metrics of the final report. It then loads the routed database with its extracted parasitics in OpenROAD (``syn/corners.tcl``), times it at each corner, and counts the signal nets that have two or more pins and no routed wire. The per-corner report and its worst paths are written to ``reports/asap7/UNIT/base/7_corners.rpt`` and ``7_corners.rpt.paths`` of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Rule
+   * - Cells and macros of the final database, without fill, decap and tap cells, and their area
+     - Reported only
+   * - Worst setup slack and worst hold slack at WC and at BC
+     - At least 0 ps
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Worst setup and hold slack of the flow over both corners
+     - Within 1 ps of the worse corner above
+
+The check fails when a result, a report or a figure is missing, when a line of the corner report cannot be read, and when a rule is broken.
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
+``make gate`` runs the netlist of ``make synth`` twice, and fails without it. The RAM macros are replaced by the behavioural models of ``dv/gate/trn_gate_macros.v``. Their read data is unknown after a cycle without a read, and a register-file read of the word written in the same cycle returns X, so a netlist that relies on either shows X.
+
+The reset run (``x``) uses Icarus Verilog 13 (``/usr/local/bin/iverilog``) with the platform's standard-cell models (RVT, TT). ``dv/gate/trn_gate_x_tb.v`` starts every flop at X, holds ``rst_n`` low for 16 cycles with idle inputs, releases it, runs 200 cycles and reads the ``ID`` register. ``pready``, ``pslverr``, ``m_axis_tvalid``, ``m_axis_tlast``, ``irq`` and ``rf_gain`` must be known in every cycle from the fourth cycle of reset on, and the ``ID`` read must return known bits.
+
+The frame run (``frame``) builds the top-level testbench around the netlist in Verilator, with ``TRN_GATE`` defined, and runs the case ``gate_clean``: one clean frame (L = 31, S = 4, 24 preamble symbols, 1,024 STS pulses), whose report must equal the model's bit for bit. The build takes the platform's combinational cell models and the flop and clock-gate models of ``dv/gate/trn_gate_seq_cells.v``, because the platform models of those cells take their inputs through the delayed nets of their timing checks, which Verilator leaves undriven. ``TRN_GATE`` leaves out the payload trace inside the decoder and the RAM backdoor, which the netlist does not have, so a case that injects RAM errors fails in this build. The bound checkers are not compiled.
+
+With ``GATE_UNIT`` set to a unit (for example ``make gate GATE_UNIT=trn_seq``), both runs take the netlist of that unit alone, synthesized with ``make synth SYN_TOP=trn_seq BUILD=build/unit/trn_seq``, among the RTL of the other units. The RTL then runs with its plain RAM models (``SYNTHESIS`` defined) in Icarus, so that its memories also start at X.

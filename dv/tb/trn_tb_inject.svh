@@ -7,6 +7,10 @@
     word_low = 8'(tap / TRN_BANKS);
     word_high = 8'(128 + tap / TRN_BANKS);
     @(negedge clk);
+`ifdef TRN_GATE
+    // The netlist has no RAM backdoor
+    fail("RAM error injection is not available in the netlist");
+`else
     case (tap % TRN_BANKS)
       0: begin
         u_dut.u_pac.u_ram.g_bank[0].u_bank.inject_flip(word_low, 64'(mask));
@@ -41,6 +45,7 @@
         u_dut.u_pac.u_ram.g_bank[7].u_bank.inject_flip(word_high, 64'(mask));
       end
     endcase
+`endif
     $display("INJECT tap %0d mask %016h", tap, mask);
   endtask
 

@@ -311,10 +311,12 @@ module trn_tb_top;
     if (u_dut.pld_trk_valid === 1'b1 && rst_n && !in_reset)
       pld_events.push_back('{u_dut.seq_arm_index, int'(u_dut.pld_trk_index - u_dut.seq_arm_index),
                              int'(u_dut.pld_trk_re), int'(u_dut.pld_trk_im)});
+`ifndef TRN_GATE
     if (pld_trace && u_dut.u_pld.u_vit.vit_start) $display("PLD_START_RTL cycle %0d", cycle);
     if (pld_trace && u_dut.u_pld.u_vit.vit_soft_valid)
       $display("PLD_PAIR_RTL %0d %0d cycle %0d", $signed(u_dut.u_pld.u_vit.vit_soft_a),
                $signed(u_dut.u_pld.u_vit.vit_soft_b), cycle);
+`endif
     if (pld_trace && u_dut.pld_trk_valid)
       $display("PLD_TRK_RTL %0d %0d %0d", int'(u_dut.pld_trk_index - u_dut.seq_arm_index), $signed(u_dut.pld_trk_re),
                $signed(u_dut.pld_trk_im));
