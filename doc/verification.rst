@@ -1339,4 +1339,4 @@ The reset run (``x``) uses Icarus Verilog 13 (``/usr/local/bin/iverilog``) with 
 
 The frame run (``frame``) builds the top-level testbench around the netlist in Verilator, with ``TRN_GATE`` defined, and runs the case ``gate_clean``: one clean frame (L = 31, S = 4, 24 preamble symbols, 1,024 STS pulses), whose report must equal the model's bit for bit. The build takes the platform's combinational cell models and the flop and clock-gate models of ``dv/gate/trn_gate_seq_cells.v``, because the platform models of those cells take their inputs through the delayed nets of their timing checks, which Verilator leaves undriven. ``TRN_GATE`` leaves out the payload trace inside the decoder and the RAM backdoor, which the netlist does not have, so a case that injects RAM errors fails in this build. The bound checkers are not compiled.
 
-With ``GATE_UNIT`` set to a unit (for example ``make gate GATE_UNIT=trn_seq``), both runs take the netlist of that unit alone, synthesized with ``make synth SYN_TOP=trn_seq BUILD=build/unit/trn_seq``, among the RTL of the other units. The RTL then runs with its plain RAM models (``SYNTHESIS`` defined) in Icarus, so that its memories also start at X.
+With ``GATE_UNIT`` set to a unit (for example ``make gate GATE_UNIT=trn_seq``), both runs take the module of that unit from the netlist of ``make synth``, where every unit is kept as a module of its own, and simulate it among the RTL of the other units. You can give the netlist of a unit synthesized alone with ``NETLIST``. In Icarus the RTL then runs with its plain RAM models (``SYNTHESIS`` defined), so that its memories also start at X.

@@ -3,18 +3,19 @@
 ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 BUILD ?= $(ROOT)/build
 FLOW_HOME ?= /opt/orfs/flow
+FULL_NETLIST := $(BUILD)/synth/flow/results/asap7/trn_rx/base/1_2_yosys.v
 
-# The whole netlist of make synth, or with GATE_UNIT the netlist of one unit,
-# synthesized alone into $(BUILD)/unit/UNIT, among the RTL of the others
+# The whole netlist of make synth, or with GATE_UNIT the module of one unit
+# taken from it, among the RTL of the other units
 GATE_UNIT ?=
 ifeq ($(GATE_UNIT),)
-NETLIST ?= $(BUILD)/synth/flow/results/asap7/trn_rx/base/1_2_yosys.v
+NETLIST ?= $(FULL_NETLIST)
 RTL_FILES :=
 OUT := $(BUILD)/gate/trn_rx
 else
-NETLIST ?= $(BUILD)/unit/$(GATE_UNIT)/synth/flow/results/asap7/$(GATE_UNIT)/base/1_2_yosys.v
-RTL_FILES := $(filter-out $(ROOT)/rtl/$(GATE_UNIT:trn_%=%)/%,$(shell python3 $(ROOT)/scripts/flist.py files $(ROOT)/rtl/trn_rx_sim.f))
 OUT := $(BUILD)/gate/$(GATE_UNIT)
+NETLIST ?= $(OUT)/$(GATE_UNIT).v
+RTL_FILES := $(filter-out $(ROOT)/rtl/$(GATE_UNIT:trn_%=%)/%,$(shell python3 $(ROOT)/scripts/flist.py files $(ROOT)/rtl/trn_rx_sim.f))
 endif
 PYTHON ?= $(shell test -x $(BUILD)/venv/bin/python3 && echo $(BUILD)/venv/bin/python3 || echo python3)
 IVERILOG ?= /usr/local/bin/iverilog
@@ -37,6 +38,17 @@ SIM := $(OUT)/obj/Vtrn_tb
 .PHONY: gate x frame netlist
 
 gate: x frame
+
+ifneq ($(GATE_UNIT),)
+# Take the kept module of the unit, named after its instance, under the unit's name
+$(OUT)/$(GATE_UNIT).v: $(FULL_NETLIST)
+	@mkdir -p $(OUT)
+	@awk -v unit=$(GATE_UNIT) 'index($$0, "module \\" unit "$$") == 1 { keep = 1; sub(/^module [^ ]+ /, "module " unit " ") } \
+	  keep { print } keep && /^endmodule/ { keep = 0 }' $< > $@
+	@grep -q "^module $(GATE_UNIT) " $@ || { rm -f $@; echo "gate: FAIL, no module of $(GATE_UNIT) in $<"; exit 1; }
+
+netlist: $(NETLIST)
+endif
 
 netlist:
 	@test -s $(NETLIST) || { echo "gate: FAIL, no netlist $(NETLIST), run make synth first"; exit 1; }
