@@ -1340,3 +1340,77 @@ The reset run (``x``) uses Icarus Verilog 13 (``/usr/local/bin/iverilog``) with 
 The frame run (``frame``) builds the top-level testbench around the netlist in Verilator, with ``TRN_GATE`` defined, and runs the case ``gate_clean``: one clean frame (L = 31, S = 4, 24 preamble symbols, 1,024 STS pulses), whose report must equal the model's bit for bit. The build takes the platform's combinational cell models and the flop and clock-gate models of ``dv/gate/trn_gate_seq_cells.v``, because the platform models of those cells take their inputs through the delayed nets of their timing checks, which Verilator leaves undriven. ``TRN_GATE`` leaves out the payload trace inside the decoder and the RAM backdoor, which the netlist does not have, so a case that injects RAM errors fails in this build. The bound checkers are not compiled.
 
 With ``GATE_UNIT`` set to a unit (for example ``make gate GATE_UNIT=trn_seq``), both runs take the module of that unit from the netlist of ``make synth``, where every unit is kept as a module of its own, and simulate it among the RTL of the other units. You can give the netlist of a unit synthesized alone with ``NETLIST``. In Icarus the RTL then runs with its plain RAM models (``SYNTHESIS`` defined), so that its memories also start at X.
+
+Results
+~~~~~~~
+
+``make synth`` of the whole block gives 581,717 cells and 85,831 um^2 before placement:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um^2)
+   * - ``trn_fe``
+     - 51,676
+     - 6,785
+   * - ``trn_acq``
+     - 161,862
+     - 25,000
+   * - ``trn_pac``
+     - 95,471
+     - 18,466
+   * - ``trn_sts``
+     - 155,526
+     - 20,008
+   * - ``trn_fpt``
+     - 37,789
+     - 4,787
+   * - ``trn_pld``
+     - 45,414
+     - 6,080
+   * - ``trn_seq``
+     - 33,974
+     - 4,704
+   * - Top level
+     - 5
+     - 1
+
+At the slow corner the worst setup slack is +995.4 ps, on the path from ``u_pac/u_metric.step[0]`` to ``u_pac/u_metric.p_ii_hi[29]``. The worst hold slack is -2.3 ps (total -147.3 ps), on the paths from the decision flops ``u_pld/u_vit.u_metric.metric_decision_s2`` straight into the write-data pins of the survivor register file ``u_pld/u_vit.u_survivor.macro``. The clock-to-output time of 97.7 ps falls short of the 50 ps hold time of the macro plus the 50 ps clock uncertainty. The clock is ideal before placement, and the layout's hold repair is expected to buffer these paths, but ``trn_pld`` has no routed result yet that shows it. ``trn_seq`` synthesized alone (``make synth SYN_TOP=trn_seq``) gives 33,532 cells, a worst setup slack of +1,338.2 ps and a worst hold slack of +28.2 ps.
+
+No unit finished ``make pnr`` on this release, so there is no routed figure. The ``trn_seq`` run was stopped by the machine running out of memory in the first iteration of detail routing, and ``trn_pld`` was not run. ``scripts/pnr_check.py`` was run only on that stopped run and on copies of its reports with missing, unreadable or non-numeric figures, where it failed as it must. Its corner timing was tried on the global-routing database of ``trn_seq`` with placement parasitics in place of the extracted ones.
+
+``make gate`` was run unit by unit on this release, with ``GATE_UNIT`` set to each unit in turn and the unit's module taken from the netlist of ``make synth``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit netlist
+     - Reset from X (Icarus)
+     - Clean frame (Verilator)
+   * - ``trn_fe``
+     - Pass
+     - Pass
+   * - ``trn_acq``
+     - Pass
+     - Not run
+   * - ``trn_pac``
+     - Pass
+     - Pass
+   * - ``trn_sts``
+     - Pass
+     - Not run
+   * - ``trn_fpt``
+     - Pass
+     - Pass
+   * - ``trn_pld``
+     - Pass
+     - Pass
+   * - ``trn_seq``
+     - Pass
+     - Pass
+
+Every reset run had all six control outputs known from the fourth cycle of reset to cycle 225 and read ``ID`` as 0x544E5201. Every frame that passed gave a report equal to the model's, with a timestamp 0.88 cm from the truth. The netlist of ``trn_seq`` synthesized alone passed both runs as well.
+
+The whole netlist was not simulated. Its Icarus compile had reached 7 GB of memory after 13 minutes, with a layout run on the same machine, and was stopped. A Verilator build of the whole netlist was not tried, because a netlist of 38,000 cells took 50 s and 0.6 GB to convert and 2.5 minutes to compile with four jobs, which puts the whole netlist at more than an hour.
