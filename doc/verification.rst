@@ -1305,7 +1305,7 @@ These targets run outside CI, because each takes from minutes to hours. They cal
 Synthesis
 ~~~~~~~~~
 
-``make synth`` synthesizes ``SYN_TOP`` (by default ``trn_rx``) from ``SYN_LIST`` (by default ``rtl/trn_rx_syn.f``) and keeps each unit as a module of its own. It prints the cells and the area of every module and then times the netlist at the slow corner with OpenSTA. The reset net is not buffered before placement, so recovery and removal checks are off and only data pins are timed. The summary is written to ``build/synth/timing_summary.txt`` and the 20 worst setup and hold paths to ``worst_setup.txt`` and ``worst_hold.txt`` beside it. To synthesize one unit, you set ``SYN_TOP`` to the unit and ``SYN_LIST`` to a file list that holds the common cells and the unit.
+``make synth`` synthesizes ``SYN_TOP`` (by default ``trn_rx``) from ``SYN_LIST`` (by default ``rtl/trn_rx_syn.f``). For the whole block it keeps each unit as a module of its own. It prints the cells and the area of every module and then times the netlist at the slow corner with OpenSTA. The reset net is not buffered before placement, so recovery and removal checks are off and only data pins are timed. The summary is written to ``build/synth/timing_summary.txt`` and the 20 worst setup and hold paths to ``worst_setup.txt`` and ``worst_hold.txt`` beside it. To synthesize one unit, you set ``SYN_TOP`` to the unit and ``SYN_LIST`` to a file list that holds the common cells and the unit.
 
 Layout
 ~~~~~~
@@ -1379,7 +1379,7 @@ Results
 
 At the slow corner the worst setup slack is +995.4 ps, on the path from ``u_pac/u_metric.step[0]`` to ``u_pac/u_metric.p_ii_hi[29]``. The worst hold slack is -2.3 ps (total -147.3 ps), on the paths from the decision flops ``u_pld/u_vit.u_metric.metric_decision_s2`` straight into the write-data pins of the survivor register file ``u_pld/u_vit.u_survivor.macro``. The clock-to-output time of 97.7 ps falls short of the 50 ps hold time of the macro plus the 50 ps clock uncertainty. The clock is ideal before placement, and the layout's hold repair is expected to buffer these paths, but ``trn_pld`` has no routed result yet that shows it. ``trn_seq`` synthesized alone (``make synth SYN_TOP=trn_seq``) gives 33,532 cells, a worst setup slack of +1,338.2 ps and a worst hold slack of +28.2 ps.
 
-No unit finished ``make pnr`` on this release, so there is no routed figure. The ``trn_seq`` run was stopped by the machine running out of memory in the first iteration of detail routing, and ``trn_pld`` was not run. ``scripts/pnr_check.py`` was run only on that stopped run and on copies of its reports with missing, unreadable or non-numeric figures, where it failed as it must. Its corner timing was tried on the global-routing database of ``trn_seq`` with placement parasitics in place of the extracted ones.
+No unit finished ``make pnr`` on this release, so there is no routed figure. The ``trn_seq`` run was stopped by the machine running out of memory in the first iteration of detail routing and was started again, and ``trn_pld`` was not run. ``scripts/pnr_check.py`` was run only on that stopped run and on copies of its reports with missing, unreadable or non-numeric figures, where it failed as it must. Its corner timing was tried on the global-routing database of ``trn_seq`` with placement parasitics in place of the extracted ones.
 
 ``make gate`` was run unit by unit on this release, with ``GATE_UNIT`` set to each unit in turn and the unit's module taken from the netlist of ``make synth``:
 
@@ -1400,7 +1400,7 @@ No unit finished ``make pnr`` on this release, so there is no routed figure. The
      - Pass
    * - ``trn_sts``
      - Pass
-     - Not run
+     - Pass
    * - ``trn_fpt``
      - Pass
      - Pass
