@@ -1394,7 +1394,7 @@ No unit finished ``make pnr`` on this release, so there is no routed figure. The
      - Pass
    * - ``trn_acq``
      - Pass
-     - Not run
+     - Pass
    * - ``trn_pac``
      - Pass
      - Pass
