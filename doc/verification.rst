@@ -1451,6 +1451,9 @@ These rows have left the table:
    * - M018
      - Its line in ``trn_acq_cfo.v`` is gone with the lagged carrier estimate
      - M039, seed ``trn-mutants-4``
+   * - M035
+     - Its line in ``trn_sts_ctrl.v`` is gone, because the lane offset function moved to ``rtl/include/trn_funcs.vh``, shared with the payload unit
+     - M044, seed ``trn-mutants-5``, drawn on the window files of the sequence unit and named with ``sts_clean``
 
 Results
 ~~~~~~~
@@ -1638,12 +1641,6 @@ Results
      - ``swap_and_or``
      - ``sts_abort_window``
      - Killed
-   * - M035
-     - ``trn_sts_ctrl.v``
-     - data
-     - ``change_constant``
-     - ``sts_clean``
-     - Killed
    * - M036
      - ``trn_acq_thr_rom.v``
      - data
@@ -1692,8 +1689,14 @@ Results
      - ``drop_term``
      - ``pld_long_preamble_ppm``
      - Killed
+   * - M044
+     - ``trn_sts_ctrl.v``
+     - data
+     - ``change_constant``
+     - ``sts_clean``
+     - Killed
 
-Every row before the payload share was run on this release in one ``make mutants``, three rows at a time on a shared machine of 8 cores, and the run ended 34 passed, 0 failed: 25 killed, 7 proved equivalent and 2 waived. A threshold table or AES row took seconds, a CIR RAM row 1 to 2.5 minutes and a top-level row 1.5 to 4 minutes, most of it in the simulator build, and rows M007 and M010 about 16 minutes each with their proofs under that load. The whole table of 38 rows was then run on a trial merge of this release with the payload unit, the single first-path engine and the new sequencer files, three rows at a time in 28 minutes on the same shared machine. Every row before the payload share passed again, with M007, M008, M010 and M011 located in ``trn_fpt_engine.v``. Of the payload rows, M041 was killed by its test, and M040 and M042 were killed once named with the tests above. M043 survived every payload case of the suite at first. It counts the newest drift slip before the SFD even when it came before ``pac_sfd_index``, which moves the payload origin by one sample, but the payload cases at 40 ppm have preambles too short for a drift slip to fall before the SFD. The case ``pld_long_preamble_ppm`` adds a 20-octet payload to the 1,024-symbol preambles at +40 and -40 ppm of ``ppm_long_preamble``, and the mutant fails it on the first payload tracking event of both frames (RTL 873955328, model 894009344 in the in-phase part of the first one), so the row names that case. The line later moved, with the slip recording that the payload unit and the sequence unit had each written, into the shared ``rtl/common/trn_slip_track.v``, so the fault now moves the STS window of such a frame as well. After the merge, the 17 rows of the first-path unit, the accumulator and the sequence unit were run again on the merged RTL with its new checkers and CIR RAM bench, in 21 minutes, and all 17 passed.
+Every row before the payload share was run on this release in one ``make mutants``, three rows at a time on a shared machine of 8 cores, and the run ended 34 passed, 0 failed: 25 killed, 7 proved equivalent and 2 waived. A threshold table or AES row took seconds, a CIR RAM row 1 to 2.5 minutes and a top-level row 1.5 to 4 minutes, most of it in the simulator build, and rows M007 and M010 about 16 minutes each with their proofs under that load. The whole table of 38 rows was then run on a trial merge of this release with the payload unit, the single first-path engine and the new sequencer files, three rows at a time in 28 minutes on the same shared machine. Every row before the payload share passed again, with M007, M008, M010 and M011 located in ``trn_fpt_engine.v``. Of the payload rows, M041 was killed by its test, and M040 and M042 were killed once named with the tests above. M043 survived every payload case of the suite at first. It counts the newest drift slip before the SFD even when it came before ``pac_sfd_index``, which moves the payload origin by one sample, but the payload cases at 40 ppm have preambles too short for a drift slip to fall before the SFD. The case ``pld_long_preamble_ppm`` adds a 20-octet payload to the 1,024-symbol preambles at +40 and -40 ppm of ``ppm_long_preamble``, and the mutant fails it on the first payload tracking event of both frames (RTL 873955328, model 894009344 in the in-phase part of the first one), so the row names that case. The line later moved, with the slip recording that the payload unit and the sequence unit had each written, into the shared ``rtl/common/trn_slip_track.v``, so the fault now moves the STS window of such a frame as well. After the merge, the 17 rows of the first-path unit, the accumulator and the sequence unit were run again on the merged RTL with its new checkers and CIR RAM bench, in 21 minutes, and all 17 passed. When the lane offset and the STS block clamp moved into ``rtl/include/trn_funcs.vh``, the rows on moved lines (M034, M042) and the new row M044 were run alone with ``TRN_MUTANT_ROWS``, and all three were killed.
 
 In the first run 19 mutants survived, which showed where the tests were thin. Four were killed by existing tests that the table had not named: automatic re-arm for M012, a bound checker assertion at the top level for M019 (the matched filter bench stops at the assertion before it can report the test), the CIR RAM checker for M023 and the saturation test for M025. Seven needed new tests:
 
@@ -1752,3 +1755,121 @@ Seven survivors are equivalent, and their miters prove it:
      - All other state and the outputs equal, and the round counters equal while busy, depth 3 with the PDR engine of abc, because k-induction fails while the S-box ROMs are free state in the induction step
 
 M002 and M028 are waived with the reasons in ``dv/mutants/waivers.txt``. Neither could be proved at unit level, and a case that aborts in accumulation and then arms for a scored frame did not kill M002.
+
+Synthesis, layout and gate-level runs
+-------------------------------------
+
+These targets run outside CI, because each takes from minutes to hours. They call the stock OpenROAD flow on ASAP7 (``FLOW_HOME``, by default ``/opt/orfs/flow``) with one configuration, ``syn/config.mk``, and one set of constraints, ``syn/trn_rx.sdc``, for the whole block and for each unit.
+
+Synthesis
+~~~~~~~~~
+
+``make synth`` synthesizes ``SYN_TOP`` (by default ``trn_rx``) from ``SYN_LIST`` (by default ``rtl/trn_rx_syn.f``). For the whole block it keeps each unit as a module of its own. It prints the cells and the area of every module and then times the netlist at the slow corner with OpenSTA. The reset net is not buffered before placement, so recovery and removal checks are off and only data pins are timed. The summary is written to ``build/synth/timing_summary.txt`` and the 20 worst setup and hold paths to ``worst_setup.txt`` and ``worst_hold.txt`` beside it. To synthesize one unit, you set ``SYN_TOP`` to the unit and ``SYN_LIST`` to a file list that holds the common cells and the unit.
+
+Layout
+~~~~~~
+
+``make pnr`` runs the flow for every unit of ``UNITS`` (by default every unit) in ``build/pnr/UNIT`` and then ``scripts/pnr_check.py`` on the run. The check reads the router DRC count from the metrics of detail routing and the worst slack over both corners from the metrics of the final report. It then loads the routed database with its extracted parasitics in OpenROAD (``syn/corners.tcl``), times it at each corner, and counts the signal nets that have two or more pins and no routed wire. The per-corner report and its worst paths are written to ``reports/asap7/UNIT/base/7_corners.rpt`` and ``7_corners.rpt.paths`` of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Rule
+   * - Cells and macros of the final database, without fill, decap and tap cells, and their area
+     - Reported only
+   * - Worst setup slack and worst hold slack at WC and at BC
+     - At least 0 ps
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+   * - Worst setup and hold slack of the flow over both corners
+     - Within 1 ps of the worse corner above
+
+The check fails when a result, a report or a figure is missing, when a line of the corner report cannot be read, and when a rule is broken.
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
+``make gate`` runs the netlist of ``make synth`` twice, and fails without it. The RAM macros are replaced by the behavioural models of ``dv/gate/trn_gate_macros.v``. Their read data is unknown after a cycle without a read, and a register-file read of the word written in the same cycle returns X, so a netlist that relies on either shows X.
+
+The reset run (``x``) uses Icarus Verilog 13 (``/usr/local/bin/iverilog``) with the platform's standard-cell models (RVT, TT). ``dv/gate/trn_gate_x_tb.v`` starts every flop at X, holds ``rst_n`` low for 16 cycles with idle inputs, releases it, runs 200 cycles and reads the ``ID`` register. ``pready``, ``pslverr``, ``m_axis_tvalid``, ``m_axis_tlast``, ``irq`` and ``rf_gain`` must be known in every cycle from the fourth cycle of reset on, and the ``ID`` read must return known bits.
+
+The frame run (``frame``) builds the top-level testbench around the netlist in Verilator, with ``TRN_GATE`` defined, and runs the case ``gate_clean``: one clean frame (L = 31, S = 4, 24 preamble symbols, 1,024 STS pulses), whose report must equal the model's bit for bit. The build takes the platform's combinational cell models and the flop and clock-gate models of ``dv/gate/trn_gate_seq_cells.v``, because the platform models of those cells take their inputs through the delayed nets of their timing checks, which Verilator leaves undriven. ``TRN_GATE`` leaves out the payload trace inside the decoder and the RAM backdoor, which the netlist does not have, so a case that injects RAM errors fails in this build. The bound checkers are not compiled.
+
+With ``GATE_UNIT`` set to a unit (for example ``make gate GATE_UNIT=trn_seq``), both runs take the module of that unit from the netlist of ``make synth``, where every unit is kept as a module of its own, and simulate it among the RTL of the other units. You can give the netlist of a unit synthesized alone with ``NETLIST``. In Icarus the RTL then runs with its plain RAM models (``SYNTHESIS`` defined), so that its memories also start at X.
+
+Results
+~~~~~~~
+
+``make synth`` of the whole block gives 581,717 cells and 85,831 um^2 before placement:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um^2)
+   * - ``trn_fe``
+     - 51,676
+     - 6,785
+   * - ``trn_acq``
+     - 161,862
+     - 25,000
+   * - ``trn_pac``
+     - 95,471
+     - 18,466
+   * - ``trn_sts``
+     - 155,526
+     - 20,008
+   * - ``trn_fpt``
+     - 37,789
+     - 4,787
+   * - ``trn_pld``
+     - 45,414
+     - 6,080
+   * - ``trn_seq``
+     - 33,974
+     - 4,704
+   * - Top level
+     - 5
+     - 1
+
+At the slow corner the worst setup slack is +995.4 ps, on the path from ``u_pac/u_metric.step[0]`` to ``u_pac/u_metric.p_ii_hi[29]``. The worst hold slack is -2.3 ps (total -147.3 ps), on the paths from the decision flops ``u_pld/u_vit.u_metric.metric_decision_s2`` straight into the write-data pins of the survivor register file ``u_pld/u_vit.u_survivor.macro``. The clock-to-output time of 97.7 ps falls short of the 50 ps hold time of the macro plus the 50 ps clock uncertainty. The clock is ideal before placement, and the layout's hold repair is expected to buffer these paths, but ``trn_pld`` has no routed result yet that shows it. ``trn_seq`` synthesized alone (``make synth SYN_TOP=trn_seq``) gives 33,532 cells, a worst setup slack of +1,338.2 ps and a worst hold slack of +28.2 ps.
+
+No unit finished ``make pnr`` on this release, so there is no routed figure. The ``trn_seq`` run was stopped by the machine running out of memory in the first iteration of detail routing and was started again, and ``trn_pld`` was not run. ``scripts/pnr_check.py`` was run only on that stopped run and on copies of its reports with missing, unreadable or non-numeric figures, where it failed as it must. Its corner timing was tried on the global-routing database of ``trn_seq`` with placement parasitics in place of the extracted ones.
+
+``make gate`` was run unit by unit on this release, with ``GATE_UNIT`` set to each unit in turn and the unit's module taken from the netlist of ``make synth``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit netlist
+     - Reset from X (Icarus)
+     - Clean frame (Verilator)
+   * - ``trn_fe``
+     - Pass
+     - Pass
+   * - ``trn_acq``
+     - Pass
+     - Pass
+   * - ``trn_pac``
+     - Pass
+     - Pass
+   * - ``trn_sts``
+     - Pass
+     - Pass
+   * - ``trn_fpt``
+     - Pass
+     - Pass
+   * - ``trn_pld``
+     - Pass
+     - Pass
+   * - ``trn_seq``
+     - Pass
+     - Pass
+
+Every reset run had all six control outputs known from the fourth cycle of reset to cycle 225 and read ``ID`` as 0x544E5201. Every frame that passed gave a report equal to the model's, with a timestamp 0.88 cm from the truth. The netlist of ``trn_seq`` synthesized alone passed both runs as well.
+
+The whole netlist was not simulated. Its Icarus compile had reached 7 GB of memory after 13 minutes, with a layout run on the same machine, and was stopped. A Verilator build of the whole netlist was not tried, because a netlist of 38,000 cells took 50 s and 0.6 GB to convert and 2.5 minutes to compile with four jobs, which puts the whole netlist at more than an hour.
