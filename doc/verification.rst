@@ -289,7 +289,7 @@ Test plan
      - Eight frames of L = 31 and 63 with random host traffic in every attempt, drawn from the case seed: reads of random registers and of random words of both windows (served or ``pslverr`` by state), strobed writes to ``IRQ_ENABLE``, random gaps, and an abort in about a third of the attempts but never the last. Every report that is not aborted equals the model, and both windows equal it after the last frame
    * - ``win_meets_fpt_read``
      - ci
-     - A frame is received and its CIR read back, then played again eight times, each aborted in ``STS`` one cycle later than the one before while the first-path unit reads the CIR, with a preamble window read launched in the ``REPORT`` cycle right after the abort. In two of the eight that cycle is one in which a first-path read starts. The accumulator serves the first-path read first, and every window read completes within 16 wait states with the model's CIR, because each replay commits the same CIR before its first-path run. A last attempt is received bit-exact with both windows read back
+     - A frame is received and its CIR read back, then played again 24 times, each aborted in ``STS`` one cycle later than the one before while the first-path unit reads the CIR after the two test passes, with a preamble window read launched in the ``REPORT`` cycle right after the abort. In six of the 24 that cycle is one in which a first-path read starts. The accumulator serves the first-path read first, and every window read completes within 16 wait states with the model's CIR, because each replay commits the same CIR before its first-path run. A last attempt is received bit-exact with both windows read back
    * - ``hold_readout``
      - ci
      - ``CIR_HOLD`` with automatic re-arm. A preamble quality error (``FP_QUALITY`` raised for that attempt) holds its CIR and re-arms. The host reads the held CIR in random order with 8 idle cycles between reads (about 7,500 cycles) while the next frame arrives, and every detection of that frame ends in the CIR-held error and re-arms. Reads of the STS window are served during that search too. The held CIR equals the model throughout, and after ``RELEASE`` the re-armed attempt receives the next frame, whose CIR is held in turn. An abort in ``HOLD`` gives no report and keeps the CIR. Every re-arm is at most 61 cycles after word 0 of its error report (14 to 19 measured, the longer ones delayed by a window read in flight)
@@ -361,7 +361,7 @@ Test plan
      - A double-bit error planted in both RAM sets of tap 300 half a pass before coherent pass 4 reads it, and one in tap 517 half a pass before the test pass reads it. The case finds the coherent origin and the SFD pass from the model before the run (``flip_at:SEG:PASS:TAP`` in its steps), and the testbench plants the word with ``inject_at`` in the cycle whose pins carry that sample and tells the model with ``trn_model_ram_flip``. Both end in the RAM error, in ``ACCUM`` and in ``STS``, bit-exact with the model, and the next frame is received with its CIR read back. The half pass keeps the planting far from the read, whatever the latency of the pipeline
    * - ``ram_double_ports``
      - ci
-     - A double-bit word planted in both RAM sets of tap 40 during a search in noise ends in the RAM error in ``SEARCH``, and one planted half a pass after the test pass has read the tap (``flip_at:SEG:sfd+1:TAP``) is met first by a first-path read and ends in the RAM error in ``STS`` with the first-path fields zero. Both are checked for their code, state and zero fields only, because the model sees neither read. A last frame is received bit-exact with both windows read back
+     - A double-bit word planted in both RAM sets of tap 40 during a search in noise ends in the RAM error in ``SEARCH``, and one planted half a pass after the second test pass has read the tap (``flip_at:SEG:sfd+2:TAP``) is met first by a first-path read and ends in the RAM error in ``STS`` with the first-path fields zero. Both are checked for their code, state and zero fields only, because the model sees neither read. A last frame is received bit-exact with both windows read back
    * - ``err_meet_units``
      - ci
      - Unit errors forced into the sequencer in one cycle (see Forced events): an SFD timeout with an STS quality error and a RAM error with a preamble quality error in ``ACCUM``, a false SFD with a path mismatch, ``pac_done``, ``fpt_done`` and ``sts_done`` in ``STS``, and the unlisted codes 0 of ``fpt_error`` and 15 of ``pac_error``. Each ends in the code of the smaller priority number, in the state of the forced cycle, with the first-path fields zero. A last frame is then received bit-exact with the model
