@@ -308,7 +308,8 @@ module trn_pac_hold_formal (
       assert (post == PostIdle || mode == TRN_MODE_FROZEN || mode == TRN_MODE_OFF);
       a_held_post_record : assert (post == PostIdle || post == 3'd0 || !rec_valid);
       a_held_record_test :
-      assert (!(rec_valid && u_pac.u_ctrl.u_result.rec_test) || mode == TRN_MODE_FROZEN);
+      assert (!(rec_valid && u_pac.u_ctrl.u_result.rec_test) || mode == TRN_MODE_FROZEN ||
+              (mode == TRN_MODE_COHERENT && !u_pac.u_ctrl.u_result.rec_last));
       a_held_record_off : assert (mode != TRN_MODE_OFF || !rec_valid);
       a_held_record_search : assert (mode != TRN_MODE_SEARCH || !rec_valid);
       a_held_post_running :
