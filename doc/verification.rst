@@ -1838,7 +1838,31 @@ Results
 
 At the slow corner the worst setup slack is +995.4 ps, on the path from ``u_pac/u_metric.step[0]`` to ``u_pac/u_metric.p_ii_hi[29]``. The worst hold slack is -2.3 ps (total -147.3 ps), on the paths from the decision flops ``u_pld/u_vit.u_metric.metric_decision_s2`` straight into the write-data pins of the survivor register file ``u_pld/u_vit.u_survivor.macro``. The clock-to-output time of 97.7 ps falls short of the 50 ps hold time of the macro plus the 50 ps clock uncertainty. The clock is ideal before placement, and the layout's hold repair is expected to buffer these paths, but ``trn_pld`` has no routed result yet that shows it. ``trn_seq`` synthesized alone (``make synth SYN_TOP=trn_seq``) gives 33,532 cells, a worst setup slack of +1,338.2 ps and a worst hold slack of +28.2 ps.
 
-No unit finished ``make pnr`` on this release, so there is no routed figure. The ``trn_seq`` run was stopped by the machine running out of memory in the first iteration of detail routing and was started again, and ``trn_pld`` was not run. ``scripts/pnr_check.py`` was run only on that stopped run and on copies of its reports with missing, unreadable or non-numeric figures, where it failed as it must. Its corner timing was tried on the global-routing database of ``trn_seq`` with placement parasitics in place of the extracted ones.
+``make pnr UNITS=trn_seq`` was run on the RTL before the ``PATH_LIMIT.MULT`` port. Its first run on this release was stopped by the machine running out of memory in the first iteration of detail routing, and the second, started from the global-routing result, finished. ``scripts/pnr_check.py`` gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um^2)
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Unrouted nets
+   * - ``trn_seq``
+     - 37,287
+     - 5,038
+     - +1,155.35
+     - +54.31
+     - +1,644.78
+     - -3.41
+     - 0
+     - 0
+
+The run fails its check on the hold slack at the fast corner. The other units were not laid out on this release.
 
 ``make gate`` was run unit by unit on this release, with ``GATE_UNIT`` set to each unit in turn and the unit's module taken from the netlist of ``make synth``:
 
