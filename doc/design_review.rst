@@ -162,7 +162,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - At a high signal level the STS CIR away from the channel holds the cross terms of the pulses with the channel, concentrated in the rows (tap modulo 16) of the channel paths. A path test against the mean of the 64-tap noise window passed 65% of early copies leading by 16 samples at a pulse-to-noise ratio of 20, and 6% of 3 m copies in four-path channels.
      - High
      - The reference of the path test is the mean of 16 taps in the rows of the two path taps, 64 to 176 taps away, and the threshold was re-derived for it (0.54% of noise-only sets pass at the reset 3.0).
-     - Model self-test cases ``path_reference_row``, ``path_reference_wraps``, ``path_reference_not_near`` and ``path_reference_not_far``. The early-copy sets of ``make measure-sts`` and the lead sweep ``sweep_sts_early_copy_lead``.
+     - Model self-test cases ``path_reference_row``, ``path_reference_wraps``, ``path_reference_not_near`` and ``path_reference_not_far``. The early-copy sets of ``make measure-sts``, the lead sweep ``sweep_sts_early_copy_lead``, and the strong-signal sweeps of ``make sweep-sts``, where 12 of 100 copies 16 samples ahead on one path still pass, so the fix is partial.
    * - F2
      - ``PATH_MULT = 0`` read three ways: every later STS timestamp a mismatch (first-path specification), every one accepted (the threshold formula), or the test off (register table).
      - Medium
@@ -177,7 +177,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The generator pulse keeps 2.3% of its peak at 4.6 samples and 1.7% at 5 samples, so a copy leading by 5.5 samples passed the path test in 189 of 300 frames at a pulse-to-noise ratio of 20.
      - Low
      - The side lobes are given in the specification, and the lead down to which a copy is caught is qualified by the STS peak-to-noise ratio.
-     - Lead sweep ``sweep_sts_early_copy_lead`` at the operating point. No strong-signal sweep.
+     - Lead sweep ``sweep_sts_early_copy_lead`` at the operating point, and the strong-signal sweeps ``sweep_sts_early_copy_strong_single`` and ``sweep_sts_early_copy_strong_multipath`` (``make sweep-sts``, outside ``make test``), where copies still pass at an STS peak-to-noise ratio above about 90, as the known issues list.
    * - F5
      - The path taps were taken modulo 256, so a preamble timestamp outside the STS window (``BACK`` above 128, or a lead beyond the window) picked a tap 255 lags away.
      - Low
