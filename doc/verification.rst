@@ -69,7 +69,7 @@ You build and run it with these targets of ``dv/tb/Makefile``:
    * - ``make -f dv/tb/Makefile dual``
      - The cases of set ``dual`` on the two-chain testbench (see Two-chain testbench), part of ``make test``
 
-To run a single case, use ``build/venv/bin/python dv/tb/run_case.py dv/tests/cases/NAME.json``. The case's stimulus, script and log are kept in ``build/tb/cases/NAME``.
+To run a single case, use ``build/venv/bin/python dv/tb/run_case.py dv/tests/cases/NAME.json``. The case's stimulus, script and log are kept in ``build/tb/cases/NAME``. With ``--model-only`` the runner skips the simulation and judges the reports of the reference model alone, which it runs on the same pins through the testbench's RF stage and ADC from arm time 0. That mode takes only cases without their own command list and checks nothing that needs the testbench log, and you use it to measure the model before the RTL follows a change of the specification.
 
 Test flow
 ~~~~~~~~~
@@ -506,7 +506,7 @@ The first two run in the model self-test and the others in ``dv/gen/trn_sts_chec
 Sequence integrity
 ------------------
 
-``make measure-sts`` runs eight cases of 200 frames each, four at a time. A frame counts as flagged when its report carries the STS quality or the path mismatch error. A frame that ends in another error is not flagged, and the figure gives their number and codes beside it. The targets are at most 1% of clean frames flagged and at least 99% of the others. Every report is also compared with the model, as in every case.
+``make measure-sts`` runs thirteen cases of 200 frames each and one sweep, four at a time. A frame counts as flagged when its report is not a success. Beside each figure the measurement prints how many frames the STS checks flagged (STS quality and path mismatch) and how many ended in an earlier error, with their codes. The targets are at most 1% of clean frames flagged and at least 99% of the others. The measurement also prints the STS peak-to-noise ratio of the frames that reached the STS check and the distance of the STS timestamp from the preamble timestamp of every path mismatch. Every report is also compared with the model, as in every case.
 
 .. list-table::
    :header-rows: 1
@@ -523,13 +523,19 @@ Sequence integrity
      - Frames as ``measure_sts_wrong_key`` with a 4,096-pulse STS
    * - ``measure_sts_clean_cir20``, ``measure_sts_wrong_key_cir20``, ``measure_sts_early_copy_cir20``
      - The frames of the first three sets (same seeds) at the operating point of ``make measure-timing``: 20 dB over 18 symbols, the count these frames commit, so 2.5 dB more per symbol, with the reset ``SFD_CFG``
+   * - ``measure_sts_counter_cir20``
+     - Frames at the same operating point sent under the programmed counter plus one (100 frames) and minus one (100 frames)
+   * - ``measure_sts_clean_4096_cir20``, ``measure_sts_wrong_key_4096_cir20``, ``measure_sts_counter_4096_cir20``, ``measure_sts_early_copy_4096_cir20``
+     - The four kinds of frame at the same operating point with a 4,096-pulse STS
+   * - ``sweep_sts_early_copy_lead``
+     - A sweep, not a target: early copies 0.6, 0.9, 1.2 and 1.5 m ahead at the level of the first path, 50 frames each, at the same operating point with a 1,024-pulse STS. It shows the lead down to which the path test catches a copy
 
-The first four sets were meant to run at the timing operating point, but they spread the 20 dB over all 32 symbols and use a stricter ``SFD_CFG``. They stay as they are, so that their figures can be compared from release to release, and the ``_cir20`` sets give the same frames at the operating point of the timing target.
+The first five sets were meant to run at the timing operating point, but they spread the 20 dB over all 32 symbols and use a stricter ``SFD_CFG``. They stay as they are, so that their figures can be compared from release to release, and the ``_cir20`` sets give the frames of the targets at the operating point of the timing target.
 
 Frames that end before the STS check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every report of these sets equals the model bit for bit, so the block and the model lose the same frames. Besides the outcome codes, the measurement prints the committed symbols of every code and the carrier residual after the estimate (the truth less report word 3). The losses come from the operating point and the settings of the first four sets, not from a difference between block and model. At about 5 dB per symbol with ``MISMATCH_MAX`` 1, frames that commit as many passes as the received ones still miss the SFD and end in the SFD timeout, and frames that commit few passes end with a CIR below ``FP_QUALITY`` (6.0). The ``_cir20`` sets show the same frames 2.5 dB stronger per symbol with the reset settings (see Results). At 36 to 40 ppm gross carrier estimates add to the SFD timeouts.
+In the last run against the RTL, before the present first-path magnitude, every report of these sets equalled the model bit for bit, so the block and the model lose the same frames. Besides the outcome codes, the measurement prints the committed symbols of every code and the carrier residual after the estimate (the truth less report word 3). The losses come from the operating point and the settings of the first four sets, not from a difference between block and model. At about 5 dB per symbol with ``MISMATCH_MAX`` 1, frames that commit as many passes as the received ones still miss the SFD and end in the SFD timeout, and frames that commit few passes end with a CIR below ``FP_QUALITY`` (6.0). The ``_cir20`` sets show the same frames 2.5 dB stronger per symbol with the reset settings (see Results). At 36 to 40 ppm gross carrier estimates add to the SFD timeouts.
 
 Accumulated SNR and the detector
 --------------------------------
@@ -648,26 +654,36 @@ Timing model
 Differences from the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A ``make measure-timing`` run before the new search detector gave a difference of 7.38 cm RMS between the block and this model over 196 frames, against the target of 1 cm. It splits as follows, measured on the analog samples and reports of that run with variants of the model that are not part of the project. The last run, with the new detector, shows the same pattern (7.55 cm, two decision flips, 2.53 cm for the rest):
+``make measure-timing`` lists every frame whose timestamp lies more than a quarter sample (16 time base units) from this model, with its cause. For each such frame the runner runs the reference model on the same pins and takes its intermediate values (committed CIR, first-path tap and fraction, drift correction, SFD pass time and pending slip). It finds the fractional shift at which the C CIR best matches the floating-point CIR (least squares over all taps with a complex gain, in steps of 1/256 sample), and splits the difference into three parts:
+
+- the drift correction of the block against that shift, named drift correction,
+- the fixed-point search against the floating-point rules run on the C CIR, named noise estimate or threshold arithmetic when the two find different taps and interpolation rounding when they find the same tap,
+- the floating-point rules on the two CIRs, named carrier residual when the carrier left after the estimate of report word 3 turns the CIR by more than 45 degrees over the committed passes, different leading-edge tap when the two CIRs give different taps, and other otherwise.
+
+The largest part names the cause. The run below was made on the reference model alone (``build/venv/bin/python dv/tb/run_case.py --model-only --jobs 1 dv/tests/cases/measure_timing.json``), because the RTL did not yet have the magnitude of the first-path specification:
 
 .. list-table::
    :header-rows: 1
 
    * - Cause
-     - Share
-   * - A leading-edge decision that differs by whole samples. In segment 56 a tap three samples before the first path lies at 3.7 times the noise mean, close to the threshold of 4, and the two CIRs decide differently, 97 cm apart
-     - 7.0 cm of the 7.38 cm (one frame)
-   * - The other 195 frames: carrier residual across the accumulation, the passes that the block commits against the last ``N`` symbols that the model sums, and noise on the interpolation
-     - 2.44 cm
-   * - ADC quantization (the model run on the quantized pin samples instead of the analog ones)
-     - under 0.5 cm (2.44 to 2.40 cm)
+     - Frames more than 16 units apart
+     - Share of the squared difference over all 194 frames
+   * - Different leading-edge tap
+     - 1 (segment 93, -8.79 cm)
+     - 9%
+   * - Carrier residual
+     - 1 (segment 112, -7.62 cm, a turn of 127 degrees)
+     - 7%
+   * - Interpolation rounding, noise estimate or threshold arithmetic, drift correction, other
+     - 0
+     - 0%
 
-Without the phase turn of the model CIR to the reported first-path tap, the decision in segment 56 agrees, but the other frames differ by 3.32 cm RMS, because ``|I| + |Q|`` then sees a different carrier phase. The fractional drift, which gave most of the earlier 10.5 cm, is now corrected in the block (see the first-path specification), and the model follows the drift exactly.
+The other 192 frames carry 84% of the squared difference. Over all 194 frames the fixed-point search differs from the floating-point rules on the same CIR by 0.13 cm RMS, so nearly all of the 2.13 cm lies in the CIR and its drift correction. The split between those two (1.70 cm and 2.77 cm RMS) is not sharp, because the two parts partly cancel and the fitted shift moves the difference between them. The CIRs differ because the block commits its own passes while the model sums the last ``N`` symbols, and because of the carrier residual and the ADC.
 
 Results
 -------
 
-These results were taken from one run of ``.ci/run`` on a clean clone of this release, on a machine of 8 cores with no other load, and the figures of the rows ``measure_timing`` and ``measure_sts_*`` from a run of ``make test`` after the last RTL change, which altered the pending slip that places the STS window. The tests that fail are listed in ``dv/known_failures.txt``.
+These results were taken from one run of ``.ci/run`` on a clean clone of this release, on a machine of 8 cores with no other load, and the figures of the rows ``measure_timing``, ``measure_sts_*`` and ``sweep_sts_early_copy_lead`` from the reference model alone, as those rows say. The tests that fail are listed in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -697,8 +713,8 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
      - ``make -f dv/tb/Makefile ci``
      - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``, ``arrival_after_arm`` and ``search_long`` pass, every frame with its timestamp within 15 cm, and ``acq_strong_l31`` passes all 12 frames. ``acq_agc_steps_noise`` ends all 20 windows in the acquisition timeout with 8 gain steps each, and so do ``acq_quiet_noise_l127`` and ``acq_quiet_noise_l31``
    * - ``measure_timing``
-     - ``make measure-timing``
-     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings, 193 of 200 frames give a timestamp, 3 end in an SFD timeout, 2 in a false SFD, 1 in the STS quality error and 1 in the path mismatch error, with the reset ``PNR_MIN_S`` of 4.0 and the STS drift correction. The PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and the block reported 21.0 dB on average. The 193 timestamps are 4.06 cm RMS from the truth (target 5 cm) and 7.57 cm from the floating-point model (target 1 cm). Segment 199 (+40 ppm), which missed its SFD and declared a false one in the STS, now ends in the STS quality error instead of a success 6.1 km late. The RTL equals the model on all 200 attempts
+     - ``make measure-timing``, run as ``dv/tb/run_case.py --model-only --jobs 1 dv/tests/cases/measure_timing.json``
+     - On the reference model alone, because the RTL did not yet have the magnitude of the first-path specification: 194 of 200 frames give a timestamp (target 200), 3 end in an SFD timeout, 2 in a false SFD and 1 in the STS quality error. The PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and word 6 reads 21.0 dB on average. The 194 timestamps are 3.63 cm RMS from the truth (target 5 cm) and 2.13 cm from the floating-point model (target 1 cm). Two frames lie more than 16 units from the floating-point model (see Differences from the block). The run took 261 s, 42 s of it in the model
    * - Carrier pull-in
      - ``make -f dv/tb/Makefile ci``
      - ``carrier_residual_sweep`` (5 dB per symbol) and ``carrier_residual_sweep_8db``: every frame whose residual against the estimate lies within +-20 kHz reaches a preamble timestamp, but 6 of 11 at 5 dB and 2 of 10 at 8 dB then end in the STS quality error of their 1,024-pulse STS. Before the cross-check was merged, 11 of 11 and 10 of 10 gave a timestamp within 7.1 cm of the truth. ``carrier_ppm_extremes``: all 8 frames at +40 and -40 ppm give a timestamp, the worst 7.55 cm from the truth
@@ -724,8 +740,11 @@ These results were taken from one run of ``.ci/run`` on a clean clone of this re
      - ``make measure-pld``
      - 20 of 20 frames received with every octet right, and all 20 reports and payloads equal to the model. The case takes 234 s of simulation on one core, because each frame spans about 215,000 cycles
    * - ``measure_sts_*``
-     - ``make measure-sts``
-     - With the reset ``STS_LIMITS`` 0x00800400 and ``PATH_LIMIT`` 0x80, every wrong-key and early-copy frame that reaches the STS check is flagged in every set. At 20 dB over all 32 symbols with ``SFD_CFG`` 0x1028: wrong key 144 of 200 (72.0%), early copy 144 of 200 (72.0%), wrong key with 4,096 pulses 134 of 200 (67.0%), clean 9 of 200 (4.5%, 8 STS quality and 1 path mismatch), clean with 4,096 pulses at 36 to 40 ppm 1 of 200 (0.5%). 56, 56, 66, 59 and 84 frames of these sets end before the check (the clean set: 39 SFD timeouts, 8 false SFDs, 12 preamble quality errors with 10.8 committed symbols on average against 14.8 for the received frames). At 20 dB in the committed CIR with the reset ``SFD_CFG``: wrong key 197 of 200 (98.5%), early copy 195 of 200 (97.5%), clean 3 of 200 (1.5%, all path mismatches), with 3, 5 and 6 frames lost before the check. The carrier residual after the estimate has an rms of 32.8 kHz on the clean set, 9.4 kHz at 20 dB in the committed CIR and 82.9 kHz at 36 to 40 ppm, where 10 of the 11 frames beyond 40 kHz end before the check. The RTL equals the model on all 1,600 reports. The eight cases took 34 minutes two at a time on a loaded machine, 255 to 471 s each
+     - ``make measure-sts``, run as ``dv/tb/run_case.py --model-only --jobs 2 --set measure-sts``
+     - On the reference model alone with the reset ``STS_LIMITS`` 0x008003E0 and ``PATH_LIMIT`` 0x00300080, counting every report but success as flagged. At the timing operating point with a 1,024-pulse STS: wrong key 200 of 200 (197 by the STS checks, 3 by earlier errors), counter off by one 200 of 200 (198 and 2), early copy 3 m ahead 199 of 200 (194, of them 165 path mismatches, and 5), clean 7 of 200 (3.5%: 1 path mismatch 199 units late, 6 earlier errors). With a 4,096-pulse STS: wrong key 200 of 200 (194 and 6), counter 200 of 200 (195 and 5), early copy 199 of 200 (195, of them 109 path mismatches, and 4), clean 5 of 200 (2.5%: 1 STS quality, 4 false SFDs). At 20 dB over all 32 symbols with ``SFD_CFG`` 0x1028: wrong key 200 of 200 (148 and 52), early copy 200 of 200 (145 and 55), wrong key with 4,096 pulses 200 of 200 (138 and 62), clean 59 of 200 (5 STS quality, 54 earlier errors), clean with 4,096 pulses at 36 to 40 ppm 84 of 200 (1 and 83). A wrong key or counter gives an STS peak-to-noise of 2.2 to 3.8 (1st to 99th percentile) in every set, and a clean STS at the timing operating point 5.22 (1st percentile) with 1,024 pulses and 11.2 with 4,096. The fourteen cases took 1,103 s on the model with ``--jobs 2``, most of it in the frame generator, which runs one case at a time
+   * - ``sweep_sts_early_copy_lead``
+     - ``make measure-sts``, run as above
+     - Copies 0.6 m (2.00 samples, the reset ``PATH_LIMIT``) ahead: 20 of 50 flagged (16 path mismatches, 4 STS quality), because the distance lands on either side of the limit. 0.9 m: 49 of 50 (42 path mismatches, 6 STS quality, 1 false SFD). 1.2 m: 50 of 50 (41 and 9). 1.5 m: 50 of 50 (43 and 6, 1 SFD timeout). The path mismatches lay 132 to 393 units after the preamble timestamp
    * - Every measurement
      - ``make -f dv/tb/Makefile measure``
      - 493 s for the six measurement cases, three at a time, before ``make measure-sts`` grew from four cases to eight. The longer run was not timed. ``measure_pld_r7`` joined the set after this, and it takes 234 s alone
