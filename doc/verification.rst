@@ -959,30 +959,12 @@ Differences from the block
 - the fixed-point search against the floating-point rules run on the C CIR, named noise estimate or threshold arithmetic when the two find different taps and interpolation rounding when they find the same tap,
 - the floating-point rules on the two CIRs, named carrier residual when the carrier left after the estimate of report word 3 turns the CIR by more than 45 degrees over the committed passes, different leading-edge tap when the two CIRs give different taps, and other otherwise.
 
-The largest part names the cause. The run below was made on the reference model alone (``build/venv/bin/python dv/tb/run_case.py --model-only --jobs 1 dv/tests/cases/measure_timing.json``), because the RTL did not yet have the magnitude of the first-path specification:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cause
-     - Frames more than 16 units apart
-     - Share of the squared difference over all 194 frames
-   * - Different leading-edge tap
-     - 1 (segment 93, -8.79 cm)
-     - 9%
-   * - Carrier residual
-     - 1 (segment 112, -7.62 cm, a turn of 127 degrees)
-     - 7%
-   * - Interpolation rounding, noise estimate or threshold arithmetic, drift correction, other
-     - 0
-     - 0%
-
-The other 192 frames carry 84% of the squared difference. Over all 194 frames the fixed-point search differs from the floating-point rules on the same CIR by 0.13 cm RMS, so nearly all of the 2.13 cm lies in the CIR and its drift correction. The split between those two (1.70 cm and 2.77 cm RMS) is not sharp, because the two parts partly cancel and the fitted shift moves the difference between them. The CIRs differ because the block commits its own passes while the model sums the last ``N`` symbols, and because of the carrier residual and the ADC.
+The largest part names the cause. On the block (``make measure-timing``), one frame lies more than 16 units from the model: segment 93, -8.85 cm, by a carrier residual that turns its CIR by 55 degrees over the committed passes, 9% of the squared difference over the 199 frames. An earlier run on the reference model alone, before the two-pass false-SFD test, gave the same frame under a different leading-edge tap and a second frame (segment 112, -7.62 cm, a turn of 127 degrees) by a carrier residual. In that run the fixed-point search differed from the floating-point rules on the same CIR by 0.13 cm RMS over 194 frames, so nearly all of the 2.13 cm lies in the CIR and its drift correction. The split between those two (1.70 cm and 2.77 cm RMS) is not sharp, because the two parts partly cancel and the fitted shift moves the difference between them. The CIRs differ because the block commits its own passes while the model sums the last ``N`` symbols, and because of the carrier residual and the ADC.
 
 Results
 -------
 
-These results were taken from one run of ``.ci/run`` on a clean clone of this release, on a machine of 8 cores with no other load, and the figures of the rows ``measure_timing``, ``measure_sts_*`` and ``sweep_sts_early_copy_lead`` from the reference model alone, as those rows say. The tests that fail are listed in ``dv/known_failures.txt``.
+These results were taken from runs of this release and earlier ones, as each row says. The rows ``measure_timing``, ``measure_sts_*`` and ``sweep_sts_early_copy_lead`` come from one run of ``.ci/run`` on a clean clone of this release, two suites at a time on a machine of 8 cores that also ran a layout. The tests that fail are listed in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
