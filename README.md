@@ -68,7 +68,7 @@ It installs the Debian and Python packages it needs (the Python ones into `build
 | `make formal` | SymbiYosys proofs with a cover task each (see Formal proofs below) |
 | `make mutants` | Every row of the mutant table against its own test in a copy of the repository, with the equivalence proofs of the rows that survive |
 
-On this release `make test` took 32.1 min and ended 377 passed, 0 failed, with the five listed known failures reported, run two suites at a time on a machine of 8 cores that also ran a layout. `make lint` took 46 s, `make coverage` and `make cover-points` a few seconds each, and `make elab` 22 s. @@FORMAL_MUTANTS@@ You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld` and `make measure-cfo` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
+On this release `make test` took 32.1 min and ended 377 passed, 0 failed, with the five listed known failures reported, run two suites at a time on a machine of 8 cores that also ran a layout. `make lint` took 46 s, `make coverage` and `make cover-points` a few seconds each, and `make elab` 22 s. `make mutants` took 19 min for 38 rows, four at a time, and ended 37 passed, 0 failed: 29 killed, 6 proved equivalent, 2 waived (M002, M028) and M010 a listed known failure with no decided proof. That run of `.ci/run`, on a clean clone with an empty `HOME`, stopped at `make cover-points`, where two cover points missed, and `make formal` failed there on a file list that still named a removed accumulator file. After the two cases were re-timed and the held-set proof was fixed, `make cover-points` hit all 54 points and `make formal` passed its 18 tasks in 3.9 min, but the whole of `.ci/run` has not been repeated in one piece. It took about an hour in all. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld` and `make measure-cfo` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
 
 ## Measured results
 
@@ -159,7 +159,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - `make gate` simulated each unit's netlist among the RTL of the others, not the whole netlist, which passed 7 GB in Icarus.
 - Mutant M010 (the attempt-start clear of the first-path engine's slip register) survives its test and has no decided proof on the present engine: its output miter ran over 90 minutes in ABC and k-induction ran over 25 minutes, both undecided. It is listed in `dv/mutants/known_failures.txt`.
 - CIR RAM set ownership inside the accumulator is proved only for the lanes issued while the CIR is held and for the port readers. The writes still in flight when a hold starts, the set that coherent passes write and the switch of the port set are checked in simulation only. The one-report-per-attempt property is composed of three proofs, not one end-to-end property.
-- `.ci/run` took about an hour on this release, with `make test` at 32 min two suites at a time beside a layout run, against an aim of half an hour. It has not been timed on an idle machine.
+- `.ci/run` took about an hour on this release (`make test` 32 min two suites at a time beside a layout run, `make mutants` 19 min), against an aim of half an hour. It has not been timed on an idle machine.
 - The payload has no measured bit-error rate, because the requirements set no payload target, and the reset soft-bit scale (`PLD_CFG.SOFT_SHIFT` 3) is reasoned from an assumed noise level. The decoder's rule that the end step must come before the soft pair of step 79 is checked by an assertion and not enforced in the RTL.
 - The forced-event cases (`err_meet_*`) are checked against the priority table and the zero fields only, because the model has no such inputs. The RAM-error attempts of `ram_double_ports` are checked for their code, state and zero fields only, because the model sees neither the search nor the first-path read of a planted word. No cover point or test has an STS window read meeting the first-path unit's STS row reads.
 - No top-level frame set takes an early slip at the start of the first test pass; only a model self-test case and the CIR RAM bench do.
