@@ -68,7 +68,7 @@ It installs the Debian and Python packages it needs (the Python ones into `build
 | `make formal` | SymbiYosys proofs with a cover task each (see Formal proofs below) |
 | `make mutants` | Every row of the mutant table against its own test in a copy of the repository, with the equivalence proofs of the rows that survive |
 
-On this release `make test` took 32.1 min and ended 377 passed, 0 failed, with the five listed known failures reported, run two suites at a time on a machine of 8 cores that also ran a layout. `make lint` took 46 s, `make coverage` and `make cover-points` a few seconds each, and `make elab` 22 s. `make mutants` took 19 min for 38 rows, four at a time, and ended 37 passed, 0 failed: 29 killed, 6 proved equivalent, 2 waived (M002, M028) and M010 a listed known failure with no decided proof. That run of `.ci/run`, on a clean clone with an empty `HOME`, stopped at `make cover-points`, where two cover points missed, and `make formal` failed there on a file list that still named a removed accumulator file. After the two cases were re-timed and the held-set proof was fixed, `make cover-points` hit all 54 points and `make formal` passed its 18 tasks in 3.9 min, but the whole of `.ci/run` has not been repeated in one piece. It took about an hour in all. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld` and `make measure-cfo` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
+On this release `make test` took 32.1 min and ended 377 passed, 0 failed, with the five listed known failures reported, run two suites at a time on a machine of 8 cores that also ran a layout. `make lint` took 46 s, `make coverage` and `make cover-points` a few seconds each, and `make elab` 22 s. `make mutants` took 19 min for 38 rows, four at a time, and ended 37 passed, 0 failed: 29 killed, 6 proved equivalent, 2 waived (M002, M028) and M010 a listed known failure with no decided proof. That run of `.ci/run`, on a clean clone with an empty `HOME`, stopped at `make cover-points`, where two cover points missed, and `make formal` failed there on a file list that still named a removed accumulator file. After the two cases were re-timed and the held-set proof was fixed, the `ci` set on a clean clone of the final tree passed all 96 cases, `make cover-points` then hit all 54 points, and `make formal` passed its 18 tasks in 3.9 min, but the whole of `.ci/run` has not been repeated in one piece. It took about an hour in all. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld` and `make measure-cfo` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
 
 ## Measured results
 
