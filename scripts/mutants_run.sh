@@ -110,7 +110,19 @@ run_baseline() {
   (cd "$root" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD="$build" timeout -k 10 "$limit" bash -c "$command" </dev/null >"$log" 2>&1) || true
 }
 export -f run_baseline copy_tree
-known_ids=$(sed 's/#.*//' "$known_file" 2>/dev/null | tr -s '[:space:]' ' ')
+# List the ids of a waiver or known-failure file, one per line, reasons after '#'
+list_ids() {
+  local entry id
+  [[ -f $1 ]] || return 0
+  while IFS= read -r entry; do
+    id=${entry%%#*}
+    id=${id//[[:space:]]/}
+    [[ -n $id ]] && echo "$id"
+  done <"$1"
+  return 0
+}
+
+known_ids=$(list_ids "$known_file" | tr '\n' ' ')
 export out root build limit proof_limit table known_ids
 
 # Check that every test passes on the unmutated design. Each bench is built once (the part
@@ -221,26 +233,18 @@ order | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 
 # Summarize
 declare -A waived=()
-if [[ -f $waivers ]]; then
-  while IFS= read -r entry; do
-    id=${entry%%#*}
-    id=${id//[[:space:]]/}
-    [[ -n $id ]] && waived[$id]=1
-  done <"$waivers"
-fi
+for id in $(list_ids "$waivers"); do
+  waived[$id]=1
+done
 if ((${#waived[@]} > 2)); then
   echo "mutants: FAIL, ${#waived[@]} waivers in $waivers, at most two are allowed"
   exit 1
 fi
 
 declare -A known=()
-if [[ -f $known_file ]]; then
-  while IFS= read -r entry; do
-    id=${entry%%#*}
-    id=${id//[[:space:]]/}
-    [[ -n $id ]] && known[$id]=1
-  done <"$known_file"
-fi
+for id in $known_ids; do
+  known[$id]=1
+done
 
 killed=0
 equivalent=0
