@@ -500,7 +500,7 @@ module trn_seq_regs (
         rd_readonly = 1'b1;
       end
       TRN_REG_FP_DRIFT: begin
-        rd_data = {{(32 - TRN_FP_DRIFT_W) {fpt_drift[TRN_FP_DRIFT_W-1]}}, fpt_drift};
+        rd_data = {{(32 - TRN_FP_DRIFT_W) {1'b0}}, fpt_drift};
         rd_readonly = 1'b1;
       end
       default: begin
