@@ -315,7 +315,7 @@ A gain tag is an ``fe_tag_valid`` event with index ``g = fe_tag_index``. It is a
 - A pass that holds an element with ``idx[e] >= g + 3`` and whose first element has ``idx[e] < R`` takes no decision. It does not cross, and ``C`` becomes 0.
 - The first pass whose first element has ``idx[e] >= R`` is numbered 1 again, and the passes after it 2, 3 and so on. The Pass statistics and Threshold rules use these numbers, so that pass takes no decision either, the next one uses ``H(k, 2)``, and the clip starts again with the third pass.
 
-A second up step before ``R`` of the first has been reached extends the range, from ``g + 3`` of the first to ``R`` of the second. After a restart the sums still hold old magnitudes of the lower level, so their mean grows more slowly than the table assumes and their spread is smaller than that of a sum of ``n`` equal terms. The threshold is then higher than needed, never lower. The front end sends a tag at least 18 cycles before the output ``g`` is on ``acq_mf_i``, which is earlier than any element it affects is returned. The unit takes tags from the cycle after ``seq_start`` until the detection and ignores the others.
+A further up step extends the range to run from ``g + 3`` of the first step to ``R`` of the new one when ``g`` of the new step is at most ``idx[e] + 3*SETTLE + 81``, where ``e`` is the element that ends the last pass starting before ``R`` of the range and ``SETTLE`` is the field of ``AGC_TIMING``. Otherwise the new step starts a range of its own. The unit decides by the cycle of the tag, which must come before the cycle in which element ``e`` is returned. The offset follows from the tag lead of ``SETTLE`` cycles at the pins and the 28 cycles from a sample on the pins to its returned sum. After a restart the sums still hold old magnitudes of the lower level, so their mean grows more slowly than the table assumes and their spread is smaller than that of a sum of ``n`` equal terms. The threshold is then higher than needed, never lower. The front end sends a tag at least 18 cycles before the output ``g`` is on ``acq_mf_i``, which is earlier than any element it affects is returned. The unit takes tags from the cycle after ``seq_start`` until the detection and ignores the others.
 
 Decision
 ~~~~~~~~

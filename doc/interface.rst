@@ -101,14 +101,14 @@ Ports
 ADC samples and time base
 -------------------------
 
-The ADC presents three new samples every cycle with no valid signal and no backpressure. ``tb_time`` is the time base of lane 0 of the samples presented in the same cycle, so lane ``k`` was sampled at ``tb_time + 64*k``. The time base advances by 192 every cycle except in a cycle where ``tb_sync`` is high, where it may take any value. A timestamp is valid only when no sync pulse was presented between the first sample of the attempt and the cycle in which its report was written.
+The ADC presents three new samples every cycle with no valid signal and no backpressure. ``tb_time`` is the time base of lane 0 of the samples presented in the same cycle, so lane ``k`` was sampled at ``tb_time + 64*k``. The time base advances by 192 every cycle except in a cycle where ``tb_sync`` is high, where it may take any value. A timestamp is valid only when no sync pulse was presented from the first-sample cycle ``F`` to the outcome cycle ``E``, both included (see the sequencer specification, Report).
 
 The RF stage, a testbench model, applies a new ``rf_gain`` code to every sample presented on the ADC pins from ``AGC_TIMING.SETTLE`` cycles after the cycle in which the new code first appears on ``rf_gain``. Gain code ``g`` gives an amplitude gain of ``10^((g - 16)/10)``, that is 2 dB per code with unity gain at code 16.
 
 Reset
 -----
 
-While ``rst_n`` is low, and for two cycles after it rises, the block is in reset. During that time ``pready``, ``m_axis_tvalid`` and ``irq`` are low, ``rf_gain`` holds ``AGC_CFG.INIT_GAIN`` at its reset value, ADC samples are dropped, and APB transfers are not accepted (``pready`` stays low, so a transfer started during reset completes after reset with its normal outcome). The first cycle after the synchronized reset accepts an APB transfer. Every register returns to its reset value, every counter to zero, the output FIFO is emptied (a packet in flight is lost without ``m_axis_tlast``), and the receiver is idle. RAM contents are not reset and are never relied on.
+While ``rst_n`` is low, and for two cycles after it rises, the block is in reset. During that time ``pready``, ``m_axis_tvalid`` and ``irq`` are low, ``rf_gain`` holds ``AGC_CFG.INIT_GAIN`` at its reset value, ADC samples are dropped, and APB transfers are not accepted (``pready`` stays low, so a transfer started during reset completes after reset with its normal outcome). The block leaves reset at the second rising edge of ``clk`` after ``rst_n`` rises, and a transfer whose setup phase starts at that edge completes without wait states. Every register returns to its reset value, every counter to zero, the output FIFO is emptied (a packet in flight is lost without ``m_axis_tlast``), and the receiver is idle. RAM contents are not reset and are never relied on.
 
 APB
 ---
@@ -369,7 +369,7 @@ The unit specifications give the exact meaning of each configuration field. The 
 Commands
 --------
 
-``ARM`` starts an attempt when the receiver is idle and is ignored otherwise. ``ABORT`` ends the running attempt (see the sequencer specification). ``RELEASE`` releases a held CIR. When ``ARM`` and ``ABORT`` are written in one transfer, the abort acts first and the arm is ignored.
+``ARM`` starts an attempt when the receiver is idle and is ignored otherwise. ``ABORT`` ends the running attempt (see the sequencer specification). ``RELEASE`` releases a held CIR. When ``ARM`` and ``ABORT`` are written in one transfer, the abort acts first and the arm is ignored. When the access phase of an ``ABORT`` write falls in the cycle of a due automatic re-arm, the re-arm is cancelled and no attempt starts.
 
 The samples presented on the ADC pins ``TRN_ARM_LAT`` (8) cycles after the access phase of the write that arms the receiver are the first samples of the attempt. Its time base is reported as the arm time.
 
@@ -537,7 +537,7 @@ A field that the attempt did not reach reads as zero.
 Read windows
 ------------
 
-The preamble CIR window at 0x2000 holds 2,048 words: word ``2t`` is the in-phase part of tap ``t`` and word ``2t + 1`` its quadrature part, each a 28-bit signed value sign-extended to 32 bits. The STS CIR window at 0x1000 holds 512 words in the same layout, each part a 20-bit signed value sign-extended to 32 bits. It returns the 256 taps of the last STS window, which a later attempt clears only when it reaches its SFD (see the sequence unit specification). A read of the preamble window returns the committed set of the CIR RAM, which holds the CIR of the last attempt that committed a coherent pass. That CIR is complete only when that attempt reached the end of accumulation, and a later attempt that commits a pass replaces it. Either window is served when the receiver is idle, waiting to re-arm, or holding its CIR, and it gets ``pslverr`` otherwise. A preamble window read of a tap at or above ``P`` of the last attempt returns zero with no wait state.
+The preamble CIR window at 0x2000 holds 2,048 words: word ``2t`` is the in-phase part of tap ``t`` and word ``2t + 1`` its quadrature part, each a 28-bit signed value sign-extended to 32 bits. The STS CIR window at 0x1000 holds 512 words in the same layout, each part a 20-bit signed value sign-extended to 32 bits. It returns the 256 taps of the last STS window, which a later attempt clears only when it reaches its SFD (see the sequence unit specification). A read of the preamble window returns the committed set of the CIR RAM, which holds the CIR of the last attempt that committed a coherent pass. That CIR is complete only when that attempt reached the end of accumulation, and a later attempt that commits a pass replaces it. Either window is served when the receiver is idle, waiting to re-arm, or holding its CIR, and it gets ``pslverr`` otherwise. A preamble window read of a tap at or above ``P`` of the last attempt returns zero with no wait state. Taps from ``P`` of the attempt that committed the set up to ``P`` of the last attempt are undefined.
 
 The CIR RAM serves its readers in a fixed order: the first-path unit, then the payload unit, then the window. The rescale pass and the accumulation pipeline use the banks before any of them. While the CIR is held, the search of the next attempt runs in the other set and a window read waits for a free bank, which comes at least once in every four cycles. The sequence unit serves its first-path row reads before a window read and serves no read while its window accumulates.
 

@@ -188,7 +188,7 @@ Search runs from ``seq_start`` until ``acq_coh_start``. The first search output 
     pass 0:        E'(p) = mag(n)
     later passes:  E'(p) = min(E(p) - (E(p) >> k) + mag(n), 2^28 - 1)
 
-``E(p)`` is the stored sum, 28 bits unsigned, kept in the in-phase field of the word with a zero quadrature field. The minimum sets the saturation flag. Every updated sum is returned on ``pac_srch_*``: the lane of output ``n`` has ``pac_srch_valid`` set, ``pac_srch_sum = E'(p)`` and ``pac_srch_pos = p``, and ``pac_srch_index`` is the index of lane 0. The lanes of one cycle hold consecutive outputs, and the returned stream has no gaps from ``O`` until the search ends. A sum is returned at most 12 cycles after its output was on ``acq_mag``.
+``E(p)`` is the stored sum, 28 bits unsigned, kept in the in-phase field of the word with a zero quadrature field. The minimum sets the saturation flag. Every updated sum is returned on ``pac_srch_*``: the lane of output ``n`` has ``pac_srch_valid`` set, ``pac_srch_sum = E'(p)`` and ``pac_srch_pos = p``, and ``pac_srch_index`` is the index of lane 0. The lanes of one cycle hold consecutive outputs, and the returned stream has no gaps from ``O`` until the search ends. A sum is returned 10 cycles after its output was on ``acq_mag``.
 
 Search ends in the cycle of ``acq_coh_start``. Outputs that had not entered the pipeline by then are not searched. The acquisition unit no longer uses the sums at that time. ``acq_coh_start`` is ignored while ``seq_cir_hold`` is high, and the unit then stays in search, so a held CIR is never written. It is also ignored outside search and after the first one of an attempt.
 
@@ -471,7 +471,7 @@ Timing
    * - Path
      - Cycles
    * - Output on ``acq_mag`` to its sum on ``pac_srch_*``
-     - at most 12
+     - 10
    * - Output ``s_j + P`` on ``acq_mf_i`` to the tracking, freeze, SFD, timeout and false-SFD results of pass ``j``
      - at most 20, at most 31 for a wait pass
    * - ``seq_stop`` to idle

@@ -569,6 +569,8 @@ These requests can fall in one cycle. The outcome of each pair is fixed.
      - One arm
    * - A write of ``CTRL.ARM`` with ``ABORT``
      - The abort acts and the arm is ignored
+   * - A write of ``CTRL.ABORT`` and a due automatic re-arm
+     - The re-arm is cancelled and no attempt starts
    * - A write of ``CTRL.ABORT`` and an outcome request of a unit
      - ``TRN_ERR_ABORTED``, by priority
    * - Two outcome requests

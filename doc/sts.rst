@@ -71,7 +71,7 @@ Tap ``t`` (0 to 255) for pulse ``k`` covers position ``16*k + t - 128``, so tap 
             A_re(16*c + r) = sat20(A_re(16*c + r) + p(k) * y_re(n))
             A_im(16*c + r) = sat20(A_im(16*c + r) + p(k) * y_im(n))
 
-``y_re(n)`` and ``y_im(n)`` are the 8-bit signed lanes of ``fe_i`` and ``fe_q`` for sample ``n``, the same derotated samples that the matched filter takes. Tap ``16*c + r`` is column ``c`` of row ``r``. Each tap receives at most one term per sample and its terms in increasing sample order, so the saturated result is defined exactly. The sum of a tap is exact unless ``sat20`` clipped one of its terms, which sets ``sts_saturated``. A full-scale 4,096-pulse STS reaches ``2^19`` and just saturates.
+``y_re(n)`` and ``y_im(n)`` are the 8-bit signed lanes of ``fe_i`` and ``fe_q`` for sample ``n``, the same derotated samples that the matched filter takes. Tap ``16*c + r`` is column ``c`` of row ``r``. Each tap receives at most one term per sample and its terms in increasing sample order, so the saturated result is defined exactly. The sum of a tap is exact unless ``sat20`` clipped one of its terms, which sets ``sts_saturated``. Because ``fe_i`` and ``fe_q`` lie within ``[-127, 127]`` and a tap takes at most one term per pulse, a tap stays within ``127 * 4,096 = 520,192``, below ``2^19 - 1``, so no frame sets ``sts_saturated`` (``STS_STATUS.SATURATED``).
 
 In the cycle after ``pac_sfd`` every tap is cleared and ``sts_saturated`` is cleared, so the window holds nothing of an earlier attempt. The taps are not cleared at ``seq_start``. An attempt that ends before its SFD therefore leaves the last STS CIR readable, which keeps a held CIR intact while the next attempt searches.
 
@@ -189,7 +189,7 @@ Stop, start and reset
 
 ``seq_start`` starts the attempt state: the configuration copy, the AES core from block 0, the slip record, and a window that waits for ``pac_sfd``. It does not clear the taps.
 
-``seq_stop`` ends the attempt in the next cycle. No later sample is accumulated, no tracking or middle-pulse event is sent, ``sts_done`` is not raised, and the AES core stops. The taps keep the partial window, which the register window can read. A ``seq_stop`` and a ``seq_start`` in the same cycle start the new attempt.
+``seq_stop`` ends the attempt in the next cycle. From then on no tracking or middle-pulse event is sent, ``sts_done`` is not raised, and the AES core stops. The taps keep the partial window, which the register window can read. They keep exactly the samples that were on ``fe_i`` up to cycle ``E - 2``, where ``E`` is the outcome cycle and ``seq_stop`` is high in ``E + 1``. A ``seq_stop`` and a ``seq_start`` in the same cycle start the new attempt.
 
 While ``rst_n`` is low every tap is zero, every output is low or zero, and the unit is idle.
 
