@@ -108,7 +108,7 @@ The RF stage, a testbench model, applies a new ``rf_gain`` code to every sample 
 Reset
 -----
 
-While ``rst_n`` is low, and for two cycles after it rises, the block is in reset. During that time ``pready``, ``m_axis_tvalid`` and ``irq`` are low, ``rf_gain`` holds ``AGC_CFG.INIT_GAIN`` at its reset value, ADC samples are dropped, and APB transfers are not accepted (``pready`` stays low, so a transfer started during reset completes after reset with its normal outcome). The block leaves reset at the second rising edge of ``clk`` after ``rst_n`` rises, and a transfer whose setup phase starts at that edge completes without wait states. Every register returns to its reset value, every counter to zero, the output FIFO is emptied (a packet in flight is lost without ``m_axis_tlast``), and the receiver is idle. RAM contents are not reset and are never relied on.
+While ``rst_n`` is low, and for two cycles after it rises, the block is in reset. During that time ``pready``, ``m_axis_tvalid`` and ``irq`` are low, ``rf_gain`` holds ``AGC_CFG.INIT_GAIN`` at its reset value, ADC samples are dropped, and APB transfers are not accepted (``pready`` stays low, so a transfer started during reset completes after reset with its normal outcome). The block leaves reset at the second rising edge of ``clk`` after ``rst_n`` rises, and a register access whose setup phase starts at that edge completes without wait states. Every register returns to its reset value, every counter to zero, the output FIFO is emptied (a packet in flight is lost without ``m_axis_tlast``), and the receiver is idle. RAM contents are not reset and are never relied on.
 
 APB
 ---
