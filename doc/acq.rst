@@ -116,7 +116,7 @@ The unit reads the configuration ports from the cycle after ``seq_start`` on, an
      - Symbol length in samples, at most 1,024
    * - ``c[j]``
      - ``cfg_code[2j+1:2j]``
-     - Code chip ``j`` (``TRN_TERN_PLUS`` is +1, ``TRN_TERN_MINUS`` is -1, every other value is 0)
+     - Code chip ``j`` (01 is +1, 11 is -1, 00 and 10 are 0)
    * - ``k``
      - ``cfg_acq_leak_shift``, with 0 taken as 1
      - Leak shift of the search sums, 1 to 7

@@ -172,12 +172,12 @@ Every register is 32 bits wide. Unlisted bits read as zero and ignore writes. Th
      - ``SFD_PATTERN``
      - RW
      - 0x00000000
-     - Pattern value ``i`` in bits ``[2i+1:2i]``
+     - Pattern value ``i`` in bits ``[2i+1:2i]``, 01 is +1, 11 is -1, 00 and 10 are 0
    * - 0x020 - 0x03C
      - ``CODE0`` - ``CODE7``
      - RW
      - 0x00000000
-     - Code chip ``j`` in register ``j/16``, bits ``[2(j mod 16)+1 : 2(j mod 16)]``. Bits [31:30] of ``CODE7`` are not stored and read zero
+     - Code chip ``j`` in register ``j/16``, bits ``[2(j mod 16)+1 : 2(j mod 16)]``. 01 is +1, 11 is -1, 00 and 10 are 0. Bits [31:30] of ``CODE7`` are not stored and read zero
    * - 0x040
      - ``FE_DC``
      - RW
