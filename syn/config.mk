@@ -36,11 +36,10 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Hold repair margin in ps. A margin of 20 ps made the hold repair after clock
-# tree synthesis of trn_seq reach the flow's buffer limit with every real
-# violation already fixed, so the margin is 0 and the repair after global
-# routing, on the routed parasitics estimate, covers the rest.
-export HOLD_SLACK_MARGIN ?= 0
+# Hold repair margin in ps. The last hold repair runs on the parasitics
+# estimated after global routing, and the extracted parasitics of the detailed
+# routes can differ from that estimate by a few ps on a short path.
+export HOLD_SLACK_MARGIN ?= 10
 
 # The acquisition rho table is a 512 x 12 ROM, which maps to logic
 export SYNTH_MEMORY_MAX_BITS ?= 8192

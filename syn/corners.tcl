@@ -19,6 +19,7 @@ set report $::env(PNR_CORNERS_REPORT)
 set out [open $report w]
 file delete $report.paths
 foreach corner {WC BC} {
+  report_clock_latency -scenes $corner -digits 1 >> $report.paths
   report_checks -corner $corner -path_delay max -digits 1 >> $report.paths
   report_checks -corner $corner -path_delay min -digits 1 >> $report.paths
 }

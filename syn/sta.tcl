@@ -8,7 +8,8 @@ read_verilog $::env(SYN_NETLIST)
 link_design $::env(SYN_TOP)
 read_sdc $::env(SDC_FILE)
 
-# The reset net is unbuffered before placement, so only data pins are timed
+# The reset net is unbuffered before placement, so its release is timed only
+# in the layout of each unit
 set sta_recovery_removal_checks_enabled 0
 
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \

@@ -8,18 +8,32 @@ set_clock_uncertainty 50 [get_clocks clk]
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
-# Ports are driven and loaded by flops just outside the block. The minimum
-# input delay includes the clock insertion delay of the launching flop, which
-# the ideal clock at the port does not show. The tree of one unit has five
-# buffer levels, so 550 ps covers its insertion delay plus the clock-to-output
-# time of that flop.
-set_input_delay -clock clk -max 900 $data_inputs
-set_input_delay -clock clk -min 550 $data_inputs
-set_output_delay -clock clk -max 900 $data_outputs
-set_output_delay -clock clk -min 0 $data_outputs
+# Port flops at the fast corner
+# The flops that drive and load the ports sit in the neighbouring units,
+# behind a clock tree like this unit's own. After clock tree synthesis of
+# trn_seq, its tree reaches its flops 184 to 227 ps after the clock port at
+# the fast corner. A DFFHQNx1 switches at least 32 ps after its clock edge and
+# holds its input for at most 35 ps.
+set port_tree_min 184
+set port_tree_max 227
+set port_clock_to_q 32
+set port_hold 35
+
+# Stand in for the tree until it is built
+set_clock_latency $port_tree_max [get_clocks clk]
+
+# Port delays count from the clock source, tree included
+set_input_delay -clock clk -network_latency_included -max 900 $data_inputs
+set_input_delay -clock clk -network_latency_included -min [expr {$port_tree_min + $port_clock_to_q}] $data_inputs
+set_output_delay -clock clk -network_latency_included -max 900 $data_outputs
+set_output_delay -clock clk -network_latency_included -min [expr {-($port_tree_max + $port_hold)}] $data_outputs
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 $data_outputs
 
-# Reset assertion is asynchronous and its release is synchronized inside
-set_false_path -from [get_ports rst_n]
+# The reset synchronizer's input is asynchronous. A unit laid out alone gets
+# the synchronized reset on rst_n, so there its release is timed like any
+# other input, by the recovery and removal checks.
+if {[current_design] eq "trn_rx"} {
+  set_false_path -from [get_ports rst_n]
+}
