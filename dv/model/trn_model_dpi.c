@@ -85,6 +85,10 @@ unsigned int trn_model_packet_word(int k) {
 
 int trn_model_packet_keep(int k) { return trn_packet_keep(trn_dpi_ctx(), k); }
 
+long long trn_model_fpt_query(int item) {
+  return (long long)trn_fpt_query(trn_dpi_ctx(), item);
+}
+
 long long trn_model_pld_query(int item) {
   return (long long)trn_pld_query(trn_dpi_ctx(), item);
 }

@@ -42,6 +42,7 @@ import "DPI-C" function longint trn_model_trace(input int item);
 import "DPI-C" function int trn_model_packet_words();
 import "DPI-C" function int unsigned trn_model_packet_word(input int k);
 import "DPI-C" function int trn_model_packet_keep(input int k);
+import "DPI-C" function longint trn_model_fpt_query(input int item);
 import "DPI-C" function longint trn_model_pld_query(input int item);
 import "DPI-C" function void trn_model_vit_clear();
 import "DPI-C" function void trn_model_vit_pair(

@@ -24,8 +24,11 @@ module trn_tb_top;
   localparam int TRN_MODEL_PLD_STATUS = 15;
   localparam int TRN_MODEL_PLD_CODED = 11;
   localparam int TRN_MODEL_PLD_TRACKS = 13;
+  localparam int TRN_MODEL_FPT_DRIFT = 8;
+  localparam int TRACE_CFO_FREQ = 4;
   localparam int TRACE_PEAK_INDEX = 3;
   localparam int TRACE_SEARCH_PASSES = 12;
+  localparam int TRACE_FREQ = 14;
 
   // Pins
   logic clk = 1'b0;
@@ -435,7 +438,7 @@ module trn_tb_top;
       fail($sformatf("write %03h PSLVERR %b, expected %b", addr, error, expect_error));
     if (!error && addr == TRN_REG_STS_COMMIT && strb[0] && data[0]) commit_log.push_back(access_cycle);
     if (!error && ((addr >= CFG_FIRST && addr <= CFG_LAST) || addr == TRN_REG_STS_CFG ||
-                   addr == TRN_REG_PLD_CFG)) begin
+                   addr == TRN_REG_PLD_CFG || addr == TRN_REG_TRK_STEP || addr == TRN_REG_TRK_LIMIT)) begin
       merged = image_at(addr, access_cycle);
       for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
       write_log.push_back('{access_cycle, addr, merged});
@@ -870,6 +873,8 @@ module trn_tb_top;
       trn_model_set_reg(addr, image_at(addr, start - TRN_ARM_LAT));
     trn_model_set_reg(TRN_REG_STS_CFG, image_at(TRN_REG_STS_CFG, start - TRN_ARM_LAT));
     trn_model_set_reg(TRN_REG_PLD_CFG, image_at(TRN_REG_PLD_CFG, start - TRN_ARM_LAT));
+    trn_model_set_reg(TRN_REG_TRK_STEP, image_at(TRN_REG_TRK_STEP, start - TRN_ARM_LAT));
+    trn_model_set_reg(TRN_REG_TRK_LIMIT, image_at(TRN_REG_TRK_LIMIT, start - TRN_ARM_LAT));
 
     // Replay the key commits up to the arm, which only set the fresh flag
     foreach (commit_log[n]) begin
@@ -1078,6 +1083,38 @@ module trn_tb_top;
     else $display("PLD_STATUS %08h", rdata);
   endtask
 
+  // Read FP_DRIFT and compare all its bits with the model's drift correction.
+  // A nonzero sign makes the case require a model correction of that sign.
+  task automatic check_fp_drift(input int sign);
+    int unsigned rdata;
+    bit error;
+    longint drift = trn_model_fpt_query(TRN_MODEL_FPT_DRIFT);
+    int unsigned expected = {16'h0000, 16'(drift)};
+    reg_read(TRN_REG_FP_DRIFT, rdata, error);
+    $display("FP_DRIFT %08h, model drift %0d", rdata, drift);
+    if (error || rdata != expected)
+      fail($sformatf("FP_DRIFT %08h error %b, model drift %0d, expected %08h", rdata, error, drift, expected));
+    if ((sign < 0 && drift >= 0) || (sign > 0 && drift <= 0))
+      fail($sformatf("model drift %0d, the case needs the sign of %0d", drift, sign));
+  endtask
+
+  // Read NCO_STATUS and compare it with the model's final frequency word.
+  // A nonzero least makes the case require a model tracking correction, the
+  // final word less the loaded one, of at least that size.
+  task automatic check_nco(input int least);
+    int unsigned rdata;
+    bit error;
+    longint freq = trn_model_trace(TRACE_FREQ);
+    longint correction = freq - trn_model_trace(TRACE_CFO_FREQ);
+    int unsigned expected = {8'h00, 24'(freq)};
+    reg_read(TRN_REG_NCO_STATUS, rdata, error);
+    $display("NCO_STATUS %08h, model word %0d, tracking correction %0d", rdata, freq, correction);
+    if (error || rdata != expected)
+      fail($sformatf("NCO_STATUS %08h error %b, model %08h", rdata, error, expected));
+    if (correction < least && correction > -least)
+      fail($sformatf("tracking correction %0d of the model, the case needs at least %0d", correction, least));
+  endtask
+
   // Double-bit and single-bit RAM errors through the RAM model backdoor
   `include "trn_tb_inject.svh"
 
@@ -1200,6 +1237,8 @@ module trn_tb_top;
         "check_cir": check_cir();
         "check_sts": check_sts();
         "check_pld_status": check_pld_status();
+        "check_fp_drift": check_fp_drift(int'(a));
+        "check_nco": check_nco(int'(a));
         "inject": inject(int'(a), int'(b), c);
         "inject_at": inject_at(a, int'(b), c);
         "force_at": force_at(a, int'(b), int'(c), int'(d));
