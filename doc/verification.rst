@@ -113,6 +113,8 @@ The generator builds frames as the frame format specification defines them, with
      - ``counter_offset`` sends the STS under ``V + offset`` while the receiver is programmed with ``V``, so an offset of 1 shifts the sequence by one block
    * - Early copy
      - ``early_copy`` adds the preamble and SFD once more on a single path ``distance_m`` (3 m by default, 9.99 samples) ahead of the first path, ``gain_db`` relative to it, with its own phase and no STS. With ``parts`` set to ``preamble`` the copy stops before the SFD
+   * - Code registers
+     - ``zero_chips_as_10`` writes the listed zero chips of the code, or ``all`` of them, as 10 in ``CODE0`` to ``CODE7`` instead of 00. Both read as a zero chip
    * - Payload
      - ``payload`` (a list of data octets, or a count of random ones) sends a payload after the STS with ``burst`` pulses per coded bit, through the same channel, carrier offset and drift as the rest of the frame. ``length_octet`` sends another length octet than the data imply, and ``crc_error`` is XORed into the CRC that is sent. ``rx_payload`` sets ``PLD_EN`` of the receiver apart from what the frame carries. A segment entry can also draw a field from a list with ``choose`` and an integer from a range with ``random_int``, once per repeat, from the case seed. The truth lists the data octets, the length octet and the CRC sent
 
@@ -341,6 +343,9 @@ Test plan
    * - ``sts_abort_window``
      - ci
      - An abort 2,000 cycles into the STS window: idle within 16 cycles, ``STS_STATUS.DONE`` clear, and the next frame's STS CIR, cleared at its SFD, equals the model
+   * - ``sts_amp_zero_chips_10``
+     - ci
+     - Two clean frames of an L = 31 code with 13 zero chips, 8 of them written as 10 in the first frame and all 13 in the second, with ``AMP_MIN`` at 1.2. The amplitude ratio of one pulse is 1.01 with ``Z`` = 18, so both end in the STS quality error, with every report equal to the model. Counting the chips written as 10 in ``Z`` would give 1.46 and 1.74 and a success
    * - ``sts_key_stale``
      - ci
      - A second attempt with no new commit ends in the STS quality error, and ``STS_STATUS.STALE`` is set

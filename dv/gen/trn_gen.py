@@ -396,11 +396,23 @@ def build_segment(seg, seed, parts=None):
 
 # Register image
 
-def ternary_field(values):
+def ternary_field(values, tens=()):
     word = 0
     for i, value in enumerate(values):
-        word |= TERN_BITS[int(value)] << (2 * i)
+        bits = 0b10 if i in tens else TERN_BITS[int(value)]
+        word |= bits << (2 * i)
     return word
+
+
+def ten_chips(frame, code):
+    """Zero chips of the code that the registers write as 10, which reads as 0 like 00."""
+    chosen = frame.get("zero_chips_as_10", [])
+    if chosen == "all":
+        chosen = [j for j, value in enumerate(code) if value == 0]
+    chosen = [int(j) for j in chosen]
+    if any(j >= len(code) or code[j] != 0 for j in chosen):
+        raise ValueError("zero_chips_as_10 names a chip that is not a zero chip of the code")
+    return set(chosen)
 
 
 def frame_registers(frame, truth):
@@ -416,8 +428,10 @@ def frame_registers(frame, truth):
                    | ((burst.bit_length() - 1) << 25))
     regs[0x018] = ternary_field(sfd)
     code = truth["code"]
+    tens = ten_chips(frame, code)
     for register in range(8):
-        regs[0x020 + 4 * register] = ternary_field(code[16 * register:16 * register + 16])
+        first = 16 * register
+        regs[0x020 + 4 * register] = ternary_field(code[first:first + 16], {j - first for j in tens})
     regs[0x06C] = int(round(2 ** 24 / truth["P"]))
     if "key" in frame:
         key = frame.get("rx_key", frame["key"])
