@@ -195,10 +195,24 @@ void trn_acq_tag(trn_ctx *ctx, int64_t index, int ratio) {
   /* Restart only for up steps that reach an output of the attempt */
   if (a->detected || ratio <= TRN_ACQ_UNITY_RATIO || reach <= c->period)
     return;
-  if (a->restart_pending) {
-    a->restart_at = reach;
-    return;
+
+  /* Extend the last range when the tag leads the return of its last element.
+     The bound is in samples: the tag leads its sample by SETTLE cycles at
+     the pins, and a sample takes 28 cycles from the pins to its sum */
+  if (a->restart_seen) {
+    int64_t last = (a->restart_at - 1) / c->period * c->period + c->period - 1;
+    if (index <= last + 3 * (int64_t)c->agc_settle + 81) {
+      if (!a->restart_pending) {
+        /* Give the pass opened at R its number back, because the model has
+           already started it as pass 1 */
+        a->restart_pending = 1;
+        a->pass_number = a->restart_number;
+      }
+      a->restart_at = reach;
+      return;
+    }
   }
+  a->restart_seen = 1;
   a->restart_pending = 1;
   a->restart_from = index + 3;
   a->restart_at = reach;
@@ -230,6 +244,7 @@ void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
     a->pass_number++;
     if (a->restart_pending && n >= a->restart_at) {
       a->restart_pending = 0;
+      a->restart_number = a->pass_number;
       a->pass_number = 1;
     }
     a->pass_max = sum;

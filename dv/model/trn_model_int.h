@@ -228,6 +228,8 @@ typedef struct {
   int pass_blocked;
   int64_t pass_first_index;
   int restart_pending;
+  int restart_seen;
+  int restart_number;
   int64_t restart_from;
   int64_t restart_at;
   uint32_t pass_max;

@@ -791,7 +791,9 @@ static void test_detector_gain(void) {
   int d3;
   int d4;
   int d5;
+  int late;
   int64_t number4;
+  int64_t number5;
 
   /* Up step at g = 300: passes 2 and 3 hold indices from 303 and start
      before R = 425, so they take no decision. Pass 4 starts at 512 and is
@@ -848,6 +850,36 @@ static void test_detector_gain(void) {
             trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER) == 1,
         "acq_gain_extend", detail);
   trn_free(ctx);
+
+  /* With SETTLE = 16 a further step extends the range of R = 425 up to
+     g = 511 + 48 + 81 = 640, even after pass 4 has opened at 512 */
+  for (late = 0; late < 2; late++) {
+    int position;
+    ctx = detector_context(0x0008005A, 256);
+    feed_pass(ctx, 1, 100, -1, 0, -1, 0);
+    trn_unit_acq_tag(ctx, 300, 20626);
+    feed_pass(ctx, 2, 100, -1, 0, -1, 0);
+    feed_pass(ctx, 3, 100, -1, 0, -1, 0);
+    for (position = 0; position < 128; position++) {
+      if (position == 30) trn_unit_acq_tag(ctx, 640 + late, 20626);
+      trn_unit_acq_sum(ctx, 512 + position, position, 100);
+    }
+    number4 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER);
+    d5 = feed_pass(ctx, 5, 100, 100, 50000, -1, 0);
+    number5 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER);
+    feed_pass(ctx, 6, 100, -1, 0, -1, 0);
+    snprintf(detail, sizeof(detail), "g=%d d5=%d numbers=%lld,%lld,%lld",
+             640 + late, d5, (long long)number4, (long long)number5,
+             (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER));
+
+    /* At 640 pass 4 keeps its number and the range ends at R = 765. At 641
+       the step starts a range of its own from 644, and pass 4 stays pass 1 */
+    check(!d5 &&
+              number4 == (late ? 1 : 4) && number5 == (late ? 2 : 5) &&
+              trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER) == 1,
+          late ? "acq_gain_own_range" : "acq_gain_extend_late", detail);
+    trn_free(ctx);
+  }
 }
 
 /* The first of equal largest sums is the crossing element */
