@@ -163,4 +163,3 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - The payload has no measured bit-error rate, because the requirements set no payload target, and the reset soft-bit scale (`PLD_CFG.SOFT_SHIFT` 3) is reasoned from an assumed noise level. The decoder's rule that the end step must come before the soft pair of step 79 is checked by an assertion and not enforced in the RTL.
 - The forced-event cases (`err_meet_*`) are checked against the priority table and the zero fields only, because the model has no such inputs. The RAM-error attempts of `ram_double_ports` are checked for their code, state and zero fields only, because the model sees neither the search nor the first-path read of a planted word. No cover point or test has an STS window read meeting the first-path unit's STS row reads.
 - No top-level frame set takes an early slip at the start of the first test pass; only a model self-test case and the CIR RAM bench do.
-- The STS amplitude test of the block counts a code chip written as 10 as a nonzero chip of `Z`, while the interface specification reads 10 as a zero chip. `sts_amp_zero_chips_10` therefore ends in success where the model gives the STS quality error, and it is listed in `dv/known_failures.txt`.
