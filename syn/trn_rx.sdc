@@ -3,7 +3,13 @@
 # Clock at 332.8 MHz
 set clock_period 3005
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+
+# A hold check launches and captures on one edge, so jitter does not enter
+# it. Its uncertainty covers the variation between two branches of the clock
+# tree that one library corner does not show, about a tenth of the 227 ps
+# insertion delay below.
+set_clock_uncertainty -hold 25 [get_clocks clk]
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
