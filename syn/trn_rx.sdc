@@ -19,13 +19,16 @@ set data_outputs [all_outputs]
 # behind a clock tree like this unit's own. After clock tree synthesis of
 # trn_seq, its tree reaches its flops 184 to 227 ps after the clock port at
 # the fast corner. A DFFHQNx1 switches at least 32 ps after its clock edge and
-# holds its input for at most 35 ps.
+# holds its input for at most 35 ps. The slow corner checks the same figures,
+# which makes its input hold checks about 100 ps stricter than its own tree.
 set port_tree_min 184
 set port_tree_max 227
 set port_clock_to_q 32
 set port_hold 35
 
-# Stand in for the tree until it is built
+# Stand in for the tree before placement. The flow drops
+# -network_latency_included when it rewrites this file, which changes only
+# the hold checks before clock tree synthesis, where no hold is repaired.
 set_clock_latency $port_tree_max [get_clocks clk]
 
 # Port delays count from the clock source, tree included

@@ -139,12 +139,8 @@ module trn_fe_checker (
   // In the seq_start cycle the correction still belongs to the ended attempt while the shadow copy
   // already holds the new limit, so that cycle is checked against the limit of the cycle before.
   assert property (@(posedge clk) disable iff (!rst_n)
-      !seq_start |->
-      $signed(trk_corr) <= $signed({1'b0, trk_limit}) && $signed(trk_corr) >= -$signed({1'b0, trk_limit}));
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      seq_start |-> $signed(trk_corr) <= $signed({1'b0, $past(trk_limit)}) &&
-      $signed(trk_corr) >= -$signed({1'b0, $past(trk_limit)}));
+      $signed(trk_corr) <= $signed({1'b0, seq_start ? $past(trk_limit) : trk_limit}) &&
+      $signed(trk_corr) >= -$signed({1'b0, seq_start ? $past(trk_limit) : trk_limit}));
 
   // Send each drift fraction beside its pass start, one pass apart
   logic [31:0] last_drift_index;

@@ -35,7 +35,6 @@ module trn_sts_checker (
     input logic [31:0] sts_mid_index,
     input logic sts_key_used,
     input logic sts_done,
-    input logic sts_saturated,
     input logic [5:0] blocks,
     input logic [15:0] sts_drift_ref,
     input logic [31:0] sts_drift_sum,
@@ -185,8 +184,6 @@ module trn_sts_checker (
 
   c_done :
   cover property (@(posedge clk) disable iff (!rst_n) sts_done);
-  c_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n) sts_done && sts_saturated);
   c_slip_in_window :
   cover property (@(posedge clk) disable iff (!rst_n) in_slip && state == StRun);
   c_tracking :
@@ -236,7 +233,6 @@ bind trn_sts trn_sts_checker u_sts_checker (
     .sts_mid_index(sts_mid_index),
     .sts_key_used(sts_key_used),
     .sts_done(sts_done),
-    .sts_saturated(sts_saturated),
     .blocks(ctl_blocks),
     .sts_drift_ref(sts_drift_ref),
     .sts_drift_sum(sts_drift_sum),

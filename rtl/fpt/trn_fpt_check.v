@@ -171,8 +171,7 @@ module trn_fpt_check (
 
   // Count the +1 and -1 chips of the code, one chip per cycle after the start. The count is
   // needed thousands of cycles later, so a sequential count replaces a 127-input adder.
-  assign chip_nonzero = (cfg_code[2*chip_index+:2] == TRN_TERN_PLUS) ||
-      (cfg_code[2*chip_index+:2] == TRN_TERN_MINUS);
+  assign chip_nonzero = cfg_code[2*chip_index];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
