@@ -467,5 +467,3 @@ Implementation notes
 The position follower works like the one of the sequence unit. It keeps the payload origin plus the slips counted so far in one register, so a lane position is one 32-bit subtraction and one small addition, in two stages. The combiner has four stages after it: weight selection and the end-of-bit compare, four 8 x 8 multiplies per lane, the sum of the three lanes, and the 25-bit accumulator. A cycle spans at most four positions and a coded bit at least 16, so at most one coded bit ends in a cycle and all finger samples of a cycle belong to one pulse. The soft value takes one more stage (shift and clamp) and the step one more. The tracking error takes three stages after the group sum: the magnitude, the leading-one count and the shift.
 
 The weights are formed once per attempt by a small sequential engine that rotates the eight finger taps past one absolute-value circuit, one barrel shifter and two 8 x 8 squares, in 19 cycles after the second read. The buffer and the status are flops, and only the buffer words are not reset, because they hold data that is never read before it is written.
-
-Synthesized alone with ``make -f syn/Makefile synth SYN_TOP=trn_pld`` and a file list of the register-file wrapper and ``rtl/pld/trn_pld.f``, the unit with its decoder maps to 45,620 ASAP7 cells (6,100 um^2) and meets 332.8 MHz at the slow corner before placement, with a worst setup slack of +946 ps on the path from ``fpt_fp`` to the finger position. The worst hold slack of -2.3 ps is on the write data of the survivor register file, which the layout's hold repair buffers. It was not placed or routed.

@@ -310,5 +310,3 @@ Implementation notes
 The window is 512 registers of 20 bits. Each of the three lanes has its own row multiplexer and 16 complex adders, which write back into the row of their sample in the same cycle, so no row is read while a write to it is in flight. The polarity shift register holds the 17 pulses that the three samples of one cycle can need, and the signs are applied to the samples a stage before the adders. The read ports have their own multiplexer, which gathers 16 consecutive taps, one from each row. They wait while the window accumulates, so that a read never returns a window in the middle of an update.
 
 Positions are computed from ``fe_index`` with one 32-bit subtraction per cycle, and the slip offset moves by one per slip. The tracking product takes four 17 x 21 multiplies in one stage and the normalisation two more.
-
-Synthesized alone with ``make synth SYN_TOP=trn_sts SYN_LIST=rtl/sts/trn_sts.f``, the unit maps to 155,100 ASAP7 cells (19,986 um^2) and meets 332.8 MHz at the slow corner before placement, with a worst setup slack of +1,297 ps and a worst hold slack of +17.2 ps. It was not placed or routed.
