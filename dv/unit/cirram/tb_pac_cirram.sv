@@ -13,7 +13,7 @@ module tb_pac_cirram;
   localparam int TapMax = (1 << 27) - 1;
   localparam int TapMin = -(1 << 27);
   localparam int PeakWindow = 16;
-  localparam int SearchLatency = 12;
+  localparam int SearchLatency = 10;
   localparam int ResultLatency = 20;
   localparam int ErrorLatency = 40;
   localparam int MaxTags = 16;
@@ -1054,7 +1054,7 @@ module tb_pac_cirram;
               item.sum,
               item.position
               ));
-          check(cycle - item.presented <= SearchLatency, $sformatf(
+          check(cycle - item.presented == SearchLatency, $sformatf(
                 "search sum of output %h after %0d cycles", index, cycle - item.presented));
         end
       end
