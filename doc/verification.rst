@@ -196,6 +196,12 @@ Test plan
    * - ``acq_agc_extend_late``
      - ci
      - Two 6 dB up steps in search with ``SETTLE`` 213 and L = 16, S = 4. The second window ends 30 samples after the first pass at or after ``R`` of the first step has opened, and its tag of 1,839 lies 32 samples inside ``idx[e] + 3*SETTLE + 81``, so the range is extended and that pass takes no decision. The frame is detected in search pass 18 and received with exactly two steps, report and both CIRs equal to the model. A model that extends only before that pass opens detects in pass 12
+   * - ``acq_agc_extend_bound``
+     - ci
+     - The same frame and steps with ``HOLDOFF`` 15, which places the second tag at 1,869, the last tag position at or below the bound of 1,871 (a unit of ``HOLDOFF`` moves the tag by 3 samples). The range is extended, and the frame is detected in search pass 18 and received with exactly two steps, report and both CIRs equal to the model
+   * - ``acq_agc_own_range_bound``
+     - ci
+     - The same with ``HOLDOFF`` 16, which places the second tag at 1,872, one sample past the bound. The step starts a range of its own, and the frame is detected in search pass 12 and received with exactly two steps, report and both CIRs equal to the model
    * - ``acq_quiet_noise_l127``, ``acq_quiet_noise_l31``
      - ci
      - Twenty noise-only windows each at 0.35 rms with L = 127 and at 0.4 rms with L = 31, AGC off and detector registers at reset, where the mean search magnitude is below one: every window ends in the acquisition timeout. With a floor limit of 4 instead of 64, the model acquires falsely in all 40 windows
