@@ -233,5 +233,6 @@ Limits
 - Results that the specification ties to cycles rather than to sample indices are modelled from the pin cycles without the pipeline latency: the acquisition timeout, the state in which an abort ends the attempt, whether the carrier word of report word 3 was captured before an abort, and gain steps counted up to the outcome cycle. Keep tests several tens of cycles away from these boundaries.
 - The window CIR is the committed set at the end of the last attempt that committed a pass.
 - The model never drops a tracking event for being too close to the one before (the front end converts one event in 19 cycles), and it applies the ``c`` and ``k`` of every event at once, so ``fe_freq`` and ``NCO_STATUS`` are not modelled cycle by cycle. The accumulator and the sequence unit send events hundreds of cycles apart, so no test meets this.
+- The final frequency word (``trn_fe_final_freq``) includes every tracking update of the attempt, while the block drops an update from ``fe_freq`` when ``seq_stop`` comes less than 21 cycles after its event.
 - The payload outcome is decided at the sample of the last step the decoder needs, while the block raises ``pld_done`` or ``pld_error`` after its final traceback. Gain steps and a time base sync in those last cycles would count in the block and not in the model, which the AGC freeze and the tests avoid.
 - The model never drops a gain tag. The accumulator holds four waiting tags and drops the oldest for a fifth, which only AGC settings outside the specification can cause.

@@ -138,7 +138,7 @@ The register image that is loaded into the model covers ``FRAME`` to ``STS_COUNT
 
 Aborted attempts are not compared with the model, because the model has no abort in its pin interface. Attempts with RAM errors planted through ``inject`` are not compared either, because the model does not see the RAM, unless the case plants a double-bit word with ``inject_at``, whose tap and sample the model is told, and neither is an attempt that ends with the CIR-held error, because the model is not told of the hold. All of them are checked for their outcome code and state. After a CIR-held error the model keeps the committed CIR of the last compared attempt, so the held CIR is still read back against it.
 
-The packet checks are: the 0xA5 marker, ``m_axis_tlast`` exactly on the last word of the length given by word 0, and ``m_axis_tkeep``. The packet must have as many words as the model's, and every payload word and its ``m_axis_tkeep`` must equal the model's. The testbench also records the payload tracking events on ``pld_trk_*`` inside ``trn_rx``, the front end's tracking input, and every event of a compared attempt must equal the model's in its index relative to the first sample and in both parts of its vector. The events belong to the attempt whose ``seq_arm_index`` they carry, so a report that the stream holds back until a later attempt has run still gets its own. The runner also compares the payload of every ``TRN_OK`` report with the octets the generator sent, and checks that a length or CRC error carries the length octet sent in word 15 and no payload words. ``PLD_CFG`` is loaded into the model with the other configuration registers. A case that sets ``pld_status`` reads ``PLD_STATUS`` after every attempt and compares it with the model's payload status. The cases ``pld_lengths``, ``pld_bursts``, ``pld_length_invalid``, ``pld_crc_error``, ``pld_noisy_multipath``, ``pld_soft_shift``, ``pld_enable_mismatch``, ``pld_random`` and ``pld_fast_ppm`` set it. In the same way the script command ``check_fp_drift`` compares all 32 bits of ``FP_DRIFT`` with the model's drift correction of the preamble timestamp, and ``check_nco`` compares ``NCO_STATUS`` with the model's final frequency word. Each can also require a sign of the correction or a least size of the tracking correction, so that the case fails when its frame no longer reaches the condition it was written for. A report of an attempt with ``PLD_EN`` clear must carry no payload fields. With ``TRN_TB_PLUSARGS=+pld_trace`` in the environment of ``run_case.py``, the testbench prints the soft pairs at the decoder ports and the payload tracking events of the block, and after each scored attempt those of the model, so that you can find the first coded bit where the two part. A cycle watchdog ends a test that runs too long, and the runner fails it.
+The packet checks are: the 0xA5 marker, ``m_axis_tlast`` exactly on the last word of the length given by word 0, and ``m_axis_tkeep``. The packet must have as many words as the model's, and every payload word and its ``m_axis_tkeep`` must equal the model's. The testbench also records the payload tracking events on ``pld_trk_*`` inside ``trn_rx``, the front end's tracking input, and every event of a compared attempt must equal the model's in its index relative to the first sample and in both parts of its vector. The events belong to the attempt whose ``seq_arm_index`` they carry, so a report that the stream holds back until a later attempt has run still gets its own. The runner also compares the payload of every ``TRN_OK`` report with the octets the generator sent, and checks that a length or CRC error carries the length octet sent in word 15 and no payload words. ``PLD_CFG`` is loaded into the model with the other configuration registers. A case that sets ``pld_status`` reads ``PLD_STATUS`` after every attempt and compares it with the model's payload status. The cases ``pld_lengths``, ``pld_bursts``, ``pld_length_invalid``, ``pld_crc_error``, ``pld_noisy_multipath``, ``pld_soft_shift``, ``pld_enable_mismatch``, ``pld_random`` and ``pld_fast_ppm`` set it. A report of an attempt with ``PLD_EN`` clear must carry no payload fields. With ``TRN_TB_PLUSARGS=+pld_trace`` in the environment of ``run_case.py``, the testbench prints the soft pairs at the decoder ports and the payload tracking events of the block, and after each scored attempt those of the model, so that you can find the first coded bit where the two part. The script command ``check_fp_drift`` compares all 32 bits of ``FP_DRIFT`` with the model's drift correction of the preamble timestamp, and ``check_nco`` compares ``NCO_STATUS`` with the model's final frequency word. ``check_nco`` needs the last tracking event of the attempt more than 21 cycles before ``seq_stop``, because the block drops a later update while the model keeps it. It prints that distance and fails when it is 21 cycles or less. Each command can also require a sign of the correction or a least size of the tracking correction, so that the case fails when its frame no longer reaches the condition it was written for. A cycle watchdog ends a test that runs too long, and the runner fails it.
 
 Port checker
 ~~~~~~~~~~~~
@@ -252,7 +252,7 @@ Test plan
      - A frame at -30 ppm whose preamble timestamp gets a drift correction of -31 in the model: ``FP_DRIFT`` reads 0x0000FFE1, the correction in ``DRIFT`` and bits [31:16] zero
    * - ``trk_limit_lowered``
      - ci
-     - A frame with a 2 kHz carrier residual from the NCO load on ends with a tracking correction of 31 under the reset ``TRK_LIMIT``. ``TRK_LIMIT`` is then lowered to 16 while idle and a second such frame is received with its correction held at 16. The old correction must not trip the front-end checker at ``seq_start``, and both reports and ``NCO_STATUS`` equal the model
+     - A frame with a 2 kHz carrier residual from the NCO load on ends with a tracking correction of 31 under the reset ``TRK_LIMIT``. ``TRK_LIMIT`` is then lowered to 16 while idle and a second such frame is received with its correction held at 16. The old correction must not trip the front-end checker at ``seq_start``, and both reports and ``NCO_STATUS`` equal the model. The last tracking event of each attempt comes more than 300 cycles before ``seq_stop``
    * - ``noise_forced_acq``
      - ci
      - 200 noise-only windows of 24,000 samples with the registers of an L = 31 frame, and acquisition forced through by ``THR`` 1/256 and one confirmation pass: at least 190 windows acquire and none reports success

@@ -324,6 +324,33 @@ module trn_tb_top;
       $display("PLD_TRK_RTL %0d %0d %0d", int'(u_dut.pld_trk_index - u_dut.seq_arm_index), $signed(u_dut.pld_trk_re),
                $signed(u_dut.pld_trk_im));
   end
+
+`ifndef TRN_GATE
+  // Record the last tracking event and the seq_stop of each attempt. The front
+  // end drops an update whose event came less than 21 cycles before seq_stop,
+  // while the model's final frequency word keeps it.
+  longint track_last_cycle = -1;
+  longint track_stop_cycle = -1;
+  bit track_attempt_open = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n || in_reset) begin
+      track_attempt_open = 1'b0;
+    end else begin
+      if (u_dut.seq_start === 1'b1) begin
+        track_attempt_open = 1'b1;
+        track_last_cycle = -1;
+      end
+      if (track_attempt_open && (u_dut.pac_trk_valid === 1'b1 || u_dut.sts_trk_valid === 1'b1 ||
+                                 u_dut.pld_trk_valid === 1'b1))
+        track_last_cycle = cycle;
+      if (u_dut.seq_stop === 1'b1) begin
+        track_attempt_open = 1'b0;
+        track_stop_cycle = cycle;
+      end
+    end
+  end
+`endif
+
   // Draw from the TREADY generator, a 32-bit xorshift with its own seed so
   // that the pattern does not move when other processes draw numbers
   function automatic int unsigned tready_draw(input int unsigned limit);
@@ -1113,6 +1140,20 @@ module trn_tb_top;
       fail($sformatf("NCO_STATUS %08h error %b, model %08h", rdata, error, expected));
     if (correction < least && correction > -least)
       fail($sformatf("tracking correction %0d of the model, the case needs at least %0d", correction, least));
+
+    // Require the last tracking event more than 21 cycles before seq_stop
+`ifndef TRN_GATE
+    if (track_last_cycle < 0) begin
+      $display("NCO_STATUS no tracking event in the attempt");
+    end else begin
+      $display("NCO_STATUS last tracking event %0d cycles before seq_stop", track_stop_cycle - track_last_cycle);
+      if (track_stop_cycle - track_last_cycle <= 21)
+        fail($sformatf("last tracking event %0d cycles before seq_stop, check_nco needs more than 21",
+                       track_stop_cycle - track_last_cycle));
+    end
+`else
+    fail("check_nco needs the tracking events, which the gate netlist does not show");
+`endif
   endtask
 
   // Double-bit and single-bit RAM errors through the RAM model backdoor
