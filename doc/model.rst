@@ -191,7 +191,7 @@ Self-test
    * - ``acq_gain_restart``, ``acq_gain_ignored``, ``acq_gain_extend``
      - Gain tags in search: an up step blocks the decision of the passes that mix gain levels and numbers the next pass 1 again, a down step and an up step that reaches no output of the attempt change nothing, and a second up step before the restart extends the blocked range
    * - ``acq_gain_extend_late``, ``acq_gain_own_range``
-     - A second up step that arrives after the first pass at or after ``R`` of the first step has opened, with ``SETTLE`` = 16: at ``g = idx[e] + 3*SETTLE + 81`` = 640 it still extends the range and that pass keeps its number, and at 641 it starts a range of its own
+     - A second up step that arrives after the first pass at or after ``R`` of the first step has opened, with ``SETTLE`` = 16. At ``g = idx[e] + 3*SETTLE + 81`` = 640 it still extends the range and that pass keeps its number, and at 641 it starts a range of its own
    * - ``pac_unit_exact_sums``, ``pac_unit_peak_hold``
      - The accumulator alone: exact sums through a gain step with the peak tap moving from ``P/4`` to the impulse once four symbols are committed, and an impulse outside the metric taps of ``P/4``, which leaves one committed symbol and freezes the AGC at pass 1
    * - ``pac_unit_level_drop``

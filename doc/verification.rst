@@ -249,7 +249,7 @@ Test plan
      - Noise-free single-path frames at +15, -15, +40 and -40 ppm with 64-symbol preambles, three delays each: every timestamp within 3 cm of the truth, which needs the fractional drift over the accumulation corrected
    * - ``fp_drift_negative``
      - ci
-     - A frame at -30 ppm whose preamble timestamp gets a drift correction of -31 in the model: ``FP_DRIFT`` reads 0x0000FFE1, the correction in ``DRIFT`` and bits [31:16] zero
+     - A frame at -30 ppm whose preamble timestamp gets a drift correction of -31 in the model. ``FP_DRIFT`` must read 0x0000FFE1, with the correction in ``DRIFT`` and bits [31:16] zero
    * - ``trk_limit_lowered``
      - ci
      - A frame with a 2 kHz carrier residual from the NCO load on ends with a tracking correction of 31 under the reset ``TRK_LIMIT``. ``TRK_LIMIT`` is then lowered to 16 while idle and a second such frame is received with its correction held at 16. The old correction must not trip the front-end checker at ``seq_start``, and both reports and ``NCO_STATUS`` equal the model. The last tracking event of each attempt comes more than 300 cycles before ``seq_stop``

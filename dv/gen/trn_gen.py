@@ -396,10 +396,10 @@ def build_segment(seg, seed, parts=None):
 
 # Register image
 
-def ternary_field(values, tens=()):
+def ternary_field(values, ten_positions=()):
     word = 0
     for i, value in enumerate(values):
-        bits = 0b10 if i in tens else TERN_BITS[int(value)]
+        bits = 0b10 if i in ten_positions else TERN_BITS[int(value)]
         word |= bits << (2 * i)
     return word
 
@@ -428,10 +428,10 @@ def frame_registers(frame, truth):
                    | ((burst.bit_length() - 1) << 25))
     regs[0x018] = ternary_field(sfd)
     code = truth["code"]
-    tens = ten_chips(frame, code)
+    ten_positions = ten_chips(frame, code)
     for register in range(8):
         first = 16 * register
-        regs[0x020 + 4 * register] = ternary_field(code[first:first + 16], {j - first for j in tens})
+        regs[0x020 + 4 * register] = ternary_field(code[first:first + 16], {j - first for j in ten_positions})
     regs[0x06C] = int(round(2 ** 24 / truth["P"]))
     if "key" in frame:
         key = frame.get("rx_key", frame["key"])

@@ -197,8 +197,9 @@ void trn_acq_tag(trn_ctx *ctx, int64_t index, int ratio) {
     return;
 
   /* Extend the last range when the tag leads the return of its last element.
-     The bound is in samples: the tag leads its sample by SETTLE cycles at
-     the pins, and a sample takes 28 cycles from the pins to its sum */
+     The bound is counted in samples. The tag leads its sample by SETTLE
+     cycles at the pins, and a sample takes 28 cycles from the pins to its
+     sum */
   if (a->restart_seen) {
     int64_t last = (a->restart_at - 1) / c->period * c->period + c->period - 1;
     if (index <= last + 3 * (int64_t)c->agc_settle + 81) {
