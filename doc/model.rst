@@ -191,7 +191,7 @@ Self-test
    * - ``acq_gain_restart``, ``acq_gain_ignored``, ``acq_gain_extend``
      - Gain tags in search: an up step blocks the decision of the passes that mix gain levels and numbers the next pass 1 again, a down step and an up step that reaches no output of the attempt change nothing, and a second up step before the restart extends the blocked range
    * - ``acq_gain_extend_late``, ``acq_gain_own_range``
-     - A second up step that arrives after the first pass at or after ``R`` of the first step has opened, with ``SETTLE`` = 16: at ``g = idx[e] + 3*SETTLE + 81`` = 640 it still extends the range and that pass keeps its number, and at 641 it starts a range of its own
+     - A second up step that arrives after the first pass at or after ``R`` of the first step has opened, with ``SETTLE`` = 16. At ``g = idx[e] + 3*SETTLE + 81`` = 640 it still extends the range and that pass keeps its number, and at 641 it starts a range of its own
    * - ``pac_unit_exact_sums``, ``pac_unit_peak_hold``
      - The accumulator alone: exact sums through a gain step with the peak tap moving from ``P/4`` to the impulse once four symbols are committed, and an impulse outside the metric taps of ``P/4``, which leaves one committed symbol and freezes the AGC at pass 1
    * - ``pac_unit_level_drop``
@@ -233,5 +233,6 @@ Limits
 - Results that the specification ties to cycles rather than to sample indices are modelled from the pin cycles without the pipeline latency: the acquisition timeout, the state in which an abort ends the attempt, whether the carrier word of report word 3 was captured before an abort, and gain steps counted up to the outcome cycle. Keep tests several tens of cycles away from these boundaries.
 - The window CIR is the committed set at the end of the last attempt that committed a pass.
 - The model never drops a tracking event for being too close to the one before (the front end converts one event in 19 cycles), and it applies the ``c`` and ``k`` of every event at once, so ``fe_freq`` and ``NCO_STATUS`` are not modelled cycle by cycle. The accumulator and the sequence unit send events hundreds of cycles apart, so no test meets this.
+- The final frequency word (``trn_fe_final_freq``) includes every tracking update of the attempt, while the block drops an update from ``fe_freq`` when ``seq_stop`` comes less than 21 cycles after its event.
 - The payload outcome is decided at the sample of the last step the decoder needs, while the block raises ``pld_done`` or ``pld_error`` after its final traceback. Gain steps and a time base sync in those last cycles would count in the block and not in the model, which the AGC freeze and the tests avoid.
 - The model never drops a gain tag. The accumulator holds four waiting tags and drops the oldest for a fifth, which only AGC settings outside the specification can cause.

@@ -138,7 +138,7 @@ The register image that is loaded into the model covers ``FRAME`` to ``STS_COUNT
 
 Aborted attempts are not compared with the model, because the model has no abort in its pin interface. Attempts with RAM errors planted through ``inject`` are not compared either, because the model does not see the RAM, unless the case plants a double-bit word with ``inject_at``, whose tap and sample the model is told, and neither is an attempt that ends with the CIR-held error, because the model is not told of the hold. All of them are checked for their outcome code and state. After a CIR-held error the model keeps the committed CIR of the last compared attempt, so the held CIR is still read back against it.
 
-The packet checks are: the 0xA5 marker, ``m_axis_tlast`` exactly on the last word of the length given by word 0, and ``m_axis_tkeep``. The packet must have as many words as the model's, and every payload word and its ``m_axis_tkeep`` must equal the model's. The testbench also records the payload tracking events on ``pld_trk_*`` inside ``trn_rx``, the front end's tracking input, and every event of a compared attempt must equal the model's in its index relative to the first sample and in both parts of its vector. The events belong to the attempt whose ``seq_arm_index`` they carry, so a report that the stream holds back until a later attempt has run still gets its own. The runner also compares the payload of every ``TRN_OK`` report with the octets the generator sent, and checks that a length or CRC error carries the length octet sent in word 15 and no payload words. ``PLD_CFG`` is loaded into the model with the other configuration registers. A case that sets ``pld_status`` reads ``PLD_STATUS`` after every attempt and compares it with the model's payload status. The cases ``pld_lengths``, ``pld_bursts``, ``pld_length_invalid``, ``pld_crc_error``, ``pld_noisy_multipath``, ``pld_soft_shift``, ``pld_enable_mismatch``, ``pld_random`` and ``pld_fast_ppm`` set it. In the same way the script command ``check_fp_drift`` compares all 32 bits of ``FP_DRIFT`` with the model's drift correction of the preamble timestamp, and ``check_nco`` compares ``NCO_STATUS`` with the model's final frequency word. Each can also require a sign of the correction or a least size of the tracking correction, so that the case fails when its frame no longer reaches the condition it was written for. A report of an attempt with ``PLD_EN`` clear must carry no payload fields. With ``TRN_TB_PLUSARGS=+pld_trace`` in the environment of ``run_case.py``, the testbench prints the soft pairs at the decoder ports and the payload tracking events of the block, and after each scored attempt those of the model, so that you can find the first coded bit where the two part. A cycle watchdog ends a test that runs too long, and the runner fails it.
+The packet checks are: the 0xA5 marker, ``m_axis_tlast`` exactly on the last word of the length given by word 0, and ``m_axis_tkeep``. The packet must have as many words as the model's, and every payload word and its ``m_axis_tkeep`` must equal the model's. The testbench also records the payload tracking events on ``pld_trk_*`` inside ``trn_rx``, the front end's tracking input, and every event of a compared attempt must equal the model's in its index relative to the first sample and in both parts of its vector. The events belong to the attempt whose ``seq_arm_index`` they carry, so a report that the stream holds back until a later attempt has run still gets its own. The runner also compares the payload of every ``TRN_OK`` report with the octets the generator sent, and checks that a length or CRC error carries the length octet sent in word 15 and no payload words. ``PLD_CFG`` is loaded into the model with the other configuration registers. A case that sets ``pld_status`` reads ``PLD_STATUS`` after every attempt and compares it with the model's payload status. The cases ``pld_lengths``, ``pld_bursts``, ``pld_length_invalid``, ``pld_crc_error``, ``pld_noisy_multipath``, ``pld_soft_shift``, ``pld_enable_mismatch``, ``pld_random`` and ``pld_fast_ppm`` set it. A report of an attempt with ``PLD_EN`` clear must carry no payload fields. With ``TRN_TB_PLUSARGS=+pld_trace`` in the environment of ``run_case.py``, the testbench prints the soft pairs at the decoder ports and the payload tracking events of the block, and after each scored attempt those of the model, so that you can find the first coded bit where the two part. The script command ``check_fp_drift`` compares all 32 bits of ``FP_DRIFT`` with the model's drift correction of the preamble timestamp, and ``check_nco`` compares ``NCO_STATUS`` with the model's final frequency word. ``check_nco`` needs the last tracking event of the attempt more than 21 cycles before ``seq_stop``, because the block drops a later update while the model keeps it. It prints that distance and fails when it is 21 cycles or less. Each command can also require a sign of the correction or a least size of the tracking correction, so that the case fails when its frame no longer reaches the condition it was written for. A cycle watchdog ends a test that runs too long, and the runner fails it.
 
 Port checker
 ~~~~~~~~~~~~
@@ -196,6 +196,12 @@ Test plan
    * - ``acq_agc_extend_late``
      - ci
      - Two 6 dB up steps in search with ``SETTLE`` 213 and L = 16, S = 4. The second window ends 30 samples after the first pass at or after ``R`` of the first step has opened, and its tag of 1,839 lies 32 samples inside ``idx[e] + 3*SETTLE + 81``, so the range is extended and that pass takes no decision. The frame is detected in search pass 18 and received with exactly two steps, report and both CIRs equal to the model. A model that extends only before that pass opens detects in pass 12
+   * - ``acq_agc_extend_bound``
+     - ci
+     - The same frame and steps with ``HOLDOFF`` 15, which places the second tag at 1,869, the last tag position at or below the bound of 1,871 (a unit of ``HOLDOFF`` moves the tag by 3 samples). The range is extended, and the frame is detected in search pass 18 and received with exactly two steps, report and both CIRs equal to the model
+   * - ``acq_agc_own_range_bound``
+     - ci
+     - The same with ``HOLDOFF`` 16, which places the second tag at 1,872, one sample past the bound. The step starts a range of its own, and the frame is detected in search pass 12 and received with exactly two steps, report and both CIRs equal to the model
    * - ``acq_quiet_noise_l127``, ``acq_quiet_noise_l31``
      - ci
      - Twenty noise-only windows each at 0.35 rms with L = 127 and at 0.4 rms with L = 31, AGC off and detector registers at reset, where the mean search magnitude is below one: every window ends in the acquisition timeout. With a floor limit of 4 instead of 64, the model acquires falsely in all 40 windows
@@ -243,10 +249,10 @@ Test plan
      - Noise-free single-path frames at +15, -15, +40 and -40 ppm with 64-symbol preambles, three delays each: every timestamp within 3 cm of the truth, which needs the fractional drift over the accumulation corrected
    * - ``fp_drift_negative``
      - ci
-     - A frame at -30 ppm whose preamble timestamp gets a drift correction of -31 in the model: ``FP_DRIFT`` reads 0x0000FFE1, the correction in ``DRIFT`` and bits [31:16] zero
+     - A frame at -30 ppm whose preamble timestamp gets a drift correction of -31 in the model. ``FP_DRIFT`` must read 0x0000FFE1, with the correction in ``DRIFT`` and bits [31:16] zero
    * - ``trk_limit_lowered``
      - ci
-     - A frame with a 2 kHz carrier residual from the NCO load on ends with a tracking correction of 31 under the reset ``TRK_LIMIT``. ``TRK_LIMIT`` is then lowered to 16 while idle and a second such frame is received with its correction held at 16. The old correction must not trip the front-end checker at ``seq_start``, and both reports and ``NCO_STATUS`` equal the model
+     - A frame with a 2 kHz carrier residual from the NCO load on ends with a tracking correction of 31 under the reset ``TRK_LIMIT``. ``TRK_LIMIT`` is then lowered to 16 while idle and a second such frame is received with its correction held at 16. The old correction must not trip the front-end checker at ``seq_start``, and both reports and ``NCO_STATUS`` equal the model. The last tracking event of each attempt comes more than 300 cycles before ``seq_stop``
    * - ``noise_forced_acq``
      - ci
      - 200 noise-only windows of 24,000 samples with the registers of an L = 31 frame, and acquisition forced through by ``THR`` 1/256 and one confirmation pass: at least 190 windows acquire and none reports success
@@ -1087,7 +1093,7 @@ Every attempt runs random samples, a transmitted code, extreme values, single pu
 CIR RAM pipeline
 ~~~~~~~~~~~~~~~~
 
-The bench acts as the acquisition unit. It presents three matched filter outputs and magnitudes per cycle with their index and time base, sends ``acq_coh_start``, gain tags, slips and read requests, and plants bit errors with ``inject_flip``. Its model follows the accumulator specification output by output: search sums with the leak shift, coherent passes with the pending scale, the pending slip and saturation, the symbol metric with exact 128-bit division, commit and discard, the peak tap (``P/4`` until ``N`` reaches 4), tracking, freeze, SFD detection and rejection, the two test passes, the rescale pass, and the contents of both RAM sets. Every returned search sum is compared within its 12-cycle limit, and every event within 20 cycles of the end of its pass. Committed CIRs are read back through both read ports. The configuration ports are scrambled after ``seq_start``, because the unit must keep its own copy. Coherent passes carry a channel of one strong path with a few echoes times a symbol of +1, -1 or 0, plus noise, and the channel moves by one sample with every slip.
+The bench acts as the acquisition unit. It presents three matched filter outputs and magnitudes per cycle with their index and time base, sends ``acq_coh_start``, gain tags, slips and read requests, and plants bit errors with ``inject_flip``. Its model follows the accumulator specification output by output: search sums with the leak shift, coherent passes with the pending scale, the pending slip and saturation, the symbol metric with exact 128-bit division, commit and discard, the peak tap (``P/4`` until ``N`` reaches 4), tracking, freeze, SFD detection and rejection, the two test passes, the rescale pass, and the contents of both RAM sets. Every returned search sum is checked to arrive exactly 10 cycles after its output, and every event within 20 cycles of the end of its pass. Committed CIRs are read back through both read ports. The configuration ports are scrambled after ``seq_start``, because the unit must keep its own copy. Coherent passes carry a channel of one strong path with a few echoes times a symbol of +1, -1 or 0, plus noise, and the channel moves by one sample with every slip.
 
 .. list-table::
    :header-rows: 1
