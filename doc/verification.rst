@@ -132,7 +132,7 @@ The time base starts at 0xFF_FFF0_0000, so it wraps during every test, and adds 
 Scoreboard
 ~~~~~~~~~~
 
-The testbench records the pins of every cycle (samples, ``tb_sync``, ``tb_time`` and ``rf_gain``). When a report packet arrives, it finds the attempt's first-sample cycle from the arm time in words 2 and 3. For an attempt armed by the host, that cycle must be exactly ``TRN_ARM_LAT`` cycles after the access phase of the arm write. It then loads the register image in force at the arm into the model, arms the model with the arm time, and pushes every recorded cycle from the first sample on until the model has decided. The ``rf_gain`` of every pushed cycle must equal the model's, and the 16 report words must equal the model's bit for bit. Only the attempt number is masked, because the model counts its own arms. The testbench checks the attempt number itself against the reports since reset. After a successful attempt the case can read the preamble CIR window over APB, ``P`` taps, and compare every word with the model's committed CIR. In the same way it can read the STS CIR window at 0x1000 (512 words) and compare it with the model's window. That check needs a window that the model knows exactly, so it fails when the last scored attempt ended inside its window. The preamble check follows every attempt that is expected to succeed in a case that sets ``cir``. The STS check follows every attempt of a case that sets ``sts``, or ``cir`` when ``sts`` is not given, and a segment can turn it off with ``"expect": {"sts": false}``. In the ``ci`` set that makes 62 STS window comparisons in 31 cases, with AGC steps, multipath and drift among them.
+The testbench records the pins of every cycle (samples, ``tb_sync``, ``tb_time`` and ``rf_gain``). When a report packet arrives, it finds the attempt's first-sample cycle from the arm time in words 2 and 3. For an attempt armed by the host, that cycle must be exactly ``TRN_ARM_LAT`` cycles after the access phase of the arm write. It then loads the register image in force at the arm into the model, arms the model with the arm time, and pushes every recorded cycle from the first sample on until the model has decided. The ``rf_gain`` of every pushed cycle must equal the model's, and the 16 report words must equal the model's bit for bit. Only the attempt number is masked, because the model counts its own arms. The testbench checks the attempt number itself against the reports since reset. After a successful attempt the case can read the preamble CIR window over APB, ``P`` taps, and compare every word with the model's committed CIR. In the same way it can read the STS CIR window at 0x1000 (512 words) and compare it with the model's window. That check needs a window that the model knows exactly, so it fails when the last scored attempt ended inside its window. The preamble check follows every attempt that is expected to succeed in a case that sets ``cir``. The STS check follows every attempt of a case that sets ``sts``, or ``cir`` when ``sts`` is not given, and a segment can turn it off with ``"expect": {"sts": false}``. In the ``ci`` set that makes 70 STS window comparisons in 36 cases, with AGC steps, multipath and drift among them.
 
 The register image that is loaded into the model covers ``FRAME`` to ``STS_COUNTER3``, ``STS_CFG``, ``TRK_STEP`` and ``TRK_LIMIT``. Every attempt of a case is preceded by a write of ``STS_COMMIT``, unless the case sets ``"sts_commit": false``. The testbench logs each commit and replays the commits up to the arm cycle into the model before it arms it, because a commit only sets the fresh flag.
 
@@ -495,7 +495,7 @@ The points are defined as follows where the table is too short:
 - The windows are served only outside the running states, and the first-path unit reads from ``pac_done`` on and lowers its request in the cycle after ``seq_stop``. The one cycle in which a served window read can be launched while a first-path read starts is therefore the ``REPORT`` cycle of an attempt that ends during the first-path run. The accumulator then takes the first-path request, and the window request, raised in the next cycle, is served after it.
 - The accumulator sends the AGC freeze for the SFD pass at the latest, so the gain step points cover ``SEARCH``, ``CFO`` and ``ACCUM``, the last before and after the first commit. A read by the payload unit has no point, because the accumulator does not report its uncorrectable-word flag.
 
-On this release ``make -f dv/tb/Makefile ci`` ran the 95 cases of the ``ci`` set, 94 passed and ``level_drop_late`` failed as listed in ``dv/known_failures.txt``, and ``make cover-points`` found all 54 points hit in under one second. The points need no run of their own, but they need the testbench built with ``--coverage-user``. Measured with valgrind's callgrind on ``reset_report``, that build executes 11% more instructions than one without the option: 5% for the cover properties that the assertion checkers already held, and 5% for the cover checkers above.
+On this release ``make -f dv/tb/Makefile ci``, run by ``.ci/run``, passed all 102 cases of the ``ci`` set, and ``make cover-points`` found all 54 points hit in 3 s. The points need no run of their own, but they need the testbench built with ``--coverage-user``. Measured with valgrind's callgrind on ``reset_report``, that build executes 11% more instructions than one without the option: 5% for the cover properties that the assertion checkers already held, and 5% for the cover checkers above.
 
 .. list-table::
    :header-rows: 1

@@ -68,7 +68,7 @@ It installs the Debian and Python packages it needs (the Python ones into `build
 | `make formal` | SymbiYosys proofs with a cover task each (see Formal proofs below) |
 | `make mutants` | Every row of the mutant table against its own test in a copy of the repository, with the equivalence proofs of the rows that survive |
 
-On this release `make test` took 32.1 min and ended 377 passed, 0 failed, with the five listed known failures reported, run two suites at a time on a machine of 8 cores that also ran a layout. `make lint` took 46 s, `make coverage` and `make cover-points` a few seconds each, and `make elab` 22 s. `make mutants` took 19 min for 38 rows, four at a time, and ended 37 passed, 0 failed: 29 killed, 6 proved equivalent, 2 waived (M002, M028) and M010 a listed known failure with no decided proof. That run of `.ci/run`, on a clean clone with an empty `HOME`, stopped at `make cover-points`, where two cover points missed, and `make formal` failed there on a file list that still named a removed accumulator file. After the two cases were re-timed and the held-set proof was fixed, the `ci` set on a clean clone of the final tree passed all 96 cases, `make cover-points` then hit all 54 points, and `make formal` passed its 18 tasks in 3.9 min, but the whole of `.ci/run` has not been repeated in one piece. It took about an hour in all. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld` and `make measure-cfo` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
+On this release `.ci/run` passed on a clean clone with an empty `HOME` in 63 min, on a machine of 8 cores that also ran two layouts. `make test` took 41.0 min and ended 385 passed, 0 failed, with the five listed known failures reported, two suites at a time. `make lint` took 42 s, `make coverage` 5 s, `make cover-points` 3 s (54 of 54 points hit), `make elab` 21 s and `make formal` 3.5 min for its 18 tasks. `make mutants` took 17 min for 38 rows, four at a time, and ended 37 passed, 0 failed: 29 killed, 6 proved equivalent, 2 waived (M002, M028) and M010 a listed known failure with no decided proof. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld` and `make measure-cfo` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
 
 ## Measured results
 
@@ -118,21 +118,21 @@ Each property is also written as concurrent SVA in the bound checkers and runs i
 
 ## Synthesis, layout and gate level
 
-Each unit was synthesized alone with `make -f syn/Makefile synth SYN_TOP=unit SYN_LIST=...` (a list with the common cells and the unit) and timed at the slow corner against `syn/trn_rx.sdc` (332.8 MHz), before placement, so only data pins are timed:
+Each unit was synthesized alone on this release with `make synth SYN_TOP=unit`, which reads the whole synthesis list and keeps the unit, and timed at the slow corner against `syn/trn_rx.sdc` before placement. The timing step was repeated on the same netlists with the final constraints, whose hold uncertainty is lower than in the synthesis runs. `trn_fpt` was synthesized before one line of its chip count was rewritten in a logically equivalent form.
 
-| Unit | Cells | Worst setup slack | Worst hold slack | RTL |
-| --- | --- | --- | --- | --- |
-| `trn_fe` | 53,219 | +72.9 ps | +16.9 ps | this release |
-| `trn_acq` | 162,117 | +504.1 ps | +17.2 ps | this release |
-| `trn_pac` | 95,169 | +860.4 ps | +17.2 ps | before the two-pass false-SFD test |
-| `trn_sts` | 155,100 | +1,297 ps | +17.2 ps | previous release |
-| `trn_fpt` | 64,225 | +1,239.7 ps | +17.2 ps | this release |
-| `trn_pld` | 45,620 | +946 ps | -2.3 ps | previous release |
-| `trn_seq` | 33,532 | +1,338.2 ps | +28.2 ps | before the `PATH_LIMIT.MULT` port |
+| Unit | Cells | Worst setup slack | Worst hold slack before layout |
+| --- | --- | --- | --- |
+| `trn_fe` | 53,219 | +299.9 ps | -50.7 ps |
+| `trn_acq` | 162,117 | +731.1 ps | -50.7 ps |
+| `trn_pac` | 95,422 | +1,052.7 ps | -50.7 ps |
+| `trn_sts` | 162,711 | +1,112.3 ps | -50.7 ps |
+| `trn_fpt` | 64,613 | +1,198.9 ps | -33.5 ps |
+| `trn_pld` | 45,290 | +1,112.2 ps | -50.7 ps |
+| `trn_seq` | 33,978 | +1,607.1 ps | -38.3 ps |
 
-`trn_fpt` grew from 36,936 cells with the four vectoring steps of its eight magnitude lanes. The worst paths of `trn_fe` run from the input ports (`seq_start`, `cfg_drift_ratio`) into the drift accumulator, whose input delay is 900 ps.
+Before placement the clock is ideal, with a latency of 227 ps that stands in for the clock tree. The negative hold slack lies on the paths from input ports straight into flops, where the constraints let an input change 216 ps after the clock edge while the flop holds it until after 227 ps plus its hold time and 25 ps of uncertainty. It is the delay that the layout's hold repair must add. The worst setup paths of `trn_fe` and `trn_acq` run from input ports, whose maximum delay is 900 ps, into the drift accumulator and the carrier estimate.
 
-`make synth` of the whole block, on the RTL before the carrier, first-path and false-SFD changes of this release, gave 581,717 cells and 85,831 um^2, a worst setup slack of +995.4 ps and a worst hold slack of -2.3 ps. The negative hold slack lies on the paths from the decision flops of the Viterbi decoder straight into the write-data pins of the survivor register file, whose hold time is 50 ps. The layout's hold repair is expected to buffer them, but `trn_pld` has not been through layout.
+`make synth` of the whole block was not run on this release. Its last run, on the RTL before the carrier, first-path and false-SFD changes and under the earlier constraints (a port minimum input delay of 550 ps and a hold uncertainty of 50 ps), gave 581,717 cells and 85,831 um^2 and a worst setup slack of +995.4 ps. Its timing does not check the release of the reset, because the reset net is not buffered before placement. Each unit's layout checks it instead, where `rst_n` is an input timed by the recovery and removal checks of every reset flop.
 
 The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one config and SDC, because the block is far past 40,000 cells, and `scripts/pnr_check.py` reads each run. On this release only `trn_seq` was laid out, whole, from the RTL before the `PATH_LIMIT.MULT` port:
 
@@ -142,7 +142,7 @@ The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one confi
 
 Every net is routed with no router DRC violation, but the fast corner misses hold by 3.4 ps, so the run fails its check. The other units have no routed result on this release.
 
-`make gate` was run unit by unit, each unit's module taken from the netlist of `make synth` among the RTL of the other units. Every unit netlist left reset from X in Icarus with `pready`, `pslverr`, `m_axis_tvalid`, `m_axis_tlast`, `irq` and `rf_gain` known from the fourth cycle of reset, and passed one clean frame (case `gate_clean`) in Verilator with its report equal to the model. The whole netlist was not simulated, because its Icarus compile passed 7 GB of memory.
+`make gate` was not run on this release. On the previous release it was run unit by unit, each unit's module taken from the netlist of `make synth` among the RTL of the other units. Every unit netlist left reset from X in Icarus with `pready`, `pslverr`, `m_axis_tvalid`, `m_axis_tlast`, `irq` and `rf_gain` known from the fourth cycle of reset, and passed one clean frame (case `gate_clean`) in Verilator with its report equal to the model. The whole netlist was not simulated, because its Icarus compile passed 7 GB of memory.
 
 ## Known issues
 
@@ -159,7 +159,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - `make gate` simulated each unit's netlist among the RTL of the others, not the whole netlist, which passed 7 GB in Icarus.
 - Mutant M010 (the attempt-start clear of the first-path engine's slip register) survives its test and has no decided proof on the present engine: its output miter ran over 90 minutes in ABC and k-induction ran over 25 minutes, both undecided. It is listed in `dv/mutants/known_failures.txt`.
 - CIR RAM set ownership inside the accumulator is proved only for the lanes issued while the CIR is held and for the port readers. The writes still in flight when a hold starts, the set that coherent passes write and the switch of the port set are checked in simulation only. The one-report-per-attempt property is composed of three proofs, not one end-to-end property.
-- `.ci/run` took about an hour on this release (`make test` 32 min two suites at a time beside a layout run, `make mutants` 19 min), against an aim of half an hour. It has not been timed on an idle machine.
+- `.ci/run` took 63 min on this release (`make test` 41 min two suites at a time beside two layout runs, `make mutants` 17 min), against an aim of half an hour. It has not been timed on an idle machine.
 - The payload has no measured bit-error rate, because the requirements set no payload target, and the reset soft-bit scale (`PLD_CFG.SOFT_SHIFT` 3) is reasoned from an assumed noise level. The decoder's rule that the end step must come before the soft pair of step 79 is checked by an assertion and not enforced in the RTL.
 - The forced-event cases (`err_meet_*`) are checked against the priority table and the zero fields only, because the model has no such inputs. The RAM-error attempts of `ram_double_ports` are checked for their code, state and zero fields only, because the model sees neither the search nor the first-path read of a planted word. No cover point or test has an STS window read meeting the first-path unit's STS row reads.
 - No top-level frame set takes an early slip at the start of the first test pass; only a model self-test case and the CIR RAM bench do.
