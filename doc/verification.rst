@@ -1826,7 +1826,7 @@ With ``GATE_UNIT`` set to a unit (for example ``make gate GATE_UNIT=trn_seq``), 
 Results
 ~~~~~~~
 
-``make synth`` of the whole block gives 581,717 cells and 85,831 um^2 before placement:
+``make synth`` of the whole block was not run on this release. Its last run, on the RTL before the carrier, first-path and false-SFD changes and under the earlier constraints (a minimum input delay of 550 ps and a hold uncertainty of 50 ps), gave 581,717 cells and 85,831 um^2 before placement:
 
 .. list-table::
    :header-rows: 1
@@ -1859,9 +1859,9 @@ Results
      - 5
      - 1
 
-At the slow corner the worst setup slack is +995.4 ps, on the path from ``u_pac/u_metric.step[0]`` to ``u_pac/u_metric.p_ii_hi[29]``. The worst hold slack is -2.3 ps (total -147.3 ps), on the paths from the decision flops ``u_pld/u_vit.u_metric.metric_decision_s2`` straight into the write-data pins of the survivor register file ``u_pld/u_vit.u_survivor.macro``. The clock-to-output time of 97.7 ps falls short of the 50 ps hold time of the macro plus the 50 ps clock uncertainty. The clock is ideal before placement, and the layout's hold repair is expected to buffer these paths, but ``trn_pld`` has no routed result yet that shows it. ``trn_seq`` synthesized alone (``make synth SYN_TOP=trn_seq``) gives 33,532 cells, a worst setup slack of +1,338.2 ps and a worst hold slack of +28.2 ps.
+At the slow corner the worst setup slack was +995.4 ps, on the path from ``u_pac/u_metric.step[0]`` to ``u_pac/u_metric.p_ii_hi[29]``, and the worst hold slack -2.3 ps, on the paths from the decision flops ``u_pld/u_vit.u_metric.metric_decision_s2`` into the write-data pins of the survivor register file ``u_pld/u_vit.u_survivor.macro``, whose hold time is 50 ps. The synthesis figures of each unit alone on this release are in the README.
 
-``make pnr UNITS=trn_seq`` was run on the RTL before the ``PATH_LIMIT.MULT`` port. Its first run on this release was stopped by the machine running out of memory in the first iteration of detail routing, and the second, started from the global-routing result, finished. ``scripts/pnr_check.py`` gives:
+``make pnr UNITS=trn_seq CORES=4`` was run on this release. ``scripts/pnr_check.py`` gives:
 
 .. list-table::
    :header-rows: 1
@@ -1876,18 +1876,18 @@ At the slow corner the worst setup slack is +995.4 ps, on the path from ``u_pac/
      - DRC
      - Unrouted nets
    * - ``trn_seq``
-     - 37,287
-     - 5,038
-     - +1,155.35
-     - +54.31
-     - +1,644.78
-     - -3.41
+     - 45,587
+     - 5,644
+     - +1,041.21
+     - +57.94
+     - +1,576.00
+     - -32.12
      - 0
      - 0
 
-The run fails its check on the hold slack at the fast corner. The other units were not laid out on this release.
+The run fails its check on the hold slack at the fast corner, on the output port ``seq_sts_win_req``. The hold repair inserted 5,169 buffers after clock tree synthesis, on 2,002 endpoints, and 3,117 after global routing, on 1,094 endpoints, which is every output bit. Detail routing took 86 minutes and 12.7 GB. The clock tree reaches its flops at 184 to 227 ps at the fast corner after clock tree synthesis, on the flow's placement estimate, and at 126.5 to 151.2 ps on the extracted parasitics of the routed design (``7_corners.rpt.paths``). The port figures of the constraints come from the first, so every repair step saw the outputs launch later than the signed-off design does. ``syn/corners.tcl`` was run by hand on the same routed database with a copy of ``6_final.sdc`` whose port figures come from the routed tree (a minimum input delay of 126 + 32 = 158 ps and a minimum output delay of -(152 + 35) = -187 ps), and gave a worst hold slack of +11.85 ps at WC and +11.77 ps at BC. A run of the flow with those figures was not made. The other units were not laid out on this release.
 
-``make gate`` was run unit by unit on this release, with ``GATE_UNIT`` set to each unit in turn and the unit's module taken from the netlist of ``make synth``:
+``make gate`` was not run on this release. On the previous release it was run unit by unit, with ``GATE_UNIT`` set to each unit in turn and the unit's module taken from the netlist of ``make synth``:
 
 .. list-table::
    :header-rows: 1

@@ -134,13 +134,13 @@ Before placement the clock is ideal, with a latency of 227 ps that stands in for
 
 `make synth` of the whole block was not run on this release. Its last run, on the RTL before the carrier, first-path and false-SFD changes and under the earlier constraints (a port minimum input delay of 550 ps and a hold uncertainty of 50 ps), gave 581,717 cells and 85,831 um^2 and a worst setup slack of +995.4 ps. Its timing does not check the release of the reset, because the reset net is not buffered before placement. Each unit's layout checks it instead, where `rst_n` is an input timed by the recovery and removal checks of every reset flop.
 
-The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one config and SDC, because the block is far past 40,000 cells, and `scripts/pnr_check.py` reads each run. On this release only `trn_seq` was laid out, whole, from the RTL before the `PATH_LIMIT.MULT` port:
+The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one config and SDC, because the block is far past 40,000 cells, and `scripts/pnr_check.py` reads each run. On this release `trn_seq` was laid out whole, with `make pnr UNITS=trn_seq CORES=4`:
 
 | Unit | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted nets |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `trn_seq` | 37,287 | 5,038 um^2 | +1,155.4 ps | +54.3 ps | +1,644.8 ps | -3.4 ps | 0 | 0 |
+| `trn_seq` | 45,587 | 5,644 um^2 | +1,041.2 ps | +57.9 ps | +1,576.0 ps | -32.1 ps | 0 | 0 |
 
-Every net is routed with no router DRC violation, but the fast corner misses hold by 3.4 ps, so the run fails its check. The other units have no routed result on this release.
+Every net is routed with no router DRC violation, but the fast corner misses hold by 32.1 ps on the output port `seq_sts_win_req`, so the run fails its check. The hold repair inserted 5,169 buffers after clock tree synthesis and 3,117 after global routing, 8,286 of the 45,587 cells. The port figures of the constraints come from the clock tree of `trn_seq` after clock tree synthesis (184 to 227 ps at the fast corner), which the flow estimates from placement. On the extracted parasitics of the routed design the same tree reaches its flops at 126.5 to 151.2 ps, so the outputs launch earlier than every repair step assumed. The other units have no routed result on this release.
 
 `make gate` was not run on this release. On the previous release it was run unit by unit, each unit's module taken from the netlist of `make synth` among the RTL of the other units. Every unit netlist left reset from X in Icarus with `pready`, `pslverr`, `m_axis_tvalid`, `m_axis_tlast`, `irq` and `rf_gain` known from the fourth cycle of reset, and passed one clean frame (case `gate_clean`) in Verilator with its report equal to the model. The whole netlist was not simulated, because its Icarus compile passed 7 GB of memory.
 
@@ -154,9 +154,10 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - The path test lets through early copies at a high signal level: with an STS peak-to-noise ratio above about 90, 12 of 100 copies 16 samples ahead on one path and 2 of 100 3 m copies in multipath passed (`make sweep-sts`). The cross terms of the pulses with the channel are real multiples of the channel tap and exceed three times their mean far more often than the complex noise that `PATH_MULT` was set from, and a path tap pair that straddles two rows of different level is judged against their joint mean. A copy that leads by the reset `PATH_LIMIT` of two samples (0.6 m) or less is not flagged (38% at 0.6 m in `sweep_sts_early_copy_lead`).
 - 4 of 200 carrier estimates at 36 to 40 ppm leave a residual outside the plus or minus 20 kHz pull-in range (2.0%, `make measure-cfo`), all still received. The pull-in range is 2.8 times the 7.2 kHz RMS estimate error at 8 dB per symbol, short of three times. It is limited by the accumulator sending no tracking event for a pass that is neither a clear +1 nor a clear -1, which the front-end specification states. This is the second attempt at the pull-in range.
 - The reset `CORR` of 0.5625 trades an SFD miss rate of about 0.1% at the timing operating point against an early declaration when gain steps erase three SFD symbols (a modelled 6.2% of such frames lose the SFD). A one-symbol reference that the following passes reject is not replaced, so a first coherent pass far off in phase holds back the commits.
-- `make pnr`: the `trn_seq` layout routes every net with no DRC violation, but misses hold at the fast corner by 3.4 ps, on the RTL before the `PATH_LIMIT.MULT` port. The earlier runs of `trn_seq` stopped in clock tree synthesis and in detail routing, so this is past the second attempt. No other unit has a routed result, and release 1.0 is not declared.
-- `make synth` of the whole block was run before the carrier, first-path and false-SFD changes of this release, and shows -2.3 ps hold slack from the Viterbi decision flops into the survivor register file, which only a layout of `trn_pld` can show fixed. The per-unit figures of `trn_sts` and `trn_pld` are from the previous release.
+- `make pnr`: the `trn_seq` layout routes every net with no DRC violation, but misses hold at the fast corner by 32.1 ps at an output port. The port figures of `syn/trn_rx.sdc` come from the fast-corner clock tree after clock tree synthesis, which the flow estimates 58 to 76 ps slower than the routed tree shows, so the hold repair of every step works against a later launch than the signed-off one. Timed by hand with `syn/corners.tcl` on the same routed database and with port figures from the routed tree (a minimum input delay of 158 ps and a minimum output delay of -187 ps), the layout meets hold at both corners (+11.8 ps), but a layout run with those figures would repair against the same high estimate. The port delays must follow the unit's own tree in every parasitic view of the flow, which is not done. This is the second layout attempt under the present constraints (the first stopped in clock tree synthesis at the flow's hold buffer limit with a hold uncertainty of 50 ps). No other unit has a routed result, and release 1.0 is not declared.
+- `make synth` of the whole block was not run on this release, and its last run, on older RTL and constraints, showed -2.3 ps hold slack from the Viterbi decision flops into the survivor register file, which only a layout of `trn_pld` can show fixed. `make gate` was not run on this release either.
 - `make gate` simulated each unit's netlist among the RTL of the others, not the whole netlist, which passed 7 GB in Icarus.
+- Every unit's ports are timed with the figures of the `trn_seq` clock tree. A neighbour whose tree is shallower launches earlier than those figures allow, and no layout of another unit has measured its own tree.
 - Mutant M010 (the attempt-start clear of the first-path engine's slip register) survives its test and has no decided proof on the present engine: its output miter ran over 90 minutes in ABC and k-induction ran over 25 minutes, both undecided. It is listed in `dv/mutants/known_failures.txt`.
 - CIR RAM set ownership inside the accumulator is proved only for the lanes issued while the CIR is held and for the port readers. The writes still in flight when a hold starts, the set that coherent passes write and the switch of the port set are checked in simulation only. The one-report-per-attempt property is composed of three proofs, not one end-to-end property.
 - `.ci/run` took 63 min on this release (`make test` 41 min two suites at a time beside two layout runs, `make mutants` 17 min), against an aim of half an hour. It has not been timed on an idle machine.
