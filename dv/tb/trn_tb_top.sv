@@ -13,6 +13,7 @@ module trn_tb_top;
   localparam int MAX_SETTLE = 256;
   localparam int CFG_FIRST = 'h014;
   localparam int CFG_LAST = 'h0AC;
+  localparam int CFG_EXTRA[4] = '{TRN_REG_STS_CFG, TRN_REG_PLD_CFG, TRN_REG_TRK_STEP, TRN_REG_TRK_LIMIT};
   localparam int MODEL_GRACE = 200000;
   localparam int TRN_MODEL_STS_TAPS = 256;
   localparam int TRN_MODEL_STS_REFERENCE = 1;
@@ -191,6 +192,13 @@ module trn_tb_top;
 
   function automatic int unsigned reset_value(input int addr);
     return reset_values.exists(addr) ? reset_values[addr] : 0;
+  endfunction
+
+  // Tell the registers that an arm samples for the attempt
+  function automatic bit is_config(input int addr);
+    if (addr >= CFG_FIRST && addr <= CFG_LAST) return 1'b1;
+    foreach (CFG_EXTRA[k]) if (addr == CFG_EXTRA[k]) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Register image at a given cycle
@@ -464,8 +472,7 @@ module trn_tb_top;
     if (error !== expect_error)
       fail($sformatf("write %03h PSLVERR %b, expected %b", addr, error, expect_error));
     if (!error && addr == TRN_REG_STS_COMMIT && strb[0] && data[0]) commit_log.push_back(access_cycle);
-    if (!error && ((addr >= CFG_FIRST && addr <= CFG_LAST) || addr == TRN_REG_STS_CFG ||
-                   addr == TRN_REG_PLD_CFG || addr == TRN_REG_TRK_STEP || addr == TRN_REG_TRK_LIMIT)) begin
+    if (!error && is_config(addr)) begin
       merged = image_at(addr, access_cycle);
       for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
       write_log.push_back('{access_cycle, addr, merged});
@@ -898,10 +905,7 @@ module trn_tb_top;
     // Run the model over the attempt
     for (int addr = CFG_FIRST; addr <= CFG_LAST; addr += 4)
       trn_model_set_reg(addr, image_at(addr, start - TRN_ARM_LAT));
-    trn_model_set_reg(TRN_REG_STS_CFG, image_at(TRN_REG_STS_CFG, start - TRN_ARM_LAT));
-    trn_model_set_reg(TRN_REG_PLD_CFG, image_at(TRN_REG_PLD_CFG, start - TRN_ARM_LAT));
-    trn_model_set_reg(TRN_REG_TRK_STEP, image_at(TRN_REG_TRK_STEP, start - TRN_ARM_LAT));
-    trn_model_set_reg(TRN_REG_TRK_LIMIT, image_at(TRN_REG_TRK_LIMIT, start - TRN_ARM_LAT));
+    foreach (CFG_EXTRA[k]) trn_model_set_reg(CFG_EXTRA[k], image_at(CFG_EXTRA[k], start - TRN_ARM_LAT));
 
     // Replay the key commits up to the arm, which only set the fresh flag
     foreach (commit_log[n]) begin
