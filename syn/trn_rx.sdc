@@ -6,36 +6,38 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 
 # A hold check launches and captures on one edge, so jitter does not enter
-# it. Its uncertainty covers the variation between two branches of the clock
-# tree that one library corner does not show, about a tenth of the 227 ps
-# insertion delay below.
+# it. Its uncertainty covers the skew between two branches of one clock tree,
+# which one library corner does not show.
 set_clock_uncertainty -hold 25 [get_clocks clk]
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
-# Port flops at the fast corner
-# The flops that drive and load the ports sit in the neighbouring units,
-# behind a clock tree like this unit's own. After clock tree synthesis of
-# trn_seq, its tree reaches its flops 184 to 227 ps after the clock port at
-# the fast corner. A DFFHQNx1 switches at least 32 ps after its clock edge and
-# holds its input for at most 35 ps. The slow corner checks the same figures,
-# which makes its input hold checks about 100 ps stricter than its own tree.
-set port_tree_min 184
-set port_tree_max 227
+# Port delays count from the clock at one of this design's own flops, so that
+# they follow its tree in every view of the flow: ideal before clock tree
+# synthesis, then the estimated, the global-route and the extracted tree. The
+# flops that drive and load the ports sit in the neighbouring units, and the
+# tree above the units gives every unit's flops the clock at one time within
+# the hold uncertainty. The reference is the first flop by name, so that every
+# step of the flow picks the same one.
+set port_ref_flop [lindex [lsort [lmap cell \
+  [get_cells -filter "ref_name =~ DFF*" [all_registers -cells -edge_triggered]] \
+  {get_full_name $cell}]] 0]
+if {$port_ref_flop eq ""} {
+  error "trn_rx.sdc: no flop to time the ports from"
+}
+set port_ref [get_pins $port_ref_flop/CLK]
+
+# A DFFHQNx1 switches at least 32 ps after its clock edge and holds its input
+# for at most 35 ps at the fast corner. Outside this design, a path from a
+# neighbour's flop to an input port takes up to 673 ps and a path from an
+# output port to a neighbour's flop up to 1,127 ps of the 3,005 ps period.
 set port_clock_to_q 32
 set port_hold 35
-
-# Stand in for the tree before placement. The flow drops
-# -network_latency_included when it rewrites this file, which changes only
-# the hold checks before clock tree synthesis, where no hold is repaired.
-set_clock_latency $port_tree_max [get_clocks clk]
-
-# Port delays count from the clock source, tree included
-set_input_delay -clock clk -network_latency_included -max 900 $data_inputs
-set_input_delay -clock clk -network_latency_included -min [expr {$port_tree_min + $port_clock_to_q}] $data_inputs
-set_output_delay -clock clk -network_latency_included -max 900 $data_outputs
-set_output_delay -clock clk -network_latency_included -min [expr {-($port_tree_max + $port_hold)}] $data_outputs
+set_input_delay -clock clk -reference_pin $port_ref -max 673 $data_inputs
+set_input_delay -clock clk -reference_pin $port_ref -min $port_clock_to_q $data_inputs
+set_output_delay -clock clk -reference_pin $port_ref -max 1127 $data_outputs
+set_output_delay -clock clk -reference_pin $port_ref -min [expr {-$port_hold}] $data_outputs
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 $data_outputs
