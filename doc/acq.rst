@@ -3,7 +3,7 @@ Acquisition unit
 
 The acquisition unit ``trn_acq`` runs the ternary matched filter over the derotated samples of the front end, finds the preamble in the leaky search sums that the accumulator keeps, and estimates the carrier offset at the detected peak. It then loads the NCO of the front end and tells the accumulator where coherent accumulation starts.
 
-The matched filter is a shift register of derotated samples followed by six carry-save adder trees, one per lane and rail. Each tree is split into four quarter trees, so the four quarter-symbol partial sums of every output come out of the same hardware that forms the output itself. A three-tap pulse filter combines the adjacent outputs of one pulse before the search magnitude is taken. The magnitudes go to the accumulator, which returns the updated leaky sums. The detector compares the largest sum of every pass with a threshold set from the noise floor of the previous pass and from the distribution that noise alone gives the sums at that pass, for a fixed false-alarm probability per position. The carrier estimate combines quarter products and symbol products over a few symbols after the peak and turns them into angles with one iterative vectoring CORDIC.
+The matched filter is a shift register of derotated samples followed by six carry-save adder trees, one per lane and rail. Each tree is split into four quarter trees, so the four quarter-symbol partial sums of every output come out of the same hardware that forms the output itself. A three-tap pulse filter combines the adjacent outputs of one pulse before the search magnitude is taken. The magnitudes go to the accumulator, which returns the updated leaky sums. The detector compares the largest sum of every pass with a threshold set from the noise floor of the previous pass and from the distribution that noise alone gives the sums at that pass, for a fixed false-alarm probability per position. The carrier estimate combines quarter products and symbol products over a few symbols after the peak and turns them into angles with one iterative vectoring CORDIC. The same symbol products show whether the detected signal repeats from symbol to symbol. A detection whose products fail this preamble test is dropped, and the search starts again with fresh sums, so that the STS or the payload of a frame, or the decaying sums after a signal has stopped, cannot hold the attempt.
 
 Every rule below is written per sample index (see :doc:`design`, Sample index). Cycle counts are given only for latencies and margins.
 
@@ -89,10 +89,14 @@ Ports
      - out
      - 1, 32
      - Coherent start event for the accumulator
+   * - ``acq_srch_restart``, ``acq_srch_origin``
+     - out
+     - 1, 32
+     - Search restart event for the accumulator and the index of its first output
 
 ``fe_time``, ``fe_sync``, ``acq_mf_time`` and ``acq_mf_sync`` are not listed in :doc:`design`. They carry the time base beside the matched filter outputs, so that the accumulator can time-stamp a pass without its own copy of the front end latency.
 
-The events ``acq_detect``, ``acq_cfo_done``, ``acq_nco_load`` and ``acq_coh_start`` are one-cycle pulses. Their data ports are valid in the cycle of the pulse and hold their values until the next event of the same kind or the next ``seq_start``.
+The events ``acq_detect``, ``acq_cfo_done``, ``acq_nco_load``, ``acq_coh_start`` and ``acq_srch_restart`` are one-cycle pulses. Their data ports are valid in the cycle of the pulse and hold their values until the next event of the same kind or the next ``seq_start``.
 
 Configuration
 -------------
@@ -330,13 +334,13 @@ A confirmation count ``C`` is zero at the start of the attempt. At the end of pa
 
 Two positions ``a`` and ``b`` are near when ``a - b`` is -1, 0 or +1 modulo ``P``, that is when ``a - b`` is one of -1, 0, 1, ``P-1`` or ``-(P-1)``. ``C`` is not zero only when pass ``n-1`` crossed, so ``p[n-1]`` always exists when it is compared.
 
-The attempt detects at the end of the first pass where ``C`` reaches ``CONFIRM + 1``. The reset value ``CONFIRM = 1`` asks for two passes in a row. It is needed at high SNR, because the pass that holds the partly filled first symbol of a preamble has aperiodic sidelobes that cross the threshold away from the true peak. The next pass holds the full peak, so the count restarts there and the detection is made one pass later at the right position. For a noise-free L = 31, S = 4 frame whose first full peak is in pass 13, pass 12 crosses at a sidelobe about 16 dB below the peak, and with ``CONFIRM = 0`` it would be detected at the wrong position. The confirmation also removes most of the noise crossings of the early passes, where the sums of one position are still nearly independent from pass to pass, which pays for the same ``q`` in every pass. The peak index is the centre of the pulse filter of the crossing element:
+A candidate is found at the end of the first pass where ``C`` reaches ``CONFIRM + 1``. The reset value ``CONFIRM = 1`` asks for two passes in a row. It is needed at high SNR, because the pass that holds the partly filled first symbol of a preamble has aperiodic sidelobes that cross the threshold away from the true peak. The next pass holds the full peak, so the count restarts there and the detection is made one pass later at the right position. For a noise-free L = 31, S = 4 frame whose first full peak is in pass 13, pass 12 crosses at a sidelobe about 16 dB below the peak, and with ``CONFIRM = 0`` it would be detected at the wrong position. The confirmation also removes most of the noise crossings of the early passes, where the sums of one position are still nearly independent from pass to pass, which pays for the same ``q`` in every pass. The peak index is the centre of the pulse filter of the crossing element:
 
 .. code-block:: text
 
     n_pk = idx[e*[n]] - 4        modulo 2^32
 
-``acq_detect`` is sent with ``acq_peak_index = n_pk``. Returned sums after the detection are ignored for the rest of the attempt.
+The carrier estimate and the preamble test below run on the candidate. Returned sums after the candidate are ignored until the search restarts (see Search restart), and for the rest of the attempt when the candidate passes the test. Only a candidate that passes is a detection. The sequencer sees no candidate that fails.
 
 Carrier estimate
 ----------------
@@ -484,6 +488,58 @@ The table gives the error of the estimate against the true carrier offset. The m
 
 All rows use ``N = 8``. The ``measure_cfo`` row is the bit-exact result of ``make -f dv/tb/Makefile measure-cfo``, where 4 of the 200 estimates lie more than 20 kHz off. The turn of the symbol within the span of the filter explains most of the difference from the first two rows. The timing operating point is 8 dB per symbol at the matched filter peak, at which a 32-symbol preamble commits about 19 passes and so reaches about 20.8 dB CIR peak-to-noise. A larger ``N`` delays the coherent start by ``N - 8`` symbols, which a 32-symbol preamble cannot spare.
 
+Preamble test
+~~~~~~~~~~~~~
+
+A preamble repeats with the symbol, so its outputs ``w[i]`` at the peak keep their magnitude and turn by the carrier advance from one symbol to the next, and every ``|Z[D]|`` is close to the energy of the products it sums. The STS and the payload change sign at random from symbol to symbol, and noise has no relation between symbols, so their products add with random phases. The test compares the magnitudes of the symbol sums with the energy of their terms:
+
+.. code-block:: text
+
+    W[D] = sum over i = 2+D .. N+1 of  |w[i]|^2 + |w[i-D]|^2
+    pass when  512 * (sum of x[D])  >=  TRN_ACQ_PRE_RATIO * (sum of W[D])
+
+Both sums run over the lags used. ``|w|^2`` is the sum of the squares of both rails, and ``W[D]`` is exact in 35 bits. ``x[D]`` is the value of ``x`` after the last iteration of the CORDIC on ``Z[D]`` (see Angles), which is ``|Z[D]|`` times the CORDIC gain of 1.64676 within a few units. ``TRN_ACQ_PRE_RATIO`` is 253, so the test asks for a ratio ``2 * |Z[D]| / W[D]`` of at least 0.600 averaged over the lags. The ratio is at most 1 for any signal. With ``N = 1`` no symbol sum is formed and every candidate passes.
+
+For a preamble with ``w`` at a signal-to-noise ratio ``gamma`` the ratio is about ``gamma / (1 + gamma)``. With the reset ``N = 8`` (17 products over the lags 1, 2 and 4), a Gaussian model of ``w`` gives these rates:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input at the peak
+     - Candidates that pass
+   * - Noise alone, complex
+     - 2.3%
+   * - Pulses of random sign in one phase (STS)
+     - 2.5%
+   * - Preamble, ``w`` at 2.4 dB (0 dB per symbol at the filter peak)
+     - 68%
+   * - Preamble, ``w`` at 5 dB
+     - 95%
+   * - Preamble, ``w`` at 7.4 dB
+     - 99.9%
+   * - Preamble, ``w`` at 10.4 dB (timing operating point)
+     - 100%
+
+A candidate that fails costs the carrier estimate, about ``N + 2`` symbols, and the search then needs its first passes again. A candidate on a frame whose preamble is too weak to pass would rarely give a CIR that the accumulator commits, because a coherent pass commits only when its metric is above ``PLUS``.
+
+Search restart
+~~~~~~~~~~~~~~
+
+When the candidate fails, the unit sends ``acq_srch_restart`` in the cycle in which the load and start events would have been sent, with
+
+.. code-block:: text
+
+    acq_srch_origin = O_r = O + m*P,  with the smallest integer m for which
+                      O_r - (t[N+1] + TRN_NCO_LEAD) >= 0
+
+as a signed 32-bit difference. The accumulator then starts a new search at output ``O_r``, whose first pass writes the magnitudes without reading, so no sum keeps the energy of the failed candidate. The detector restarts with it:
+
+- ``C`` becomes 0, and every pass whose first element has ``idx[e] < O_r`` takes no decision.
+- The first pass whose first element has ``idx[e] >= O_r`` is numbered 1, and the passes after it 2, 3 and so on, as after an up step (see Gain steps).
+- The carrier sums are cleared, and the next candidate is found and tested by the same rules.
+
+Gain tags are taken through the carrier estimate as in search. An up step whose range reaches past ``O_r`` numbers the passes from the end of its range, by the Gain steps rules. The acquisition timeout of the sequencer keeps running through every candidate and restart, so an attempt that finds no preamble ends as before.
+
 NCO load and coherent start
 ---------------------------
 
@@ -502,7 +558,7 @@ Coherent accumulation starts one symbol after the load, so that the filter holds
 
 where the difference is taken as a signed 32-bit number. The origin places the peak ``P/4`` samples after tap 0 of every coherent pass.
 
-``acq_nco_load``, ``acq_cfo_done`` and ``acq_coh_start`` are sent in the same cycle, once per attempt, with the values above. After that the unit only keeps the matched filter running until ``seq_stop``.
+When the candidate passes the preamble test, ``acq_detect`` is sent with ``acq_peak_index = n_pk``, and ``acq_nco_load``, ``acq_cfo_done`` and ``acq_coh_start`` follow together in the next cycle with the values above, once per attempt. After that the unit only keeps the matched filter running until ``seq_stop``.
 
 Latency and margins
 -------------------

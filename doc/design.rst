@@ -173,6 +173,10 @@ Acquisition outputs
      - 1, 32
      - pac
      - Start coherent accumulation with tap 0 of pass 0 at matched filter index ``acq_coh_origin``, which is at least 32 cycles ahead
+   * - ``acq_srch_restart``, ``acq_srch_origin``
+     - 1, 32
+     - pac
+     - Start a new search with its first pass at matched filter index ``acq_srch_origin``, which is at least 32 cycles ahead
 
 Accumulator outputs
 ~~~~~~~~~~~~~~~~~~~

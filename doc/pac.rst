@@ -61,6 +61,10 @@ Ports
      - in
      - 1, 32
      - Coherent start event and the index ``o`` of tap 0 of pass 0
+   * - ``acq_srch_restart``, ``acq_srch_origin``
+     - in
+     - 1, 32
+     - Search restart event and the index of its first output
    * - ``fe_tag_valid``, ``fe_tag_index``, ``fe_tag_ratio``
      - in
      - 1, 32, 16
@@ -181,7 +185,7 @@ One set is the committed set. It is set 0 after reset, and it changes only when 
 Search
 ------
 
-Search runs from ``seq_start`` until ``acq_coh_start``. The first search output is ``O = seq_arm_index + P``. Output ``n`` (with ``n >= O``) belongs to search pass ``floor((n - O) / P)`` at position ``p = (n - O) mod P``, and updates the sum of position ``p`` in set ``1 - c``, where ``c`` is the committed set.
+Search runs from ``seq_start`` until ``acq_coh_start``. The first search output is ``O = seq_arm_index + P``, and the search origin ``O_s`` is ``O`` at the start of the attempt. Output ``n`` (with ``n >= O``) belongs to search pass ``floor((n - O_s) / P)`` at position ``p = (n - O_s) mod P``, and updates the sum of position ``p`` in set ``1 - c``, where ``c`` is the committed set.
 
 .. code-block:: text
 
@@ -189,6 +193,8 @@ Search runs from ``seq_start`` until ``acq_coh_start``. The first search output 
     later passes:  E'(p) = min(E(p) - (E(p) >> k) + mag(n), 2^28 - 1)
 
 ``E(p)`` is the stored sum, 28 bits unsigned, kept in the in-phase field of the word with a zero quadrature field. The minimum sets the saturation flag. Every updated sum is returned on ``pac_srch_*``: the lane of output ``n`` has ``pac_srch_valid`` set, ``pac_srch_sum = E'(p)`` and ``pac_srch_pos = p``, and ``pac_srch_index`` is the index of lane 0. The lanes of one cycle hold consecutive outputs, and the returned stream has no gaps from ``O`` until the search ends. A sum is returned 10 cycles after its output was on ``acq_mag``.
+
+The acquisition unit restarts the search when a candidate fails its preamble test. An ``acq_srch_restart`` event in search sets ``O_s = acq_srch_origin`` for every output from ``acq_srch_origin`` on, so that output is the first of a new pass 0 and the outputs before it keep the passes of the old origin. ``acq_srch_origin - O`` is always a multiple of ``P``, so the positions do not move, and the returned stream goes on without a gap. The event is ignored outside search.
 
 Search ends in the cycle of ``acq_coh_start``. Outputs that had not entered the pipeline by then are not searched. The acquisition unit no longer uses the sums at that time. ``acq_coh_start`` is ignored while ``seq_cir_hold`` is high, and the unit then stays in search, so a held CIR is never written. It is also ignored outside search and after the first one of an attempt.
 
@@ -435,7 +441,7 @@ Errors
    * - Code
      - Condition
    * - ``TRN_ERR_RAM``
-     - A read of the pipeline (search pass 1 and later, coherent passes with ``N > 0``, the test passes, the rescale pass) or a first-path read between ``seq_start`` and ``seq_stop`` returns an uncorrectable word
+     - A read of the pipeline (search passes other than pass 0 of an origin, coherent passes with ``N > 0``, the test passes, the rescale pass) or a first-path read between ``seq_start`` and ``seq_stop`` returns an uncorrectable word
    * - ``TRN_ERR_SFD_TIMEOUT``
      - No SFD by the end of pass ``TIMEOUT``
    * - ``TRN_ERR_FALSE_SFD``
@@ -479,7 +485,7 @@ Timing
 
 With the front-end and matched filter latencies (18 cycles from the pins to ``acq_mf_i``), an event with index ``s_j + P + TRN_EVENT_LEAD`` reaches the front end at least 90 cycles before its sample is on the pins.
 
-The unit needs every tag and slip event at least 4 cycles before the output with its index is presented on ``acq_mf_*``, every drift event at least 1 cycle before, and ``acq_coh_start`` at least 32 cycles before the output ``o``. The front end gives 18 cycles for tags and 6 for slips and drift events. A drift event for ``s_{j+1}`` must not come before pass ``j`` has started.
+The unit needs every tag and slip event at least 4 cycles before the output with its index is presented on ``acq_mf_*``, every drift event at least 1 cycle before, ``acq_coh_start`` at least 32 cycles before the output ``o``, and ``acq_srch_restart`` at least 32 cycles before the output ``acq_srch_origin``. The front end gives 18 cycles for tags and 6 for slips and drift events. A drift event for ``s_{j+1}`` must not come before pass ``j`` has started.
 
 The level ratio of a level pass is folded into the pending scale at most 24 cycles after the last output of the level pass was on ``acq_mf_i``, after the tags of the wait pass. A pass lasts at least 42 cycles, so the ratio is always in the pending scale before the wait pass ends, and the wait pass is known as such before its own commit decision.
 

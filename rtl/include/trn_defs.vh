@@ -63,6 +63,9 @@ localparam integer TRN_AGC_LAT = 6;
 localparam integer TRN_EVENT_LEAD = 384;
 localparam integer TRN_NCO_LEAD = 768;
 
+// Preamble test of a candidate, ratio times the CORDIC gain in 1/256
+localparam integer TRN_ACQ_PRE_RATIO = 253;
+
 // Attempt outcome codes
 localparam integer TRN_CODE_W = 4;
 localparam [3:0] TRN_OK = 4'd0;
