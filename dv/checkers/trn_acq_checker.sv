@@ -4,7 +4,9 @@ module trn_acq_checker (
     input logic clk,
     input logic rst_n,
     input logic seq_start,
+    input logic [31:0] seq_arm_index,
     input logic seq_stop,
+    input logic [3:0] cfg_acq_cfo_symbols,
     input logic [31:0] fe_index,
     input logic [2:0] pac_srch_valid,
     input logic [29:0] pac_srch_pos,
@@ -13,6 +15,7 @@ module trn_acq_checker (
     input logic [59:0] acq_mag,
     input logic [31:0] acq_mf_index,
     input logic acq_detect,
+    input logic [31:0] acq_peak_index,
     input logic acq_cfo_done,
     input logic [23:0] acq_cfo_freq,
     input logic acq_nco_load,
@@ -20,13 +23,25 @@ module trn_acq_checker (
     input logic [31:0] acq_nco_index,
     input logic acq_coh_start,
     input logic [31:0] acq_coh_origin,
+    input logic acq_srch_restart,
+    input logic [31:0] acq_srch_origin,
     input logic [2:0] acq_state,
     input logic [10:0] period,
     input logic stream_gap,
     input logic thr_late,
     input logic floor_late,
     input logic step_restart,
-    input logic capture_missed
+    input logic capture_missed,
+    input logic candidate,
+    input logic [31:0] candidate_index,
+    input logic capture_take,
+    input logic [53:0] capture_i,
+    input logic [53:0] capture_q,
+    input logic [1:0] capture_lane,
+    input logic [135:0] lag_re,
+    input logic [135:0] lag_im,
+    input logic test_issue,
+    input logic [36:0] test_energy
 );
 
   localparam logic [2:0] StIdle = 3'd0;
@@ -35,28 +50,173 @@ module trn_acq_checker (
   localparam int FrontEndLatency = 12;
   localparam int NcoLeadCycles = 64;
   localparam int StartLeadCycles = 32;
+  localparam int RestartLeadCycles = 32;
   localparam int FilterLatency = 6;
   localparam int FilterBound = 16256;
+  localparam int NcoLead = 768;
+  localparam int PeakLag = 4;
+  localparam int PreRatio = 253;
+  localparam int LagWidth = 34;
+  localparam int CordicWidth = 36;
+  localparam int CordicSteps = 15;
+  localparam int DetectLatency = 91;
+  localparam int EventLatency = 92;
+  localparam int QuarterDetectLatency = 34;
+  localparam int QuarterEventLatency = 35;
+
+  typedef logic signed [CordicWidth-1:0] cordic_t;
 
   logic detected;
   logic loaded;
+  logic restarted;
   logic idle_before;
   logic [5:0] filled;
+  logic [31:0] arm_index;
+  logic [31:0] last_candidate;
+  logic [31:0] last_origin;
+  logic [3:0] restarts;
+  logic [3:0] symbols;
+  logic [4:0] taken;
+  logic signed [15:0] taken_i[16];
+  logic signed [15:0] taken_q[16];
+  logic [63:0] model_energy;
+  logic model_pass;
+  logic last_seen;
+  logic [15:0] since_last;
+  logic [31:0] open_index;
+  logic [31:0] last_output;
+  logic [31:0] restart_gap;
+  logic [31:0] last_distance;
+
+  assign symbols = (cfg_acq_cfo_symbols == 4'd0) ? 4'd1 : cfg_acq_cfo_symbols;
+  assign open_index = arm_index + 32'(period);
+  assign last_output = last_candidate + 32'(symbols + 1) * 32'(period);
+  assign restart_gap = acq_srch_origin - (last_output + NcoLead);
+  assign last_distance = last_output - acq_mf_index;
+
+  // Largest lag index in use, for lags 1, 2, 4 and 8
+  function automatic int last_lag(input logic [3:0] count);
+    if (count >= 4'd9) last_lag = 3;
+    else if (count >= 4'd5) last_lag = 2;
+    else if (count >= 4'd3) last_lag = 1;
+    else last_lag = 0;
+  endfunction
+
+  // Magnitude of the CORDIC after its last iteration
+  function automatic cordic_t cordic_magnitude(input cordic_t x_in, input cordic_t y_in);
+    cordic_t x;
+    cordic_t y;
+    cordic_t x_next;
+    cordic_t y_next;
+    x = x_in;
+    y = y_in;
+    if (x_in < 0) begin
+      x = -x_in;
+      y = -y_in;
+    end
+    for (int step = 0; step < CordicSteps; step++) begin
+      if (y >= 0) begin
+        x_next = x + (y >>> step);
+        y_next = y - (x >>> step);
+      end else begin
+        x_next = x - (y >>> step);
+        y_next = y + (x >>> step);
+      end
+      x = x_next;
+      y = y_next;
+    end
+    cordic_magnitude = x;
+  endfunction
 
   // Track the events of the attempt
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       detected <= 1'b0;
-      loaded   <= 1'b0;
+      loaded <= 1'b0;
+      restarted <= 1'b0;
+      restarts <= 4'd0;
+      arm_index <= 32'd0;
+      last_candidate <= 32'd0;
+      last_origin <= 32'd0;
     end else if (seq_start) begin
       detected <= 1'b0;
-      loaded   <= 1'b0;
+      loaded <= 1'b0;
+      restarted <= 1'b0;
+      restarts <= 4'd0;
+      arm_index <= seq_arm_index;
     end else begin
       if (acq_detect) begin
         detected <= 1'b1;
       end
       if (acq_nco_load) begin
         loaded <= 1'b1;
+      end
+      if (candidate) begin
+        last_candidate <= candidate_index;
+      end
+      if (acq_srch_restart) begin
+        restarted <= 1'b1;
+        last_origin <= acq_srch_origin;
+        if (restarts != 4'hF) begin
+          restarts <= restarts + 4'd1;
+        end
+      end
+    end
+  end
+
+  // Keep the pulse-filtered outputs of the candidate
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken <= 5'd0;
+    end else if (candidate) begin
+      taken <= 5'd0;
+    end else if (capture_take && taken < 5'd16) begin
+      taken_i[taken[3:0]] <= 16'(capture_i[18*capture_lane+2+:16]);
+      taken_q[taken[3:0]] <= 16'(capture_q[18*capture_lane+2+:16]);
+      taken <= taken + 5'd1;
+    end
+  end
+
+  // Work out the preamble test from the outputs and the lag sums
+  always_ff @(posedge clk) begin
+    if (test_issue) begin
+      longint energy;
+      longint magnitudes;
+      int lag;
+      energy = 0;
+      magnitudes = 0;
+      for (int index = 0; index <= last_lag(symbols); index++) begin
+        lag = 1 << index;
+        for (int newer = lag; newer < int'(symbols); newer++) begin
+          energy += longint'(taken_i[newer]) * longint'(taken_i[newer]);
+          energy += longint'(taken_q[newer]) * longint'(taken_q[newer]);
+          energy += longint'(taken_i[newer-lag]) * longint'(taken_i[newer-lag]);
+          energy += longint'(taken_q[newer-lag]) * longint'(taken_q[newer-lag]);
+        end
+        magnitudes += longint'(cordic_magnitude(
+            cordic_t'($signed(lag_re[LagWidth*index+:LagWidth])),
+            cordic_t'($signed(lag_im[LagWidth*index+:LagWidth]))
+        ));
+      end
+      model_energy <= 64'(energy);
+      model_pass <= (symbols == 4'd1) || (magnitudes * 512 >= energy * PreRatio);
+    end
+  end
+
+  // Count the cycles from the last carrier output on acq_mf_i
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_seen <= 1'b0;
+      since_last <= 16'd0;
+    end else if (seq_start || candidate) begin
+      last_seen <= 1'b0;
+      since_last <= 16'd0;
+    end else if (acq_state == StCarrier) begin
+      if (!last_seen && last_distance < 32'd3) begin
+        last_seen  <= 1'b1;
+        since_last <= 16'd1;
+      end else if (last_seen && since_last != 16'hFFFF) begin
+        since_last <= since_last + 16'd1;
       end
     end
   end
@@ -79,12 +239,26 @@ module trn_acq_checker (
     within_bound = ($signed(value) <= FilterBound) && ($signed(value) >= -FilterBound);
   endfunction
 
+  // Candidates, detection and the events after it
+  a_candidate_in_search :
+  assert property (@(posedge clk) disable iff (!rst_n) candidate |-> acq_state == StSearch);
   a_detect_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) acq_detect |=> !acq_detect);
   a_detect_once :
   assert property (@(posedge clk) disable iff (!rst_n) acq_detect |-> !detected);
-  a_detect_in_search :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_detect |-> acq_state == StSearch);
+  a_detect_in_carrier :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_detect |-> acq_state == StCarrier);
+  a_detect_passes_test :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_detect |-> model_pass);
+  a_detect_peak :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_detect |-> acq_peak_index == last_candidate);
+  a_peak_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(acq_peak_index) |-> acq_detect);
+  a_detect_then_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_detect && !seq_start && !seq_stop |=> acq_nco_load);
+  a_load_after_detect :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_nco_load |-> $past(acq_detect));
   a_load_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) acq_nco_load |=> !acq_nco_load);
   a_load_once :
@@ -100,7 +274,53 @@ module trn_acq_checker (
   assert property (@(posedge clk) disable iff (!rst_n) acq_coh_start |-> acq_nco_load);
   a_quiet_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_stop && !seq_start |=> !acq_detect && !acq_nco_load);
+      seq_stop && !seq_start |=> !acq_detect && !acq_nco_load && !acq_srch_restart);
+
+  // Preamble test against the sums of the captured outputs
+  a_test_energy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (acq_detect || acq_srch_restart) && symbols != 4'd1 |-> 64'(test_energy) == model_energy);
+  a_test_captures :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_detect || acq_srch_restart |-> taken == 5'(symbols));
+
+  // Search restart after a failed test
+  a_restart_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_srch_restart |=> !acq_srch_restart);
+  a_restart_in_carrier :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_srch_restart |-> acq_state == StCarrier);
+  a_restart_fails_test :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_srch_restart |-> !model_pass && symbols != 4'd1);
+  a_restart_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_srch_restart |-> !acq_nco_load && !acq_detect && !$past(acq_detect));
+  a_restart_origin_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(acq_srch_origin) |-> acq_srch_restart);
+  a_restart_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_srch_restart |-> int'($signed(acq_srch_origin - open_index)) % int'(period) == 0);
+  a_restart_first_origin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_srch_restart |-> $signed(restart_gap) >= 0 && $signed(restart_gap) < $signed(32'(period)));
+  a_restart_lead :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_srch_restart |-> $signed(
+      acq_srch_origin - acq_mf_index
+  ) >= 3 * RestartLeadCycles);
+
+  // The first decision after a restart is at the end of its second pass
+  a_candidate_after_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) candidate && restarted |-> $signed(
+      candidate_index + PeakLag - last_origin - 32'(period)
+  ) >= 0);
+
+  // Latency from the last carrier output on acq_mf_i to the events
+  a_detect_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_detect |-> last_seen &&
+      32'(since_last) <= ((symbols == 4'd1) ? QuarterDetectLatency : DetectLatency));
+  a_event_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_nco_load || acq_srch_restart |-> last_seen &&
+      32'(since_last) <= ((symbols == 4'd1) ? QuarterEventLatency : EventLatency));
 
   // Front end needs the load 64 cycles before its sample is on the pins
   a_nco_lead :
@@ -144,7 +364,8 @@ module trn_acq_checker (
 
   a_position_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      acq_state == StSearch && pac_srch_valid[0] |-> {1'b0, pac_srch_pos[9:0]} < period);
+      (acq_state == StSearch || acq_state == StCarrier) && pac_srch_valid[0] |->
+      {1'b0, pac_srch_pos[9:0]} < period);
 
   a_no_stream_gap :
   assert property (@(posedge clk) disable iff (!rst_n) !stream_gap);
@@ -163,6 +384,12 @@ module trn_acq_checker (
   cover property (@(posedge clk) disable iff (!rst_n) step_restart);
   c_stop_in_carrier :
   cover property (@(posedge clk) disable iff (!rst_n) seq_stop && acq_state == StCarrier);
+  c_search_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) acq_srch_restart);
+  c_second_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) acq_srch_restart && restarts != 4'd0);
+  c_detect_after_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) acq_detect && restarted);
 
 endmodule
 
@@ -170,7 +397,9 @@ bind trn_acq trn_acq_checker u_acq_checker (
     .clk(clk),
     .rst_n(rst_n),
     .seq_start(seq_start),
+    .seq_arm_index(seq_arm_index),
     .seq_stop(seq_stop),
+    .cfg_acq_cfo_symbols(cfg_acq_cfo_symbols),
     .fe_index(fe_index),
     .pac_srch_valid(pac_srch_valid),
     .pac_srch_pos(pac_srch_pos),
@@ -179,6 +408,7 @@ bind trn_acq trn_acq_checker u_acq_checker (
     .acq_mag(acq_mag),
     .acq_mf_index(acq_mf_index),
     .acq_detect(acq_detect),
+    .acq_peak_index(acq_peak_index),
     .acq_cfo_done(acq_cfo_done),
     .acq_cfo_freq(acq_cfo_freq),
     .acq_nco_load(acq_nco_load),
@@ -186,11 +416,23 @@ bind trn_acq trn_acq_checker u_acq_checker (
     .acq_nco_index(acq_nco_index),
     .acq_coh_start(acq_coh_start),
     .acq_coh_origin(acq_coh_origin),
+    .acq_srch_restart(acq_srch_restart),
+    .acq_srch_origin(acq_srch_origin),
     .acq_state(acq_state),
     .period(period),
     .stream_gap(stream_gap),
     .thr_late(thr_late),
     .floor_late(floor_late),
     .step_restart(detector.restart_s0),
-    .capture_missed(capture_missed)
+    .capture_missed(capture_missed),
+    .candidate(candidate),
+    .candidate_index(candidate_index),
+    .capture_take(cfo.y_take),
+    .capture_i(cfo.pulse_i_s4),
+    .capture_q(cfo.pulse_q_s4),
+    .capture_lane(cfo.pulse_lane),
+    .lag_re(cfo.zs_re),
+    .lag_im(cfo.zs_im),
+    .test_issue(cfo.phase == 3'd5),
+    .test_energy(cfo.test_energy)
 );

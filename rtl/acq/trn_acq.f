@@ -13,4 +13,5 @@ rtl/acq/trn_acq_mul_iter.v
 rtl/acq/trn_acq_thr_rom.v
 rtl/acq/trn_acq_cfo.v
 rtl/acq/trn_acq_cordic.v
+rtl/acq/trn_acq_preamble_test.v
 rtl/acq/trn_acq_atan_rom.v

@@ -42,7 +42,9 @@ module trn_acq (
     acq_nco_freq,
     acq_nco_index,
     acq_coh_start,
-    acq_coh_origin
+    acq_coh_origin,
+    acq_srch_restart,
+    acq_srch_origin
 );
 
   `include "trn_defs.vh"
@@ -94,6 +96,8 @@ module trn_acq (
   output wire [TRN_INDEX_W-1:0] acq_nco_index;
   output wire acq_coh_start;
   output wire [TRN_INDEX_W-1:0] acq_coh_origin;
+  output wire acq_srch_restart;
+  output wire [TRN_INDEX_W-1:0] acq_srch_origin;
 
   reg [ACQ_STATE_W-1:0] acq_state;
   reg setup_go;
@@ -102,6 +106,8 @@ module trn_acq (
   wire attempt_clear;
   wire active;
   wire search;
+  wire carrier;
+  wire detect_enable;
   wire open_valid;
 
   // Setup outputs
@@ -137,6 +143,9 @@ module trn_acq (
   wire floor_valid;
   wire tag_enable;
   reg [ACQ_P_W-1:0] restart_span;
+  wire candidate;
+  wire [TRN_INDEX_W-1:0] candidate_index;
+  wire [TRN_POS_W-1:0] candidate_pos;
   // Only the bound checker reads these flags
   /* verilator lint_off UNUSEDSIGNAL */
   wire stream_gap;
@@ -148,7 +157,9 @@ module trn_acq (
   assign attempt_clear = seq_start | seq_stop;
   assign active = (acq_state != ACQ_ST_IDLE);
   assign search = (acq_state == ACQ_ST_SEARCH);
-  assign tag_enable = (acq_state == ACQ_ST_SETUP) || (acq_state == ACQ_ST_SEARCH);
+  assign carrier = (acq_state == ACQ_ST_CARRIER);
+  assign detect_enable = search || carrier;
+  assign tag_enable = (acq_state == ACQ_ST_SETUP) || search || carrier;
   assign open_valid = (acq_state == ACQ_ST_SEARCH) || (acq_state == ACQ_ST_CARRIER) ||
       (acq_state == ACQ_ST_DONE);
 
@@ -175,13 +186,15 @@ module trn_acq (
             end
           end
           ACQ_ST_SEARCH: begin
-            if (acq_detect) begin
+            if (candidate) begin
               acq_state <= ACQ_ST_CARRIER;
             end
           end
           ACQ_ST_CARRIER: begin
             if (acq_nco_load) begin
               acq_state <= ACQ_ST_DONE;
+            end else if (acq_srch_restart) begin
+              acq_state <= ACQ_ST_SEARCH;
             end
           end
           default: begin
@@ -261,36 +274,39 @@ module trn_acq (
 
   // Detection on the returned sums
   trn_acq_detect detector (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (attempt_clear),
-      .enable        (search),
-      .period        (period),
-      .open_index    (open_index),
-      .restart_span  (restart_span),
-      .confirm       (cfg_acq_confirm),
-      .tag_enable    (tag_enable),
-      .fe_tag_valid  (fe_tag_valid),
-      .fe_tag_index  (fe_tag_index),
-      .fe_tag_ratio  (fe_tag_ratio),
-      .pac_srch_valid(pac_srch_valid),
-      .pac_srch_sum  (pac_srch_sum),
-      .pac_srch_pos  (pac_srch_pos),
-      .pac_srch_index(pac_srch_index),
-      .floor_value   (floor_value),
-      .floor_pass    (floor_pass),
-      .floor_valid   (floor_valid),
-      .thr_value     (thr_value),
-      .thr_pass      (thr_pass),
-      .thr_valid     (thr_valid),
-      .pass_end      (pass_end),
-      .pass_sum      (pass_sum),
-      .pass_number   (pass_number),
-      .detect        (acq_detect),
-      .peak_index    (acq_peak_index),
-      .stream_gap    (stream_gap),
-      .thr_late      (thr_late),
-      .floor_late    (floor_late)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (attempt_clear),
+      .enable         (detect_enable),
+      .period         (period),
+      .open_index     (open_index),
+      .restart_span   (restart_span),
+      .confirm        (cfg_acq_confirm),
+      .tag_enable     (tag_enable),
+      .search_restart (acq_srch_restart),
+      .search_origin  (acq_srch_origin),
+      .fe_tag_valid   (fe_tag_valid),
+      .fe_tag_index   (fe_tag_index),
+      .fe_tag_ratio   (fe_tag_ratio),
+      .pac_srch_valid (pac_srch_valid),
+      .pac_srch_sum   (pac_srch_sum),
+      .pac_srch_pos   (pac_srch_pos),
+      .pac_srch_index (pac_srch_index),
+      .floor_value    (floor_value),
+      .floor_pass     (floor_pass),
+      .floor_valid    (floor_valid),
+      .thr_value      (thr_value),
+      .thr_pass       (thr_pass),
+      .thr_valid      (thr_valid),
+      .pass_end       (pass_end),
+      .pass_sum       (pass_sum),
+      .pass_number    (pass_number),
+      .candidate      (candidate),
+      .candidate_index(candidate_index),
+      .candidate_pos  (candidate_pos),
+      .stream_gap     (stream_gap),
+      .thr_late       (thr_late),
+      .floor_late     (floor_late)
   );
 
   trn_acq_thresh thresh (
@@ -316,8 +332,9 @@ module trn_acq (
       .clk                (clk),
       .rst_n              (rst_n),
       .clear              (attempt_clear),
-      .start              (acq_detect),
-      .peak_index         (acq_peak_index),
+      .start              (candidate),
+      .peak_index         (candidate_index),
+      .candidate_pos      (candidate_pos),
       .period             (period),
       .cfg_acq_cfo_symbols(cfg_acq_cfo_symbols),
       .cfg_recip_p        (cfg_recip_p),
@@ -327,6 +344,8 @@ module trn_acq (
       .index_s2           (index_s2),
       .pulse_i_s4         (pulse_i_s4),
       .pulse_q_s4         (pulse_q_s4),
+      .acq_detect         (acq_detect),
+      .acq_peak_index     (acq_peak_index),
       .acq_cfo_done       (acq_cfo_done),
       .acq_cfo_freq       (acq_cfo_freq),
       .acq_nco_load       (acq_nco_load),
@@ -334,6 +353,8 @@ module trn_acq (
       .acq_nco_index      (acq_nco_index),
       .acq_coh_start      (acq_coh_start),
       .acq_coh_origin     (acq_coh_origin),
+      .acq_srch_restart   (acq_srch_restart),
+      .acq_srch_origin    (acq_srch_origin),
       .capture_missed     (capture_missed)
   );
 

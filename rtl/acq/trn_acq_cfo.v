@@ -6,6 +6,7 @@ module trn_acq_cfo (
     clear,
     start,
     peak_index,
+    candidate_pos,
     period,
     cfg_acq_cfo_symbols,
     cfg_recip_p,
@@ -15,6 +16,8 @@ module trn_acq_cfo (
     index_s2,
     pulse_i_s4,
     pulse_q_s4,
+    acq_detect,
+    acq_peak_index,
     acq_cfo_done,
     acq_cfo_freq,
     acq_nco_load,
@@ -22,6 +25,8 @@ module trn_acq_cfo (
     acq_nco_index,
     acq_coh_start,
     acq_coh_origin,
+    acq_srch_restart,
+    acq_srch_origin,
     capture_missed
 );
 
@@ -44,13 +49,15 @@ module trn_acq_cfo (
   localparam [2:0] PHASE_ANGLE_S = 3'd3;
   localparam [2:0] PHASE_FREQ = 3'd4;
   localparam [2:0] PHASE_ISSUE = 3'd5;
-  localparam [2:0] PHASE_DONE = 3'd6;
+  localparam [2:0] PHASE_EVENT = 3'd6;
+  localparam [2:0] PHASE_DONE = 3'd7;
 
   input wire clk;
   input wire rst_n;
   input wire clear;
   input wire start;
   input wire [TRN_INDEX_W-1:0] peak_index;
+  input wire [TRN_POS_W-1:0] candidate_pos;
   input wire [ACQ_P_W-1:0] period;
   input wire [TRN_ACQ_CFO_SYM_W-1:0] cfg_acq_cfo_symbols;
   input wire [RECIP_W-1:0] cfg_recip_p;
@@ -60,6 +67,8 @@ module trn_acq_cfo (
   input wire [TRN_INDEX_W-1:0] index_s2;
   input wire [TRN_LANES*ACQ_PULSE_W-1:0] pulse_i_s4;
   input wire [TRN_LANES*ACQ_PULSE_W-1:0] pulse_q_s4;
+  output reg acq_detect;
+  output reg [TRN_INDEX_W-1:0] acq_peak_index;
   output reg acq_cfo_done;
   output reg [TRN_FREQ_W-1:0] acq_cfo_freq;
   output reg acq_nco_load;
@@ -67,6 +76,8 @@ module trn_acq_cfo (
   output reg [TRN_INDEX_W-1:0] acq_nco_index;
   output reg acq_coh_start;
   output reg [TRN_INDEX_W-1:0] acq_coh_origin;
+  output reg acq_srch_restart;
+  output reg [TRN_INDEX_W-1:0] acq_srch_origin;
   output wire capture_missed;
 
   reg [2:0] phase;
@@ -143,6 +154,24 @@ module trn_acq_cfo (
   reg origin_ready;
   reg [TRN_INDEX_W-1:0] origin;
   wire [TRN_INDEX_W-1:0] origin_margin;
+  reg [ACQ_OFFSET_W-1:0] restart_offset;
+  reg restart_busy;
+  reg restart_ready;
+  reg [TRN_INDEX_W-1:0] restart_origin;
+  wire [TRN_INDEX_W-1:0] restart_margin;
+
+  // Preamble test
+  reg [TRN_MF_W-1:0] square_factor;
+  wire test_start = start && (phase == PHASE_IDLE);
+  wire square_enable = product_busy && !quarter_mode;
+  wire magnitude_valid = (phase == PHASE_ANGLE_S) && cordic_done;
+  wire [ACQ_CORDIC_W-1:0] cordic_magnitude;
+  wire test_pass;
+  // Only the bound checker reads the sums
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ACQ_ENERGY_W-1:0] test_energy;
+  wire [ACQ_XSUM_W-1:0] test_magnitude;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign period_ext = {{(TRN_INDEX_W - ACQ_P_W) {1'b0}}, period};
 
@@ -191,6 +220,12 @@ module trn_acq_cfo (
       endcase
     end
     case (term)
+      2'd0: square_factor = u_i;
+      2'd1: square_factor = u_q;
+      2'd2: square_factor = v_i;
+      default: square_factor = v_q;
+    endcase
+    case (term)
       2'd0: begin
         factor_a = u_i;
         factor_b = v_i;
@@ -237,16 +272,35 @@ module trn_acq_cfo (
   // Test the origin against one symbol after the load
   assign origin_margin = origin - acq_nco_index - period_ext;
 
+  // Test the restart origin against the load sample
+  assign restart_margin = restart_origin - acq_nco_index;
+
   // Angle unit for every sum
   trn_acq_cordic cordic (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(clear),
-      .start(cordic_start),
-      .x_in (cordic_x),
-      .y_in (cordic_y),
-      .done (cordic_done),
-      .angle(cordic_angle)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .start    (cordic_start),
+      .x_in     (cordic_x),
+      .y_in     (cordic_y),
+      .done     (cordic_done),
+      .angle    (cordic_angle),
+      .magnitude(cordic_magnitude)
+  );
+
+  // Energy of the products against the magnitudes of their sums
+  trn_acq_preamble_test test (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (test_start),
+      .bypass         (quarter_mode),
+      .square_enable  (square_enable),
+      .square_factor  (square_factor),
+      .magnitude_valid(magnitude_valid),
+      .magnitude      (cordic_magnitude),
+      .energy         (test_energy),
+      .magnitude_sum  (test_magnitude),
+      .pass           (test_pass)
   );
 
   // Capture, multiply and accumulate
@@ -291,6 +345,12 @@ module trn_acq_cfo (
       origin_busy <= 1'b0;
       origin_ready <= 1'b0;
       origin <= {TRN_INDEX_W{1'b0}};
+      restart_offset <= {ACQ_OFFSET_W{1'b0}};
+      restart_busy <= 1'b0;
+      restart_ready <= 1'b0;
+      restart_origin <= {TRN_INDEX_W{1'b0}};
+      acq_detect <= 1'b0;
+      acq_peak_index <= {TRN_INDEX_W{1'b0}};
       acq_cfo_done <= 1'b0;
       acq_cfo_freq <= {TRN_FREQ_W{1'b0}};
       acq_nco_load <= 1'b0;
@@ -298,6 +358,8 @@ module trn_acq_cfo (
       acq_nco_index <= {TRN_INDEX_W{1'b0}};
       acq_coh_start <= 1'b0;
       acq_coh_origin <= {TRN_INDEX_W{1'b0}};
+      acq_srch_restart <= 1'b0;
+      acq_srch_origin <= {TRN_INDEX_W{1'b0}};
     end else if (clear) begin
       phase <= PHASE_IDLE;
       captures_left <= {ACQ_SYM_W{1'b0}};
@@ -307,14 +369,20 @@ module trn_acq_cfo (
       cordic_start <= 1'b0;
       origin_busy <= 1'b0;
       origin_ready <= 1'b0;
+      restart_busy <= 1'b0;
+      restart_ready <= 1'b0;
+      acq_detect <= 1'b0;
       acq_cfo_done <= 1'b0;
       acq_nco_load <= 1'b0;
       acq_coh_start <= 1'b0;
+      acq_srch_restart <= 1'b0;
     end else begin
-      cordic_start  <= 1'b0;
-      acq_cfo_done  <= 1'b0;
-      acq_nco_load  <= 1'b0;
+      cordic_start <= 1'b0;
+      acq_detect <= 1'b0;
+      acq_cfo_done <= 1'b0;
+      acq_nco_load <= 1'b0;
       acq_coh_start <= 1'b0;
+      acq_srch_restart <= 1'b0;
 
       // Arm the first capture two symbols after the peak
       if (start && (phase == PHASE_IDLE)) begin
@@ -327,11 +395,14 @@ module trn_acq_cfo (
         else if (cfg_acq_cfo_symbols >= 4'd3) last_lag <= 2'd1;
         else last_lag <= 2'd0;
         target <= peak_index + {period_ext[TRN_INDEX_W-2:0], 1'b0};
-        taken  <= {ACQ_SYM_W{1'b0}};
-        zq_re  <= {ACQ_ZQ_W{1'b0}};
-        zq_im  <= {ACQ_ZQ_W{1'b0}};
-        zs_re  <= {LAGS * ACQ_ZS_W{1'b0}};
-        zs_im  <= {LAGS * ACQ_ZS_W{1'b0}};
+        taken <= {ACQ_SYM_W{1'b0}};
+        zq_re <= {ACQ_ZQ_W{1'b0}};
+        zq_im <= {ACQ_ZQ_W{1'b0}};
+        zs_re <= {LAGS * ACQ_ZS_W{1'b0}};
+        zs_im <= {LAGS * ACQ_ZS_W{1'b0}};
+        origin_ready <= 1'b0;
+        restart_ready <= 1'b0;
+        restart_offset <= ACQ_PEAK_LAG[ACQ_OFFSET_W-1:0] - {1'b0, candidate_pos};
       end
 
       // Take the quarter sums of the target lane
@@ -348,6 +419,9 @@ module trn_acq_cfo (
           acq_nco_index <= target + TRN_NCO_LEAD;
           origin <= target - {2'b00, period_ext[TRN_INDEX_W-1:2]};
           origin_busy <= 1'b1;
+          restart_origin <= target +
+              {{(TRN_INDEX_W - ACQ_OFFSET_W) {restart_offset[ACQ_OFFSET_W-1]}}, restart_offset};
+          restart_busy <= 1'b1;
         end
       end else if (capture_missed) begin
         target <= target + period_ext;
@@ -409,6 +483,16 @@ module trn_acq_cfo (
         end else begin
           origin_busy  <= 1'b0;
           origin_ready <= 1'b1;
+        end
+      end
+
+      // Place the search restart on a pass start at or after the load sample
+      if (restart_busy) begin
+        if (restart_margin[TRN_INDEX_W-1]) begin
+          restart_origin <= restart_origin + period_ext;
+        end else begin
+          restart_busy  <= 1'b0;
+          restart_ready <= 1'b1;
         end
       end
 
@@ -481,12 +565,27 @@ module trn_acq_cfo (
           end
         end
         PHASE_ISSUE: begin
-          if (origin_ready) begin
+          // Detect only when the candidate passes the test
+          if (origin_ready && restart_ready) begin
+            acq_detect <= test_pass;
+            if (test_pass) begin
+              acq_peak_index <= peak_index;
+            end
+            phase <= PHASE_EVENT;
+          end
+        end
+        PHASE_EVENT: begin
+          // Load and start after a detection, otherwise restart the search
+          if (acq_detect) begin
             acq_coh_origin <= origin;
             acq_nco_load <= 1'b1;
             acq_cfo_done <= 1'b1;
             acq_coh_start <= 1'b1;
             phase <= PHASE_DONE;
+          end else begin
+            acq_srch_restart <= 1'b1;
+            acq_srch_origin <= restart_origin;
+            phase <= PHASE_IDLE;
           end
         end
         default: begin

@@ -8,7 +8,8 @@ module trn_acq_cordic (
     x_in,
     y_in,
     done,
-    angle
+    angle,
+    magnitude
 );
 
   `include "trn_defs.vh"
@@ -24,6 +25,7 @@ module trn_acq_cordic (
   input wire [ACQ_CORDIC_W-1:0] y_in;
   output reg done;
   output wire [TRN_ANGLE_W-1:0] angle;
+  output wire [ACQ_CORDIC_W-1:0] magnitude;
 
   reg busy;
   reg [ACQ_CORDIC_W-1:0] x;
@@ -89,5 +91,6 @@ module trn_acq_cordic (
   end
 
   assign angle = z;
+  assign magnitude = x;
 
 endmodule

@@ -10,6 +10,8 @@ module trn_acq_detect (
     restart_span,
     confirm,
     tag_enable,
+    search_restart,
+    search_origin,
     fe_tag_valid,
     fe_tag_index,
     fe_tag_ratio,
@@ -26,8 +28,9 @@ module trn_acq_detect (
     pass_end,
     pass_sum,
     pass_number,
-    detect,
-    peak_index,
+    candidate,
+    candidate_index,
+    candidate_pos,
     stream_gap,
     thr_late,
     floor_late
@@ -51,6 +54,8 @@ module trn_acq_detect (
   input wire [ACQ_P_W-1:0] restart_span;
   input wire [TRN_ACQ_CONFIRM_W-1:0] confirm;
   input wire tag_enable;
+  input wire search_restart;
+  input wire [TRN_INDEX_W-1:0] search_origin;
   input wire fe_tag_valid;
   input wire [TRN_INDEX_W-1:0] fe_tag_index;
   input wire [TRN_RATIO_W-1:0] fe_tag_ratio;
@@ -67,8 +72,9 @@ module trn_acq_detect (
   output reg pass_end;
   output reg [ACQ_PSUM_W-1:0] pass_sum;
   output reg [ACQ_PASS_W-1:0] pass_number;
-  output reg detect;
-  output reg [TRN_INDEX_W-1:0] peak_index;
+  output reg candidate;
+  output reg [TRN_INDEX_W-1:0] candidate_index;
+  output reg [TRN_POS_W-1:0] candidate_pos;
   output wire stream_gap;
   output wire thr_late;
   output wire floor_late;
@@ -105,6 +111,7 @@ module trn_acq_detect (
   reg [TRN_POS_W-1:0] end_pos;
   reg [TRN_INDEX_W-1:0] end_index;
   reg end_quiet;
+  reg end_search_restart;
 
   // Gain steps
   reg tag_valid_r;
@@ -122,10 +129,18 @@ module trn_acq_detect (
   wire quiet_s0;
   wire restart_s0;
 
+  // Search restarts
+  reg search_pending;
+  reg [TRN_INDEX_W-1:0] search_last;
+  reg search_restart_s1;
+  wire [TRN_LANES-1:0] lane_search_restart;
+  wire search_restart_s0;
+  wire renumber_s0;
+
   // Decision, stage 3
   reg [ACQ_COUNT_W-1:0] confirm_count;
   reg [TRN_POS_W-1:0] last_pos;
-  reg detected;
+  reg hold;
 
   integer lane;
   genvar lane_gen;
@@ -195,15 +210,19 @@ module trn_acq_detect (
       wire [TRN_INDEX_W-1:0] from_first = index_s0 - step_first + lane_gen;
       wire [TRN_INDEX_W-1:0] from_quiet_end = index_s0 - step_quiet_end + lane_gen;
       wire [TRN_INDEX_W-1:0] from_last = index_s0 - step_last + lane_gen;
+      wire [TRN_INDEX_W-1:0] from_search = index_s0 - search_last + lane_gen;
       assign lane_quiet[lane_gen] = end_s0[lane_gen] && !from_first[TRN_INDEX_W-1] &&
           from_quiet_end[TRN_INDEX_W-1];
       assign lane_restart[lane_gen] = end_s0[lane_gen] && !from_last[TRN_INDEX_W-1];
+      assign lane_search_restart[lane_gen] = end_s0[lane_gen] && !from_search[TRN_INDEX_W-1];
     end
   endgenerate
 
   // Quiet a pass that holds a stepped magnitude and starts before the clean one, then restart
   assign quiet_s0 = step_pending && (|lane_quiet);
   assign restart_s0 = step_pending && (|lane_restart);
+  assign search_restart_s0 = search_pending && (|lane_search_restart);
+  assign renumber_s0 = restart_s0 || search_restart_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,8 +250,29 @@ module trn_acq_detect (
     end
   end
 
-  // Clip at 16 times the floor of two passes before, not in the first two passes
-  assign clip_pass_next = (clip_pass == {ACQ_PASS_W{1'b1}}) ? clip_pass : clip_pass + 1'b1;
+  // Number the passes again from the restart origin, which starts a pass
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_pending    <= 1'b0;
+      search_last       <= {TRN_INDEX_W{1'b0}};
+      search_restart_s1 <= 1'b0;
+    end else begin
+      search_restart_s1 <= search_restart_s0 && !clear;
+      if (clear) begin
+        search_pending <= 1'b0;
+      end else if (search_restart) begin
+        search_pending <= 1'b1;
+        search_last    <= search_origin - 32'd1;
+      end else if (search_restart_s0) begin
+        search_pending <= 1'b0;
+      end
+    end
+  end
+
+  // Clip at 16 times the floor of two passes before, not in the first two passes. The lanes
+  // after a restarting end belong to pass 1, so they take the open clip in the same cycle.
+  assign clip_pass_next = renumber_s0 ? 6'd1 :
+      (clip_pass == {ACQ_PASS_W{1'b1}}) ? clip_pass : clip_pass + 1'b1;
   assign clip_next = (clip_pass_next < ACQ_CLIP_FIRST) ? {TRN_ESUM_W{1'b1}} :
       (floor_value >= ACQ_CLIP_OPEN) ? {TRN_ESUM_W{1'b1}} :
       {floor_value[TRN_ESUM_W-ACQ_CLIP_SHIFT-1:0], {ACQ_CLIP_SHIFT{1'b0}}};
@@ -253,7 +293,7 @@ module trn_acq_detect (
     if (!rst_n) begin
       clip_pass <= 6'd1;
       clip_run  <= {TRN_ESUM_W{1'b1}};
-    end else if (clear || restart_s0) begin
+    end else if (clear) begin
       clip_pass <= 6'd1;
       clip_run  <= {TRN_ESUM_W{1'b1}};
     end else if (|end_s0) begin
@@ -456,6 +496,7 @@ module trn_acq_detect (
       end_pos <= {TRN_POS_W{1'b0}};
       end_index <= {TRN_INDEX_W{1'b0}};
       end_quiet <= 1'b0;
+      end_search_restart <= 1'b0;
     end else if (clear) begin
       run_empty <= 1'b1;
       run_max <= {TRN_ESUM_W{1'b0}};
@@ -477,7 +518,8 @@ module trn_acq_detect (
         end_pos <= end_position;
         end_index <= end_idx;
         end_quiet <= quiet_s1;
-        if (restart_s1) begin
+        end_search_restart <= search_restart_s1;
+        if (restart_s1 || search_restart_s1) begin
           pass_count <= {ACQ_PASS_W{1'b0}};
         end else if (pass_count != {ACQ_PASS_W{1'b1}}) begin
           pass_count <= pass_count + 1'b1;
@@ -503,30 +545,38 @@ module trn_acq_detect (
       {{(ACQ_COUNT_W - 1) {1'b0}}, 1'b1};
   wire [ACQ_COUNT_W-1:0] confirm_passes = {1'b0, confirm} + 1'b1;
 
-  assign thr_late = pass_end && (pass_number >= 6'd2) && !end_quiet && !threshold_ready;
+  assign thr_late = pass_end && enable && !hold && (pass_number >= 6'd2) && !end_quiet &&
+      !threshold_ready;
 
+  // Hold the decisions from a candidate until the pass that ends before the restart origin
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       confirm_count <= {ACQ_COUNT_W{1'b0}};
       last_pos <= {TRN_POS_W{1'b0}};
-      detected <= 1'b0;
-      detect <= 1'b0;
-      peak_index <= {TRN_INDEX_W{1'b0}};
+      hold <= 1'b0;
+      candidate <= 1'b0;
+      candidate_index <= {TRN_INDEX_W{1'b0}};
+      candidate_pos <= {TRN_POS_W{1'b0}};
     end else if (clear) begin
       confirm_count <= {ACQ_COUNT_W{1'b0}};
-      detected <= 1'b0;
-      detect <= 1'b0;
+      hold <= 1'b0;
+      candidate <= 1'b0;
     end else begin
-      detect <= 1'b0;
-      if (pass_end && enable && !detected) begin
+      candidate <= 1'b0;
+      if (pass_end && end_search_restart) begin
+        hold <= 1'b0;
+      end
+      if (pass_end && enable && !hold) begin
         confirm_count <= count_next;
         if (crossing) begin
           last_pos <= end_pos;
         end
         if (crossing && (count_next == confirm_passes)) begin
-          detected <= 1'b1;
-          detect <= 1'b1;
-          peak_index <= end_index - ACQ_PEAK_LAG;
+          hold <= 1'b1;
+          candidate <= 1'b1;
+          confirm_count <= {ACQ_COUNT_W{1'b0}};
+          candidate_index <= end_index - ACQ_PEAK_LAG;
+          candidate_pos <= end_pos;
         end
       end
     end

@@ -64,6 +64,13 @@ localparam integer ACQ_RESID_W = 21;
 localparam integer ACQ_STEP_W = 4;
 localparam integer ACQ_SYM_W = 4;
 
+// Preamble test
+localparam integer ACQ_ENERGY_W = 37;
+localparam integer ACQ_XSUM_W = 38;
+localparam integer ACQ_TEST_W = 47;
+localparam integer ACQ_TEST_SHIFT = 9;
+localparam integer ACQ_OFFSET_W = 11;
+
 // Unit states
 localparam integer ACQ_STATE_W = 3;
 localparam [2:0] ACQ_ST_IDLE = 3'd0;
