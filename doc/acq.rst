@@ -572,15 +572,23 @@ Latency and margins
      - 6
    * - Configuration to filter coefficients after ``seq_start``
      - at most 16
-   * - Returned element that ends a pass to ``acq_detect``
+   * - Returned element that ends a pass to the candidate
      - 4
    * - End of pass ``n-1`` (returned) to ``T[n]`` ready
      - 29
-   * - Output ``t[N+1]`` on ``acq_mf_i`` to the load and start events
-     - at most 112 (34 when ``N = 1``)
+   * - Output ``t[N+1]`` on ``acq_mf_i`` to ``acq_detect``
+     - at most 90 (33 when ``N = 1``)
+   * - Output ``t[N+1]`` on ``acq_mf_i`` to the load and start events or ``acq_srch_restart``
+     - at most 91 (34 when ``N = 1``)
+   * - ``acq_srch_restart`` to output ``acq_srch_origin`` on ``acq_mf_i``
+     - at least 165
+
+The carrier latencies are largest for ``N`` from 9 on, where four lags pass through the CORDIC, and when ``t[N+1]`` is in lane 2. For a target in lane 2, ``acq_detect`` comes 69 cycles after ``t[N+1]`` for ``N`` = 5 to 8, 48 cycles for ``N`` = 3 and 4, and 27 cycles for ``N`` = 2. A target in lane 0 or 1 takes one cycle less, except with ``N = 1``. The other events follow one cycle after ``acq_detect``. The preamble test adds no cycle, because its comparison runs while the frequency word is scaled.
 
 The threshold of pass ``n`` is ready before pass ``n`` ends, because the shortest pass (``P = 128``) lasts 42 or 43 cycles. The floor ``M[n-1]`` comes out of the same pipeline about 15 cycles after the end of pass ``n-1``, so it is ready when the clip of pass ``n+1`` is set at the end of pass ``n``. The checker flags a threshold or a floor that is late.
 
-The first carrier output ``t[2]`` must not have passed the capture point when the detection is made. In the worst case (``P = 128`` and the crossing element at position 0) ``t[2]`` reaches the capture point, filter stage 2, 38 cycles after the element that ends the pass leaves the filter. The first capture test comes 5 cycles after the accumulator returns that element. The accumulator must therefore return the sum of matched filter output ``n`` at most 29 cycles after ``n`` was on ``acq_mag``, which leaves 5 cycles of slack. The checker flags a capture that is missed.
+The first carrier output ``t[2]`` must not have passed the capture point when the candidate is found. In the worst case (``P = 128`` and the crossing element at position 0) ``t[2]`` reaches the capture point, filter stage 2, 38 cycles after the element that ends the pass leaves the filter. The first capture test comes 5 cycles after the accumulator returns that element. The accumulator must therefore return the sum of matched filter output ``n`` at most 29 cycles after ``n`` was on ``acq_mag``, which leaves 5 cycles of slack. The checker flags a capture that is missed.
 
-The sample ``acq_nco_index`` is 768 samples, exactly 256 cycles, after ``t[N+1]``. Count from the cycle in which sample ``t[N+1]`` is on ``fe_i``. The events are sent at most 118 cycles later, and with the front end latency of 12 cycles the sample ``acq_nco_index`` is on the pins 244 cycles later. The load therefore reaches the front end at least 126 cycles before its sample is on the pins, against the 64 required. ``acq_coh_origin`` is at least ``P`` samples after the load, so the start reaches the accumulator more than 200 cycles before the origin leaves the filter, against the 32 required.
+The sample ``acq_nco_index`` is 768 samples, exactly 256 cycles, after ``t[N+1]``. Count from the cycle in which sample ``t[N+1]`` is on ``fe_i``. The events are sent at most 97 cycles later, and with the front end latency of 12 cycles the sample ``acq_nco_index`` is on the pins 244 cycles later. The load therefore reaches the front end at least 147 cycles before its sample is on the pins, against the 64 required. ``acq_coh_origin`` is at least ``P`` samples after the load, so the start reaches the accumulator more than 200 cycles before the origin leaves the filter, against the 32 required. The restart origin is at or after the load sample, so ``acq_srch_restart`` reaches the accumulator at least 165 cycles before the output ``acq_srch_origin`` leaves the filter, against the 32 required.
+
+The bound checker asserts the two carrier latencies, the load lead, the start lead and the restart lead in every simulation of the unit, that is in ``make test`` and in the unit testbench ``make -f dv/unit/mf/Makefile run``.

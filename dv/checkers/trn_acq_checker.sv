@@ -40,7 +40,7 @@ module trn_acq_checker (
     input logic [1:0] capture_lane,
     input logic [135:0] lag_re,
     input logic [135:0] lag_im,
-    input logic test_issue,
+    input logic test_decide,
     input logic [36:0] test_energy
 );
 
@@ -59,10 +59,10 @@ module trn_acq_checker (
   localparam int LagWidth = 34;
   localparam int CordicWidth = 36;
   localparam int CordicSteps = 15;
-  localparam int DetectLatency = 91;
-  localparam int EventLatency = 92;
-  localparam int QuarterDetectLatency = 34;
-  localparam int QuarterEventLatency = 35;
+  localparam int DetectLatency = 90;
+  localparam int EventLatency = 91;
+  localparam int QuarterDetectLatency = 33;
+  localparam int QuarterEventLatency = 34;
 
   typedef logic signed [CordicWidth-1:0] cordic_t;
 
@@ -179,7 +179,7 @@ module trn_acq_checker (
 
   // Work out the preamble test from the outputs and the lag sums
   always_ff @(posedge clk) begin
-    if (test_issue) begin
+    if (test_decide) begin
       longint energy;
       longint magnitudes;
       int lag;
@@ -433,6 +433,6 @@ bind trn_acq trn_acq_checker u_acq_checker (
     .capture_lane(cfo.pulse_lane),
     .lag_re(cfo.zs_re),
     .lag_im(cfo.zs_im),
-    .test_issue(cfo.phase == 3'd5),
+    .test_decide(cfo.decide),
     .test_energy(cfo.test_energy)
 );

@@ -167,6 +167,7 @@ module trn_acq_cfo (
   wire magnitude_valid = (phase == PHASE_ANGLE_S) && cordic_done;
   wire [ACQ_CORDIC_W-1:0] cordic_magnitude;
   wire test_pass;
+  wire decide;
   // Only the bound checker reads the sums
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ACQ_ENERGY_W-1:0] test_energy;
@@ -274,6 +275,11 @@ module trn_acq_cfo (
 
   // Test the restart origin against the load sample
   assign restart_margin = restart_origin - acq_nco_index;
+
+  // Decide in the last scaling step at the earliest. The test result of the last magnitude
+  // passes three registers after the CORDIC is done, so it settles exactly in that step.
+  assign decide = (((phase == PHASE_FREQ) && (freq_step == 2'd2)) || (phase == PHASE_ISSUE)) &&
+      origin_ready && restart_ready;
 
   // Angle unit for every sum
   trn_acq_cordic cordic (
@@ -383,6 +389,14 @@ module trn_acq_cfo (
       acq_nco_load <= 1'b0;
       acq_coh_start <= 1'b0;
       acq_srch_restart <= 1'b0;
+
+      // Detect only when the candidate passes the test
+      if (decide) begin
+        acq_detect <= test_pass;
+        if (test_pass) begin
+          acq_peak_index <= peak_index;
+        end
+      end
 
       // Arm the first capture two symbols after the peak
       if (start && (phase == PHASE_IDLE)) begin
@@ -561,16 +575,11 @@ module trn_acq_cfo (
           end else begin
             acq_nco_freq <= cfg_nco_freq + residual;
             acq_cfo_freq <= cfg_nco_freq + residual;
-            phase <= PHASE_ISSUE;
+            phase <= decide ? PHASE_EVENT : PHASE_ISSUE;
           end
         end
         PHASE_ISSUE: begin
-          // Detect only when the candidate passes the test
-          if (origin_ready && restart_ready) begin
-            acq_detect <= test_pass;
-            if (test_pass) begin
-              acq_peak_index <= peak_index;
-            end
+          if (decide) begin
             phase <= PHASE_EVENT;
           end
         end
