@@ -87,6 +87,8 @@ module trn_rx (
   wire [TRN_INDEX_W-1:0] acq_nco_index;
   wire acq_coh_start;
   wire [TRN_INDEX_W-1:0] acq_coh_origin;
+  wire acq_srch_restart;
+  wire [TRN_INDEX_W-1:0] acq_srch_origin;
   wire [TRN_LANES-1:0] pac_srch_valid;
   wire [3*TRN_ESUM_W-1:0] pac_srch_sum;
   wire [3*TRN_POS_W-1:0] pac_srch_pos;
@@ -384,7 +386,9 @@ module trn_rx (
       .acq_nco_freq(acq_nco_freq),
       .acq_nco_index(acq_nco_index),
       .acq_coh_start(acq_coh_start),
-      .acq_coh_origin(acq_coh_origin)
+      .acq_coh_origin(acq_coh_origin),
+      .acq_srch_restart(acq_srch_restart),
+      .acq_srch_origin(acq_srch_origin)
   );
 
   // Preamble accumulator and SFD
@@ -412,6 +416,8 @@ module trn_rx (
       .acq_mf_time(acq_mf_time),
       .acq_coh_start(acq_coh_start),
       .acq_coh_origin(acq_coh_origin),
+      .acq_srch_restart(acq_srch_restart),
+      .acq_srch_origin(acq_srch_origin),
       .fe_tag_valid(fe_tag_valid),
       .fe_tag_index(fe_tag_index),
       .fe_tag_ratio(fe_tag_ratio),

@@ -24,6 +24,8 @@ module trn_pac (
     acq_mf_time,
     acq_coh_start,
     acq_coh_origin,
+    acq_srch_restart,
+    acq_srch_origin,
     fe_tag_valid,
     fe_tag_index,
     fe_tag_ratio,
@@ -99,6 +101,8 @@ module trn_pac (
   input wire [TRN_TIME_W-1:0] acq_mf_time;
   input wire acq_coh_start;
   input wire [TRN_INDEX_W-1:0] acq_coh_origin;
+  input wire acq_srch_restart;
+  input wire [TRN_INDEX_W-1:0] acq_srch_origin;
   input wire fe_tag_valid;
   input wire [TRN_INDEX_W-1:0] fe_tag_index;
   input wire [TRN_RATIO_W-1:0] fe_tag_ratio;
@@ -320,6 +324,8 @@ module trn_pac (
       .in_mag          (in_mag),
       .acq_coh_start   (acq_coh_start),
       .acq_coh_origin  (acq_coh_origin),
+      .acq_srch_restart(acq_srch_restart),
+      .acq_srch_origin (acq_srch_origin),
       .fe_slip_valid   (fe_slip_valid),
       .fe_slip_late    (fe_slip_late),
       .fe_slip_index   (fe_slip_index),

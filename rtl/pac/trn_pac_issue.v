@@ -19,6 +19,7 @@ module trn_pac_issue (
     next_count,
     next_set,
     srch_first,
+    srch_restart,
     read_set,
     pending_shift,
     cur_par,
@@ -57,6 +58,7 @@ module trn_pac_issue (
   input wire [TRN_PAC_N_W-1:0] next_count;
   input wire next_set;
   input wire srch_first;
+  input wire srch_restart;
   input wire read_set;
   input wire pending_shift;
   input wire cur_par;
@@ -125,7 +127,8 @@ module trn_pac_issue (
         lane_field[TRN_PAC_LD_PAR] = ~cur_par;
         if (mode == TRN_MODE_SEARCH) begin
           lane_field[TRN_PAC_LD_SRCH] = 1'b1;
-          lane_field[TRN_PAC_LD_RD] = 1'b1;
+          lane_field[TRN_PAC_LD_FIRST] = srch_restart;
+          lane_field[TRN_PAC_LD_RD] = ~srch_restart;
           lane_field[TRN_PAC_LD_RSET] = ~read_set;
           lane_field[TRN_PAC_LD_WSET] = ~read_set;
           lane_field[TRN_PAC_LD_RPOS+:TRN_POS_W] = lane_tap;

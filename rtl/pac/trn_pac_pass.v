@@ -13,6 +13,8 @@ module trn_pac_pass (
     in_time,
     acq_coh_start,
     acq_coh_origin,
+    acq_srch_restart,
+    acq_srch_origin,
     fe_slip_valid,
     fe_slip_late,
     fe_slip_index,
@@ -56,6 +58,7 @@ module trn_pac_pass (
     next_count,
     next_set,
     srch_first,
+    srch_restart,
     cur_par,
     cur_read,
     cur_rset,
@@ -110,6 +113,8 @@ module trn_pac_pass (
   input wire [TRN_TIME_W-1:0] in_time;
   input wire acq_coh_start;
   input wire [TRN_INDEX_W-1:0] acq_coh_origin;
+  input wire acq_srch_restart;
+  input wire [TRN_INDEX_W-1:0] acq_srch_origin;
   input wire fe_slip_valid;
   input wire fe_slip_late;
   input wire [TRN_INDEX_W-1:0] fe_slip_index;
@@ -153,6 +158,7 @@ module trn_pac_pass (
   output wire [TRN_PAC_N_W-1:0] next_count;
   output wire next_set;
   output reg srch_first;
+  output reg srch_restart;
   output reg cur_par;
   output reg cur_read;
   output reg cur_rset;
@@ -197,6 +203,11 @@ module trn_pac_pass (
   reg erased_hit;
   reg level_due;
 
+  // Search restart waiting for its origin
+  reg restart_pending;
+  reg [TRN_INDEX_W-1:0] restart_origin;
+  wire srch_step;
+
   // Last drift event
   reg [TRN_PAC_DRIFT_W-1:0] drift_hold_frac;
   reg [TRN_INDEX_W-1:0] drift_hold_index;
@@ -237,6 +248,7 @@ module trn_pac_pass (
   assign v_last = v_diff + 32'd2;
   assign boundary = stream_mode & ~u_last[TRN_INDEX_W-1];
   assign coh_boundary = boundary & (mode == TRN_MODE_COHERENT);
+  assign srch_step = boundary & (mode == TRN_MODE_SEARCH) & ~acq_coh_start;
   assign first_begin = (mode == TRN_MODE_COHERENT) & ~pass_begun & ~v_last[TRN_INDEX_W-1];
   assign test_end = coh_boundary & sfd_found & cur_test_last;
 
@@ -451,10 +463,10 @@ module trn_pac_pass (
         end
 
         // Search pass boundary
-        if (boundary && (mode == TRN_MODE_SEARCH) && !acq_coh_start) begin
+        if (srch_step) begin
           pass_start <= pass_end;
           pass_end <= pass_end + {21'd0, pass_len};
-          srch_first <= 1'b0;
+          srch_first <= srch_restart;
           cur_par <= ~cur_par;
         end
 
@@ -518,6 +530,28 @@ module trn_pac_pass (
         end
 
       end
+    end
+  end
+
+  // Mark the search pass that starts at the restart origin. The origin is a pass boundary of
+  // the attempt, so one registered compare with the pass end finds it well before the boundary.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_pending <= 1'b0;
+      restart_origin  <= {TRN_INDEX_W{1'b0}};
+      srch_restart    <= 1'b0;
+    end else if (seq_start || (mode != TRN_MODE_SEARCH)) begin
+      restart_pending <= 1'b0;
+      srch_restart    <= 1'b0;
+    end else if (acq_srch_restart) begin
+      restart_pending <= 1'b1;
+      restart_origin  <= acq_srch_origin;
+      srch_restart    <= 1'b0;
+    end else if (srch_step && srch_restart) begin
+      restart_pending <= 1'b0;
+      srch_restart    <= 1'b0;
+    end else begin
+      srch_restart <= restart_pending & (restart_origin == pass_end);
     end
   end
 
