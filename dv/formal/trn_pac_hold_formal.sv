@@ -24,6 +24,8 @@ module trn_pac_hold_formal (
     acq_mf_time,
     acq_coh_start,
     acq_coh_origin,
+    acq_srch_restart,
+    acq_srch_origin,
     fe_tag_valid,
     fe_tag_index,
     fe_tag_ratio,
@@ -67,6 +69,8 @@ module trn_pac_hold_formal (
   input logic [TRN_TIME_W-1:0] acq_mf_time;
   input logic acq_coh_start;
   input logic [TRN_INDEX_W-1:0] acq_coh_origin;
+  input logic acq_srch_restart;
+  input logic [TRN_INDEX_W-1:0] acq_srch_origin;
   input logic fe_tag_valid;
   input logic [TRN_INDEX_W-1:0] fe_tag_index;
   input logic [TRN_RATIO_W-1:0] fe_tag_ratio;
@@ -140,6 +144,8 @@ module trn_pac_hold_formal (
       .acq_mf_time(acq_mf_time),
       .acq_coh_start(acq_coh_start),
       .acq_coh_origin(acq_coh_origin),
+      .acq_srch_restart(acq_srch_restart),
+      .acq_srch_origin(acq_srch_origin),
       .fe_tag_valid(fe_tag_valid),
       .fe_tag_index(fe_tag_index),
       .fe_tag_ratio(fe_tag_ratio),
@@ -324,6 +330,9 @@ module trn_pac_hold_formal (
       c_held_search :
       cover (seq_cir_hold && held_q && attempt && !seq_stop && mode == TRN_MODE_SEARCH &&
                              issue_write != '0);
+      c_held_restart :
+      cover (seq_cir_hold && held_q && attempt && mode == TRN_MODE_SEARCH &&
+             u_pac.u_ctrl.u_pass.u_restart.srch_restart && u_pac.u_ctrl.u_pass.srch_step);
     end
   end
 

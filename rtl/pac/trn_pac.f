@@ -10,6 +10,7 @@ rtl/pac/trn_pac_tagq.v
 rtl/pac/trn_pac_slipq.v
 rtl/pac/trn_pac_ports.v
 rtl/pac/trn_pac_commit.v
+rtl/pac/trn_pac_restart.v
 rtl/pac/trn_pac_pass.v
 rtl/pac/trn_pac_issue.v
 rtl/pac/trn_pac_result.v

@@ -157,8 +157,8 @@ module trn_pac_pass (
   output wire next_shift;
   output wire [TRN_PAC_N_W-1:0] next_count;
   output wire next_set;
-  output reg srch_first;
-  output reg srch_restart;
+  output wire srch_first;
+  output wire srch_restart;
   output reg cur_par;
   output reg cur_read;
   output reg cur_rset;
@@ -203,9 +203,7 @@ module trn_pac_pass (
   reg erased_hit;
   reg level_due;
 
-  // Search restart waiting for its origin
-  reg restart_pending;
-  reg [TRN_INDEX_W-1:0] restart_origin;
+  // Search pass boundary
   wire srch_step;
 
   // Last drift event
@@ -295,6 +293,19 @@ module trn_pac_pass (
       .head_late (slip_head_late)
   );
 
+  trn_pac_restart u_restart (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .seq_start       (seq_start),
+      .search          (mode == TRN_MODE_SEARCH),
+      .step            (srch_step),
+      .acq_srch_restart(acq_srch_restart),
+      .acq_srch_origin (acq_srch_origin),
+      .pass_end        (pass_end),
+      .srch_first      (srch_first),
+      .srch_restart    (srch_restart)
+  );
+
   trn_pac_commit u_commit (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -368,7 +379,6 @@ module trn_pac_pass (
       pass_time <= {TRN_TIME_W{1'b0}};
       pass_drift <= {TRN_PAC_DRIFT_W{1'b0}};
       pass_begun <= 1'b0;
-      srch_first <= 1'b0;
       cur_par <= 1'b0;
       cur_read <= 1'b0;
       cur_rset <= 1'b0;
@@ -402,7 +412,6 @@ module trn_pac_pass (
         mode <= TRN_MODE_SEARCH;
         pass_start <= seq_arm_index + {21'd0, start_len};
         pass_end <= seq_arm_index + {20'd0, start_len, 1'b0};
-        srch_first <= 1'b1;
         cur_par <= 1'b0;
         pass_begun <= 1'b0;
         pass_count <= {TRN_PAC_PASS_W{1'b0}};
@@ -466,7 +475,6 @@ module trn_pac_pass (
         if (srch_step) begin
           pass_start <= pass_end;
           pass_end <= pass_end + {21'd0, pass_len};
-          srch_first <= srch_restart;
           cur_par <= ~cur_par;
         end
 
@@ -530,28 +538,6 @@ module trn_pac_pass (
         end
 
       end
-    end
-  end
-
-  // Mark the search pass that starts at the restart origin. The origin is a pass boundary of
-  // the attempt, so one registered compare with the pass end finds it well before the boundary.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      restart_pending <= 1'b0;
-      restart_origin  <= {TRN_INDEX_W{1'b0}};
-      srch_restart    <= 1'b0;
-    end else if (seq_start || (mode != TRN_MODE_SEARCH)) begin
-      restart_pending <= 1'b0;
-      srch_restart    <= 1'b0;
-    end else if (acq_srch_restart) begin
-      restart_pending <= 1'b1;
-      restart_origin  <= acq_srch_origin;
-      srch_restart    <= 1'b0;
-    end else if (srch_step && srch_restart) begin
-      restart_pending <= 1'b0;
-      srch_restart    <= 1'b0;
-    end else begin
-      srch_restart <= restart_pending & (restart_origin == pass_end);
     end
   end
 
