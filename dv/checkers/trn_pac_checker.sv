@@ -6,6 +6,13 @@ module trn_pac_checker (
     input logic seq_start,
     input logic seq_stop,
     input logic seq_cir_hold,
+    input logic [31:0] seq_arm_index,
+    input logic [31:0] acq_mf_index,
+    input logic acq_srch_restart,
+    input logic [31:0] acq_srch_origin,
+    input logic [1:0] mode,
+    input logic [31:0] in_index,
+    input logic [92:0] issue_lanes,
     input logic [2:0] lane_rd,
     input logic [8:0] lane_rd_bank,
     input logic [23:0] lane_rd_addr,
@@ -44,6 +51,14 @@ module trn_pac_checker (
 );
 
   localparam logic [3:0] ErrRam = 4'd4;
+  localparam logic [1:0] ModeSearch = 2'd1;
+  localparam int LaneW = 31;
+  localparam int LaneValid = 0;
+  localparam int LaneRead = 1;
+  localparam int LaneSearch = 3;
+  localparam int LaneFirst = 4;
+  localparam int LaneTap = 20;
+  localparam int RestartLead = 3 * 32;
 
   logic [7:0] access_banks[6];
   logic [5:0] access_on;
@@ -98,6 +113,84 @@ module trn_pac_checker (
       if (pac_freeze) freeze_seen <= 1'b1;
     end
   end
+
+  // Follow the search origin of every output
+  logic [31:0] arm_index;
+  logic restarted;
+  logic [31:0] active_origin;
+  logic restart_waiting;
+  logic [31:0] restart_origin;
+  logic restart_taken;
+  logic [31:0] first_output;
+  logic [31:0] current_origin;
+  logic [2:0] lane_first_bad;
+  logic [2:0] lane_tap_bad;
+
+  assign restart_taken  = acq_srch_restart && mode == ModeSearch && !seq_start;
+  assign first_output   = arm_index + 32'(pass_len);
+  assign current_origin = restarted ? active_origin : first_output;
+
+  always_comb begin
+    lane_first_bad = '0;
+    lane_tap_bad   = '0;
+    for (int lane = 0; lane < 3; lane++) begin
+      logic [31:0] output_index;
+      logic [31:0] output_origin;
+      logic [31:0] offset;
+      output_index = in_index + 32'(lane);
+      output_origin = (restart_waiting && $signed(output_index - restart_origin) >= 0) ?
+          restart_origin : current_origin;
+      offset = output_index - output_origin;
+      if (!seq_start && mode == ModeSearch && issue_lanes[LaneW*lane+LaneValid] &&
+          issue_lanes[LaneW*lane+LaneSearch] && pass_len != 11'd0) begin
+        lane_first_bad[lane] = issue_lanes[LaneW*lane+LaneFirst] != (offset < 32'(pass_len)) ||
+            issue_lanes[LaneW*lane+LaneRead] != (offset >= 32'(pass_len));
+        lane_tap_bad[lane] = 32'(issue_lanes[LaneW*lane+LaneTap+:10]) != offset % 32'(pass_len);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_index <= '0;
+      restarted <= 1'b0;
+      active_origin <= '0;
+      restart_waiting <= 1'b0;
+      restart_origin <= '0;
+    end else if (seq_start) begin
+      arm_index <= seq_arm_index;
+      restarted <= 1'b0;
+      restart_waiting <= 1'b0;
+    end else if (mode != ModeSearch) begin
+      restart_waiting <= 1'b0;
+    end else if (restart_taken) begin
+      restart_waiting <= 1'b1;
+      restart_origin  <= acq_srch_origin;
+    end else if (restart_waiting && $signed(in_index + 32'd2 - restart_origin) >= 0) begin
+      restart_waiting <= 1'b0;
+      restarted <= 1'b1;
+      active_origin <= restart_origin;
+    end
+  end
+
+  // A restart origin lies a whole number of passes after the first output, 32 cycles ahead,
+  // and comes only after the output of the previous restart origin
+  a_restart_grid :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_taken |-> $signed(
+      acq_srch_origin - first_output
+  ) > 0 && (acq_srch_origin - first_output) % 32'(pass_len) == 32'd0);
+  a_restart_lead :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_taken |-> $signed(
+      acq_srch_origin - acq_mf_index
+  ) >= RestartLead);
+  a_restart_single :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_taken |-> !restart_waiting);
+
+  // Pass 0 of a search origin writes without reading, and positions follow the first output
+  a_srch_origin_first :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_first_bad == 3'd0);
+  a_srch_position :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_tap_bad == 3'd0);
 
   // Reads and writes of one cycle use different banks
   a_bank_disjoint :
@@ -189,44 +282,51 @@ module trn_pac_checker (
 endmodule
 
 bind trn_pac trn_pac_checker u_pac_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .seq_start     (seq_start),
-    .seq_stop      (seq_stop),
-    .seq_cir_hold  (seq_cir_hold),
-    .lane_rd       (lane_rd),
-    .lane_rd_bank  (lane_rd_bank),
-    .lane_rd_addr  (lane_rd_addr),
-    .lane_wr       (lane_wr),
-    .lane_wr_bank  (lane_wr_bank),
-    .lane_wr_addr  (lane_wr_addr),
-    .port_rd       (port_rd),
-    .bank_busy     (bank_busy),
-    .read_set      (read_set),
-    .port_set      (port_set),
-    .dec_missing   (dec_missing),
-    .commit        (u_ctrl.commit),
-    .peak_par      (rmw_peak_par),
-    .cur_par       (u_ctrl.cur_par),
-    .met_dec_plus  (met_dec_plus),
-    .met_res_valid (met_res_valid),
-    .met_res_ratio (met_res_ratio),
-    .met_res_dec   (met_res_dec),
-    .plus_thr      (sfd_plus),
-    .pac_srch_valid(pac_srch_valid),
-    .pac_sfd       (pac_sfd),
-    .pac_done      (pac_done),
-    .pac_error     (pac_error),
-    .pac_error_code(pac_error_code),
-    .pac_freeze    (pac_freeze),
-    .pac_trk_valid (pac_trk_valid),
-    .pac_peak_tap  (pac_peak_tap),
-    .pac_symbols   (pac_symbols),
-    .pass_len      (pass_len),
-    .tag_scale_load(tag_scale_load),
-    .level_pending (u_tagq.level_pending),
-    .fpt_rd_req    (fpt_rd_req),
-    .pac_rd_valid  (pac_rd_valid),
-    .seq_win_req   (seq_win_req),
-    .pac_win_valid (pac_win_valid)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .seq_start       (seq_start),
+    .seq_stop        (seq_stop),
+    .seq_cir_hold    (seq_cir_hold),
+    .seq_arm_index   (seq_arm_index),
+    .acq_mf_index    (acq_mf_index),
+    .acq_srch_restart(acq_srch_restart),
+    .acq_srch_origin (acq_srch_origin),
+    .mode            (u_ctrl.u_pass.mode),
+    .in_index        (in_index),
+    .issue_lanes     (u_ctrl.u_issue.ld_s1),
+    .lane_rd         (lane_rd),
+    .lane_rd_bank    (lane_rd_bank),
+    .lane_rd_addr    (lane_rd_addr),
+    .lane_wr         (lane_wr),
+    .lane_wr_bank    (lane_wr_bank),
+    .lane_wr_addr    (lane_wr_addr),
+    .port_rd         (port_rd),
+    .bank_busy       (bank_busy),
+    .read_set        (read_set),
+    .port_set        (port_set),
+    .dec_missing     (dec_missing),
+    .commit          (u_ctrl.commit),
+    .peak_par        (rmw_peak_par),
+    .cur_par         (u_ctrl.cur_par),
+    .met_dec_plus    (met_dec_plus),
+    .met_res_valid   (met_res_valid),
+    .met_res_ratio   (met_res_ratio),
+    .met_res_dec     (met_res_dec),
+    .plus_thr        (sfd_plus),
+    .pac_srch_valid  (pac_srch_valid),
+    .pac_sfd         (pac_sfd),
+    .pac_done        (pac_done),
+    .pac_error       (pac_error),
+    .pac_error_code  (pac_error_code),
+    .pac_freeze      (pac_freeze),
+    .pac_trk_valid   (pac_trk_valid),
+    .pac_peak_tap    (pac_peak_tap),
+    .pac_symbols     (pac_symbols),
+    .pass_len        (pass_len),
+    .tag_scale_load  (tag_scale_load),
+    .level_pending   (u_tagq.level_pending),
+    .fpt_rd_req      (fpt_rd_req),
+    .pac_rd_valid    (pac_rd_valid),
+    .seq_win_req     (seq_win_req),
+    .pac_win_valid   (pac_win_valid)
 );
