@@ -49,7 +49,24 @@ enum trn_trace_item {
   TRN_TRACE_PEAK_TAP = 13,
   TRN_TRACE_FREQ = 14,
   TRN_TRACE_SLIPS = 15,
-  TRN_TRACE_ITEMS = 16
+  TRN_TRACE_CANDIDATES = 16,
+  TRN_TRACE_RESTART_ORIGIN = 17,
+  TRN_TRACE_ITEMS = 18
+};
+
+/* Detection candidates of the last attempt, in order. Only the first 64 are
+   kept, while TRN_TRACE_CANDIDATES counts them all. */
+int64_t trn_acq_candidate(trn_ctx *ctx, int number, int item);
+
+enum trn_candidate_item {
+  TRN_CAND_END_INDEX = 0,
+  TRN_CAND_PEAK_INDEX = 1,
+  TRN_CAND_PASS_NUMBER = 2,
+  TRN_CAND_X_SUM = 3,
+  TRN_CAND_W_SUM = 4,
+  TRN_CAND_PASSED = 5,
+  TRN_CAND_EVENT_INDEX = 6,
+  TRN_CAND_ORIGIN = 7
 };
 
 /* Unit functions for unit testbenches */
@@ -76,6 +93,11 @@ int trn_model_acq_angle(int64_t re, int64_t im);
 int32_t trn_model_acq_pulse(int32_t before, int32_t centre, int32_t after);
 int64_t trn_model_acq_lag_freq(const int32_t *w_i, const int32_t *w_q,
                                int symbols, uint32_t recip);
+int trn_model_acq_vector(int64_t re, int64_t im, int64_t *x);
+/* Preamble test on w[2] .. w[N+1], with the sums of x[D] and W[D] over the
+   lags used. Returns 1 when the candidate passes. */
+int trn_model_acq_preamble(const int32_t *w_i, const int32_t *w_q, int symbols,
+                           int64_t *x_sum, int64_t *w_sum);
 int64_t trn_model_fpt_magnitude(int32_t tap_i, int32_t tap_q);
 /* Cross-check of the STS and preamble timestamps, distance = STS - preamble,
    with the unwrapped STS first path and fraction. Returns 1 when accepted.
@@ -186,12 +208,17 @@ void trn_unit_pac_output(trn_ctx *ctx, int64_t index, int y_i, int y_q,
 void trn_unit_pac_coh_start(trn_ctx *ctx, int64_t origin);
 void trn_unit_pac_tag(trn_ctx *ctx, int64_t index, int ratio);
 void trn_unit_pac_slip(trn_ctx *ctx, int64_t index, int late);
+void trn_unit_pac_srch_restart(trn_ctx *ctx, int64_t origin);
 int64_t trn_unit_pac_query(trn_ctx *ctx, int item);
 int trn_unit_pac_tap(trn_ctx *ctx, int tap, int quadrature);
 
 /* Search detector alone on returned sums, after trn_arm */
 int trn_unit_acq_sum(trn_ctx *ctx, int64_t index, int position, uint32_t sum);
 void trn_unit_acq_tag(trn_ctx *ctx, int64_t index, int ratio);
+/* Matched filter output n for the carrier estimate of a candidate, with its
+   four quarter sums (NULL for zero) */
+void trn_unit_acq_output(trn_ctx *ctx, int64_t index, int y_i, int y_q,
+                         const int *quarter_i, const int *quarter_q);
 int64_t trn_unit_acq_query(trn_ctx *ctx, int item);
 
 enum trn_unit_item {
@@ -221,7 +248,9 @@ enum trn_unit_item {
   TRN_UNIT_ACQ_CONFIRM = 23,
   TRN_UNIT_ACQ_DETECTED = 24,
   TRN_UNIT_ACQ_PEAK_INDEX = 25,
-  TRN_UNIT_ACQ_NUMBER = 26
+  TRN_UNIT_ACQ_NUMBER = 26,
+  TRN_UNIT_ACQ_CANDIDATE = 27,
+  TRN_UNIT_ACQ_RESUME = 28
 };
 
 /* DPI functions, one default context */
@@ -242,6 +271,7 @@ unsigned int trn_model_aes_word(unsigned int key0, unsigned int key1,
                                 unsigned int in0, unsigned int in1,
                                 unsigned int in2, unsigned int in3, int word);
 long long trn_model_trace(int item);
+long long trn_model_acq_candidate(int number, int item);
 int trn_model_packet_words(void);
 unsigned int trn_model_packet_word(int k);
 int trn_model_packet_keep(int k);

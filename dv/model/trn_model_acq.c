@@ -82,8 +82,9 @@ int trn_model_thr_factor(int k, int n) {
   return trn_acq_thr_table[n - 2][k - 1];
 }
 
-/* Angle of a complex sum in turns times 2^16 */
-int trn_model_acq_angle(int64_t re, int64_t im) {
+/* Angle of a complex sum in turns times 2^16, and the final x of the
+   vectoring CORDIC */
+int trn_model_acq_vector(int64_t re, int64_t im, int64_t *x_out) {
   int64_t x;
   int64_t y;
   int64_t z;
@@ -111,7 +112,12 @@ int trn_model_acq_angle(int64_t re, int64_t im) {
       z = z - trn_acq_atan[i];
     }
   }
+  if (x_out) *x_out = x;
   return (int)trn_sext((uint64_t)z, 16);
+}
+
+int trn_model_acq_angle(int64_t re, int64_t im) {
+  return trn_model_acq_vector(re, im, NULL);
 }
 
 /* Quarter of code chip j */
@@ -235,14 +241,18 @@ void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
     ctx->unit.last_position = position;
     return;
   }
-  if (a->detected) return;
+  if (a->detected || a->candidate || n < a->search_resume) return;
 
-  /* Open a pass, numbered 1 again after an up step */
+  /* Open a pass, numbered 1 again after a search restart or an up step */
   if (!a->pass_open) {
     a->pass_open = 1;
     a->pass_first_index = n;
     a->pass_blocked = 0;
     a->pass_number++;
+    if (a->search_restart_open) {
+      a->search_restart_open = 0;
+      a->pass_number = 1;
+    }
     if (a->restart_pending && n >= a->restart_at) {
       a->restart_pending = 0;
       a->restart_number = a->pass_number;
@@ -272,7 +282,7 @@ void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
 
   /* End of a search pass */
   a->pass_open = 0;
-  a->search_pass++;
+  a->search_pass = (int)((n - period) / period) + 1;
   if (pass >= 2 && !a->pass_blocked) {
     uint64_t g = (uint64_t)c->acq_thr *
                  (uint64_t)trn_model_thr_factor(a->leak, pass);
@@ -304,13 +314,16 @@ void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
     a->confirm = 0;
   }
   if (a->confirm >= c->acq_confirm + 1) {
-    a->detected = 1;
+    a->candidate = 1;
+    a->candidate_passes = a->search_pass;
     a->peak_index = a->pass_max_index - TRN_ACQ_PULSE_DELAY;
-    a->detect_index = n;
-    ctx->trace[TRN_TRACE_DETECT_INDEX] = n;
-    ctx->trace[TRN_TRACE_PEAK_INDEX] = a->peak_index;
-    ctx->trace[TRN_TRACE_SEARCH_PASSES] = a->search_pass;
-    trn_seq_detect(ctx);
+    memset(&a->current, 0, sizeof(a->current));
+    a->current.end_index = n;
+    a->current.peak_index = a->peak_index;
+    a->current.pass_number = pass;
+    if (ctx->debug)
+      fprintf(stderr, "acq: candidate %d at pass %d number %d peak %lld\n",
+              a->candidates, a->search_pass, pass, (long long)a->peak_index);
   }
 }
 
@@ -319,24 +332,45 @@ int32_t trn_model_acq_pulse(int32_t before, int32_t centre, int32_t after) {
   return (int32_t)trn_asr((int64_t)before + 2 * (int64_t)centre + after, 2);
 }
 
-/* Residual frequency word from the lag products of w[2] .. w[N+1] */
-int64_t trn_model_acq_lag_freq(const int32_t *w_i, const int32_t *w_q,
-                               int symbols, uint32_t recip) {
+/* Symbol sum Z[D] and its energy W[D] over w[2] .. w[N+1] */
+static void trn_acq_lag_sum(const int32_t *w_i, const int32_t *w_q,
+                            int symbols, int lag, int64_t *z_i, int64_t *z_q,
+                            int64_t *energy) {
+  int i;
+  *z_i = 0;
+  *z_q = 0;
+  *energy = 0;
+  for (i = 2 + lag; i <= symbols + 1; i++) {
+    int j = i - lag;
+    *z_i += (int64_t)w_i[i] * w_i[j] + (int64_t)w_q[i] * w_q[j];
+    *z_q += (int64_t)w_q[i] * w_i[j] - (int64_t)w_i[i] * w_q[j];
+    *energy += (int64_t)w_i[i] * w_i[i] + (int64_t)w_q[i] * w_q[i] +
+               (int64_t)w_i[j] * w_i[j] + (int64_t)w_q[j] * w_q[j];
+  }
+}
+
+/* Residual frequency word and preamble sums from the lag products */
+static int64_t trn_acq_lags(const int32_t *w_i, const int32_t *w_q,
+                            int symbols, uint32_t recip, int64_t *x_sum,
+                            int64_t *w_sum) {
   int64_t unwrapped = 0;
   int lag;
   int lag_log2 = 0;
 
+  *x_sum = 0;
+  *w_sum = 0;
+
   /* Unwrap each lag with the estimate of the lag before it */
   for (lag = 1; lag <= symbols - 1 && lag <= 8; lag *= 2) {
-    int64_t z_i = 0;
-    int64_t z_q = 0;
+    int64_t z_i;
+    int64_t z_q;
+    int64_t energy;
+    int64_t x;
     int64_t theta;
-    int i;
-    for (i = 2 + lag; i <= symbols + 1; i++) {
-      z_i += (int64_t)w_i[i] * w_i[i - lag] + (int64_t)w_q[i] * w_q[i - lag];
-      z_q += (int64_t)w_q[i] * w_i[i - lag] - (int64_t)w_i[i] * w_q[i - lag];
-    }
-    theta = trn_model_acq_angle(z_i, z_q);
+    trn_acq_lag_sum(w_i, w_q, symbols, lag, &z_i, &z_q, &energy);
+    theta = trn_model_acq_vector(z_i, z_q, &x);
+    *x_sum += x;
+    *w_sum += energy;
     if (lag == 1) {
       unwrapped = theta;
     } else {
@@ -348,14 +382,78 @@ int64_t trn_model_acq_lag_freq(const int32_t *w_i, const int32_t *w_q,
   return trn_asr(unwrapped * recip, 16 + lag_log2);
 }
 
-/* Finish the carrier estimate and start coherent accumulation */
-static void trn_acq_cfo_finish(trn_ctx *ctx) {
+int64_t trn_model_acq_lag_freq(const int32_t *w_i, const int32_t *w_q,
+                               int symbols, uint32_t recip) {
+  int64_t x_sum;
+  int64_t w_sum;
+  return trn_acq_lags(w_i, w_q, symbols, recip, &x_sum, &w_sum);
+}
+
+int trn_model_acq_preamble(const int32_t *w_i, const int32_t *w_q, int symbols,
+                           int64_t *x_sum, int64_t *w_sum) {
+  int64_t x = 0;
+  int64_t w = 0;
+  if (symbols > 1) trn_acq_lags(w_i, w_q, symbols, 0, &x, &w);
+  if (x_sum) *x_sum = x;
+  if (w_sum) *w_sum = w;
+  return symbols <= 1 || 512 * x >= TRN_ACQ_PRE_RATIO * w;
+}
+
+/* Keep a candidate in the attempt log */
+static void trn_acq_log(trn_ctx *ctx) {
+  trn_acq_state *a = &ctx->acq;
+  if (a->candidates < TRN_ACQ_CANDIDATE_LOG) a->log[a->candidates] = a->current;
+  a->candidates++;
+  ctx->trace[TRN_TRACE_CANDIDATES] = a->candidates;
+  if (ctx->debug)
+    fprintf(stderr,
+            "acq: candidate %d peak %lld x %lld W %lld %s origin %lld\n",
+            a->candidates - 1, (long long)a->current.peak_index,
+            (long long)a->current.x_sum, (long long)a->current.w_sum,
+            a->current.passed ? "passes" : "fails",
+            (long long)a->current.origin);
+}
+
+/* Drop a failed candidate and search again from a new origin */
+static void trn_acq_restart(trn_ctx *ctx, int64_t origin) {
+  trn_acq_state *a = &ctx->acq;
+  a->candidate = 0;
+  a->confirm = 0;
+  a->pass_open = 0;
+  a->search_resume = origin;
+  a->search_restart_open = 1;
+  a->zq_i = 0;
+  a->zq_q = 0;
+  memset(a->cap_i, 0, sizeof(a->cap_i));
+  memset(a->cap_q, 0, sizeof(a->cap_q));
+  ctx->trace[TRN_TRACE_RESTART_ORIGIN] = origin;
+  trn_pac_srch_restart(ctx, origin);
+}
+
+/* Test the candidate, then start coherent accumulation or restart the
+   search */
+static void trn_acq_candidate_end(trn_ctx *ctx, int64_t n) {
   trn_acq_state *a = &ctx->acq;
   const trn_cfg *c = &ctx->cfg;
+  trn_acq_candidate_record *r = &a->current;
   int64_t period = c->period;
+  int64_t last = a->peak_index + (int64_t)(a->symbols + 1) * period;
   int64_t f;
   int64_t origin;
   int64_t m;
+
+  r->passed = trn_model_acq_preamble(a->cap_i, a->cap_q, a->symbols,
+                                     &r->x_sum, &r->w_sum);
+  r->event_index = n;
+
+  /* Restart at the first pass start after the NCO load sample */
+  if (!r->passed) {
+    m = (last + TRN_NCO_LEAD - period + period - 1) / period;
+    r->origin = period + m * period;
+    trn_acq_log(ctx);
+    trn_acq_restart(ctx, r->origin);
+    return;
+  }
 
   if (a->symbols == 1) {
     int theta_q = trn_model_acq_angle(a->zq_i, a->zq_q);
@@ -364,13 +462,26 @@ static void trn_acq_cfo_finish(trn_ctx *ctx) {
     f = trn_model_acq_lag_freq(a->cap_i, a->cap_q, a->symbols, c->recip_p);
   }
   a->cfo_freq = (int32_t)trn_sext((uint64_t)((int64_t)c->nco_freq + f), 24);
-  a->nco_index = a->peak_index + (int64_t)(a->symbols + 1) * period + TRN_NCO_LEAD;
+  a->nco_index = last + TRN_NCO_LEAD;
 
   /* Place the origin P/4 before a repetition of the peak */
   origin = a->peak_index - period / 4;
   m = (a->nco_index + period - origin + period - 1) / period;
   origin += m * period;
   a->coh_origin = origin;
+  r->origin = origin;
+  trn_acq_log(ctx);
+
+  /* Report the detection, then the carrier estimate in the next cycle */
+  a->candidate = 0;
+  a->detected = 1;
+  a->detect_index = r->end_index;
+  ctx->trace[TRN_TRACE_DETECT_INDEX] = r->end_index;
+  ctx->trace[TRN_TRACE_PEAK_INDEX] = a->peak_index;
+  ctx->trace[TRN_TRACE_SEARCH_PASSES] = a->candidate_passes;
+  trn_seq_detect(ctx);
+  if (ctx->finished) return;
+
   a->cfo_done = 1;
   if (ctx->debug)
     fprintf(stderr, "acq: peak %lld freq %d nco %lld origin %lld\n",
@@ -387,6 +498,110 @@ static void trn_acq_cfo_finish(trn_ctx *ctx) {
   trn_seq_cfo_done(ctx);
 }
 
+/* Carrier capture number of output n, or of the output that completes its
+   pulse filter */
+static void trn_acq_capture_of(const trn_acq_state *a, int64_t period,
+                               int64_t n, int *capture, int *filtered) {
+  int64_t offset = n - a->peak_index;
+  *capture = 0;
+  *filtered = 0;
+  if (!a->candidate) return;
+  if (offset >= 2 * period && offset / period <= a->symbols + 1) {
+    if (offset % period == 0) *capture = (int)(offset / period);
+    if (offset % period == 1) *filtered = (int)(offset / period);
+  }
+}
+
+/* Carrier products of a candidate at output n */
+static void trn_acq_carrier(trn_ctx *ctx, int64_t n, int32_t y_i, int32_t y_q,
+                            const int32_t *quarter_i, const int32_t *quarter_q,
+                            int capture, int filtered) {
+  trn_acq_state *a = &ctx->acq;
+
+  /* Accumulate the quarter products */
+  if (capture) {
+    int m;
+    for (m = 0; m < 3; m++) {
+      a->zq_i += (int64_t)quarter_i[m + 1] * quarter_i[m] +
+                 (int64_t)quarter_q[m + 1] * quarter_q[m];
+      a->zq_q += (int64_t)quarter_q[m + 1] * quarter_i[m] -
+                 (int64_t)quarter_i[m + 1] * quarter_q[m];
+    }
+    if (a->symbols == 1) trn_acq_candidate_end(ctx, n);
+  }
+
+  /* Filter the capture output with its neighbours */
+  if (filtered) {
+    int32_t before_i = 0;
+    int32_t before_q = 0;
+    int32_t centre_i = 0;
+    int32_t centre_q = 0;
+    int at = (int)((n - 1) & (TRN_ACQ_OUT_RING - 1));
+    if (a->out_index[at] == n - 1) {
+      centre_i = a->out_i[at];
+      centre_q = a->out_q[at];
+    }
+    at = (int)((n - 2) & (TRN_ACQ_OUT_RING - 1));
+    if (a->out_index[at] == n - 2) {
+      before_i = a->out_i[at];
+      before_q = a->out_q[at];
+    }
+    a->cap_i[filtered] = trn_model_acq_pulse(before_i, centre_i, y_i);
+    a->cap_q[filtered] = trn_model_acq_pulse(before_q, centre_q, y_q);
+    if (filtered == a->symbols + 1) trn_acq_candidate_end(ctx, n);
+  }
+}
+
+/* Matched filter output of a unit testbench */
+void trn_unit_acq_output(trn_ctx *ctx, int64_t index, int y_i, int y_q,
+                         const int *quarter_i, const int *quarter_q) {
+  trn_acq_state *a = &ctx->acq;
+  int32_t q_i[4] = {0, 0, 0, 0};
+  int32_t q_q[4] = {0, 0, 0, 0};
+  int slot = (int)(index & (TRN_ACQ_OUT_RING - 1));
+  int capture;
+  int filtered;
+  int m;
+
+  for (m = 0; m < 4; m++) {
+    if (quarter_i) q_i[m] = quarter_i[m];
+    if (quarter_q) q_q[m] = quarter_q[m];
+  }
+  trn_acq_capture_of(a, ctx->cfg.period, index, &capture, &filtered);
+  a->out_i[slot] = y_i;
+  a->out_q[slot] = y_q;
+  a->out_index[slot] = index;
+  trn_acq_carrier(ctx, index, y_i, y_q, q_i, q_q, capture, filtered);
+}
+
+int64_t trn_acq_candidate(trn_ctx *ctx, int number, int item) {
+  const trn_acq_candidate_record *r;
+  if (number < 0 || number >= ctx->acq.candidates ||
+      number >= TRN_ACQ_CANDIDATE_LOG)
+    return 0;
+  r = &ctx->acq.log[number];
+  switch (item) {
+    case TRN_CAND_END_INDEX:
+      return r->end_index;
+    case TRN_CAND_PEAK_INDEX:
+      return r->peak_index;
+    case TRN_CAND_PASS_NUMBER:
+      return r->pass_number;
+    case TRN_CAND_X_SUM:
+      return r->x_sum;
+    case TRN_CAND_W_SUM:
+      return r->w_sum;
+    case TRN_CAND_PASSED:
+      return r->passed;
+    case TRN_CAND_EVENT_INDEX:
+      return r->event_index;
+    case TRN_CAND_ORIGIN:
+      return r->origin;
+    default:
+      return 0;
+  }
+}
+
 void trn_acq_sample(trn_ctx *ctx, int64_t n, int x_i, int x_q) {
   trn_acq_state *a = &ctx->acq;
   const trn_cfg *c = &ctx->cfg;
@@ -401,23 +616,15 @@ void trn_acq_sample(trn_ctx *ctx, int64_t n, int x_i, int x_q) {
   int32_t z_q;
   int64_t power;
   uint32_t mag;
-  int capture = 0;
-  int filtered = 0;
+  int capture;
+  int filtered;
   int k;
 
   a->x_i[slot] = (int16_t)x_i;
   a->x_q[slot] = (int16_t)x_q;
   if (n < period) return;
 
-  /* Check for a carrier capture output, or the output that completes its
-     pulse filter */
-  if (a->detected && !a->cfo_done) {
-    int64_t offset = n - a->peak_index;
-    if (offset >= 2 * period && offset / period <= a->symbols + 1) {
-      if (offset % period == 0) capture = (int)(offset / period);
-      if (offset % period == 1) filtered = (int)(offset / period);
-    }
-  }
+  trn_acq_capture_of(a, period, n, &capture, &filtered);
 
   if (!capture && !filtered && !trn_pac_wants(ctx, n)) return;
 
@@ -459,36 +666,5 @@ void trn_acq_sample(trn_ctx *ctx, int64_t n, int x_i, int x_q) {
   trn_pac_mf(ctx, n, y_i, y_q, mag);
   if (ctx->finished) return;
 
-  /* Accumulate the carrier products */
-  if (capture) {
-    int m;
-    for (m = 0; m < 3; m++) {
-      a->zq_i += (int64_t)quarter_i[m + 1] * quarter_i[m] +
-                 (int64_t)quarter_q[m + 1] * quarter_q[m];
-      a->zq_q += (int64_t)quarter_q[m + 1] * quarter_i[m] -
-                 (int64_t)quarter_i[m + 1] * quarter_q[m];
-    }
-    if (a->symbols == 1) trn_acq_cfo_finish(ctx);
-  }
-
-  /* Filter the capture output with its neighbours */
-  if (filtered) {
-    int32_t before_i = 0;
-    int32_t before_q = 0;
-    int32_t centre_i = 0;
-    int32_t centre_q = 0;
-    int at = (int)((n - 1) & (TRN_ACQ_OUT_RING - 1));
-    if (a->out_index[at] == n - 1) {
-      centre_i = a->out_i[at];
-      centre_q = a->out_q[at];
-    }
-    at = (int)((n - 2) & (TRN_ACQ_OUT_RING - 1));
-    if (a->out_index[at] == n - 2) {
-      before_i = a->out_i[at];
-      before_q = a->out_q[at];
-    }
-    a->cap_i[filtered] = trn_model_acq_pulse(before_i, centre_i, y_i);
-    a->cap_q[filtered] = trn_model_acq_pulse(before_q, centre_q, y_q);
-    if (filtered == a->symbols + 1) trn_acq_cfo_finish(ctx);
-  }
+  trn_acq_carrier(ctx, n, y_i, y_q, quarter_i, quarter_q, capture, filtered);
 }

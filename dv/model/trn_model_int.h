@@ -17,6 +17,8 @@
 #define TRN_AGC_LAT 6
 #define TRN_EVENT_LEAD 384
 #define TRN_NCO_LEAD 768
+#define TRN_ACQ_PRE_RATIO 253
+#define TRN_ACQ_CANDIDATE_LOG 64
 #define TRN_ACQ_FLOOR_MIN 64
 #define TRN_ACQ_UNITY_RATIO 16384
 #define TRN_ACQ_CLIP 16
@@ -210,6 +212,17 @@ typedef struct {
 } trn_fe_state;
 
 typedef struct {
+  int64_t end_index;
+  int64_t peak_index;
+  int pass_number;
+  int64_t x_sum;
+  int64_t w_sum;
+  int passed;
+  int64_t event_index;
+  int64_t origin;
+} trn_acq_candidate_record;
+
+typedef struct {
   int16_t x_i[TRN_X_RING];
   int16_t x_q[TRN_X_RING];
   int taps;
@@ -243,6 +256,14 @@ typedef struct {
   int confirm;
   int prev_position;
 
+  int candidate;
+  int candidate_passes;
+  trn_acq_candidate_record current;
+  int search_restart_open;
+  int64_t search_resume;
+  int candidates;
+  trn_acq_candidate_record log[TRN_ACQ_CANDIDATE_LOG];
+
   int detected;
   int64_t detect_index;
   int64_t peak_index;
@@ -250,6 +271,8 @@ typedef struct {
   int64_t zq_q;
   int32_t cap_i[17];
   int32_t cap_q[17];
+  int64_t x_sum;
+  int64_t w_sum;
   int cfo_done;
   int32_t cfo_freq;
   int64_t nco_index;
@@ -262,6 +285,7 @@ typedef struct {
 typedef struct {
   int mode;
   uint32_t search_sum[TRN_P_MAX];
+  int64_t search_origin;
   int64_t search_end;
 
   int32_t cir_i[TRN_P_MAX];
@@ -585,6 +609,7 @@ void trn_pac_arm(trn_ctx *ctx);
 void trn_pac_mf(trn_ctx *ctx, int64_t n, int32_t y_i, int32_t y_q,
                 uint32_t mag);
 void trn_pac_coh_start(trn_ctx *ctx, int64_t origin);
+void trn_pac_srch_restart(trn_ctx *ctx, int64_t origin);
 int trn_pac_wants(trn_ctx *ctx, int64_t n);
 void trn_pac_tag(trn_ctx *ctx, int64_t index, int ratio);
 void trn_pac_slip(trn_ctx *ctx, int64_t index, int late);

@@ -84,6 +84,7 @@ void trn_pac_arm(trn_ctx *ctx) {
   memcpy(p->cir_i, keep_i, sizeof(keep_i));
   memcpy(p->cir_q, keep_q, sizeof(keep_q));
   p->mode = TRN_PAC_SEARCH;
+  p->search_origin = ctx->cfg.period;
   p->scale = TRN_UNITY;
   p->peak_tap = ctx->cfg.period / 4;
   ctx->trace[TRN_TRACE_PEAK_TAP] = p->peak_tap;
@@ -151,6 +152,13 @@ void trn_pac_coh_start(trn_ctx *ctx, int64_t origin) {
   p->level_due = 0;
   p->prev_level = 0;
   p->band_count = 0;
+}
+
+/* Start a new search pass 0 at output origin */
+void trn_pac_srch_restart(trn_ctx *ctx, int64_t origin) {
+  trn_pac_state *p = &ctx->pac;
+  if (p->mode != TRN_PAC_SEARCH) return;
+  p->search_origin = origin;
 }
 
 /* Whether a tag lies in the open range (low, high) */
@@ -511,7 +519,7 @@ void trn_pac_mf(trn_ctx *ctx, int64_t n, int32_t y_i, int32_t y_q,
   if (p->mode == TRN_PAC_SEARCH) {
     int64_t offset = n - period;
     int position = (int)(offset % period);
-    int first = offset < period;
+    int first = n >= p->search_origin && n - p->search_origin < period;
     int k = c->acq_leak_shift ? c->acq_leak_shift : 1;
     int saturated = 0;
     p->search_sum[position] = trn_model_search_update(

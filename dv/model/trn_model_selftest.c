@@ -722,7 +722,7 @@ static void test_detector_rules(void) {
   snprintf(detail, sizeof(detail), "T2=%lld d2=%d T3=%lld d3=%d peak=%lld",
            (long long)t2, d2, (long long)t3, d3, (long long)peak);
   check(t2 == 1644 && !d2 && t3 == 1056 && d3 && peak == 470 &&
-            trn_trace(ctx, TRN_TRACE_SEARCH_PASSES) == 3,
+            trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PASSES) == 3,
         "acq_threshold_passes", detail);
   trn_free(ctx);
 
@@ -894,6 +894,512 @@ static void test_detector_tie(void) {
   check(detected && trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX) ==
                         128 + 128 + 50 - 4,
         "acq_first_largest", detail);
+  trn_free(ctx);
+}
+
+/* Feed the carrier outputs t[i] - 1 .. t[i] + 1 of a candidate for
+   i = 2 .. N + 1, with y(t[i] +- 1) = y(t[i]) / 2 so that w[i] = 3 y(t[i]) / 4.
+   A preamble turns by turn_per_symbol, an STS symbol takes the sign of
+   signs[i - 2]. The exact W sum and the sum of |Z[D]| go to the caller. */
+static void feed_symbols(trn_ctx *ctx, int64_t peak, int symbols,
+                         double amplitude, double turn_per_symbol,
+                         const int *signs, int64_t *w_sum, double *z_sum) {
+  int32_t w_i[17] = {0};
+  int32_t w_q[17] = {0};
+  int i;
+  int lag;
+  *w_sum = 0;
+  *z_sum = 0.0;
+  for (i = 2; i <= symbols + 1; i++) {
+    double phase = 2.0 * PI * turn_per_symbol * i;
+    int sign = signs ? signs[i - 2] : 1;
+    int y_i = 4 * (int)lround(sign * amplitude * cos(phase) / 4.0);
+    int y_q = 4 * (int)lround(sign * amplitude * sin(phase) / 4.0);
+    int64_t t = peak + (int64_t)i * 128;
+    trn_unit_acq_output(ctx, t - 1, y_i / 2, y_q / 2, NULL, NULL);
+    trn_unit_acq_output(ctx, t, y_i, y_q, NULL, NULL);
+    trn_unit_acq_output(ctx, t + 1, y_i / 2, y_q / 2, NULL, NULL);
+    w_i[i] = 3 * y_i / 4;
+    w_q[i] = 3 * y_q / 4;
+  }
+  for (lag = 1; lag <= symbols - 1 && lag <= 8; lag *= 2) {
+    double re = 0.0;
+    double im = 0.0;
+    for (i = 2 + lag; i <= symbols + 1; i++) {
+      re += (double)w_i[i] * w_i[i - lag] + (double)w_q[i] * w_q[i - lag];
+      im += (double)w_q[i] * w_i[i - lag] - (double)w_i[i] * w_q[i - lag];
+      *w_sum += (int64_t)w_i[i] * w_i[i] + (int64_t)w_q[i] * w_q[i] +
+                (int64_t)w_i[i - lag] * w_i[i - lag] +
+                (int64_t)w_q[i - lag] * w_q[i - lag];
+    }
+    *z_sum += sqrt(re * re + im * im);
+  }
+}
+
+/* The CORDIC x of every lag is |Z[D]| times the gain 1.64676 within a few
+   units */
+static int cordic_close(int64_t x_sum, double z_sum, int lags) {
+  return fabs((double)x_sum - 1.6467602581 * z_sum) <= 8.0 * lags + 1e-6 * z_sum;
+}
+
+/* Lead a detector of P = 128 to a candidate at the end of pass 3 with
+   peak index 470, as in acq_threshold_passes */
+static trn_ctx *candidate_context(uint32_t acq_cfg) {
+  trn_ctx *ctx = detector_context(acq_cfg, 256);
+  feed_pass(ctx, 1, 100, -1, 0, -1, 0);
+  feed_pass(ctx, 2, 100, -1, 0, -1, 0);
+  feed_pass(ctx, 3, 100, 90, 1057, -1, 0);
+  return ctx;
+}
+
+/* Signs of two sets of eight STS symbols. Their products over the lags 1, 2
+   and 4 sum to -1, 0 and 0 in the first set and to -3, 0 and -4 in the
+   second. */
+static const int sts_signs[16] = {1, 1, -1, 1, -1, -1, -1, 1,
+                                  1, -1, 1, 1, -1, 1, -1, -1};
+
+/* A repeating preamble passes the test and is the detection */
+static void test_preamble_passes(void) {
+  trn_ctx *ctx = candidate_context(0x0008005A);
+  char detail[320];
+  int64_t w_sum;
+  double z_sum;
+  int pending = (int)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_CANDIDATE);
+  int64_t state = trn_trace(ctx, TRN_TRACE_STATE);
+
+  feed_symbols(ctx, 470, 8, 2000.0, 0.1, NULL, &w_sum, &z_sum);
+  snprintf(detail, sizeof(detail),
+           "pending=%d state=%lld,%lld candidates=%lld passed=%lld x=%lld "
+           "(%.0f) W=%lld (%lld) detected=%lld nco=%lld",
+           pending, (long long)state, (long long)trn_trace(ctx, TRN_TRACE_STATE),
+           (long long)trn_trace(ctx, TRN_TRACE_CANDIDATES),
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_PASSED),
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_X_SUM),
+           1.6467602581 * z_sum,
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_W_SUM),
+           (long long)w_sum,
+           (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_DETECTED),
+           (long long)trn_trace(ctx, TRN_TRACE_NCO_INDEX));
+
+  /* The sequencer stays in SEARCH until the test, then reaches ACCUM */
+  check(pending && state == 1 && trn_trace(ctx, TRN_TRACE_STATE) == 3 &&
+            trn_trace(ctx, TRN_TRACE_CANDIDATES) == 1 &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_PASSED) == 1 &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_W_SUM) == w_sum &&
+            cordic_close(trn_acq_candidate(ctx, 0, TRN_CAND_X_SUM), z_sum, 3) &&
+            trn_unit_acq_query(ctx, TRN_UNIT_ACQ_DETECTED) == 1 &&
+            trn_trace(ctx, TRN_TRACE_PEAK_INDEX) == 470 &&
+            trn_trace(ctx, TRN_TRACE_SEARCH_PASSES) == 3 &&
+            trn_trace(ctx, TRN_TRACE_NCO_INDEX) == 470 + 9 * 128 + 768 &&
+            trn_trace(ctx, TRN_TRACE_RESTART_ORIGIN) == 0,
+        "acq_preamble_passes", detail);
+  trn_free(ctx);
+}
+
+/* STS symbols fail the test, and the search restarts at the first pass
+   start O_r at or after t[9] + 768. A crossing at position 90 gives
+   t[9] + 768 = 1622 + 768 and O_r = 128 + 18 * 128 = 2432, one at position 4
+   gives t[9] + 768 = 2304, which is a pass start itself. */
+static void test_sts_fails(int position) {
+  trn_ctx *ctx = detector_context(0x0008005A, 256);
+  char name[64];
+  char detail[320];
+  int64_t peak = 128 + 2 * 128 + position - 4;
+  int64_t origin = position == 90 ? 2432 : 2304;
+  int64_t w_sum;
+  double z_sum;
+  int late;
+
+  feed_pass(ctx, 1, 100, -1, 0, -1, 0);
+  feed_pass(ctx, 2, 100, -1, 0, -1, 0);
+  feed_pass(ctx, 3, 100, position, 1057, -1, 0);
+  feed_symbols(ctx, peak, 8, 2000.0, 0.0, sts_signs, &w_sum, &z_sum);
+
+  /* Passes that start before O_r take no decision, however large */
+  for (late = 13; 128 * late < origin; late++)
+    feed_pass(ctx, late, 100, 90, 50000, -1, 0);
+  snprintf(name, sizeof(name), "acq_sts_fails_restart_pos%d", position);
+  snprintf(detail, sizeof(detail),
+           "candidates=%lld passed=%lld x=%lld (%.0f) W=%lld (%lld) origin=%lld "
+           "resume=%lld state=%lld pending=%lld nco=%lld cfo=%lld",
+           (long long)trn_trace(ctx, TRN_TRACE_CANDIDATES),
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_PASSED),
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_X_SUM),
+           1.6467602581 * z_sum,
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_W_SUM),
+           (long long)w_sum,
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN),
+           (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_RESUME),
+           (long long)trn_trace(ctx, TRN_TRACE_STATE),
+           (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_CANDIDATE),
+           (long long)trn_trace(ctx, TRN_TRACE_NCO_INDEX),
+           (long long)trn_trace(ctx, TRN_TRACE_CFO_FREQ));
+  check(trn_trace(ctx, TRN_TRACE_CANDIDATES) == 1 &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_PASSED) == 0 &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_W_SUM) == w_sum &&
+            cordic_close(trn_acq_candidate(ctx, 0, TRN_CAND_X_SUM), z_sum, 3) &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN) == origin &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_EVENT_INDEX) == peak + 9 * 128 + 1 &&
+            trn_trace(ctx, TRN_TRACE_RESTART_ORIGIN) == origin &&
+            trn_unit_acq_query(ctx, TRN_UNIT_ACQ_RESUME) == origin &&
+            trn_trace(ctx, TRN_TRACE_STATE) == 1 &&
+            !trn_unit_acq_query(ctx, TRN_UNIT_ACQ_CANDIDATE) &&
+            !trn_unit_acq_query(ctx, TRN_UNIT_ACQ_DETECTED) &&
+            trn_trace(ctx, TRN_TRACE_NCO_INDEX) == 0 &&
+            trn_trace(ctx, TRN_TRACE_CFO_FREQ) == 0 &&
+            trn_trace(ctx, TRN_TRACE_SEARCH_PASSES) == 0,
+        name, detail);
+  trn_free(ctx);
+}
+
+/* After a restart the search is a fresh one from O_r = 2432 (pass 19 of
+   the stream): pass 1 takes no decision, the thresholds are T[2] = 1644 and
+   T[3] = 1056 of acq_threshold_passes, and with CONFIRM = 1 a crossing at
+   the old position in pass 2 starts the count at 1 */
+static void test_restart_fresh(void) {
+  trn_ctx *ctx = detector_context(0x0008105A, 256);
+  char detail[320];
+  int64_t w_sum;
+  double z_sum;
+  int64_t number1;
+  int64_t t2;
+  int64_t t3;
+  int64_t confirm_before;
+  int d1;
+  int d2;
+  int d3;
+  int d4;
+
+  feed_pass(ctx, 1, 100, -1, 0, -1, 0);
+  feed_pass(ctx, 2, 100, 90, 5000, -1, 0);
+  feed_pass(ctx, 3, 100, 90, 5000, -1, 0);
+  confirm_before = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_CONFIRM);
+  feed_symbols(ctx, 470, 8, 2000.0, 0.0, sts_signs, &w_sum, &z_sum);
+
+  d1 = feed_pass(ctx, 19, 100, -1, 0, -1, 0);
+  number1 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER);
+  d2 = feed_pass(ctx, 20, 100, 90, 1645, -1, 0);
+  t2 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD);
+  d3 = feed_pass(ctx, 21, 100, 37, 1057, -1, 0);
+  t3 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD);
+  d4 = feed_pass(ctx, 22, 100, 37, 3000, -1, 0);
+  snprintf(detail, sizeof(detail),
+           "C before=%lld origin=%lld d=%d%d%d%d number1=%lld T2=%lld T3=%lld "
+           "number=%lld peak=%lld",
+           (long long)confirm_before,
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN), d1, d2, d3, d4,
+           (long long)number1, (long long)t2, (long long)t3,
+           (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER),
+           (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX));
+  check(confirm_before == 2 && trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN) == 2432 &&
+            !d1 && !d2 && !d3 && d4 && number1 == 1 && t2 == 1644 &&
+            t3 == 1056 &&
+            trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER) == 4 &&
+            trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX) ==
+                2432 + 3 * 128 + 37 - 4,
+        "acq_restart_fresh_search", detail);
+  trn_free(ctx);
+}
+
+/* An up step at g = 2350 after the restart to O_r = 2432 reaches past it
+   (R = 2475), so pass 19 takes no decision, pass 20 is numbered 1 and its
+   9000 is not tested against T[2] = 8041 of pass 19, and pass 21 is pass 2
+   with T = 169 * 256 * 16839 >> 18 = 2779 */
+static void test_restart_gain(void) {
+  trn_ctx *ctx = candidate_context(0x0008005A);
+  char detail[256];
+  int64_t w_sum;
+  double z_sum;
+  int64_t number20;
+  int d20;
+  int d21;
+
+  trn_unit_acq_tag(ctx, 1500, 20626);
+  feed_symbols(ctx, 470, 8, 2000.0, 0.0, sts_signs, &w_sum, &z_sum);
+  trn_unit_acq_tag(ctx, 2350, 20626);
+  feed_pass(ctx, 19, 100, 90, 50000, -1, 0);
+  d20 = feed_pass(ctx, 20, 100, 37, 9000, -1, 0);
+  number20 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER);
+  d21 = feed_pass(ctx, 21, 100, 37, 2780, -1, 0);
+  snprintf(detail, sizeof(detail),
+           "origin=%lld d=%d%d number20=%lld T=%lld peak=%lld",
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN), d20, d21,
+           (long long)number20,
+           (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD),
+           (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX));
+  check(trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN) == 2432 && !d20 && d21 &&
+            number20 == 1 &&
+            trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD) == 2779 &&
+            trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX) ==
+                128 + 20 * 128 + 37 - 4,
+        "acq_restart_gain_step", detail);
+  trn_free(ctx);
+}
+
+/* Two failed candidates and then a preamble in one attempt. The second
+   candidate peaks at 2432 + 2 * 128 + 86 = 2774, so the second restart is at
+   128 + 36 * 128 = 4736 (t[9] + 768 = 4694), and the third candidate at
+   4736 + 2 * 128 + 86 = 5078 passes */
+static void test_two_restarts(void) {
+  trn_ctx *ctx = candidate_context(0x0008005A);
+  char detail[400];
+  int64_t w_sum;
+  double z_sum;
+  int64_t x_sum;
+
+  feed_symbols(ctx, 470, 8, 2000.0, 0.0, sts_signs, &w_sum, &z_sum);
+  feed_pass(ctx, 19, 100, -1, 0, -1, 0);
+  feed_pass(ctx, 20, 100, -1, 0, -1, 0);
+  feed_pass(ctx, 21, 100, 90, 1057, -1, 0);
+  feed_symbols(ctx, 2774, 8, 3000.0, 0.0, sts_signs + 8, &w_sum, &z_sum);
+  feed_pass(ctx, 37, 100, -1, 0, -1, 0);
+  feed_pass(ctx, 38, 100, -1, 0, -1, 0);
+  feed_pass(ctx, 39, 100, 90, 1057, -1, 0);
+  feed_symbols(ctx, 5078, 8, 1000.0, -0.3, NULL, &w_sum, &z_sum);
+  x_sum = trn_acq_candidate(ctx, 2, TRN_CAND_X_SUM);
+  snprintf(detail, sizeof(detail),
+           "candidates=%lld peaks=%lld,%lld,%lld passed=%lld%lld%lld "
+           "origins=%lld,%lld,%lld numbers=%lld,%lld,%lld x=%lld (%.0f) "
+           "W=%lld (%lld) state=%lld passes=%lld",
+           (long long)trn_trace(ctx, TRN_TRACE_CANDIDATES),
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_PEAK_INDEX),
+           (long long)trn_acq_candidate(ctx, 1, TRN_CAND_PEAK_INDEX),
+           (long long)trn_acq_candidate(ctx, 2, TRN_CAND_PEAK_INDEX),
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_PASSED),
+           (long long)trn_acq_candidate(ctx, 1, TRN_CAND_PASSED),
+           (long long)trn_acq_candidate(ctx, 2, TRN_CAND_PASSED),
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN),
+           (long long)trn_acq_candidate(ctx, 1, TRN_CAND_ORIGIN),
+           (long long)trn_acq_candidate(ctx, 2, TRN_CAND_ORIGIN),
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_PASS_NUMBER),
+           (long long)trn_acq_candidate(ctx, 1, TRN_CAND_PASS_NUMBER),
+           (long long)trn_acq_candidate(ctx, 2, TRN_CAND_PASS_NUMBER),
+           (long long)x_sum, 1.6467602581 * z_sum,
+           (long long)trn_acq_candidate(ctx, 2, TRN_CAND_W_SUM), (long long)w_sum,
+           (long long)trn_trace(ctx, TRN_TRACE_STATE),
+           (long long)trn_trace(ctx, TRN_TRACE_SEARCH_PASSES));
+
+  /* The coherent origin of the detection is 5078 - 32 + 17 * 128, the first
+     repetition at least P after the load at 5078 + 9 * 128 + 768 */
+  check(trn_trace(ctx, TRN_TRACE_CANDIDATES) == 3 &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_PEAK_INDEX) == 470 &&
+            trn_acq_candidate(ctx, 1, TRN_CAND_PEAK_INDEX) == 2774 &&
+            trn_acq_candidate(ctx, 2, TRN_CAND_PEAK_INDEX) == 5078 &&
+            !trn_acq_candidate(ctx, 0, TRN_CAND_PASSED) &&
+            !trn_acq_candidate(ctx, 1, TRN_CAND_PASSED) &&
+            trn_acq_candidate(ctx, 2, TRN_CAND_PASSED) &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN) == 2432 &&
+            trn_acq_candidate(ctx, 1, TRN_CAND_ORIGIN) == 4736 &&
+            trn_acq_candidate(ctx, 1, TRN_CAND_PASS_NUMBER) == 3 &&
+            trn_acq_candidate(ctx, 2, TRN_CAND_PASS_NUMBER) == 3 &&
+            trn_acq_candidate(ctx, 2, TRN_CAND_W_SUM) == w_sum &&
+            cordic_close(x_sum, z_sum, 3) &&
+            trn_trace(ctx, TRN_TRACE_STATE) == 3 &&
+            trn_trace(ctx, TRN_TRACE_PEAK_INDEX) == 5078 &&
+            trn_trace(ctx, TRN_TRACE_SEARCH_PASSES) == 39 &&
+            trn_trace(ctx, TRN_TRACE_RESTART_ORIGIN) == 4736 &&
+            trn_trace(ctx, TRN_TRACE_COH_ORIGIN) == 5078 - 32 + 17 * 128,
+        "acq_two_restarts", detail);
+  trn_free(ctx);
+}
+
+/* With N = 1 (and N = 0, taken as 1) no symbol sum is formed and every
+   candidate passes, here on quarter sums of random sign */
+static void test_single_symbol(void) {
+  static const int quarter_i[4] = {900, -700, 800, -600};
+  static const int quarter_q[4] = {-300, 500, 100, -200};
+  int32_t w_i[17] = {0};
+  int32_t w_q[17] = {0};
+  int64_t x_sum = -1;
+  int64_t w_sum = -1;
+  int field;
+  int ok = 1;
+  char detail[200] = "";
+
+  for (field = 0; field < 2; field++) {
+    trn_ctx *ctx = candidate_context(field ? 0x0001005Au : 0x0000005Au);
+    trn_unit_acq_output(ctx, 470 + 2 * 128, 500, -400, quarter_i, quarter_q);
+    if (trn_trace(ctx, TRN_TRACE_CANDIDATES) != 1 ||
+        trn_acq_candidate(ctx, 0, TRN_CAND_PASSED) != 1 ||
+        trn_acq_candidate(ctx, 0, TRN_CAND_X_SUM) != 0 ||
+        trn_acq_candidate(ctx, 0, TRN_CAND_W_SUM) != 0 ||
+        trn_acq_candidate(ctx, 0, TRN_CAND_EVENT_INDEX) != 470 + 2 * 128 ||
+        trn_trace(ctx, TRN_TRACE_STATE) != 3 ||
+        trn_trace(ctx, TRN_TRACE_NCO_INDEX) != 470 + 2 * 128 + 768)
+      ok = 0;
+    snprintf(detail + strlen(detail), sizeof(detail) - strlen(detail),
+             "N field %d: candidates=%lld passed=%lld state=%lld; ", field,
+             (long long)trn_trace(ctx, TRN_TRACE_CANDIDATES),
+             (long long)trn_acq_candidate(ctx, 0, TRN_CAND_PASSED),
+             (long long)trn_trace(ctx, TRN_TRACE_STATE));
+    trn_free(ctx);
+  }
+
+  /* The rule alone: N = 1 passes whatever w holds, and N = 2 fails on
+     symbols of unequal magnitude (|Z[1]| = 100,000 against W[1] = 1,010,000) */
+  w_i[2] = 1000;
+  w_i[3] = -100;
+  if (!trn_model_acq_preamble(w_i, w_q, 1, &x_sum, &w_sum) || x_sum || w_sum ||
+      trn_model_acq_preamble(w_i, w_q, 2, &x_sum, &w_sum) ||
+      w_sum != 1010000)
+    ok = 0;
+  check(ok, "acq_single_symbol_passes", detail);
+}
+
+/* The ratio 253 / 512 of the rule, on two symbols of 1,000 and b where the
+   ratio 2|Z|/W = 2000b / (10^6 + b^2) times the CORDIC gain is 253.37 / 512
+   for b = 334 and 252.76 / 512 for b = 333. Three and nine equal symbols use
+   the lags 1 and 2 (6 * 10^6) and 1, 2, 4 and 8 (42 * 10^6). */
+static void test_preamble_ratio(void) {
+  int32_t w_i[17] = {0};
+  int32_t w_q[17] = {0};
+  int64_t x_low;
+  int64_t x_high;
+  int64_t x_three;
+  int64_t x_nine;
+  int64_t w_low;
+  int64_t w_high;
+  int64_t w_three;
+  int64_t w_nine;
+  int low;
+  int high;
+  int three;
+  int nine;
+  int i;
+  char detail[320];
+
+  w_i[2] = 1000;
+  w_i[3] = 333;
+  low = trn_model_acq_preamble(w_i, w_q, 2, &x_low, &w_low);
+  w_i[3] = 334;
+  high = trn_model_acq_preamble(w_i, w_q, 2, &x_high, &w_high);
+  for (i = 2; i <= 10; i++) w_i[i] = 1000;
+  three = trn_model_acq_preamble(w_i, w_q, 3, &x_three, &w_three);
+  nine = trn_model_acq_preamble(w_i, w_q, 9, &x_nine, &w_nine);
+  snprintf(detail, sizeof(detail),
+           "b=333: %d x=%lld W=%lld, b=334: %d x=%lld W=%lld, N=3: %d x=%lld "
+           "W=%lld, N=9: %d x=%lld W=%lld",
+           low, (long long)x_low, (long long)w_low, high, (long long)x_high,
+           (long long)w_high, three, (long long)x_three, (long long)w_three,
+           nine, (long long)x_nine, (long long)w_nine);
+  check(!low && high && w_low == 1110889 && w_high == 1111556 &&
+            cordic_close(x_low, 333000.0, 1) && cordic_close(x_high, 334000.0, 1) &&
+            three && w_three == 6000000 && cordic_close(x_three, 3e6, 2) &&
+            nine && w_nine == 42000000 && cordic_close(x_nine, 21e6, 4),
+        "acq_preamble_ratio", detail);
+}
+
+/* The accumulator starts a search pass 0 at a restart origin: outputs before
+   it keep the old passes, the origin writes its magnitude, and later passes
+   leak from there (P = 128, k = 5, restart at 1024) */
+static void test_pac_search_restart(void) {
+  trn_ctx *ctx = trn_new();
+  int64_t n;
+  int64_t before = -1;
+  int64_t at = -1;
+  int64_t after = -1;
+  int64_t position = -1;
+  int64_t early = -1;
+  char detail[200];
+
+  trn_set_reg(ctx, 0x014, 16u);
+  trn_set_reg(ctx, 0x060, 0x0008005Au);
+  trn_unit_pac_arm(ctx);
+  for (n = 128; n < 1024 + 256; n++) {
+    int mag = (n % 128 == 5) ? 1000 : 10;
+    if (n == 900) trn_unit_pac_srch_restart(ctx, 1024);
+    trn_unit_pac_output(ctx, n, 0, 0, (uint32_t)mag, (uint64_t)n * 64u);
+    if (n == 128 + 5) early = trn_unit_pac_query(ctx, TRN_UNIT_SEARCH_SUM);
+    if (n == 896 + 5) before = trn_unit_pac_query(ctx, TRN_UNIT_SEARCH_SUM);
+    if (n == 1024 + 5) {
+      at = trn_unit_pac_query(ctx, TRN_UNIT_SEARCH_SUM);
+      position = trn_unit_pac_query(ctx, TRN_UNIT_SEARCH_POSITION);
+    }
+    if (n == 1152 + 5) after = trn_unit_pac_query(ctx, TRN_UNIT_SEARCH_SUM);
+  }
+
+  /* Pass 6 of the first origin holds 1000 * (1 - (31/32)^7) * 32 rounded by
+     the floor shifts, the restart pass 1000 and the next 1000 - 31 + 1000 */
+  snprintf(detail, sizeof(detail),
+           "first=%lld before=%lld at=%lld position=%lld after=%lld", (long long)early,
+           (long long)before, (long long)at, (long long)position, (long long)after);
+  check(early == 1000 && before > 6000 && at == 1000 && position == 5 &&
+            after == 1000 - (1000 >> 5) + 1000,
+        "pac_search_restart", detail);
+  trn_free(ctx);
+}
+
+/* Add an STS of random-sign pulses every 16 samples from sample start */
+static void add_sts(frame *f, double start, int pulses, double amplitude) {
+  int j;
+  for (j = 0; j < pulses; j++)
+    add_pulse(f, start + 16.0 * j, uniform() < 0.5 ? -amplitude : amplitude,
+              0.0);
+}
+
+/* An attempt armed in the STS of an earlier frame drops every candidate
+   that the STS gives and receives the next frame, which starts 1,500
+   samples after the last STS pulse. With N = 1 the first candidate is taken
+   and the attempt ends in an error inside the STS instead. */
+static void test_sts_then_frame(int length, int s16, int symbols_field) {
+  frame_cfg c;
+  frame f;
+  run_result r;
+  trn_ctx *ctx = trn_new();
+  char name[64];
+  char detail[400];
+  int spread = s16 ? 16 : 4;
+  int period = 2 * length * spread;
+  int pulses = 4096;
+  int total;
+  int64_t expect;
+  int64_t got;
+  int64_t candidates;
+  int64_t failed_first;
+  int64_t last_pass;
+
+  default_frame(&c, length, s16, 40u + (unsigned)length);
+  c.noise = 1.0;
+  c.delay = 16.0 * pulses + 1500.0;
+  total = (int)c.delay + (c.symbols + 8) * period + 40000;
+  make_frame(&c, &f, total);
+  add_sts(&f, 0.0, pulses, c.amplitude);
+  program(ctx, &c);
+  trn_set_reg(ctx, 0x060, (trn_get_reg(ctx, 0x060) & ~0xF0000u) |
+                              ((uint32_t)symbols_field << 16));
+  run_frame(ctx, &c, &f, 1000000, &r, 16);
+
+  expect = 1000000 + (int64_t)llround(f.marker * 64.0);
+  got = (int64_t)report_ts(&r);
+  candidates = trn_trace(ctx, TRN_TRACE_CANDIDATES);
+  failed_first = candidates > 0 && !trn_acq_candidate(ctx, 0, TRN_CAND_PASSED);
+  last_pass = candidates > 0 &&
+              trn_acq_candidate(ctx, (int)candidates - 1, TRN_CAND_PASSED);
+  snprintf(name, sizeof(name), "sts_then_frame_L%d_S%d_N%d", length, spread,
+           symbols_field);
+  snprintf(detail, sizeof(detail),
+           "code=%u state=%u candidates=%lld first %s peak %lld, last %s peak "
+           "%lld, restart origin %lld, ts err=%lld",
+           r.words[0] & 0xF, (r.words[0] >> 4) & 0xF, (long long)candidates,
+           failed_first ? "failed" : "passed",
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_PEAK_INDEX),
+           last_pass ? "passed" : "failed",
+           (long long)trn_acq_candidate(ctx, (int)candidates - 1,
+                                        TRN_CAND_PEAK_INDEX),
+           (long long)trn_trace(ctx, TRN_TRACE_RESTART_ORIGIN),
+           (long long)(got - expect));
+  if (symbols_field == 1)
+    check(r.done && (r.words[0] & 0xF) != 0 && candidates == 1 && last_pass &&
+              trn_acq_candidate(ctx, 0, TRN_CAND_PEAK_INDEX) < 16 * pulses,
+          name, detail);
+  else
+    check(r.done && (r.words[0] & 0xF) == 0 && failed_first && last_pass &&
+              trn_acq_candidate(ctx, (int)candidates - 1,
+                                TRN_CAND_PEAK_INDEX) > 16 * pulses &&
+              llabs((long long)(got - expect)) <= 64,
+          name, detail);
+  free(f.x_i);
+  free(f.x_q);
   trn_free(ctx);
 }
 
@@ -1908,6 +2414,19 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 31)) test_detector_rules();
   if (selected(argc, argv, 32)) test_detector_tie();
   if (selected(argc, argv, 33)) test_detector_gain();
+  printf("model self-test: preamble test and search restart\n");
+  if (selected(argc, argv, 91)) test_preamble_passes();
+  if (selected(argc, argv, 92)) test_sts_fails(90);
+  if (selected(argc, argv, 100)) test_sts_fails(4);
+  if (selected(argc, argv, 101)) test_preamble_ratio();
+  if (selected(argc, argv, 93)) test_restart_fresh();
+  if (selected(argc, argv, 94)) test_two_restarts();
+  if (selected(argc, argv, 102)) test_restart_gain();
+  if (selected(argc, argv, 95)) test_single_symbol();
+  if (selected(argc, argv, 96)) test_pac_search_restart();
+  if (selected(argc, argv, 97)) test_sts_then_frame(127, 0, 8);
+  if (selected(argc, argv, 98)) test_sts_then_frame(31, 1, 8);
+  if (selected(argc, argv, 99)) test_sts_then_frame(63, 0, 1);
   if (selected(argc, argv, 20)) test_speed();
   if (selected(argc, argv, 22)) test_secded();
   if (selected(argc, argv, 23)) test_pac_unit(33);

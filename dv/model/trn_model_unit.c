@@ -32,6 +32,10 @@ void trn_unit_pac_slip(trn_ctx *ctx, int64_t index, int late) {
   trn_pac_slip(ctx, index, late);
 }
 
+void trn_unit_pac_srch_restart(trn_ctx *ctx, int64_t origin) {
+  trn_pac_srch_restart(ctx, origin);
+}
+
 int64_t trn_unit_pac_query(trn_ctx *ctx, int item) {
   const trn_pac_state *p = &ctx->pac;
   switch (item) {
@@ -91,7 +95,7 @@ int trn_unit_acq_sum(trn_ctx *ctx, int64_t index, int position,
   ctx->unit_mode = 0;
   trn_acq_search_result(ctx, index, position, sum & 0x0FFFFFFFu);
   ctx->unit_mode = unit_mode;
-  return ctx->acq.detected;
+  return ctx->acq.candidate || ctx->acq.detected;
 }
 
 void trn_unit_acq_tag(trn_ctx *ctx, int64_t index, int ratio) {
@@ -111,6 +115,10 @@ int64_t trn_unit_acq_query(trn_ctx *ctx, int item) {
       return a->confirm;
     case TRN_UNIT_ACQ_DETECTED:
       return a->detected;
+    case TRN_UNIT_ACQ_CANDIDATE:
+      return a->candidate;
+    case TRN_UNIT_ACQ_RESUME:
+      return a->search_resume;
     case TRN_UNIT_ACQ_PEAK_INDEX:
       return a->peak_index;
     case TRN_UNIT_ACQ_NUMBER:
