@@ -271,8 +271,6 @@ typedef struct {
   int64_t zq_q;
   int32_t cap_i[17];
   int32_t cap_q[17];
-  int64_t x_sum;
-  int64_t w_sum;
   int cfo_done;
   int32_t cfo_freq;
   int64_t nco_index;
