@@ -67,7 +67,7 @@ You build and run it with these targets of ``dv/tb/Makefile``:
      - The test cases of set ``ci``, part of ``make test``
    * - ``make -f dv/tb/Makefile measure``
      - The 200-frame measurements, also part of ``make test``
-   * - ``make -f dv/tb/Makefile measure-acq``, ``measure-timing``, ``measure-sts``, ``measure-pld``, ``measure-cfo``
+   * - ``make -f dv/tb/Makefile measure-acq``, ``measure-timing``, ``measure-sts``, ``measure-pld``, ``measure-cfo``, ``measure-recovery``
      - One measurement each, also ``make measure-acq``, ``make measure-timing``, ``make measure-sts``, ``make measure-pld`` and ``make measure-cfo`` at the top level
    * - ``make -f dv/tb/Makefile dual``
      - The cases of set ``dual`` on the two-chain testbench (see Two-chain testbench), part of ``make test``
@@ -81,7 +81,7 @@ To run a single case, use ``build/venv/bin/python dv/tb/run_case.py dv/tests/cas
 Test flow
 ~~~~~~~~~
 
-A test case is a JSON file in ``dv/tests/cases``. It lists register values, testbench settings, checks and the stimulus segments, one per attempt. ``dv/tb/run_case.py`` generates the segments with ``dv/gen/trn_gen.py``, writes a command script for the testbench, runs the simulation, and judges the log against the generator's truth. It prints one ``PASS`` or ``FAIL`` line per case. By default each segment is played from the first sample of its attempt: the testbench arms the block, and the segment starts on the pins in the cycle ``TRN_ARM_LAT`` cycles after the arm write, so the truth is known relative to the arm time. Cases with their own command list (aborts, resets, RAM errors, automatic re-arm, a full output FIFO, CIR hold) place segments explicitly. Such a list can also change the ``m_axis_tready`` rate, arm with no stimulus, write an ``ARM`` that must be ignored, and poll a register until its masked value matches. It can place an abort or a reset a given number of cycles after the access phase of the last arm, hold an APB window read across a reset, read either window in random order with random ``paddr[1:0]`` and a gap between reads, check the ``irq`` pin, wait for a report with a given code, and clear ``IRQ_STATUS.SYNC`` with a time base sync placed a given number of cycles from the clear. A case can also have the runner draw random host traffic for every attempt (``host_traffic``) or sweep the whole register table (``register_sweep``). The expected report codes of such a case may name alternatives (``PATH_MISMATCH|STS_QUALITY``) and a code that repeats one or more times (``CIR_HELD+``).
+A test case is a JSON file in ``dv/tests/cases``. It lists register values, testbench settings, checks and the stimulus segments, one per attempt. ``dv/tb/run_case.py`` generates the segments with ``dv/gen/trn_gen.py``, writes a command script for the testbench, runs the simulation, and judges the log against the generator's truth. It prints one ``PASS`` or ``FAIL`` line per case. By default each segment is played from the first sample of its attempt: the testbench arms the block, and the segment starts on the pins in the cycle ``TRN_ARM_LAT`` cycles after the arm write, so the truth is known relative to the arm time. Cases with their own command list (aborts, resets, RAM errors, automatic re-arm, a full output FIFO, CIR hold) place segments explicitly. Such a list can also change the ``m_axis_tready`` rate, arm with no stimulus, write an ``ARM`` that must be ignored, and poll a register until its masked value matches. It can place an abort or a reset a given number of cycles after the access phase of the last arm, hold an APB window read across a reset, read either window in random order with random ``paddr[1:0]`` and a gap between reads, check the ``irq`` pin, wait for a report with a given code, and clear ``IRQ_STATUS.SYNC`` with a time base sync placed a given number of cycles from the clear. A case can also have the runner draw random host traffic for every attempt (``host_traffic``) or sweep the whole register table (``register_sweep``). The expected report codes of such a case may name alternatives (``PATH_MISMATCH|STS_QUALITY``), a code that repeats one or more times (``CIR_HELD+``) and codes that repeat any number of times, none included (``SFD_TIMEOUT|ACQ_TIMEOUT*``). The step ``load_next N`` writes the registers of the next frame of segment ``N`` (see Stimulus) without a commit, and it returns every register that only the first frame's attempt changed to the case value. With ``commit_on_error 1`` the testbench acts as a host that writes ``STS_COMMIT`` as soon as word 0 of an error report other than ``TRN_ERR_ABORTED`` is taken from the stream (two cycles later with ``m_axis_tready`` high, so in ``E+5``). The automatic re-arm in ``E+18`` therefore copies a fresh set, and every re-armed attempt can receive the next frame. ``wait_play`` waits until the segment on the pins has ended, and ``drain`` until every report has been scored.
 
 Stimulus
 ~~~~~~~~
@@ -115,6 +115,8 @@ The generator builds frames as the frame format specification defines them, with
      - ``early_copy`` adds the preamble and SFD once more on a single path ``distance_m`` (3 m by default, 9.99 samples) ahead of the first path, ``gain_db`` relative to it, with its own phase and no STS. With ``parts`` set to ``preamble`` the copy stops before the SFD
    * - Code registers
      - ``zero_chips_as_10`` writes the listed zero chips of the code, or ``all`` of them, as 10 in ``CODE0`` to ``CODE7`` instead of 00. Both read as a zero chip
+   * - Next frame
+     - ``next`` places a second frame of its own configuration, key and counter in the same segment, ``after`` samples after the last pulse of the first frame (the last STS pulse, or the last payload pulse), with its own channel and phase and the amplitude of the first frame unless it gives one. The noise covers both frames, and the segment is lengthened to hold the next frame and a tail of ``3P``. A ``random`` field named ``next.after`` draws that distance. A first frame with a negative ``delay`` starts before the segment, so the attempt is armed in the middle of that frame. The truth gives the next frame's first path, marker and registers under ``next``. ``post`` lists symbols that the first frame sends after its SFD, so ``[1, 1, 1]`` sends three more preamble symbols before the gap and the STS
    * - Payload
      - ``payload`` (a list of data octets, or a count of random ones) sends a payload after the STS with ``burst`` pulses per coded bit, through the same channel, carrier offset and drift as the rest of the frame. ``length_octet`` sends another length octet than the data imply, and ``crc_error`` is XORed into the CRC that is sent. ``rx_payload`` sets ``PLD_EN`` of the receiver apart from what the frame carries. A segment entry can also draw a field from a list with ``choose`` and an integer from a range with ``random_int``, once per repeat, from the case seed. The truth lists the data octets, the length octet and the CRC sent
 
@@ -280,6 +282,21 @@ Test plan
    * - ``rearm_errors``
      - ci
      - Automatic re-arm after an acquisition timeout, an SFD timeout, a false SFD and a RAM error, each within 64 cycles and each followed by a good frame that the re-armed attempt acquires
+   * - ``false_sfd_next_frame``
+     - ci
+     - L = 31, S = 4 with the code -0000+0-0+++0+-000+-+++00-+0-00, a 1,024-pulse STS, ``FP_NOISE`` 0x0005007C, ``ACQ_TIMEOUT`` 40 and ``AUTO_REARM``, the AGC off, pulse peak 12 and 0.7 rms of noise per rail on one path. A frame whose SFD is followed by three more preamble symbols ends in the false SFD near sample 8,690 of its preamble, and the re-arm comes with the gap and all of its STS (samples 9,704 to 26,072) on the air. The host commits the next frame's set on word 0 of every error report. The next frame starts at sample 27,602, 1,530 samples after the last STS pulse, with its SFD at samples 33,554 to 35,538. The reports between the two may be any error codes, but the last must be the next frame's success, with its timestamp within 15 cm of its marker, every report equal to the model and every re-arm within 61 cycles of word 0 of the error report
+   * - ``sfd_timeout_next_frame``
+     - ci
+     - The same configuration with ``SFD_CFG.TIMEOUT`` one symbol short of the pass in which the model declares the SFD of the first frame, so that the attempt ends in the SFD timeout and re-arms with its STS still on the air. ``load_next`` restores the timeout for the re-armed attempts. The next frame starts 1,500 samples after the last STS pulse and must be received as above
+   * - ``arm_in_sts_next_frame``
+     - ci
+     - The host arms the receiver 8,000 samples after the first STS pulse of a frame of the same configuration, and the next frame starts 1,500 samples after the last STS pulse of that frame. It must be received as above
+   * - ``sts_error_payload_next_frame``
+     - ci
+     - A frame with a 127-octet payload at one pulse per bit under a wrong key, received with ``PLD_EN`` clear, ends in the STS quality or path mismatch error after its STS, and the re-arm comes with its payload (about 33,500 samples of pulses) on the air. The next frame, with no payload, starts 1,500 samples after the last payload pulse and must be received as above
+   * - ``measure_next_frame_1500``, ``measure_next_frame_8000``, ``measure_next_frame_14000``, ``measure_next_frame_1500_sfd24``, ``measure_next_frame_1500_mag5``
+     - measure-recovery
+     - The next frame after a false SFD, 40 draws each (see Next frame after a failed one)
    * - ``reset_traffic``
      - ci
      - Reset while a report leaves at 10% ready and in mid-attempt, an APB read completing in the first cycle after reset (setup phase in the first cycle, and setup phase in the last reset cycle), then normal attempts
@@ -855,6 +872,35 @@ A frame counts as flagged when its report is not a success. The figures split th
 Every clean frame of the sweeps ends in success. The copies that pass end in success with the STS timestamp 1,012 to 1,029 units (16 samples) or 639 and 655 units (10 samples) after the preamble timestamp, so the distance test found them and the path test let them through. On one path every copy that passed had an STS peak-to-noise ratio of 110 or more, and 12 of the 60 copies 16 samples ahead that reached the path test above a ratio of 100 passed, against none of the 10-sample copies. In the multipath channels 3 of the 89 copies that reached the path test below a ratio of 100 passed, at 92.0 to 95.3, where the first-path specification gives about 0.5% for a lead of more than five samples.
 
 The STS CIR of these frames, read from the model, shows two causes. The cross term of a path at a lag of one pulse or more is a real multiple of the channel tap, because the polarities are real, so its magnitude is half-normal and exceeds three times its mean far more often than the complex noise that ``PATH_MULT`` was set from. The two path taps also lie in rows of different level when a pulse falls near one sample, and the mean over both rows then puts the threshold near 1.5 times the level of the stronger row. In segment 4 of ``sweep_sts_early_copy_strong_multipath`` (ratio 5, 16 samples ahead), for example, the path tap holds about 1,410, its own row about 560 and the other row about 330 on average, so the tap passes 3.0 times the mean of the 16 reference taps but not 3.0 times the mean of its own row.
+
+Next frame after a failed one
+-----------------------------
+
+``make -f dv/tb/Makefile measure-recovery`` measures the recovery target on the input of ``false_sfd_next_frame``. Each of its five cases draws 40 segments, each with a failed frame at a delay of 100 to 348 samples after the arm and the next frame a given distance (plus up to one sample) after the last STS pulse of the failed frame. Every draw is armed by the host with ``AUTO_REARM`` set, and the host commits the next frame's set on every error report. When the segment has ended, the testbench waits 1,500 cycles, clears ``AUTO_REARM`` and aborts a running attempt, so that the next draw starts from an arm of its own. A draw counts as missed when none of its reports is a success with a timestamp within 30 cm of the next frame's marker. The target is the requirement that every error path acquires the next frame, so a case fails when it misses one. Every report that is not aborted is compared with the model, as in every case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Next frame after the last STS pulse
+     - Registers apart from those of ``false_sfd_next_frame``
+   * - ``measure_next_frame_1500``
+     - 1,500 samples
+     - None
+   * - ``measure_next_frame_8000``
+     - 8,000 samples
+     - None
+   * - ``measure_next_frame_14000``
+     - 14,000 samples
+     - None
+   * - ``measure_next_frame_1500_sfd24``
+     - 1,500 samples
+     - ``SFD_CFG`` 0x00002018 (``TIMEOUT`` 24)
+   * - ``measure_next_frame_1500_mag5``
+     - 1,500 samples
+     - ``ACQ_CFG`` 0x00081055 (``MAG_SHIFT`` 5)
+
+Each case prints one line of the form ``next frame missed M of 40 at D samples``, followed by the report codes over its draws.
 
 Accumulated SNR and the detector
 --------------------------------

@@ -296,6 +296,17 @@ def build_segment(seg, seed, parts=None):
         strongest = int(np.argmax(np.abs(gains)))
         tail = int(seg.get("tail", 3 * layout["P"]))
         length = int(np.ceil(delay + SAMPLES_PER_CHIP * layout["end_chip"] * 1.001)) + tail
+
+        # Next frame of the round, placed after the last pulse of this one
+        follow = seg.get("next")
+        if follow is not None:
+            follow_rng = np.random.default_rng([int(seed), 1])
+            follow_chips, follow_polarity, follow_layout = frame_pulses(follow["frame"], follow_rng)
+            follow_ppm = float(follow["frame"].get("ppm", 0.0))
+            last_pulse = delay + SAMPLES_PER_CHIP * float(np.max(chips)) / (1.0 + ppm * 1e-6)
+            follow_start = last_pulse + float(follow.get("after", 0.0))
+            length = max(length, int(np.ceil(follow_start + SAMPLES_PER_CHIP * follow_layout["end_chip"] * 1.001))
+                         + int(follow.get("tail", 3 * follow_layout["P"])))
         if "length" in seg:
             length = int(seg["length"])
         phase0 = 2 * np.pi * rng.random() if frame.get("random_phase", True) else 0.0
@@ -343,6 +354,29 @@ def build_segment(seg, seed, parts=None):
         if not seg.get("signal", True):
             amplitude = 0.0
         samples = amplitude * clean
+
+        # Render the next frame through a channel of its own
+        if follow is not None:
+            follow_delays, follow_gains = channel_paths(follow["frame"].get("channel"), follow_rng)
+            follow_phase = 2 * np.pi * follow_rng.random()
+            follow_amplitude = float(follow.get("amplitude", amplitude))
+            samples = samples + follow_amplitude * render(follow_chips, follow_polarity, follow_delays, follow_gains,
+                                                          follow_start, follow_ppm, length, follow_phase)
+            truth["next"] = {
+                "last_pulse": last_pulse,
+                "after": float(follow.get("after", 0.0)),
+                "L": follow_layout["L"],
+                "S": follow_layout["S"],
+                "P": follow_layout["P"],
+                "code": follow_layout["code"],
+                "sfd": follow_layout["sfd"],
+                "preamble": int(follow["frame"]["preamble"]),
+                "ppm": follow_ppm,
+                "amplitude": follow_amplitude,
+                "first_path": follow_start,
+                "marker": follow_start + SAMPLES_PER_CHIP * follow_layout["marker_chip"] / (1.0 + follow_ppm * 1e-6),
+                "end_sample": follow_start + SAMPLES_PER_CHIP * follow_layout["end_chip"] / (1.0 + follow_ppm * 1e-6),
+            }
         if parts is not None:
             parts["signal"] = samples.copy()
 
@@ -455,7 +489,13 @@ FRAME_KEYS = ("ppm", "residual_hz", "payload", "burst", "length_octet", "crc_err
 
 
 def set_field(segment, key, value):
-    """Put a random or swept value in the segment, or in its frame for a frame field."""
+    """Put a random or swept value in the segment, or in its frame for a frame field.
+
+    A key of the form "next.FIELD" goes to the next frame entry of the segment.
+    """
+    if key.startswith("next."):
+        segment = segment["next"]
+        key = key[len("next."):]
     target = segment["frame"] if key in FRAME_KEYS else segment
     target[key] = value
 
@@ -492,6 +532,9 @@ def expand_segments(case):
                 base["frame"].setdefault("counter", [int(b) for b in rng.integers(0, 256, 16)])
                 if base["frame"].get("wrong_key") and "rx_key" not in base["frame"]:
                     base["frame"]["rx_key"] = wrong_key(base["frame"]["key"], rng)
+            if "next" in base:
+                base["next"]["frame"].setdefault("key", [int(b) for b in rng.integers(0, 256, 16)])
+                base["next"]["frame"].setdefault("counter", [int(b) for b in rng.integers(0, 256, 16)])
             group_seed = int(rng.integers(1, 2 ** 31))
             values = sweep[sweep_key] if sweep_key else [None]
             for value in values:
@@ -520,6 +563,9 @@ def generate(case, outdir):
         truth["expect"] = segment.get("expect")
         if segment.get("frame") is not None:
             truth["regs"] = {str(a): v for a, v in frame_registers(segment["frame"], truth).items()}
+        if "next" in truth:
+            truth["next"]["regs"] = {str(a): v for a, v in frame_registers(segment["next"]["frame"],
+                                                                             truth["next"]).items()}
         chunks.append(to_stim(samples))
         truths.append(truth)
         offset += truth["length"]

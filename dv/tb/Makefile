@@ -38,7 +38,7 @@ $(shell mkdir -p $(OUT) $(BUILD)/tbdual; \
     echo '$(VERILATOR_FLAGS)' | cmp -s - $$stamp || echo '$(VERILATOR_FLAGS)' > $$stamp; \
   done)
 
-.PHONY: build build-dual dual ci cover-points measure-acq measure-timing measure-sts measure-pld measure-cfo measure sweep-sts
+.PHONY: build build-dual dual ci cover-points measure-acq measure-timing measure-sts measure-pld measure-cfo measure-recovery measure sweep-sts
 
 build: $(SIM)
 
@@ -89,8 +89,11 @@ measure-pld: build
 measure-cfo: build
 	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-cfo
 
+measure-recovery: build
+	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-recovery --jobs 2
+
 measure: build
-	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-acq,measure-timing,measure-sts,measure-pld,measure-cfo --jobs 6
+	@cd $(ROOT) && $(PYTHON) dv/tb/run_case.py --set measure-acq,measure-timing,measure-sts,measure-pld,measure-cfo,measure-recovery --jobs 6
 
 sweep-sts: build
 	@cd $(ROOT) && nice $(PYTHON) dv/tb/run_case.py --set sweep-sts --jobs 2

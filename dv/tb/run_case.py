@@ -275,6 +275,9 @@ def generate(case, workdir):
         if segment.get("frame") is not None:
             regs = trn_gen.frame_registers(segment["frame"], truth)
             truth["regs"] = {str(k): v for k, v in regs.items()}
+        if "next" in truth:
+            regs = trn_gen.frame_registers(segment["next"]["frame"], truth["next"])
+            truth["next"]["regs"] = {str(k): v for k, v in regs.items()}
         if segment.get("probe_origin"):
             origin, sfd_index = model_probe(case, samples, truth)
             truth["model_origin"] = origin
@@ -364,6 +367,8 @@ def build_script(case, truths):
             steps = register_sweep(number(case.get("seed", 1))) + steps
         if "host_traffic" in case:
             steps = host_traffic(case["host_traffic"], len(truths), number(case.get("seed", 1))) + steps
+        if "next_frame_draws" in case:
+            steps = next_frame_draws(len(truths)) + steps
         for step in steps:
             words = []
             for token in step.split():
@@ -377,6 +382,17 @@ def build_script(case, truths):
             step = " ".join(words)
             if step.startswith("reset") or step.startswith("abort_reset"):
                 image = dict(RESET_VALUES)
+            if step.startswith("load_next "):
+                truth = truths[int(step.split()[1])]
+                next_regs = truth["next"]["regs"]
+                for addr, value in next_regs.items():
+                    write(int(addr), value)
+
+                # Registers that only the first frame's attempt changes go back to the case value
+                for addr in truth.get("regs", {}):
+                    if addr not in next_regs:
+                        write(int(addr), segment_image(case, {})[int(addr)])
+                continue
             if step.startswith("frame_regs "):
                 truth = truths[int(step.split()[1])]
                 for addr, value in truth.get("regs", {}).items():
@@ -518,16 +534,37 @@ def host_traffic(rule, attempts, seed):
     return steps
 
 
+def next_frame_draws(attempts):
+    """Steps that play every segment as a failed frame followed by the next frame, one draw each.
+
+    The next frame's key and counter are written during the failed attempt and
+    committed on word 0 of every error report, so every automatic re-arm takes
+    a fresh set. After the segment the receiver is stopped, so that every draw
+    starts from an arm of its own.
+    """
+    steps = []
+    for index in range(attempts):
+        steps += ["note draw %d" % index, "ctrl 256", "frame_regs %d" % index, "arm seg:%d" % index,
+                  "load_next %d" % index, "commit_on_error 1", "wait_play 300000",
+                  "wait_cycles 1500", "commit_on_error 0", "ctrl 0", "abort 16", "wait_cycles 200", "drain"]
+    return steps
+
+
 def codes_match(pattern, got):
-    """Report codes against a list of expected codes. An entry "A|B" takes either code, and "A+" one or more."""
+    """Report codes against a list of expected codes.
+
+    An entry "A|B" takes either code, "A+" one or more and "A*" none or more.
+    """
     if not pattern:
         return not got
     entry = pattern[0]
     if isinstance(entry, list):
         entry = "|".join(str(c) for c in entry)
     entry = str(entry)
-    repeat = entry.endswith("+")
-    choices = [code_number(c) if not c.isdigit() else int(c) for c in entry.rstrip("+").split("|")]
+    repeat = entry.endswith("+") or entry.endswith("*")
+    choices = [code_number(c) if not c.isdigit() else int(c) for c in entry.rstrip("+*").split("|")]
+    if entry.endswith("*") and codes_match(pattern[1:], got):
+        return True
     if not got or got[0] not in choices:
         return False
     if repeat and codes_match(pattern, got[1:]):
@@ -790,6 +827,10 @@ def judge(case, truths, reports, log):
         if not re.search(r"^RESET_ACCESS", log, re.M):
             failures.append("access after reset not completed")
 
+    if "next_frame" in checks:
+        figures += judge_next_frame(truths, reports, checks["next_frame"], failures)
+    if "next_frame_missed" in checks:
+        figures += measure_next_frame(truths, reports, log, checks["next_frame_missed"], failures)
     if "pull_in_hz" in checks:
         figures += measure_pull_in(truths, reports, checks["pull_in_hz"], checks.get("pull_in_cm", 30.0), failures)
     if "noise_success" in checks:
@@ -806,6 +847,56 @@ def judge(case, truths, reports, log):
     if "payload_received" in checks:
         figures += measure_payload(reports, truths, checks["payload_received"], failures)
     return failures, figures
+
+
+def next_frame_error_cm(first, report, truth):
+    """Timestamp error of a report against the next frame's marker, from the arm time of the segment's first attempt."""
+    truth_ts = arm_time(first["words"]) + 64 * truth["next"]["marker"]
+    return (wrap40(timestamp(report["words"]) - int(math.floor(truth_ts)))
+            - (truth_ts - math.floor(truth_ts))) * TIME_UNIT_CM
+
+
+def judge_next_frame(truths, reports, rule, failures):
+    """The last report of a one-segment case must be the next frame's success, stamped near its marker."""
+    truth = truths[0]
+    if not reports or reports[-1]["code"] != CODE_NAMES["OK"] or not reports[-1]["words"][1] & 1:
+        failures.append("next frame not received: report codes %s" % [r["code"] for r in reports])
+        return []
+    error = next_frame_error_cm(reports[0], reports[-1], truth)
+    figure = ("next frame received in attempt %d, %.0f samples after the last pulse of the first frame, timestamp "
+              "%+.2f cm from its marker" % (len(reports) - 1, truth["next"]["after"], error))
+    if abs(error) > rule.get("timestamp_cm", 15.0):
+        failures.append("next frame timestamp %.2f cm from its marker" % error)
+    return [figure]
+
+
+def measure_next_frame(truths, reports, log, rule, failures):
+    """Draws in which the next frame is not received, from the reports between the draw notes of the log."""
+    chunks = re.split(r"^NOTE draw \d+$", log, flags=re.M)[1:]
+    missed = 0
+    codes = {}
+    names = {number: name for name, number in CODE_NAMES.items()}
+    if len(chunks) != len(truths):
+        failures.append("%d draws in the log for %d segments" % (len(chunks), len(truths)))
+        return []
+    for truth, chunk in zip(truths, chunks):
+        drawn = parse_log(chunk)[0]
+        received = False
+        for report in drawn:
+            name = names.get(report["code"], str(report["code"]))
+            codes[name] = codes.get(name, 0) + 1
+            if (drawn and report["code"] == CODE_NAMES["OK"] and report["words"][1] & 1
+                    and abs(next_frame_error_cm(drawn[0], report, truth)) <= rule.get("timestamp_cm", 30.0)):
+                received = True
+        missed += not received
+    label = rule.get("label", "")
+    figures = ["next frame missed %d of %d at %d samples%s" % (missed, len(truths), rule["after"],
+                                                               " " + label if label else ""),
+               "report codes over the draws: %s" % ", ".join("%s %d" % item for item in sorted(codes.items()))]
+    if missed > rule.get("max", 0):
+        failures.append("next frame missed in %d of %d draws, at most %d allowed" % (missed, len(truths),
+                                                                                    rule.get("max", 0)))
+    return figures
 
 
 def unreached_fields(number_in_log, report):
@@ -1383,6 +1474,8 @@ def run_case_body(case, name, lines):
 
     workdir = os.path.join(BUILD, "tb", "cases", name)
     case["_workdir"] = workdir
+    if case.get("next_frame_draws"):
+        case.setdefault("steps", [])
     say("tb: %s: generating" % name)
     if case.get("checks", {}).get("timing"):
         case["keep_analog"] = True

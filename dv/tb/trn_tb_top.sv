@@ -154,6 +154,10 @@ module trn_tb_top;
   int steps_since_reset = 0;
   int corrections_since_reset = 0;
   int code_count[16];
+  int packets_opened = 0;
+  int opened_code = 0;
+  longint opened_cycle = -1;
+  bit commit_on_error = 1'b0;
   int scored = 0;
   longint expect_first_cycle[$];
   longint last_attempt_start = -1;
@@ -403,6 +407,9 @@ module trn_tb_top;
           packet.valid_cycle = valid_cycle;
           packet.first_cycle = cycle;
           open = 1'b1;
+          packets_opened++;
+          opened_code = int'(m_axis_tdata[3:0]);
+          opened_cycle = cycle;
         end
         packet.words.push_back(m_axis_tdata);
         packet.keeps.push_back(m_axis_tkeep);
@@ -415,6 +422,23 @@ module trn_tb_top;
         end
       end
       m_axis_tready <= tready_next();
+    end
+  end
+
+  // Host that commits the next key and counter on word 0 of every error report, so
+  // that the automatic re-arm in E+18 copies a fresh set
+  initial begin : error_commit
+    static int seen = 0;
+    forever begin
+      @(posedge clk);
+      if (packets_opened != seen) begin
+        seen = packets_opened;
+        if (commit_on_error && opened_code != int'(TRN_OK) && opened_code != int'(TRN_ERR_ABORTED)) begin
+          reg_write(TRN_REG_STS_COMMIT, 1, 4'hF, 1'b0);
+          $display("COMMIT_ON_ERROR code %0d, word 0 in cycle %0d, commit in cycle %0d", opened_code, opened_cycle,
+                   commit_log[$]);
+        end
+      end
     end
   end
 
@@ -435,9 +459,13 @@ module trn_tb_top;
   // falling edge, because nonblocking updates from two consecutive transfers
   // in one time step were seen to land out of order in Verilator.
   realtime apb_end_time = -1.0;
+  bit apb_lock = 1'b0;
 
   task automatic apb(input bit write, input int addr, input int unsigned data, input logic [3:0] strb,
                      output int unsigned rdata, output bit error, output longint access_cycle);
+    // Take turns with the host process that commits on error reports
+    while (apb_lock) @(negedge clk);
+    apb_lock = 1'b1;
     if ($realtime != apb_end_time) @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
@@ -459,6 +487,7 @@ module trn_tb_top;
     penable = 1'b0;
     pwrite = 1'b0;
     apb_end_time = $realtime;
+    apb_lock = 1'b0;
   endtask
 
   // Register write with the image kept for the model
@@ -567,6 +596,13 @@ module trn_tb_top;
     longint limit = cycle + timeout;
     while (code_count[code] == seen && cycle < limit) @(posedge clk);
     if (code_count[code] == seen) fail($sformatf("no report with code %0d within %0d cycles", code, timeout));
+  endtask
+
+  // Wait until the queued and the playing segment have left the pins
+  task automatic wait_play(input longint timeout);
+    longint limit = cycle + timeout;
+    while ((play_pending || play_left > 0) && cycle < limit) @(posedge clk);
+    if (play_pending || play_left > 0) fail($sformatf("segment still playing after %0d cycles", timeout));
   endtask
 
   // Poll STATUS until the state matches, HOLD counting as IDLE
@@ -1232,6 +1268,9 @@ module trn_tb_top;
         "play": play(a, b);
         "wait_reports": wait_reports(int'(a), b);
         "wait_code": wait_code(int'(a), b);
+        "commit_on_error": commit_on_error = (a != 0);
+        "wait_play": wait_play(a);
+        "drain": while (scoring || packet_box.num() > 0) @(posedge clk);
         "wait_cycles": repeat (a) @(posedge clk);
         "wait_state": wait_state(int'(a), b, seen_cycle);
         "wait_idle": begin
