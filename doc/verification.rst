@@ -1050,6 +1050,9 @@ These results were taken from runs of this release and earlier ones, as each row
    * - Re-arm after an error
      - ``make -f dv/tb/Makefile ci``
      - 14 cycles after the first word of the error report for each of the four errors of ``rearm_errors``. 18 cycles after the outcome for each of the six acquisition timeouts of ``rearm_fifo_room`` whose report fits in the FIFO, and 1,045 cycles for the seventh, which waits for room until ``m_axis_tready`` returns
+   * - Next frame after a failed one
+     - ``make -f dv/tb/Makefile ci``, ``make -f dv/tb/Makefile measure-recovery``
+     - Run on the RTL and model before the preamble test of the acquisition specification, where each case fails. ``false_sfd_next_frame`` gives the false SFD near sample 8,693, an SFD timeout of the re-armed attempt near sample 25,319 after it took the STS for a preamble, an STS quality error of the attempt re-armed at sample 25,370, which loaded a wrong carrier word and declared an SFD inside the next frame's STS, and two acquisition timeouts, so the next frame is missed. ``sfd_timeout_next_frame``, ``arm_in_sts_next_frame`` and ``sts_error_payload_next_frame`` miss it as well, every report equal to the model. The measurement misses the next frame in 38 of 40 draws at 1,500 samples, 35 of 40 at 8,000, 3 of 40 at 14,000, 39 of 40 at 1,500 with ``SFD_CFG.TIMEOUT`` 24 and 38 of 40 at 1,500 with ``MAG_SHIFT`` 5, every report that is not aborted equal to the model. The five cases took 177 s two at a time (304 s of simulation)
    * - Abort to idle
      - ``make -f dv/tb/Makefile ci``
      - 4 cycles in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS`` (``abort_states``), and 4 cycles with the FIFO full and the writer waiting (``fifo_wait_abort``), where all 15 packets complete once ``m_axis_tready`` returns
