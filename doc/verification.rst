@@ -290,7 +290,7 @@ Test plan
      - The same configuration with ``SFD_CFG.TIMEOUT`` one symbol short of the pass in which the model declares the SFD of the first frame, so that the attempt ends in the SFD timeout and re-arms with its STS still on the air. ``load_next`` restores the timeout for the re-armed attempts. The next frame starts 1,500 samples after the last STS pulse and must be received as above
    * - ``arm_in_sts_next_frame``
      - ci
-     - The host arms the receiver 8,000 samples after the first STS pulse of a frame of the same configuration, and the next frame starts 1,500 samples after the last STS pulse of that frame. It must be received as above
+     - The host arms the receiver 8,000 samples after the first STS pulse of a frame of the same configuration, and the next frame starts 1,500 samples after the last STS pulse of that frame. It must be received with its timestamp within 15 cm of its marker and every report equal to the model
    * - ``sts_error_payload_next_frame``
      - ci
      - A frame with a 127-octet payload at one pulse per bit under a wrong key, received with ``PLD_EN`` clear, ends in the STS quality or path mismatch error after its STS, and the re-arm comes with its payload (about 33,500 samples of pulses) on the air. The next frame, with no payload, starts 1,500 samples after the last payload pulse and must be received as above
