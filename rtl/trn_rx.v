@@ -386,11 +386,10 @@ module trn_rx (
       .acq_nco_freq(acq_nco_freq),
       .acq_nco_index(acq_nco_index),
       .acq_coh_start(acq_coh_start),
-      .acq_coh_origin(acq_coh_origin)
+      .acq_coh_origin(acq_coh_origin),
+      .acq_srch_restart(acq_srch_restart),
+      .acq_srch_origin(acq_srch_origin)
   );
-
-  assign acq_srch_restart = 1'b0;
-  assign acq_srch_origin  = {TRN_INDEX_W{1'b0}};
 
   // Preamble accumulator and SFD
   trn_pac u_pac (
