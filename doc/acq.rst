@@ -498,7 +498,7 @@ A preamble repeats with the symbol, so its outputs ``w[i]`` at the peak keep the
     W[D] = sum over i = 2+D .. N+1 of  |w[i]|^2 + |w[i-D]|^2
     pass when  512 * (sum of x[D])  >=  TRN_ACQ_PRE_RATIO * (sum of W[D])
 
-Both sums run over the lags used. ``|w|^2`` is the sum of the squares of both rails, and ``W[D]`` is exact in 35 bits. ``x[D]`` is the value of ``x`` after the last iteration of the CORDIC on ``Z[D]`` (see Angles), which is ``|Z[D]|`` times the CORDIC gain of 1.64676 within a few units. ``TRN_ACQ_PRE_RATIO`` is 253, so the test asks for a ratio ``2 * |Z[D]| / W[D]`` of at least 0.600 averaged over the lags. The ratio is at most 1 for any signal. With ``N = 1`` no symbol sum is formed and every candidate passes.
+Both sums run over the lags used. ``|w|^2`` is the sum of the squares of both rails, and ``W[D]`` is exact in 35 bits. ``x[D]`` is the value of ``x`` after the last iteration of the CORDIC on ``Z[D]`` (see Angles), which is ``|Z[D]|`` times the CORDIC gain of 1.64676 within a few units. ``TRN_ACQ_PRE_RATIO`` is 274, so the test asks for a ratio ``2 * |Z[D]| / W[D]`` of at least 0.650 averaged over the lags. The ratio is at most 1 for any signal. With ``N = 1`` no symbol sum is formed and every candidate passes.
 
 For a preamble with ``w`` at a signal-to-noise ratio ``gamma`` the ratio is about ``gamma / (1 + gamma)``. With the reset ``N = 8`` (17 products over the lags 1, 2 and 4), a Gaussian model of ``w`` gives these rates:
 
@@ -508,17 +508,19 @@ For a preamble with ``w`` at a signal-to-noise ratio ``gamma`` the ratio is abou
    * - Input at the peak
      - Candidates that pass
    * - Noise alone, complex
-     - 2.3%
-   * - Pulses of random sign in one phase (STS)
-     - 2.5%
+     - 1.0%
+   * - Pulses of random sign in one phase
+     - 1.4%
    * - Preamble, ``w`` at 2.4 dB (0 dB per symbol at the filter peak)
-     - 68%
+     - 54%
    * - Preamble, ``w`` at 5 dB
-     - 95%
+     - 89%
    * - Preamble, ``w`` at 7.4 dB
-     - 99.9%
+     - 99.5%
    * - Preamble, ``w`` at 10.4 dB (timing operating point)
      - 100%
+
+The STS passes more often than the Gaussian model gives. Its pulses come every 16 samples, so with ``P`` an odd multiple of 8 the peak output holds large values only on every other symbol, and the sums of the even lags rest on few terms. In a run of ``make measure-recovery`` at ``P`` = 248, 4 of 91 candidates on the STS and on the noise after it reached the ratio of 0.65, and every candidate on a preamble was above 0.9. A candidate that passes on such a signal is ended by the preamble check of the accumulator within two coherent passes.
 
 A candidate that fails costs the carrier estimate, about ``N + 2`` symbols, and the search then needs its first passes again. A candidate on a frame whose preamble is too weak to pass would rarely give a CIR that the accumulator commits, because a coherent pass commits only when its metric is above ``PLUS``.
 

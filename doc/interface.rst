@@ -505,7 +505,7 @@ A field that the attempt did not reach reads as zero.
      - No detection within ``ACQ_TIMEOUT``
    * - 2
      - ``SFD_TIMEOUT``
-     - No SFD within ``SFD_CFG.TIMEOUT`` symbols of coherent start
+     - No SFD within ``SFD_CFG.TIMEOUT`` symbols of coherent start, or no preamble symbol in the first coherent passes
    * - 3
      - ``FALSE_SFD``
      - The symbol after the SFD still looked like preamble

@@ -1785,14 +1785,14 @@ These targets run outside CI, because each takes from minutes to hours. They cal
 Synthesis
 ~~~~~~~~~
 
-``make synth`` synthesizes ``SYN_TOP`` (by default ``trn_rx``) from ``SYN_LIST`` (by default ``rtl/trn_rx_syn.f``). For the whole block it keeps each unit as a module of its own. It prints the cells and the area of every module and then times the netlist at the slow corner with OpenSTA. The reset net is not buffered before placement, so recovery and removal checks are off there, and the release of the reset is timed only in the layout of each unit. The clock is ideal, with a latency of 227 ps that stands in for the clock tree, so the hold slack at the ports gives the delay that the layout's hold repair must add. The summary is written to ``build/synth/timing_summary.txt`` and the 20 worst setup and hold paths to ``worst_setup.txt`` and ``worst_hold.txt`` beside it. To synthesize one unit, you set ``SYN_TOP`` to the unit and ``SYN_LIST`` to a file list that holds the common cells and the unit.
+``make synth`` synthesizes ``SYN_TOP`` (by default ``trn_rx``) from ``SYN_LIST`` (by default ``rtl/trn_rx_syn.f``). For the whole block it keeps each unit as a module of its own. It prints the cells and the area of every module and then times the netlist at the slow corner with OpenSTA. The reset net is not buffered before placement, so recovery and removal checks are off there, and the release of the reset is timed only in the layout of each unit. The clock is ideal, so every flop, the reference flop of the port delays included, sees it at time zero. The summary is written to ``build/synth/timing_summary.txt`` and the 20 worst setup and hold paths to ``worst_setup.txt`` and ``worst_hold.txt`` beside it. To synthesize one unit, you set ``SYN_TOP`` to the unit and ``SYN_LIST`` to a file list that holds the common cells and the unit.
 
 Layout
 ~~~~~~
 
 ``make pnr`` runs the flow for every unit of ``UNITS`` (by default every unit) in ``build/pnr/UNIT`` and then ``scripts/pnr_check.py`` on the run. The check reads the router DRC count from the metrics of detail routing and the worst slack over both corners from the metrics of the final report. It then loads the routed database with its extracted parasitics in OpenROAD (``syn/corners.tcl``), times it at each corner, and counts the signal nets that have two or more pins and no routed wire. The per-corner report and its worst paths are written to ``reports/asap7/UNIT/base/7_corners.rpt`` and ``7_corners.rpt.paths`` of the run.
 
-A unit laid out alone has flops of its neighbouring units behind its ports. ``syn/trn_rx.sdc`` places them behind a clock tree like the unit's own, whose insertion delay at the fast corner is taken from the clock tree of ``trn_seq`` (184 to 227 ps). An input can therefore change 216 ps after the clock edge at the source (the earliest sink plus the 32 ps clock-to-output time of a DFFHQNx1), and an output must hold until 262 ps (the latest sink plus a hold time of 35 ps). The maximum delay is 900 ps on every port. ``rst_n`` is timed like any other input, by the recovery and removal checks of every reset flop, except in ``trn_rx``, where it feeds only the reset synchronizer and is a false path. Hold checks have a clock uncertainty of 25 ps and setup checks 50 ps. The hold repair works to a margin of 10 ps (``HOLD_SLACK_MARGIN``), because its last pass uses the parasitics estimated after global routing. ``7_corners.rpt.paths`` starts with the clock latency of the unit's own tree at each corner, so you can compare it with the figures of the constraints.
+A unit laid out alone has flops of its neighbouring units behind its ports. ``syn/trn_rx.sdc`` times every port from the clock pin of one of the design's own flops (``-reference_pin``, the first DFF by instance name), so the port delays follow the design's own tree in every view of the flow: ideal before clock tree synthesis, then the estimated tree, the tree after global routing and the extracted tree. This assumes that the tree above the units gives the flops of every unit the clock at one time, within the hold uncertainty. An input can change 32 ps after the clock at the reference flop (the clock-to-output time of a DFFHQNx1 at the fast corner), and an output must hold for 35 ps after it (its hold time). The maximum delays are 673 ps on the inputs and 1,127 ps on the outputs, the shares of the 3,005 ps period that the paths outside the design take. ``rst_n`` is timed like any other input, by the recovery and removal checks of every reset flop, except in ``trn_rx``, where it feeds only the reset synchronizer and is a false path. Hold checks have a clock uncertainty of 25 ps and setup checks 50 ps. The hold repair works to a margin of 10 ps (``HOLD_SLACK_MARGIN``), because its last pass uses the parasitics estimated after global routing. ``7_corners.rpt.paths`` starts with the clock latency of the design's own tree at each corner.
 
 .. list-table::
    :header-rows: 1

@@ -64,7 +64,7 @@ localparam integer TRN_EVENT_LEAD = 384;
 localparam integer TRN_NCO_LEAD = 768;
 
 // Preamble test of a candidate, ratio times the CORDIC gain in 1/256
-localparam integer TRN_ACQ_PRE_RATIO = 253;
+localparam integer TRN_ACQ_PRE_RATIO = 274;
 
 // Attempt outcome codes
 localparam integer TRN_CODE_W = 4;
