@@ -498,7 +498,7 @@ A preamble repeats with the symbol, so its outputs ``w[i]`` at the peak keep the
     W[D] = sum over i = 2+D .. N+1 of  |w[i]|^2 + |w[i-D]|^2
     pass when  512 * (sum of x[D])  >=  TRN_ACQ_PRE_RATIO * (sum of W[D])
 
-Both sums run over the lags used. ``|w|^2`` is the sum of the squares of both rails, and ``W[D]`` is exact in 35 bits. ``x[D]`` is the value of ``x`` after the last iteration of the CORDIC on ``Z[D]`` (see Angles), which is ``|Z[D]|`` times the CORDIC gain of 1.64676 within a few units. ``TRN_ACQ_PRE_RATIO`` is 274, so the test asks for a ratio ``2 * |Z[D]| / W[D]`` of at least 0.650 averaged over the lags. The ratio is at most 1 for any signal. With ``N = 1`` no symbol sum is formed and every candidate passes.
+Both sums run over the lags used. ``|w|^2`` is the sum of the squares of both rails, and ``W[D]`` is exact in 35 bits. ``x[D]`` is the value of ``x`` after the last iteration of the CORDIC on ``Z[D]`` (see Angles), which is ``|Z[D]|`` times the CORDIC gain of 1.64676 within a few units. ``TRN_ACQ_PRE_RATIO`` is 274, so the test asks for a ratio ``2 * |Z[D]| / W[D]`` of at least 0.650 averaged over the lags. The ratio is at most 1 for any signal. A candidate with ``sum of W[D]`` below 1,024 fails, because at such small outputs the rounding of the CORDIC, up to about 15 units of ``x`` per lag, would decide the test, and a frame that small cannot be received. With ``N = 1`` no symbol sum is formed and every candidate passes.
 
 For a preamble with ``w`` at a signal-to-noise ratio ``gamma`` the ratio is about ``gamma / (1 + gamma)``. With the reset ``N = 8`` (17 products over the lags 1, 2 and 4), a Gaussian model of ``w`` gives these rates:
 
