@@ -1093,7 +1093,7 @@ Every attempt runs random samples, a transmitted code, extreme values, single pu
 CIR RAM pipeline
 ~~~~~~~~~~~~~~~~
 
-The bench acts as the acquisition unit. It presents three matched filter outputs and magnitudes per cycle with their index and time base, sends ``acq_coh_start``, gain tags, slips and read requests, and plants bit errors with ``inject_flip``. Its model follows the accumulator specification output by output: search sums with the leak shift, coherent passes with the pending scale, the pending slip and saturation, the symbol metric with exact 128-bit division, commit and discard, the peak tap (``P/4`` until ``N`` reaches 4), tracking, freeze, SFD detection and rejection, the two test passes, the rescale pass, and the contents of both RAM sets. Every returned search sum is checked to arrive exactly 10 cycles after its output, and every event within 20 cycles of the end of its pass. Committed CIRs are read back through both read ports. The configuration ports are scrambled after ``seq_start``, because the unit must keep its own copy. Coherent passes carry a channel of one strong path with a few echoes times a symbol of +1, -1 or 0, plus noise, and the channel moves by one sample with every slip.
+The bench acts as the acquisition unit. It presents three matched filter outputs and magnitudes per cycle with their index and time base, sends ``acq_srch_restart``, ``acq_coh_start``, gain tags, slips and read requests, and plants bit errors with ``inject_flip``. Its model follows the accumulator specification output by output: search sums with the leak shift, the search origin and its restarts, coherent passes with the pending scale, the pending slip and saturation, the symbol metric with exact 128-bit division, commit and discard, the peak tap (``P/4`` until ``N`` reaches 4), tracking, freeze, SFD detection and rejection, the two test passes, the rescale pass, and the contents of both RAM sets. Every returned search sum is checked to arrive exactly 10 cycles after its output, and every event within 20 cycles of the end of its pass. A restart is sent a chosen number of cycles ahead of its origin output, never fewer than 32, and its origin is always ``O + m*P``, so the model expects pass 0 from that output on and the old passes before it. The model takes a restart only while the attempt is in search, that is after ``seq_start`` and before ``acq_coh_start``, and ``seq_start`` drops a restart whose origin has not yet been reached. Committed CIRs are read back through both read ports. The configuration ports are scrambled after ``seq_start``, because the unit must keep its own copy. Coherent passes carry a channel of one strong path with a few echoes times a symbol of +1, -1 or 0, plus noise, and the channel moves by one sample with every slip.
 
 .. list-table::
    :header-rows: 1
@@ -1101,7 +1101,7 @@ The bench acts as the acquisition unit. It presents three matched filter outputs
    * - Test
      - Stimulus and checks
    * - ``unit_cirram_search``
-     - Search from the first cycle after reset, restarts with new ``P`` and ``k`` (0 taken as 1), random magnitudes
+     - Search from the first cycle after reset, new attempts with new ``P`` and ``k`` (0 taken as 1), random magnitudes
    * - ``unit_cirram_search_ceiling``
      - 1,200 passes of full-scale magnitudes with ``k = 7``
    * - ``unit_cirram_clean_*``
@@ -1130,6 +1130,18 @@ The bench acts as the acquisition unit. It presents three matched filter outputs
      - ``seq_stop`` and reset in mid accumulation, then a full attempt
    * - ``unit_cirram_read_after_done``
      - The first first-path read after every ``pac_done``, which must take exactly 3 cycles
+   * - ``unit_cirram_restart_search``
+     - Six attempts with random ``L``, ``S`` and ``k``, each with one to four restarts 32 to ``32 + P/3`` cycles ahead (the first exactly 32), origins in every lane of a cycle, and some origins one pass after the previous one, so that no pass reads
+   * - ``unit_cirram_restart_coherent``
+     - Coherent start after one restart and after two restarts (with a gain step in accumulation), each to ``pac_done`` and a readback, and a restart whose origin comes after ``acq_coh_start``, which must not act
+   * - ``unit_cirram_restart_ignored``
+     - Restarts in accumulation, one on the search grid and one on a coherent pass start, and after ``pac_done``, which must change no sum, outcome or set
+   * - ``unit_cirram_restart_rearm``
+     - A restart whose origin falls in the search of the next attempt, which starts with ``seq_start`` before that origin, and a restart while idle with its origin in the next search
+   * - ``unit_cirram_restart_hold``
+     - Two restarts in a search with ``seq_cir_hold`` set, after an ignored ``acq_coh_start``, with window reads of the held CIR during the search and a readback after it
+   * - ``unit_cirram_restart_ram``
+     - A double-bit and a single-bit error in words that pass 0 of a new origin overwrites (no ``pac_error``, no ``pac_corrected``), a double-bit error that its pass 1 reads, and one that an old pass reads between the restart and its origin (both ``TRN_ERR_RAM``)
    * - ``unit_cirram_checker``, ``unit_cirram_checker_live``, ``unit_cirram_assertions``
      - The bound ``trn_pac_checker`` sees the pipeline at full load, fires on a forced bank clash, and stays silent in the normal runs
 

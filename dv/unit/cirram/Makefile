@@ -4,6 +4,7 @@ ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(ROOT)/build
 OUT := $(BUILD)/unittb/cirram
 SEEDS ?= 1 2 3
+JOBS ?= 4
 
 CHECKERS := $(wildcard $(ROOT)/dv/checkers/trn_pac_checker.sv)
 SOURCES := $(CHECKERS) $(ROOT)/dv/unit/cirram/tb_pac_cirram.sv
@@ -23,7 +24,7 @@ run: $(OUT)/Vtb_pac_cirram
 $(OUT)/Vtb_pac_cirram: $(SOURCES) $(RTL_DEPS) $(ROOT)/dv/unit/cirram/Makefile
 	@echo "building CIR RAM pipeline testbench in $(OUT)"
 	@mkdir -p $(OUT)
-	@cd $(ROOT) && verilator $(COVERAGE_FLAGS) --binary --timing --assert -Wall -Wno-fatal -j 4 \
+	@cd $(ROOT) && verilator $(COVERAGE_FLAGS) --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
 		--x-assign unique --x-initial unique --timescale 1ns/1ps --top-module tb_pac_cirram \
 		+incdir+rtl/include +incdir+rtl/common -f rtl/pac/trn_pac.f -f rtl/common/trn_common.f \
 		--Mdir $(OUT) $(SOURCES) > $(OUT)/build.log 2>&1 || { tail -30 $(OUT)/build.log; exit 1; }

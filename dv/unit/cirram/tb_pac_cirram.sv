@@ -62,6 +62,19 @@ module tb_pac_cirram;
     bit sent;
   } tag_t;
 
+  typedef struct {
+    logic [31:0] when;
+    bit committed;
+    int tap;
+    int count;
+  } plant_t;
+
+  typedef struct {
+    logic [31:0] origin;
+    int lead;
+    bit sent;
+  } restart_t;
+
   logic clk;
   logic rst_n;
 
@@ -86,6 +99,8 @@ module tb_pac_cirram;
   logic [39:0] acq_mf_time;
   logic acq_coh_start;
   logic [31:0] acq_coh_origin;
+  logic acq_srch_restart;
+  logic [31:0] acq_srch_origin;
   logic fe_tag_valid;
   logic [31:0] fe_tag_index;
   logic [15:0] fe_tag_ratio;
@@ -156,6 +171,8 @@ module tb_pac_cirram;
       .acq_mf_time         (acq_mf_time),
       .acq_coh_start       (acq_coh_start),
       .acq_coh_origin      (acq_coh_origin),
+      .acq_srch_restart    (acq_srch_restart),
+      .acq_srch_origin     (acq_srch_origin),
       .fe_tag_valid        (fe_tag_valid),
       .fe_tag_index        (fe_tag_index),
       .fe_tag_ratio        (fe_tag_ratio),
@@ -236,6 +253,7 @@ module tb_pac_cirram;
   int cfg_mm_max;
   logic [31:0] arm_index;
   logic [31:0] open_index;
+  logic [31:0] search_origin;
 
   // Model state
   mode_e mode;
@@ -299,9 +317,6 @@ module tb_pac_cirram;
   bit extra_coh_pending;
   longint start_cycle;
   bit release_on_start;
-  bit plant_pending;
-  logic [31:0] plant_when;
-  bit plant_committed;
   logic [31:0] drift_sent_index;
   bit drift_sent_any;
   logic [15:0] drift_held_frac;
@@ -321,8 +336,10 @@ module tb_pac_cirram;
   bit pass_opened;
   int drift_sum;
   int drift_ref;
-  int plant_tap;
-  int plant_count;
+  plant_t plant_q[$];
+  restart_t restarts[$];
+  logic [31:0] origin_q[$];
+  int restarts_taken;
 
   // Expected results
   search_t search_q[$];
@@ -491,8 +508,14 @@ module tb_pac_cirram;
     longint sum;
     search_t item;
     if (earlier(index, open_index)) return;
-    position = int'((index - open_index) % 32'(cfg_p));
-    search_pass = int'((index - open_index) / 32'(cfg_p));
+
+    // Move the search origin at the output of a taken restart
+    while (origin_q.size() > 0 && !earlier(index, origin_q[0])) begin
+      search_origin = origin_q.pop_front();
+      $display("cirram:   model: search pass 0 again from output %h", search_origin);
+    end
+    position = int'((index - search_origin) % 32'(cfg_p));
+    search_pass = int'((index - search_origin) / 32'(cfg_p));
     if (search_pass == 0) begin
       sum = magnitude;
     end else begin
@@ -954,6 +977,19 @@ module tb_pac_cirram;
     endcase
   endtask
 
+  // Plant bit errors when the stream reaches an output, in index order
+  function automatic void schedule_plant(logic [31:0] when, bit committed, int tap, int count);
+    plant_t item;
+    int at;
+    item.when = when;
+    item.committed = committed;
+    item.tap = tap;
+    item.count = count;
+    at = plant_q.size();
+    while (at > 0 && earlier(when, plant_q[at-1].when)) at--;
+    plant_q.insert(at, item);
+  endfunction
+
   function automatic logic [63:0] flip_mask(int count);
     logic [63:0] mask;
     int first;
@@ -1134,6 +1170,7 @@ module tb_pac_cirram;
     seq_start <= 1'b0;
     seq_stop <= 1'b0;
     acq_coh_start <= 1'b0;
+    acq_srch_restart <= 1'b0;
     fe_tag_valid <= 1'b0;
     fe_slip_valid <= 1'b0;
     fe_drift_valid <= 1'b0;
@@ -1149,9 +1186,10 @@ module tb_pac_cirram;
     stream_index = index;
 
     // Plant a scheduled error before the outputs that read it
-    if (plant_pending && !earlier(index, plant_when)) begin
-      plant_pending = 1'b0;
-      plant(plant_committed ? committed_set : 1 - committed_set, plant_tap, plant_count);
+    while (plant_q.size() > 0 && !earlier(index, plant_q[0].when)) begin
+      plant_t item;
+      item = plant_q.pop_front();
+      plant(item.committed ? committed_set : 1 - committed_set, item.tap, item.count);
     end
 
     // Send the coherent start
@@ -1177,6 +1215,24 @@ module tb_pac_cirram;
       acq_coh_start  <= 1'b1;
       acq_coh_origin <= index + 32'(300);
       $display("cirram:   second coherent start at cycle %0d, to be ignored", cycle);
+    end
+
+    // Send a search restart exactly its lead ahead of its origin
+    foreach (restarts[i]) begin
+      if (!restarts[i].sent && $signed(restarts[i].origin - index) <= 3 * restarts[i].lead + 2) begin
+        restarts[i].sent = 1'b1;
+        acq_srch_restart <= 1'b1;
+        acq_srch_origin  <= restarts[i].origin;
+        if (mode == ModeSearch && coh_cycle < 0) begin
+          origin_q.push_back(restarts[i].origin);
+          restarts_taken++;
+          $display("cirram:   search restart at cycle %0d, origin %h, %0d cycles ahead", cycle,
+                   restarts[i].origin, restarts[i].lead);
+        end else begin
+          $display("cirram:   search restart at cycle %0d outside search, to be ignored", cycle);
+        end
+        break;
+      end
     end
 
     // Send one gain tag ahead of its output
@@ -1345,6 +1401,9 @@ module tb_pac_cirram;
     cfg_timeout = config_value.timeout;
     cfg_mm_max = config_value.mismatch_max;
     open_index = arm_index + 32'(cfg_p);
+    search_origin = open_index;
+    origin_q.delete();
+    restarts.delete();
     start_cycle = cycle;
     mode = ModeSearch;
     coh_cycle = -1;
@@ -1374,7 +1433,7 @@ module tb_pac_cirram;
     done_seen = 1'b0;
     error_seen = 1'b0;
     error_code_seen = 0;
-    plant_pending = 1'b0;
+    plant_q.delete();
     $display("cirram:   attempt L=%0d S=%0d P=%0d k=%0d, arm %h", config_value.length,
              config_value.s16 ? 16 : 4, cfg_p, cfg_k, arm_index);
 
@@ -1398,6 +1457,7 @@ module tb_pac_cirram;
     step();
     clear_expected();
     mode = ModeIdle;
+    origin_q.delete();
   endtask
 
   // Schedule coherent accumulation with a channel and a symbol list
@@ -1829,11 +1889,7 @@ module tb_pac_cirram;
     add_slip(coh_origin + 32'(14 * cfg_p + 11), 1'b0);
 
     // Spoil tap 0 that pass 11 writes, pass 12 must not read it
-    plant_pending = 1'b1;
-    plant_when = coh_origin + 32'(11 * cfg_p + 81);
-    plant_committed = 1'b0;
-    plant_tap = 0;
-    plant_count = 2;
+    schedule_plant(coh_origin + 32'(11 * cfg_p + 81), 1'b0, 0, 2);
     run_to_outcome(40 * cfg_p / 3 + 400);
     check(done_seen, "no pac_done with slips");
     read_cir(1'b1);
@@ -1989,21 +2045,13 @@ module tb_pac_cirram;
     start_attempt(config_value, 0);
 
     // Flip a search word in pass 2
-    plant_pending = 1'b1;
-    plant_when = open_index + 32'(2 * cfg_p + 80);
-    plant_committed = 1'b0;
-    plant_tap = rand_range(150, 250);
-    plant_count = 1;
+    schedule_plant(open_index + 32'(2 * cfg_p + 80), 1'b0, rand_range(150, 250), 1);
     run_cycles(4 * cfg_p / 3);
 
     // Flip a committed word during pass 5
     schedule_coherent(cfg_p / 3 + 60, 6000, 30);
     frame_symbols(10, 0);
-    plant_pending = 1'b1;
-    plant_when = coh_origin + 32'(5 * cfg_p + 80);
-    plant_committed = 1'b1;
-    plant_tap = rand_range(150, 250);
-    plant_count = 1;
+    schedule_plant(coh_origin + 32'(5 * cfg_p + 80), 1'b1, rand_range(150, 250), 1);
     run_to_outcome(30 * cfg_p / 3 + 400);
     check(done_seen, "no pac_done");
 
@@ -2033,11 +2081,7 @@ module tb_pac_cirram;
     run_cycles(cfg_p / 3 + 5);
     schedule_coherent(cfg_p / 3 + 60, 6000, 30);
     frame_symbols(10, 0);
-    plant_pending = 1'b1;
-    plant_when = coh_origin + 32'(4 * cfg_p + 80);
-    plant_committed = 1'b1;
-    plant_tap = rand_range(150, 210);
-    plant_count = 2;
+    schedule_plant(coh_origin + 32'(4 * cfg_p + 80), 1'b1, rand_range(150, 210), 2);
     run_to_outcome(30 * cfg_p / 3 + 400);
     check(error_seen && error_code_seen == TRN_ERR_RAM, "no RAM error in accumulation");
     run_cycles(3 * cfg_p);
@@ -2049,11 +2093,7 @@ module tb_pac_cirram;
     config_value = default_config(16, 1'b0);
     mag_kind = 0;
     start_attempt(config_value, 0);
-    plant_pending = 1'b1;
-    plant_when = open_index + 32'(cfg_p + 50);
-    plant_committed = 1'b0;
-    plant_tap = rand_range(90, 120);
-    plant_count = 2;
+    schedule_plant(open_index + 32'(cfg_p + 50), 1'b0, rand_range(90, 120), 2);
     run_to_outcome(6 * cfg_p / 3);
     check(error_seen && error_code_seen == TRN_ERR_RAM, "no RAM error in search");
 
@@ -2093,11 +2133,7 @@ module tb_pac_cirram;
     run_cycles(cfg_p / 3 + 5);
     schedule_coherent(cfg_p / 3 + 60, 6000, 30);
     frame_symbols(10, 0);
-    plant_pending = 1'b1;
-    plant_when = coh_origin + 32'(4 * cfg_p + 80);
-    plant_committed = 1'b1;
-    plant_tap = cfg_p - 6;
-    plant_count = 2;
+    schedule_plant(coh_origin + 32'(4 * cfg_p + 80), 1'b1, cfg_p - 6, 2);
     run_to_outcome(30 * cfg_p / 3 + 400);
     check(error_seen && error_code_seen == TRN_ERR_RAM, "no RAM error at the end of a pass");
     run_cycles(3 * cfg_p);
@@ -2182,6 +2218,259 @@ module tb_pac_cirram;
     test_end();
   endtask
 
+  // Search restarts
+
+  // Queue a restart for an origin, sent exactly lead cycles before that output
+  function automatic void add_restart(logic [31:0] origin, int lead);
+    restart_t item;
+    item.origin = origin;
+    item.lead = lead;
+    item.sent = 1'b0;
+    restarts.push_back(item);
+  endfunction
+
+  // Restart at the first origin O + m*P that leaves lead cycles, plus extra passes
+  function automatic logic [31:0] schedule_restart(int lead, int extra_passes);
+    logic [31:0] earliest;
+    int passes;
+    earliest = stream_index + 32'(3 * (lead + 1));
+    if (earlier(earliest, open_index)) earliest = open_index + 32'd1;
+    passes = int'((earliest - open_index + 32'(cfg_p - 1)) / 32'(cfg_p)) + extra_passes;
+    add_restart(open_index + 32'(passes * cfg_p), lead);
+    return open_index + 32'(passes * cfg_p);
+  endfunction
+
+  task automatic run_past(logic [31:0] index);
+    while (!earlier(index, stream_index)) step();
+  endtask
+
+  task automatic wait_restart_sent();
+    while (!restarts[restarts.size()-1].sent) step();
+  endtask
+
+  // Restarts in search over random lengths, leaks and origin phases
+  task automatic test_restart_search();
+    config_t config_value;
+    logic [31:0] origin;
+    int count;
+    int lead;
+    test_begin("unit_cirram_restart_search");
+    for (int round = 0; round < 6; round++) begin
+      bit s16;
+      s16 = (round % 3 == 2);
+      config_value = default_config(s16 ? rand_range(16, 32) : rand_range(16, 64), s16);
+      config_value.leak = rand_range(0, 7);
+      mag_kind = (round % 2 == 0) ? 0 : 3;
+      start_attempt(config_value, round);
+      run_cycles(rand_range(1, 3) * cfg_p / 3 + rand_range(0, cfg_p / 3));
+
+      // Restart one to four times, the first at the 32-cycle limit
+      count = rand_range(1, 4);
+      for (int restart = 0; restart < count; restart++) begin
+        lead = (restart == 0) ? 32 : rand_range(32, 32 + cfg_p / 3);
+        origin = schedule_restart(lead, rand_range(0, 1));
+        run_past(origin + 32'(rand_range(0, 2) * cfg_p + rand_range(0, cfg_p - 1)));
+      end
+      run_cycles(rand_range(1, 2) * cfg_p / 3);
+      check(!pac_saturated && !error_seen, "saturated or error in search");
+      stop_attempt();
+    end
+    test_end();
+  endtask
+
+  // Coherent accumulation after one and after two restarts
+  task automatic test_restart_coherent();
+    config_t config_value;
+    logic [31:0] origin;
+    test_begin("unit_cirram_restart_coherent");
+
+    // One restart at the limit, coherent start in the new pass 1
+    config_value = default_config(32, 1'b0);
+    mag_kind = 0;
+    start_attempt(config_value, 1);
+    run_cycles(2 * cfg_p / 3);
+    origin = schedule_restart(32, 0);
+    run_past(origin + 32'(cfg_p + 20));
+    schedule_coherent(cfg_p / 3 + 60, 6000, 30);
+    frame_symbols(10, 0);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done after one restart");
+    read_cir(1'b1);
+
+    // Two restarts, coherent start in the second pass 0, a gain step in accumulation
+    config_value = default_config(16, 1'b1);
+    config_value.leak = 5;
+    start_attempt(config_value, 2);
+    run_cycles(cfg_p / 3 + 10);
+    origin = schedule_restart(rand_range(33, 60), 1);
+    run_past(origin + 32'(cfg_p / 2));
+    origin = schedule_restart(32, 0);
+    run_past(origin + 32'(10));
+    schedule_coherent(cfg_p / 3 + 60, 3000, 30);
+    frame_symbols(9, 0);
+    add_tag(coh_origin + 32'(5 * cfg_p + 40), 20626);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done after two restarts");
+    read_cir(1'b1);
+
+    // A restart whose origin comes after the coherent start never acts
+    config_value = default_config(24, 1'b0);
+    start_attempt(config_value, 0);
+    run_cycles(3 * cfg_p / 3);
+    origin = schedule_restart(100, 0);
+    wait_restart_sent();
+    schedule_coherent(80, 5000, 30);
+    frame_symbols(8, 0);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done with a restart pending at coherent start");
+    read_cir(1'b0);
+    check_corrections();
+    test_end();
+  endtask
+
+  // Restarts in accumulation and after the outcome are ignored
+  task automatic test_restart_ignored();
+    config_t config_value;
+    test_begin("unit_cirram_restart_ignored");
+    config_value = default_config(20, 1'b0);
+    mag_kind = 2;
+    start_attempt(config_value, 0);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 5000, 30);
+    frame_symbols(10, 0);
+    while (mode == ModeSearch || (mode == ModeCoherent && pass_number < 3)) step();
+
+    // One origin on the search grid and one on a coherent pass start
+    void'(schedule_restart(32, 1));
+    wait_restart_sent();
+    run_cycles(cfg_p / 3);
+    add_restart(pass_start + 32'(2 * cfg_p), 40);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done with restarts in accumulation");
+
+    // After pac_done the search set must stay as it is
+    void'(schedule_restart(32, 0));
+    wait_restart_sent();
+    run_cycles(cfg_p);
+    read_cir(1'b1);
+    stop_attempt();
+    test_end();
+  endtask
+
+  // A restart of an earlier attempt or while idle does not reach the next attempt
+  task automatic test_restart_rearm();
+    config_t config_value;
+    test_begin("unit_cirram_restart_rearm");
+
+    // Restart in search, seq_start again before its origin
+    config_value = default_config(16, 1'b0);
+    mag_kind = 0;
+    start_attempt(config_value, 0);
+    run_cycles(2 * cfg_p / 3);
+    void'(schedule_restart(150, 0));
+    wait_restart_sent();
+    run_cycles(10);
+    config_value = default_config(20, 1'b0);
+    start_attempt(config_value, 0);
+    run_cycles(6 * cfg_p / 3);
+    check(!error_seen, "error after a restart of the previous attempt");
+
+    // Restart while idle, with its origin inside the next search
+    stop_attempt();
+    add_restart(stream_index + 32'(3 * 250 + 3 + 7), 250);
+    wait_restart_sent();
+    run_cycles(5);
+    config_value = default_config(16, 1'b0);
+    start_attempt(config_value, 1);
+    run_cycles(8 * cfg_p / 3);
+    check(!error_seen, "error after a restart while idle");
+    stop_attempt();
+    test_end();
+  endtask
+
+  // Restarts in a search that runs while the host holds the CIR
+  task automatic test_restart_hold();
+    config_t config_value;
+    logic [31:0] origin;
+    int held_p;
+    int taken;
+    test_begin("unit_cirram_restart_hold");
+    config_value = default_config(16, 1'b0);
+    mag_kind = 2;
+    start_attempt(config_value, 0);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 6000, 30);
+    frame_symbols(8, 0);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done");
+    held_p = cfg_p;
+
+    // Hold, search with an ignored coherent start and two restarts
+    seq_cir_hold <= 1'b1;
+    hold = 1'b1;
+    config_value = default_config(48, 1'b0);
+    mag_kind = 0;
+    start_attempt(config_value, 2);
+    run_cycles(cfg_p / 3 + 5);
+    coh_origin = stream_index + 32'(3 * 80);
+    coh_when = stream_index + 32'(3 * 30);
+    coh_pending = 1'b1;
+    run_cycles(40);
+    taken = restarts_taken;
+    origin = schedule_restart(32, 0);
+    for (int i = 0; i < 12; i++) read_window(rand_range(0, held_p - 1));
+    run_past(origin + 32'(cfg_p + 30));
+    origin = schedule_restart(rand_range(32, 80), 0);
+    for (int i = 0; i < 12; i++) read_window(rand_range(0, held_p - 1));
+    run_past(origin + 32'(2 * cfg_p));
+    check(!error_seen && !done_seen, "outcome while the CIR is held");
+    check(restarts_taken == taken + 2, "restarts under hold were not taken in search");
+    stop_attempt();
+    seq_cir_hold <= 1'b0;
+    hold  = 1'b0;
+    cfg_p = held_p;
+    read_cir(1'b0);
+    test_end();
+  endtask
+
+  // RAM errors around a restart: pass 0 does not read, later passes do
+  task automatic test_restart_ram();
+    config_t config_value;
+    logic [31:0] origin;
+    int tap;
+    test_begin("unit_cirram_restart_ram");
+
+    // Spoil two words that the new pass 0 overwrites, then one that its pass 1 reads
+    config_value = default_config(32, 1'b0);
+    mag_kind = 0;
+    start_attempt(config_value, 0);
+    run_past(open_index + 32'(2 * cfg_p + 10));
+    origin = schedule_restart(40, 1);
+    tap = rand_range(120, 160);
+    schedule_plant(origin + 32'(40), 1'b0, tap, 2);
+    schedule_plant(origin + 32'(40), 1'b0, tap + rand_range(1, 40), 1);
+    run_past(origin + 32'(cfg_p + 60));
+    check(!error_seen, "pass 0 of a new origin reported a planted word");
+    check_corrections();
+    tap = rand_range(210, 240);
+    schedule_plant(origin + 32'(cfg_p + 100), 1'b0, tap, 2);
+    run_to_outcome(4 * cfg_p / 3);
+    check(error_seen && error_code_seen == TRN_ERR_RAM, "no RAM error in pass 1 of a new origin");
+    stop_attempt();
+
+    // Spoil a word that the old origin reads between the restart and its origin
+    config_value = default_config(32, 1'b0);
+    start_attempt(config_value, 1);
+    run_past(open_index + 32'(2 * cfg_p + 10));
+    origin = schedule_restart(70, 0);
+    schedule_plant(origin - 32'(3 * 70), 1'b0, rand_range(120, 240), 2);
+    run_to_outcome(4 * cfg_p / 3);
+    check(error_seen && error_code_seen == TRN_ERR_RAM,
+          "no RAM error in the old passes before a restart origin");
+    stop_attempt();
+    test_end();
+  endtask
+
   // The bound checker sees the pipeline at work
   int busy_cycles;
   int full_cycles;
@@ -2246,6 +2535,9 @@ module tb_pac_cirram;
     acq_mag = 60'd0;
     acq_coh_start = 1'b0;
     acq_coh_origin = 32'd0;
+    acq_srch_restart = 1'b0;
+    acq_srch_origin = 32'd0;
+    restarts_taken = 0;
     fe_tag_valid = 1'b0;
     fe_tag_index = 32'd0;
     fe_tag_ratio = 16'd0;
@@ -2275,7 +2567,7 @@ module tb_pac_cirram;
     tag_count = 0;
     coh_pending = 1'b0;
     coh_origin_valid = 1'b0;
-    plant_pending = 1'b0;
+    plant_q.delete();
     mag_kind = 0;
     for (int set = 0; set < 2; set++) begin
       for (int tap = 0; tap < 1024; tap++) begin
@@ -2318,6 +2610,12 @@ module tb_pac_cirram;
     test_reset();
     test_search_ceiling();
     test_ram_double_late();
+    test_restart_search();
+    test_restart_coherent();
+    test_restart_ignored();
+    test_restart_rearm();
+    test_restart_hold();
+    test_restart_ram();
     test_checker();
 
     // Report the first read after every pac_done
