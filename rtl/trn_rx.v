@@ -87,6 +87,8 @@ module trn_rx (
   wire [TRN_INDEX_W-1:0] acq_nco_index;
   wire acq_coh_start;
   wire [TRN_INDEX_W-1:0] acq_coh_origin;
+  wire acq_srch_restart;
+  wire [TRN_INDEX_W-1:0] acq_srch_origin;
   wire [TRN_LANES-1:0] pac_srch_valid;
   wire [3*TRN_ESUM_W-1:0] pac_srch_sum;
   wire [3*TRN_POS_W-1:0] pac_srch_pos;
@@ -387,6 +389,9 @@ module trn_rx (
       .acq_coh_origin(acq_coh_origin)
   );
 
+  assign acq_srch_restart = 1'b0;
+  assign acq_srch_origin  = {TRN_INDEX_W{1'b0}};
+
   // Preamble accumulator and SFD
   trn_pac u_pac (
       .clk(clk),
@@ -412,6 +417,8 @@ module trn_rx (
       .acq_mf_time(acq_mf_time),
       .acq_coh_start(acq_coh_start),
       .acq_coh_origin(acq_coh_origin),
+      .acq_srch_restart(acq_srch_restart),
+      .acq_srch_origin(acq_srch_origin),
       .fe_tag_valid(fe_tag_valid),
       .fe_tag_index(fe_tag_index),
       .fe_tag_ratio(fe_tag_ratio),
