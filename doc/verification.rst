@@ -1131,13 +1131,13 @@ The bench acts as the acquisition unit. It presents three matched filter outputs
    * - ``unit_cirram_read_after_done``
      - The first first-path read after every ``pac_done``, which must take exactly 3 cycles
    * - ``unit_cirram_restart_search``
-     - Six attempts with random ``L``, ``S`` and ``k``, each with one to four restarts 32 to ``32 + P/3`` cycles ahead (the first exactly 32), origins in every lane of a cycle, and some origins one pass after the previous one, so that no pass reads
+     - Six attempts with random ``L``, ``S`` and ``k``, each with one to four restarts 32 to ``32 + P/3`` cycles ahead (the first exactly 32), origins in every lane of a cycle (checked), and some origins one pass after the previous one, so that no pass reads
    * - ``unit_cirram_restart_coherent``
      - Coherent start after one restart and after two restarts (with a gain step in accumulation), each to ``pac_done`` and a readback, and a restart whose origin comes after ``acq_coh_start``, which must not act
    * - ``unit_cirram_restart_ignored``
      - Restarts in accumulation, one on the search grid and one on a coherent pass start, and after ``pac_done``, which must change no sum, outcome or set
    * - ``unit_cirram_restart_rearm``
-     - A restart whose origin falls in the search of the next attempt, which starts with ``seq_start`` before that origin, and a restart while idle with its origin in the next search
+     - A restart whose origin falls in the search of the next attempt, which starts before that origin with ``seq_start`` alone, after ``seq_stop`` or after a reset, and a restart while idle with its origin in the next search
    * - ``unit_cirram_restart_hold``
      - Two restarts in a search with ``seq_cir_hold`` set, after an ignored ``acq_coh_start``, with window reads of the held CIR during the search and a readback after it
    * - ``unit_cirram_restart_ram``

@@ -340,6 +340,7 @@ module tb_pac_cirram;
   restart_t restarts[$];
   logic [31:0] origin_q[$];
   int restarts_taken;
+  int restart_lanes[TRN_LANES];
 
   // Expected results
   search_t search_q[$];
@@ -1226,6 +1227,7 @@ module tb_pac_cirram;
         if (mode == ModeSearch && coh_cycle < 0) begin
           origin_q.push_back(restarts[i].origin);
           restarts_taken++;
+          restart_lanes[(restarts[i].origin-first_index)%TRN_LANES]++;
           $display("cirram:   search restart at cycle %0d, origin %h, %0d cycles ahead", cycle,
                    restarts[i].origin, restarts[i].lead);
         end else begin
@@ -2229,15 +2231,19 @@ module tb_pac_cirram;
     restarts.push_back(item);
   endfunction
 
-  // Restart at the first origin O + m*P that leaves lead cycles, plus extra passes
-  function automatic logic [31:0] schedule_restart(int lead, int extra_passes);
+  // First origin O + m*P that leaves lead cycles from the next cycle, plus extra passes
+  function automatic logic [31:0] next_origin(int lead, int extra_passes);
     logic [31:0] earliest;
     int passes;
     earliest = stream_index + 32'(3 * (lead + 1));
     if (earlier(earliest, open_index)) earliest = open_index + 32'd1;
     passes = int'((earliest - open_index + 32'(cfg_p - 1)) / 32'(cfg_p)) + extra_passes;
-    add_restart(open_index + 32'(passes * cfg_p), lead);
     return open_index + 32'(passes * cfg_p);
+  endfunction
+
+  function automatic logic [31:0] schedule_restart(int lead, int extra_passes);
+    add_restart(next_origin(lead, extra_passes), lead);
+    return next_origin(lead, extra_passes);
   endfunction
 
   task automatic run_past(logic [31:0] index);
@@ -2254,7 +2260,9 @@ module tb_pac_cirram;
     logic [31:0] origin;
     int count;
     int lead;
+    int extra;
     test_begin("unit_cirram_restart_search");
+    foreach (restart_lanes[lane]) restart_lanes[lane] = 0;
     for (int round = 0; round < 6; round++) begin
       bit s16;
       s16 = (round % 3 == 2);
@@ -2264,17 +2272,28 @@ module tb_pac_cirram;
       start_attempt(config_value, round);
       run_cycles(rand_range(1, 3) * cfg_p / 3 + rand_range(0, cfg_p / 3));
 
-      // Restart one to four times, the first at the 32-cycle limit
+      // Restart one to four times, the first at the 32-cycle limit in lane round mod 3
       count = rand_range(1, 4);
       for (int restart = 0; restart < count; restart++) begin
         lead = (restart == 0) ? 32 : rand_range(32, 32 + cfg_p / 3);
-        origin = schedule_restart(lead, rand_range(0, 1));
+        extra = rand_range(0, 1);
+        if (restart == 0) begin
+          for (extra = 0; extra < 2; extra++) begin
+            origin = next_origin(lead, extra);
+            if ((origin - first_index) % TRN_LANES == round % TRN_LANES) break;
+          end
+        end
+        origin = schedule_restart(lead, extra);
         run_past(origin + 32'(rand_range(0, 2) * cfg_p + rand_range(0, cfg_p - 1)));
       end
       run_cycles(rand_range(1, 2) * cfg_p / 3);
       check(!pac_saturated && !error_seen, "saturated or error in search");
       stop_attempt();
     end
+    $display("cirram:   restart origins in lanes 0, 1, 2: %0d %0d %0d", restart_lanes[0],
+             restart_lanes[1], restart_lanes[2]);
+    check(restart_lanes[0] > 0 && restart_lanes[1] > 0 && restart_lanes[2] > 0,
+          "restart origins did not fall in every lane");
     test_end();
   endtask
 
@@ -2384,6 +2403,30 @@ module tb_pac_cirram;
     start_attempt(config_value, 1);
     run_cycles(8 * cfg_p / 3);
     check(!error_seen, "error after a restart while idle");
+
+    // Restart in search, seq_stop and seq_start before its origin
+    void'(schedule_restart(120, 0));
+    wait_restart_sent();
+    stop_attempt();
+    run_cycles(3);
+    config_value = default_config(24, 1'b0);
+    start_attempt(config_value, 2);
+    run_cycles(5 * cfg_p / 3);
+    check(!error_seen, "error after a restart before seq_stop");
+
+    // Restart in search, reset before its origin, then a full attempt
+    void'(schedule_restart(150, 0));
+    wait_restart_sent();
+    reset_unit(3);
+    config_value = default_config(16, 1'b0);
+    mag_kind = 2;
+    start_attempt(config_value, 0);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 6000, 30);
+    frame_symbols(8, 0);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done after a restart before reset");
+    read_cir(1'b0);
     stop_attempt();
     test_end();
   endtask
@@ -2538,6 +2581,7 @@ module tb_pac_cirram;
     acq_srch_restart = 1'b0;
     acq_srch_origin = 32'd0;
     restarts_taken = 0;
+    foreach (restart_lanes[lane]) restart_lanes[lane] = 0;
     fe_tag_valid = 1'b0;
     fe_tag_index = 32'd0;
     fe_tag_ratio = 16'd0;
