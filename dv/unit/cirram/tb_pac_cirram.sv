@@ -511,7 +511,8 @@ module tb_pac_cirram;
     if (earlier(index, open_index)) return;
 
     // Move the search origin at the output of a taken restart
-    while (origin_q.size() > 0 && !earlier(index, origin_q[0])) begin
+    while (origin_q.size() > 0) begin
+      if (earlier(index, origin_q[0])) break;
       search_origin = origin_q.pop_front();
       $display("cirram:   model: search pass 0 again from output %h", search_origin);
     end
@@ -1187,8 +1188,9 @@ module tb_pac_cirram;
     stream_index = index;
 
     // Plant a scheduled error before the outputs that read it
-    while (plant_q.size() > 0 && !earlier(index, plant_q[0].when)) begin
+    while (plant_q.size() > 0) begin
       plant_t item;
+      if (earlier(index, plant_q[0].when)) break;
       item = plant_q.pop_front();
       plant(item.committed ? committed_set : 1 - committed_set, item.tap, item.count);
     end
@@ -1220,7 +1222,7 @@ module tb_pac_cirram;
 
     // Send a search restart exactly its lead ahead of its origin
     foreach (restarts[i]) begin
-      if (!restarts[i].sent && $signed(restarts[i].origin - index) <= 3 * restarts[i].lead + 2) begin
+      if (!restarts[i].sent && $signed(restarts[i].origin - index) < 3 * restarts[i].lead + 3) begin
         restarts[i].sent = 1'b1;
         acq_srch_restart <= 1'b1;
         acq_srch_origin  <= restarts[i].origin;
@@ -2226,8 +2228,8 @@ module tb_pac_cirram;
   function automatic void add_restart(logic [31:0] origin, int lead);
     restart_t item;
     item.origin = origin;
-    item.lead = lead;
-    item.sent = 1'b0;
+    item.lead   = lead;
+    item.sent   = 1'b0;
     restarts.push_back(item);
   endfunction
 
@@ -2275,7 +2277,7 @@ module tb_pac_cirram;
       // Restart one to four times, the first at the 32-cycle limit in lane round mod 3
       count = rand_range(1, 4);
       for (int restart = 0; restart < count; restart++) begin
-        lead = (restart == 0) ? 32 : rand_range(32, 32 + cfg_p / 3);
+        lead  = (restart == 0) ? 32 : rand_range(32, 32 + cfg_p / 3);
         extra = rand_range(0, 1);
         if (restart == 0) begin
           for (extra = 0; extra < 2; extra++) begin
@@ -2459,7 +2461,7 @@ module tb_pac_cirram;
     coh_when = stream_index + 32'(3 * 30);
     coh_pending = 1'b1;
     run_cycles(40);
-    taken = restarts_taken;
+    taken  = restarts_taken;
     origin = schedule_restart(32, 0);
     for (int i = 0; i < 12; i++) read_window(rand_range(0, held_p - 1));
     run_past(origin + 32'(cfg_p + 30));
