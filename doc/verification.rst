@@ -1142,6 +1142,8 @@ The bench acts as the acquisition unit. It presents three matched filter outputs
      - Two restarts in a search with ``seq_cir_hold`` set, after an ignored ``acq_coh_start``, with window reads of the held CIR during the search and a readback after it
    * - ``unit_cirram_restart_ram``
      - A double-bit and a single-bit error in words that pass 0 of a new origin overwrites (no ``pac_error``, no ``pac_corrected``), a double-bit error that its pass 1 reads, and one that an old pass reads between the restart and its origin (both ``TRN_ERR_RAM``)
+   * - ``unit_cirram_restart_random``
+     - Six attempts drawn as in ``unit_cirram_random``, each with one or two restarts at random leads before the coherent start
    * - ``unit_cirram_checker``, ``unit_cirram_checker_live``, ``unit_cirram_assertions``
      - The bound ``trn_pac_checker`` sees the pipeline at full load, fires on a forced bank clash, and stays silent in the normal runs
 

@@ -1717,9 +1717,9 @@ module tb_pac_cirram;
   endtask
 
   // Random symbols, thresholds and noise
-  task automatic test_random(int rounds);
+  task automatic test_random(string name, int rounds, bit with_restarts);
     config_t config_value;
-    test_begin("unit_cirram_random");
+    test_begin(name);
     for (int round = 0; round < rounds; round++) begin
       bit s16;
       int length;
@@ -1736,6 +1736,17 @@ module tb_pac_cirram;
       mag_kind = 0;
       start_attempt(config_value, rand_range(0, 30));
       run_cycles(rand_range(1, 3) * cfg_p / 3);
+
+      // Restart the search once or twice before the coherent start
+      if (with_restarts) begin
+        int count;
+        logic [31:0] origin;
+        count = rand_range(1, 2);
+        for (int restart = 0; restart < count; restart++) begin
+          origin = schedule_restart(rand_range(32, 40 + cfg_p / 3), rand_range(0, 1));
+          run_past(origin + 32'(rand_range(0, cfg_p)));
+        end
+      end
       schedule_coherent(cfg_p / 3 + 50, rand_range(500, 6000), rand_range(10, 400), ($urandom_range(
                         1) == 1) ? rand_range(-cfg_p / 4 + 4, cfg_p / 4) : 0);
       pass_symbol_count = rand_range(2, 40);
@@ -2645,7 +2656,7 @@ module tb_pac_cirram;
     test_clean(20, 1'b1, 7, -16);
     test_gain();
     test_outcomes();
-    test_random(8);
+    test_random("unit_cirram_random", 8, 1'b0);
     test_saturation();
     test_slips();
     test_slip_rescale();
@@ -2662,6 +2673,7 @@ module tb_pac_cirram;
     test_restart_rearm();
     test_restart_hold();
     test_restart_ram();
+    test_random("unit_cirram_restart_random", 6, 1'b1);
     test_checker();
 
     // Report the first read after every pac_done
