@@ -37,9 +37,10 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # Hold repair margin in ps. The last hold repair runs on the parasitics
-# estimated after global routing, and the extracted parasitics of the detailed
-# routes can differ from that estimate by a few ps on a short path.
-export HOLD_SLACK_MARGIN ?= 10
+# estimated after global routing. At the pins of the register file macro in
+# trn_pld the extracted parasitics of the detailed routes came out up to 22 ps
+# worse than that estimate.
+export HOLD_SLACK_MARGIN ?= 30
 
 # The acquisition rho table is a 512 x 12 ROM, which maps to logic
 export SYNTH_MEMORY_MAX_BITS ?= 8192
