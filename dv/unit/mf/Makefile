@@ -11,6 +11,7 @@ RTL_DEPS := $(wildcard $(ROOT)/rtl/acq/* $(ROOT)/rtl/common/* $(ROOT)/rtl/includ
 
 # RTL coverage for make coverage, off with COVERAGE=0
 COVERAGE ?= 1
+JOBS ?= 4
 COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line $(ROOT)/dv/tb/coverage.vlt)
 
 .PHONY: run build
@@ -29,7 +30,7 @@ run: $(OUT)/Vtb_acq_mf
 $(OUT)/Vtb_acq_mf: $(SOURCES) $(RTL_DEPS) $(ROOT)/dv/unit/mf/Makefile
 	@echo "building matched filter testbench in $(OUT)"
 	@mkdir -p $(OUT)
-	@cd $(ROOT) && verilator $(COVERAGE_FLAGS) --binary --timing --assert -Wall -Wno-fatal -j 4 \
+	@cd $(ROOT) && verilator $(COVERAGE_FLAGS) --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
 		--x-assign unique --x-initial unique --timescale 1ns/1ps --top-module tb_acq_mf \
 		+incdir+rtl/include +incdir+rtl/common -f rtl/acq/trn_acq.f -f rtl/common/trn_common.f \
 		--Mdir $(OUT) $(SOURCES) > $(OUT)/build.log 2>&1 || { tail -30 $(OUT)/build.log; exit 1; }

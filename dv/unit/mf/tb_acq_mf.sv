@@ -7,9 +7,18 @@ module tb_acq_mf;
   `include "trn_defs.vh"
 
   localparam int HistoryDepth = 65536;
+  localparam int HistoryCycles = 64;
   localparam int Latency = 6;
-  localparam longint CycleLimit = 400000;
+  localparam longint CycleLimit = 1500000;
   localparam int MagMax = (1 << TRN_MAG_W) - 1;
+  localparam int SumMax = (1 << TRN_ESUM_W) - 1;
+
+  // Output t[N+1] on acq_mf_i to the load, start and restart events
+  localparam int CarrierLatency = 112;
+  localparam int QuarterLatency = 34;
+
+  // Accumulator needs a restart this many samples before its origin is on acq_mf_i
+  localparam int RestartLead = 3 * 32;
 
   // Stimulus kinds
   typedef enum int {
@@ -18,8 +27,30 @@ module tb_acq_mf;
     StimPreamble,
     StimImpulse,
     StimSparse,
-    StimZero
+    StimZero,
+    StimFrame
   } stim_e;
+
+  // Signal segments of a frame stimulus
+  typedef enum int {
+    SegPeriodic,
+    SegPreamble,
+    SegSts
+  } segment_e;
+
+  // Source of the returned search sums
+  typedef enum int {
+    SumsSynthetic,
+    SumsAccumulated
+  } sums_e;
+
+  // Detector model states
+  typedef enum int {
+    DetSearch,
+    DetCandidate,
+    DetRestart,
+    DetDone
+  } detector_e;
 
   logic clk;
   logic rst_n;
@@ -65,6 +96,8 @@ module tb_acq_mf;
   logic [31:0] acq_nco_index;
   logic acq_coh_start;
   logic [31:0] acq_coh_origin;
+  logic acq_srch_restart;
+  logic [31:0] acq_srch_origin;
 
   trn_acq dut (
       .clk                (clk),
@@ -108,7 +141,9 @@ module tb_acq_mf;
       .acq_nco_freq       (acq_nco_freq),
       .acq_nco_index      (acq_nco_index),
       .acq_coh_start      (acq_coh_start),
-      .acq_coh_origin     (acq_coh_origin)
+      .acq_coh_origin     (acq_coh_origin),
+      .acq_srch_restart   (acq_srch_restart),
+      .acq_srch_origin    (acq_srch_origin)
   );
 
   // Sample history by index
@@ -116,9 +151,12 @@ module tb_acq_mf;
   int hist_q[HistoryDepth];
 
   // Input history by cycle, for the index and time checks
-  logic [31:0] index_at[16];
-  logic [39:0] time_at[16];
-  logic sync_at[16];
+  logic [31:0] index_at[HistoryCycles];
+  logic [39:0] time_at[HistoryCycles];
+  logic sync_at[HistoryCycles];
+
+  // Expected magnitudes by index, for the returned sums
+  int mag_at[HistoryDepth];
 
   // Attempt seen by the checker
   bit attempt_on;
@@ -162,6 +200,33 @@ module tb_acq_mf;
   int detect_tag_sent;
   int angle_step[15];
 
+  // Up step placed against the origin of the first restart
+  bit near_tag_on;
+  int near_tag_delta;
+  bit near_tag_armed;
+  logic [31:0] near_tag_index;
+
+  // Search sums returned by the bench
+  sums_e sums_mode;
+  int sum_lag;
+  bit search_on;
+  logic [31:0] search_end;
+  logic [31:0] search_origin;
+  bit origin_pending;
+  logic [31:0] origin_next;
+  int search_sum[TRN_P_MAX];
+
+  // Frame stimulus
+  int segment_count;
+  segment_e segment_kind[4];
+  logic [31:0] segment_begin[4];
+  int segment_length[4];
+  int segment_amplitude[4];
+  real segment_frequency[4];
+  int noise_level;
+  int pattern_i[TRN_P_MAX];
+  int pattern_q[TRN_P_MAX];
+
   // Threshold table, read from the specification
   int thr_table[8][64];
 
@@ -175,20 +240,29 @@ module tb_acq_mf;
   int detector_previous_position;
   int detector_pass;
   int detector_count;
-  bit detector_done;
+  detector_e detector_state;
   bit step_pending;
   logic [31:0] step_first;
   logic [31:0] step_restart;
   logic [31:0] expect_peak;
-  longint detect_due;
-  int detect_events;
   logic [31:0] carrier_last;
-  bit carrier_ready;
-  longint carrier_due;
-  int carrier_events;
+  logic [31:0] expect_restart;
   logic [23:0] expect_frequency;
   logic [31:0] expect_nco_index;
   logic [31:0] expect_origin;
+  bit outcome_ready;
+  bit outcome_pass;
+  longint outcome_due;
+  int model_candidates;
+  int model_restarts;
+
+  // Events seen at the ports
+  int detect_events;
+  longint detect_cycle;
+  int carrier_events;
+  int restart_events;
+  logic [31:0] restart_value;
+  logic [31:0] peak_value;
 
   // Attempt being set up by the driver
   int next_chip[TRN_L_MAX];
@@ -359,6 +433,49 @@ module tb_acq_mf;
     return value;
   endfunction
 
+  // Draw one sample of the frame stimulus, signal segments over noise
+  task automatic frame_sample(logic [31:0] index, output int value_i, output int value_q);
+    real signal_i;
+    real signal_q;
+    real phase;
+    int offset;
+    int period;
+    int real_part;
+    int imag_part;
+    signal_i = 0.0;
+    signal_q = 0.0;
+    period = 2 * spread * code_length;
+    for (int segment = 0; segment < segment_count; segment++) begin
+      offset = int'($signed(index - segment_begin[segment]));
+      if (offset < 0 || offset >= segment_length[segment]) continue;
+      real_part = 0;
+      imag_part = 0;
+      case (segment_kind[segment])
+        SegPeriodic: begin
+          real_part = pattern_i[offset%period];
+          imag_part = pattern_q[offset%period];
+        end
+        SegPreamble: begin
+          if (offset % (2 * spread) == 0)
+            real_part = segment_amplitude[segment] * code_chip[(offset%period)/(2*spread)];
+        end
+        default: begin
+          if (offset % 16 == 0)
+            real_part = $urandom_range(1) ? segment_amplitude[segment] : -segment_amplitude[segment];
+        end
+      endcase
+      phase = 6.283185307179586 * segment_frequency[segment] * real'(offset);
+      signal_i += real'(real_part) * $cos(phase) - real'(imag_part) * $sin(phase);
+      signal_q += real'(real_part) * $sin(phase) + real'(imag_part) * $cos(phase);
+    end
+    value_i = $rtoi(signal_i + ((signal_i >= 0.0) ? 0.5 : -0.5));
+    value_q = $rtoi(signal_q + ((signal_q >= 0.0) ? 0.5 : -0.5));
+    value_i += rand_range(-noise_level, noise_level) + rand_range(-noise_level, noise_level);
+    value_q += rand_range(-noise_level, noise_level) + rand_range(-noise_level, noise_level);
+    value_i = (value_i > 127) ? 127 : (value_i < -128) ? -128 : value_i;
+    value_q = (value_q > 127) ? 127 : (value_q < -128) ? -128 : value_q;
+  endtask
+
   // Compute the ternary filter output of one index
   task automatic filter_output(logic [31:0] index, output int y_i, output int y_q);
     logic [31:0] sample;
@@ -411,15 +528,17 @@ module tb_acq_mf;
     int delta;
     bit quiet;
     bit restart;
+    bit searching;
     threshold = 0;
-    if (detector_done) return;
-    if (sum > detector_max) begin
+    if (detector_state == DetDone) return;
+    searching = (detector_state == DetSearch);
+    if (searching && sum > detector_max) begin
       detector_max = sum;
       detector_best_index = index;
       detector_best_position = position;
     end
     clip = (detector_pass >= 3) ? 16 * detector_floor_before : longint'(1) << 40;
-    detector_sum += (sum > clip) ? clip : sum;
+    if (searching) detector_sum += (sum > clip) ? clip : sum;
     if (position != detect_p - 1) return;
 
     // Decide the pass that ends here, no decision in a pass reached by an up step
@@ -427,7 +546,7 @@ module tb_acq_mf;
     quiet = step_pending && $signed(index - step_first) >= 0 &&
         $signed(index - 32'(detect_p - 1) - step_restart) < 0;
     restart = step_pending && $signed(index + 32'd1 - step_restart) >= 0;
-    if (detector_pass >= 2 && !quiet) begin
+    if (searching && detector_pass >= 2 && !quiet) begin
       gain = longint'(detect_thr) * thr_table[detect_leak][(detector_pass > 63) ? 63 : detector_pass];
       threshold = (detector_floor * gain) >>> 18;
       crossing = detector_max > threshold;
@@ -441,20 +560,28 @@ module tb_acq_mf;
       detector_count = 0;
     end
     if (crossing) detector_previous_position = detector_best_position;
-    if (trace_on || crossing || quiet) begin
+    if (trace_on || crossing || (quiet && searching)) begin
       $display("mf:   model: pass %0d floor %0d threshold %0d max %0d at %0d, count %0d%s",
                detector_pass, detector_floor, threshold, detector_max, detector_best_position,
                detector_count, quiet ? ", quiet" : "");
     end
 
-    // Detect at the centre of the pulse filter
-    if (detector_count == detect_confirm + 1) begin
-      detector_done = 1'b1;
+    // Take a candidate at the centre of the pulse filter
+    if (searching && detector_count == detect_confirm + 1) begin
+      detector_state = DetCandidate;
+      model_candidates++;
       expect_peak = detector_best_index - 32'd4;
-      detect_due = cycle + 4;
       carrier_last = expect_peak + 32'((detect_symbols + 1) * detect_p);
-      $display("mf:   model: detection at pass %0d, peak index %h (position %0d)", detector_pass,
-               expect_peak, detector_best_position);
+      expect_restart = open_index;
+      while ($signed(expect_restart - (carrier_last + 32'(TRN_NCO_LEAD))) < 0) begin
+        expect_restart = expect_restart + 32'(detect_p);
+      end
+      $display("mf:   model: candidate %0d at pass %0d, peak index %h (position %0d), restart origin %h",
+               model_candidates, detector_pass, expect_peak, detector_best_position, expect_restart);
+      if (near_tag_on && model_candidates == 1) begin
+        near_tag_armed = 1'b1;
+        near_tag_index = expect_restart + 32'(near_tag_delta - 2 * spread * (code_length - 1) - 5);
+      end
     end
 
     // Keep the floors of this pass and the one before
@@ -469,10 +596,21 @@ module tb_acq_mf;
       detector_pass = 1;
       $display("mf:   model: restart after the gain step, next pass is pass 1");
     end
+
+    // Search again from the restart origin with a fresh pass count
+    if (detector_state == DetCandidate && $signed(index + 32'd1 - expect_restart) >= 0) begin
+      check(1'b0, "bench: restart origin reached before the preamble test");
+    end
+    if (detector_state == DetRestart && $signed(index + 32'd1 - expect_restart) >= 0) begin
+      detector_state = DetSearch;
+      detector_pass  = 1;
+      detector_count = 0;
+      $display("mf:   model: search restarts at %h, next pass is pass 1", index + 32'd1);
+    end
   endfunction
 
-  // Vectoring CORDIC in units of 2^-16 turn
-  function automatic int vector_angle(longint x_in, longint y_in);
+  // Vectoring CORDIC in units of 2^-16 turn, with x after the last iteration
+  function automatic int vector_angle(longint x_in, longint y_in, output longint x_out);
     longint x;
     longint y;
     longint z;
@@ -498,6 +636,7 @@ module tb_acq_mf;
       end
       x = x_next;
     end
+    x_out = x;
     return int'($signed(16'(z)));
   endfunction
 
@@ -520,16 +659,20 @@ module tb_acq_mf;
   endtask
 
   // Frequency from the pulse-filtered symbol products at lags 1, 2, 4 and 8, each unwrapped by
-  // the lag before
-  task automatic lag_frequency(output longint frequency);
+  // the lag before, and the two sides of the preamble test
+  task automatic lag_frequency(output longint frequency, output longint magnitude_sum,
+                               output longint energy_sum);
     longint out_i[16];
     longint out_q[16];
     longint quarter_i[4];
     longint quarter_q[4];
     longint z_re;
     longint z_im;
+    longint energy;
+    longint x_last;
     longint unwrapped;
     longint error;
+    int angle;
     int lag_shift;
     for (int i = 2; i <= detect_symbols + 1; i++) begin
       out_i[i] = 0;
@@ -544,45 +687,60 @@ module tb_acq_mf;
     end
     unwrapped = 0;
     lag_shift = 0;
+    magnitude_sum = 0;
+    energy_sum = 0;
     for (int lag = 1; lag <= 8 && lag <= detect_symbols - 1; lag = lag * 2) begin
       z_re = 0;
       z_im = 0;
+      energy = 0;
       for (int i = 2 + lag; i <= detect_symbols + 1; i++) begin
         z_re += out_i[i] * out_i[i-lag] + out_q[i] * out_q[i-lag];
         z_im += out_q[i] * out_i[i-lag] - out_i[i] * out_q[i-lag];
+        energy += out_i[i] * out_i[i] + out_q[i] * out_q[i];
+        energy += out_i[i-lag] * out_i[i-lag] + out_q[i-lag] * out_q[i-lag];
       end
+      angle = vector_angle(z_re, z_im, x_last);
+      magnitude_sum += x_last;
+      energy_sum += energy;
       if (lag == 1) begin
-        unwrapped = vector_angle(z_re, z_im);
+        unwrapped = angle;
       end else begin
-        error = 2 * unwrapped - vector_angle(z_re, z_im);
-        unwrapped = vector_angle(z_re, z_im) + ((error + 32768) >>> 16) * 65536;
+        error = 2 * unwrapped - angle;
+        unwrapped = angle + ((error + 32768) >>> 16) * 65536;
         lag_shift++;
       end
     end
     frequency = (unwrapped * detect_recip) >>> (16 + lag_shift);
   endtask
 
-  // Carrier word, NCO load index and coherent origin
+  // Carrier word, NCO load index, coherent origin and preamble test of the candidate
   task automatic expected_carrier();
     longint quarter_i[4];
     longint quarter_q[4];
     longint zq_re;
     longint zq_im;
     longint frequency;
+    longint magnitude_sum;
+    longint energy_sum;
+    longint unused_x;
     logic [31:0] start;
 
     // Take the quarter products for one symbol, the lag products for more
     zq_re = 0;
     zq_im = 0;
+    magnitude_sum = 0;
+    energy_sum = 0;
     if (detect_symbols == 1) begin
       quarter_sums(expect_peak + 32'(2 * detect_p), quarter_i, quarter_q);
       for (int m = 0; m < 3; m++) begin
         zq_re += quarter_i[m+1] * quarter_i[m] + quarter_q[m+1] * quarter_q[m];
         zq_im += quarter_q[m+1] * quarter_i[m] - quarter_i[m+1] * quarter_q[m];
       end
-      frequency = (4 * longint'(vector_angle(zq_re, zq_im)) * detect_recip) >>> 16;
+      frequency = (4 * longint'(vector_angle(zq_re, zq_im, unused_x)) * detect_recip) >>> 16;
+      outcome_pass = 1'b1;
     end else begin
-      lag_frequency(frequency);
+      lag_frequency(frequency, magnitude_sum, energy_sum);
+      outcome_pass = 512 * magnitude_sum >= longint'(TRN_ACQ_PRE_RATIO) * energy_sum;
     end
     expect_frequency = 24'(longint'(detect_nco) + frequency);
     expect_nco_index = carrier_last + 32'(TRN_NCO_LEAD);
@@ -593,40 +751,91 @@ module tb_acq_mf;
     ) < 0) begin
       expect_origin = expect_origin + 32'(detect_p);
     end
-    $display("mf:   model: carrier frequency %h, origin %h", expect_frequency, expect_origin);
+    if (detect_symbols == 1) begin
+      $display("mf:   model: carrier frequency %h, origin %h, one symbol passes", expect_frequency,
+               expect_origin);
+    end else begin
+      $display("mf:   model: carrier frequency %h, origin %h, preamble test %0d / %0d (ratio %.3f) %0s",
+               expect_frequency, expect_origin, 512 * magnitude_sum,
+               longint'(TRN_ACQ_PRE_RATIO) * energy_sum,
+               (energy_sum == 0) ? 0.0 : 2.0 * real'(magnitude_sum) / 1.64676 / real'(energy_sum),
+               outcome_pass ? "passes" : "fails");
+    end
   endtask
 
-  // Check detection and carrier events against the model
+  // Check detection, carrier and restart events against the model
   task automatic check_detection();
-    if (acq_detect) begin
-      detect_events++;
-      check(detector_done && detect_events == 1 && acq_peak_index == expect_peak, $sformatf(
-            "acq_detect peak %h, expected %0s %h",
-            acq_peak_index,
-            detector_done ? "" : "none",
-            expect_peak
-            ));
-      check(cycle <= detect_due, $sformatf("acq_detect %0d cycles late", cycle - detect_due));
-    end
-    if (detector_done && detect_events == 0 && cycle > detect_due) begin
-      check(1'b0, "acq_detect missing");
-      detect_due = cycle + 1000000;
-    end
+    bit carrier_event;
 
-    // Form the carrier expectation once t[N+1] is on acq_mf_i
-    if (detector_done && !carrier_ready && $signed(
+    // Form the outcome of the candidate once t[N+1] is on acq_mf_i
+    if (detector_state == DetCandidate && !outcome_ready && $signed(
             acq_mf_index - carrier_last
         ) <= 0 && $signed(
             acq_mf_index + 32'(2) - carrier_last
         ) >= 0) begin
       expected_carrier();
-      carrier_ready = 1'b1;
-      carrier_due   = cycle + ((detect_symbols == 1) ? 34 : 112);
+      outcome_ready = 1'b1;
+      outcome_due = cycle + ((detect_symbols == 1) ? QuarterLatency : CarrierLatency);
+      if (outcome_pass) begin
+        detector_state = DetDone;
+      end else begin
+        detector_state = DetRestart;
+        model_restarts++;
+      end
     end
-    if (acq_cfo_done || acq_nco_load || acq_coh_start) begin
+
+    // Check a restart and act on it as the accumulator does
+    if (acq_srch_restart) begin
+      restart_events++;
+      check(outcome_ready && !outcome_pass && acq_srch_origin == expect_restart, $sformatf(
+            "acq_srch_restart origin %h, expected %0s %h",
+            acq_srch_origin,
+            (outcome_ready && !outcome_pass) ? "" : "none",
+            expect_restart
+            ));
+      check(!outcome_ready || cycle <= outcome_due, $sformatf(
+            "acq_srch_restart %0d cycles late", cycle - outcome_due));
+      check(!acq_detect && !acq_cfo_done && !acq_nco_load && !acq_coh_start,
+            "acq_srch_restart with a detection or carrier event");
+      check($signed(acq_srch_origin - acq_mf_index) >= RestartLead, $sformatf(
+            "acq_srch_restart %0d samples before its origin, the accumulator needs %0d",
+            $signed(acq_srch_origin - acq_mf_index),
+            RestartLead
+            ));
+      if (!outcome_pass) outcome_ready = 1'b0;
+      origin_pending = 1'b1;
+      origin_next = acq_srch_origin;
+      restart_value = acq_srch_origin;
+    end else if (restart_events > 0) begin
+      check(acq_srch_origin == restart_value, "acq_srch_origin changed between restarts");
+    end
+
+    // Check the detection one cycle ahead of the carrier events
+    if (acq_detect) begin
+      detect_events++;
+      check(outcome_ready && outcome_pass && detect_events == 1 && acq_peak_index == expect_peak,
+            $sformatf(
+            "acq_detect peak %h, expected %0s %h",
+            acq_peak_index,
+            (outcome_ready && outcome_pass) ? "" : "none",
+            expect_peak
+            ));
+      check(!outcome_ready || cycle + 1 <= outcome_due, $sformatf(
+            "acq_detect %0d cycles late", cycle + 1 - outcome_due));
+      detect_cycle = cycle;
+      peak_value   = acq_peak_index;
+    end else if (detect_events > 0) begin
+      check(acq_peak_index == peak_value, "acq_peak_index changed after acq_detect");
+    end
+    carrier_event = acq_cfo_done || acq_nco_load || acq_coh_start;
+    if (detect_events == 1 && cycle == detect_cycle + 1) begin
+      check(carrier_event, "no carrier events in the cycle after acq_detect");
+    end
+    if (carrier_event) begin
       carrier_events++;
-      check(carrier_ready && carrier_events == 1 && acq_cfo_done && acq_nco_load && acq_coh_start,
-            "carrier events apart, repeated or early");
+      check(detect_events == 1 && cycle == detect_cycle + 1 && carrier_events == 1 &&
+              acq_cfo_done && acq_nco_load && acq_coh_start,
+            "carrier events apart, repeated or not one cycle after acq_detect");
       check(
           acq_cfo_freq == expect_frequency && acq_nco_freq == expect_frequency &&
             acq_nco_index == expect_nco_index && acq_coh_origin == expect_origin,
@@ -640,11 +849,20 @@ module tb_acq_mf;
           expect_nco_index,
           expect_origin
           ));
-      check(cycle <= carrier_due, $sformatf("carrier events %0d cycles late", cycle - carrier_due));
+      check(!outcome_ready || cycle <= outcome_due, $sformatf(
+            "carrier events %0d cycles late", cycle - outcome_due));
+      if (outcome_pass) outcome_ready = 1'b0;
     end
-    if (carrier_ready && carrier_events == 0 && cycle > carrier_due) begin
-      check(1'b0, "carrier events missing");
-      carrier_due = cycle + 1000000;
+    if (acq_coh_start && search_on) begin
+      search_on  = 1'b0;
+      search_end = acq_mf_index + 32'(TRN_LANES);
+    end
+
+    // Flag an outcome that never came
+    if (outcome_ready && cycle > outcome_due) begin
+      check(1'b0, outcome_pass ? "acq_detect and carrier events missing" :
+                                 "acq_srch_restart missing");
+      outcome_ready = 1'b0;
     end
   endtask
 
@@ -707,11 +925,11 @@ module tb_acq_mf;
 
     // Check the index and time pipeline
     if (settled) begin
-      check(acq_mf_index == index_at[(cycle-Latency)%16], $sformatf(
-            "acq_mf_index %h, expected %h", acq_mf_index, index_at[(cycle-Latency)%16]));
-      check(acq_mf_time == time_at[(cycle-Latency)%16], $sformatf(
-            "acq_mf_time %h, expected %h", acq_mf_time, time_at[(cycle-Latency)%16]));
-      check(acq_mf_sync == sync_at[(cycle-Latency)%16], "acq_mf_sync");
+      check(acq_mf_index == index_at[(cycle-Latency)%HistoryCycles], $sformatf(
+            "acq_mf_index %h, expected %h", acq_mf_index, index_at[(cycle-Latency)%HistoryCycles]));
+      check(acq_mf_time == time_at[(cycle-Latency)%HistoryCycles], $sformatf(
+            "acq_mf_time %h, expected %h", acq_mf_time, time_at[(cycle-Latency)%HistoryCycles]));
+      check(acq_mf_sync == sync_at[(cycle-Latency)%HistoryCycles], "acq_mf_sync");
     end
 
     // Compare every lane with the filter or with zero
@@ -725,6 +943,7 @@ module tb_acq_mf;
         y_q = 0;
         magnitude = 0;
       end
+      mag_at[index[15:0]] = magnitude;
       got_i = int'($signed(acq_mf_i[16*lane+:16]));
       got_q = int'($signed(acq_mf_q[16*lane+:16]));
       got_magnitude = int'(acq_mag[20*lane+:20]);
@@ -758,47 +977,67 @@ module tb_acq_mf;
     end else if (detect_on) begin
       check_detection();
     end else begin
-      check(!acq_detect && !acq_cfo_done && !acq_nco_load && !acq_coh_start,
+      check(!acq_detect && !acq_cfo_done && !acq_nco_load && !acq_coh_start && !acq_srch_restart,
             "event without search sums");
     end
   endtask
 
-  // Return synthetic search sums for the outputs of four cycles ago
+  // Return the search sums of the outputs sum_lag cycles ago
   task automatic drive_sums();
     logic [31:0] base;
     logic [31:0] index;
     logic [31:0] offset;
-    int sum;
+    longint sum;
     int position;
     int pass;
     int peak;
     int step_from_cluster;
     pac_srch_valid <= 3'd0;
     if (!(detect_on && attempt_on)) return;
-    base = index_at[(cycle-Latency-4)%16];
+    base = index_at[(cycle-Latency-sum_lag)%HistoryCycles];
     pac_srch_index <= base;
     for (int lane = 0; lane < TRN_LANES; lane++) begin
       index = base + 32'(lane);
       if ($signed(index - open_index) < 0) continue;
-      offset = index - open_index;
+      if (!search_on && $signed(index - search_end) >= 0) continue;
+
+      // Move to the restart origin from its own output on
+      if (origin_pending && $signed(index - origin_next) >= 0) begin
+        search_origin  = origin_next;
+        origin_pending = 1'b0;
+      end
+      offset = index - search_origin;
       position = int'(offset % 32'(detect_p));
       pass = int'(offset / 32'(detect_p)) + 1;
 
+      // Accumulate the magnitudes as the accumulator does, pass 1 writes them unread
+      if (sums_mode == SumsAccumulated) begin
+        if (pass == 1) begin
+          sum = mag_at[index[15:0]];
+        end else begin
+          sum = longint'(search_sum[position]) - longint'(search_sum[position] >> detect_k) +
+              longint'(mag_at[index[15:0]]);
+          if (sum > SumMax) sum = SumMax;
+        end
+        search_sum[position] = int'(sum);
+
       // Noise, a cluster of strong sums held below the threshold, and a peak that grows
-      sum = 1000 + rand_range(0, 100);
-      step_from_cluster = (position - detect_cluster + detect_p) % detect_p;
-      if (step_from_cluster < 6) sum = detect_cluster_level + rand_range(0, 50);
-      if (pass >= detect_peak_pass) begin
-        peak = (detect_position + detect_wobble[(pass > 63) ? 63 : pass] + detect_p) % detect_p;
-        if (position == peak || (detect_tie != 0 && position == (peak + detect_tie) % detect_p)) begin
-          sum = 1000 + detect_step * (pass - detect_peak_pass + 1);
-          if (sum > (1 << 28) - 1) sum = (1 << 28) - 1;
+      end else begin
+        sum = 1000 + rand_range(0, 100);
+        step_from_cluster = (position - detect_cluster + detect_p) % detect_p;
+        if (step_from_cluster < 6) sum = detect_cluster_level + rand_range(0, 50);
+        if (pass >= detect_peak_pass) begin
+          peak = (detect_position + detect_wobble[(pass > 63) ? 63 : pass] + detect_p) % detect_p;
+          if (position == peak || (detect_tie != 0 && position == (peak + detect_tie) % detect_p)) begin
+            sum = 1000 + longint'(detect_step) * (pass - detect_peak_pass + 1);
+            if (sum > SumMax) sum = SumMax;
+          end
         end
       end
       pac_srch_valid[lane] <= 1'b1;
       pac_srch_sum[28*lane+:28] <= 28'(sum);
       pac_srch_pos[10*lane+:10] <= 10'(position);
-      detector_element(index, sum, position);
+      detector_element(index, int'(sum), position);
     end
   endtask
 
@@ -808,20 +1047,31 @@ module tb_acq_mf;
     logic [31:0] restart;
     int offset;
     int number;
+    bit up;
     fe_tag_valid <= 1'b0;
-    number = detect_tag_sent;
-    if (!(detect_on && attempt_on) || number >= 2 || detect_tag_pass[number] == 0) return;
-    offset = int'($signed(index - open_index));
-    if (offset < (detect_tag_pass[number] - 1) * detect_p - 200) return;
-    tag = index + 32'(3 * rand_range(20, 60));
+    if (!(detect_on && attempt_on)) return;
+
+    // Send the up step near the restart origin 40 cycles ahead of its output
+    if (near_tag_armed) begin
+      if ($signed(near_tag_index - index) > 120) return;
+      near_tag_armed = 1'b0;
+      tag = near_tag_index;
+      up = 1'b1;
+    end else begin
+      number = detect_tag_sent;
+      if (number >= 2 || detect_tag_pass[number] == 0) return;
+      offset = int'($signed(index - open_index));
+      if (offset < (detect_tag_pass[number] - 1) * detect_p - 200) return;
+      tag = index + 32'(3 * rand_range(20, 60));
+      up = detect_tag_up[number];
+      detect_tag_sent++;
+    end
     fe_tag_valid <= 1'b1;
     fe_tag_index <= tag;
-    fe_tag_ratio <= detect_tag_up[number] ? 16'(rand_range(16385, 65535)) : 16'(rand_range(0, 16384));
-    detect_tag_sent++;
+    fe_tag_ratio <= up ? 16'(rand_range(16385, 65535)) : 16'(rand_range(0, 16384));
     restart = tag + 32'(2 * spread * (code_length - 1) + 5);
-    $display("mf:   tag %0s at %h, restart at %h", detect_tag_up[number] ? "up" : "down", tag,
-             restart);
-    if (detect_tag_up[number] && !detector_done && $signed(restart - open_index) > 0) begin
+    $display("mf:   tag %0s at %h, restart at %h", up ? "up" : "down", tag, restart);
+    if (up && detector_state != DetDone && $signed(restart - open_index) > 0) begin
       if (!step_pending) step_first = tag + 32'd3;
       step_pending = 1'b1;
       step_restart = restart;
@@ -836,23 +1086,27 @@ module tb_acq_mf;
     index = fe_index + 32'(TRN_LANES);
     fe_index <= index;
     for (int lane = 0; lane < TRN_LANES; lane++) begin
-      value_i = draw_sample(index + 32'(lane), 1'b0);
-      value_q = draw_sample(index + 32'(lane), 1'b1);
+      if (stim == StimFrame) begin
+        frame_sample(index + 32'(lane), value_i, value_q);
+      end else begin
+        value_i = draw_sample(index + 32'(lane), 1'b0);
+        value_q = draw_sample(index + 32'(lane), 1'b1);
+      end
       fe_i[8*lane+:8] <= 8'(value_i);
       fe_q[8*lane+:8] <= 8'(value_q);
       hist_i[16'(index+32'(lane))] = value_i;
       hist_q[16'(index+32'(lane))] = value_q;
     end
-    index_at[cycle%16] = index;
+    index_at[cycle%HistoryCycles] = index;
     if ($urandom_range(63) == 0) begin
-      sync_at[cycle%16] = 1'b1;
-      time_at[cycle%16] = {8'($urandom()), $urandom()};
+      sync_at[cycle%HistoryCycles] = 1'b1;
+      time_at[cycle%HistoryCycles] = {8'($urandom()), $urandom()};
     end else begin
-      sync_at[cycle%16] = 1'b0;
-      time_at[cycle%16] = fe_time + 40'(TRN_TIME_STEP);
+      sync_at[cycle%HistoryCycles] = 1'b0;
+      time_at[cycle%HistoryCycles] = fe_time + 40'(TRN_TIME_STEP);
     end
-    fe_sync <= sync_at[cycle%16];
-    fe_time <= time_at[cycle%16];
+    fe_sync <= sync_at[cycle%HistoryCycles];
+    fe_time <= time_at[cycle%HistoryCycles];
     drive_tag(index);
     drive_sums();
   endtask
@@ -874,6 +1128,9 @@ module tb_acq_mf;
         spread = next_spread;
         mag_shift = next_shift;
         for (int j = 0; j < TRN_L_MAX; j++) code_chip[j] = next_chip[j];
+        search_origin = open_index;
+        origin_pending = 1'b0;
+        search_on = 1'b1;
       end
       if (take_stop) begin
         take_stop = 1'b0;
@@ -899,7 +1156,7 @@ module tb_acq_mf;
       rst_n <= 1'b1;
       reset_cycle = cycle;
     end
-    pending_arm = index_at[cycle%16] + 32'(arm_ahead);
+    pending_arm = index_at[cycle%HistoryCycles] + 32'(arm_ahead);
     seq_start <= 1'b1;
     seq_arm_index <= pending_arm;
     preamble_phase = pending_arm;
@@ -948,8 +1205,61 @@ module tb_acq_mf;
     run_cycles(20);
   endtask
 
+  // Clear the detector model and the events of the next attempt
+  task automatic clear_detection();
+    detector_sum = 0;
+    detector_floor = 64;
+    detector_floor_before = 64;
+    step_pending = 1'b0;
+    detect_tag_sent = 0;
+    detector_max = -1;
+    detector_previous_position = 0;
+    detector_pass = 1;
+    detector_count = 0;
+    detector_state = DetSearch;
+    outcome_ready = 1'b0;
+    outcome_pass = 1'b0;
+    outcome_due = 0;
+    model_candidates = 0;
+    model_restarts = 0;
+    detect_events = 0;
+    detect_cycle = 0;
+    carrier_events = 0;
+    restart_events = 0;
+    near_tag_armed = 1'b0;
+  endtask
+
+  // Run the attempt until the carrier events or the end of the budget
+  task automatic finish_detection(int budget);
+    int settle;
+    for (int i = 0; i < budget && carrier_events == 0; i++) step();
+
+    // Let a candidate under test reach its outcome
+    settle = (detect_symbols + 2) * (detect_p / 3 + 1) + 2 * CarrierLatency;
+    for (int i = 0; i < settle && (detector_state == DetCandidate || outcome_ready); i++) step();
+    run_cycles(20);
+    check(restart_events == model_restarts && detect_events == ((detector_state == DetDone) ? 1 : 0)
+            && carrier_events == detect_events, $sformatf(
+          "model %0d candidates, %0d restarts, detection %0d, got %0d restarts, acq_detect %0d, carrier events %0d",
+          model_candidates,
+          model_restarts,
+          detector_state == DetDone,
+          restart_events,
+          detect_events,
+          carrier_events
+          ));
+    $display("mf:   model: %0d candidates, %0d restarts, %0s in %0d passes", model_candidates,
+             model_restarts, (detector_state == DetDone) ? "detection" : "no detection",
+             detector_pass - 1);
+  endtask
+
+  task automatic end_detection();
+    stop_attempt();
+    detect_on = 1'b0;
+  endtask
+
   // Detection from synthetic search sums, then the carrier events
-  task automatic run_detection(int length, bit s16, int position);
+  task automatic run_detection(int length, bit s16, int position, bit periodic);
     int wait_cycles;
     int scale;
     int estimate;
@@ -991,44 +1301,154 @@ module tb_acq_mf;
     estimate = int'((longint'(1100) * thr_table[detect_leak][6] * detect_thr) >>> 18);
     detect_step = estimate / rand_range(2, 6) + 1;
     $display(
-        "mf:   detection L=%0d S=%0d k=%0d confirm %0d N=%0d THR %0d, peak at %0d from pass %0d, step %0d, tie %0d, cluster %0d at %0d",
+        "mf:   detection L=%0d S=%0d k=%0d confirm %0d N=%0d THR %0d, peak at %0d from pass %0d, step %0d, tie %0d, cluster %0d at %0d, %0s samples",
         length, s16 ? 16 : 4, detect_k, detect_confirm, detect_symbols, detect_thr, position,
-        detect_peak_pass, detect_step, detect_tie, detect_cluster_level, detect_cluster);
+        detect_peak_pass, detect_step, detect_tie, detect_cluster_level, detect_cluster,
+        periodic ? "periodic" : "random");
 
-    // Clear the detector model
-    detector_sum = 0;
-    detector_floor = 64;
-    detector_floor_before = 64;
-    step_pending = 1'b0;
-    detect_tag_sent = 0;
-    detector_max = -1;
-    detector_previous_position = 0;
-    detector_pass = 1;
-    detector_count = 0;
-    detector_done = 1'b0;
-    detect_events = 0;
-    carrier_ready = 1'b0;
-    carrier_events = 0;
-    detect_due = 0;
-    carrier_due = 0;
-
+    // Repeat a random pattern with the symbol under a carrier offset, or send noise
+    for (int sample = 0; sample < detect_p; sample++) begin
+      pattern_i[sample] = rand_range(-60, 60);
+      pattern_q[sample] = rand_range(-60, 60);
+    end
+    segment_count = 0;
+    noise_level = 2;
+    clear_detection();
+    sums_mode = SumsSynthetic;
+    sum_lag = 4;
+    near_tag_on = 1'b0;
     detect_next = 1'b1;
     detect_on = 1'b1;
     start_attempt(rand_range(0, 20));
     detect_next = 1'b0;
-    stim = StimRandom;
+    if (periodic) begin
+      segment_kind[0] = SegPeriodic;
+      segment_begin[0] = open_index - 32'(detect_p);
+      segment_length[0] = 1 << 30;
+      segment_frequency[0] = real'(rand_range(-320, 320)) * 1.0e-6;
+      segment_count = 1;
+      stim = StimFrame;
+    end else begin
+      stim = StimRandom;
+    end
     wait_cycles = (detect_peak_pass + 24 + detect_symbols + 4) * (detect_p / 3 + 1) + 400;
-    for (int i = 0; i < wait_cycles && carrier_events == 0; i++) step();
-    run_cycles(20);
-    check(detect_events == (detector_done ? 1 : 0) && carrier_events == detect_events, $sformatf(
-          "detection model %0d, acq_detect %0d, carrier events %0d",
-          detector_done,
-          detect_events,
-          carrier_events
-          ));
-    if (!detector_done) $display("mf:   model: no detection in %0d passes", detector_pass - 1);
-    stop_attempt();
-    detect_on = 1'b0;
+    finish_detection(wait_cycles);
+    end_detection();
+  endtask
+
+  // Frame stimulus kinds of the restart test
+  typedef enum int {
+    FramePreamble,
+    FrameSts,
+    FrameStsPreamble,
+    FrameNoise,
+    FrameNearStep,
+    FrameOneSymbol,
+    FrameStop
+  } frame_e;
+
+  // Detection from sums accumulated over the magnitudes of a frame stimulus
+  task automatic run_frame(frame_e kind, int length, bit s16, int confirm, int symbols_field,
+                           int thr, int step_delta = 0);
+    static int lags[3] = '{4, 10, 29};
+    int nonzero;
+    longint noise_mean;
+    int shift;
+    int passes;
+    int sts_symbols;
+    bit reached;
+    set_config(length, s16, 0, 0);
+    detect_p = 2 * (s16 ? 16 : 4) * length;
+    detect_leak = rand_range(3, 5);
+    detect_k = detect_leak;
+    detect_confirm = confirm;
+    detect_symbols_field = symbols_field;
+    detect_symbols = (symbols_field == 0) ? 1 : symbols_field;
+    detect_thr = thr;
+    detect_recip = ((1 << 24) + detect_p / 2) / detect_p;
+    detect_nco = int'($urandom_range(24'hFFFFFF));
+    detect_tag_pass[0] = 0;
+    detect_tag_pass[1] = 0;
+    noise_level = rand_range(8, 16);
+
+    // Set the magnitude shift for a mean noise magnitude of 400 to 800
+    nonzero = 0;
+    for (int j = 0; j < length; j++) if (next_chip[j] != 0) nonzero++;
+    noise_mean = 12 * longint'(nonzero) * (2 * noise_level * (noise_level + 1) / 3);
+    shift = 0;
+    while (shift < 15 && (noise_mean >> (shift + 1)) >= 400) shift++;
+    next_shift = shift;
+
+    clear_detection();
+    sums_mode = SumsAccumulated;
+    sum_lag = lags[$urandom_range(2)];
+    near_tag_on = (kind == FrameNearStep);
+    near_tag_delta = step_delta;
+    segment_count = 0;
+    stim = StimFrame;
+    detect_next = 1'b1;
+    detect_on = 1'b1;
+    start_attempt(rand_range(0, 20));
+    detect_next = 1'b0;
+
+    // Place the signal segments after a few passes of noise
+    sts_symbols = (kind == FrameStsPreamble) ? 14 : 40;
+    case (kind)
+      FramePreamble: begin
+        segment_kind[0] = SegPreamble;
+        segment_begin[0] = open_index + 32'(rand_range(detect_p, 3 * detect_p));
+        segment_length[0] = 40 * detect_p;
+        segment_amplitude[0] = rand_range(12, 40);
+        segment_count = 1;
+      end
+      FrameSts, FrameStsPreamble, FrameNearStep, FrameOneSymbol, FrameStop: begin
+        segment_kind[0] = SegSts;
+        segment_begin[0] = open_index + 32'(rand_range(detect_p, 2 * detect_p));
+        segment_length[0] = sts_symbols * detect_p;
+        segment_amplitude[0] = rand_range(40, 80);
+        segment_count = 1;
+        if (kind == FrameStsPreamble) begin
+          segment_kind[1] = SegPreamble;
+          segment_begin[1] = segment_begin[0] + 32'(segment_length[0] + 1500);
+          segment_length[1] = 40 * detect_p;
+          segment_amplitude[1] = rand_range(12, 40);
+          segment_count = 2;
+        end
+      end
+      default: ;
+    endcase
+    for (int segment = 0; segment < segment_count; segment++) begin
+      segment_frequency[segment] = real'(rand_range(-320, 320)) * 1.0e-6;
+    end
+    passes = (kind == FramePreamble) ? 30 : (kind == FrameNoise) ? 36 : sts_symbols + 48;
+    $display(
+        "mf:   frame %0s L=%0d S=%0d k=%0d confirm %0d N=%0d THR %0d, noise %0d, MAG_SHIFT %0d, sums after %0d cycles%0s",
+        kind.name(), length, s16 ? 16 : 4, detect_k, confirm, detect_symbols, thr, noise_level,
+        shift, sum_lag, (kind == FrameNearStep) ? $sformatf(", up step at origin plus %0d", step_delta) : "");
+    // Stop the attempt while its first candidate is under test, no event may follow
+    if (kind == FrameStop) begin
+      for (int i = 0; i < passes * (detect_p / 3 + 1) && model_candidates == 0; i++) step();
+      run_cycles(rand_range(0, (detect_symbols - 1) * detect_p / 3));
+      reached = model_candidates == 1 && detector_state == DetCandidate;
+      check(reached, "bench: the FrameStop stimulus did not stop a candidate under test");
+      $display("mf:   stop with candidate %0d under test", model_candidates);
+      end_detection();
+      run_cycles((detect_symbols + 2) * (detect_p / 3 + 1) + 2 * CarrierLatency);
+      return;
+    end
+    finish_detection(passes * (detect_p / 3 + 1));
+
+    // Check that the stimulus gave what the attempt is for
+    case (kind)
+      FramePreamble: reached = detector_state == DetDone;
+      FrameSts: reached = model_restarts >= 2;
+      FrameStsPreamble: reached = model_restarts >= 1 && detector_state == DetDone;
+      FrameNearStep: reached = model_restarts >= 1 && model_candidates >= 2;
+      FrameOneSymbol: reached = detector_state == DetDone && model_restarts == 0;
+      default: reached = model_restarts >= 1;
+    endcase
+    check(reached, $sformatf("bench: the %0s stimulus did not reach its aim", kind.name()));
+    end_detection();
   endtask
 
   // Reset the unit with the stream running
@@ -1065,6 +1485,18 @@ module tb_acq_mf;
     take_stop = 1'b0;
     detect_on = 1'b0;
     detect_next = 1'b0;
+    near_tag_on = 1'b0;
+    near_tag_armed = 1'b0;
+    segment_count = 0;
+    noise_level = 0;
+    sums_mode = SumsSynthetic;
+    sum_lag = 4;
+    search_on = 1'b0;
+    search_origin = 32'd0;
+    origin_pending = 1'b0;
+    restart_events = 0;
+    detect_events = 0;
+    detector_state = DetSearch;
     trace_on = $test$plusargs("trace");
     angle_step = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1};
     attempt_on = 1'b0;
@@ -1167,16 +1599,31 @@ module tb_acq_mf;
 
     // Detection and carrier estimate from returned sums
     test_begin($sformatf("unit_mf_detect_s%0d", seed));
-    run_detection(16, 1'b0, rand_range(0, 120));
-    run_detection(31, 1'b0, 247);
-    run_detection(64, 1'b0, rand_range(0, 500));
-    run_detection(127, 1'b0, rand_range(0, 1000));
-    run_detection(16, 1'b1, 511);
-    run_detection(32, 1'b1, rand_range(0, 1020));
-    run_detection(127, 1'b0, 0);
-    run_detection(127, 1'b0, 1015);
-    run_detection(rand_range(16, 127), 1'b0, rand_range(0, 127));
-    run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511));
+    run_detection(16, 1'b0, rand_range(0, 120), 1'b1);
+    run_detection(31, 1'b0, 247, 1'b1);
+    run_detection(64, 1'b0, rand_range(0, 500), 1'b0);
+    run_detection(127, 1'b0, rand_range(0, 1000), 1'b1);
+    run_detection(16, 1'b1, 511, 1'b1);
+    run_detection(32, 1'b1, rand_range(0, 1020), 1'b1);
+    run_detection(127, 1'b0, 0, 1'b1);
+    run_detection(127, 1'b0, 1015, 1'b1);
+    run_detection(rand_range(16, 127), 1'b0, rand_range(0, 127), 1'b0);
+    run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511), 1'b1);
+    test_end();
+
+    // Candidates on frames, preamble test and search restart
+    test_begin($sformatf("unit_mf_restart_s%0d", seed));
+    run_frame(FramePreamble, 31, 1'b0, 1, 8, 256);
+    run_frame(FramePreamble, rand_range(16, 32), 1'b1, rand_range(0, 2), rand_range(2, 15), 256);
+    run_frame(FrameSts, 31, 1'b0, 0, rand_range(7, 9), 256);
+    run_frame(FrameSts, rand_range(16, 64), 1'b0, 1, rand_range(7, 9), 256);
+    run_frame(FrameStsPreamble, rand_range(16, 64), 1'b0, 1, 8, 256);
+    run_frame(FrameStsPreamble, 16, 1'b1, 1, rand_range(7, 9), 256);
+    run_frame(FrameNoise, rand_range(16, 127), 1'b0, 0, rand_range(2, 15), rand_range(60, 110));
+    run_frame(FrameNearStep, rand_range(16, 64), 1'b0, 0, rand_range(7, 9), 256, rand_range(-2, 2));
+    run_frame(FrameNearStep, 31, 1'b0, 0, 8, 256, 248 + rand_range(-1, 1));
+    run_frame(FrameOneSymbol, rand_range(16, 127), 1'b0, 0, rand_range(0, 1), 256);
+    run_frame(FrameStop, rand_range(16, 64), 1'b0, 0, rand_range(4, 9), 256);
     test_end();
 
     // Report the cycles right after seq_start and seq_stop
