@@ -1071,9 +1071,9 @@ The bench drives ``fe_*`` with a continuous sample stream and ``seq_start`` and 
 In the detection tests the bench takes the place of the accumulator. It returns one search sum for every output from ``O`` on and stops at ``acq_coh_start``. The sums are either synthetic, returned 4 cycles after their output was on ``acq_mag``, or accumulated from the expected magnitudes by the Search rules of the accumulator specification and returned 4, 10 or 29 cycles after it, chosen per attempt. After ``acq_srch_restart`` the bench starts a new search at ``acq_srch_origin``, whose first pass returns the magnitudes themselves. Its detector model follows the Detection rules of the acquisition specification and turns every confirmed crossing into a candidate. For each candidate it forms the carrier estimate and the preamble test from its own samples, with ``W[D]`` exact, ``x[D]`` from its own vectoring CORDIC and ``TRN_ACQ_PRE_RATIO`` from ``trn_defs.vh``, and a candidate with ``N = 1`` always passes. The following is checked for every candidate:
 
 - A candidate that passes gives ``acq_detect`` with ``n_pk`` exactly one cycle before ``acq_cfo_done``, ``acq_nco_load`` and ``acq_coh_start``, which come together with the values of the Carrier estimate and NCO load rules.
-- A candidate that fails gives ``acq_srch_restart`` with ``acq_srch_origin = O_r`` and no other event, at least 32 cycles before output ``O_r`` is on ``acq_mf_index``.
+- A candidate that fails gives ``acq_srch_restart`` with ``acq_srch_origin = O_r`` and no other event, at least 164 cycles before output ``O_r`` is on ``acq_mf_index``.
 - After a restart the model takes no decision before the pass that starts at ``O_r``, numbers that pass 1, and finds and tests the next candidate by the same rules, Gain steps included.
-- Every event comes at most 112 cycles (34 when ``N = 1``) after output ``t[N+1]`` is on ``acq_mf_i``, which is the limit of the Latency and margins table.
+- ``acq_detect`` comes after output ``t[N+1]`` is on ``acq_mf_i`` by the cycle count that the Latency and margins section gives for ``N`` and the lane of ``t[N+1]`` (34 for ``N = 1``, 28, 49, 70 and 91 in lane 2 with one to four lags, one less in lanes 0 and 1). The load, start and restart events come one cycle after that, and a restart comes in the same cycle as the load would have.
 - ``acq_peak_index`` and ``acq_srch_origin`` hold their values between events, and the number of restarts and detections of the attempt matches the model.
 
 Each frame attempt also checks that its stimulus reached its aim (for example two restarts in the STS attempts), and a missed aim fails the test with a line that begins ``bench:``.
@@ -1096,7 +1096,7 @@ Each frame attempt also checks that its stimulus reached its aim (for example tw
    * - ``unit_mf_detect``
      - Ten attempts with synthetic sums returned four cycles after each output: noise, a cluster of strong sums held below the threshold, and a peak that grows from pass to pass, moves by up to two positions and has an equal twin in half of the attempts, with random ``k``, ``CONFIRM``, ``THR`` and ``N`` up to 6. After a restart the pattern starts again from the new origin. Half of the attempts get one or two gain tags, up or down, during search. The threshold table is read from its listing in the acquisition specification (``+spec=``). Eight attempts send a random pattern that repeats with the symbol under a carrier offset, so their candidates pass. Two send noise, so that most of their candidates with ``N > 1`` fail and the search restarts
    * - ``unit_mf_restart``
-     - Eleven attempts with accumulated sums. Every sample carries triangular noise of 8 to 16 LSB per rail, each signal a carrier offset of up to 3.2e-4 turn per sample (320 kHz), and ``MAG_SHIFT`` is set for a mean noise magnitude of 400 to 800. The signals are a preamble of the attempt code with one pulse per chip and STS pulses of random sign every 16 samples. The attempts are two preambles (``N`` = 8, and 2 to 15 with ``S = 16``), two STS bursts of 40 symbols that must give at least two restarts, two STS bursts of 14 symbols followed 1,500 samples later by a preamble that must be detected after a restart, noise alone with ``THR`` below 0.45, two STS bursts with one up step whose ``R`` lies within 2 samples of ``O_r`` or ``P - 1`` to ``P + 1`` samples after it, an STS burst with ``N = 1`` that must be detected, and an STS burst stopped with ``seq_stop`` while its first candidate is under test, after which no event may appear. The STS attempts use ``N`` = 7 to 9, except the stopped one (4 to 9) and the one with ``N = 1``
+     - Eleven attempts with accumulated sums. Every sample carries triangular noise of 8 to 16 LSB per rail, each signal a carrier offset of up to 3.2e-4 turn per sample (320 kHz), and ``MAG_SHIFT`` is set for a mean noise magnitude of 400 to 800. The signals are a preamble of the attempt code with one pulse per chip and STS pulses of random sign every 16 samples. The attempts are two preambles (``N`` = 8, and 2 to 15 with ``S = 16``), two STS bursts of 40 symbols that must give at least two restarts, two STS bursts of 14 symbols followed 1,500 samples later by a preamble that must be detected after a restart, noise alone with ``THR`` below 0.45, two STS bursts with one up step whose ``R`` lies within 2 samples of ``O_r`` or ``P - 1`` to ``P + 1`` samples after it, an STS burst with ``N = 1`` that must be detected, and an STS burst stopped with ``seq_stop`` while its first candidate is under test, after which no event may appear. The STS attempts use ``N`` = 9 to 15 and the noise attempt 8 to 15, so that few of their candidates pass. The stopped attempt uses 4 to 9
    * - ``unit_mf_edges``
      - The cycle after every ``seq_start`` and ``seq_stop`` of the run, collected from the tests above
 

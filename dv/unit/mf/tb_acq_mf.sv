@@ -13,12 +13,17 @@ module tb_acq_mf;
   localparam int MagMax = (1 << TRN_MAG_W) - 1;
   localparam int SumMax = (1 << TRN_ESUM_W) - 1;
 
-  // Output t[N+1] on acq_mf_i to the load, start and restart events
-  localparam int CarrierLatency = 112;
+  // Output t[N+1] in lane 2 of acq_mf_i to acq_detect, one cycle less in lanes 0 and 1
   localparam int QuarterLatency = 34;
+  localparam int LagLatency = 28;
+  localparam int LagStep = 21;
+  localparam int CarrierLatency = LagLatency + 3 * LagStep + 1;
 
-  // Accumulator needs a restart this many samples before its origin is on acq_mf_i
-  localparam int RestartLead = 3 * 32;
+  // Preamble test ratio of the specification
+  localparam int PreRatio = 253;
+
+  // Cycles from acq_srch_restart to its origin on acq_mf_i
+  localparam int RestartLead = 164;
 
   // Stimulus kinds
   typedef enum int {
@@ -253,6 +258,7 @@ module tb_acq_mf;
   bit outcome_ready;
   bit outcome_pass;
   longint outcome_due;
+  longint outcome_start;
   int model_candidates;
   int model_restarts;
 
@@ -763,6 +769,14 @@ module tb_acq_mf;
     end
   endtask
 
+  // Cycles from output t[N+1] in a lane of acq_mf_i to acq_detect
+  function automatic int event_latency(int lane);
+    int lags;
+    if (detect_symbols == 1) return QuarterLatency;
+    lags = (detect_symbols >= 9) ? 4 : (detect_symbols >= 5) ? 3 : (detect_symbols >= 3) ? 2 : 1;
+    return LagLatency + LagStep * (lags - 1) - ((lane == 2) ? 0 : 1);
+  endfunction
+
   // Check detection, carrier and restart events against the model
   task automatic check_detection();
     bit carrier_event;
@@ -775,7 +789,8 @@ module tb_acq_mf;
         ) >= 0) begin
       expected_carrier();
       outcome_ready = 1'b1;
-      outcome_due = cycle + ((detect_symbols == 1) ? QuarterLatency : CarrierLatency);
+      outcome_start = cycle;
+      outcome_due = cycle + 1 + event_latency(int'(carrier_last - acq_mf_index));
       if (outcome_pass) begin
         detector_state = DetDone;
       end else begin
@@ -793,14 +808,17 @@ module tb_acq_mf;
             (outcome_ready && !outcome_pass) ? "" : "none",
             expect_restart
             ));
-      check(!outcome_ready || cycle <= outcome_due, $sformatf(
-            "acq_srch_restart %0d cycles late", cycle - outcome_due));
+      $display("mf:   acq_srch_restart to %h, %0d cycles after t[N+1]", acq_srch_origin,
+               cycle - outcome_start);
+      check(!outcome_ready || cycle == outcome_due, $sformatf(
+            "acq_srch_restart %0d cycles after t[N+1], expected %0d", cycle - outcome_start,
+            outcome_due - outcome_start));
       check(!acq_detect && !acq_cfo_done && !acq_nco_load && !acq_coh_start,
             "acq_srch_restart with a detection or carrier event");
-      check($signed(acq_srch_origin - acq_mf_index) >= RestartLead, $sformatf(
-            "acq_srch_restart %0d samples before its origin, the accumulator needs %0d",
+      check($signed(acq_srch_origin - acq_mf_index) >= 3 * RestartLead, $sformatf(
+            "acq_srch_restart %0d samples before its origin, expected at least %0d",
             $signed(acq_srch_origin - acq_mf_index),
-            RestartLead
+            3 * RestartLead
             ));
       if (!outcome_pass) outcome_ready = 1'b0;
       origin_pending = 1'b1;
@@ -820,8 +838,11 @@ module tb_acq_mf;
             (outcome_ready && outcome_pass) ? "" : "none",
             expect_peak
             ));
-      check(!outcome_ready || cycle + 1 <= outcome_due, $sformatf(
-            "acq_detect %0d cycles late", cycle + 1 - outcome_due));
+      $display("mf:   acq_detect at %h, %0d cycles after t[N+1]", acq_peak_index,
+               cycle - outcome_start);
+      check(!outcome_ready || cycle + 1 == outcome_due, $sformatf(
+            "acq_detect %0d cycles after t[N+1], expected %0d", cycle - outcome_start,
+            outcome_due - 1 - outcome_start));
       detect_cycle = cycle;
       peak_value   = acq_peak_index;
     end else if (detect_events > 0) begin
@@ -849,8 +870,9 @@ module tb_acq_mf;
           expect_nco_index,
           expect_origin
           ));
-      check(!outcome_ready || cycle <= outcome_due, $sformatf(
-            "carrier events %0d cycles late", cycle - outcome_due));
+      check(!outcome_ready || cycle == outcome_due, $sformatf(
+            "carrier events %0d cycles after t[N+1], expected %0d", cycle - outcome_start,
+            outcome_due - outcome_start));
       if (outcome_pass) outcome_ready = 1'b0;
     end
     if (acq_coh_start && search_on) begin
@@ -1613,15 +1635,17 @@ module tb_acq_mf;
 
     // Candidates on frames, preamble test and search restart
     test_begin($sformatf("unit_mf_restart_s%0d", seed));
+    check(TRN_ACQ_PRE_RATIO == PreRatio, $sformatf(
+          "TRN_ACQ_PRE_RATIO is %0d, the specification gives %0d", TRN_ACQ_PRE_RATIO, PreRatio));
     run_frame(FramePreamble, 31, 1'b0, 1, 8, 256);
     run_frame(FramePreamble, rand_range(16, 32), 1'b1, rand_range(0, 2), rand_range(2, 15), 256);
-    run_frame(FrameSts, 31, 1'b0, 0, rand_range(7, 9), 256);
-    run_frame(FrameSts, rand_range(16, 64), 1'b0, 1, rand_range(7, 9), 256);
-    run_frame(FrameStsPreamble, rand_range(16, 64), 1'b0, 1, 8, 256);
-    run_frame(FrameStsPreamble, 16, 1'b1, 1, rand_range(7, 9), 256);
-    run_frame(FrameNoise, rand_range(16, 127), 1'b0, 0, rand_range(2, 15), rand_range(60, 110));
-    run_frame(FrameNearStep, rand_range(16, 64), 1'b0, 0, rand_range(7, 9), 256, rand_range(-2, 2));
-    run_frame(FrameNearStep, 31, 1'b0, 0, 8, 256, 248 + rand_range(-1, 1));
+    run_frame(FrameSts, 31, 1'b0, 0, rand_range(9, 15), 256);
+    run_frame(FrameSts, rand_range(16, 64), 1'b0, 1, rand_range(9, 15), 256);
+    run_frame(FrameStsPreamble, rand_range(16, 64), 1'b0, 1, rand_range(9, 15), 256);
+    run_frame(FrameStsPreamble, 16, 1'b1, 1, rand_range(9, 15), 256);
+    run_frame(FrameNoise, rand_range(16, 127), 1'b0, 0, rand_range(8, 15), rand_range(60, 110));
+    run_frame(FrameNearStep, rand_range(16, 64), 1'b0, 0, rand_range(9, 15), 256, rand_range(-2, 2));
+    run_frame(FrameNearStep, 31, 1'b0, 0, 12, 256, 248 + rand_range(-1, 1));
     run_frame(FrameOneSymbol, rand_range(16, 127), 1'b0, 0, rand_range(0, 1), 256);
     run_frame(FrameStop, rand_range(16, 64), 1'b0, 0, rand_range(4, 9), 256);
     test_end();
