@@ -215,6 +215,7 @@ module tb_acq_mf;
   sums_e sums_mode;
   int sum_lag;
   bit search_on;
+  bit sums_hold;
   logic [31:0] search_end;
   logic [31:0] search_origin;
   bit origin_pending;
@@ -337,7 +338,7 @@ module tb_acq_mf;
     test_errors = 0;
     test_checks = 0;
     value_outputs = 0;
-    $display("mf: test %s", name);
+    $display("mf: test %s at cycle %0d, index %h", name, cycle, fe_index);
   endtask
 
   task automatic test_end();
@@ -1015,7 +1016,7 @@ module tb_acq_mf;
     int peak;
     int step_from_cluster;
     pac_srch_valid <= 3'd0;
-    if (!(detect_on && attempt_on)) return;
+    if (!(detect_on && attempt_on) || sums_hold) return;
     base = index_at[(cycle-Latency-sum_lag)%HistoryCycles];
     pac_srch_index <= base;
     for (int lane = 0; lane < TRN_LANES; lane++) begin
@@ -1153,6 +1154,7 @@ module tb_acq_mf;
         search_origin = open_index;
         origin_pending = 1'b0;
         search_on = 1'b1;
+        sums_hold = 1'b0;
       end
       if (take_stop) begin
         take_stop = 1'b0;
@@ -1366,7 +1368,8 @@ module tb_acq_mf;
     FrameNoise,
     FrameNearStep,
     FrameOneSymbol,
-    FrameStop
+    FrameStop,
+    FrameStart
   } frame_e;
 
   // Detection from sums accumulated over the magnitudes of a frame stimulus
@@ -1423,7 +1426,7 @@ module tb_acq_mf;
         segment_amplitude[0] = rand_range(12, 40);
         segment_count = 1;
       end
-      FrameSts, FrameStsPreamble, FrameNearStep, FrameOneSymbol, FrameStop: begin
+      FrameSts, FrameStsPreamble, FrameNearStep, FrameOneSymbol, FrameStop, FrameStart: begin
         segment_kind[0] = SegSts;
         segment_begin[0] = open_index + 32'(rand_range(detect_p, 2 * detect_p));
         segment_length[0] = sts_symbols * detect_p;
@@ -1447,13 +1450,21 @@ module tb_acq_mf;
         "mf:   frame %0s L=%0d S=%0d k=%0d confirm %0d N=%0d THR %0d, noise %0d, MAG_SHIFT %0d, sums after %0d cycles%0s",
         kind.name(), length, s16 ? 16 : 4, detect_k, confirm, detect_symbols, thr, noise_level,
         shift, sum_lag, (kind == FrameNearStep) ? $sformatf(", up step at origin plus %0d", step_delta) : "");
-    // Stop the attempt while its first candidate is under test, no event may follow
-    if (kind == FrameStop) begin
+    // End the attempt while its first candidate is under test, no event of it may follow
+    if (kind == FrameStop || kind == FrameStart) begin
       for (int i = 0; i < passes * (detect_p / 3 + 1) && model_candidates == 0; i++) step();
       run_cycles(rand_range(0, (detect_symbols - 1) * detect_p / 3));
       reached = model_candidates == 1 && detector_state == DetCandidate;
-      check(reached, "bench: the FrameStop stimulus did not stop a candidate under test");
-      $display("mf:   stop with candidate %0d under test", model_candidates);
+      check(reached, $sformatf("bench: the %0s stimulus did not end a candidate under test",
+                               kind.name()));
+      $display("mf:   %0s with candidate %0d under test", (kind == FrameStop) ? "stop" : "new attempt",
+               model_candidates);
+
+      // Leave the attempt running for the next one to start over it
+      if (kind == FrameStart) begin
+        sums_hold = 1'b1;
+        return;
+      end
       end_detection();
       run_cycles((detect_symbols + 2) * (detect_p / 3 + 1) + 2 * CarrierLatency);
       return;
@@ -1514,6 +1525,7 @@ module tb_acq_mf;
     sums_mode = SumsSynthetic;
     sum_lag = 4;
     search_on = 1'b0;
+    sums_hold = 1'b0;
     search_origin = 32'd0;
     origin_pending = 1'b0;
     restart_events = 0;
@@ -1533,7 +1545,8 @@ module tb_acq_mf;
     pac_srch_sum = 84'd0;
     pac_srch_pos = 30'd0;
     pac_srch_index = 32'd0;
-    fe_index = $urandom();
+    // Wrap the index in the restart test of every third seed
+    fe_index = (seed % 3 == 0) ? 32'd0 - 32'(3 * rand_range(70000, 90000)) : $urandom();
     fe_time = {8'($urandom()), $urandom()};
     fe_sync = 1'b0;
     fe_i = 24'd0;
@@ -1647,6 +1660,7 @@ module tb_acq_mf;
     run_frame(FrameNearStep, rand_range(16, 64), 1'b0, 0, rand_range(9, 15), 256, rand_range(-2, 2));
     run_frame(FrameNearStep, 31, 1'b0, 0, 12, 256, 248 + rand_range(-1, 1));
     run_frame(FrameOneSymbol, rand_range(16, 127), 1'b0, 0, rand_range(0, 1), 256);
+    run_frame(FrameStart, rand_range(16, 64), 1'b0, 0, rand_range(4, 9), 256);
     run_frame(FrameStop, rand_range(16, 64), 1'b0, 0, rand_range(4, 9), 256);
     test_end();
 
