@@ -1072,7 +1072,7 @@ In the detection tests the bench takes the place of the accumulator. It returns 
 
 - A candidate that passes gives ``acq_detect`` with ``n_pk`` exactly one cycle before ``acq_cfo_done``, ``acq_nco_load`` and ``acq_coh_start``, which come together with the values of the Carrier estimate and NCO load rules.
 - A candidate that fails gives ``acq_srch_restart`` with ``acq_srch_origin = O_r`` and no other event, at least 164 cycles before output ``O_r`` is on ``acq_mf_index``.
-- After a restart the model takes no decision before the pass that starts at ``O_r``, numbers that pass 1, and finds and tests the next candidate by the same rules, Gain steps included.
+- After a restart the next event must belong to the candidate that the model finds when it takes no decision before the pass that starts at ``O_r``, numbers that pass 1 and applies the Gain steps rules.
 - ``acq_detect`` comes after output ``t[N+1]`` is on ``acq_mf_i`` by the cycle count that the Latency and margins section gives for ``N`` and the lane of ``t[N+1]`` (34 for ``N = 1``, 28, 49, 70 and 91 in lane 2 with one to four lags, one less in lanes 0 and 1). The load, start and restart events come one cycle after that, and a restart comes in the same cycle as the load would have.
 - ``acq_peak_index`` and ``acq_srch_origin`` hold their values between events, and the number of restarts and detections of the attempt matches the model.
 
