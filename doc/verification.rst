@@ -1071,12 +1071,12 @@ The bench drives ``fe_*`` with a continuous sample stream and ``seq_start`` and 
 In the detection tests the bench takes the place of the accumulator. It returns one search sum for every output from ``O`` on and stops at ``acq_coh_start``. The sums are either synthetic, returned 4 cycles after their output was on ``acq_mag``, or accumulated from the expected magnitudes by the Search rules of the accumulator specification and returned 4, 10 or 29 cycles after it, chosen per attempt. After ``acq_srch_restart`` the bench starts a new search at ``acq_srch_origin``, whose first pass returns the magnitudes themselves. Its detector model follows the Detection rules of the acquisition specification and turns every confirmed crossing into a candidate. For each candidate it forms the carrier estimate and the preamble test from its own samples, with ``W[D]`` exact, ``x[D]`` from its own vectoring CORDIC and ``TRN_ACQ_PRE_RATIO`` from ``trn_defs.vh``, and a candidate with ``N = 1`` always passes. The following is checked for every candidate:
 
 - A candidate that passes gives ``acq_detect`` with ``n_pk`` exactly one cycle before ``acq_cfo_done``, ``acq_nco_load`` and ``acq_coh_start``, which come together with the values of the Carrier estimate and NCO load rules.
-- A candidate that fails gives ``acq_srch_restart`` with ``acq_srch_origin = O_r`` and no other event, at least 164 cycles before output ``O_r`` is on ``acq_mf_index``.
+- A candidate that fails gives ``acq_srch_restart`` with ``acq_srch_origin = O_r`` and no other event, at least 165 cycles before output ``O_r`` is on ``acq_mf_index``.
 - After a restart the next event must belong to the candidate that the model finds when it takes no decision before the pass that starts at ``O_r``, numbers that pass 1 and applies the Gain steps rules.
-- ``acq_detect`` comes after output ``t[N+1]`` is on ``acq_mf_i`` by the cycle count that the Latency and margins section gives for ``N`` and the lane of ``t[N+1]`` (34 for ``N = 1``, 28, 49, 70 and 91 in lane 2 with one to four lags, one less in lanes 0 and 1). The load, start and restart events come one cycle after that, and a restart comes in the same cycle as the load would have.
+- ``acq_detect`` comes after output ``t[N+1]`` is on ``acq_mf_i`` by the cycle count that the Latency and margins section gives for ``N`` and the lane of ``t[N+1]`` (33 for ``N = 1``, and 27, 48, 69 and 90 in lane 2 with one to four lags, one less in lanes 0 and 1). The load, start and restart events come one cycle after that, and a restart comes in the same cycle as the load would have.
 - ``acq_peak_index`` and ``acq_srch_origin`` hold their values between events, and the number of restarts and detections of the attempt matches the model.
 
-Each frame attempt also checks that its stimulus reached its aim (for example two restarts in the STS attempts), and a missed aim fails the test with a line that begins ``bench:``.
+Each frame attempt also checks that its stimulus reached its aim (for example two restarts in the STS attempts). Because a candidate on STS or noise passes the preamble test now and then, an attempt that misses its aim is run again with new random draws, and the third miss fails the test with a line that begins ``bench:``.
 
 .. list-table::
    :header-rows: 1

@@ -14,8 +14,8 @@ module tb_acq_mf;
   localparam int SumMax = (1 << TRN_ESUM_W) - 1;
 
   // Output t[N+1] in lane 2 of acq_mf_i to acq_detect, one cycle less in lanes 0 and 1
-  localparam int QuarterLatency = 34;
-  localparam int LagLatency = 28;
+  localparam int QuarterLatency = 33;
+  localparam int LagLatency = 27;
   localparam int LagStep = 21;
   localparam int CarrierLatency = LagLatency + 3 * LagStep + 1;
 
@@ -23,7 +23,7 @@ module tb_acq_mf;
   localparam int PreRatio = 253;
 
   // Cycles from acq_srch_restart to its origin on acq_mf_i
-  localparam int RestartLead = 164;
+  localparam int RestartLead = 165;
 
   // Stimulus kinds
   typedef enum int {
@@ -1373,15 +1373,14 @@ module tb_acq_mf;
   } frame_e;
 
   // Detection from sums accumulated over the magnitudes of a frame stimulus
-  task automatic run_frame(frame_e kind, int length, bit s16, int confirm, int symbols_field,
-                           int thr, int step_delta = 0);
+  task automatic frame_attempt(frame_e kind, int length, bit s16, int confirm, int symbols_field,
+                               int thr, int step_delta, bit last, output bit reached);
     static int lags[3] = '{4, 10, 29};
     int nonzero;
     longint noise_mean;
     int shift;
     int passes;
     int sts_symbols;
-    bit reached;
     set_config(length, s16, 0, 0);
     detect_p = 2 * (s16 ? 16 : 4) * length;
     detect_leak = rand_range(3, 5);
@@ -1455,13 +1454,15 @@ module tb_acq_mf;
       for (int i = 0; i < passes * (detect_p / 3 + 1) && model_candidates == 0; i++) step();
       run_cycles(rand_range(0, (detect_symbols - 1) * detect_p / 3));
       reached = model_candidates == 1 && detector_state == DetCandidate;
-      check(reached, $sformatf("bench: the %0s stimulus did not end a candidate under test",
-                               kind.name()));
+      if (reached || last) begin
+        check(reached, $sformatf("bench: the %0s stimulus did not end a candidate under test",
+                                 kind.name()));
+      end
       $display("mf:   %0s with candidate %0d under test", (kind == FrameStop) ? "stop" : "new attempt",
                model_candidates);
 
       // Leave the attempt running for the next one to start over it
-      if (kind == FrameStart) begin
+      if (kind == FrameStart && reached) begin
         sums_hold = 1'b1;
         return;
       end
@@ -1480,8 +1481,22 @@ module tb_acq_mf;
       FrameOneSymbol: reached = detector_state == DetDone && model_restarts == 0;
       default: reached = model_restarts >= 1;
     endcase
-    check(reached, $sformatf("bench: the %0s stimulus did not reach its aim", kind.name()));
+    if (reached || last) begin
+      check(reached, $sformatf("bench: the %0s stimulus did not reach its aim", kind.name()));
+    end else begin
+      $display("mf:   the %0s stimulus did not reach its aim, repeating the attempt", kind.name());
+    end
     end_detection();
+  endtask
+
+  // Repeat a frame attempt with new random draws until its stimulus reaches its aim
+  task automatic run_frame(frame_e kind, int length, bit s16, int confirm, int symbols_field,
+                           int thr, int step_delta = 0);
+    bit reached;
+    reached = 1'b0;
+    for (int trial = 0; trial < 3 && !reached; trial++) begin
+      frame_attempt(kind, length, s16, confirm, symbols_field, thr, step_delta, trial == 2, reached);
+    end
   endtask
 
   // Reset the unit with the stream running
