@@ -229,6 +229,7 @@ module tb_acq_mf;
   int segment_length[4];
   int segment_amplitude[4];
   real segment_frequency[4];
+  real segment_swing[4];
   int noise_level;
   int pattern_i[TRN_P_MAX];
   int pattern_q[TRN_P_MAX];
@@ -262,6 +263,7 @@ module tb_acq_mf;
   longint outcome_start;
   int model_candidates;
   int model_restarts;
+  int model_near_limit;
 
   // Events seen at the ports
   int detect_events;
@@ -444,6 +446,7 @@ module tb_acq_mf;
   task automatic frame_sample(logic [31:0] index, output int value_i, output int value_q);
     real signal_i;
     real signal_q;
+    real swing;
     real phase;
     int offset;
     int period;
@@ -461,6 +464,12 @@ module tb_acq_mf;
         SegPeriodic: begin
           real_part = pattern_i[offset%period];
           imag_part = pattern_q[offset%period];
+          if (segment_swing[segment] != 0.0) begin
+            swing = ((offset / period) % 2 == 0) ? 1.0 + segment_swing[segment] :
+                1.0 - segment_swing[segment];
+            real_part = $rtoi($floor(real'(real_part) * swing + 0.5));
+            imag_part = $rtoi($floor(real'(imag_part) * swing + 0.5));
+          end
         end
         SegPreamble: begin
           if (offset % (2 * spread) == 0)
@@ -748,6 +757,12 @@ module tb_acq_mf;
     end else begin
       lag_frequency(frequency, magnitude_sum, energy_sum);
       outcome_pass = 512 * magnitude_sum >= longint'(TRN_ACQ_PRE_RATIO) * energy_sum;
+
+      // Count the tests decided within 1% of the limit
+      if (100 * 512 * magnitude_sum >= 99 * longint'(TRN_ACQ_PRE_RATIO) * energy_sum &&
+          100 * 512 * magnitude_sum <= 101 * longint'(TRN_ACQ_PRE_RATIO) * energy_sum) begin
+        model_near_limit++;
+      end
     end
     expect_frequency = 24'(longint'(detect_nco) + frequency);
     expect_nco_index = carrier_last + 32'(TRN_NCO_LEAD);
@@ -1246,6 +1261,7 @@ module tb_acq_mf;
     outcome_due = 0;
     model_candidates = 0;
     model_restarts = 0;
+    model_near_limit = 0;
     detect_events = 0;
     detect_cycle = 0;
     carrier_events = 0;
@@ -1272,9 +1288,10 @@ module tb_acq_mf;
           detect_events,
           carrier_events
           ));
-    $display("mf:   model: %0d candidates, %0d restarts, %0s in %0d passes", model_candidates,
-             model_restarts, (detector_state == DetDone) ? "detection" : "no detection",
-             detector_pass - 1);
+    $display(
+        "mf:   model: %0d candidates, %0d restarts, %0d tests within 1%% of the limit, %0s in %0d passes",
+        model_candidates, model_restarts, model_near_limit,
+        (detector_state == DetDone) ? "detection" : "no detection", detector_pass - 1);
   endtask
 
   task automatic end_detection();
@@ -1283,23 +1300,26 @@ module tb_acq_mf;
   endtask
 
   // Detection from synthetic search sums, then the carrier events
-  task automatic run_detection(int length, bit s16, int position, bit periodic);
+  task automatic run_detection(int length, bit s16, int position, bit periodic,
+                               int limit_permille = 0);
     int wait_cycles;
     int scale;
     int estimate;
+    int margin;
+    int begin_offset;
     set_config(length, s16, rand_range(0, 15), 0);
     detect_p = 2 * (s16 ? 16 : 4) * length;
     detect_leak = rand_range(0, 7);
     detect_k = (detect_leak == 0) ? 1 : detect_leak;
     detect_confirm = rand_range(0, 2);
-    detect_symbols_field = rand_range(0, 6);
+    detect_symbols_field = (limit_permille != 0) ? 2 : rand_range(0, 6);
     detect_symbols = (detect_symbols_field == 0) ? 1 : detect_symbols_field;
     detect_thr = $urandom_range(1) ? rand_range(128, 1024) : rand_range(1024, 4095);
     detect_recip = ((1 << 24) + detect_p / 2) / detect_p;
     detect_nco = int'($urandom_range(24'hFFFFFF));
     detect_peak_pass = rand_range(1, 3);
     detect_position = position;
-    detect_tie = $urandom_range(1) ? rand_range(1, detect_p - 1) : 0;
+    detect_tie = ($urandom_range(1) && limit_permille == 0) ? rand_range(1, detect_p - 1) : 0;
     for (int number = 0; number < 2; number++) begin
       detect_tag_pass[number] = 0;
       detect_tag_up[number] = $urandom_range(3) != 0;
@@ -1316,6 +1336,7 @@ module tb_acq_mf;
         5, 6, 7: detect_wobble[pass] = 1;
         default: detect_wobble[pass] = 0;
       endcase
+      if (limit_permille != 0) detect_wobble[pass] = 0;
     end
 
     // Hold the cluster at about half the lowest threshold, and let the peak cross in a few passes
@@ -1350,8 +1371,22 @@ module tb_acq_mf;
       segment_begin[0] = open_index - 32'(detect_p);
       segment_length[0] = 1 << 30;
       segment_frequency[0] = real'(rand_range(-320, 320)) * 1.0e-6;
+      segment_swing[0] = 0.0;
       segment_count = 1;
       stim = StimFrame;
+
+      // Scale alternate symbols by 1 + r and 1 - r, with the filter span of the peak inside one
+      // symbol, so that the single product of N = 2 gives the ratio (1 - r^2) / (1 + r^2)
+      if (limit_permille != 0) begin
+        margin = (detect_p - 2 * spread * (code_length - 1) - 3) / 2;
+        begin_offset = ((position - 5 - 2 * spread * (code_length - 1) - margin) % detect_p +
+                        detect_p) % detect_p;
+        segment_begin[0] = open_index - 32'(2 * detect_p - begin_offset);
+        segment_swing[0] = $sqrt((1000.0 - limit_permille) / (1000.0 + limit_permille));
+        noise_level = 0;
+        $display("mf:   symbols alternate by %.4f for a test ratio of %0d/1000", segment_swing[0],
+                 limit_permille);
+      end
     end else begin
       stim = StimRandom;
     end
@@ -1675,6 +1710,10 @@ module tb_acq_mf;
     run_frame(FrameNearStep, rand_range(16, 64), 1'b0, 0, rand_range(9, 15), 256, rand_range(-2, 2));
     run_frame(FrameNearStep, 31, 1'b0, 0, 12, 256, 248 + rand_range(-1, 1));
     run_frame(FrameOneSymbol, rand_range(16, 127), 1'b0, 0, rand_range(0, 1), 256);
+    run_detection(31, 1'b0, rand_range(0, 247), 1'b1, 601);
+    run_detection(rand_range(16, 64), 1'b0, rand_range(0, 127), 1'b1, 605);
+    run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511), 1'b1, 608);
+    run_detection(rand_range(16, 127), 1'b0, rand_range(0, 127), 1'b1, 612);
     run_frame(FrameStart, rand_range(16, 64), 1'b0, 0, rand_range(4, 9), 256);
     run_frame(FrameStop, rand_range(16, 64), 1'b0, 0, rand_range(4, 9), 256);
     test_end();
