@@ -1095,6 +1095,8 @@ Each frame attempt also checks that its stimulus reached its aim (for example tw
      - Reset during an attempt, then ``seq_start`` in the first cycle after reset
    * - ``unit_mf_detect``
      - Ten attempts with synthetic sums returned four cycles after each output: noise, a cluster of strong sums held below the threshold, and a peak that grows from pass to pass, moves by up to two positions and has an equal twin in half of the attempts, with random ``k``, ``CONFIRM``, ``THR`` and ``N`` up to 6. After a restart the pattern starts again from the new origin. Half of the attempts get one or two gain tags, up or down, during search. The threshold table is read from its listing in the acquisition specification (``+spec=``). Eight attempts send a random pattern that repeats with the symbol under a carrier offset, so their candidates pass. Two send noise, so that most of their candidates with ``N > 1`` fail and the search restarts
+   * - ``unit_mf_tag_start``
+     - Four attempts with synthetic sums and periodic samples. The second and fourth get one up step in the cycle after ``seq_start``, each after an attempt with another ``L`` or ``S`` (``L`` = 127 before 16, and ``L`` = 32 with ``S = 16`` before 16 to 40 with ``S = 4``), so that ``R`` must be formed with the configuration of the new attempt
    * - ``unit_mf_restart``
      - Twelve attempts with accumulated sums. Every sample carries triangular noise of 8 to 16 LSB per rail, each signal a carrier offset of up to 3.2e-4 turn per sample (320 kHz), and ``MAG_SHIFT`` is set for a mean noise magnitude of 400 to 800. The signals are a preamble of the attempt code with one pulse per chip and STS pulses of random sign every 16 samples. The attempts are two preambles (``N`` = 8, and 2 to 15 with ``S = 16``), two STS bursts of 40 symbols that must give at least two restarts, two STS bursts of 14 symbols followed 1,500 samples later by a preamble that must be detected after a restart, noise alone with ``THR`` below 0.45, two STS bursts with one up step whose ``R`` lies within 2 samples of ``O_r`` or ``P - 1`` to ``P + 1`` samples after it, an STS burst with ``N = 1`` that must be detected, and two STS bursts whose first candidate is still under test when ``seq_start`` starts the next attempt or ``seq_stop`` ends it, after which no event of that attempt may appear. In every third seed the sample index wraps at 2^32 early in this test. Four more attempts use synthetic sums with ``N = 2`` and a random pattern that repeats with the symbol, scaled by ``1 + r`` and ``1 - r`` on alternate symbols, so that the single product gives a test ratio of ``(1 - r^2) / (1 + r^2)``. The targets of 0.601 to 0.612 put the ratios of their candidates between about 0.59 and 0.62, so that candidates pass and fail by less than 1% of the limit. The STS attempts use ``N`` = 9 to 15 and the noise attempt 8 to 15, so that few of their candidates pass. The two ended attempts use 4 to 9
    * - ``unit_mf_edges``

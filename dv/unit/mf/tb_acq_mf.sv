@@ -209,6 +209,7 @@ module tb_acq_mf;
   bit near_tag_on;
   int near_tag_delta;
   bit near_tag_armed;
+  bit tag_at_start;
   logic [31:0] near_tag_index;
 
   // Search sums returned by the bench
@@ -1099,7 +1100,8 @@ module tb_acq_mf;
       number = detect_tag_sent;
       if (number >= 2 || detect_tag_pass[number] == 0) return;
       offset = int'($signed(index - open_index));
-      if (offset < (detect_tag_pass[number] - 1) * detect_p - 200) return;
+      if (offset < (detect_tag_pass[number] - 1) * detect_p - 200 && !tag_at_start) return;
+      tag_at_start = 1'b0;
       tag = index + 32'(3 * rand_range(20, 60));
       up = detect_tag_up[number];
       detect_tag_sent++;
@@ -1108,7 +1110,8 @@ module tb_acq_mf;
     fe_tag_index <= tag;
     fe_tag_ratio <= up ? 16'(rand_range(16385, 65535)) : 16'(rand_range(0, 16384));
     restart = tag + 32'(2 * spread * (code_length - 1) + 5);
-    $display("mf:   tag %0s at %h, restart at %h", up ? "up" : "down", tag, restart);
+    $display("mf:   tag %0s at %h, restart at %h, %0d cycles after seq_start", up ? "up" : "down",
+             tag, restart, cycle - start_cycle);
     if (up && detector_state != DetDone && $signed(restart - open_index) > 0) begin
       if (!step_pending) step_first = tag + 32'd3;
       step_pending = 1'b1;
@@ -1301,7 +1304,7 @@ module tb_acq_mf;
 
   // Detection from synthetic search sums, then the carrier events
   task automatic run_detection(int length, bit s16, int position, bit periodic,
-                               int limit_permille = 0);
+                               int limit_permille = 0, bit tag_first = 1'b0);
     int wait_cycles;
     int scale;
     int estimate;
@@ -1327,6 +1330,14 @@ module tb_acq_mf;
     if ($urandom_range(1)) detect_tag_pass[0] = rand_range(1, detect_peak_pass + 4);
     if (detect_tag_pass[0] != 0 && $urandom_range(2) == 0) begin
       detect_tag_pass[1] = detect_tag_pass[0] + rand_range(0, 2);
+    end
+
+    // Send one up step in the cycle after seq_start
+    if (tag_first) begin
+      detect_tag_pass[0] = 1;
+      detect_tag_pass[1] = 0;
+      detect_tag_up[0] = 1;
+      tag_at_start = 1'b1;
     end
     for (int pass = 0; pass < 64; pass++) begin
       case ($urandom_range(19))
@@ -1570,6 +1581,7 @@ module tb_acq_mf;
     detect_next = 1'b0;
     near_tag_on = 1'b0;
     near_tag_armed = 1'b0;
+    tag_at_start = 1'b0;
     segment_count = 0;
     noise_level = 0;
     sums_mode = SumsSynthetic;
@@ -1694,6 +1706,14 @@ module tb_acq_mf;
     run_detection(127, 1'b0, 1015, 1'b1);
     run_detection(rand_range(16, 127), 1'b0, rand_range(0, 127), 1'b0);
     run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511), 1'b1);
+    test_end();
+
+    // Up step in the cycle after seq_start, after an attempt with another symbol length
+    test_begin($sformatf("unit_mf_tag_start_s%0d", seed));
+    run_detection(127, 1'b0, rand_range(0, 1015), 1'b1);
+    run_detection(16, 1'b0, rand_range(0, 127), 1'b1, 0, 1'b1);
+    run_detection(32, 1'b1, rand_range(0, 1023), 1'b1);
+    run_detection(rand_range(16, 40), 1'b0, rand_range(0, 127), 1'b1, 0, 1'b1);
     test_end();
 
     // Candidates on frames, preamble test and search restart
