@@ -155,7 +155,7 @@ module trn_acq_checker (
         last_candidate <= candidate_index;
       end
       if (acq_srch_restart) begin
-        restarted <= 1'b1;
+        restarted   <= 1'b1;
         last_origin <= acq_srch_origin;
         if (restarts != 4'hF) begin
           restarts <= restarts + 4'd1;
@@ -194,22 +194,25 @@ module trn_acq_checker (
           energy += longint'(taken_q[newer-lag]) * longint'(taken_q[newer-lag]);
         end
         magnitudes += longint'(cordic_magnitude(
-            cordic_t'($signed(lag_re[LagWidth*index+:LagWidth])),
-            cordic_t'($signed(lag_im[LagWidth*index+:LagWidth]))
+            cordic_t'($signed(
+                lag_re[LagWidth*index+:LagWidth]
+            )),
+            cordic_t'($signed(
+                lag_im[LagWidth*index+:LagWidth]))
         ));
       end
       model_energy <= 64'(energy);
-      model_pass <= (symbols == 4'd1) || (magnitudes * 512 >= energy * PreRatio);
+      model_pass   <= (symbols == 4'd1) || (magnitudes * 512 >= energy * PreRatio);
     end
   end
 
   // Count the cycles from the last carrier output on acq_mf_i
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_seen <= 1'b0;
+      last_seen  <= 1'b0;
       since_last <= 16'd0;
     end else if (seq_start || candidate) begin
-      last_seen <= 1'b0;
+      last_seen  <= 1'b0;
       since_last <= 16'd0;
     end else if (acq_state == StCarrier) begin
       if (!last_seen && last_distance < 32'd3) begin
@@ -294,15 +297,25 @@ module trn_acq_checker (
       acq_srch_restart |-> !model_pass && symbols != 4'd1);
   a_restart_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      acq_srch_restart |-> !acq_nco_load && !acq_detect && !$past(acq_detect));
+      acq_srch_restart |-> !acq_nco_load && !acq_detect && !$past(
+      acq_detect
+  ));
   a_restart_origin_held :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(acq_srch_origin) |-> acq_srch_restart);
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      acq_srch_origin
+  ) |-> acq_srch_restart);
   a_restart_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acq_srch_restart |-> int'($signed(acq_srch_origin - open_index)) % int'(period) == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) acq_srch_restart |-> int'($signed(
+      acq_srch_origin - open_index
+  )) % int'(period) == 0);
   a_restart_first_origin :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acq_srch_restart |-> $signed(restart_gap) >= 0 && $signed(restart_gap) < $signed(32'(period)));
+  assert property (@(posedge clk) disable iff (!rst_n) acq_srch_restart |-> $signed(
+      restart_gap
+  ) >= 0 && $signed(
+      restart_gap
+  ) < $signed(
+      32'(period)
+  ));
   a_restart_lead :
   assert property (@(posedge clk) disable iff (!rst_n) acq_srch_restart |-> $signed(
       acq_srch_origin - acq_mf_index
