@@ -1068,7 +1068,7 @@ Matched filter
 
 The bench drives ``fe_*`` with a continuous sample stream and ``seq_start`` and ``seq_stop`` with attempts. It keeps every sample by index and forms ``y[n]`` and ``mag[n]`` from the Matched filter and Pulse filter and magnitude rules of the acquisition specification for every lane of every cycle, with the pulse filter taken over its own expected outputs, zero before ``O``. Outputs before ``O = seq_arm_index + P`` and outputs while the unit is idle must be zero. ``acq_mf_index``, ``acq_mf_time`` and ``acq_mf_sync`` must follow the inputs by 6 cycles. The configuration changes in the cycle after ``seq_start``, when the unit starts to read it. Outside the detection tests ``pac_srch_valid`` is low and no detection, carrier or restart event may appear. The bound ``trn_acq_checker`` is compiled in when it exists, and a failing assertion stops the run with a ``FAIL`` line.
 
-In the detection tests the bench takes the place of the accumulator. It returns one search sum for every output from ``O`` on and stops at ``acq_coh_start``. The sums are either synthetic, returned 4 cycles after their output was on ``acq_mag``, or accumulated from the expected magnitudes by the Search rules of the accumulator specification and returned 4, 10 or 29 cycles after it, chosen per attempt. After ``acq_srch_restart`` the bench starts a new search at ``acq_srch_origin``, whose first pass returns the magnitudes themselves. Its detector model follows the Detection rules of the acquisition specification and turns every confirmed crossing into a candidate. For each candidate it forms the carrier estimate and the preamble test from its own samples, with ``W[D]`` exact, ``x[D]`` from its own vectoring CORDIC and ``TRN_ACQ_PRE_RATIO`` from ``trn_defs.vh``, and a candidate with ``N = 1`` always passes. The following is checked for every candidate:
+In the detection tests the bench takes the place of the accumulator. It returns one search sum for every output from ``O`` on and stops at ``acq_coh_start``. The sums are either synthetic, returned 4 cycles after their output was on ``acq_mag``, or accumulated from the expected magnitudes by the Search rules of the accumulator specification and returned 4, 10 or 29 cycles after it, chosen per attempt. After ``acq_srch_restart`` the bench starts a new search at ``acq_srch_origin``, whose first pass returns the magnitudes themselves. Its detector model follows the Detection rules of the acquisition specification and turns every confirmed crossing into a candidate. For each candidate it forms the carrier estimate and the preamble test from its own samples, with ``W[D]`` exact, ``x[D]`` from its own vectoring CORDIC and ``TRN_ACQ_PRE_RATIO`` from ``trn_defs.vh``, which the restart test checks against the value 274 of the specification. A candidate whose sum of ``W[D]`` is below 1,024 fails, and a candidate with ``N = 1`` always passes. The following is checked for every candidate:
 
 - A candidate that passes gives ``acq_detect`` with ``n_pk`` exactly one cycle before ``acq_cfo_done``, ``acq_nco_load`` and ``acq_coh_start``, which come together with the values of the Carrier estimate and NCO load rules.
 - A candidate that fails gives ``acq_srch_restart`` with ``acq_srch_origin = O_r`` and no other event, at least 165 cycles before output ``O_r`` is on ``acq_mf_index``.
@@ -1098,7 +1098,7 @@ Each frame attempt also checks that its stimulus reached its aim (for example tw
    * - ``unit_mf_tag_start``
      - Four attempts with synthetic sums and periodic samples. The second and fourth get one up step in the cycle after ``seq_start``, each after an attempt with another ``L`` or ``S`` (``L`` = 127 before 16, and ``L`` = 32 with ``S = 16`` before 16 to 40 with ``S = 4``), so that ``R`` must be formed with the configuration of the new attempt
    * - ``unit_mf_restart``
-     - Twelve attempts with accumulated sums. Every sample carries triangular noise of 8 to 16 LSB per rail, each signal a carrier offset of up to 3.2e-4 turn per sample (320 kHz), and ``MAG_SHIFT`` is set for a mean noise magnitude of 400 to 800. The signals are a preamble of the attempt code with one pulse per chip and STS pulses of random sign every 16 samples. The attempts are two preambles (``N`` = 8, and 2 to 15 with ``S = 16``), two STS bursts of 40 symbols that must give at least two restarts, two STS bursts of 14 symbols followed 1,500 samples later by a preamble that must be detected after a restart, noise alone with ``THR`` below 0.45, two STS bursts with one up step whose ``R`` lies within 2 samples of ``O_r`` or ``P - 1`` to ``P + 1`` samples after it, an STS burst with ``N = 1`` that must be detected, and two STS bursts whose first candidate is still under test when ``seq_start`` starts the next attempt or ``seq_stop`` ends it, after which no event of that attempt may appear. In every third seed the sample index wraps at 2^32 early in this test. Four more attempts use synthetic sums with ``N = 2`` and a random pattern that repeats with the symbol, scaled by ``1 + r`` and ``1 - r`` on alternate symbols, so that the single product gives a test ratio of ``(1 - r^2) / (1 + r^2)``. The targets of 0.601 to 0.612 put the ratios of their candidates between about 0.59 and 0.62, so that candidates pass and fail by less than 1% of the limit. The STS attempts use ``N`` = 9 to 15 and the noise attempt 8 to 15, so that few of their candidates pass. The two ended attempts use 4 to 9
+     - Twelve attempts with accumulated sums. Every sample carries triangular noise of 8 to 16 LSB per rail, each signal a carrier offset of up to 3.2e-4 turn per sample (320 kHz), and ``MAG_SHIFT`` is set for a mean noise magnitude of 400 to 800. The signals are a preamble of the attempt code with one pulse per chip and STS pulses of random sign every 16 samples. The attempts are two preambles (``N`` = 8, and 2 to 15 with ``S = 16``), two STS bursts of 40 symbols that must give at least two restarts, two STS bursts of 14 symbols followed 1,500 samples later by a preamble that must be detected after a restart, noise alone with ``THR`` below 0.45, two STS bursts with one up step whose ``R`` lies within 2 samples of ``O_r`` or ``P - 1`` to ``P + 1`` samples after it, an STS burst with ``N = 1`` that must be detected, and two STS bursts whose first candidate is still under test when ``seq_start`` starts the next attempt or ``seq_stop`` ends it, after which no event of that attempt may appear. In every third seed the sample index wraps at 2^32 early in this test. Four more attempts use synthetic sums with ``N = 2`` and a random pattern that repeats with the symbol, scaled by ``1 + r`` and ``1 - r`` on alternate symbols, so that the single product gives a test ratio of ``(1 - r^2) / (1 + r^2)``. The targets of 0.651 to 0.662 put the ratios of their candidates close to the limit of 0.650, so that candidates pass and fail by less than 1% of it. Three attempts use synthetic sums with ``N = 2`` and one pulse per symbol on the newest tap at the peak, with no noise and no carrier offset, so that the outputs ``w`` at ``t[2]`` and ``t[3]`` are set exactly. The pairs (22, 5) and (17, 15) give a sum of ``W[D]`` of 1,023 at a ratio of almost 1, and the candidate must fail and restart the search. The pairs (16, 16) and (16, -16) give 1,024, and the candidate must pass. The third attempt sends zero samples, so that every output and both sums of the test are zero, and its candidates must fail. The bench checks that the first candidate of each of the three has the energy sum it aims at. The STS attempts use ``N`` = 9 to 15 and the noise attempt 8 to 15, so that few of their candidates pass. The two ended attempts use 4 to 9
    * - ``unit_mf_edges``
      - The cycle after every ``seq_start`` and ``seq_stop`` of the run, collected from the tests above
 

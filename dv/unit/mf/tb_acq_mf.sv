@@ -19,8 +19,9 @@ module tb_acq_mf;
   localparam int LagStep = 21;
   localparam int CarrierLatency = LagLatency + 3 * LagStep + 1;
 
-  // Preamble test ratio of the specification
-  localparam int PreRatio = 253;
+  // Preamble test ratio and energy floor of the specification
+  localparam int PreRatio = 274;
+  localparam longint PreEnergyFloor = 1024;
 
   // Cycles from acq_srch_restart to its origin on acq_mf_i
   localparam int RestartLead = 165;
@@ -40,7 +41,8 @@ module tb_acq_mf;
   typedef enum int {
     SegPeriodic,
     SegPreamble,
-    SegSts
+    SegSts,
+    SegPair
   } segment_e;
 
   // Source of the returned search sums
@@ -234,6 +236,9 @@ module tb_acq_mf;
   int noise_level;
   int pattern_i[TRN_P_MAX];
   int pattern_q[TRN_P_MAX];
+  int pair_offset;
+  int pair_i[2];
+  int pair_q[2];
 
   // Threshold table, read from the specification
   int thr_table[8][64];
@@ -265,6 +270,7 @@ module tb_acq_mf;
   int model_candidates;
   int model_restarts;
   int model_near_limit;
+  longint model_first_energy;
 
   // Events seen at the ports
   int detect_events;
@@ -475,6 +481,12 @@ module tb_acq_mf;
         SegPreamble: begin
           if (offset % (2 * spread) == 0)
             real_part = segment_amplitude[segment] * code_chip[(offset%period)/(2*spread)];
+        end
+        SegPair: begin
+          if (offset % period == pair_offset) begin
+            real_part = pair_i[(offset/period)%2];
+            imag_part = pair_q[(offset/period)%2];
+          end
         end
         default: begin
           if (offset % 16 == 0)
@@ -757,7 +769,9 @@ module tb_acq_mf;
       outcome_pass = 1'b1;
     end else begin
       lag_frequency(frequency, magnitude_sum, energy_sum);
-      outcome_pass = 512 * magnitude_sum >= longint'(TRN_ACQ_PRE_RATIO) * energy_sum;
+      outcome_pass = energy_sum >= PreEnergyFloor &&
+          512 * magnitude_sum >= longint'(TRN_ACQ_PRE_RATIO) * energy_sum;
+      if (model_candidates == 1) model_first_energy = energy_sum;
 
       // Count the tests decided within 1% of the limit
       if (100 * 512 * magnitude_sum >= 99 * longint'(TRN_ACQ_PRE_RATIO) * energy_sum &&
@@ -778,11 +792,13 @@ module tb_acq_mf;
       $display("mf:   model: carrier frequency %h, origin %h, one symbol passes", expect_frequency,
                expect_origin);
     end else begin
-      $display("mf:   model: carrier frequency %h, origin %h, preamble test %0d / %0d (ratio %.3f) %0s",
-               expect_frequency, expect_origin, 512 * magnitude_sum,
-               longint'(TRN_ACQ_PRE_RATIO) * energy_sum,
-               (energy_sum == 0) ? 0.0 : 2.0 * real'(magnitude_sum) / 1.64676 / real'(energy_sum),
-               outcome_pass ? "passes" : "fails");
+      $display(
+          "mf:   model: carrier frequency %h, origin %h, preamble test %0d / %0d (ratio %.3f, energy %0d) %0s",
+          expect_frequency, expect_origin, 512 * magnitude_sum,
+          longint'(TRN_ACQ_PRE_RATIO) * energy_sum,
+          (energy_sum == 0) ? 0.0 : 2.0 * real'(magnitude_sum) / 1.64676 / real'(energy_sum),
+          energy_sum, outcome_pass ? "passes" : (energy_sum < PreEnergyFloor) ?
+          "fails below the energy floor" : "fails");
     end
   endtask
 
@@ -1265,6 +1281,7 @@ module tb_acq_mf;
     model_candidates = 0;
     model_restarts = 0;
     model_near_limit = 0;
+    model_first_energy = -1;
     detect_events = 0;
     detect_cycle = 0;
     carrier_events = 0;
@@ -1304,25 +1321,36 @@ module tb_acq_mf;
 
   // Detection from synthetic search sums, then the carrier events
   task automatic run_detection(int length, bit s16, int position, bit periodic,
-                               int limit_permille = 0, bit tag_first = 1'b0);
+                               int limit_permille = 0, bit tag_first = 1'b0,
+                               int energy_aim = -1);
     int wait_cycles;
     int scale;
     int estimate;
     int margin;
     int begin_offset;
+    int chip;
+    bit exact;
+    exact = limit_permille != 0 || energy_aim >= 0;
     set_config(length, s16, rand_range(0, 15), 0);
+
+    // Give the newest tap a nonzero chip for a single pulse at the peak
+    if (energy_aim >= 0) begin
+      chip = $urandom_range(1) ? 1 : -1;
+      next_chip[length-1] = chip;
+      next_code[2*(length-1)+:2] = (chip > 0) ? TRN_TERN_PLUS : TRN_TERN_MINUS;
+    end
     detect_p = 2 * (s16 ? 16 : 4) * length;
     detect_leak = rand_range(0, 7);
     detect_k = (detect_leak == 0) ? 1 : detect_leak;
     detect_confirm = rand_range(0, 2);
-    detect_symbols_field = (limit_permille != 0) ? 2 : rand_range(0, 6);
+    detect_symbols_field = exact ? 2 : rand_range(0, 6);
     detect_symbols = (detect_symbols_field == 0) ? 1 : detect_symbols_field;
     detect_thr = $urandom_range(1) ? rand_range(128, 1024) : rand_range(1024, 4095);
     detect_recip = ((1 << 24) + detect_p / 2) / detect_p;
     detect_nco = int'($urandom_range(24'hFFFFFF));
     detect_peak_pass = rand_range(1, 3);
     detect_position = position;
-    detect_tie = ($urandom_range(1) && limit_permille == 0) ? rand_range(1, detect_p - 1) : 0;
+    detect_tie = ($urandom_range(1) && !exact) ? rand_range(1, detect_p - 1) : 0;
     for (int number = 0; number < 2; number++) begin
       detect_tag_pass[number] = 0;
       detect_tag_up[number] = $urandom_range(3) != 0;
@@ -1347,7 +1375,7 @@ module tb_acq_mf;
         5, 6, 7: detect_wobble[pass] = 1;
         default: detect_wobble[pass] = 0;
       endcase
-      if (limit_permille != 0) detect_wobble[pass] = 0;
+      if (exact) detect_wobble[pass] = 0;
     end
 
     // Hold the cluster at about half the lowest threshold, and let the peak cross in a few passes
@@ -1398,11 +1426,53 @@ module tb_acq_mf;
         $display("mf:   symbols alternate by %.4f for a test ratio of %0d/1000", segment_swing[0],
                  limit_permille);
       end
+
+      // Send one pulse per symbol at the peak, alternating between two outputs w whose energies
+      // add up to the aim, and nothing else
+      if (energy_aim >= 0) begin
+        case (energy_aim)
+          0: begin
+            pair_i = '{0, 0};
+            pair_q = '{0, 0};
+          end
+          1023: begin
+            pair_i = '{22, 17};
+            pair_q = '{5, 15};
+          end
+          1024: begin
+            pair_i = '{16, 16};
+            pair_q = '{16, -16};
+          end
+          default: check(1'b0, $sformatf("bench: no output pair for energy %0d", energy_aim));
+        endcase
+
+        // Scale by 2 and the chip, because w is a quarter of twice the tap 0 output
+        for (int parity = 0; parity < 2; parity++) begin
+          pair_i[parity] = 2 * chip * pair_i[parity];
+          pair_q[parity] = 2 * chip * pair_q[parity];
+        end
+        segment_kind[0] = SegPair;
+        segment_begin[0] = open_index - 32'(2 * detect_p);
+        segment_frequency[0] = 0.0;
+        pair_offset = ((position - 4) % detect_p + detect_p) % detect_p;
+        noise_level = 0;
+        $display("mf:   pulse pair (%0d, %0d) and (%0d, %0d) for an energy sum of %0d", pair_i[0],
+                 pair_q[0], pair_i[1], pair_q[1], energy_aim);
+      end
     end else begin
       stim = StimRandom;
     end
     wait_cycles = (detect_peak_pass + 24 + detect_symbols + 4) * (detect_p / 3 + 1) + 400;
     finish_detection(wait_cycles);
+    if (energy_aim >= 0) begin
+      check(model_first_energy == longint'(energy_aim), $sformatf(
+            "bench: energy sum %0d of the first candidate, aimed at %0d", model_first_energy,
+            energy_aim));
+      check((energy_aim >= PreEnergyFloor) ? (detector_state == DetDone && model_restarts == 0) :
+                (model_restarts >= 1 && model_restarts == model_candidates), $sformatf(
+            "bench: energy %0d gave %0d candidates and %0d restarts", energy_aim,
+            model_candidates, model_restarts));
+    end
     end_detection();
   endtask
 
@@ -1730,10 +1800,13 @@ module tb_acq_mf;
     run_frame(FrameNearStep, rand_range(16, 64), 1'b0, 0, rand_range(9, 15), 256, rand_range(-2, 2));
     run_frame(FrameNearStep, 31, 1'b0, 0, 12, 256, 248 + rand_range(-1, 1));
     run_frame(FrameOneSymbol, rand_range(16, 127), 1'b0, 0, rand_range(0, 1), 256);
-    run_detection(31, 1'b0, rand_range(0, 247), 1'b1, 601);
-    run_detection(rand_range(16, 64), 1'b0, rand_range(0, 127), 1'b1, 605);
-    run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511), 1'b1, 608);
-    run_detection(rand_range(16, 127), 1'b0, rand_range(0, 127), 1'b1, 612);
+    run_detection(31, 1'b0, rand_range(0, 247), 1'b1, 651);
+    run_detection(rand_range(16, 64), 1'b0, rand_range(0, 127), 1'b1, 655);
+    run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511), 1'b1, 658);
+    run_detection(rand_range(16, 127), 1'b0, rand_range(0, 127), 1'b1, 662);
+    run_detection(rand_range(16, 64), 1'b0, rand_range(0, 127), 1'b1, 0, 1'b0, 1023);
+    run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511), 1'b1, 0, 1'b0, 1024);
+    run_detection(rand_range(16, 127), 1'b0, rand_range(0, 127), 1'b1, 0, 1'b0, 0);
     run_frame(FrameStart, rand_range(16, 64), 1'b0, 0, rand_range(4, 9), 256);
     run_frame(FrameStop, rand_range(16, 64), 1'b0, 0, rand_range(4, 9), 256);
     test_end();
