@@ -55,7 +55,8 @@ module trn_acq_checker (
   localparam int FilterBound = 16256;
   localparam int NcoLead = 768;
   localparam int PeakLag = 4;
-  localparam int PreRatio = 253;
+  localparam int PreRatio = 274;
+  localparam longint EnergyFloor = 1024;
   localparam int LagWidth = 34;
   localparam int CordicWidth = 36;
   localparam int CordicSteps = 15;
@@ -199,7 +200,8 @@ module trn_acq_checker (
         ));
       end
       model_energy <= 64'(energy);
-      model_pass <= (symbols == 4'd1) || (magnitudes * 512 >= energy * PreRatio);
+      model_pass <= (symbols == 4'd1) ||
+          (energy >= EnergyFloor && magnitudes * 512 >= energy * PreRatio);
     end
   end
 

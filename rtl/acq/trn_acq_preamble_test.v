@@ -18,11 +18,10 @@ module trn_acq_preamble_test (
   `include "trn_acq_defs.vh"
 
   localparam integer SQUARE_W = 2 * TRN_MF_W - 1;
-  localparam integer GAP_W = ACQ_ENERGY_W + 8;
-  localparam integer RATIO_GAP_VALUE = 256 - TRN_ACQ_PRE_RATIO;
-  localparam [7:0] RATIO_GAP = RATIO_GAP_VALUE[7:0];
+  localparam integer PART_W = ACQ_ENERGY_W + 3;
   localparam integer LOW_W = ACQ_TEST_W / 2;
-  localparam [ACQ_TEST_W-ACQ_ENERGY_W-9:0] SCALE_PAD = 0;
+  // Nine bits hold every ratio from 1 to 511
+  localparam [8:0] RATIO = TRN_ACQ_PRE_RATIO[8:0];
 
   input wire clk;
   input wire rst_n;
@@ -38,8 +37,11 @@ module trn_acq_preamble_test (
 
   reg square_valid;
   reg [SQUARE_W-1:0] square;
-  reg [GAP_W-1:0] energy_gap;
+  reg [PART_W-1:0] part_low;
+  reg [PART_W-1:0] part_mid;
+  reg [PART_W-1:0] part_high;
   reg [ACQ_TEST_W-1:0] energy_scaled;
+  reg floor_met;
   reg high_above;
   reg high_equal;
   reg low_at_least;
@@ -49,6 +51,16 @@ module trn_acq_preamble_test (
   wire [2*TRN_MF_W-1:0] square_full;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ACQ_TEST_W-1:0] magnitude_scaled;
+
+  // Multiply by three bits of the ratio
+  function automatic [PART_W-1:0] times_digit;
+    input [ACQ_ENERGY_W-1:0] value;
+    input [2:0] digit;
+    begin
+      times_digit = ({PART_W{digit[0]}} & {3'b000, value}) +
+          ({PART_W{digit[1]}} & {2'b00, value, 1'b0}) + ({PART_W{digit[2]}} & {1'b0, value, 2'b00});
+    end
+  endfunction
 
   assign square_full = $signed(square_factor) * $signed(square_factor);
   assign magnitude_scaled = {magnitude_sum[ACQ_TEST_W-ACQ_TEST_SHIFT-1:0], {ACQ_TEST_SHIFT{1'b0}}};
@@ -80,14 +92,23 @@ module trn_acq_preamble_test (
     end
   end
 
-  // Scale the energy by the ratio as 256 W minus the small remainder, one add per stage
+  // Scale the energy by the ratio in octal digits, then add the digits. The energy is final
+  // before the first CORDIC starts, so the two stages settle long before the last magnitude.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      energy_gap <= {GAP_W{1'b0}};
+      part_low <= {PART_W{1'b0}};
+      part_mid <= {PART_W{1'b0}};
+      part_high <= {PART_W{1'b0}};
+      floor_met <= 1'b0;
       energy_scaled <= {ACQ_TEST_W{1'b0}};
     end else begin
-      energy_gap <= {8'd0, energy} * {{(GAP_W - 8) {1'b0}}, RATIO_GAP};
-      energy_scaled <= {SCALE_PAD, energy, 8'd0} - {{(ACQ_TEST_W - GAP_W) {1'b0}}, energy_gap};
+      part_low <= times_digit(energy, RATIO[2:0]);
+      part_mid <= times_digit(energy, RATIO[5:3]);
+      part_high <= times_digit(energy, RATIO[8:6]);
+      floor_met <= energy >= ACQ_TEST_FLOOR;
+      energy_scaled <= {{(ACQ_TEST_W - PART_W) {1'b0}}, part_low} +
+          {{(ACQ_TEST_W - PART_W - 3) {1'b0}}, part_mid, 3'b000} +
+          {{(ACQ_TEST_W - PART_W - 6) {1'b0}}, part_high, 6'b000000};
     end
   end
 
@@ -104,7 +125,7 @@ module trn_acq_preamble_test (
       high_equal <= magnitude_scaled[ACQ_TEST_W-1:LOW_W] == energy_scaled[ACQ_TEST_W-1:LOW_W];
       low_at_least <= magnitude_scaled[LOW_W-1:0] >= energy_scaled[LOW_W-1:0];
       negative <= magnitude_sum[ACQ_XSUM_W-1];
-      pass <= bypass || (!negative && (high_above || (high_equal && low_at_least)));
+      pass <= bypass || (floor_met && !negative && (high_above || (high_equal && low_at_least)));
     end
   end
 

@@ -69,6 +69,7 @@ localparam integer ACQ_ENERGY_W = 37;
 localparam integer ACQ_XSUM_W = 38;
 localparam integer ACQ_TEST_W = 47;
 localparam integer ACQ_TEST_SHIFT = 9;
+localparam [ACQ_ENERGY_W-1:0] ACQ_TEST_FLOOR = 37'd1024;
 localparam integer ACQ_OFFSET_W = 11;
 
 // Unit states
