@@ -67,7 +67,7 @@ You build and run it with these targets of ``dv/tb/Makefile``:
      - The test cases of set ``ci``, part of ``make test``
    * - ``make -f dv/tb/Makefile measure``
      - The 200-frame measurements, also part of ``make test``
-   * - ``make -f dv/tb/Makefile measure-acq``, ``measure-timing``, ``measure-sts``, ``measure-pld``, ``measure-cfo``
+   * - ``make -f dv/tb/Makefile measure-acq``, ``measure-timing``, ``measure-sts``, ``measure-pld``, ``measure-cfo``, ``measure-recovery``
      - One measurement each, also ``make measure-acq``, ``make measure-timing``, ``make measure-sts``, ``make measure-pld`` and ``make measure-cfo`` at the top level
    * - ``make -f dv/tb/Makefile dual``
      - The cases of set ``dual`` on the two-chain testbench (see Two-chain testbench), part of ``make test``
@@ -81,7 +81,7 @@ To run a single case, use ``build/venv/bin/python dv/tb/run_case.py dv/tests/cas
 Test flow
 ~~~~~~~~~
 
-A test case is a JSON file in ``dv/tests/cases``. It lists register values, testbench settings, checks and the stimulus segments, one per attempt. ``dv/tb/run_case.py`` generates the segments with ``dv/gen/trn_gen.py``, writes a command script for the testbench, runs the simulation, and judges the log against the generator's truth. It prints one ``PASS`` or ``FAIL`` line per case. By default each segment is played from the first sample of its attempt: the testbench arms the block, and the segment starts on the pins in the cycle ``TRN_ARM_LAT`` cycles after the arm write, so the truth is known relative to the arm time. Cases with their own command list (aborts, resets, RAM errors, automatic re-arm, a full output FIFO, CIR hold) place segments explicitly. Such a list can also change the ``m_axis_tready`` rate, arm with no stimulus, write an ``ARM`` that must be ignored, and poll a register until its masked value matches. It can place an abort or a reset a given number of cycles after the access phase of the last arm, hold an APB window read across a reset, read either window in random order with random ``paddr[1:0]`` and a gap between reads, check the ``irq`` pin, wait for a report with a given code, and clear ``IRQ_STATUS.SYNC`` with a time base sync placed a given number of cycles from the clear. A case can also have the runner draw random host traffic for every attempt (``host_traffic``) or sweep the whole register table (``register_sweep``). The expected report codes of such a case may name alternatives (``PATH_MISMATCH|STS_QUALITY``) and a code that repeats one or more times (``CIR_HELD+``).
+A test case is a JSON file in ``dv/tests/cases``. It lists register values, testbench settings, checks and the stimulus segments, one per attempt. ``dv/tb/run_case.py`` generates the segments with ``dv/gen/trn_gen.py``, writes a command script for the testbench, runs the simulation, and judges the log against the generator's truth. It prints one ``PASS`` or ``FAIL`` line per case. By default each segment is played from the first sample of its attempt: the testbench arms the block, and the segment starts on the pins in the cycle ``TRN_ARM_LAT`` cycles after the arm write, so the truth is known relative to the arm time. Cases with their own command list (aborts, resets, RAM errors, automatic re-arm, a full output FIFO, CIR hold) place segments explicitly. Such a list can also change the ``m_axis_tready`` rate, arm with no stimulus, write an ``ARM`` that must be ignored, and poll a register until its masked value matches. It can place an abort or a reset a given number of cycles after the access phase of the last arm, hold an APB window read across a reset, read either window in random order with random ``paddr[1:0]`` and a gap between reads, check the ``irq`` pin, wait for a report with a given code, and clear ``IRQ_STATUS.SYNC`` with a time base sync placed a given number of cycles from the clear. A case can also have the runner draw random host traffic for every attempt (``host_traffic``) or sweep the whole register table (``register_sweep``). The expected report codes of such a case may name alternatives (``PATH_MISMATCH|STS_QUALITY``), a code that repeats one or more times (``CIR_HELD+``) and codes that repeat any number of times, none included (``SFD_TIMEOUT|ACQ_TIMEOUT*``). The step ``load_next N`` writes the registers of the next frame of segment ``N`` (see Stimulus) without a commit, and it returns every register that only the first frame's attempt changed to the case value. With ``commit_on_error 1`` the testbench acts as a host that writes ``STS_COMMIT`` as soon as word 0 of an error report other than ``TRN_ERR_ABORTED`` is taken from the stream (two cycles later with ``m_axis_tready`` high, so in ``E+5``). The automatic re-arm in ``E+18`` therefore copies a fresh set, and every re-armed attempt can receive the next frame. ``wait_play`` waits until the segment on the pins has ended, and ``drain`` until every report has been scored.
 
 Stimulus
 ~~~~~~~~
@@ -115,6 +115,8 @@ The generator builds frames as the frame format specification defines them, with
      - ``early_copy`` adds the preamble and SFD once more on a single path ``distance_m`` (3 m by default, 9.99 samples) ahead of the first path, ``gain_db`` relative to it, with its own phase and no STS. With ``parts`` set to ``preamble`` the copy stops before the SFD
    * - Code registers
      - ``zero_chips_as_10`` writes the listed zero chips of the code, or ``all`` of them, as 10 in ``CODE0`` to ``CODE7`` instead of 00. Both read as a zero chip
+   * - Next frame
+     - ``next`` places a second frame of its own configuration, key and counter in the same segment, ``after`` samples after the last pulse of the first frame (the last STS pulse, or the last payload pulse), with its own channel and phase and the amplitude of the first frame unless it gives one. The noise covers both frames, and the segment is lengthened to hold the next frame and a tail of ``3P``. A ``random`` field named ``next.after`` draws that distance. A first frame with a negative ``delay`` starts before the segment, so the attempt is armed in the middle of that frame. The truth gives the next frame's first path, marker and registers under ``next``. ``post`` lists symbols that the first frame sends after its SFD, so ``[1, 1, 1]`` sends three more preamble symbols before the gap and the STS
    * - Payload
      - ``payload`` (a list of data octets, or a count of random ones) sends a payload after the STS with ``burst`` pulses per coded bit, through the same channel, carrier offset and drift as the rest of the frame. ``length_octet`` sends another length octet than the data imply, and ``crc_error`` is XORed into the CRC that is sent. ``rx_payload`` sets ``PLD_EN`` of the receiver apart from what the frame carries. A segment entry can also draw a field from a list with ``choose`` and an integer from a range with ``random_int``, once per repeat, from the case seed. The truth lists the data octets, the length octet and the CRC sent
 
@@ -280,6 +282,21 @@ Test plan
    * - ``rearm_errors``
      - ci
      - Automatic re-arm after an acquisition timeout, an SFD timeout, a false SFD and a RAM error, each within 64 cycles and each followed by a good frame that the re-armed attempt acquires
+   * - ``false_sfd_next_frame``
+     - ci
+     - L = 31, S = 4 with the code -0000+0-0+++0+-000+-+++00-+0-00, a 1,024-pulse STS, ``FP_NOISE`` 0x0005007C, ``ACQ_TIMEOUT`` 40 and ``AUTO_REARM``, the AGC off, pulse peak 12 and 0.7 rms of noise per rail on one path. A frame whose SFD is followed by three more preamble symbols ends in the false SFD near sample 8,690 of its preamble, and the re-arm comes with the gap and all of its STS (samples 9,704 to 26,072) on the air. The host commits the next frame's set on word 0 of every error report. The next frame starts at sample 27,602, 1,530 samples after the last STS pulse, with its SFD at samples 33,554 to 35,538. The reports between the two may be any error codes, but the last must be the next frame's success, with its timestamp within 15 cm of its marker, every report equal to the model and every re-arm within 61 cycles of word 0 of the error report
+   * - ``sfd_timeout_next_frame``
+     - ci
+     - The same configuration with ``SFD_CFG.TIMEOUT`` one symbol short of the pass in which the model declares the SFD of the first frame, so that the attempt ends in the SFD timeout and re-arms with its STS still on the air. ``load_next`` restores the timeout for the re-armed attempts. The next frame starts 1,500 samples after the last STS pulse and must be received as above
+   * - ``arm_in_sts_next_frame``
+     - ci
+     - The host arms the receiver 8,000 samples after the first STS pulse of a frame of the same configuration, and the next frame starts 1,500 samples after the last STS pulse of that frame. It must be received with its timestamp within 15 cm of its marker and every report equal to the model
+   * - ``sts_error_payload_next_frame``
+     - ci
+     - A frame with a 127-octet payload at one pulse per bit under a wrong key, received with ``PLD_EN`` clear, ends in the STS quality or path mismatch error after its STS, and the re-arm comes with its payload (about 33,500 samples of pulses) on the air. The next frame, with no payload, starts 1,500 samples after the last payload pulse and must be received as above
+   * - ``measure_next_frame_1500``, ``measure_next_frame_8000``, ``measure_next_frame_14000``, ``measure_next_frame_1500_sfd24``, ``measure_next_frame_1500_mag5``
+     - measure-recovery
+     - The next frame after a false SFD, 40 draws each (see Next frame after a failed one)
    * - ``reset_traffic``
      - ci
      - Reset while a report leaves at 10% ready and in mid-attempt, an APB read completing in the first cycle after reset (setup phase in the first cycle, and setup phase in the last reset cycle), then normal attempts
@@ -856,6 +873,35 @@ Every clean frame of the sweeps ends in success. The copies that pass end in suc
 
 The STS CIR of these frames, read from the model, shows two causes. The cross term of a path at a lag of one pulse or more is a real multiple of the channel tap, because the polarities are real, so its magnitude is half-normal and exceeds three times its mean far more often than the complex noise that ``PATH_MULT`` was set from. The two path taps also lie in rows of different level when a pulse falls near one sample, and the mean over both rows then puts the threshold near 1.5 times the level of the stronger row. In segment 4 of ``sweep_sts_early_copy_strong_multipath`` (ratio 5, 16 samples ahead), for example, the path tap holds about 1,410, its own row about 560 and the other row about 330 on average, so the tap passes 3.0 times the mean of the 16 reference taps but not 3.0 times the mean of its own row.
 
+Next frame after a failed one
+-----------------------------
+
+``make -f dv/tb/Makefile measure-recovery`` measures the recovery target on the input of ``false_sfd_next_frame``. Each of its five cases draws 40 segments, each with a failed frame at a delay of 100 to 348 samples after the arm and the next frame a given distance (plus up to one sample) after the last STS pulse of the failed frame. Every draw is armed by the host with ``AUTO_REARM`` set, and the host commits the next frame's set on every error report. When the segment has ended, the testbench waits 1,500 cycles, clears ``AUTO_REARM`` and aborts a running attempt, so that the next draw starts from an arm of its own. A draw counts as missed when none of its reports is a success with a timestamp within 30 cm of the next frame's marker. The target is the requirement that every error path acquires the next frame, so a case fails when it misses one. Every report that is not aborted is compared with the model, as in every case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Next frame after the last STS pulse
+     - Registers apart from those of ``false_sfd_next_frame``
+   * - ``measure_next_frame_1500``
+     - 1,500 samples
+     - None
+   * - ``measure_next_frame_8000``
+     - 8,000 samples
+     - None
+   * - ``measure_next_frame_14000``
+     - 14,000 samples
+     - None
+   * - ``measure_next_frame_1500_sfd24``
+     - 1,500 samples
+     - ``SFD_CFG`` 0x00002018 (``TIMEOUT`` 24)
+   * - ``measure_next_frame_1500_mag5``
+     - 1,500 samples
+     - ``ACQ_CFG`` 0x00081055 (``MAG_SHIFT`` 5)
+
+Each case prints one line of the form ``next frame missed M of 40 at D samples``, followed by the report codes over its draws.
+
 Accumulated SNR and the detector
 --------------------------------
 
@@ -1004,6 +1050,9 @@ These results were taken from runs of this release and earlier ones, as each row
    * - Re-arm after an error
      - ``make -f dv/tb/Makefile ci``
      - 14 cycles after the first word of the error report for each of the four errors of ``rearm_errors``. 18 cycles after the outcome for each of the six acquisition timeouts of ``rearm_fifo_room`` whose report fits in the FIFO, and 1,045 cycles for the seventh, which waits for room until ``m_axis_tready`` returns
+   * - Next frame after a failed one
+     - ``make -f dv/tb/Makefile ci``, ``make -f dv/tb/Makefile measure-recovery``
+     - Run on the RTL and model before the preamble test of the acquisition specification, where each case fails. ``false_sfd_next_frame`` gives the false SFD near sample 8,693, an SFD timeout of the re-armed attempt near sample 25,319 after it took the STS for a preamble, an STS quality error of the attempt re-armed at sample 25,370, which loaded a wrong carrier word and declared an SFD inside the next frame's STS, and two acquisition timeouts, so the next frame is missed. ``sfd_timeout_next_frame``, ``arm_in_sts_next_frame`` and ``sts_error_payload_next_frame`` miss it as well, every report equal to the model. The measurement misses the next frame in 38 of 40 draws at 1,500 samples, 35 of 40 at 8,000, 3 of 40 at 14,000, 39 of 40 at 1,500 with ``SFD_CFG.TIMEOUT`` 24 and 38 of 40 at 1,500 with ``MAG_SHIFT`` 5, every report that is not aborted equal to the model. The five cases took 177 s two at a time (304 s of simulation)
    * - Abort to idle
      - ``make -f dv/tb/Makefile ci``
      - 4 cycles in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS`` (``abort_states``), and 4 cycles with the FIFO full and the writer waiting (``fifo_wait_abort``), where all 15 packets complete once ``m_axis_tready`` returns
@@ -1107,7 +1156,7 @@ Every attempt runs random samples, a transmitted code, extreme values, single pu
 CIR RAM pipeline
 ~~~~~~~~~~~~~~~~
 
-The bench acts as the acquisition unit. It presents three matched filter outputs and magnitudes per cycle with their index and time base, sends ``acq_coh_start``, gain tags, slips and read requests, and plants bit errors with ``inject_flip``. Its model follows the accumulator specification output by output: search sums with the leak shift, coherent passes with the pending scale, the pending slip and saturation, the symbol metric with exact 128-bit division, commit and discard, the peak tap (``P/4`` until ``N`` reaches 4), tracking, freeze, SFD detection and rejection, the two test passes, the rescale pass, and the contents of both RAM sets. Every returned search sum is checked to arrive exactly 10 cycles after its output, and every event within 20 cycles of the end of its pass. Committed CIRs are read back through both read ports. The configuration ports are scrambled after ``seq_start``, because the unit must keep its own copy. Coherent passes carry a channel of one strong path with a few echoes times a symbol of +1, -1 or 0, plus noise, and the channel moves by one sample with every slip.
+The bench acts as the acquisition unit. It presents three matched filter outputs and magnitudes per cycle with their index and time base, sends ``acq_srch_restart``, ``acq_coh_start``, gain tags, slips and read requests, and plants bit errors with ``inject_flip``. Its model follows the accumulator specification output by output: search sums with the leak shift, the search origin and its restarts, coherent passes with the pending scale, the pending slip and saturation, the symbol metric with exact 128-bit division, commit and discard, the peak tap (``P/4`` until ``N`` reaches 4), tracking, freeze, SFD detection and rejection, the two test passes, the rescale pass, and the contents of both RAM sets. Every returned search sum is checked to arrive exactly 10 cycles after its output, and every event within 20 cycles of the end of its pass. A restart is sent a chosen number of cycles ahead of its origin output, never fewer than 32, and its origin is always ``O + m*P``, so the model expects pass 0 from that output on and the old passes before it. The model takes a restart only while the attempt is in search, that is after ``seq_start`` and before an ``acq_coh_start`` that is taken, and ``seq_start``, ``seq_stop`` and reset drop a restart whose origin has not yet been reached. Committed CIRs are read back through both read ports. The configuration ports are scrambled after ``seq_start``, because the unit must keep its own copy. Coherent passes carry a channel of one strong path with a few echoes times a symbol of +1, -1 or 0, plus noise, and the channel moves by one sample with every slip.
 
 .. list-table::
    :header-rows: 1
@@ -1115,7 +1164,7 @@ The bench acts as the acquisition unit. It presents three matched filter outputs
    * - Test
      - Stimulus and checks
    * - ``unit_cirram_search``
-     - Search from the first cycle after reset, restarts with new ``P`` and ``k`` (0 taken as 1), random magnitudes
+     - Search from the first cycle after reset, new attempts with new ``P`` and ``k`` (0 taken as 1), random magnitudes
    * - ``unit_cirram_search_ceiling``
      - 1,200 passes of full-scale magnitudes with ``k = 7``
    * - ``unit_cirram_clean_*``
@@ -1144,6 +1193,20 @@ The bench acts as the acquisition unit. It presents three matched filter outputs
      - ``seq_stop`` and reset in mid accumulation, then a full attempt
    * - ``unit_cirram_read_after_done``
      - The first first-path read after every ``pac_done``, which must take exactly 3 cycles
+   * - ``unit_cirram_restart_search``
+     - Six attempts with random ``L``, ``S`` and ``k``, each with one to four restarts 32 to ``32 + P/3`` cycles ahead (the first exactly 32), origins in every lane of a cycle (checked), and some origins one pass after the previous one, so that no pass reads
+   * - ``unit_cirram_restart_coherent``
+     - Coherent start after one restart and after two restarts (with a gain step in accumulation), each to ``pac_done`` and a readback, and a restart whose origin comes after ``acq_coh_start``, which must not act
+   * - ``unit_cirram_restart_ignored``
+     - Restarts in accumulation, one on the search grid and one on a coherent pass start, and after ``pac_done``, which must change no sum, outcome or set
+   * - ``unit_cirram_restart_rearm``
+     - A restart whose origin falls in the search of the next attempt, which starts before that origin with ``seq_start`` alone, after ``seq_stop`` or after a reset, and a restart while idle with its origin in the next search
+   * - ``unit_cirram_restart_hold``
+     - Two restarts in a search with ``seq_cir_hold`` set, after an ignored ``acq_coh_start``, with window reads of the held CIR during the search and a readback after it
+   * - ``unit_cirram_restart_ram``
+     - A double-bit and a single-bit error in words that pass 0 of a new origin overwrites (no ``pac_error``, no ``pac_corrected``), a double-bit error that its pass 1 reads, and one that an old pass reads between the restart and its origin (both ``TRN_ERR_RAM``)
+   * - ``unit_cirram_restart_random``
+     - Six attempts drawn as in ``unit_cirram_random``, each with one or two restarts at random leads before the coherent start
    * - ``unit_cirram_checker``, ``unit_cirram_checker_live``, ``unit_cirram_assertions``
      - The bound ``trn_pac_checker`` sees the pipeline at full load, fires on a forced bank clash, and stays silent in the normal runs
 

@@ -13,6 +13,8 @@ module trn_pac_pass (
     in_time,
     acq_coh_start,
     acq_coh_origin,
+    acq_srch_restart,
+    acq_srch_origin,
     fe_slip_valid,
     fe_slip_late,
     fe_slip_index,
@@ -56,6 +58,7 @@ module trn_pac_pass (
     next_count,
     next_set,
     srch_first,
+    srch_restart,
     cur_par,
     cur_read,
     cur_rset,
@@ -110,6 +113,8 @@ module trn_pac_pass (
   input wire [TRN_TIME_W-1:0] in_time;
   input wire acq_coh_start;
   input wire [TRN_INDEX_W-1:0] acq_coh_origin;
+  input wire acq_srch_restart;
+  input wire [TRN_INDEX_W-1:0] acq_srch_origin;
   input wire fe_slip_valid;
   input wire fe_slip_late;
   input wire [TRN_INDEX_W-1:0] fe_slip_index;
@@ -152,7 +157,8 @@ module trn_pac_pass (
   output wire next_shift;
   output wire [TRN_PAC_N_W-1:0] next_count;
   output wire next_set;
-  output reg srch_first;
+  output wire srch_first;
+  output wire srch_restart;
   output reg cur_par;
   output reg cur_read;
   output reg cur_rset;
@@ -197,6 +203,9 @@ module trn_pac_pass (
   reg erased_hit;
   reg level_due;
 
+  // Search pass boundary
+  wire srch_step;
+
   // Last drift event
   reg [TRN_PAC_DRIFT_W-1:0] drift_hold_frac;
   reg [TRN_INDEX_W-1:0] drift_hold_index;
@@ -237,6 +246,7 @@ module trn_pac_pass (
   assign v_last = v_diff + 32'd2;
   assign boundary = stream_mode & ~u_last[TRN_INDEX_W-1];
   assign coh_boundary = boundary & (mode == TRN_MODE_COHERENT);
+  assign srch_step = boundary & (mode == TRN_MODE_SEARCH) & ~acq_coh_start;
   assign first_begin = (mode == TRN_MODE_COHERENT) & ~pass_begun & ~v_last[TRN_INDEX_W-1];
   assign test_end = coh_boundary & sfd_found & cur_test_last;
 
@@ -281,6 +291,19 @@ module trn_pac_pass (
       .head_valid(slip_head_valid),
       .head_index(slip_head_index),
       .head_late (slip_head_late)
+  );
+
+  trn_pac_restart u_restart (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .seq_start       (seq_start),
+      .search          (mode == TRN_MODE_SEARCH),
+      .step            (srch_step),
+      .acq_srch_restart(acq_srch_restart),
+      .acq_srch_origin (acq_srch_origin),
+      .pass_end        (pass_end),
+      .srch_first      (srch_first),
+      .srch_restart    (srch_restart)
   );
 
   trn_pac_commit u_commit (
@@ -356,7 +379,6 @@ module trn_pac_pass (
       pass_time <= {TRN_TIME_W{1'b0}};
       pass_drift <= {TRN_PAC_DRIFT_W{1'b0}};
       pass_begun <= 1'b0;
-      srch_first <= 1'b0;
       cur_par <= 1'b0;
       cur_read <= 1'b0;
       cur_rset <= 1'b0;
@@ -390,7 +412,6 @@ module trn_pac_pass (
         mode <= TRN_MODE_SEARCH;
         pass_start <= seq_arm_index + {21'd0, start_len};
         pass_end <= seq_arm_index + {20'd0, start_len, 1'b0};
-        srch_first <= 1'b1;
         cur_par <= 1'b0;
         pass_begun <= 1'b0;
         pass_count <= {TRN_PAC_PASS_W{1'b0}};
@@ -451,10 +472,9 @@ module trn_pac_pass (
         end
 
         // Search pass boundary
-        if (boundary && (mode == TRN_MODE_SEARCH) && !acq_coh_start) begin
+        if (srch_step) begin
           pass_start <= pass_end;
           pass_end <= pass_end + {21'd0, pass_len};
-          srch_first <= 1'b0;
           cur_par <= ~cur_par;
         end
 
