@@ -773,8 +773,9 @@ module tb_acq_mf;
           512 * magnitude_sum >= longint'(TRN_ACQ_PRE_RATIO) * energy_sum;
       if (model_candidates == 1) model_first_energy = energy_sum;
 
-      // Count the tests decided within 1% of the limit
-      if (100 * 512 * magnitude_sum >= 99 * longint'(TRN_ACQ_PRE_RATIO) * energy_sum &&
+      // Count the tests above the floor decided within 1% of the limit
+      if (energy_sum >= PreEnergyFloor &&
+          100 * 512 * magnitude_sum >= 99 * longint'(TRN_ACQ_PRE_RATIO) * energy_sum &&
           100 * 512 * magnitude_sum <= 101 * longint'(TRN_ACQ_PRE_RATIO) * energy_sum) begin
         model_near_limit++;
       end
@@ -1469,7 +1470,7 @@ module tb_acq_mf;
             "bench: energy sum %0d of the first candidate, aimed at %0d", model_first_energy,
             energy_aim));
       check((energy_aim >= PreEnergyFloor) ? (detector_state == DetDone && model_restarts == 0) :
-                (model_restarts >= 1 && model_restarts == model_candidates), $sformatf(
+                (model_restarts >= 1 && detector_state != DetDone), $sformatf(
             "bench: energy %0d gave %0d candidates and %0d restarts", energy_aim,
             model_candidates, model_restarts));
     end
@@ -1800,10 +1801,10 @@ module tb_acq_mf;
     run_frame(FrameNearStep, rand_range(16, 64), 1'b0, 0, rand_range(9, 15), 256, rand_range(-2, 2));
     run_frame(FrameNearStep, 31, 1'b0, 0, 12, 256, 248 + rand_range(-1, 1));
     run_frame(FrameOneSymbol, rand_range(16, 127), 1'b0, 0, rand_range(0, 1), 256);
-    run_detection(31, 1'b0, rand_range(0, 247), 1'b1, 651);
-    run_detection(rand_range(16, 64), 1'b0, rand_range(0, 127), 1'b1, 655);
-    run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511), 1'b1, 658);
-    run_detection(rand_range(16, 127), 1'b0, rand_range(0, 127), 1'b1, 662);
+    run_detection(31, 1'b0, rand_range(0, 247), 1'b1, 645);
+    run_detection(rand_range(16, 64), 1'b0, rand_range(0, 127), 1'b1, 648);
+    run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511), 1'b1, 651);
+    run_detection(rand_range(16, 127), 1'b0, rand_range(0, 127), 1'b1, 654);
     run_detection(rand_range(16, 64), 1'b0, rand_range(0, 127), 1'b1, 0, 1'b0, 1023);
     run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511), 1'b1, 0, 1'b0, 1024);
     run_detection(rand_range(16, 127), 1'b0, rand_range(0, 127), 1'b1, 0, 1'b0, 0);
