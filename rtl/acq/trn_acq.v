@@ -142,7 +142,9 @@ module trn_acq (
   wire [ACQ_PASS_W-1:0] floor_pass;
   wire floor_valid;
   wire tag_enable;
-  reg [ACQ_P_W-1:0] restart_span;
+  wire attempt_s16;
+  wire [ACQ_P_W-1:0] attempt_period;
+  wire [ACQ_P_W-1:0] restart_span;
   wire candidate;
   wire [TRN_INDEX_W-1:0] candidate_index;
   wire [TRN_POS_W-1:0] candidate_pos;
@@ -172,7 +174,7 @@ module trn_acq (
       open_index <= {TRN_INDEX_W{1'b0}};
     end else begin
       setup_go   <= seq_start;
-      open_index <= arm_index + {{(TRN_INDEX_W - ACQ_P_W) {1'b0}}, period};
+      open_index <= arm_index + {{(TRN_INDEX_W - ACQ_P_W) {1'b0}}, attempt_period};
       if (seq_start) begin
         acq_state <= ACQ_ST_SETUP;
         arm_index <= seq_arm_index;
@@ -204,14 +206,15 @@ module trn_acq (
     end
   end
 
+  // Take L and S from the configuration ports while setup registers them. A tag in the cycle
+  // after seq_start must already see the new symbol length, or its restart index is wrong.
+  assign attempt_s16 = setup_go ? cfg_frame_s16 : s16;
+  assign attempt_period = !setup_go ? period : cfg_frame_s16 ?
+      {cfg_frame_l[TRN_L_W-2:0], 5'd0} : {1'b0, cfg_frame_l, 3'd0};
+
   // Distance from a gain tag to the first magnitude whose inputs all follow it
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      restart_span <= {ACQ_P_W{1'b0}};
-    end else begin
-      restart_span <= period - (s16 ? 11'd32 : 11'd8) + ACQ_RESTART_EXTRA[ACQ_P_W-1:0];
-    end
-  end
+  assign restart_span = attempt_period - (attempt_s16 ? 11'd32 : 11'd8) +
+      ACQ_RESTART_EXTRA[ACQ_P_W-1:0];
 
   // Coefficients for the attempt
   trn_acq_setup setup (
