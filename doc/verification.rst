@@ -1147,7 +1147,7 @@ Each frame attempt also checks that its stimulus reached its aim (for example tw
    * - ``unit_mf_tag_start``
      - Four attempts with synthetic sums and periodic samples. The second and fourth get one up step in the cycle after ``seq_start``, each after an attempt with another ``L`` or ``S`` (``L`` = 127 before 16, and ``L`` = 32 with ``S = 16`` before 16 to 40 with ``S = 4``), so that ``R`` must be formed with the configuration of the new attempt
    * - ``unit_mf_restart``
-     - Twelve attempts with accumulated sums. Every sample carries triangular noise of 8 to 16 LSB per rail, each signal a carrier offset of up to 3.2e-4 turn per sample (320 kHz), and ``MAG_SHIFT`` is set for a mean noise magnitude of 400 to 800. The signals are a preamble of the attempt code with one pulse per chip and STS pulses of random sign every 16 samples. The attempts are two preambles (``N`` = 8, and 2 to 15 with ``S = 16``), two STS bursts of 40 symbols that must give at least two restarts, two STS bursts of 14 symbols followed 1,500 samples later by a preamble that must be detected after a restart, noise alone with ``THR`` below 0.45, two STS bursts with one up step whose ``R`` lies within 2 samples of ``O_r`` or ``P - 1`` to ``P + 1`` samples after it, an STS burst with ``N = 1`` that must be detected, and two STS bursts whose first candidate is still under test when ``seq_start`` starts the next attempt or ``seq_stop`` ends it, after which no event of that attempt may appear. In every third seed the sample index wraps at 2^32 early in this test. Four more attempts use synthetic sums with ``N = 2`` and a random pattern that repeats with the symbol, scaled by ``1 + r`` and ``1 - r`` on alternate symbols, so that the single product gives a test ratio of ``(1 - r^2) / (1 + r^2)``. The targets of 0.645 to 0.654 lie on both sides of the limit of 0.650. In ``make -f dv/unit/mf/Makefile run`` with seeds 1 to 3 they gave 21 candidates with ratios from 0.52 to 0.78, of which 9 lie within 1% of the limit and 13 fail, one of them by the energy floor. Three attempts use synthetic sums with ``N = 2`` and one pulse per symbol on the newest tap at the peak, with no noise and no carrier offset, so that the outputs ``w`` at ``t[2]`` and ``t[3]`` are set exactly. The pairs (22, 5) and (17, 15) give a sum of ``W[D]`` of 1,023 at a ratio of almost 1, and the candidate must fail and restart the search. The pairs (16, 16) and (16, -16) give 1,024, and the candidate must pass. The third attempt sends zero samples, so that every output and both sums of the test are zero, and its candidates must fail. The bench checks that the first candidate of each of the three has the energy sum it aims at. The STS attempts use ``N`` = 9 to 15 and the noise attempt 8 to 15, so that few of their candidates pass. The two ended attempts use 4 to 9
+     - Twelve attempts with accumulated sums. Every sample carries triangular noise of 8 to 16 LSB per rail, each signal a carrier offset of up to 3.2e-4 turn per sample (320 kHz), and ``MAG_SHIFT`` is set for a mean noise magnitude of 400 to 800. The signals are a preamble of the attempt code with one pulse per chip and STS pulses of random sign every 16 samples. The attempts are two preambles (``N`` = 8, and 2 to 15 with ``S = 16``), two STS bursts of 40 symbols that must give at least two restarts, two STS bursts of 14 symbols followed 1,500 samples later by a preamble that must be detected after a restart, noise alone with ``THR`` below 0.45, two STS bursts with one up step whose ``R`` lies within 2 samples of ``O_r`` or ``P - 1`` to ``P + 1`` samples after it, an STS burst with ``N = 1`` that must be detected, and two STS bursts whose first candidate is still under test when ``seq_start`` starts the next attempt or ``seq_stop`` ends it, after which no event of that attempt may appear. In every third seed the sample index wraps at 2^32 early in this test. Four more attempts use synthetic sums with ``N = 2`` and a random pattern that repeats with the symbol, scaled by ``1 + r`` and ``1 - r`` on alternate symbols, so that the single product gives a test ratio of ``(1 - r^2) / (1 + r^2)``. The targets of 0.645 to 0.654 lie on both sides of the limit of 0.650. In ``make -f dv/unit/mf/Makefile run`` with seeds 1 to 3 they gave 27 candidates with ratios from 0.58 to 0.72, of which 9 lie within 1% of the limit and 21 fail, two of them by the energy floor. Three attempts use synthetic sums with ``N = 2`` and one pulse per symbol on the newest tap at the peak, with no noise and no carrier offset, so that the outputs ``w`` at ``t[2]`` and ``t[3]`` are set exactly. The pairs (22, 5) and (17, 15) give a sum of ``W[D]`` of 1,023 at a ratio of almost 1, and the candidate must fail and restart the search. The pairs (16, 16) and (16, -16) give 1,024, and the candidate must pass. The third attempt sends zero samples, so that every output and both sums of the test are zero, and its candidates must fail. The bench checks that the first candidate of each of the three has the energy sum it aims at. The STS attempts use ``N`` = 9 to 15 and the noise attempt 8 to 15, so that few of their candidates pass. The two ended attempts use 4 to 9
    * - ``unit_mf_edges``
      - The cycle after every ``seq_start`` and ``seq_stop`` of the run, collected from the tests above
 
@@ -1244,7 +1244,7 @@ Unit results
    * - Bench
      - Result with seeds 1, 2 and 3
    * - Matched filter
-     - 30 tests in ``make -f dv/unit/mf/Makefile run``. ``unit_mf_tag_start`` fails on every seed and is listed in the known failures, and the other 27 pass. Seeds 4 to 6 give the same result
+     - 30 tests in ``make -f dv/unit/mf/Makefile run``, all pass (also on seeds 4 to 6)
    * - CIR RAM pipeline
      - 67 tests, all pass (also on seeds 4 to 12). Over seeds 1 to 12 the pipeline took 63 late and 80 early slips and ran 27 rescale passes with every tap exact
    * - Viterbi decoder
