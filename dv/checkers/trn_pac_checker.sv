@@ -25,6 +25,15 @@ module trn_pac_checker (
     input logic port_set,
     input logic dec_missing,
     input logic commit,
+    input logic attempt,
+    input logic boundary,
+    input logic erased_now,
+    input logic cur_wait,
+    input logic level_hit,
+    input logic sfd_clear,
+    input logic sfd_push,
+    input logic sfd_declare,
+    input logic sfd_lost,
     input logic peak_par,
     input logic cur_par,
     input logic met_dec_plus,
@@ -50,8 +59,10 @@ module trn_pac_checker (
     input logic pac_win_valid
 );
 
+  localparam logic [3:0] ErrSfdTimeout = 4'd2;
   localparam logic [3:0] ErrRam = 4'd4;
   localparam logic [1:0] ModeSearch = 2'd1;
+  localparam logic [1:0] ModeCoherent = 2'd2;
   localparam int LaneW = 31;
   localparam int LaneValid = 0;
   localparam int LaneRead = 1;
@@ -192,6 +203,56 @@ module trn_pac_checker (
   a_srch_position :
   assert property (@(posedge clk) disable iff (!rst_n) lane_tap_bad == 3'd0);
 
+  // Follow the preamble check of the passes up to the SFD
+  logic sfd_seen;
+  logic pass_miss;
+  logic [2:0] miss_stage;
+  logic miss_now;
+  logic miss_counted;
+
+  assign miss_now = miss_stage[2] && !sfd_declare;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfd_seen <= 1'b0;
+      pass_miss <= 1'b0;
+      miss_stage <= '0;
+      miss_counted <= 1'b0;
+    end else begin
+      if (seq_start) begin
+        sfd_seen <= 1'b0;
+      end else if (pac_sfd) begin
+        sfd_seen <= 1'b1;
+      end
+
+      // Note the conditions of the ending pass that are known at its end
+      if (boundary && mode == ModeCoherent && !sfd_seen) begin
+        pass_miss <= pac_symbols == 16'd1 && !erased_now && !cur_wait && !commit;
+      end
+
+      // Follow its result through the SFD detector, a level pass is never a miss
+      miss_stage[0] <= sfd_push && pass_miss && !level_hit && !sfd_clear;
+      miss_stage[1] <= miss_stage[0] && !sfd_clear;
+      miss_stage[2] <= miss_stage[1] && !sfd_clear;
+
+      if (sfd_clear) begin
+        miss_counted <= 1'b0;
+      end else if (miss_now) begin
+        miss_counted <= 1'b1;
+      end
+    end
+  end
+
+  // The second miss of an attempt ends it, and no pass counts once two symbols are committed
+  a_miss_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) sfd_lost == (miss_now && miss_counted));
+  a_miss_single_ref :
+  assert property (@(posedge clk) disable iff (!rst_n) sfd_lost |-> pac_symbols == 16'd1);
+  a_miss_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sfd_lost && attempt && !error_seen && !pac_error && !seq_start && !seq_stop |=>
+      pac_error && (pac_error_code == ErrSfdTimeout || pac_error_code == ErrRam));
+
   // Reads and writes of one cycle use different banks
   a_bank_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n) !bank_clash);
@@ -306,6 +367,15 @@ bind trn_pac trn_pac_checker u_pac_checker (
     .port_set        (port_set),
     .dec_missing     (dec_missing),
     .commit          (u_ctrl.commit),
+    .attempt         (u_ctrl.attempt),
+    .boundary        (u_ctrl.boundary),
+    .erased_now      (u_ctrl.erased_now),
+    .cur_wait        (u_ctrl.cur_wait),
+    .level_hit       (u_ctrl.level_hit),
+    .sfd_clear       (sfd_clear),
+    .sfd_push        (sfd_push),
+    .sfd_declare     (sfd_declare),
+    .sfd_lost        (sfd_lost),
     .peak_par        (rmw_peak_par),
     .cur_par         (u_ctrl.cur_par),
     .met_dec_plus    (met_dec_plus),

@@ -9,6 +9,7 @@ module trn_pac_cover (
     input logic [11:0] cfg_sfd_timeout,
     input logic acq_coh_start,
     input logic [31:0] acq_coh_origin,
+    input logic [31:0] acq_mf_index,
     input logic pac_sfd,
     input logic [31:0] pac_sfd_index,
     input logic pac_done,
@@ -80,6 +81,12 @@ module trn_pac_cover (
   cover property (@(posedge clk) disable iff (!rst_n)
       pac_sfd && phase == PhaseCoherent && sfd_pass == int'(cfg_sfd_timeout));
 
+  // An attempt ended by the preamble check, an SFD timeout before pass TIMEOUT can end
+  c_sfd_preamble_miss :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pac_error && pac_error_code == TRN_ERR_SFD_TIMEOUT && phase == PhaseCoherent &&
+      $signed(acq_mf_index - origin) < int'(cfg_sfd_timeout) * period);
+
   // Uncorrectable words on every reader
   c_ram_double_search :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -110,6 +117,7 @@ bind trn_pac trn_pac_cover u_trn_pac_cover (
     .cfg_sfd_timeout(cfg_sfd_timeout),
     .acq_coh_start(acq_coh_start),
     .acq_coh_origin(acq_coh_origin),
+    .acq_mf_index(acq_mf_index),
     .pac_sfd(pac_sfd),
     .pac_sfd_index(pac_sfd_index),
     .pac_done(pac_done),

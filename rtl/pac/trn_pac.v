@@ -246,6 +246,7 @@ module trn_pac (
   /* verilator lint_off UNUSEDSIGNAL */
   wire dec_missing;
   wire read_set;
+  wire sfd_lost;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // SFD detector
@@ -255,6 +256,7 @@ module trn_pac (
   wire [1:0] sfd_push_dec;
   wire sfd_push_erased;
   wire [TRN_PAC_PASS_W-1:0] sfd_push_pass;
+  wire sfd_push_miss;
   wire sfd_declare;
   wire sfd_reject;
   wire sfd_expire;
@@ -386,6 +388,7 @@ module trn_pac (
       .sfd_push_dec    (sfd_push_dec),
       .sfd_push_erased (sfd_push_erased),
       .sfd_push_pass   (sfd_push_pass),
+      .sfd_push_miss   (sfd_push_miss),
       .port_double     (pac_rd_error),
       .port_single     (port_single),
       .read_set        (read_set),
@@ -537,9 +540,11 @@ module trn_pac (
       .push_dec    (sfd_push_dec),
       .push_erased (sfd_push_erased),
       .push_pass   (sfd_push_pass),
+      .push_miss   (sfd_push_miss),
       .declare     (sfd_declare),
       .reject      (sfd_reject),
       .expire      (sfd_expire),
+      .lost        (sfd_lost),
       .busy        (sfd_busy)
   );
 

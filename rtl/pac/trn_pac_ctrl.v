@@ -80,6 +80,7 @@ module trn_pac_ctrl (
     sfd_push_dec,
     sfd_push_erased,
     sfd_push_pass,
+    sfd_push_miss,
     port_double,
     port_single,
     read_set,
@@ -193,6 +194,7 @@ module trn_pac_ctrl (
   output wire [1:0] sfd_push_dec;
   output wire sfd_push_erased;
   output wire [TRN_PAC_PASS_W-1:0] sfd_push_pass;
+  output wire sfd_push_miss;
   input wire port_double;
   input wire port_single;
   output wire read_set;
@@ -431,7 +433,9 @@ module trn_pac_ctrl (
       .mode            (mode),
       .boundary        (boundary),
       .has_ref         (has_ref),
+      .ref_count       (ref_count),
       .erased_now      (erased_now),
+      .commit          (commit),
       .cur_par         (cur_par),
       .cur_level       (cur_level),
       .cur_wait        (cur_wait),
@@ -473,6 +477,7 @@ module trn_pac_ctrl (
       .sfd_push_dec    (sfd_push_dec),
       .sfd_push_erased (sfd_push_erased),
       .sfd_push_pass   (sfd_push_pass),
+      .sfd_push_miss   (sfd_push_miss),
       .dec_missing     (dec_missing),
       .pac_sfd         (pac_sfd),
       .pac_sfd_index   (pac_sfd_index),

@@ -11,7 +11,9 @@ module trn_pac_result (
     mode,
     boundary,
     has_ref,
+    ref_count,
     erased_now,
+    commit,
     cur_par,
     cur_level,
     cur_wait,
@@ -53,6 +55,7 @@ module trn_pac_result (
     sfd_push_dec,
     sfd_push_erased,
     sfd_push_pass,
+    sfd_push_miss,
     dec_missing,
     pac_sfd,
     pac_sfd_index,
@@ -82,7 +85,9 @@ module trn_pac_result (
   input wire [TRN_MODE_W-1:0] mode;
   input wire boundary;
   input wire has_ref;
+  input wire [TRN_PAC_N_W-1:0] ref_count;
   input wire erased_now;
+  input wire commit;
   input wire cur_par;
   input wire cur_level;
   input wire cur_wait;
@@ -124,6 +129,7 @@ module trn_pac_result (
   output reg [1:0] sfd_push_dec;
   output reg sfd_push_erased;
   output reg [TRN_PAC_PASS_W-1:0] sfd_push_pass;
+  output reg sfd_push_miss;
   output reg dec_missing;
   output reg pac_sfd;
   output reg [TRN_INDEX_W-1:0] pac_sfd_index;
@@ -154,6 +160,7 @@ module trn_pac_result (
   reg rec_level;
   reg rec_wait;
   reg rec_last;
+  reg rec_miss;
   reg [TRN_PAC_PASS_W-1:0] rec_pass;
   reg [TRN_INDEX_W-1:0] rec_start;
   reg [TRN_INDEX_W-1:0] rec_end;
@@ -277,6 +284,7 @@ module trn_pac_result (
       rec_level <= 1'b0;
       rec_wait <= 1'b0;
       rec_last <= 1'b0;
+      rec_miss <= 1'b0;
       test_sum <= {(TRN_PAC_R_W + 1) {1'b0}};
       test_counted <= 1'b0;
       level_hit <= 1'b0;
@@ -297,6 +305,7 @@ module trn_pac_result (
       sfd_push_dec <= 2'b00;
       sfd_push_erased <= 1'b0;
       sfd_push_pass <= {TRN_PAC_PASS_W{1'b0}};
+      sfd_push_miss <= 1'b0;
       dec_missing <= 1'b0;
       pac_sfd <= 1'b0;
       pac_sfd_index <= {TRN_INDEX_W{1'b0}};
@@ -374,6 +383,8 @@ module trn_pac_result (
           rec_level <= cur_level & ~sfd_found;
           rec_wait <= cur_wait;
           rec_last <= cur_test_last;
+          // A pass on a single committed symbol that cannot commit counts toward the preamble check
+          rec_miss <= (ref_count == TRN_PAC_MISS_REF) & ~erased_now & ~cur_wait & ~commit & ~sfd_found;
           rec_pass <= pass_count;
           rec_start <= pass_start;
           rec_end <= pass_end;
@@ -421,6 +432,7 @@ module trn_pac_result (
               sfd_push_dec <= step_dec;
               sfd_push_erased <= rec_erased;
               sfd_push_pass <= rec_pass;
+              sfd_push_miss <= rec_miss & ~is_level;
               cand_start <= rec_start;
               cand_end <= rec_end;
               cand_time <= rec_time;

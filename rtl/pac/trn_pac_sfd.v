@@ -14,9 +14,11 @@ module trn_pac_sfd (
     push_dec,
     push_erased,
     push_pass,
+    push_miss,
     declare,
     reject,
     expire,
+    lost,
     busy
 );
 
@@ -36,9 +38,11 @@ module trn_pac_sfd (
   input wire [1:0] push_dec;
   input wire push_erased;
   input wire [TRN_PAC_PASS_W-1:0] push_pass;
+  input wire push_miss;
   output reg declare;
   output reg reject;
   output reg expire;
+  output reg lost;
   output wire busy;
 
   localparam integer C_W = TRN_PAC_R_W + 5;
@@ -48,12 +52,20 @@ module trn_pac_sfd (
   reg [TRN_SFD_MAX-1:0] hist_erased;
   reg [TRN_PAC_PASS_W-1:0] pass_s1;
   reg eval_s1;
+  reg miss_s1;
   reg signed [C_W-1:0] corr_s2;
   reg [4:0] mismatch_s2;
   reg [TRN_PAC_PASS_W-1:0] pass_s2;
   reg eval_s2;
+  reg miss_s2;
   reg eval_s3;
   reg [12:0] corr_need;
+
+  // First miss of the attempt seen
+  reg miss_seen;
+  wire found_s2;
+  wire candidate_s2;
+  wire timeout_s2;
 
   reg signed [C_W-1:0] corr_sum;
   reg [4:0] mismatch_sum;
@@ -80,10 +92,12 @@ module trn_pac_sfd (
       end
       hist_erased <= {TRN_SFD_MAX{1'b0}};
       eval_s1 <= 1'b0;
+      miss_s1 <= 1'b0;
       pass_s1 <= {TRN_PAC_PASS_W{1'b0}};
     end else begin
       eval_s1 <= push & ~clear;
       if (push) begin
+        miss_s1 <= push_miss;
         hist_ratio[0] <= push_ratio;
         hist_dec[0] <= push_dec;
         hist_erased[0] <= push_erased;
@@ -201,38 +215,52 @@ module trn_pac_sfd (
       mismatch_s2 <= 5'd0;
       pass_s2 <= {TRN_PAC_PASS_W{1'b0}};
       eval_s2 <= 1'b0;
+      miss_s2 <= 1'b0;
       corr_need <= 13'd0;
     end else begin
       corr_s2 <= corr_sum;
       mismatch_s2 <= mismatch_sum;
       pass_s2 <= pass_s1;
       eval_s2 <= eval_s1 & ~clear;
+      miss_s2 <= miss_s1;
       corr_need <= corr_thr * nonzero;
     end
   end
 
-  // Declare, reject or time out
+  // Candidate, declaration and timeout of the evaluated pass
+  assign candidate_s2 = (pass_s2 >= {11'd0, length} - 16'd1) && (corr_s2 >= $signed(
+      {2'b00, corr_need}
+  ));
+  assign found_s2 = candidate_s2 && (mismatch_s2 <= {1'b0, mismatch_max});
+  assign timeout_s2 = (pass_s2 == {4'd0, timeout});
+
+  // Declare, reject or time out, and end the attempt at the second miss
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       declare <= 1'b0;
-      reject  <= 1'b0;
-      expire  <= 1'b0;
+      reject <= 1'b0;
+      expire <= 1'b0;
+      lost <= 1'b0;
       eval_s3 <= 1'b0;
+      miss_seen <= 1'b0;
     end else begin
       declare <= 1'b0;
       reject  <= 1'b0;
       expire  <= 1'b0;
+      lost    <= 1'b0;
       eval_s3 <= eval_s2 & ~clear;
-      if (eval_s2 && !clear) begin
-        if ((pass_s2 >= {11'd0, length} - 16'd1) && (corr_s2 >= $signed({2'b00, corr_need}))) begin
-          if (mismatch_s2 <= {1'b0, mismatch_max}) begin
-            declare <= 1'b1;
-          end else begin
-            reject <= 1'b1;
-            expire <= (pass_s2 == {4'd0, timeout});
-          end
+      if (clear) begin
+        miss_seen <= 1'b0;
+      end else if (eval_s2) begin
+        if (found_s2) begin
+          declare <= 1'b1;
         end else begin
-          expire <= (pass_s2 == {4'd0, timeout});
+          reject <= candidate_s2;
+          expire <= timeout_s2 | (miss_s2 & miss_seen);
+          lost   <= miss_s2 & miss_seen;
+          if (miss_s2) begin
+            miss_seen <= 1'b1;
+          end
         end
       end
     end
