@@ -668,7 +668,11 @@ On this release ``make -f dv/tb/Makefile ci``, run by ``.ci/run``, passed all 10
    * - ``c_sfd_last_pass``
      - ``trn_pac_cover``
      - SFD declared in pass ``SFD_CFG.TIMEOUT``, the last one allowed
-     - ``noise_forced_acq``, ``sfd_last_symbol``
+     - ``sfd_last_symbol``
+   * - ``c_sfd_preamble_miss``
+     - ``trn_pac_cover``
+     - ``TRN_ERR_SFD_TIMEOUT`` from the second miss of an attempt (accumulator specification, SFD detection), before pass ``SFD_CFG.TIMEOUT`` can end
+     - ``arm_ahead_20us_24db``, ``arm_in_sts_next_frame``, ``carrier_ppm_extremes``, ``false_sfd_next_frame`` and 3 more
    * - ``c_ram_double_search``
      - ``trn_pac_cover``
      - RAM error from a search pass read
