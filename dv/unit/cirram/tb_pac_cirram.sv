@@ -18,6 +18,7 @@ module tb_pac_cirram;
   localparam int ErrorLatency = 40;
   localparam int MaxTags = 16;
   localparam int MaxPasses = 4096;
+  localparam int RandomSign = 2;
 
   // Model modes
   typedef enum int {
@@ -341,6 +342,11 @@ module tb_pac_cirram;
   logic [31:0] origin_q[$];
   int restarts_taken;
   int restart_lanes[TRN_LANES];
+  int misses;
+  int outcome_pass;
+  int error_pulses;
+  int reject_pulses;
+  int level_count;
 
   // Expected results
   search_t search_q[$];
@@ -611,6 +617,7 @@ module tb_pac_cirram;
     bit faint;
     int r_size;
     int normalised;
+    bit miss;
 
     // Form the normalised metric
     if (!pass_reads) begin
@@ -633,12 +640,13 @@ module tb_pac_cirram;
     level_pass = !test_pass && level_due && !erased && pass_reads && decision != 1 && !faint;
     wait_pass = level_before;
     commit = !erased && decision == 1 && !test_pass && !wait_pass;
+    miss = symbols == 1 && !erased && !level_pass && !wait_pass && !commit && !test_pass;
     used_scale = scale;
     if (trace_on) begin
       $display(
-          "cirram:   model: pass %0d start %h r %0d d %0d erased %0d level %0d%0d commit %0d N %0d scale %0d",
+          "cirram:   model: pass %0d start %h r %0d d %0d erased %0d level %0d%0d commit %0d N %0d scale %0d misses %0d",
           pass_number, pass_start, r, decision, erased, level_pass, wait_pass, commit, symbols,
-          scale);
+          scale, misses);
     end
 
     // Count the passes in band and update the level due flag
@@ -660,6 +668,7 @@ module tb_pac_cirram;
     if (level_pass) begin
       level_size  = (r_size < 16) ? 16 : ((r_size > 512) ? 512 : r_size);
       level_ratio = 64 * level_size;
+      level_count++;
       $display("cirram:   model: level pass %0d, r %0d, ratio %0d", pass_number, r, level_ratio);
       r = (r > 0) ? 256 : -256;
       decision = (r > 0) ? 1 : -1;
@@ -724,6 +733,9 @@ module tb_pac_cirram;
       end
     end
 
+    // Count a miss unless the pass declared the SFD
+    if (miss && sfd_pass < 0) misses++;
+
     // Freeze the AGC once
     if (!freeze_sent && ((pass_reads && (erased || decision != 1)) || sfd_pass == pass_number)) begin
       freeze_sent = 1'b1;
@@ -743,6 +755,7 @@ module tb_pac_cirram;
       end
       if (test_count > 0 && test_sum > test_count * cfg_false) begin
         $display("cirram:   model: false SFD, test pass sum %0d over %0d", test_sum, test_count);
+        outcome_pass = pass_number;
         end_attempt_error(TRN_ERR_FALSE_SFD, result_due);
         return;
       end
@@ -758,14 +771,17 @@ module tb_pac_cirram;
         if (!rescale_pass(final_scale, result_due + cfg_p + ErrorLatency)) return;
       end
       expect_event(EvDone, result_due + cfg_p + 100, 32'd0, 0, 0, 40'd0, 0);
+      outcome_pass = pass_number;
       mode = ModeEnded;
       $display("cirram:   model: done after %0d passes, %0d committed, peak tap %0d, drift %0d %0d",
                pass_number + 1, symbols, peak_tap, drift_sum, drift_ref);
       return;
     end
 
-    if (sfd_pass < 0 && pass_number == cfg_timeout) begin
-      $display("cirram:   model: SFD timeout at pass %0d", pass_number);
+    // End at the timeout pass or at the second miss
+    if (sfd_pass < 0 && (pass_number == cfg_timeout || misses == 2)) begin
+      $display("cirram:   model: SFD timeout at pass %0d, %0d misses", pass_number, misses);
+      outcome_pass = pass_number;
       end_attempt_error(TRN_ERR_SFD_TIMEOUT, result_due);
       return;
     end
@@ -948,6 +964,7 @@ module tb_pac_cirram;
     end
     if (coh_origin_valid && !earlier(index, coh_origin)) begin
       symbol = (pass < pass_symbol_count) ? pass_symbol[pass] : tail_symbol;
+      if (symbol == RandomSign) symbol = ($urandom_range(1) == 1) ? 1 : -1;
       gain = follow_gain ? gain_at(index) : 1.0;
       value_i = clamp_output(gain * real'(symbol * channel_i[tap] + rand_range(-noise, noise)));
       value_q = clamp_output(gain * real'(symbol * channel_q[tap] + rand_range(-noise, noise)));
@@ -1158,10 +1175,12 @@ module tb_pac_cirram;
     end
     if (pac_error) begin
       $display("cirram:   pac_error with code %0d at cycle %0d", pac_error_code, cycle);
+      error_pulses++;
       error_seen = 1'b1;
       error_code_seen = int'(pac_error_code);
     end
     if (pac_corrected) dut_corrections++;
+    if (pac_reject) reject_pulses++;
   endtask
 
   // Cycle driver
@@ -1209,6 +1228,7 @@ module tb_pac_cirram;
         level_before = 1'b0;
         slip_base = 0;
         band_count = 0;
+        misses = 0;
         origin_index = coh_origin;
         previous_start = coh_origin - 32'(cfg_p);
         $display("cirram:   coherent start at cycle %0d, origin %h", cycle, coh_origin);
@@ -1437,6 +1457,11 @@ module tb_pac_cirram;
     done_seen = 1'b0;
     error_seen = 1'b0;
     error_code_seen = 0;
+    error_pulses = 0;
+    reject_pulses = 0;
+    level_count = 0;
+    misses = 0;
+    outcome_pass = -1;
     plant_q.delete();
     $display("cirram:   attempt L=%0d S=%0d P=%0d k=%0d, arm %h", config_value.length,
              config_value.s16 ? 16 : 4, cfg_p, cfg_k, arm_index);
@@ -2527,6 +2552,294 @@ module tb_pac_cirram;
     test_end();
   endtask
 
+
+  // Preamble check
+
+  // Start an attempt whose coherent start comes one pass later, with an empty symbol list
+  task automatic start_check(config_t config_value, int peak_amplitude, int noise_amplitude);
+    mag_kind = 2;
+    start_attempt(config_value, rand_range(0, 20));
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, peak_amplitude, noise_amplitude);
+    pass_symbol_count = 0;
+    tail_symbol = 0;
+  endtask
+
+  function automatic void add_symbols(int value, int count);
+    for (int i = 0; i < count; i++) pass_symbol[pass_symbol_count++] = value;
+  endfunction
+
+  // Append preamble symbols and the SFD pattern
+  function automatic void add_frame(int preamble);
+    add_symbols(1, preamble);
+    for (int i = 0; i < cfg_nsfd; i++) pass_symbol[pass_symbol_count++] = cfg_pattern[i];
+  endfunction
+
+  // Give the five metric taps paths of comparable size, so that a random-sign pass scores
+  // anywhere between -256 and 256 instead of the sign of one strong path
+  function automatic void spread_paths(int peak_amplitude);
+    real angle;
+    int amplitude;
+    for (int tap = cfg_p / 4 - 2; tap <= cfg_p / 4 + 2; tap++) begin
+      angle = real'(rand_range(0, 359)) * 3.14159265 / 180.0;
+      amplitude = rand_range(peak_amplitude / 2, peak_amplitude);
+      channel_i[tap] = $rtoi(amplitude * $cos(angle));
+      channel_q[tap] = $rtoi(amplitude * $sin(angle));
+    end
+  endfunction
+
+  // Run past the outcome, then watch a quiet unit for two passes
+  task automatic run_check_outcome(int passes);
+    run_to_outcome(passes * (cfg_p / 3 + 1) + 500);
+    run_cycles(2 * cfg_p / 3);
+    check(error_pulses <= 1, $sformatf("%0d pac_error pulses in one attempt", error_pulses));
+  endtask
+
+  task automatic expect_timeout_at(int pass, int miss_count, string what);
+    check(error_seen && error_code_seen == TRN_ERR_SFD_TIMEOUT && outcome_pass == pass &&
+            misses == miss_count, $sformatf(
+          "%s: code %0d at model pass %0d with %0d misses, expected the SFD timeout at pass %0d with %0d",
+          what,
+          error_code_seen,
+          outcome_pass,
+          misses,
+          pass,
+          miss_count
+          ));
+  endtask
+
+  // Random-sign passes after the reference pass, as on an STS
+  task automatic test_check_sts();
+    config_t config_value;
+    int fired;
+    int committed;
+    test_begin("unit_cirram_check_sts");
+    fired = 0;
+    committed = 0;
+    for (int round = 0; round < 8; round++) begin
+      bit s16;
+      int peak;
+      s16 = (round % 4 == 3);
+      config_value = default_config(s16 ? rand_range(16, 24) : rand_range(16, 48), s16);
+      config_value.plus = rand_range(64, 200);
+      config_value.timeout = rand_range(8, 16);
+      peak = rand_range(2000, 6000);
+      start_check(config_value, peak, rand_range(10, 200));
+      spread_paths(peak);
+      add_symbols(1, 1);
+
+      // Round 0 misses on passes 1 and 2 for certain
+      if (round == 0) add_symbols(-1, 2);
+      tail_symbol = RandomSign;
+      if (round % 3 == 2) begin
+        add_tag(coh_origin + 32'(rand_range(cfg_p, 4 * cfg_p)), rand_range(8211, 32690));
+      end
+      run_check_outcome(config_value.timeout + 6);
+      $display("cirram:   round %0d: %0d misses, %0d committed, outcome at pass %0d", round,
+               misses, symbols, outcome_pass);
+      if (round == 0) expect_timeout_at(2, 2, "misses on passes 1 and 2");
+      if (misses == 2) fired++;
+      if (symbols >= 2) committed++;
+    end
+    $display("cirram:   %0d of 8 attempts ended at the second miss, %0d reached N = 2", fired,
+             committed);
+    check(fired >= 2, "too few attempts reached the second miss");
+    stop_attempt();
+    test_end();
+  endtask
+
+  // One miss and a commit, then passes that never commit until the timeout
+  task automatic test_check_commit();
+    config_t config_value;
+    test_begin("unit_cirram_check_commit");
+    config_value = default_config(32, 1'b0);
+    config_value.timeout = 20;
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 1);
+    add_symbols(-1, 1);
+    add_symbols(1, 1);
+    for (int i = 0; i < 10; i++) begin
+      add_symbols(-1, 1);
+      add_symbols(0, 1);
+    end
+    tail_symbol = -1;
+    run_check_outcome(30);
+    expect_timeout_at(20, 1, "one miss before N = 2");
+
+    // A miss of an attempt that is stopped does not count in the next attempt
+    config_value = default_config(24, 1'b0);
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 1);
+    add_symbols(-1, 1);
+    tail_symbol = 1;
+    while (mode == ModeSearch || (mode == ModeCoherent && pass_number < 2)) step();
+    run_cycles(cfg_p / 6);
+    stop_attempt();
+    run_cycles(10);
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 1);
+    add_symbols(-1, 1);
+    add_frame(8);
+    run_check_outcome(30);
+    check(done_seen && !error_seen && misses == 1, $sformatf(
+          "one miss after a stopped attempt: done %0d error %0d misses %0d", done_seen, error_seen,
+          misses));
+    read_cir(1'b0);
+    test_end();
+  endtask
+
+  // Erased passes are no misses
+  task automatic test_check_erased();
+    config_t config_value;
+    test_begin("unit_cirram_check_erased");
+
+    // One tag erases passes 1 and 2, the faint passes 3 and 4 are the misses
+    config_value = default_config(32, 1'b0);
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 3);
+    tail_symbol = 0;
+    add_tag(coh_origin + 32'(cfg_p + cfg_p / 2), 20626);
+    run_check_outcome(20);
+    expect_timeout_at(4, 2, "passes 1 and 2 erased by one tag");
+
+    // Tags at the starts of passes 1 and 2, then a miss and a commit
+    config_value = default_config(24, 1'b0);
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 3);
+    add_symbols(0, 1);
+    add_frame(8);
+    add_tag(coh_origin + 32'(cfg_p), 13014);
+    add_tag(coh_origin + 32'(2 * cfg_p), 25967);
+    run_check_outcome(30);
+    check(done_seen && !error_seen && misses == 1, $sformatf(
+          "passes 1 and 2 erased by two tags: done %0d error %0d misses %0d", done_seen,
+          error_seen, misses));
+    read_cir(1'b0);
+    test_end();
+  endtask
+
+  // A level pass and its wait pass while N = 1 are no misses
+  task automatic test_check_level();
+    config_t config_value;
+    test_begin("unit_cirram_check_level");
+
+    // Pass 1 erased, level pass 2, wait pass 3, a miss at pass 4, then a commit
+    config_value = default_config(32, 1'b0);
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 2);
+    add_symbols(-1, 3);
+    add_frame(6);
+    add_tag(coh_origin + 32'(cfg_p), 16384);
+    run_check_outcome(30);
+    check(done_seen && !error_seen && misses == 1 && level_count == 1, $sformatf(
+          "level and wait pass before a commit: done %0d error %0d misses %0d level passes %0d",
+          done_seen,
+          error_seen,
+          misses,
+          level_count
+          ));
+
+    // The same passes with a second miss at pass 5
+    config_value = default_config(20, 1'b1);
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 2);
+    tail_symbol = -1;
+    add_tag(coh_origin + 32'(cfg_p), 20626);
+    run_check_outcome(20);
+    expect_timeout_at(5, 2, "level and wait pass before two misses");
+    check(level_count == 1, $sformatf("%0d level passes, expected 1", level_count));
+    test_end();
+  endtask
+
+  // The SFD declared on the pass that would be the second miss
+  task automatic test_check_sfd();
+    config_t config_value;
+    test_begin("unit_cirram_check_sfd");
+
+    // Passes 1 to 5 erased one by one, faint passes 6 and 7, pattern +1 then seven empty symbols
+    config_value = default_config(32, 1'b0);
+    config_value.pattern = 32'h0000_0001;
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 6);
+    tail_symbol = 0;
+    for (int pass = 1; pass <= 5; pass++) add_tag(coh_origin + 32'(pass * cfg_p), 16384);
+    run_check_outcome(30);
+    check(done_seen && !error_seen && sfd_pass == 7 && misses == 1, $sformatf(
+          "SFD on the second miss pass: done %0d error %0d SFD pass %0d misses %0d",
+          done_seen,
+          error_seen,
+          sfd_pass,
+          misses
+          ));
+    read_cir(1'b0);
+
+    // The same candidate rejected on a mismatch with -1 last, so the pass is the second miss
+    config_value.pattern = 32'h0000_C001;
+    config_value.corr = 64;
+    config_value.mismatch_max = 0;
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 6);
+    tail_symbol = 0;
+    for (int pass = 1; pass <= 5; pass++) add_tag(coh_origin + 32'(pass * cfg_p), 16384);
+    run_check_outcome(30);
+    expect_timeout_at(7, 2, "rejected candidate on the second miss pass");
+    check(reject_pulses == 1, $sformatf("%0d pac_reject pulses, expected 1", reject_pulses));
+    test_end();
+  endtask
+
+  // An uncorrectable word in the pass that would be the second miss
+  task automatic test_check_ram();
+    config_t config_value;
+    test_begin("unit_cirram_check_ram");
+    for (int round = 0; round < 2; round++) begin
+      config_value = default_config(32, 1'b0);
+      start_check(config_value, 5000, 30);
+      add_symbols(1, 1);
+      tail_symbol = -1;
+      schedule_plant(coh_origin + 32'(2 * cfg_p + 10), 1'b1, (round == 0) ? cfg_p - 6 : rand_range(
+                     cfg_p / 2, cfg_p - 7), 2);
+      run_check_outcome(20);
+      check(error_seen && error_code_seen == TRN_ERR_RAM && misses == 1 && outcome_pass < 0,
+            $sformatf(
+            "RAM error in the second miss pass: code %0d, %0d misses, outcome pass %0d",
+            error_code_seen,
+            misses,
+            outcome_pass
+            ));
+    end
+    stop_attempt();
+    test_end();
+  endtask
+
+  // The timeout rule at passes 0, 1 and 2, and erased passes up to the timeout
+  task automatic test_check_timeout();
+    config_t config_value;
+    test_begin("unit_cirram_check_timeout");
+    for (int timeout = 0; timeout <= 2; timeout++) begin
+      config_value = default_config(16, 1'b0);
+      config_value.timeout = timeout;
+      start_check(config_value, 5000, 30);
+      add_symbols(1, 1);
+      tail_symbol = -1;
+      run_check_outcome(10);
+      expect_timeout_at(timeout, timeout, $sformatf("TIMEOUT %0d", timeout));
+    end
+
+    // Passes 1 to 6 erased by three tags, the timeout counts them
+    config_value = default_config(16, 1'b0);
+    config_value.timeout = 6;
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 1);
+    tail_symbol = -1;
+    for (int pass = 1; pass <= 5; pass += 2) begin
+      add_tag(coh_origin + 32'(pass * cfg_p + cfg_p / 2), 16384);
+    end
+    run_check_outcome(15);
+    expect_timeout_at(6, 0, "passes 1 to 6 erased");
+    stop_attempt();
+    test_end();
+  endtask
+
   // The bound checker sees the pipeline at work
   int busy_cycles;
   int full_cycles;
@@ -2673,6 +2986,13 @@ module tb_pac_cirram;
     test_restart_rearm();
     test_restart_hold();
     test_restart_ram();
+    test_check_sts();
+    test_check_commit();
+    test_check_erased();
+    test_check_level();
+    test_check_sfd();
+    test_check_ram();
+    test_check_timeout();
     test_random("unit_cirram_restart_random", 6, 1'b1);
     test_checker();
 
