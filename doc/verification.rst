@@ -1110,7 +1110,7 @@ Unit testbenches
 
 Three units have a testbench of their own, because their arithmetic is easier to check exhaustively at the unit ports than through frames: the matched filter in ``trn_acq`` (``dv/unit/mf``), the CIR RAM pipeline in ``trn_pac`` (``dv/unit/cirram``) and the Viterbi decoder in ``trn_pld`` (``dv/unit/vit``). The first two hold their own implementation of the unit specification and compare every output bit for bit. The Viterbi bench compares with the reference decoder of the C model. None takes an expected value from the RTL.
 
-You run them with ``make -f dv/unit/mf/Makefile run`` and ``make -f dv/unit/cirram/Makefile run``, and both are listed in ``dv/suites.txt``. The build goes to ``build/unittb/``. Each run repeats the bench for the seeds in ``SEEDS`` (1, 2 and 3 by default), from random initial state (``+verilator+rand+reset+2``), and the CIR RAM bench also seeds the RAM models with ``+trn_ram_seed``. Test names end in the seed, for example ``unit_cirram_gain_s2``. A cycle watchdog ends a run that hangs with a ``FAIL`` line. A simulation takes a few seconds per seed, and each build well under a minute on an idle machine. Every cycle of a bench runs from one process, because Verilator copies a task into every place that calls it, and a bench that calls its checks from many places takes minutes to build. Add ``+trace`` to the CIR RAM simulation to print the decision of every coherent pass.
+You run them with ``make -f dv/unit/mf/Makefile run`` and ``make -f dv/unit/cirram/Makefile run``, and both are listed in ``dv/suites.txt``. The build goes to ``build/unittb/``. Each run repeats the bench for the seeds in ``SEEDS`` (1, 2 and 3 by default), from random initial state (``+verilator+rand+reset+2``), and the CIR RAM bench also seeds the RAM models with ``+trn_ram_seed``. Test names end in the seed, for example ``unit_cirram_gain_s2``. A cycle watchdog ends a run that hangs with a ``FAIL`` line. A simulation takes a few seconds per seed, and the matched filter bench builds in well under a minute on an idle machine. The CIR RAM bench took 81 s to build (``make -f dv/unit/cirram/Makefile build``) on a lightly loaded machine before the preamble check tests were added, and 4.5 minutes with them while a layout ran in the background. Every cycle of a bench runs from one process, because Verilator copies a task into every place that calls it, and a bench that calls its checks from many places takes minutes to build. Add ``+trace`` to the CIR RAM simulation to print the decision of every coherent pass.
 
 Matched filter
 ~~~~~~~~~~~~~~
@@ -1142,7 +1142,9 @@ Every attempt runs random samples, a transmitted code, extreme values, single pu
 CIR RAM pipeline
 ~~~~~~~~~~~~~~~~
 
-The bench acts as the acquisition unit. It presents three matched filter outputs and magnitudes per cycle with their index and time base, sends ``acq_srch_restart``, ``acq_coh_start``, gain tags, slips and read requests, and plants bit errors with ``inject_flip``. Its model follows the accumulator specification output by output: search sums with the leak shift, the search origin and its restarts, coherent passes with the pending scale, the pending slip and saturation, the symbol metric with exact 128-bit division, commit and discard, the peak tap (``P/4`` until ``N`` reaches 4), tracking, freeze, SFD detection and rejection, the two test passes, the rescale pass, and the contents of both RAM sets. Every returned search sum is checked to arrive exactly 10 cycles after its output, and every event within 20 cycles of the end of its pass. A restart is sent a chosen number of cycles ahead of its origin output, never fewer than 32, and its origin is always ``O + m*P``, so the model expects pass 0 from that output on and the old passes before it. The model takes a restart only while the attempt is in search, that is after ``seq_start`` and before an ``acq_coh_start`` that is taken, and ``seq_start``, ``seq_stop`` and reset drop a restart whose origin has not yet been reached. Committed CIRs are read back through both read ports. The configuration ports are scrambled after ``seq_start``, because the unit must keep its own copy. Coherent passes carry a channel of one strong path with a few echoes times a symbol of +1, -1 or 0, plus noise, and the channel moves by one sample with every slip.
+The bench acts as the acquisition unit. It presents three matched filter outputs and magnitudes per cycle with their index and time base, sends ``acq_srch_restart``, ``acq_coh_start``, gain tags, slips and read requests, and plants bit errors with ``inject_flip``. Its model follows the accumulator specification output by output: search sums with the leak shift, the search origin and its restarts, coherent passes with the pending scale, the pending slip and saturation, the symbol metric with exact 128-bit division, commit and discard, the peak tap (``P/4`` until ``N`` reaches 4), tracking, freeze, SFD detection and rejection, the preamble check, the two test passes, the rescale pass, and the contents of both RAM sets. Every returned search sum is checked to arrive exactly 10 cycles after its output, and every event within 20 cycles of the end of its pass. A restart is sent a chosen number of cycles ahead of its origin output, never fewer than 32, and its origin is always ``O + m*P``, so the model expects pass 0 from that output on and the old passes before it. The model takes a restart only while the attempt is in search, that is after ``seq_start`` and before an ``acq_coh_start`` that is taken, and ``seq_start``, ``seq_stop`` and reset drop a restart whose origin has not yet been reached. Committed CIRs are read back through both read ports. The configuration ports are scrambled after ``seq_start``, because the unit must keep its own copy. Coherent passes carry a channel of one strong path with a few echoes times a symbol of +1, -1 or 0, plus noise, and the channel moves by one sample with every slip. A pass can also take a random sign for every output, which stands for an STS or a payload that does not repeat.
+
+The model counts a miss for every pass that starts with ``N = 1``, is not erased, is neither a level pass nor a wait pass, does not commit and does not declare the SFD, and expects ``TRN_ERR_SFD_TIMEOUT`` at the end of the second miss with the latency of any other result of a pass. The count is cleared at ``seq_start`` and at coherent start. A pass that reads an uncorrectable word gives no result, so it is never a miss. The test passes after the SFD are not counted either, because the SFD timeout no longer applies once the SFD is declared. The specification does not say this in so many words, and the RTL agrees with this reading (``unit_cirram_check_sfd``). Each test of the check also runs two passes past the outcome and expects exactly one ``pac_error`` and no other event in that time.
 
 .. list-table::
    :header-rows: 1
@@ -1193,6 +1195,20 @@ The bench acts as the acquisition unit. It presents three matched filter outputs
      - A double-bit and a single-bit error in words that pass 0 of a new origin overwrites (no ``pac_error``, no ``pac_corrected``), a double-bit error that its pass 1 reads, and one that an old pass reads between the restart and its origin (both ``TRN_ERR_RAM``)
    * - ``unit_cirram_restart_random``
      - Six attempts drawn as in ``unit_cirram_random``, each with one or two restarts at random leads before the coherent start
+   * - ``unit_cirram_check_sts``
+     - Eight attempts with random ``L``, ``S``, ``PLUS`` (64 to 200) and ``TIMEOUT`` (8 to 16), a reference pass and then a random sign for every output on five metric taps of comparable size, some with a gain tag. The first attempt has -1 symbols on passes 1 and 2 and must end at pass 2. At least two of the eight must end at the second miss
+   * - ``unit_cirram_check_commit``
+     - One miss and then a commit, followed by -1 and empty symbols that never commit, which must run to the timeout pass (``TIMEOUT`` = 20). Then a miss in an attempt that is stopped, and a new attempt with one miss that must reach ``pac_done``
+   * - ``unit_cirram_check_erased``
+     - One tag that erases passes 1 and 2, with the misses on the empty passes 3 and 4 (timeout at pass 4), and two tags at the starts of passes 1 and 2 with one miss before a commit, which must reach ``pac_done``
+   * - ``unit_cirram_check_level``
+     - Pass 1 erased while ``N = 1``, a level pass and its wait pass on -1 symbols, then one miss and a commit (``pac_done``) or two misses (timeout at pass 5)
+   * - ``unit_cirram_check_sfd``
+     - Passes 1 to 5 erased one by one and empty passes 6 and 7 with the pattern +1 followed by seven empty symbols, so that the SFD is declared on the pass that would be the second miss and the attempt reaches ``pac_done``. The test passes 8 and 9 also start with ``N = 1`` and must not count. With -1 as the last value and ``MISMATCH_MAX`` = 0 the same pass is a rejected candidate, which gives one ``pac_reject`` and the timeout
+   * - ``unit_cirram_check_ram``
+     - One miss, then an uncorrectable committed word in tap ``P - 6`` or a random later tap of pass 2, which must end the attempt with ``TRN_ERR_RAM`` alone
+   * - ``unit_cirram_check_timeout``
+     - ``TIMEOUT`` of 0, 1 and 2 with -1 symbols after the reference pass, where the timeout pass and the second miss fall on pass 2 together, and ``TIMEOUT`` = 6 with passes 1 to 6 erased by three tags, which the timeout counts and the check does not
    * - ``unit_cirram_checker``, ``unit_cirram_checker_live``, ``unit_cirram_assertions``
      - The bound ``trn_pac_checker`` sees the pipeline at full load, fires on a forced bank clash, and stays silent in the normal runs
 

@@ -1076,7 +1076,13 @@ module tb_pac_cirram;
           index == item.index && time_base == item.time_base, $sformatf(
           "SFD index %h time %h, expected %h time %h", index, time_base, item.index, item.time_base
           ));
-      EvError: check(code == item.code, $sformatf("error code %0d, expected %0d", code, item.code));
+      EvError: begin
+        check(code == item.code, $sformatf("error code %0d, expected %0d", code, item.code));
+        if (code == TRN_ERR_SFD_TIMEOUT) begin
+          $display("cirram:   SFD timeout %0d cycles after the end of its pass",
+                   cycle - item.due + ResultLatency);
+        end
+      end
       default: check(1'b1, "");
     endcase
   endfunction
@@ -2579,7 +2585,7 @@ module tb_pac_cirram;
   // anywhere between -256 and 256 instead of the sign of one strong path
   function automatic void spread_paths(int peak_amplitude);
     real angle;
-    int amplitude;
+    int  amplitude;
     for (int tap = cfg_p / 4 - 2; tap <= cfg_p / 4 + 2; tap++) begin
       angle = real'(rand_range(0, 359)) * 3.14159265 / 180.0;
       amplitude = rand_range(peak_amplitude / 2, peak_amplitude);
@@ -2596,16 +2602,18 @@ module tb_pac_cirram;
   endtask
 
   task automatic expect_timeout_at(int pass, int miss_count, string what);
-    check(error_seen && error_code_seen == TRN_ERR_SFD_TIMEOUT && outcome_pass == pass &&
-            misses == miss_count, $sformatf(
-          "%s: code %0d at model pass %0d with %0d misses, expected the SFD timeout at pass %0d with %0d",
-          what,
-          error_code_seen,
-          outcome_pass,
-          misses,
-          pass,
-          miss_count
-          ));
+    check(
+        error_seen && error_code_seen == TRN_ERR_SFD_TIMEOUT && outcome_pass == pass &&
+            misses == miss_count,
+        $sformatf(
+        "%s: code %0d at model pass %0d with %0d misses, expected the SFD timeout at pass %0d with %0d",
+        what,
+        error_code_seen,
+        outcome_pass,
+        misses,
+        pass,
+        miss_count
+        ));
   endtask
 
   // Random-sign passes after the reference pass, as on an STS
@@ -2682,8 +2690,11 @@ module tb_pac_cirram;
     add_frame(8);
     run_check_outcome(30);
     check(done_seen && !error_seen && misses == 1, $sformatf(
-          "one miss after a stopped attempt: done %0d error %0d misses %0d", done_seen, error_seen,
-          misses));
+          "one miss after a stopped attempt: done %0d error %0d misses %0d",
+          done_seen,
+          error_seen,
+          misses
+          ));
     read_cir(1'b0);
     test_end();
   endtask
@@ -2712,8 +2723,11 @@ module tb_pac_cirram;
     add_tag(coh_origin + 32'(2 * cfg_p), 25967);
     run_check_outcome(30);
     check(done_seen && !error_seen && misses == 1, $sformatf(
-          "passes 1 and 2 erased by two tags: done %0d error %0d misses %0d", done_seen,
-          error_seen, misses));
+          "passes 1 and 2 erased by two tags: done %0d error %0d misses %0d",
+          done_seen,
+          error_seen,
+          misses
+          ));
     read_cir(1'b0);
     test_end();
   endtask
@@ -2756,7 +2770,8 @@ module tb_pac_cirram;
     config_t config_value;
     test_begin("unit_cirram_check_sfd");
 
-    // Passes 1 to 5 erased one by one, faint passes 6 and 7, pattern +1 then seven empty symbols
+    // Passes 1 to 5 erased one by one, faint passes 6 and 7, pattern +1 then seven empty symbols.
+    // Test passes 8 and 9 also start with N = 1 and must not count as misses.
     config_value = default_config(32, 1'b0);
     config_value.pattern = 32'h0000_0001;
     start_check(config_value, 5000, 30);
