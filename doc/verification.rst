@@ -1195,6 +1195,8 @@ The model counts a miss for every pass that starts with ``N = 1``, is not erased
      - A double-bit and a single-bit error in words that pass 0 of a new origin overwrites (no ``pac_error``, no ``pac_corrected``), a double-bit error that its pass 1 reads, and one that an old pass reads between the restart and its origin (both ``TRN_ERR_RAM``)
    * - ``unit_cirram_restart_random``
      - Six attempts drawn as in ``unit_cirram_random``, each with one or two restarts at random leads before the coherent start
+   * - ``unit_cirram_check_random``
+     - Ten attempts drawn as in ``unit_cirram_random``, where passes 1 and 2 take +1, -1, an empty symbol or a random sign for every output, and half of the attempts have five metric taps of comparable size, so that misses meet slips, gain tags and level passes
    * - ``unit_cirram_check_sts``
      - Eight attempts with random ``L``, ``S``, ``PLUS`` (64 to 200) and ``TIMEOUT`` (8 to 16), a reference pass and then a random sign for every output on five metric taps of comparable size, some with a gain tag. The first attempt has -1 symbols on passes 1 and 2 and must end at pass 2. At least two of the eight must end at the second miss
    * - ``unit_cirram_check_commit``

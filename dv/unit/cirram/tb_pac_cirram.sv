@@ -1748,7 +1748,7 @@ module tb_pac_cirram;
   endtask
 
   // Random symbols, thresholds and noise
-  task automatic test_random(string name, int rounds, bit with_restarts);
+  task automatic test_random(string name, int rounds, bit with_restarts, bit no_preamble = 1'b0);
     config_t config_value;
     test_begin(name);
     for (int round = 0; round < rounds; round++) begin
@@ -1785,6 +1785,16 @@ module tb_pac_cirram;
         int draw;
         draw = rand_range(0, 9);
         pass_symbol[j] = (j < 3 || draw < 5) ? 1 : ((draw < 8) ? -1 : 0);
+      end
+
+      // Let the passes after the reference pass miss now and then
+      if (no_preamble) begin
+        if ($urandom_range(1) == 1) spread_paths(rand_range(500, 6000));
+        for (int j = 1; j < 3 && j < pass_symbol_count; j++) begin
+          int draw;
+          draw = rand_range(0, 3);
+          pass_symbol[j] = (draw == 0) ? 1 : ((draw == 1) ? -1 : ((draw == 2) ? 0 : RandomSign));
+        end
       end
       tail_symbol = rand_range(-1, 1);
 
@@ -3009,6 +3019,7 @@ module tb_pac_cirram;
     test_check_ram();
     test_check_timeout();
     test_random("unit_cirram_restart_random", 6, 1'b1);
+    test_random("unit_cirram_check_random", 10, 1'b0, 1'b1);
     test_checker();
 
     // Report the first read after every pac_done
