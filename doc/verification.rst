@@ -1212,7 +1212,7 @@ The model counts a miss for every pass that starts with ``N = 1``, is not erased
    * - ``unit_cirram_check_sfd``
      - Passes 1 to 5 erased one by one and empty passes 6 and 7 with the pattern +1 followed by seven empty symbols, so that the SFD is declared on the pass that would be the second miss and the attempt reaches ``pac_done``. The test passes 8 and 9 also start with ``N = 1`` and must not count. With -1 as the last value and ``MISMATCH_MAX`` = 0 the same pass is a rejected candidate, which gives one ``pac_reject`` and the timeout
    * - ``unit_cirram_check_ram``
-     - One miss, then an uncorrectable committed word in tap ``P - 6`` or a random later tap of pass 2, which must end the attempt with ``TRN_ERR_RAM`` alone
+     - One miss, then an uncorrectable committed word that pass 2 reads, in tap ``P - 6`` or a random tap of its second half, which must end the attempt with ``TRN_ERR_RAM`` alone
    * - ``unit_cirram_check_timeout``
      - ``TIMEOUT`` of 0, 1 and 2 with -1 symbols after the reference pass, where the timeout pass and the second miss fall on pass 2 together, and ``TIMEOUT`` = 6 with passes 1 to 6 erased by three tags, which the timeout counts and the check does not
    * - ``unit_cirram_checker``, ``unit_cirram_checker_live``, ``unit_cirram_assertions``
