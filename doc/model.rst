@@ -3,7 +3,45 @@ Reference model
 
 The reference model in ``dv/model`` is a bit-exact C model of one receive attempt. It takes the register image and the ADC samples on the pins from the first sample of the attempt on, and it produces the 16-word report, the committed preamble CIR and the STS CIR that the block gives for the same input. It is written from the unit specifications alone and never from the RTL, so that the testbench can use it as the expected value for every frame.
 
-The model runs sample by sample in sample-index order. Each sample passes the front end (DC removal, digital gain, NCO and rotation CORDIC, AGC windows, drift accumulator), the matched filter, the accumulator (search sums, coherent passes, symbol metric, SFD detector) and, once the CIR is final, the first-path search. The derotated samples also enter the STS window. Events between units (NCO load, tracking updates, AGC freeze, gain tags, slips) are applied at their own sample index, as the specifications define them, so the model needs no pipeline latencies. All state lives in a context, so you can run several instances side by side.
+The model runs sample by sample in sample-index order. Each sample passes the front end (DC removal, digital gain, NCO and rotation CORDIC, AGC windows, drift accumulator), the matched filter, the accumulator (search sums, coherent passes, symbol metric, SFD detector) and, once the CIR is final, the first-path search. The derotated samples also enter the STS window. Events between units (NCO load, tracking updates, AGC freeze, gain tags, slips) are applied at their own sample index, as the specifications define them, so the model needs no pipeline latencies apart from the detection latency below. All state lives in a context, so you can run several instances side by side.
+
+Acquisition
+-----------
+
+The search detector takes the search sums of the accumulator in index order and applies the threshold, floor, clip and confirmation rules of the acquisition specification. A confirmed crossing is a candidate. The model then captures the carrier outputs ``t[2]`` to ``t[N+1]`` and runs the preamble test on them: the candidate passes when ``512 * (sum of x[D]) >= TRN_ACQ_PRE_RATIO * (sum of W[D])`` with ``TRN_ACQ_PRE_RATIO`` = 274 and ``sum of W[D]`` at least 1,024. With ``N = 1`` every candidate passes. A candidate that fails restarts the search at the first pass start at or after ``t[N+1] + TRN_NCO_LEAD``, and the accumulator model starts a search pass 0 there. A candidate that passes is the detection. The carrier word, the NCO load index and the coherent origin are computed at once, but the events that follow are held for the cycle in which the block sends them.
+
+That cycle is the only pipeline latency in the model, and it is needed because the sequencer races ``acq_detect`` against its acquisition timeout. Sample ``t[N+1]`` is on the pins in push ``t[N+1] / 3`` (rounded down), reaches ``acq_mf_i`` 18 cycles later (12 cycles of the front end and 6 of the matched filter), and ``acq_detect`` follows after the latency of the acquisition specification:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``N``
+     - Cycles from ``t[N+1]`` on ``acq_mf_i`` to ``acq_detect``, lane 2
+     - Lanes 0 and 1
+   * - 1
+     - 33
+     - 33
+   * - 2
+     - 27
+     - 26
+   * - 3 and 4
+     - 48
+     - 47
+   * - 5 to 8
+     - 69
+     - 68
+   * - 9 to 15
+     - 90
+     - 89
+
+The lane is ``t[N+1]`` modulo 3, because the first sample of an attempt is in lane 0. In the push of ``acq_detect`` the model first applies the acquisition timeout and then the detection, so a timeout in the same cycle wins and the attempt ends in ``SEARCH`` with the carrier word of report word 3 zero. Otherwise the state moves to ``CFO``, and in the next push ``acq_cfo_done`` moves it to ``ACCUM`` and applies the NCO load, the coherent start of the accumulator and the coherent start of the sequence unit. Push ``c`` is cycle ``c + 7`` of the sequencer counter, so a timeout value ``T`` ends the attempt in push ``256*T - 7`` if the state is still ``SEARCH``.
+
+Every candidate of an attempt is kept in a log with its end and peak index, its pass number, the sums ``x`` and ``W`` of the test, the result, the index at which the test was decided and the origin of the restart or of coherent accumulation. ``trn_acq_candidate(ctx, k, item)`` returns entry ``k``, with the items ``TRN_CAND_*`` of ``trn_model.h``. Only the first 64 candidates are kept, while trace item 16 counts them all.
+
+Preamble check
+--------------
+
+The accumulator model ends an attempt with ``TRN_ERR_SFD_TIMEOUT`` at the end of the second miss, as the SFD detection section of the accumulator specification defines it. A miss is a coherent pass that starts with one committed symbol, is not erased, is neither a level pass nor a wait pass, does not commit and does not declare the SFD. Once two symbols are committed no pass is a miss. The outcome is reported at the end of the pass, with the boundary slip of the next pass counted as for the ``TIMEOUT`` rule.
 
 STS window
 ----------
@@ -85,6 +123,8 @@ The DPI functions work on one default context, created on first use. A new conte
      - STS window result, items as for ``trn_sts_query`` below
    * - ``trn_model_trace(item)``
      - Internal result ``item`` of the last attempt, as ``trn_trace`` below
+   * - ``trn_model_acq_candidate(number, item)``
+     - Entry ``number`` of the candidate log of the last attempt, as ``trn_acq_candidate`` above
    * - ``trn_model_packet_words()``, ``trn_model_packet_word(k)``, ``trn_model_packet_keep(k)``
      - Length of the packet of the last attempt in words, word ``k`` of it (report words first, then the payload words) and the ``m_axis_tkeep`` of word ``k``
    * - ``trn_model_pld_query(item)``
@@ -113,7 +153,7 @@ The shared library gives the same calls on an explicit context: ``trn_new``, ``t
 
 ``trn_pld_query(ctx, item)`` returns the payload results listed in ``trn_model.h``: enabled, the length octet and its flag, the octets decoded, the received and computed CRC, done and error, the fingers and their first tap, the soft-bit shift, the coded bits and steps made, the tracking events sent, the sample of the last step, the value of ``PLD_STATUS`` and the slips counted. ``trn_pld_soft(ctx, i)`` returns the soft value of coded bit ``i``, and ``trn_packet_words``, ``trn_packet_word`` and ``trn_packet_keep`` give the packet.
 
-``trn_trace(ctx, item)`` returns internal results of the last attempt (detection and peak index, carrier word, NCO load index, coherent origin, SFD index, passes, commits and others, listed in ``trn_model.h``). Setting the environment variable ``TRN_MODEL_DEBUG`` makes the model print one line per search pass (largest sum, its position and index, and the threshold) and one per coherent pass on standard error.
+``trn_trace(ctx, item)`` returns internal results of the last attempt (detection and peak index, carrier word, NCO load index, coherent origin, SFD index, passes, commits and others, listed in ``trn_model.h``). Item 16 is the number of candidates of the attempt and item 17 the origin of the last search restart (0 when there was none). The detection items (2, 3 and 12) are set at ``acq_detect`` and the carrier items (4, 5 and 6) at ``acq_cfo_done``, so they stay zero when the timeout wins. Setting the environment variable ``TRN_MODEL_DEBUG`` makes the model print on standard error one line per search pass (pass and its number, a blocked decision, largest sum, its position and index, and the threshold), one when a candidate is confirmed, one when its preamble test is decided (peak, ``x``, ``W``, the result and the origin), one with the carrier word and the load and origin indices at ``acq_cfo_done``, and one per coherent pass.
 
 Unit functions
 --------------
@@ -156,9 +196,9 @@ The matched filter and the CIR RAM pipeline testbenches can use these functions 
 
 The ``trn_unit_sts_*`` calls run the sequence unit alone: ``trn_unit_sts_arm`` latches the register image, and ``trn_unit_sts_sample``, ``trn_unit_sts_slip`` and ``trn_unit_sts_sfd`` deliver the derotated samples, the slips and the SFD event (``s``, ``q``, ``d``). Tracking events are kept in the context and not sent to a front end.
 
-The ``trn_unit_pac_*`` calls run the accumulator alone on a context. ``trn_unit_pac_arm`` latches the register image and starts search, ``trn_unit_pac_output`` feeds one matched filter output with its index relative to ``seq_arm_index`` and its time base, and ``trn_unit_pac_coh_start``, ``trn_unit_pac_tag`` and ``trn_unit_pac_slip`` deliver the events of the other units. ``trn_unit_pac_query`` returns the last search sum, the SFD index and time, the done and error results, peak tap, symbols, slips, the last tracking vector and the freeze index, and ``trn_unit_pac_tap`` returns a committed tap.
+The ``trn_unit_pac_*`` calls run the accumulator alone on a context. ``trn_unit_pac_arm`` latches the register image and starts search, ``trn_unit_pac_output`` feeds one matched filter output with its index relative to ``seq_arm_index`` and its time base, and ``trn_unit_pac_coh_start``, ``trn_unit_pac_tag``, ``trn_unit_pac_slip`` and ``trn_unit_pac_srch_restart`` (a search pass 0 at the given output) deliver the events of the other units. ``trn_unit_pac_query`` returns the last search sum, the SFD index and time, the done and error results, peak tap, symbols, slips, the last tracking vector and the freeze index, and ``trn_unit_pac_tap`` returns a committed tap.
 
-The ``trn_unit_acq_*`` calls run the search detector alone on returned sums. After ``trn_arm``, ``trn_unit_acq_sum(ctx, index, position, sum)`` takes one returned sum with its matched filter index and position and returns 1 once the attempt has detected. ``trn_unit_acq_tag(ctx, index, ratio)`` delivers a gain tag of the front end. ``trn_unit_acq_query`` returns the completed passes, the floor ``M`` and the threshold ``T`` of the last completed pass, the confirmation count, the detection flag, the peak index and the number of the current pass as the threshold rules count it.
+The ``trn_unit_acq_*`` calls run the search detector alone on returned sums. After ``trn_arm``, ``trn_unit_acq_sum(ctx, index, position, sum)`` takes one returned sum with its matched filter index and position and returns 1 once a candidate is confirmed or the attempt has detected. ``trn_unit_acq_output(ctx, index, y_i, y_q, quarter_i, quarter_q)`` delivers one matched filter output with its four quarter sums (either may be ``NULL`` for zeros), from which the model takes the carrier captures of the candidate. The output that completes ``w[N+1]`` decides the preamble test, and a detection sends its events at once, because a unit testbench has no cycles to race against. ``trn_unit_acq_tag(ctx, index, ratio)`` delivers a gain tag of the front end. ``trn_unit_acq_query`` returns the completed passes, the floor ``M`` and the threshold ``T`` of the last completed pass, the confirmation count, the detection flag, the peak index and the number of the current pass as the threshold rules count it.
 
 Self-test
 ---------
@@ -193,7 +233,23 @@ Self-test
    * - ``acq_gain_extend_late``, ``acq_gain_own_range``
      - A second up step that arrives after the first pass at or after ``R`` of the first step has opened, with ``SETTLE`` = 16. At ``g = idx[e] + 3*SETTLE + 81`` = 640 it still extends the range and that pass keeps its number, and at 641 it starts a range of its own
    * - ``pac_unit_exact_sums``, ``pac_unit_peak_hold``
-     - The accumulator alone: exact sums through a gain step with the peak tap moving from ``P/4`` to the impulse once four symbols are committed, and an impulse outside the metric taps of ``P/4``, which leaves one committed symbol and freezes the AGC at pass 1
+     - The accumulator alone: exact sums through a gain step with the peak tap moving from ``P/4`` to the impulse once four symbols are committed, and an impulse outside the metric taps of ``P/4``, which leaves one committed symbol, freezes the AGC at pass 1 and ends the attempt at pass 2 by the preamble check
+   * - ``pac_preamble_check``
+     - The accumulator alone on an impulse at ``P/4``: with passes 1 and 2 of opposite sign to pass 0 the attempt ends with ``TRN_ERR_SFD_TIMEOUT`` at pass 2 with one symbol, a commit at pass 2 lets the passes run on, a preamble commits every pass, and a gain tag in pass 1 that erases passes 1 and 2 keeps the attempt running
+   * - ``acq_preamble_passes``, ``acq_sts_fails_restart_pos*``
+     - A candidate of ``P = 128`` on eight symbols: a turning preamble passes with the exact ``W`` and ``x`` within the CORDIC rounding, and is the detection with its NCO load index, while STS signs fail and restart the search at the first pass start at or after ``t[9] + 768`` (positions 90 and 4, the latter on a pass start), where passes before the origin take no decision
+   * - ``acq_preamble_ratio``, ``acq_preamble_floor``
+     - The test rule alone: two symbols of 1,000 and ``b`` fail at ``b`` = 369 and pass at 370, three and nine equal symbols pass with ``W`` of 6,000,000 and 42,000,000, a ``W`` sum of 0 or 1,023 fails whatever the ratio, 1,024 passes, and ``N = 1`` passes on zero symbols
+   * - ``acq_restart_fresh_search``, ``acq_restart_gain_step``, ``acq_two_restarts``
+     - After a restart the search starts afresh from the origin (pass numbers, thresholds and confirmation), an up step that reaches past the origin blocks and renumbers the passes as in a first search, and a third candidate is detected after two restarts
+   * - ``acq_single_symbol_passes``
+     - With ``N`` of 1 and of 0 (read as 1) a candidate passes with ``x`` and ``W`` zero at ``t[2]``, and ``N = 2`` fails on two symbols of unequal magnitude
+   * - ``pac_search_restart``
+     - The accumulator alone: a restart origin writes the magnitude of its output as pass 0, and later passes leak from there
+   * - ``sts_then_frame_*``
+     - An attempt armed in an STS of random-sign pulses, with a frame 1,500 samples after it: with ``N = 8`` the STS candidates fail and the frame is received within 64 time base units, and with ``N = 1`` (L = 63) the first candidate is taken and the preamble check ends the attempt with ``TRN_ERR_SFD_TIMEOUT`` at coherent pass 2 with one symbol committed
+   * - ``acq_detect_timeout_race_*``
+     - Clean frames moved by whole cycles until ``acq_detect`` falls in the timeout cycle, for ``N`` = 8, 2 and 1: there the timeout wins with state ``SEARCH`` and no carrier word, and one cycle earlier the detection wins and the frame succeeds
    * - ``pac_unit_level_drop``
      - The accumulator alone, with a 6 dB gain tag while the input falls by 16 dB: two erased passes, a level pass whose ratio ``lambda`` is worked out by hand from its metric, a wait pass, and then the committed tap equal to the hand-computed sum
    * - ``pac_unit_level_no_tag``
@@ -230,7 +286,7 @@ Limits
 
 - The fresh flag of the key and counter is kept in the context. ``trn_set_reg`` of ``STS_COMMIT`` sets it, and the first coherent start of an attempt clears it unless a commit came after the arm. The testbench replays the commits in order before each scored arm, so an aborted or unscored attempt that reached coherent start is not seen, and the flag that follows it can differ from the block.
 - CIR RAM errors are not modelled. The model never reports ``TRN_ERR_RAM`` or corrected words, so a test that plants errors must expect those fields itself.
-- Results that the specification ties to cycles rather than to sample indices are modelled from the pin cycles without the pipeline latency: the acquisition timeout, the state in which an abort ends the attempt, whether the carrier word of report word 3 was captured before an abort, and gain steps counted up to the outcome cycle. Keep tests several tens of cycles away from these boundaries.
+- Apart from ``acq_detect`` and ``acq_cfo_done``, results that the specification ties to cycles rather than to sample indices are modelled from the pin cycles without the pipeline latency: the state in which an abort ends the attempt after ``ACCUM``, and gain steps counted up to an outcome other than the acquisition timeout. Keep tests several tens of cycles away from these boundaries.
 - The window CIR is the committed set at the end of the last attempt that committed a pass.
 - The model never drops a tracking event for being too close to the one before (the front end converts one event in 19 cycles), and it applies the ``c`` and ``k`` of every event at once, so ``fe_freq`` and ``NCO_STATUS`` are not modelled cycle by cycle. The accumulator and the sequence unit send events hundreds of cycles apart, so no test meets this.
 - The final frequency word (``trn_fe_final_freq``) includes every tracking update of the attempt, while the block drops an update from ``fe_freq`` when ``seq_stop`` comes less than 21 cycles after its event.

@@ -207,6 +207,9 @@ int trn_push(trn_ctx *ctx, int i0, int q0, int i1, int q1, int i2, int q2,
       ctx->cycle + TRN_ARM_LAT - 1 >= (int64_t)ctx->cfg.acq_timeout * 256)
     trn_seq_finish(ctx, TRN_ERR_ACQ_TIMEOUT);
 
+  /* Send the detection events after the timeout, which wins a tie */
+  if (!ctx->finished) trn_acq_cycle(ctx, ctx->cycle);
+
   ctx->cycle++;
   ctx->trace[TRN_TRACE_SAMPLES] = ctx->index;
 

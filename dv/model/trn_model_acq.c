@@ -396,7 +396,8 @@ int trn_model_acq_preamble(const int32_t *w_i, const int32_t *w_q, int symbols,
   if (symbols > 1) trn_acq_lags(w_i, w_q, symbols, 0, &x, &w);
   if (x_sum) *x_sum = x;
   if (w_sum) *w_sum = w;
-  return symbols <= 1 || 512 * x >= TRN_ACQ_PRE_RATIO * w;
+  if (symbols <= 1) return 1;
+  return w >= TRN_ACQ_PRE_W_MIN && 512 * x >= TRN_ACQ_PRE_RATIO * w;
 }
 
 /* Keep a candidate in the attempt log */
@@ -471,15 +472,54 @@ static void trn_acq_candidate_end(trn_ctx *ctx, int64_t n) {
   a->coh_origin = origin;
   r->origin = origin;
   trn_acq_log(ctx);
-
-  /* Report the detection, then the carrier estimate in the next cycle */
   a->candidate = 0;
   a->detected = 1;
   a->detect_index = r->end_index;
-  ctx->trace[TRN_TRACE_DETECT_INDEX] = r->end_index;
+
+  /* Hold the events until the cycle in which the RTL sends them, because
+     the sequencer races acq_detect against its acquisition timeout */
+  a->detect_pending = 1;
+  a->detect_cycle = trn_acq_detect_cycle(last, a->symbols);
+}
+
+/* Cycles from output t[N+1] on acq_mf_i to acq_detect */
+static int trn_acq_detect_latency(int symbols, int lane) {
+  int cycles;
+  if (symbols <= 1) return 33;
+  if (symbols >= 9)
+    cycles = 90;
+  else if (symbols >= 5)
+    cycles = 69;
+  else if (symbols >= 3)
+    cycles = 48;
+  else
+    cycles = 27;
+  return lane == 2 ? cycles : cycles - 1;
+}
+
+/* Push cycle of acq_detect for the carrier target t. Sample t is on the pins
+   in push t / 3 and on acq_mf_i TRN_FE_LAT + TRN_MF_LAT cycles later. */
+int64_t trn_acq_detect_cycle(int64_t target, int symbols) {
+  return target / TRN_LANES + TRN_FE_LAT + TRN_MF_LAT +
+         trn_acq_detect_latency(symbols, (int)(target % TRN_LANES));
+}
+
+/* Send acq_detect */
+void trn_acq_detect_event(trn_ctx *ctx) {
+  trn_acq_state *a = &ctx->acq;
+  a->detect_pending = 0;
+  a->cfo_pending = 1;
+  ctx->trace[TRN_TRACE_DETECT_INDEX] = a->detect_index;
   ctx->trace[TRN_TRACE_PEAK_INDEX] = a->peak_index;
   ctx->trace[TRN_TRACE_SEARCH_PASSES] = a->candidate_passes;
   trn_seq_detect(ctx);
+}
+
+/* Send acq_cfo_done with the load and start events, one cycle after
+   acq_detect */
+void trn_acq_cfo_event(trn_ctx *ctx) {
+  trn_acq_state *a = &ctx->acq;
+  a->cfo_pending = 0;
   if (ctx->finished) return;
 
   a->cfo_done = 1;
@@ -496,6 +536,14 @@ static void trn_acq_candidate_end(trn_ctx *ctx, int64_t n) {
   trn_sts_coh_start(ctx);
   trn_pac_coh_start(ctx, a->coh_origin);
   trn_seq_cfo_done(ctx);
+}
+
+/* Take the detection events that are due in push cycle c */
+void trn_acq_cycle(trn_ctx *ctx, int64_t cycle) {
+  trn_acq_state *a = &ctx->acq;
+  if (a->cfo_pending && !ctx->finished) trn_acq_cfo_event(ctx);
+  if (a->detect_pending && !ctx->finished && cycle >= a->detect_cycle)
+    trn_acq_detect_event(ctx);
 }
 
 /* Carrier capture number of output n, or of the output that completes its
@@ -572,6 +620,13 @@ void trn_unit_acq_output(trn_ctx *ctx, int64_t index, int y_i, int y_q,
   a->out_q[slot] = y_q;
   a->out_index[slot] = index;
   trn_acq_carrier(ctx, index, y_i, y_q, q_i, q_q, capture, filtered);
+
+  /* Send the detection events at once, because a unit testbench has no
+     cycles to race against */
+  if (a->detect_pending) {
+    trn_acq_detect_event(ctx);
+    trn_acq_cfo_event(ctx);
+  }
 }
 
 int64_t trn_acq_candidate(trn_ctx *ctx, int number, int item) {

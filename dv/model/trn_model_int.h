@@ -15,9 +15,12 @@
 #define TRN_REPORT_WORDS 16
 #define TRN_ARM_LAT 8
 #define TRN_AGC_LAT 6
+#define TRN_FE_LAT 12
+#define TRN_MF_LAT 6
 #define TRN_EVENT_LEAD 384
 #define TRN_NCO_LEAD 768
-#define TRN_ACQ_PRE_RATIO 253
+#define TRN_ACQ_PRE_RATIO 274
+#define TRN_ACQ_PRE_W_MIN 1024
 #define TRN_ACQ_CANDIDATE_LOG 64
 #define TRN_ACQ_FLOOR_MIN 64
 #define TRN_ACQ_UNITY_RATIO 16384
@@ -271,6 +274,9 @@ typedef struct {
   int64_t zq_q;
   int32_t cap_i[17];
   int32_t cap_q[17];
+  int detect_pending;
+  int64_t detect_cycle;
+  int cfo_pending;
   int cfo_done;
   int32_t cfo_freq;
   int64_t nco_index;
@@ -335,6 +341,7 @@ typedef struct {
   int history_d[16];
   int history_erased[16];
   int history_count;
+  int misses;
   int sfd_found;
   int sfd_pass;
   int64_t sfd_index;
@@ -601,6 +608,10 @@ void trn_acq_sample(trn_ctx *ctx, int64_t n, int x_i, int x_q);
 void trn_acq_tag(trn_ctx *ctx, int64_t index, int ratio);
 void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
                            uint32_t sum);
+void trn_acq_cycle(trn_ctx *ctx, int64_t cycle);
+int64_t trn_acq_detect_cycle(int64_t target, int symbols);
+void trn_acq_detect_event(trn_ctx *ctx);
+void trn_acq_cfo_event(trn_ctx *ctx);
 
 
 void trn_pac_arm(trn_ctx *ctx);

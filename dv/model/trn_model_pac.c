@@ -389,6 +389,7 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
   int d = trn_pac_decision(c, r);
   int magnitude = r_raw < 0 ? -r_raw : r_raw;
   int had_reference = p->commits > 0;
+  int single = p->commits == 1;
   int64_t event_index = start + period + TRN_EVENT_LEAD;
   int late;
   int i;
@@ -471,7 +472,13 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
     }
     trn_seq_sfd(ctx);
     if (ctx->finished) return;
-  } else if (j == c->sfd_timeout) {
+  }
+
+  /* Count the passes on one symbol that hold no preamble */
+  if (single && !erased && !level && !wait && !commit && !p->sfd_found)
+    p->misses++;
+
+  if (!p->sfd_found && (j == c->sfd_timeout || p->misses == 2)) {
     /* The next pass has started before the timeout is reported, so its
        boundary slip is already counted */
     trn_pac_take_slip(p, start + period);

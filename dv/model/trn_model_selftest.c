@@ -1246,9 +1246,9 @@ static void test_single_symbol(void) {
   check(ok, "acq_single_symbol_passes", detail);
 }
 
-/* The ratio 253 / 512 of the rule, on two symbols of 1,000 and b where the
-   ratio 2|Z|/W = 2000b / (10^6 + b^2) times the CORDIC gain is 253.37 / 512
-   for b = 334 and 252.76 / 512 for b = 333. Three and nine equal symbols use
+/* The ratio 274 / 512 of the rule, on two symbols of 1,000 and b where the
+   ratio x / W = 1000b / (10^6 + b^2) times the CORDIC gain is 274.40 / 512
+   for b = 370 and 273.83 / 512 for b = 369. Three and nine equal symbols use
    the lags 1 and 2 (6 * 10^6) and 1, 2, 4 and 8 (42 * 10^6). */
 static void test_preamble_ratio(void) {
   int32_t w_i[17] = {0};
@@ -1269,24 +1269,68 @@ static void test_preamble_ratio(void) {
   char detail[320];
 
   w_i[2] = 1000;
-  w_i[3] = 333;
+  w_i[3] = 369;
   low = trn_model_acq_preamble(w_i, w_q, 2, &x_low, &w_low);
-  w_i[3] = 334;
+  w_i[3] = 370;
   high = trn_model_acq_preamble(w_i, w_q, 2, &x_high, &w_high);
   for (i = 2; i <= 10; i++) w_i[i] = 1000;
   three = trn_model_acq_preamble(w_i, w_q, 3, &x_three, &w_three);
   nine = trn_model_acq_preamble(w_i, w_q, 9, &x_nine, &w_nine);
   snprintf(detail, sizeof(detail),
-           "b=333: %d x=%lld W=%lld, b=334: %d x=%lld W=%lld, N=3: %d x=%lld "
+           "b=369: %d x=%lld W=%lld, b=370: %d x=%lld W=%lld, N=3: %d x=%lld "
            "W=%lld, N=9: %d x=%lld W=%lld",
            low, (long long)x_low, (long long)w_low, high, (long long)x_high,
            (long long)w_high, three, (long long)x_three, (long long)w_three,
            nine, (long long)x_nine, (long long)w_nine);
-  check(!low && high && w_low == 1110889 && w_high == 1111556 &&
-            cordic_close(x_low, 333000.0, 1) && cordic_close(x_high, 334000.0, 1) &&
+  check(!low && high && w_low == 1136161 && w_high == 1136900 &&
+            cordic_close(x_low, 369000.0, 1) && cordic_close(x_high, 370000.0, 1) &&
             three && w_three == 6000000 && cordic_close(x_three, 3e6, 2) &&
             nine && w_nine == 42000000 && cordic_close(x_nine, 21e6, 4),
         "acq_preamble_ratio", detail);
+}
+
+/* A W sum below 1,024 fails whatever the ratio: all-zero symbols, two
+   symbols (22, 7) and (21, 7) with W = 1,023 and 2|Z| / W near 1, and
+   two symbols (16, 16) with W = 1,024, which pass. N = 1 still passes on
+   zero symbols. */
+static void test_preamble_floor(void) {
+  int32_t w_i[17] = {0};
+  int32_t w_q[17] = {0};
+  int64_t x_zero;
+  int64_t w_zero;
+  int64_t x_below;
+  int64_t w_below;
+  int64_t x_at;
+  int64_t w_at;
+  int zero;
+  int single;
+  int below;
+  int at;
+  char detail[320];
+
+  zero = trn_model_acq_preamble(w_i, w_q, 2, &x_zero, &w_zero);
+  single = trn_model_acq_preamble(w_i, w_q, 1, NULL, NULL);
+
+  /* Take W one below the floor, then at it */
+  w_i[2] = 22;
+  w_q[2] = 7;
+  w_i[3] = 21;
+  w_q[3] = 7;
+  below = trn_model_acq_preamble(w_i, w_q, 2, &x_below, &w_below);
+  w_i[2] = 16;
+  w_q[2] = 16;
+  w_i[3] = 16;
+  w_q[3] = 16;
+  at = trn_model_acq_preamble(w_i, w_q, 2, &x_at, &w_at);
+  snprintf(detail, sizeof(detail),
+           "W=0: %d x=%lld W=%lld, N=1: %d, W=1023: %d x=%lld W=%lld, "
+           "W=1024: %d x=%lld W=%lld",
+           zero, (long long)x_zero, (long long)w_zero, single, below,
+           (long long)x_below, (long long)w_below, at, (long long)x_at,
+           (long long)w_at);
+  check(!zero && w_zero == 0 && single && !below && w_below == 1023 &&
+            512 * x_below >= 274 * w_below && at && w_at == 1024,
+        "acq_preamble_floor", detail);
 }
 
 /* The accumulator starts a search pass 0 at a restart origin: outputs before
@@ -1339,8 +1383,9 @@ static void add_sts(frame *f, double start, int pulses, double amplitude) {
 
 /* An attempt armed in the STS of an earlier frame drops every candidate
    that the STS gives and receives the next frame, which starts 1,500
-   samples after the last STS pulse. With N = 1 the first candidate is taken
-   and the attempt ends in an error inside the STS instead. */
+   samples after the last STS pulse. With N = 1 the first candidate is taken,
+   and here the preamble check ends the attempt inside the STS at coherent
+   pass 2 with one symbol committed. */
 static void test_sts_then_frame(int length, int s16, int symbols_field) {
   frame_cfg c;
   frame f;
@@ -1378,9 +1423,11 @@ static void test_sts_then_frame(int length, int s16, int symbols_field) {
   snprintf(name, sizeof(name), "sts_then_frame_L%d_S%d_N%d", length, spread,
            symbols_field);
   snprintf(detail, sizeof(detail),
-           "code=%u state=%u candidates=%lld first %s peak %lld, last %s peak "
-           "%lld, restart origin %lld, ts err=%lld",
-           r.words[0] & 0xF, (r.words[0] >> 4) & 0xF, (long long)candidates,
+           "code=%u state=%u passes=%lld N=%lld candidates=%lld first %s peak "
+           "%lld, last %s peak %lld, restart origin %lld, ts err=%lld",
+           r.words[0] & 0xF, (r.words[0] >> 4) & 0xF,
+           (long long)trn_trace(ctx, TRN_TRACE_PASSES),
+           (long long)trn_trace(ctx, TRN_TRACE_COMMITS), (long long)candidates,
            failed_first ? "failed" : "passed",
            (long long)trn_acq_candidate(ctx, 0, TRN_CAND_PEAK_INDEX),
            last_pass ? "passed" : "failed",
@@ -1389,8 +1436,10 @@ static void test_sts_then_frame(int length, int s16, int symbols_field) {
            (long long)trn_trace(ctx, TRN_TRACE_RESTART_ORIGIN),
            (long long)(got - expect));
   if (symbols_field == 1)
-    check(r.done && (r.words[0] & 0xF) != 0 && candidates == 1 && last_pass &&
-              trn_acq_candidate(ctx, 0, TRN_CAND_PEAK_INDEX) < 16 * pulses,
+    check(r.done && (r.words[0] & 0xF) == 2 && candidates == 1 && last_pass &&
+              trn_acq_candidate(ctx, 0, TRN_CAND_PEAK_INDEX) < 16 * pulses &&
+              trn_trace(ctx, TRN_TRACE_PASSES) == 3 &&
+              trn_trace(ctx, TRN_TRACE_COMMITS) == 1,
           name, detail);
   else
     check(r.done && (r.words[0] & 0xF) == 0 && failed_first && last_pass &&
@@ -1401,6 +1450,83 @@ static void test_sts_then_frame(int length, int s16, int symbols_field) {
   free(f.x_i);
   free(f.x_q);
   trn_free(ctx);
+}
+
+/* Latency from output t[N+1] on acq_mf_i to acq_detect, as listed in the
+   acquisition specification */
+static int detect_latency(int symbols, int lane) {
+  int cycles = symbols >= 9 ? 90 : (symbols >= 5 ? 69 : (symbols >= 3 ? 48 : 27));
+  if (symbols == 1) return 33;
+  return lane == 2 ? cycles : cycles - 1;
+}
+
+/* Run a clean frame at delay with the acquisition timeout given, and return
+   the push cycle of its acq_detect from the first candidate (the pins lead
+   acq_mf_i by 18 cycles), or -1 without a candidate */
+static int64_t race_run(int length, int s16, int symbols, double delay,
+                        unsigned timeout, run_result *r) {
+  frame_cfg c;
+  frame f;
+  trn_ctx *ctx = trn_new();
+  int period = 2 * length * (s16 ? 16 : 4);
+  int64_t target = -1;
+
+  default_frame(&c, length, s16, 70u + (unsigned)length);
+  c.delay = delay;
+  c.cfo = 2e-5;
+  make_frame(&c, &f, (int)delay + (c.symbols + 8) * period + 40000);
+  program(ctx, &c);
+  trn_set_reg(ctx, 0x060, (trn_get_reg(ctx, 0x060) & ~0xF0000u) |
+                              ((uint32_t)symbols << 16));
+  trn_set_reg(ctx, 0x068, timeout);
+  run_frame(ctx, &c, &f, 1000000, r, 16);
+  if (trn_trace(ctx, TRN_TRACE_CANDIDATES) > 0)
+    target = trn_acq_candidate(ctx, 0, TRN_CAND_PEAK_INDEX) +
+             (int64_t)(symbols + 1) * period;
+  free(f.x_i);
+  free(f.x_q);
+  trn_free(ctx);
+  if (target < 0) return -1;
+  return target / 3 + 18 + detect_latency(symbols, (int)(target % 3));
+}
+
+/* The acquisition timeout of cycle 256 T wins against acq_detect in that
+   cycle and loses against acq_detect one cycle earlier. The frame is moved
+   by whole cycles until its detection lands on the timeout cycle (push
+   256 T - 7, because the pins of push 0 are 7 cycles after seq_start). */
+static void test_detect_race(int length, int s16, int symbols,
+                             double delay) {
+  run_result tie;
+  run_result early;
+  char name[64];
+  char detail[320];
+  int64_t cycle = race_run(length, s16, symbols, delay, 0, &tie);
+  int64_t tie_cycle = -1;
+  int64_t early_cycle = -1;
+  unsigned timeout = (unsigned)((cycle + 7) / 256 + 1);
+  int step;
+
+  for (step = 0; step < 4 && cycle >= 0; step++) {
+    delay += 3.0 * (double)(256 * (int64_t)timeout - 7 - cycle);
+    cycle = race_run(length, s16, symbols, delay, 0, &tie);
+    if (cycle == 256 * (int64_t)timeout - 7) break;
+  }
+  tie_cycle = race_run(length, s16, symbols, delay, timeout, &tie);
+  early_cycle = race_run(length, s16, symbols, delay - 3.0, timeout, &early);
+  snprintf(name, sizeof(name), "acq_detect_timeout_race_L%d_N%d", length,
+           symbols);
+  snprintf(detail, sizeof(detail),
+           "TIMEOUT %u (push %lld): detect at push %lld code %u state %u cfo "
+           "%06x, one cycle earlier at %lld code %u state %u cfo %06x",
+           timeout, (long long)(256 * (int64_t)timeout - 7),
+           (long long)tie_cycle, tie.words[0] & 0xF, (tie.words[0] >> 4) & 0xF,
+           tie.words[3] >> 8, (long long)early_cycle, early.words[0] & 0xF,
+           (early.words[0] >> 4) & 0xF, early.words[3] >> 8);
+  check(tie_cycle == 256 * (int64_t)timeout - 7 && tie.done &&
+            (tie.words[0] & 0xFF) == 0x11 && (tie.words[3] >> 8) == 0 &&
+            early_cycle == tie_cycle - 1 && early.done &&
+            (early.words[0] & 0xF) == 0 && (early.words[3] >> 8) != 0,
+        name, detail);
 }
 
 /* Timing of a batch of frames */
@@ -1529,7 +1655,9 @@ static void test_pac_unit(int impulse_tap) {
   trn_free(ctx);
 }
 
-/* The metric stays on tap P/4 until four symbols are committed */
+/* The metric stays on tap P/4 until four symbols are committed. Passes 1
+   and 2 hold nothing at the metric taps, so the preamble check ends the
+   attempt at pass 2. */
 static void test_pac_peak_hold(void) {
   trn_ctx *ctx = trn_new();
   int period = 2 * 16 * 4;
@@ -1563,12 +1691,81 @@ static void test_pac_peak_hold(void) {
            (long long)symbols, (long long)armed_peak, (long long)peak,
            (long long)tracks,
            (long long)trn_unit_pac_query(ctx, TRN_UNIT_FREEZE_INDEX));
-  check(trn_unit_pac_query(ctx, TRN_UNIT_PASSES) == passes && symbols == 1 &&
+  check(trn_unit_pac_query(ctx, TRN_UNIT_PASSES) == 2 &&
+            trn_unit_pac_query(ctx, TRN_UNIT_ERROR) == 2 && symbols == 1 &&
             armed_peak == period / 4 && peak == period / 4 && tracks == 0 &&
             trn_unit_pac_query(ctx, TRN_UNIT_FREEZE_INDEX) ==
                 origin + 2 * (int64_t)period + 384,
         "pac_unit_peak_hold", detail);
   trn_free(ctx);
+}
+
+/* Drive coherent passes of P = 128 with an impulse at the metric tap P/4.
+   Pass j holds sign[j] * 300, scaled by the tag ratio from a tag at
+   tag_index on (none when tag_index is negative), and the run stops at the
+   first outcome or after the passes given. */
+static void preamble_check_run(const int *sign, int passes, int64_t tag_index,
+                               int64_t *error, int64_t *pass_number,
+                               int64_t *symbols) {
+  trn_ctx *ctx = trn_new();
+  int period = 128;
+  int64_t origin = 5 * period + 32;
+  int ratio = 20626;
+  int scaled = (300 * ratio + 8192) >> 14;
+  int64_t n;
+
+  trn_set_reg(ctx, 0x014, 16u | (8u << 16));
+  trn_unit_pac_arm(ctx);
+  trn_unit_pac_coh_start(ctx, origin);
+  if (tag_index >= 0) trn_unit_pac_tag(ctx, tag_index, ratio);
+  for (n = period; n < origin + (int64_t)passes * period; n++) {
+    int64_t pass = n < origin ? -1 : (n - origin) / period;
+    int t = (int)((n - origin) % period);
+    int value = 0;
+    if (pass >= 0 && t == period / 4)
+      value = sign[pass] * (tag_index >= 0 && n >= tag_index ? scaled : 300);
+    trn_unit_pac_output(ctx, n, value, 0, 0, (uint64_t)n * 64u);
+    if (trn_unit_pac_query(ctx, TRN_UNIT_ERROR)) break;
+  }
+  *error = trn_unit_pac_query(ctx, TRN_UNIT_ERROR);
+  *pass_number = trn_unit_pac_query(ctx, TRN_UNIT_PASSES);
+  *symbols = trn_unit_pac_query(ctx, TRN_UNIT_SYMBOLS);
+  trn_free(ctx);
+}
+
+/* Passes 1 and 2 against the reference of pass 0 decide the preamble
+   check. Two passes that do not commit end the attempt at pass 2 with
+   TRN_ERR_SFD_TIMEOUT. One that commits, or a gain step that erases both,
+   lets the passes run on. */
+static void test_preamble_check(void) {
+  static const int misses[8] = {1, -1, -1, 1, 1, 1, 1, 1};
+  static const int second[8] = {1, -1, 1, -1, -1, 1, -1, 1};
+  static const int preamble[8] = {1, 1, 1, 1, 1, 1, 1, 1};
+  int64_t error[4];
+  int64_t pass_number[4];
+  int64_t symbols[4];
+  char detail[400];
+
+  preamble_check_run(misses, 8, -1, &error[0], &pass_number[0], &symbols[0]);
+  preamble_check_run(second, 8, -1, &error[1], &pass_number[1], &symbols[1]);
+  preamble_check_run(preamble, 8, -1, &error[2], &pass_number[2], &symbols[2]);
+
+  /* Erase passes 1 and 2 with a tag inside pass 1 */
+  preamble_check_run(misses, 8, 5 * 128 + 32 + 128 + 10, &error[3],
+                     &pass_number[3], &symbols[3]);
+  snprintf(detail, sizeof(detail),
+           "two misses: error %lld at pass %lld N %lld; commit at pass 2: "
+           "error %lld pass %lld N %lld; preamble: error %lld pass %lld N %lld; "
+           "erased: error %lld pass %lld N %lld",
+           (long long)error[0], (long long)pass_number[0], (long long)symbols[0],
+           (long long)error[1], (long long)pass_number[1], (long long)symbols[1],
+           (long long)error[2], (long long)pass_number[2], (long long)symbols[2],
+           (long long)error[3], (long long)pass_number[3], (long long)symbols[3]);
+  check(error[0] == 2 && pass_number[0] == 2 && symbols[0] == 1 &&
+            error[1] == 0 && pass_number[1] == 8 && symbols[1] >= 2 &&
+            error[2] == 0 && pass_number[2] == 8 && symbols[2] == 8 &&
+            error[3] == 0 && pass_number[3] == 8 && symbols[3] >= 2,
+        "pac_preamble_check", detail);
 }
 
 /* Parse a hex string of 16 bytes */
@@ -2419,6 +2616,7 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 92)) test_sts_fails(90);
   if (selected(argc, argv, 100)) test_sts_fails(4);
   if (selected(argc, argv, 101)) test_preamble_ratio();
+  if (selected(argc, argv, 103)) test_preamble_floor();
   if (selected(argc, argv, 93)) test_restart_fresh();
   if (selected(argc, argv, 94)) test_two_restarts();
   if (selected(argc, argv, 102)) test_restart_gain();
@@ -2431,6 +2629,10 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 22)) test_secded();
   if (selected(argc, argv, 23)) test_pac_unit(33);
   if (selected(argc, argv, 26)) test_pac_peak_hold();
+  if (selected(argc, argv, 104)) test_preamble_check();
+  if (selected(argc, argv, 105)) test_detect_race(31, 0, 8, 3000.0);
+  if (selected(argc, argv, 106)) test_detect_race(63, 0, 2, 2001.0);
+  if (selected(argc, argv, 107)) test_detect_race(31, 1, 1, 1502.0);
   printf("model self-test: level and drift\n");
   if (selected(argc, argv, 41)) test_pac_level();
   if (selected(argc, argv, 42)) test_pac_peak_window();
