@@ -8,33 +8,9 @@ The model runs sample by sample in sample-index order. Each sample passes the fr
 Acquisition
 -----------
 
-The search detector takes the search sums of the accumulator in index order and applies the threshold, floor, clip and confirmation rules of the acquisition specification. A confirmed crossing is a candidate. The model then captures the carrier outputs ``t[2]`` to ``t[N+1]`` and runs the preamble test on them: the candidate passes when ``512 * (sum of x[D]) >= TRN_ACQ_PRE_RATIO * (sum of W[D])`` with ``TRN_ACQ_PRE_RATIO`` = 274 and ``sum of W[D]`` at least 1,024. With ``N = 1`` every candidate passes. A candidate that fails restarts the search at the first pass start at or after ``t[N+1] + TRN_NCO_LEAD``, and the accumulator model starts a search pass 0 there. A candidate that passes is the detection. The carrier word, the NCO load index and the coherent origin are computed at once, but the events that follow are held for the cycle in which the block sends them.
+The search detector takes the search sums of the accumulator in index order and applies the threshold, floor, clip and confirmation rules of the acquisition specification. A confirmed crossing is a candidate. The model then captures the carrier outputs ``t[2]`` to ``t[N+1]`` and runs the preamble test of that specification on them, with its ratio ``TRN_ACQ_PRE_RATIO`` and its lower limit on the sum of ``W[D]``. A candidate that fails restarts the search at the first pass start at or after ``t[N+1] + TRN_NCO_LEAD``, and the accumulator model starts a search pass 0 there. A candidate that passes is the detection. The carrier word, the NCO load index and the coherent origin are computed at once, but the events that follow are held for the cycle in which the block sends them.
 
-That cycle is the only pipeline latency in the model, and it is needed because the sequencer races ``acq_detect`` against its acquisition timeout. Sample ``t[N+1]`` is on the pins in push ``t[N+1] / 3`` (rounded down), reaches ``acq_mf_i`` 18 cycles later (12 cycles of the front end and 6 of the matched filter), and ``acq_detect`` follows after the latency of the acquisition specification:
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``N``
-     - Cycles from ``t[N+1]`` on ``acq_mf_i`` to ``acq_detect``, lane 2
-     - Lanes 0 and 1
-   * - 1
-     - 33
-     - 33
-   * - 2
-     - 27
-     - 26
-   * - 3 and 4
-     - 48
-     - 47
-   * - 5 to 8
-     - 69
-     - 68
-   * - 9 to 15
-     - 90
-     - 89
-
-The lane is ``t[N+1]`` modulo 3, because the first sample of an attempt is in lane 0. In the push of ``acq_detect`` the model first applies the acquisition timeout and then the detection, so a timeout in the same cycle wins and the attempt ends in ``SEARCH`` with the carrier word of report word 3 zero. Otherwise the state moves to ``CFO``, and in the next push ``acq_cfo_done`` moves it to ``ACCUM`` and applies the NCO load, the coherent start of the accumulator and the coherent start of the sequence unit. Push ``c`` is cycle ``c + 7`` of the sequencer counter, so a timeout value ``T`` ends the attempt in push ``256*T - 7`` if the state is still ``SEARCH``.
+That cycle is the only pipeline latency in the model, and it is needed because the sequencer races ``acq_detect`` against its acquisition timeout. Sample ``t[N+1]`` is on the pins in push ``t[N+1] / 3`` (rounded down) and reaches ``acq_mf_i`` 18 cycles later, through the front end and the matched filter. ``acq_detect`` follows after the latency given in Latency and margins of the acquisition specification, which depends on ``N`` and on the lane of ``t[N+1]``. The lane is ``t[N+1]`` modulo 3, because the first sample of an attempt is in lane 0. In the push of ``acq_detect`` the model first applies the acquisition timeout and then the detection, so a timeout in the same cycle wins and the attempt ends in ``SEARCH`` with the carrier word of report word 3 zero. Otherwise the state moves to ``CFO``, and in the next push ``acq_cfo_done`` moves it to ``ACCUM`` and applies the NCO load, the coherent start of the accumulator and the coherent start of the sequence unit. Push ``c`` is cycle ``c + 7`` of the sequencer counter, so a timeout value ``T`` ends the attempt in push ``256*T - 7`` if the state is still ``SEARCH``.
 
 Every candidate of an attempt is kept in a log with its end and peak index, its pass number, the sums ``x`` and ``W`` of the test, the result, the index at which the test was decided and the origin of the restart or of coherent accumulation. ``trn_acq_candidate(ctx, k, item)`` returns entry ``k``, with the items ``TRN_CAND_*`` of ``trn_model.h``. Only the first 64 candidates are kept, while trace item 16 counts them all.
 
@@ -286,7 +262,7 @@ Limits
 
 - The fresh flag of the key and counter is kept in the context. ``trn_set_reg`` of ``STS_COMMIT`` sets it, and the first coherent start of an attempt clears it unless a commit came after the arm. The testbench replays the commits in order before each scored arm, so an aborted or unscored attempt that reached coherent start is not seen, and the flag that follows it can differ from the block.
 - CIR RAM errors are not modelled. The model never reports ``TRN_ERR_RAM`` or corrected words, so a test that plants errors must expect those fields itself.
-- Apart from ``acq_detect`` and ``acq_cfo_done``, results that the specification ties to cycles rather than to sample indices are modelled from the pin cycles without the pipeline latency: the state in which an abort ends the attempt after ``ACCUM``, and gain steps counted up to an outcome other than the acquisition timeout. Keep tests several tens of cycles away from these boundaries.
+- Apart from ``acq_detect`` and ``acq_cfo_done``, results that the specification ties to cycles rather than to sample indices are modelled from the pin cycles without the pipeline latency: the state in which an abort ends the attempt once it has reached ``ACCUM``, and gain steps counted up to an outcome other than the acquisition timeout. Keep tests several tens of cycles away from these boundaries.
 - The window CIR is the committed set at the end of the last attempt that committed a pass.
 - The model never drops a tracking event for being too close to the one before (the front end converts one event in 19 cycles), and it applies the ``c`` and ``k`` of every event at once, so ``fe_freq`` and ``NCO_STATUS`` are not modelled cycle by cycle. The accumulator and the sequence unit send events hundreds of cycles apart, so no test meets this.
 - The final frequency word (``trn_fe_final_freq``) includes every tracking update of the attempt, while the block drops an update from ``fe_freq`` when ``seq_stop`` comes less than 21 cycles after its event.
