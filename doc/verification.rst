@@ -192,6 +192,9 @@ Test plan
    * - ``acq_strong_l31``
      - ci
      - Twelve strong frames of L = 31, S = 4 (about 33 dB per symbol) at delays spread over four symbols, so that the pass boundary falls at every part of the first symbol, detector registers at reset values: every frame ends in success with its timestamp within 15 cm
+   * - ``acq_preamble_test_retry``
+     - ci
+     - A weak L = 31 preamble of 96 symbols (pulse peak 0.48 in 2.0 rms of noise) whose first detection candidate fails the preamble test, so the search restarts and a later candidate passes. The frame is received with its report and STS window equal to the model, and the testbench counts exactly as many ``acq_srch_restart`` pulses as the model rejects candidates
    * - ``acq_agc_steps_noise``
      - ci
      - Twenty noise-only windows of the measurement length at 2.0 rms with the AGC on at its reset band, so that the gain steps up at least four times in every search (eight in this case): every window ends in the acquisition timeout. Without the restart of the pass statistics after an up step, the model acquires falsely in 19 of the 20 windows
@@ -257,7 +260,7 @@ Test plan
      - A frame with a 2 kHz carrier residual from the NCO load on ends with a tracking correction of 31 under the reset ``TRK_LIMIT``. ``TRK_LIMIT`` is then lowered to 16 while idle and a second such frame is received with its correction held at 16. The old correction must not trip the front-end checker at ``seq_start``, and both reports and ``NCO_STATUS`` equal the model. The last tracking event of each attempt comes more than 300 cycles before ``seq_stop``
    * - ``noise_forced_acq``
      - ci
-     - 200 noise-only windows of 24,000 samples with the registers of an L = 31 frame, and acquisition forced through by ``THR`` 1/256 and one confirmation pass: at least 190 windows acquire and none reports success
+     - 200 noise-only windows of 24,000 samples with the registers of an L = 31 frame, and acquisition forced through by ``THR`` 1/256, one confirmation pass and one carrier symbol (``CFO_SYMBOLS`` 1), so that every detection candidate passes the preamble test: at least 190 windows acquire and none reports success
    * - ``agc_window_short``
      - ci
      - ``WIN_LOG2`` 8 (256 samples) with ``P`` = 1,016 and an m-sequence of L = 127 whose chips 60 to 109 are zero, so that a 256-sample window sees from 0 to 32 pulses. The front end must lengthen the window to 1,024 samples, and then each of the four frames takes at most two gain steps and gives a timestamp within 15 cm
@@ -269,7 +272,7 @@ Test plan
      - A double-bit error planted in both RAM sets during accumulation ends in the RAM error
    * - ``abort_states``
      - ci
-     - Abort in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS``, idle within 16 cycles (polled on ``STATUS``)
+     - Abort in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS``, idle within 16 cycles (polled on ``STATUS``), each report in the state of its abort. ``CFO`` is held by a forced detection (see Forced events)
    * - ``fifo_wait_abort``
      - ci
      - ``m_axis_tready`` held low with six reports queued (96 words). An attempt that ends, and later one that is aborted in ``SEARCH``, while the writer waits for room: ``IDLE`` within 16 cycles, ``STATUS`` shows the wait, an ``ABORT`` and an ``ARM`` meanwhile change nothing, and all 15 packets complete in order once ``m_axis_tready`` returns
@@ -291,6 +294,9 @@ Test plan
    * - ``arm_in_sts_next_frame``
      - ci
      - The host arms the receiver 8,000 samples after the first STS pulse of a frame of the same configuration, and the next frame starts 1,500 samples after the last STS pulse of that frame. It must be received with its timestamp within 15 cm of its marker and every report equal to the model
+   * - ``sts_detect_preamble_check``
+     - ci
+     - The arm of ``arm_in_sts_next_frame`` with ``ACQ_CFG.CFO_SYMBOLS`` 1, so that every detection candidate on the STS passes the preamble test of the acquisition unit. Every attempt on the STS must end in the SFD timeout within three coherent passes with only the reference pass committed (the pass and commit counts of the model, whose report the RTL report must equal), and the next frame must be received with its timestamp within 15 cm of its marker
    * - ``sts_error_payload_next_frame``
      - ci
      - A frame with a 127-octet payload at one pulse per bit under a wrong key, received with ``PLD_EN`` clear, ends in the STS quality or path mismatch error after its STS, and the re-arm comes with its payload (about 33,500 samples of pulses) on the air. The next frame, with no payload, starts 1,500 samples after the last payload pulse and must be received as above
@@ -299,7 +305,7 @@ Test plan
      - The next frame after a false SFD, 40 draws each (see Next frame after a failed one)
    * - ``reset_traffic``
      - ci
-     - Reset while a report leaves at 10% ready and in mid-attempt, an APB read completing in the first cycle after reset (setup phase in the first cycle, and setup phase in the last reset cycle), then normal attempts
+     - Reset while a report leaves at 10% ready and in mid-attempt, an APB read completing in the first cycle after reset (setup phase in the first cycle, and setup phase in the last reset cycle), then normal attempts. The last one runs with ``ACQ_TIMEOUT`` 40, because the 1,024 cycles of the first attempts end before the carrier estimate of its frame
    * - ``sync_pulse``
      - ci
      - A time base sync during an attempt sets the sync flag and clears the timestamp valid flag, and the next attempt's arm time is found after the load
@@ -317,7 +323,7 @@ Test plan
      - ``IRQ_STATUS.REPORT`` cleared by writes placed in the cycles around the last word of an acquisition timeout report (``E+17``): a clear in ``E+16`` or ``E+17`` leaves the bit set, one in ``E+18`` clears it. ``CNT_REPORTS`` read in ``E+17`` holds the old count and in ``E+18`` the new one
    * - ``win_busy``
      - ci
-     - Reads of both windows get ``pslverr`` with zero data in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS``. After the frame both windows read back in random order with random ``paddr[1:0]`` equal the model, and 16 reads of taps at or above ``P`` return zero. A single-bit RAM error planted in a tap reads back corrected, and a double-bit error gives ``pslverr`` and zero data on both words of its tap
+     - Reads of both windows get ``pslverr`` with zero data in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS``, with ``CFO`` held by a forced detection (see Forced events). After the frame both windows read back in random order with random ``paddr[1:0]`` equal the model, and 16 reads of taps at or above ``P`` return zero. A single-bit RAM error planted in a tap reads back corrected, and a double-bit error gives ``pslverr`` and zero data on both words of its tap
    * - ``win_traffic``
      - ci
      - Eight frames of L = 31 and 63 with random host traffic in every attempt, drawn from the case seed: reads of random registers and of random words of both windows (served or ``pslverr`` by state), strobed writes to ``IRQ_ENABLE``, random gaps, and an abort in about a third of the attempts but never the last. Every report that is not aborted equals the model, and both windows equal it after the last frame
@@ -338,7 +344,7 @@ Test plan
      - Aborts placed to the cycle around an acquisition timeout with automatic re-arm: in ``SEARCH`` one cycle before the outcome and in the outcome cycle (``ABORTED`` wins), in ``REPORT`` and twice in ``IDLE`` while the writer sends (the timeout report stands and no re-arm follows), in a re-armed attempt, and ``ARM`` with ``ABORT`` in one write. Idle within 2 to 4 cycles, ``CNT_REPORTS`` counts the nine reports
    * - ``reset_states``
      - ci
-     - Reset alone in ``CFO``, ``STS``, ``HOLD``, with the writer waiting for room and six reports queued, in ``REPORT`` and while the writer sends (placed to the cycle from an abort), and during a preamble and an STS window read held across the reset, which complete 4 to 5 cycles after it. ``CTRL``, ``STATUS``, ``IRQ_STATUS``, ``STS_STATUS`` and the counters read their reset values afterwards. An APB read and an ``ARM`` complete in the first cycle after reset with noise on the ADC pins throughout, and the arm time of that attempt is the first-sample cycle. The next frame equals the model with both windows read back
+     - Reset alone in ``CFO`` (held by a forced detection, see Forced events), ``STS``, ``HOLD``, with the writer waiting for room and six reports queued, in ``REPORT`` and while the writer sends (placed to the cycle from an abort), and during a preamble and an STS window read held across the reset, which complete 4 to 5 cycles after it. ``CTRL``, ``STATUS``, ``IRQ_STATUS``, ``STS_STATUS`` and the counters read their reset values afterwards. An APB read and an ``ARM`` complete in the first cycle after reset with noise on the ADC pins throughout, and the arm time of that attempt is the first-sample cycle. The next frame equals the model with both windows read back
    * - ``reset_report``
      - ci
      - A reset that falls at the end of the ``REPORT`` cycle of an abort, before the writer writes word 0: no packet leaves, ``CTRL``, ``STATUS``, ``IRQ_STATUS`` and ``CNT_REPORTS`` read their reset values, and the next frame is received bit-exact with both windows read back
@@ -480,7 +486,7 @@ The re-arm time is measured from the first cycle in which word 0 of the error re
 Forced events
 ~~~~~~~~~~~~~
 
-Errors of two units rarely meet in one cycle on their own, so the ``err_meet_*`` cases force them. The command ``force_now MASK PAC FPT`` of the testbench script forces the events of ``MASK`` at the sequencer inputs for exactly one cycle, three cycles after the command: ``pac_error`` with code ``PAC`` (1), ``fpt_error`` with code ``FPT`` (2), ``acq_detect`` (4), ``fpt_done`` (8), ``sts_done`` (16) and ``pac_done`` (32). ``force_at OFFSET MASK PAC FPT`` does the same in the cycle ``OFFSET`` after the access phase of the last arm write and returns at once, ``abort_at OFFSET`` writes ``ABORT`` with its access phase in that cycle, and ``abort_force MASK PAC FPT`` writes ``ABORT`` in a cycle where the forced events meet it. Each command logs the cycle it hit and fails when it missed it. The units behind the forced ports never see the events.
+Errors of two units rarely meet in one cycle on their own, so the ``err_meet_*`` cases force them. The command ``force_now MASK PAC FPT`` of the testbench script forces the events of ``MASK`` at the sequencer inputs for exactly one cycle, three cycles after the command: ``pac_error`` with code ``PAC`` (1), ``fpt_error`` with code ``FPT`` (2), ``acq_detect`` (4), ``fpt_done`` (8), ``sts_done`` (16) and ``pac_done`` (32). ``force_at OFFSET MASK PAC FPT`` does the same in the cycle ``OFFSET`` after the access phase of the last arm write and returns at once, ``abort_at OFFSET`` writes ``ABORT`` with its access phase in that cycle, and ``abort_force MASK PAC FPT`` writes ``ABORT`` in a cycle where the forced events meet it. Each command logs the cycle it hit and fails when it missed it. The units behind the forced ports never see the events. Because ``CFO`` lasts exactly one cycle, the cases that act in ``CFO`` force ``acq_detect`` in ``SEARCH``. The sequencer then stays in ``CFO`` until the real ``acq_cfo_done``, and the real ``acq_detect`` in ``CFO`` is ignored, so with the acquisition timeout off the outcome of the attempt and its report do not change and are still compared with the model.
 
 The model has no such inputs, so an attempt whose outcome a forced event decides is not compared with it. Its outcome code and state are checked against the priority table of the sequencer specification, and every first-path and STS field (words 4 to 15 apart from the peak tap and symbols, and the two timestamp valid bits) must read zero, except the peak-to-noise ratio of a preamble quality error. An attempt whose outcome the forcing does not change, such as a detection that loses against the acquisition timeout, is still compared bit for bit.
 
@@ -500,7 +506,7 @@ Not covered yet:
 Cover points
 ------------
 
-The cover points of the test plan are SVA cover properties in checkers of their own, ``trn_seq_cover``, ``trn_pac_cover``, ``trn_fpt_cover``, ``trn_sts_cover`` and ``trn_pld_cover`` in ``dv/checkers``, each bound to its unit like the assertion checkers. They look at the unit ports and at the sequencer state, outcome and writer signals that ``trn_seq_checker`` also takes, and at nothing else inside a unit. The top-level testbench is built with ``--coverage-user``, so every case writes the counts of its run to ``coverage.dat`` in its folder under ``build/tb/cases``.
+The cover points of the test plan are SVA cover properties in checkers of their own, ``trn_seq_cover``, ``trn_acq_cover``, ``trn_pac_cover``, ``trn_sfd_cover``, ``trn_fpt_cover``, ``trn_sts_cover`` and ``trn_pld_cover`` in ``dv/checkers``, each bound to its unit like the assertion checkers (``trn_sfd_cover`` to the accumulator). They look at the unit ports and at the sequencer state, outcome and writer signals that ``trn_seq_checker`` also takes, and at nothing else inside a unit. The top-level testbench is built with ``--coverage-user``, so every case writes the counts of its run to ``coverage.dat`` in its folder under ``build/tb/cases``.
 
 You check them with ``make cover-points`` (``dv/tb/cover_points.py``) after the ``ci`` set has run, for example after ``make test`` or ``make -f dv/tb/Makefile ci``. The script does not run any case. It takes the point names from the table below, reads the data of every case of the ``ci`` set, and prints each point with its count and the first cases that hit it. It fails when a point has no hit, when a point is missing from the data or held by two checkers, and when a case of the set has no data or data older than the testbench.
 
@@ -693,6 +699,22 @@ On this release ``make -f dv/tb/Makefile ci``, run by ``.ci/run``, passed all 10
      - ``trn_pac_cover``
      - A preamble window read launched in a cycle in which a first-path read starts
      - ``win_meets_fpt_read``
+   * - ``c_acq_restart``
+     - ``trn_acq_cover``
+     - ``acq_srch_restart``, a candidate that fails the preamble test
+     - CASES_RESTART
+   * - ``c_acq_restart_twice``
+     - ``trn_acq_cover``
+     - A second ``acq_srch_restart`` in one attempt
+     - CASES_TWICE
+   * - ``c_acq_detect_after_restart``
+     - ``trn_acq_cover``
+     - ``acq_detect`` after an ``acq_srch_restart`` of the same attempt
+     - CASES_AFTER
+   * - ``c_sfd_preamble_check``
+     - ``trn_sfd_cover``
+     - ``pac_error`` with ``TRN_ERR_SFD_TIMEOUT`` while ``pac_symbols`` is 1, less than ``TIMEOUT`` passes after ``acq_coh_start``, which only the preamble check can give
+     - CASES_CHECK
    * - ``c_first_path_pre_edge_s4``
      - ``trn_fpt_cover``
      - Preamble first path within one tap of the CIR wrap, S = 4

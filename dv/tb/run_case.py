@@ -827,6 +827,10 @@ def judge(case, truths, reports, log):
         if not re.search(r"^RESET_ACCESS", log, re.M):
             failures.append("access after reset not completed")
 
+    if "candidates" in checks:
+        figures += judge_candidates(reports, log, checks["candidates"], failures)
+    if "preamble_check" in checks:
+        figures += judge_preamble_check(reports, log, checks["preamble_check"], failures)
     if "next_frame" in checks:
         figures += judge_next_frame(truths, reports, checks["next_frame"], failures)
     if "next_frame_missed" in checks:
@@ -847,6 +851,54 @@ def judge(case, truths, reports, log):
     if "payload_received" in checks:
         figures += measure_payload(reports, truths, checks["payload_received"], failures)
     return failures, figures
+
+
+def model_coherent(log):
+    """Coherent passes, commits and detection candidates of the model by report number."""
+    return {int(m[0]): [int(v) for v in m[1:]] for m in
+            re.findall(r"^MODEL_COHERENT (\d+) passes (-?\d+) commits (-?\d+) candidates (-?\d+) failed (-?\d+)",
+                       log, re.M)}
+
+
+def judge_candidates(reports, log, rule, failures):
+    """Search restarts of the RTL against the candidates that the model rejects."""
+    model = model_coherent(log)
+    restarts = len(re.findall(r"^ACQ_RESTART ", log, re.M))
+    rejected = sum(entry[3] for entry in model.values())
+    figures = ["%d search restarts, %d candidates rejected by the model" % (restarts, rejected)]
+    if len(model) != len(reports):
+        failures.append("model candidates of %d of %d reports" % (len(model), len(reports)))
+    if restarts != rejected:
+        failures.append("%d search restarts, the model rejects %d candidates" % (restarts, rejected))
+    for number, report in enumerate(reports):
+        if report["code"] == 0 and number in model:
+            figures.append("report %d: received after %d rejected candidates" % (number, model[number][3]))
+            if model[number][3] < rule.get("min_failed_ok", 0):
+                failures.append("report %d: received after %d rejected candidates, the case needs %d"
+                                % (number, model[number][3], rule["min_failed_ok"]))
+    return figures
+
+
+def judge_preamble_check(reports, log, rule, failures):
+    """Every SFD timeout ends within a few coherent passes, with the reference pass its only commit."""
+    model = model_coherent(log)
+    figures = []
+    ended = 0
+    for number, report in enumerate(reports):
+        if report["code"] != CODE_NAMES["SFD_TIMEOUT"]:
+            continue
+        if number not in model:
+            failures.append("report %d: no model passes" % number)
+            continue
+        ended += 1
+        passes, commits = model[number][0], model[number][1]
+        figures.append("report %d: SFD timeout after %d coherent passes, %d committed" % (number, passes, commits))
+        if passes > rule["max_passes"] or commits > 1:
+            failures.append("report %d: SFD timeout after %d passes with %d commits, at most %d passes and 1 commit"
+                            % (number, passes, commits, rule["max_passes"]))
+    if ended == 0:
+        failures.append("no attempt ended by the preamble check")
+    return figures
 
 
 def next_frame_error_cm(first, report, truth):

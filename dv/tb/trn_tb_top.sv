@@ -29,6 +29,10 @@ module trn_tb_top;
   localparam int TRACE_CFO_FREQ = 4;
   localparam int TRACE_PEAK_INDEX = 3;
   localparam int TRACE_SEARCH_PASSES = 12;
+  localparam int TRACE_PASSES = 9;
+  localparam int TRACE_COMMITS = 10;
+  localparam int TRACE_CANDIDATES = 16;
+  localparam int CAND_PASSED = 5;
   localparam int TRACE_FREQ = 14;
 
   // Pins
@@ -338,6 +342,12 @@ module trn_tb_top;
   end
 
 `ifndef TRN_GATE
+  // Log the detection candidates of the acquisition unit
+  always @(posedge clk) begin
+    if (rst_n && !in_reset && u_dut.acq_srch_restart === 1'b1) $display("ACQ_RESTART cycle %0d", cycle);
+    if (rst_n && !in_reset && u_dut.acq_detect === 1'b1) $display("ACQ_DETECT cycle %0d", cycle);
+  end
+
   // Record the last tracking event and the seq_stop of each attempt. The front
   // end drops an update whose event came less than 21 cycles before seq_stop,
   // while the model's final frequency word keeps it.
@@ -851,6 +861,7 @@ module trn_tb_top;
     int done;
     int attempt;
     int mismatches = 0;
+    int failed;
     int code = int'(packet.words[0][3:0]);
     int state = int'(packet.words[0][7:4]);
     pld_event_t events[$];
@@ -989,6 +1000,11 @@ module trn_tb_top;
     $display("MODEL_CODE %0d %0d", reports - 1, trn_model_report_word(0) & 32'hF);
     $display("MODEL_DETECT %0d passes %0d peak %0d", reports - 1, trn_model_trace(TRACE_SEARCH_PASSES),
              trn_model_trace(TRACE_PEAK_INDEX));
+    failed = 0;
+    for (int k = 0; k < trn_model_trace(TRACE_CANDIDATES) && k < 64; k++)
+      if (trn_model_acq_candidate(k, CAND_PASSED) == 0) failed++;
+    $display("MODEL_COHERENT %0d passes %0d commits %0d candidates %0d failed %0d", reports - 1,
+             trn_model_trace(TRACE_PASSES), trn_model_trace(TRACE_COMMITS), trn_model_trace(TRACE_CANDIDATES), failed);
 
     // Compare the report bit for bit, attempt number aside
     mismatches = 0;
