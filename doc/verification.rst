@@ -194,7 +194,7 @@ Test plan
      - Twelve strong frames of L = 31, S = 4 (about 33 dB per symbol) at delays spread over four symbols, so that the pass boundary falls at every part of the first symbol, detector registers at reset values: every frame ends in success with its timestamp within 15 cm
    * - ``acq_preamble_test_retry``
      - ci
-     - A weak L = 31 preamble of 96 symbols (pulse peak 0.48 in 2.0 rms of noise) whose first detection candidate fails the preamble test, so the search restarts and a later candidate passes. The frame is received with its report and STS window equal to the model, and the testbench counts exactly as many ``acq_srch_restart`` pulses as the model rejects candidates
+     - A weak L = 31 preamble of 96 symbols (pulse peak 0.45 in 2.0 rms of noise) whose first detection candidate fails the preamble test, so the search restarts and a later candidate passes. The frame is received with its report and STS window equal to the model, and the testbench counts exactly as many ``acq_srch_restart`` pulses as the model rejects candidates
    * - ``acq_agc_steps_noise``
      - ci
      - Twenty noise-only windows of the measurement length at 2.0 rms with the AGC on at its reset band, so that the gain steps up at least four times in every search (eight in this case): every window ends in the acquisition timeout. Without the restart of the pass statistics after an up step, the model acquires falsely in 19 of the 20 windows
