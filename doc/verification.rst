@@ -216,6 +216,9 @@ Test plan
    * - ``gain_step_up_accum``
      - ci
      - Constant input level, ``INIT_GAIN`` 4 codes below the AGC target, a 256-sample window and a hold-off of 1,792 cycles: one up step in search and one after six committed passes, which freezes the AGC. Exactly two steps, bit-exact with the model, CIR read back
+   * - ``gain_step_cfo_forced``
+     - ci
+     - The frame of ``gain_step_up_accum`` with ``acq_detect`` forced in ``SEARCH`` right after the arm, so that the up step in search falls in ``CFO``, which otherwise lasts one cycle. Exactly two steps, report and CIR equal to the model
    * - ``gain_step_down_accum``
      - ci
      - The same from 3 codes above the target: one down step in search and one after six commits, and the freeze holds back the third
@@ -518,7 +521,7 @@ The points are defined as follows where the table is too short:
 - The windows are served only outside the running states, and the first-path unit reads from ``pac_done`` on and lowers its request in the cycle after ``seq_stop``. The one cycle in which a served window read can be launched while a first-path read starts is therefore the ``REPORT`` cycle of an attempt that ends during the first-path run. The accumulator then takes the first-path request, and the window request, raised in the next cycle, is served after it.
 - The accumulator sends the AGC freeze for the SFD pass at the latest, so the gain step points cover ``SEARCH``, ``CFO`` and ``ACCUM``, the last before and after the first commit. A read by the payload unit has no point, because the accumulator does not report its uncorrectable-word flag.
 
-On this release ``make -f dv/tb/Makefile ci``, run by ``.ci/run``, passed all 102 cases of the ``ci`` set, and ``make cover-points`` found all 54 points hit in 3 s. The points need no run of their own, but they need the testbench built with ``--coverage-user``. Measured with valgrind's callgrind on ``reset_report``, that build executes 11% more instructions than one without the option: 5% for the cover properties that the assertion checkers already held, and 5% for the cover checkers above.
+In the last run of the ``ci`` set, on the RTL and model with the preamble check of the accumulator, 105 of its 108 cases passed and the three others are listed in ``dv/known_failures.txt``. ``make cover-points`` then found 57 of the 58 points hit, all but ``c_gain_step_cfo``, which no step can reach now that ``CFO`` lasts one cycle. ``gain_step_cfo_forced`` was added for it and hits it in a run of its own, and the set with it has not been run whole since. The points need no run of their own, but they need the testbench built with ``--coverage-user``. Measured with valgrind's callgrind on ``reset_report``, that build executes 11% more instructions than one without the option: 5% for the cover properties that the assertion checkers already held, and 5% for the cover checkers above.
 
 .. list-table::
    :header-rows: 1
@@ -654,7 +657,7 @@ On this release ``make -f dv/tb/Makefile ci``, run by ``.ci/run``, passed all 10
    * - ``c_gain_step_cfo``
      - ``trn_seq_cover``
      - ``fe_gain_step`` in ``CFO``
-     - ``arrival_after_arm``, ``first_pass_gain_step``, ``gain_step_single``, ``pld_cfg_extremes`` and 4 more
+     - ``gain_step_cfo_forced``
    * - ``c_gain_step_accum_empty``
      - ``trn_seq_cover``
      - ``fe_gain_step`` in ``ACCUM`` before the first commit
@@ -702,19 +705,19 @@ On this release ``make -f dv/tb/Makefile ci``, run by ``.ci/run``, passed all 10
    * - ``c_acq_restart``
      - ``trn_acq_cover``
      - ``acq_srch_restart``, a candidate that fails the preamble test
-     - CASES_RESTART
+     - ``acq_preamble_test_retry``, ``arm_in_sts_next_frame``, ``false_sfd_next_frame``, ``hold_readout`` and 2 more
    * - ``c_acq_restart_twice``
      - ``trn_acq_cover``
      - A second ``acq_srch_restart`` in one attempt
-     - CASES_TWICE
+     - ``arm_in_sts_next_frame``, ``false_sfd_next_frame``, ``sfd_timeout_next_frame``, ``sts_error_payload_next_frame``
    * - ``c_acq_detect_after_restart``
      - ``trn_acq_cover``
      - ``acq_detect`` after an ``acq_srch_restart`` of the same attempt
-     - CASES_AFTER
+     - ``acq_preamble_test_retry``, ``arm_in_sts_next_frame``, ``false_sfd_next_frame``, ``hold_readout`` and 2 more
    * - ``c_sfd_preamble_check``
      - ``trn_sfd_cover``
      - ``pac_error`` with ``TRN_ERR_SFD_TIMEOUT`` while ``pac_symbols`` is 1, less than ``TIMEOUT`` passes after ``acq_coh_start``, which only the preamble check can give
-     - CASES_CHECK
+     - ``arm_ahead_20us_24db``, ``carrier_ppm_extremes``, ``noise_forced_acq``, ``sts_detect_preamble_check``
    * - ``c_first_path_pre_edge_s4``
      - ``trn_fpt_cover``
      - Preamble first path within one tap of the CIR wrap, S = 4
@@ -1074,7 +1077,7 @@ These results were taken from runs of this release and earlier ones, as each row
      - 14 cycles after the first word of the error report for each of the four errors of ``rearm_errors``. 18 cycles after the outcome for each of the six acquisition timeouts of ``rearm_fifo_room`` whose report fits in the FIFO, and 1,045 cycles for the seventh, which waits for room until ``m_axis_tready`` returns
    * - Next frame after a failed one
      - ``make -f dv/tb/Makefile ci``, ``make -f dv/tb/Makefile measure-recovery``
-     - Run on the RTL and model before the preamble test of the acquisition specification, where each case fails. ``false_sfd_next_frame`` gives the false SFD near sample 8,693, an SFD timeout of the re-armed attempt near sample 25,319 after it took the STS for a preamble, an STS quality error of the attempt re-armed at sample 25,370, which loaded a wrong carrier word and declared an SFD inside the next frame's STS, and two acquisition timeouts, so the next frame is missed. ``sfd_timeout_next_frame``, ``arm_in_sts_next_frame`` and ``sts_error_payload_next_frame`` miss it as well, every report equal to the model. The measurement misses the next frame in 38 of 40 draws at 1,500 samples, 35 of 40 at 8,000, 3 of 40 at 14,000, 39 of 40 at 1,500 with ``SFD_CFG.TIMEOUT`` 24 and 38 of 40 at 1,500 with ``MAG_SHIFT`` 5, every report that is not aborted equal to the model. The five cases took 177 s two at a time (304 s of simulation)
+     - Run on the RTL and model with the preamble test at the ratio 0.65 with its energy floor and the preamble check of the accumulator. ``false_sfd_next_frame`` ends the first frame in the false SFD, and the re-armed attempt rejects five candidates on the STS and the gap, restarts its search each time and receives the next frame with its timestamp 0.00 cm from its marker. ``sfd_timeout_next_frame``, ``arm_in_sts_next_frame`` and ``sts_error_payload_next_frame`` receive it as well, every report equal to the model. ``sts_detect_preamble_check`` fails: three of its four attempts on the STS end in the SFD timeout after three coherent passes, but the second one commits in its first passes (15 commits in 45 passes), runs through the next frame's preamble into the SFD timeout, and the next frame is missed. The measurement misses the next frame in 10 of 40 draws at 1,500 samples, 2 of 40 at 8,000, 0 of 40 at 14,000, 5 of 40 at 1,500 with ``SFD_CFG.TIMEOUT`` 24 and 8 of 40 at 1,500 with ``MAG_SHIFT`` 5, every report that is not aborted equal to the model
    * - Abort to idle
      - ``make -f dv/tb/Makefile ci``
      - 4 cycles in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS`` (``abort_states``), and 4 cycles with the FIFO full and the writer waiting (``fifo_wait_abort``), where all 15 packets complete once ``m_axis_tready`` returns
