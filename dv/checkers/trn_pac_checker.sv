@@ -32,6 +32,8 @@ module trn_pac_checker (
     input logic level_hit,
     input logic sfd_clear,
     input logic sfd_push,
+    input logic [9:0] sfd_push_ratio,
+    input logic [1:0] sfd_push_dec,
     input logic sfd_declare,
     input logic sfd_lost,
     input logic peak_par,
@@ -209,8 +211,10 @@ module trn_pac_checker (
   logic [2:0] miss_stage;
   logic miss_now;
   logic miss_counted;
+  logic [9:0] push_size;
 
   assign miss_now = miss_stage[2] && !sfd_declare;
+  assign push_size = sfd_push_ratio[9] ? -sfd_push_ratio : sfd_push_ratio;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -230,8 +234,10 @@ module trn_pac_checker (
         pass_miss <= pac_symbols == 16'd1 && !erased_now && !cur_wait && !commit;
       end
 
-      // Follow its result through the SFD detector, a level pass is never a miss
-      miss_stage[0] <= sfd_push && pass_miss && !level_hit && !sfd_clear;
+      // Follow its result through the SFD detector, a level pass is never a miss and
+      // only a faint pass or one of the wrong sign is
+      miss_stage[0] <= sfd_push && pass_miss && !level_hit && !sfd_clear &&
+          (sfd_push_dec == 2'b11 || push_size <= {4'd0, plus_thr[7:2]});
       miss_stage[1] <= miss_stage[0] && !sfd_clear;
       miss_stage[2] <= miss_stage[1] && !sfd_clear;
 
@@ -374,6 +380,8 @@ bind trn_pac trn_pac_checker u_pac_checker (
     .level_hit       (u_ctrl.level_hit),
     .sfd_clear       (sfd_clear),
     .sfd_push        (sfd_push),
+    .sfd_push_ratio  (sfd_push_ratio),
+    .sfd_push_dec    (sfd_push_dec),
     .sfd_declare     (sfd_declare),
     .sfd_lost        (sfd_lost),
     .peak_par        (rmw_peak_par),

@@ -475,7 +475,8 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
   }
 
   /* Count the passes on one symbol that hold no preamble */
-  if (single && !erased && !level && !wait && !commit && !p->sfd_found)
+  if (single && !erased && !level && !wait && !commit && !p->sfd_found &&
+      (d == -1 || magnitude <= c->sfd_plus / 4))
     p->misses++;
 
   if (!p->sfd_found && (j == c->sfd_timeout || p->misses == 2)) {

@@ -383,7 +383,8 @@ module trn_pac_result (
           rec_level <= cur_level & ~sfd_found;
           rec_wait <= cur_wait;
           rec_last <= cur_test_last;
-          // A pass on a single committed symbol that cannot commit counts toward the preamble check
+          // A pass on a single committed symbol that cannot commit is a miss of the preamble check
+          // when it also turns out faint or of the wrong sign
           rec_miss <= (ref_count == TRN_PAC_MISS_REF) & ~erased_now & ~cur_wait & ~commit & ~sfd_found;
           rec_pass <= pass_count;
           rec_start <= pass_start;
@@ -432,7 +433,7 @@ module trn_pac_result (
               sfd_push_dec <= step_dec;
               sfd_push_erased <= rec_erased;
               sfd_push_pass <= rec_pass;
-              sfd_push_miss <= rec_miss & ~is_level;
+              sfd_push_miss <= rec_miss & ~is_level & (faint | (raw_dec == TRN_TERN_MINUS));
               cand_start <= rec_start;
               cand_end <= rec_end;
               cand_time <= rec_time;
