@@ -521,7 +521,7 @@ The points are defined as follows where the table is too short:
 - The windows are served only outside the running states, and the first-path unit reads from ``pac_done`` on and lowers its request in the cycle after ``seq_stop``. The one cycle in which a served window read can be launched while a first-path read starts is therefore the ``REPORT`` cycle of an attempt that ends during the first-path run. The accumulator then takes the first-path request, and the window request, raised in the next cycle, is served after it.
 - The accumulator sends the AGC freeze for the SFD pass at the latest, so the gain step points cover ``SEARCH``, ``CFO`` and ``ACCUM``, the last before and after the first commit. A read by the payload unit has no point, because the accumulator does not report its uncorrectable-word flag.
 
-In the last run of the ``ci`` set, on the RTL and model with the preamble check of the accumulator, 105 of its 108 cases passed and the three others are listed in ``dv/known_failures.txt``. ``make cover-points`` then found 57 of the 58 points hit, all but ``c_gain_step_cfo``, which no step can reach now that ``CFO`` lasts one cycle. ``gain_step_cfo_forced`` was added for it and hits it in a run of its own, and the set with it has not been run whole since. The points need no run of their own, but they need the testbench built with ``--coverage-user``. Measured with valgrind's callgrind on ``reset_report``, that build executes 11% more instructions than one without the option: 5% for the cover properties that the assertion checkers already held, and 5% for the cover checkers above.
+In the last run of the ``ci`` set, on the RTL and model with the preamble check of the accumulator, 106 of its 109 cases passed in 347 s two at a time, and the three others are listed in ``dv/known_failures.txt``. ``make cover-points`` then found all 58 points hit. ``c_gain_step_cfo`` needs ``gain_step_cfo_forced``, because no gain step can fall in a ``CFO`` state of one cycle. The points need no run of their own, but they need the testbench built with ``--coverage-user``. Measured with valgrind's callgrind on ``reset_report``, that build executes 11% more instructions than one without the option: 5% for the cover properties that the assertion checkers already held, and 5% for the cover checkers above.
 
 .. list-table::
    :header-rows: 1
