@@ -1733,13 +1733,13 @@ static void preamble_check_run(const int *sign, int passes, int64_t tag_index,
   trn_free(ctx);
 }
 
-/* Passes 1 and 2 against the reference of pass 0 decide the preamble
-   check. Two passes that do not commit end the attempt at pass 2 with
-   TRN_ERR_SFD_TIMEOUT. One that commits, or a gain step that erases both,
-   lets the passes run on. */
+/* The passes on one to three committed symbols decide the preamble check.
+   Two misses end the attempt with TRN_ERR_SFD_TIMEOUT. Three commits before
+   the second miss, or a gain step that erases passes 1 and 2, let the passes
+   run on. */
 static void test_preamble_check(void) {
   static const int misses[8] = {1, -1, -1, 1, 1, 1, 1, 1};
-  static const int second[8] = {1, -1, 1, -1, -1, 1, -1, 1};
+  static const int second[8] = {1, -1, 1, 1, 1, -1, -1, 1};
   static const int preamble[8] = {1, 1, 1, 1, 1, 1, 1, 1};
   int64_t error[4];
   int64_t pass_number[4];
@@ -1754,7 +1754,7 @@ static void test_preamble_check(void) {
   preamble_check_run(misses, 8, 5 * 128 + 32 + 128 + 10, &error[3],
                      &pass_number[3], &symbols[3]);
   snprintf(detail, sizeof(detail),
-           "two misses: error %lld at pass %lld N %lld; commit at pass 2: "
+           "two misses: error %lld at pass %lld N %lld; commits from pass 2: "
            "error %lld pass %lld N %lld; preamble: error %lld pass %lld N %lld; "
            "erased: error %lld pass %lld N %lld",
            (long long)error[0], (long long)pass_number[0], (long long)symbols[0],

@@ -640,7 +640,7 @@ module tb_pac_cirram;
     level_pass = !test_pass && level_due && !erased && pass_reads && decision != 1 && !faint;
     wait_pass = level_before;
     commit = !erased && decision == 1 && !test_pass && !wait_pass;
-    miss = symbols == 1 && !erased && !level_pass && !wait_pass && !commit && !test_pass &&
+    miss = symbols >= 1 && symbols <= 3 && !erased && !level_pass && !wait_pass && !commit && !test_pass &&
         (decision == -1 || faint);
     used_scale = scale;
     if (trace_on) begin
@@ -2676,14 +2676,14 @@ module tb_pac_cirram;
     start_check(config_value, 5000, 30);
     add_symbols(1, 1);
     add_symbols(-1, 1);
-    add_symbols(1, 1);
+    add_symbols(1, 3);
     for (int i = 0; i < 10; i++) begin
       add_symbols(-1, 1);
       add_symbols(0, 1);
     end
     tail_symbol = -1;
     run_check_outcome(30);
-    expect_timeout_at(20, 1, "one miss before N = 2");
+    expect_timeout_at(20, 1, "one miss before N = 4");
 
     // A miss of an attempt that is stopped does not count in the next attempt
     config_value = default_config(24, 1'b0);
