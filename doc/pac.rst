@@ -382,7 +382,7 @@ The reset ``CORR`` is 0.5625. At the operating point of ``make measure-timing``,
 
 When pass number ``TIMEOUT`` ends without a declaration, the attempt ends with ``TRN_ERR_SFD_TIMEOUT``. Passes count from 0 at coherent start, erased passes included, and pass ``TIMEOUT`` itself may still declare.
 
-The attempt also ends with ``TRN_ERR_SFD_TIMEOUT`` when no preamble follows the detection. Now and then a detection on a signal that does not repeat (the STS or the payload of a frame, or noise) passes the preamble test of the acquisition unit. Its coherent passes then score ``r`` of random sign against the reference, while a preamble symbol scores the sign of the reference at a level well above ``PLUS/4`` even against a reference of one noisy symbol. A miss is a pass that starts with ``N`` from 1 to 3, is not erased, is neither a level pass nor a wait pass, does not declare the SFD, and has ``d = -1`` or ``|r| <= PLUS/4``. The attempt ends at the end of the second miss. Once ``N`` reaches 4 no pass is a miss. A pass on a signal that does not repeat scores ``r`` with a spread of about 80 against a reference of the same level, so it is a miss on about 65% of passes and commits on about 6%, and the check ends nearly every such detection within a few passes, because three commits must come before two misses to let it through. An empty SFD symbol is faint, so the check can also end an attempt whose reference pass is the last preamble symbol before an SFD that starts with two empty symbols.
+The attempt also ends with ``TRN_ERR_SFD_TIMEOUT`` when no preamble follows the detection. Now and then a detection on a signal that does not repeat (the STS or the payload of a frame, or noise) passes the preamble test of the acquisition unit. Its coherent passes then score ``r`` of random sign against the reference, while a preamble symbol scores the sign of the reference at a level well above ``PLUS/4`` even against a reference of one noisy symbol. A miss is a pass that starts with ``N = 1``, is not erased, is neither a level pass nor a wait pass, does not declare the SFD, and has ``d = -1`` or ``|r| <= PLUS/4``. The attempt ends at the end of the second miss. Once ``N`` reaches 2 no pass is a miss. A pass on a signal that does not repeat scores ``r`` with a spread of about 80 against a reference of the same level, so it is a miss on about 65% of passes and commits on about 6%, and the check ends about 85% of such detections within a few passes. The check stops at the first commit after the reference pass, because a detection made late in a preamble can meet the empty symbols of the SFD while it still holds few symbols. An empty SFD symbol is faint, so the check can also end an attempt whose reference pass is the last preamble symbol before an SFD that starts with two empty symbols.
 
 After the SFD
 -------------

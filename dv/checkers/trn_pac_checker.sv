@@ -231,7 +231,7 @@ module trn_pac_checker (
 
       // Note the conditions of the ending pass that are known at its end
       if (boundary && mode == ModeCoherent && !sfd_seen) begin
-        pass_miss <= pac_symbols != 16'd0 && pac_symbols <= 16'd3 && !erased_now && !cur_wait && !commit;
+        pass_miss <= pac_symbols == 16'd1 && !erased_now && !cur_wait && !commit;
       end
 
       // Follow its result through the SFD detector, a level pass is never a miss and
@@ -253,7 +253,7 @@ module trn_pac_checker (
   a_miss_rule :
   assert property (@(posedge clk) disable iff (!rst_n) sfd_lost == (miss_now && miss_counted));
   a_miss_single_ref :
-  assert property (@(posedge clk) disable iff (!rst_n) sfd_lost |-> pac_symbols != 16'd0 && pac_symbols <= 16'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) sfd_lost |-> pac_symbols == 16'd1);
   a_miss_error :
   assert property (@(posedge clk) disable iff (!rst_n)
       sfd_lost && attempt && !error_seen && !pac_error && !seq_start && !seq_stop |=>

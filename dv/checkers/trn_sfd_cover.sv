@@ -41,7 +41,7 @@ module trn_sfd_cover (
   // end cannot be the pass timeout.
   c_sfd_preamble_check :
   cover property (@(posedge clk) disable iff (!rst_n)
-      pac_error && pac_error_code == TRN_ERR_SFD_TIMEOUT && pac_symbols != 16'd0 && pac_symbols <= 16'd3 && coherent &&
+      pac_error && pac_error_code == TRN_ERR_SFD_TIMEOUT && pac_symbols == 16'd1 && coherent &&
       3 * coherent_cycles < int'(cfg_sfd_timeout) * period);
 
 endmodule

@@ -389,7 +389,7 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
   int d = trn_pac_decision(c, r);
   int magnitude = r_raw < 0 ? -r_raw : r_raw;
   int had_reference = p->commits > 0;
-  int early = p->commits >= 1 && p->commits <= 3;
+  int single = p->commits == 1;
   int64_t event_index = start + period + TRN_EVENT_LEAD;
   int late;
   int i;
@@ -475,7 +475,7 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
   }
 
   /* Count the passes on one symbol that hold no preamble */
-  if (early && !erased && !level && !wait && !commit && !p->sfd_found &&
+  if (single && !erased && !level && !wait && !commit && !p->sfd_found &&
       (d == -1 || magnitude <= c->sfd_plus / 4))
     p->misses++;
 

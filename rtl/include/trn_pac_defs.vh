@@ -24,8 +24,8 @@ localparam [9:0] TRN_PAC_R_ONE = 10'd256;
 localparam integer TRN_PAC_DRIFT_W = 16;
 localparam integer TRN_PAC_DRIFT_SUM_W = 32;
 
-// Most committed passes at the start of a pass that the preamble check counts
-localparam [15:0] TRN_PAC_MISS_REF_MAX = 16'd3;
+// Committed passes at the start of a pass that the preamble check counts
+localparam [15:0] TRN_PAC_MISS_REF = 16'd1;
 
 // Pass length and counters
 localparam integer TRN_PAC_LEN_W = 11;

@@ -383,9 +383,9 @@ module trn_pac_result (
           rec_level <= cur_level & ~sfd_found;
           rec_wait <= cur_wait;
           rec_last <= cur_test_last;
-          // A pass on one to three committed symbols that cannot commit is a miss of the preamble check
+          // A pass on one committed symbol that cannot commit is a miss of the preamble check
           // when it also turns out faint or of the wrong sign
-          rec_miss <= (ref_count != 16'd0) & (ref_count <= TRN_PAC_MISS_REF_MAX) & ~erased_now & ~cur_wait & ~commit & ~sfd_found;
+          rec_miss <= (ref_count == TRN_PAC_MISS_REF) & ~erased_now & ~cur_wait & ~commit & ~sfd_found;
           rec_pass <= pass_count;
           rec_start <= pass_start;
           rec_end <= pass_end;

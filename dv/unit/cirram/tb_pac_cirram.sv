@@ -640,7 +640,7 @@ module tb_pac_cirram;
     level_pass = !test_pass && level_due && !erased && pass_reads && decision != 1 && !faint;
     wait_pass = level_before;
     commit = !erased && decision == 1 && !test_pass && !wait_pass;
-    miss = symbols >= 1 && symbols <= 3 && !erased && !level_pass && !wait_pass && !commit && !test_pass &&
+    miss = symbols == 1 && !erased && !level_pass && !wait_pass && !commit && !test_pass &&
         (decision == -1 || faint);
     used_scale = scale;
     if (trace_on) begin
