@@ -67,7 +67,7 @@ You build and run it with these targets of ``dv/tb/Makefile``:
      - The test cases of set ``ci``, part of ``make test``
    * - ``make -f dv/tb/Makefile measure``
      - The 200-frame measurements, also part of ``make test``
-   * - ``make -f dv/tb/Makefile measure-acq``, ``measure-timing``, ``measure-sts``, ``measure-pld``, ``measure-cfo``
+   * - ``make -f dv/tb/Makefile measure-acq``, ``measure-timing``, ``measure-sts``, ``measure-pld``, ``measure-cfo``, ``measure-recovery``
      - One measurement each, also ``make measure-acq``, ``make measure-timing``, ``make measure-sts``, ``make measure-pld`` and ``make measure-cfo`` at the top level
    * - ``make -f dv/tb/Makefile dual``
      - The cases of set ``dual`` on the two-chain testbench (see Two-chain testbench), part of ``make test``
@@ -81,7 +81,7 @@ To run a single case, use ``build/venv/bin/python dv/tb/run_case.py dv/tests/cas
 Test flow
 ~~~~~~~~~
 
-A test case is a JSON file in ``dv/tests/cases``. It lists register values, testbench settings, checks and the stimulus segments, one per attempt. ``dv/tb/run_case.py`` generates the segments with ``dv/gen/trn_gen.py``, writes a command script for the testbench, runs the simulation, and judges the log against the generator's truth. It prints one ``PASS`` or ``FAIL`` line per case. By default each segment is played from the first sample of its attempt: the testbench arms the block, and the segment starts on the pins in the cycle ``TRN_ARM_LAT`` cycles after the arm write, so the truth is known relative to the arm time. Cases with their own command list (aborts, resets, RAM errors, automatic re-arm, a full output FIFO, CIR hold) place segments explicitly. Such a list can also change the ``m_axis_tready`` rate, arm with no stimulus, write an ``ARM`` that must be ignored, and poll a register until its masked value matches. It can place an abort or a reset a given number of cycles after the access phase of the last arm, hold an APB window read across a reset, read either window in random order with random ``paddr[1:0]`` and a gap between reads, check the ``irq`` pin, wait for a report with a given code, and clear ``IRQ_STATUS.SYNC`` with a time base sync placed a given number of cycles from the clear. A case can also have the runner draw random host traffic for every attempt (``host_traffic``) or sweep the whole register table (``register_sweep``). The expected report codes of such a case may name alternatives (``PATH_MISMATCH|STS_QUALITY``) and a code that repeats one or more times (``CIR_HELD+``).
+A test case is a JSON file in ``dv/tests/cases``. It lists register values, testbench settings, checks and the stimulus segments, one per attempt. ``dv/tb/run_case.py`` generates the segments with ``dv/gen/trn_gen.py``, writes a command script for the testbench, runs the simulation, and judges the log against the generator's truth. It prints one ``PASS`` or ``FAIL`` line per case. By default each segment is played from the first sample of its attempt: the testbench arms the block, and the segment starts on the pins in the cycle ``TRN_ARM_LAT`` cycles after the arm write, so the truth is known relative to the arm time. Cases with their own command list (aborts, resets, RAM errors, automatic re-arm, a full output FIFO, CIR hold) place segments explicitly. Such a list can also change the ``m_axis_tready`` rate, arm with no stimulus, write an ``ARM`` that must be ignored, and poll a register until its masked value matches. It can place an abort or a reset a given number of cycles after the access phase of the last arm, hold an APB window read across a reset, read either window in random order with random ``paddr[1:0]`` and a gap between reads, check the ``irq`` pin, wait for a report with a given code, and clear ``IRQ_STATUS.SYNC`` with a time base sync placed a given number of cycles from the clear. A case can also have the runner draw random host traffic for every attempt (``host_traffic``) or sweep the whole register table (``register_sweep``). The expected report codes of such a case may name alternatives (``PATH_MISMATCH|STS_QUALITY``), a code that repeats one or more times (``CIR_HELD+``) and codes that repeat any number of times, none included (``SFD_TIMEOUT|ACQ_TIMEOUT*``). The step ``load_next N`` writes the registers of the next frame of segment ``N`` (see Stimulus) without a commit, and it returns every register that only the first frame's attempt changed to the case value. With ``commit_on_error 1`` the testbench acts as a host that writes ``STS_COMMIT`` as soon as word 0 of an error report other than ``TRN_ERR_ABORTED`` is taken from the stream (two cycles later with ``m_axis_tready`` high, so in ``E+5``). The automatic re-arm in ``E+18`` therefore copies a fresh set, and every re-armed attempt can receive the next frame. ``wait_play`` waits until the segment on the pins has ended, and ``drain`` until every report has been scored.
 
 Stimulus
 ~~~~~~~~
@@ -115,6 +115,8 @@ The generator builds frames as the frame format specification defines them, with
      - ``early_copy`` adds the preamble and SFD once more on a single path ``distance_m`` (3 m by default, 9.99 samples) ahead of the first path, ``gain_db`` relative to it, with its own phase and no STS. With ``parts`` set to ``preamble`` the copy stops before the SFD
    * - Code registers
      - ``zero_chips_as_10`` writes the listed zero chips of the code, or ``all`` of them, as 10 in ``CODE0`` to ``CODE7`` instead of 00. Both read as a zero chip
+   * - Next frame
+     - ``next`` places a second frame of its own configuration, key and counter in the same segment, ``after`` samples after the last pulse of the first frame (the last STS pulse, or the last payload pulse), with its own channel and phase and the amplitude of the first frame unless it gives one. The noise covers both frames, and the segment is lengthened to hold the next frame and a tail of ``3P``. A ``random`` field named ``next.after`` draws that distance. A first frame with a negative ``delay`` starts before the segment, so the attempt is armed in the middle of that frame. The truth gives the next frame's first path, marker and registers under ``next``. ``post`` lists symbols that the first frame sends after its SFD, so ``[1, 1, 1]`` sends three more preamble symbols before the gap and the STS
    * - Payload
      - ``payload`` (a list of data octets, or a count of random ones) sends a payload after the STS with ``burst`` pulses per coded bit, through the same channel, carrier offset and drift as the rest of the frame. ``length_octet`` sends another length octet than the data imply, and ``crc_error`` is XORed into the CRC that is sent. ``rx_payload`` sets ``PLD_EN`` of the receiver apart from what the frame carries. A segment entry can also draw a field from a list with ``choose`` and an integer from a range with ``random_int``, once per repeat, from the case seed. The truth lists the data octets, the length octet and the CRC sent
 
@@ -190,6 +192,9 @@ Test plan
    * - ``acq_strong_l31``
      - ci
      - Twelve strong frames of L = 31, S = 4 (about 33 dB per symbol) at delays spread over four symbols, so that the pass boundary falls at every part of the first symbol, detector registers at reset values: every frame ends in success with its timestamp within 15 cm
+   * - ``acq_preamble_test_retry``
+     - ci
+     - A weak L = 31 preamble of 96 symbols (pulse peak 0.45 in 2.0 rms of noise) whose first detection candidate fails the preamble test, so the search restarts and a later candidate passes. The frame is received with its report and STS window equal to the model, and the testbench counts exactly as many ``acq_srch_restart`` pulses as the model rejects candidates
    * - ``acq_agc_steps_noise``
      - ci
      - Twenty noise-only windows of the measurement length at 2.0 rms with the AGC on at its reset band, so that the gain steps up at least four times in every search (eight in this case): every window ends in the acquisition timeout. Without the restart of the pass statistics after an up step, the model acquires falsely in 19 of the 20 windows
@@ -211,6 +216,9 @@ Test plan
    * - ``gain_step_up_accum``
      - ci
      - Constant input level, ``INIT_GAIN`` 4 codes below the AGC target, a 256-sample window and a hold-off of 1,792 cycles: one up step in search and one after six committed passes, which freezes the AGC. Exactly two steps, bit-exact with the model, CIR read back
+   * - ``gain_step_cfo_forced``
+     - ci
+     - The frame of ``gain_step_up_accum`` with ``acq_detect`` forced in ``SEARCH`` right after the arm, so that the up step in search falls in ``CFO``, which otherwise lasts one cycle. Exactly two steps, report and CIR equal to the model
    * - ``gain_step_down_accum``
      - ci
      - The same from 3 codes above the target: one down step in search and one after six commits, and the freeze holds back the third
@@ -255,7 +263,7 @@ Test plan
      - A frame with a 2 kHz carrier residual from the NCO load on ends with a tracking correction of 31 under the reset ``TRK_LIMIT``. ``TRK_LIMIT`` is then lowered to 16 while idle and a second such frame is received with its correction held at 16. The old correction must not trip the front-end checker at ``seq_start``, and both reports and ``NCO_STATUS`` equal the model. The last tracking event of each attempt comes more than 300 cycles before ``seq_stop``
    * - ``noise_forced_acq``
      - ci
-     - 200 noise-only windows of 24,000 samples with the registers of an L = 31 frame, and acquisition forced through by ``THR`` 1/256 and one confirmation pass: at least 190 windows acquire and none reports success
+     - 200 noise-only windows of 24,000 samples with the registers of an L = 31 frame, and acquisition forced through by ``THR`` 1/256, one confirmation pass and one carrier symbol (``CFO_SYMBOLS`` 1), so that every detection candidate passes the preamble test: at least 190 windows acquire and none reports success
    * - ``agc_window_short``
      - ci
      - ``WIN_LOG2`` 8 (256 samples) with ``P`` = 1,016 and an m-sequence of L = 127 whose chips 60 to 109 are zero, so that a 256-sample window sees from 0 to 32 pulses. The front end must lengthen the window to 1,024 samples, and then each of the four frames takes at most two gain steps and gives a timestamp within 15 cm
@@ -267,7 +275,7 @@ Test plan
      - A double-bit error planted in both RAM sets during accumulation ends in the RAM error
    * - ``abort_states``
      - ci
-     - Abort in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS``, idle within 16 cycles (polled on ``STATUS``)
+     - Abort in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS``, idle within 16 cycles (polled on ``STATUS``), each report in the state of its abort. ``CFO`` is held by a forced detection (see Forced events)
    * - ``fifo_wait_abort``
      - ci
      - ``m_axis_tready`` held low with six reports queued (96 words). An attempt that ends, and later one that is aborted in ``SEARCH``, while the writer waits for room: ``IDLE`` within 16 cycles, ``STATUS`` shows the wait, an ``ABORT`` and an ``ARM`` meanwhile change nothing, and all 15 packets complete in order once ``m_axis_tready`` returns
@@ -280,9 +288,27 @@ Test plan
    * - ``rearm_errors``
      - ci
      - Automatic re-arm after an acquisition timeout, an SFD timeout, a false SFD and a RAM error, each within 64 cycles and each followed by a good frame that the re-armed attempt acquires
+   * - ``false_sfd_next_frame``
+     - ci
+     - L = 31, S = 4 with the code -0000+0-0+++0+-000+-+++00-+0-00, a 1,024-pulse STS, ``FP_NOISE`` 0x0005007C, ``ACQ_TIMEOUT`` 40 and ``AUTO_REARM``, the AGC off, pulse peak 12 and 0.7 rms of noise per rail on one path. A frame whose SFD is followed by three more preamble symbols ends in the false SFD near sample 8,690 of its preamble, and the re-arm comes with the gap and all of its STS (samples 9,704 to 26,072) on the air. The host commits the next frame's set on word 0 of every error report. The next frame starts at sample 27,602, 1,530 samples after the last STS pulse, with its SFD at samples 33,554 to 35,538. The reports between the two may be any error codes, but the last must be the next frame's success, with its timestamp within 15 cm of its marker, every report equal to the model and every re-arm within 61 cycles of word 0 of the error report
+   * - ``sfd_timeout_next_frame``
+     - ci
+     - The same configuration with ``SFD_CFG.TIMEOUT`` one symbol short of the pass in which the model declares the SFD of the first frame, so that the attempt ends in the SFD timeout and re-arms with its STS still on the air. ``load_next`` restores the timeout for the re-armed attempts. The next frame starts 1,500 samples after the last STS pulse and must be received as above
+   * - ``arm_in_sts_next_frame``
+     - ci
+     - The host arms the receiver 8,000 samples after the first STS pulse of a frame of the same configuration, and the next frame starts 1,500 samples after the last STS pulse of that frame. It must be received with its timestamp within 15 cm of its marker and every report equal to the model
+   * - ``sts_detect_preamble_check``
+     - ci
+     - The arm of ``arm_in_sts_next_frame`` with ``ACQ_CFG.CFO_SYMBOLS`` 1, so that every detection candidate on the STS passes the preamble test of the acquisition unit. Every attempt on the STS must end in the SFD timeout within three coherent passes with only the reference pass committed (the pass and commit counts of the model, whose report the RTL report must equal), and the next frame must be received with its timestamp within 15 cm of its marker
+   * - ``sts_error_payload_next_frame``
+     - ci
+     - A frame with a 127-octet payload at one pulse per bit under a wrong key, received with ``PLD_EN`` clear, ends in the STS quality or path mismatch error after its STS, and the re-arm comes with its payload (about 33,500 samples of pulses) on the air. The next frame, with no payload, starts 1,500 samples after the last payload pulse and must be received as above
+   * - ``measure_next_frame_1500``, ``measure_next_frame_8000``, ``measure_next_frame_14000``, ``measure_next_frame_1500_sfd24``, ``measure_next_frame_1500_mag5``
+     - measure-recovery
+     - The next frame after a false SFD, 40 draws each (see Next frame after a failed one)
    * - ``reset_traffic``
      - ci
-     - Reset while a report leaves at 10% ready and in mid-attempt, an APB read completing in the first cycle after reset (setup phase in the first cycle, and setup phase in the last reset cycle), then normal attempts
+     - Reset while a report leaves at 10% ready and in mid-attempt, an APB read completing in the first cycle after reset (setup phase in the first cycle, and setup phase in the last reset cycle), then normal attempts. The last one runs with ``ACQ_TIMEOUT`` 40, because the 1,024 cycles of the first attempts end before the carrier estimate of its frame
    * - ``sync_pulse``
      - ci
      - A time base sync during an attempt sets the sync flag and clears the timestamp valid flag, and the next attempt's arm time is found after the load
@@ -300,7 +326,7 @@ Test plan
      - ``IRQ_STATUS.REPORT`` cleared by writes placed in the cycles around the last word of an acquisition timeout report (``E+17``): a clear in ``E+16`` or ``E+17`` leaves the bit set, one in ``E+18`` clears it. ``CNT_REPORTS`` read in ``E+17`` holds the old count and in ``E+18`` the new one
    * - ``win_busy``
      - ci
-     - Reads of both windows get ``pslverr`` with zero data in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS``. After the frame both windows read back in random order with random ``paddr[1:0]`` equal the model, and 16 reads of taps at or above ``P`` return zero. A single-bit RAM error planted in a tap reads back corrected, and a double-bit error gives ``pslverr`` and zero data on both words of its tap
+     - Reads of both windows get ``pslverr`` with zero data in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS``, with ``CFO`` held by a forced detection (see Forced events). After the frame both windows read back in random order with random ``paddr[1:0]`` equal the model, and 16 reads of taps at or above ``P`` return zero. A single-bit RAM error planted in a tap reads back corrected, and a double-bit error gives ``pslverr`` and zero data on both words of its tap
    * - ``win_traffic``
      - ci
      - Eight frames of L = 31 and 63 with random host traffic in every attempt, drawn from the case seed: reads of random registers and of random words of both windows (served or ``pslverr`` by state), strobed writes to ``IRQ_ENABLE``, random gaps, and an abort in about a third of the attempts but never the last. Every report that is not aborted equals the model, and both windows equal it after the last frame
@@ -321,7 +347,7 @@ Test plan
      - Aborts placed to the cycle around an acquisition timeout with automatic re-arm: in ``SEARCH`` one cycle before the outcome and in the outcome cycle (``ABORTED`` wins), in ``REPORT`` and twice in ``IDLE`` while the writer sends (the timeout report stands and no re-arm follows), in a re-armed attempt, and ``ARM`` with ``ABORT`` in one write. Idle within 2 to 4 cycles, ``CNT_REPORTS`` counts the nine reports
    * - ``reset_states``
      - ci
-     - Reset alone in ``CFO``, ``STS``, ``HOLD``, with the writer waiting for room and six reports queued, in ``REPORT`` and while the writer sends (placed to the cycle from an abort), and during a preamble and an STS window read held across the reset, which complete 4 to 5 cycles after it. ``CTRL``, ``STATUS``, ``IRQ_STATUS``, ``STS_STATUS`` and the counters read their reset values afterwards. An APB read and an ``ARM`` complete in the first cycle after reset with noise on the ADC pins throughout, and the arm time of that attempt is the first-sample cycle. The next frame equals the model with both windows read back
+     - Reset alone in ``CFO`` (held by a forced detection, see Forced events), ``STS``, ``HOLD``, with the writer waiting for room and six reports queued, in ``REPORT`` and while the writer sends (placed to the cycle from an abort), and during a preamble and an STS window read held across the reset, which complete 4 to 5 cycles after it. ``CTRL``, ``STATUS``, ``IRQ_STATUS``, ``STS_STATUS`` and the counters read their reset values afterwards. An APB read and an ``ARM`` complete in the first cycle after reset with noise on the ADC pins throughout, and the arm time of that attempt is the first-sample cycle. The next frame equals the model with both windows read back
    * - ``reset_report``
      - ci
      - A reset that falls at the end of the ``REPORT`` cycle of an abort, before the writer writes word 0: no packet leaves, ``CTRL``, ``STATUS``, ``IRQ_STATUS`` and ``CNT_REPORTS`` read their reset values, and the next frame is received bit-exact with both windows read back
@@ -463,7 +489,7 @@ The re-arm time is measured from the first cycle in which word 0 of the error re
 Forced events
 ~~~~~~~~~~~~~
 
-Errors of two units rarely meet in one cycle on their own, so the ``err_meet_*`` cases force them. The command ``force_now MASK PAC FPT`` of the testbench script forces the events of ``MASK`` at the sequencer inputs for exactly one cycle, three cycles after the command: ``pac_error`` with code ``PAC`` (1), ``fpt_error`` with code ``FPT`` (2), ``acq_detect`` (4), ``fpt_done`` (8), ``sts_done`` (16) and ``pac_done`` (32). ``force_at OFFSET MASK PAC FPT`` does the same in the cycle ``OFFSET`` after the access phase of the last arm write and returns at once, ``abort_at OFFSET`` writes ``ABORT`` with its access phase in that cycle, and ``abort_force MASK PAC FPT`` writes ``ABORT`` in a cycle where the forced events meet it. Each command logs the cycle it hit and fails when it missed it. The units behind the forced ports never see the events.
+Errors of two units rarely meet in one cycle on their own, so the ``err_meet_*`` cases force them. The command ``force_now MASK PAC FPT`` of the testbench script forces the events of ``MASK`` at the sequencer inputs for exactly one cycle, three cycles after the command: ``pac_error`` with code ``PAC`` (1), ``fpt_error`` with code ``FPT`` (2), ``acq_detect`` (4), ``fpt_done`` (8), ``sts_done`` (16) and ``pac_done`` (32). ``force_at OFFSET MASK PAC FPT`` does the same in the cycle ``OFFSET`` after the access phase of the last arm write and returns at once, ``abort_at OFFSET`` writes ``ABORT`` with its access phase in that cycle, and ``abort_force MASK PAC FPT`` writes ``ABORT`` in a cycle where the forced events meet it. Each command logs the cycle it hit and fails when it missed it. The units behind the forced ports never see the events. Because ``CFO`` lasts exactly one cycle, the cases that act in ``CFO`` force ``acq_detect`` in ``SEARCH``. The sequencer then stays in ``CFO`` until the real ``acq_cfo_done``, and the real ``acq_detect`` in ``CFO`` is ignored, so with the acquisition timeout off the outcome of the attempt and its report do not change and are still compared with the model.
 
 The model has no such inputs, so an attempt whose outcome a forced event decides is not compared with it. Its outcome code and state are checked against the priority table of the sequencer specification, and every first-path and STS field (words 4 to 15 apart from the peak tap and symbols, and the two timestamp valid bits) must read zero, except the peak-to-noise ratio of a preamble quality error. An attempt whose outcome the forcing does not change, such as a detection that loses against the acquisition timeout, is still compared bit for bit.
 
@@ -483,7 +509,7 @@ Not covered yet:
 Cover points
 ------------
 
-The cover points of the test plan are SVA cover properties in checkers of their own, ``trn_seq_cover``, ``trn_pac_cover``, ``trn_fpt_cover``, ``trn_sts_cover`` and ``trn_pld_cover`` in ``dv/checkers``, each bound to its unit like the assertion checkers. They look at the unit ports and at the sequencer state, outcome and writer signals that ``trn_seq_checker`` also takes, and at nothing else inside a unit. The top-level testbench is built with ``--coverage-user``, so every case writes the counts of its run to ``coverage.dat`` in its folder under ``build/tb/cases``.
+The cover points of the test plan are SVA cover properties in checkers of their own, ``trn_seq_cover``, ``trn_acq_cover``, ``trn_pac_cover``, ``trn_sfd_cover``, ``trn_fpt_cover``, ``trn_sts_cover`` and ``trn_pld_cover`` in ``dv/checkers``, each bound to its unit like the assertion checkers (``trn_sfd_cover`` to the accumulator). They look at the unit ports and at the sequencer state, outcome and writer signals that ``trn_seq_checker`` also takes, and at nothing else inside a unit. The top-level testbench is built with ``--coverage-user``, so every case writes the counts of its run to ``coverage.dat`` in its folder under ``build/tb/cases``.
 
 You check them with ``make cover-points`` (``dv/tb/cover_points.py``) after the ``ci`` set has run, for example after ``make test`` or ``make -f dv/tb/Makefile ci``. The script does not run any case. It takes the point names from the table below, reads the data of every case of the ``ci`` set, and prints each point with its count and the first cases that hit it. It fails when a point has no hit, when a point is missing from the data or held by two checkers, and when a case of the set has no data or data older than the testbench.
 
@@ -495,7 +521,7 @@ The points are defined as follows where the table is too short:
 - The windows are served only outside the running states, and the first-path unit reads from ``pac_done`` on and lowers its request in the cycle after ``seq_stop``. The one cycle in which a served window read can be launched while a first-path read starts is therefore the ``REPORT`` cycle of an attempt that ends during the first-path run. The accumulator then takes the first-path request, and the window request, raised in the next cycle, is served after it.
 - The accumulator sends the AGC freeze for the SFD pass at the latest, so the gain step points cover ``SEARCH``, ``CFO`` and ``ACCUM``, the last before and after the first commit. A read by the payload unit has no point, because the accumulator does not report its uncorrectable-word flag.
 
-On this release ``make -f dv/tb/Makefile ci``, run by ``.ci/run``, passed all 102 cases of the ``ci`` set, and ``make cover-points`` found all 54 points hit in 3 s. The points need no run of their own, but they need the testbench built with ``--coverage-user``. Measured with valgrind's callgrind on ``reset_report``, that build executes 11% more instructions than one without the option: 5% for the cover properties that the assertion checkers already held, and 5% for the cover checkers above.
+In the last run of the ``ci`` set, on the RTL and model with the preamble check of the accumulator, 106 of its 109 cases passed in 347 s two at a time, and the three others are listed in ``dv/known_failures.txt``. ``make cover-points`` then found all 58 points hit. ``c_gain_step_cfo`` needs ``gain_step_cfo_forced``, because no gain step can fall in a ``CFO`` state of one cycle. The points need no run of their own, but they need the testbench built with ``--coverage-user``. Measured with valgrind's callgrind on ``reset_report``, that build executes 11% more instructions than one without the option: 5% for the cover properties that the assertion checkers already held, and 5% for the cover checkers above.
 
 .. list-table::
    :header-rows: 1
@@ -631,7 +657,7 @@ On this release ``make -f dv/tb/Makefile ci``, run by ``.ci/run``, passed all 10
    * - ``c_gain_step_cfo``
      - ``trn_seq_cover``
      - ``fe_gain_step`` in ``CFO``
-     - ``arrival_after_arm``, ``first_pass_gain_step``, ``gain_step_single``, ``pld_cfg_extremes`` and 4 more
+     - ``gain_step_cfo_forced``
    * - ``c_gain_step_accum_empty``
      - ``trn_seq_cover``
      - ``fe_gain_step`` in ``ACCUM`` before the first commit
@@ -651,7 +677,11 @@ On this release ``make -f dv/tb/Makefile ci``, run by ``.ci/run``, passed all 10
    * - ``c_sfd_last_pass``
      - ``trn_pac_cover``
      - SFD declared in pass ``SFD_CFG.TIMEOUT``, the last one allowed
-     - ``noise_forced_acq``, ``sfd_last_symbol``
+     - ``sfd_last_symbol``
+   * - ``c_sfd_preamble_miss``
+     - ``trn_pac_cover``
+     - ``TRN_ERR_SFD_TIMEOUT`` from the second miss of an attempt (accumulator specification, SFD detection), before pass ``SFD_CFG.TIMEOUT`` can end
+     - ``arm_ahead_20us_24db``, ``arm_in_sts_next_frame``, ``carrier_ppm_extremes``, ``false_sfd_next_frame`` and 3 more
    * - ``c_ram_double_search``
      - ``trn_pac_cover``
      - RAM error from a search pass read
@@ -676,6 +706,22 @@ On this release ``make -f dv/tb/Makefile ci``, run by ``.ci/run``, passed all 10
      - ``trn_pac_cover``
      - A preamble window read launched in a cycle in which a first-path read starts
      - ``win_meets_fpt_read``
+   * - ``c_acq_restart``
+     - ``trn_acq_cover``
+     - ``acq_srch_restart``, a candidate that fails the preamble test
+     - ``acq_preamble_test_retry``, ``arm_in_sts_next_frame``, ``false_sfd_next_frame``, ``hold_readout`` and 2 more
+   * - ``c_acq_restart_twice``
+     - ``trn_acq_cover``
+     - A second ``acq_srch_restart`` in one attempt
+     - ``arm_in_sts_next_frame``, ``false_sfd_next_frame``, ``sfd_timeout_next_frame``, ``sts_error_payload_next_frame``
+   * - ``c_acq_detect_after_restart``
+     - ``trn_acq_cover``
+     - ``acq_detect`` after an ``acq_srch_restart`` of the same attempt
+     - ``acq_preamble_test_retry``, ``arm_in_sts_next_frame``, ``false_sfd_next_frame``, ``hold_readout`` and 2 more
+   * - ``c_sfd_preamble_check``
+     - ``trn_sfd_cover``
+     - ``pac_error`` with ``TRN_ERR_SFD_TIMEOUT`` while ``pac_symbols`` is 1, less than ``TIMEOUT`` passes after ``acq_coh_start``, which only the preamble check can give
+     - ``arm_ahead_20us_24db``, ``carrier_ppm_extremes``, ``noise_forced_acq``, ``sts_detect_preamble_check``
    * - ``c_first_path_pre_edge_s4``
      - ``trn_fpt_cover``
      - Preamble first path within one tap of the CIR wrap, S = 4
@@ -856,6 +902,35 @@ Every clean frame of the sweeps ends in success. The copies that pass end in suc
 
 The STS CIR of these frames, read from the model, shows two causes. The cross term of a path at a lag of one pulse or more is a real multiple of the channel tap, because the polarities are real, so its magnitude is half-normal and exceeds three times its mean far more often than the complex noise that ``PATH_MULT`` was set from. The two path taps also lie in rows of different level when a pulse falls near one sample, and the mean over both rows then puts the threshold near 1.5 times the level of the stronger row. In segment 4 of ``sweep_sts_early_copy_strong_multipath`` (ratio 5, 16 samples ahead), for example, the path tap holds about 1,410, its own row about 560 and the other row about 330 on average, so the tap passes 3.0 times the mean of the 16 reference taps but not 3.0 times the mean of its own row.
 
+Next frame after a failed one
+-----------------------------
+
+``make -f dv/tb/Makefile measure-recovery`` measures the recovery target on the input of ``false_sfd_next_frame``. Each of its five cases draws 40 segments, each with a failed frame at a delay of 100 to 348 samples after the arm and the next frame a given distance (plus up to one sample) after the last STS pulse of the failed frame. Every draw is armed by the host with ``AUTO_REARM`` set, and the host commits the next frame's set on every error report. When the segment has ended, the testbench waits 1,500 cycles, clears ``AUTO_REARM`` and aborts a running attempt, so that the next draw starts from an arm of its own. A draw counts as missed when none of its reports is a success with a timestamp within 30 cm of the next frame's marker. The target is the requirement that every error path acquires the next frame, so a case fails when it misses one. Every report that is not aborted is compared with the model, as in every case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Next frame after the last STS pulse
+     - Registers apart from those of ``false_sfd_next_frame``
+   * - ``measure_next_frame_1500``
+     - 1,500 samples
+     - None
+   * - ``measure_next_frame_8000``
+     - 8,000 samples
+     - None
+   * - ``measure_next_frame_14000``
+     - 14,000 samples
+     - None
+   * - ``measure_next_frame_1500_sfd24``
+     - 1,500 samples
+     - ``SFD_CFG`` 0x00002018 (``TIMEOUT`` 24)
+   * - ``measure_next_frame_1500_mag5``
+     - 1,500 samples
+     - ``ACQ_CFG`` 0x00081055 (``MAG_SHIFT`` 5)
+
+Each case prints one line of the form ``next frame missed M of 40 at D samples``, followed by the report codes over its draws.
+
 Accumulated SNR and the detector
 --------------------------------
 
@@ -1004,6 +1079,9 @@ These results were taken from runs of this release and earlier ones, as each row
    * - Re-arm after an error
      - ``make -f dv/tb/Makefile ci``
      - 14 cycles after the first word of the error report for each of the four errors of ``rearm_errors``. 18 cycles after the outcome for each of the six acquisition timeouts of ``rearm_fifo_room`` whose report fits in the FIFO, and 1,045 cycles for the seventh, which waits for room until ``m_axis_tready`` returns
+   * - Next frame after a failed one
+     - ``make -f dv/tb/Makefile ci``, ``make -f dv/tb/Makefile measure-recovery``
+     - Run on the RTL and model with the preamble test at the ratio 0.65 with its energy floor and the preamble check of the accumulator. ``false_sfd_next_frame`` ends the first frame in the false SFD, and the re-armed attempt rejects five candidates on the STS and the gap, restarts its search each time and receives the next frame with its timestamp 0.00 cm from its marker. ``sfd_timeout_next_frame``, ``arm_in_sts_next_frame`` and ``sts_error_payload_next_frame`` receive it as well, every report equal to the model. ``sts_detect_preamble_check`` fails: three of its four attempts on the STS end in the SFD timeout after three coherent passes, but the second one commits in its first passes (15 commits in 45 passes), runs through the next frame's preamble into the SFD timeout, and the next frame is missed. The measurement misses the next frame in 10 of 40 draws at 1,500 samples, 2 of 40 at 8,000, 0 of 40 at 14,000, 5 of 40 at 1,500 with ``SFD_CFG.TIMEOUT`` 24 and 8 of 40 at 1,500 with ``MAG_SHIFT`` 5, every report that is not aborted equal to the model
    * - Abort to idle
      - ``make -f dv/tb/Makefile ci``
      - 4 cycles in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS`` (``abort_states``), and 4 cycles with the FIFO full and the writer waiting (``fifo_wait_abort``), where all 15 packets complete once ``m_axis_tready`` returns
@@ -1061,12 +1139,22 @@ Unit testbenches
 
 Three units have a testbench of their own, because their arithmetic is easier to check exhaustively at the unit ports than through frames: the matched filter in ``trn_acq`` (``dv/unit/mf``), the CIR RAM pipeline in ``trn_pac`` (``dv/unit/cirram``) and the Viterbi decoder in ``trn_pld`` (``dv/unit/vit``). The first two hold their own implementation of the unit specification and compare every output bit for bit. The Viterbi bench compares with the reference decoder of the C model. None takes an expected value from the RTL.
 
-You run them with ``make -f dv/unit/mf/Makefile run`` and ``make -f dv/unit/cirram/Makefile run``, and both are listed in ``dv/suites.txt``. The build goes to ``build/unittb/``. Each run repeats the bench for the seeds in ``SEEDS`` (1, 2 and 3 by default), from random initial state (``+verilator+rand+reset+2``), and the CIR RAM bench also seeds the RAM models with ``+trn_ram_seed``. Test names end in the seed, for example ``unit_cirram_gain_s2``. A cycle watchdog ends a run that hangs with a ``FAIL`` line. A simulation takes a few seconds per seed, and each build well under a minute on an idle machine. Every cycle of a bench runs from one process, because Verilator copies a task into every place that calls it, and a bench that calls its checks from many places takes minutes to build. Add ``+trace`` to the CIR RAM simulation to print the decision of every coherent pass.
+You run them with ``make -f dv/unit/mf/Makefile run`` and ``make -f dv/unit/cirram/Makefile run``, and both are listed in ``dv/suites.txt``. The build goes to ``build/unittb/``. Each run repeats the bench for the seeds in ``SEEDS`` (1, 2 and 3 by default), from random initial state (``+verilator+rand+reset+2``), and the CIR RAM bench also seeds the RAM models with ``+trn_ram_seed``. Test names end in the seed, for example ``unit_cirram_gain_s2``. A cycle watchdog ends a run that hangs with a ``FAIL`` line. A simulation takes a few seconds per seed, and the matched filter bench builds in well under a minute on an idle machine. The CIR RAM bench took 81 s to build (``make -f dv/unit/cirram/Makefile build``) on a lightly loaded machine before the preamble check tests were added, and 4.5 minutes with them while a layout ran in the background. Every cycle of a bench runs from one process, because Verilator copies a task into every place that calls it, and a bench that calls its checks from many places takes minutes to build. Add ``+trace`` to the CIR RAM simulation to print the decision of every coherent pass.
 
 Matched filter
 ~~~~~~~~~~~~~~
 
-The bench drives ``fe_*`` with a continuous sample stream and ``seq_start`` and ``seq_stop`` with attempts. It keeps every sample by index and forms ``y[n]`` and ``mag[n]`` from the Matched filter and Pulse filter and magnitude rules of the acquisition specification for every lane of every cycle, with the pulse filter taken over its own expected outputs, zero before ``O``. Outputs before ``O = seq_arm_index + P`` and outputs while the unit is idle must be zero. ``acq_mf_index``, ``acq_mf_time`` and ``acq_mf_sync`` must follow the inputs by 6 cycles. The configuration changes in the cycle after ``seq_start``, when the unit starts to read it. Outside the detection test ``pac_srch_valid`` is low and no detection event may appear. The bound ``trn_acq_checker`` is compiled in when it exists, and a failing assertion stops the run with a ``FAIL`` line.
+The bench drives ``fe_*`` with a continuous sample stream and ``seq_start`` and ``seq_stop`` with attempts. It keeps every sample by index and forms ``y[n]`` and ``mag[n]`` from the Matched filter and Pulse filter and magnitude rules of the acquisition specification for every lane of every cycle, with the pulse filter taken over its own expected outputs, zero before ``O``. Outputs before ``O = seq_arm_index + P`` and outputs while the unit is idle must be zero. ``acq_mf_index``, ``acq_mf_time`` and ``acq_mf_sync`` must follow the inputs by 6 cycles. The configuration changes in the cycle after ``seq_start``, when the unit starts to read it. Outside the detection tests ``pac_srch_valid`` is low and no detection, carrier or restart event may appear. The bound ``trn_acq_checker`` is compiled in when it exists, and a failing assertion stops the run with a ``FAIL`` line.
+
+In the detection tests the bench takes the place of the accumulator. It returns one search sum for every output from ``O`` on and stops at ``acq_coh_start``. The sums are either synthetic, returned 4 cycles after their output was on ``acq_mag``, or accumulated from the expected magnitudes by the Search rules of the accumulator specification and returned 4, 10 or 29 cycles after it, chosen per attempt. After ``acq_srch_restart`` the bench starts a new search at ``acq_srch_origin``, whose first pass returns the magnitudes themselves. Its detector model follows the Detection rules of the acquisition specification and turns every confirmed crossing into a candidate. For each candidate it forms the carrier estimate and the preamble test from its own samples, with ``W[D]`` exact, ``x[D]`` from its own vectoring CORDIC and ``TRN_ACQ_PRE_RATIO`` from ``trn_defs.vh``, which the restart test checks against the value 274 of the specification. A candidate whose sum of ``W[D]`` is below 1,024 fails, and a candidate with ``N = 1`` always passes. The following is checked for every candidate:
+
+- A candidate that passes gives ``acq_detect`` with ``n_pk`` exactly one cycle before ``acq_cfo_done``, ``acq_nco_load`` and ``acq_coh_start``, which come together with the values of the Carrier estimate and NCO load rules.
+- A candidate that fails gives ``acq_srch_restart`` with ``acq_srch_origin = O_r`` and no other event, at least 165 cycles before output ``O_r`` is on ``acq_mf_index``.
+- After a restart the next event must belong to the candidate that the model finds when it takes no decision before the pass that starts at ``O_r``, numbers that pass 1 and applies the Gain steps rules.
+- ``acq_detect`` comes after output ``t[N+1]`` is on ``acq_mf_i`` by the cycle count that the Latency and margins section gives for ``N`` and the lane of ``t[N+1]`` (33 for ``N = 1``, and 27, 48, 69 and 90 in lane 2 with one to four lags, one less in lanes 0 and 1). The load, start and restart events come one cycle after that, and a restart comes in the same cycle as the load would have.
+- ``acq_peak_index`` and ``acq_srch_origin`` hold their values between events, and the number of restarts and detections of the attempt matches the model.
+
+Each frame attempt also checks that its stimulus reached its aim (for example two restarts in the STS attempts). Because a candidate on STS or noise passes the preamble test now and then, an attempt that misses its aim is run again with new random draws, and the third miss fails the test with a line that begins ``bench:``.
 
 .. list-table::
    :header-rows: 1
@@ -1084,7 +1172,11 @@ The bench drives ``fe_*`` with a continuous sample stream and ``seq_start`` and 
    * - ``unit_mf_reset``
      - Reset during an attempt, then ``seq_start`` in the first cycle after reset
    * - ``unit_mf_detect``
-     - Ten attempts in which the bench returns search sums four cycles after each output: noise, a cluster of strong sums held below the threshold, and a peak that grows from pass to pass, moves by up to two positions and has an equal twin in half of the attempts, with random ``k``, ``CONFIRM`` and ``THR``. Half of the attempts get one or two gain tags, up or down, during search. ``acq_detect`` and ``acq_peak_index`` are checked against the Detection rules (Gain steps included), with the threshold table read from its listing in the acquisition specification (``+spec=``), including the attempts in which the rules give no detection, and the carrier, NCO load and coherent start events against the Carrier estimate and NCO load rules, latencies included
+     - Ten attempts with synthetic sums returned four cycles after each output: noise, a cluster of strong sums held below the threshold, and a peak that grows from pass to pass, moves by up to two positions and has an equal twin in half of the attempts, with random ``k``, ``CONFIRM``, ``THR`` and ``N`` up to 6. After a restart the pattern starts again from the new origin. Half of the attempts get one or two gain tags, up or down, during search. The threshold table is read from its listing in the acquisition specification (``+spec=``). Eight attempts send a random pattern that repeats with the symbol under a carrier offset, so their candidates pass. Two send noise, so that most of their candidates with ``N > 1`` fail and the search restarts
+   * - ``unit_mf_tag_start``
+     - Four attempts with synthetic sums and periodic samples. The second and fourth get one up step in the cycle after ``seq_start``, each after an attempt with another ``L`` or ``S`` (``L`` = 127 before 16, and ``L`` = 32 with ``S = 16`` before 16 to 40 with ``S = 4``), so that ``R`` must be formed with the configuration of the new attempt
+   * - ``unit_mf_restart``
+     - Twelve attempts with accumulated sums. Every sample carries triangular noise of 8 to 16 LSB per rail, each signal a carrier offset of up to 3.2e-4 turn per sample (320 kHz), and ``MAG_SHIFT`` is set for a mean noise magnitude of 400 to 800. The signals are a preamble of the attempt code with one pulse per chip and STS pulses of random sign every 16 samples. The attempts are two preambles (``N`` = 8, and 2 to 15 with ``S = 16``), two STS bursts of 40 symbols that must give at least two restarts, two STS bursts of 14 symbols followed 1,500 samples later by a preamble that must be detected after a restart, noise alone with ``THR`` below 0.45, two STS bursts with one up step whose ``R`` lies within 2 samples of ``O_r`` or ``P - 1`` to ``P + 1`` samples after it, an STS burst with ``N = 1`` that must be detected, and two STS bursts whose first candidate is still under test when ``seq_start`` starts the next attempt or ``seq_stop`` ends it, after which no event of that attempt may appear. In every third seed the sample index wraps at 2^32 early in this test. Four more attempts use synthetic sums with ``N = 2`` and a random pattern that repeats with the symbol, scaled by ``1 + r`` and ``1 - r`` on alternate symbols, so that the single product gives a test ratio of ``(1 - r^2) / (1 + r^2)``. The targets of 0.645 to 0.654 lie on both sides of the limit of 0.650. In ``make -f dv/unit/mf/Makefile run`` with seeds 1 to 3 they gave 27 candidates with ratios from 0.58 to 0.72, of which 9 lie within 1% of the limit and 21 fail, two of them by the energy floor. Three attempts use synthetic sums with ``N = 2`` and one pulse per symbol on the newest tap at the peak, with no noise and no carrier offset, so that the outputs ``w`` at ``t[2]`` and ``t[3]`` are set exactly. The pairs (22, 5) and (17, 15) give a sum of ``W[D]`` of 1,023 at a ratio of almost 1, and the candidate must fail and restart the search. The pairs (16, 16) and (16, -16) give 1,024, and the candidate must pass. The third attempt sends zero samples, so that every output and both sums of the test are zero, and its candidates must fail. The bench checks that the first candidate of each of the three has the energy sum it aims at. The STS attempts use ``N`` = 9 to 15 and the noise attempt 8 to 15, so that few of their candidates pass. The two ended attempts use 4 to 9
    * - ``unit_mf_edges``
      - The cycle after every ``seq_start`` and ``seq_stop`` of the run, collected from the tests above
 
@@ -1093,7 +1185,9 @@ Every attempt runs random samples, a transmitted code, extreme values, single pu
 CIR RAM pipeline
 ~~~~~~~~~~~~~~~~
 
-The bench acts as the acquisition unit. It presents three matched filter outputs and magnitudes per cycle with their index and time base, sends ``acq_coh_start``, gain tags, slips and read requests, and plants bit errors with ``inject_flip``. Its model follows the accumulator specification output by output: search sums with the leak shift, coherent passes with the pending scale, the pending slip and saturation, the symbol metric with exact 128-bit division, commit and discard, the peak tap (``P/4`` until ``N`` reaches 4), tracking, freeze, SFD detection and rejection, the two test passes, the rescale pass, and the contents of both RAM sets. Every returned search sum is checked to arrive exactly 10 cycles after its output, and every event within 20 cycles of the end of its pass. Committed CIRs are read back through both read ports. The configuration ports are scrambled after ``seq_start``, because the unit must keep its own copy. Coherent passes carry a channel of one strong path with a few echoes times a symbol of +1, -1 or 0, plus noise, and the channel moves by one sample with every slip.
+The bench acts as the acquisition unit. It presents three matched filter outputs and magnitudes per cycle with their index and time base, sends ``acq_srch_restart``, ``acq_coh_start``, gain tags, slips and read requests, and plants bit errors with ``inject_flip``. Its model follows the accumulator specification output by output: search sums with the leak shift, the search origin and its restarts, coherent passes with the pending scale, the pending slip and saturation, the symbol metric with exact 128-bit division, commit and discard, the peak tap (``P/4`` until ``N`` reaches 4), tracking, freeze, SFD detection and rejection, the preamble check, the two test passes, the rescale pass, and the contents of both RAM sets. Every returned search sum is checked to arrive exactly 10 cycles after its output, and every event within 20 cycles of the end of its pass. A restart is sent a chosen number of cycles ahead of its origin output, never fewer than 32, and its origin is always ``O + m*P``, so the model expects pass 0 from that output on and the old passes before it. The model takes a restart only while the attempt is in search, that is after ``seq_start`` and before an ``acq_coh_start`` that is taken, and ``seq_start``, ``seq_stop`` and reset drop a restart whose origin has not yet been reached. Committed CIRs are read back through both read ports. The configuration ports are scrambled after ``seq_start``, because the unit must keep its own copy. Coherent passes carry a channel of one strong path with a few echoes times a symbol of +1, -1 or 0, plus noise, and the channel moves by one sample with every slip. A pass can also take a random sign for every output, which stands for an STS or a payload that does not repeat.
+
+The model counts a miss for every pass that starts with ``N = 1``, is not erased, is neither a level pass nor a wait pass, does not commit and does not declare the SFD, and expects ``TRN_ERR_SFD_TIMEOUT`` at the end of the second miss with the latency of any other result of a pass. The count is cleared at ``seq_start`` and at coherent start. A pass that reads an uncorrectable word gives no result, so it is never a miss. The test passes after the SFD are not counted either, because the SFD timeout no longer applies once the SFD is declared. The specification does not say this in so many words, and the RTL agrees with this reading (``unit_cirram_check_sfd``). Each test of the check also runs two passes past the outcome and expects exactly one ``pac_error`` and no other event in that time.
 
 .. list-table::
    :header-rows: 1
@@ -1101,7 +1195,7 @@ The bench acts as the acquisition unit. It presents three matched filter outputs
    * - Test
      - Stimulus and checks
    * - ``unit_cirram_search``
-     - Search from the first cycle after reset, restarts with new ``P`` and ``k`` (0 taken as 1), random magnitudes
+     - Search from the first cycle after reset, new attempts with new ``P`` and ``k`` (0 taken as 1), random magnitudes
    * - ``unit_cirram_search_ceiling``
      - 1,200 passes of full-scale magnitudes with ``k = 7``
    * - ``unit_cirram_clean_*``
@@ -1130,6 +1224,36 @@ The bench acts as the acquisition unit. It presents three matched filter outputs
      - ``seq_stop`` and reset in mid accumulation, then a full attempt
    * - ``unit_cirram_read_after_done``
      - The first first-path read after every ``pac_done``, which must take exactly 3 cycles
+   * - ``unit_cirram_restart_search``
+     - Six attempts with random ``L``, ``S`` and ``k``, each with one to four restarts 32 to ``32 + P/3`` cycles ahead (the first exactly 32), origins in every lane of a cycle (checked), and some origins one pass after the previous one, so that no pass reads
+   * - ``unit_cirram_restart_coherent``
+     - Coherent start after one restart and after two restarts (with a gain step in accumulation), each to ``pac_done`` and a readback, and a restart whose origin comes after ``acq_coh_start``, which must not act
+   * - ``unit_cirram_restart_ignored``
+     - Restarts in accumulation, one on the search grid and one on a coherent pass start, and after ``pac_done``, which must change no sum, outcome or set
+   * - ``unit_cirram_restart_rearm``
+     - A restart whose origin falls in the search of the next attempt, which starts before that origin with ``seq_start`` alone, after ``seq_stop`` or after a reset, and a restart while idle with its origin in the next search
+   * - ``unit_cirram_restart_hold``
+     - Two restarts in a search with ``seq_cir_hold`` set, after an ignored ``acq_coh_start``, with window reads of the held CIR during the search and a readback after it
+   * - ``unit_cirram_restart_ram``
+     - A double-bit and a single-bit error in words that pass 0 of a new origin overwrites (no ``pac_error``, no ``pac_corrected``), a double-bit error that its pass 1 reads, and one that an old pass reads between the restart and its origin (both ``TRN_ERR_RAM``)
+   * - ``unit_cirram_restart_random``
+     - Six attempts drawn as in ``unit_cirram_random``, each with one or two restarts at random leads before the coherent start
+   * - ``unit_cirram_check_random``
+     - Ten attempts drawn as in ``unit_cirram_random``, where passes 1 and 2 take +1, -1, an empty symbol or a random sign for every output, and half of the attempts have five metric taps of comparable size, so that misses meet slips, gain tags and level passes
+   * - ``unit_cirram_check_sts``
+     - Eight attempts with random ``L``, ``S``, ``PLUS`` (64 to 200) and ``TIMEOUT`` (8 to 16), a reference pass and then a random sign for every output on five metric taps of comparable size, some with a gain tag. The first attempt has -1 symbols on passes 1 and 2 and must end at pass 2. At least two of the eight must end at the second miss
+   * - ``unit_cirram_check_commit``
+     - One miss and then a commit, followed by -1 and empty symbols that never commit, which must run to the timeout pass (``TIMEOUT`` = 20). Then a miss in an attempt that is stopped, and a new attempt with one miss that must reach ``pac_done``
+   * - ``unit_cirram_check_erased``
+     - One tag that erases passes 1 and 2, with the misses on the empty passes 3 and 4 (timeout at pass 4), and two tags at the starts of passes 1 and 2 with one miss before a commit, which must reach ``pac_done``
+   * - ``unit_cirram_check_level``
+     - Pass 1 erased while ``N = 1``, a level pass and its wait pass on -1 symbols, then one miss and a commit (``pac_done``) or two misses (timeout at pass 5)
+   * - ``unit_cirram_check_sfd``
+     - Passes 1 to 5 erased one by one and empty passes 6 and 7 with the pattern +1 followed by seven empty symbols, so that the SFD is declared on the pass that would be the second miss and the attempt reaches ``pac_done``. The test passes 8 and 9 also start with ``N = 1`` and must not count. With -1 as the last value and ``MISMATCH_MAX`` = 0 the same pass is a rejected candidate, which gives one ``pac_reject`` and the timeout
+   * - ``unit_cirram_check_ram``
+     - One miss, then an uncorrectable committed word that pass 2 reads, in tap ``P - 6`` or a random tap of its second half, which must end the attempt with ``TRN_ERR_RAM`` alone
+   * - ``unit_cirram_check_timeout``
+     - ``TIMEOUT`` of 0, 1 and 2 with -1 symbols after the reference pass, where the timeout pass and the second miss fall on pass 2 together, and ``TIMEOUT`` = 6 with passes 1 to 6 erased by three tags, which the timeout counts and the check does not
    * - ``unit_cirram_checker``, ``unit_cirram_checker_live``, ``unit_cirram_assertions``
      - The bound ``trn_pac_checker`` sees the pipeline at full load, fires on a forced bank clash, and stays silent in the normal runs
 
@@ -1167,7 +1291,7 @@ Unit results
    * - Bench
      - Result with seeds 1, 2 and 3
    * - Matched filter
-     - 24 tests, all pass (also on seeds 4 to 6)
+     - 30 tests in ``make -f dv/unit/mf/Makefile run``, all pass (also on seeds 4 to 6)
    * - CIR RAM pipeline
      - 67 tests, all pass (also on seeds 4 to 12). Over seeds 1 to 12 the pipeline took 63 late and 80 early slips and ran 27 rescale passes with every tap exact
    * - Viterbi decoder

@@ -24,6 +24,8 @@ module trn_pac (
     acq_mf_time,
     acq_coh_start,
     acq_coh_origin,
+    acq_srch_restart,
+    acq_srch_origin,
     fe_tag_valid,
     fe_tag_index,
     fe_tag_ratio,
@@ -99,6 +101,8 @@ module trn_pac (
   input wire [TRN_TIME_W-1:0] acq_mf_time;
   input wire acq_coh_start;
   input wire [TRN_INDEX_W-1:0] acq_coh_origin;
+  input wire acq_srch_restart;
+  input wire [TRN_INDEX_W-1:0] acq_srch_origin;
   input wire fe_tag_valid;
   input wire [TRN_INDEX_W-1:0] fe_tag_index;
   input wire [TRN_RATIO_W-1:0] fe_tag_ratio;
@@ -242,6 +246,7 @@ module trn_pac (
   /* verilator lint_off UNUSEDSIGNAL */
   wire dec_missing;
   wire read_set;
+  wire sfd_lost;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // SFD detector
@@ -251,6 +256,7 @@ module trn_pac (
   wire [1:0] sfd_push_dec;
   wire sfd_push_erased;
   wire [TRN_PAC_PASS_W-1:0] sfd_push_pass;
+  wire sfd_push_miss;
   wire sfd_declare;
   wire sfd_reject;
   wire sfd_expire;
@@ -320,6 +326,8 @@ module trn_pac (
       .in_mag          (in_mag),
       .acq_coh_start   (acq_coh_start),
       .acq_coh_origin  (acq_coh_origin),
+      .acq_srch_restart(acq_srch_restart),
+      .acq_srch_origin (acq_srch_origin),
       .fe_slip_valid   (fe_slip_valid),
       .fe_slip_late    (fe_slip_late),
       .fe_slip_index   (fe_slip_index),
@@ -380,6 +388,7 @@ module trn_pac (
       .sfd_push_dec    (sfd_push_dec),
       .sfd_push_erased (sfd_push_erased),
       .sfd_push_pass   (sfd_push_pass),
+      .sfd_push_miss   (sfd_push_miss),
       .port_double     (pac_rd_error),
       .port_single     (port_single),
       .read_set        (read_set),
@@ -531,9 +540,11 @@ module trn_pac (
       .push_dec    (sfd_push_dec),
       .push_erased (sfd_push_erased),
       .push_pass   (sfd_push_pass),
+      .push_miss   (sfd_push_miss),
       .declare     (sfd_declare),
       .reject      (sfd_reject),
       .expire      (sfd_expire),
+      .lost        (sfd_lost),
       .busy        (sfd_busy)
   );
 

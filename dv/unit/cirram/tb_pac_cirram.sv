@@ -18,6 +18,7 @@ module tb_pac_cirram;
   localparam int ErrorLatency = 40;
   localparam int MaxTags = 16;
   localparam int MaxPasses = 4096;
+  localparam int RandomSign = 2;
 
   // Model modes
   typedef enum int {
@@ -62,6 +63,19 @@ module tb_pac_cirram;
     bit sent;
   } tag_t;
 
+  typedef struct {
+    logic [31:0] when;
+    bit committed;
+    int tap;
+    int count;
+  } plant_t;
+
+  typedef struct {
+    logic [31:0] origin;
+    int lead;
+    bit sent;
+  } restart_t;
+
   logic clk;
   logic rst_n;
 
@@ -86,6 +100,8 @@ module tb_pac_cirram;
   logic [39:0] acq_mf_time;
   logic acq_coh_start;
   logic [31:0] acq_coh_origin;
+  logic acq_srch_restart;
+  logic [31:0] acq_srch_origin;
   logic fe_tag_valid;
   logic [31:0] fe_tag_index;
   logic [15:0] fe_tag_ratio;
@@ -156,6 +172,8 @@ module tb_pac_cirram;
       .acq_mf_time         (acq_mf_time),
       .acq_coh_start       (acq_coh_start),
       .acq_coh_origin      (acq_coh_origin),
+      .acq_srch_restart    (acq_srch_restart),
+      .acq_srch_origin     (acq_srch_origin),
       .fe_tag_valid        (fe_tag_valid),
       .fe_tag_index        (fe_tag_index),
       .fe_tag_ratio        (fe_tag_ratio),
@@ -236,6 +254,7 @@ module tb_pac_cirram;
   int cfg_mm_max;
   logic [31:0] arm_index;
   logic [31:0] open_index;
+  logic [31:0] search_origin;
 
   // Model state
   mode_e mode;
@@ -299,9 +318,6 @@ module tb_pac_cirram;
   bit extra_coh_pending;
   longint start_cycle;
   bit release_on_start;
-  bit plant_pending;
-  logic [31:0] plant_when;
-  bit plant_committed;
   logic [31:0] drift_sent_index;
   bit drift_sent_any;
   logic [15:0] drift_held_frac;
@@ -321,8 +337,16 @@ module tb_pac_cirram;
   bit pass_opened;
   int drift_sum;
   int drift_ref;
-  int plant_tap;
-  int plant_count;
+  plant_t plant_q[$];
+  restart_t restarts[$];
+  logic [31:0] origin_q[$];
+  int restarts_taken;
+  int restart_lanes[TRN_LANES];
+  int misses;
+  int outcome_pass;
+  int error_pulses;
+  int reject_pulses;
+  int level_count;
 
   // Expected results
   search_t search_q[$];
@@ -491,8 +515,15 @@ module tb_pac_cirram;
     longint sum;
     search_t item;
     if (earlier(index, open_index)) return;
-    position = int'((index - open_index) % 32'(cfg_p));
-    search_pass = int'((index - open_index) / 32'(cfg_p));
+
+    // Move the search origin at the output of a taken restart
+    while (origin_q.size() > 0) begin
+      if (earlier(index, origin_q[0])) break;
+      search_origin = origin_q.pop_front();
+      $display("cirram:   model: search pass 0 again from output %h", search_origin);
+    end
+    position = int'((index - search_origin) % 32'(cfg_p));
+    search_pass = int'((index - search_origin) / 32'(cfg_p));
     if (search_pass == 0) begin
       sum = magnitude;
     end else begin
@@ -586,6 +617,7 @@ module tb_pac_cirram;
     bit faint;
     int r_size;
     int normalised;
+    bit miss;
 
     // Form the normalised metric
     if (!pass_reads) begin
@@ -608,12 +640,14 @@ module tb_pac_cirram;
     level_pass = !test_pass && level_due && !erased && pass_reads && decision != 1 && !faint;
     wait_pass = level_before;
     commit = !erased && decision == 1 && !test_pass && !wait_pass;
+    miss = symbols == 1 && !erased && !level_pass && !wait_pass && !commit && !test_pass &&
+        (decision == -1 || faint);
     used_scale = scale;
     if (trace_on) begin
       $display(
-          "cirram:   model: pass %0d start %h r %0d d %0d erased %0d level %0d%0d commit %0d N %0d scale %0d",
+          "cirram:   model: pass %0d start %h r %0d d %0d erased %0d level %0d%0d commit %0d N %0d scale %0d misses %0d",
           pass_number, pass_start, r, decision, erased, level_pass, wait_pass, commit, symbols,
-          scale);
+          scale, misses);
     end
 
     // Count the passes in band and update the level due flag
@@ -635,6 +669,7 @@ module tb_pac_cirram;
     if (level_pass) begin
       level_size  = (r_size < 16) ? 16 : ((r_size > 512) ? 512 : r_size);
       level_ratio = 64 * level_size;
+      level_count++;
       $display("cirram:   model: level pass %0d, r %0d, ratio %0d", pass_number, r, level_ratio);
       r = (r > 0) ? 256 : -256;
       decision = (r > 0) ? 1 : -1;
@@ -699,6 +734,9 @@ module tb_pac_cirram;
       end
     end
 
+    // Count a miss unless the pass declared the SFD
+    if (miss && sfd_pass < 0) misses++;
+
     // Freeze the AGC once
     if (!freeze_sent && ((pass_reads && (erased || decision != 1)) || sfd_pass == pass_number)) begin
       freeze_sent = 1'b1;
@@ -718,6 +756,7 @@ module tb_pac_cirram;
       end
       if (test_count > 0 && test_sum > test_count * cfg_false) begin
         $display("cirram:   model: false SFD, test pass sum %0d over %0d", test_sum, test_count);
+        outcome_pass = pass_number;
         end_attempt_error(TRN_ERR_FALSE_SFD, result_due);
         return;
       end
@@ -733,14 +772,17 @@ module tb_pac_cirram;
         if (!rescale_pass(final_scale, result_due + cfg_p + ErrorLatency)) return;
       end
       expect_event(EvDone, result_due + cfg_p + 100, 32'd0, 0, 0, 40'd0, 0);
+      outcome_pass = pass_number;
       mode = ModeEnded;
       $display("cirram:   model: done after %0d passes, %0d committed, peak tap %0d, drift %0d %0d",
                pass_number + 1, symbols, peak_tap, drift_sum, drift_ref);
       return;
     end
 
-    if (sfd_pass < 0 && pass_number == cfg_timeout) begin
-      $display("cirram:   model: SFD timeout at pass %0d", pass_number);
+    // End at the timeout pass or at the second miss
+    if (sfd_pass < 0 && (pass_number == cfg_timeout || misses == 2)) begin
+      $display("cirram:   model: SFD timeout at pass %0d, %0d misses", pass_number, misses);
+      outcome_pass = pass_number;
       end_attempt_error(TRN_ERR_SFD_TIMEOUT, result_due);
       return;
     end
@@ -923,6 +965,7 @@ module tb_pac_cirram;
     end
     if (coh_origin_valid && !earlier(index, coh_origin)) begin
       symbol = (pass < pass_symbol_count) ? pass_symbol[pass] : tail_symbol;
+      if (symbol == RandomSign) symbol = ($urandom_range(1) == 1) ? 1 : -1;
       gain = follow_gain ? gain_at(index) : 1.0;
       value_i = clamp_output(gain * real'(symbol * channel_i[tap] + rand_range(-noise, noise)));
       value_q = clamp_output(gain * real'(symbol * channel_q[tap] + rand_range(-noise, noise)));
@@ -953,6 +996,19 @@ module tb_pac_cirram;
       default: dut.u_ram.g_bank[7].u_bank.inject_flip(address, mask);
     endcase
   endtask
+
+  // Plant bit errors when the stream reaches an output, in index order
+  function automatic void schedule_plant(logic [31:0] when, bit committed, int tap, int count);
+    plant_t item;
+    int at;
+    item.when = when;
+    item.committed = committed;
+    item.tap = tap;
+    item.count = count;
+    at = plant_q.size();
+    while (at > 0 && earlier(when, plant_q[at-1].when)) at--;
+    plant_q.insert(at, item);
+  endfunction
 
   function automatic logic [63:0] flip_mask(int count);
     logic [63:0] mask;
@@ -1021,7 +1077,13 @@ module tb_pac_cirram;
           index == item.index && time_base == item.time_base, $sformatf(
           "SFD index %h time %h, expected %h time %h", index, time_base, item.index, item.time_base
           ));
-      EvError: check(code == item.code, $sformatf("error code %0d, expected %0d", code, item.code));
+      EvError: begin
+        check(code == item.code, $sformatf("error code %0d, expected %0d", code, item.code));
+        if (code == TRN_ERR_SFD_TIMEOUT) begin
+          $display("cirram:   SFD timeout %0d cycles after the end of its pass",
+                   cycle - item.due + ResultLatency);
+        end
+      end
       default: check(1'b1, "");
     endcase
   endfunction
@@ -1120,10 +1182,12 @@ module tb_pac_cirram;
     end
     if (pac_error) begin
       $display("cirram:   pac_error with code %0d at cycle %0d", pac_error_code, cycle);
+      error_pulses++;
       error_seen = 1'b1;
       error_code_seen = int'(pac_error_code);
     end
     if (pac_corrected) dut_corrections++;
+    if (pac_reject) reject_pulses++;
   endtask
 
   // Cycle driver
@@ -1134,6 +1198,7 @@ module tb_pac_cirram;
     seq_start <= 1'b0;
     seq_stop <= 1'b0;
     acq_coh_start <= 1'b0;
+    acq_srch_restart <= 1'b0;
     fe_tag_valid <= 1'b0;
     fe_slip_valid <= 1'b0;
     fe_drift_valid <= 1'b0;
@@ -1149,9 +1214,11 @@ module tb_pac_cirram;
     stream_index = index;
 
     // Plant a scheduled error before the outputs that read it
-    if (plant_pending && !earlier(index, plant_when)) begin
-      plant_pending = 1'b0;
-      plant(plant_committed ? committed_set : 1 - committed_set, plant_tap, plant_count);
+    while (plant_q.size() > 0) begin
+      plant_t item;
+      if (earlier(index, plant_q[0].when)) break;
+      item = plant_q.pop_front();
+      plant(item.committed ? committed_set : 1 - committed_set, item.tap, item.count);
     end
 
     // Send the coherent start
@@ -1168,6 +1235,7 @@ module tb_pac_cirram;
         level_before = 1'b0;
         slip_base = 0;
         band_count = 0;
+        misses = 0;
         origin_index = coh_origin;
         previous_start = coh_origin - 32'(cfg_p);
         $display("cirram:   coherent start at cycle %0d, origin %h", cycle, coh_origin);
@@ -1177,6 +1245,25 @@ module tb_pac_cirram;
       acq_coh_start  <= 1'b1;
       acq_coh_origin <= index + 32'(300);
       $display("cirram:   second coherent start at cycle %0d, to be ignored", cycle);
+    end
+
+    // Send a search restart exactly its lead ahead of its origin
+    foreach (restarts[i]) begin
+      if (!restarts[i].sent && $signed(restarts[i].origin - index) < 3 * restarts[i].lead + 3) begin
+        restarts[i].sent = 1'b1;
+        acq_srch_restart <= 1'b1;
+        acq_srch_origin  <= restarts[i].origin;
+        if (mode == ModeSearch && coh_cycle < 0) begin
+          origin_q.push_back(restarts[i].origin);
+          restarts_taken++;
+          restart_lanes[(restarts[i].origin-first_index)%TRN_LANES]++;
+          $display("cirram:   search restart at cycle %0d, origin %h, %0d cycles ahead", cycle,
+                   restarts[i].origin, restarts[i].lead);
+        end else begin
+          $display("cirram:   search restart at cycle %0d outside search, to be ignored", cycle);
+        end
+        break;
+      end
     end
 
     // Send one gain tag ahead of its output
@@ -1345,6 +1432,9 @@ module tb_pac_cirram;
     cfg_timeout = config_value.timeout;
     cfg_mm_max = config_value.mismatch_max;
     open_index = arm_index + 32'(cfg_p);
+    search_origin = open_index;
+    origin_q.delete();
+    restarts.delete();
     start_cycle = cycle;
     mode = ModeSearch;
     coh_cycle = -1;
@@ -1374,7 +1464,12 @@ module tb_pac_cirram;
     done_seen = 1'b0;
     error_seen = 1'b0;
     error_code_seen = 0;
-    plant_pending = 1'b0;
+    error_pulses = 0;
+    reject_pulses = 0;
+    level_count = 0;
+    misses = 0;
+    outcome_pass = -1;
+    plant_q.delete();
     $display("cirram:   attempt L=%0d S=%0d P=%0d k=%0d, arm %h", config_value.length,
              config_value.s16 ? 16 : 4, cfg_p, cfg_k, arm_index);
 
@@ -1398,6 +1493,7 @@ module tb_pac_cirram;
     step();
     clear_expected();
     mode = ModeIdle;
+    origin_q.delete();
   endtask
 
   // Schedule coherent accumulation with a channel and a symbol list
@@ -1653,9 +1749,9 @@ module tb_pac_cirram;
   endtask
 
   // Random symbols, thresholds and noise
-  task automatic test_random(int rounds);
+  task automatic test_random(string name, int rounds, bit with_restarts, bit no_preamble = 1'b0);
     config_t config_value;
-    test_begin("unit_cirram_random");
+    test_begin(name);
     for (int round = 0; round < rounds; round++) begin
       bit s16;
       int length;
@@ -1672,6 +1768,17 @@ module tb_pac_cirram;
       mag_kind = 0;
       start_attempt(config_value, rand_range(0, 30));
       run_cycles(rand_range(1, 3) * cfg_p / 3);
+
+      // Restart the search once or twice before the coherent start
+      if (with_restarts) begin
+        int count;
+        logic [31:0] origin;
+        count = rand_range(1, 2);
+        for (int restart = 0; restart < count; restart++) begin
+          origin = schedule_restart(rand_range(32, 40 + cfg_p / 3), rand_range(0, 1));
+          run_past(origin + 32'(rand_range(0, cfg_p)));
+        end
+      end
       schedule_coherent(cfg_p / 3 + 50, rand_range(500, 6000), rand_range(10, 400), ($urandom_range(
                         1) == 1) ? rand_range(-cfg_p / 4 + 4, cfg_p / 4) : 0);
       pass_symbol_count = rand_range(2, 40);
@@ -1679,6 +1786,16 @@ module tb_pac_cirram;
         int draw;
         draw = rand_range(0, 9);
         pass_symbol[j] = (j < 3 || draw < 5) ? 1 : ((draw < 8) ? -1 : 0);
+      end
+
+      // Let the passes after the reference pass miss now and then
+      if (no_preamble) begin
+        if ($urandom_range(1) == 1) spread_paths(rand_range(500, 6000));
+        for (int j = 1; j < 3 && j < pass_symbol_count; j++) begin
+          int draw;
+          draw = rand_range(0, 3);
+          pass_symbol[j] = (draw == 0) ? 1 : ((draw == 1) ? -1 : ((draw == 2) ? 0 : RandomSign));
+        end
       end
       tail_symbol = rand_range(-1, 1);
 
@@ -1829,11 +1946,7 @@ module tb_pac_cirram;
     add_slip(coh_origin + 32'(14 * cfg_p + 11), 1'b0);
 
     // Spoil tap 0 that pass 11 writes, pass 12 must not read it
-    plant_pending = 1'b1;
-    plant_when = coh_origin + 32'(11 * cfg_p + 81);
-    plant_committed = 1'b0;
-    plant_tap = 0;
-    plant_count = 2;
+    schedule_plant(coh_origin + 32'(11 * cfg_p + 81), 1'b0, 0, 2);
     run_to_outcome(40 * cfg_p / 3 + 400);
     check(done_seen, "no pac_done with slips");
     read_cir(1'b1);
@@ -1989,21 +2102,13 @@ module tb_pac_cirram;
     start_attempt(config_value, 0);
 
     // Flip a search word in pass 2
-    plant_pending = 1'b1;
-    plant_when = open_index + 32'(2 * cfg_p + 80);
-    plant_committed = 1'b0;
-    plant_tap = rand_range(150, 250);
-    plant_count = 1;
+    schedule_plant(open_index + 32'(2 * cfg_p + 80), 1'b0, rand_range(150, 250), 1);
     run_cycles(4 * cfg_p / 3);
 
     // Flip a committed word during pass 5
     schedule_coherent(cfg_p / 3 + 60, 6000, 30);
     frame_symbols(10, 0);
-    plant_pending = 1'b1;
-    plant_when = coh_origin + 32'(5 * cfg_p + 80);
-    plant_committed = 1'b1;
-    plant_tap = rand_range(150, 250);
-    plant_count = 1;
+    schedule_plant(coh_origin + 32'(5 * cfg_p + 80), 1'b1, rand_range(150, 250), 1);
     run_to_outcome(30 * cfg_p / 3 + 400);
     check(done_seen, "no pac_done");
 
@@ -2033,11 +2138,7 @@ module tb_pac_cirram;
     run_cycles(cfg_p / 3 + 5);
     schedule_coherent(cfg_p / 3 + 60, 6000, 30);
     frame_symbols(10, 0);
-    plant_pending = 1'b1;
-    plant_when = coh_origin + 32'(4 * cfg_p + 80);
-    plant_committed = 1'b1;
-    plant_tap = rand_range(150, 210);
-    plant_count = 2;
+    schedule_plant(coh_origin + 32'(4 * cfg_p + 80), 1'b1, rand_range(150, 210), 2);
     run_to_outcome(30 * cfg_p / 3 + 400);
     check(error_seen && error_code_seen == TRN_ERR_RAM, "no RAM error in accumulation");
     run_cycles(3 * cfg_p);
@@ -2049,11 +2150,7 @@ module tb_pac_cirram;
     config_value = default_config(16, 1'b0);
     mag_kind = 0;
     start_attempt(config_value, 0);
-    plant_pending = 1'b1;
-    plant_when = open_index + 32'(cfg_p + 50);
-    plant_committed = 1'b0;
-    plant_tap = rand_range(90, 120);
-    plant_count = 2;
+    schedule_plant(open_index + 32'(cfg_p + 50), 1'b0, rand_range(90, 120), 2);
     run_to_outcome(6 * cfg_p / 3);
     check(error_seen && error_code_seen == TRN_ERR_RAM, "no RAM error in search");
 
@@ -2093,11 +2190,7 @@ module tb_pac_cirram;
     run_cycles(cfg_p / 3 + 5);
     schedule_coherent(cfg_p / 3 + 60, 6000, 30);
     frame_symbols(10, 0);
-    plant_pending = 1'b1;
-    plant_when = coh_origin + 32'(4 * cfg_p + 80);
-    plant_committed = 1'b1;
-    plant_tap = cfg_p - 6;
-    plant_count = 2;
+    schedule_plant(coh_origin + 32'(4 * cfg_p + 80), 1'b1, cfg_p - 6, 2);
     run_to_outcome(30 * cfg_p / 3 + 400);
     check(error_seen && error_code_seen == TRN_ERR_RAM, "no RAM error at the end of a pass");
     run_cycles(3 * cfg_p);
@@ -2182,6 +2275,597 @@ module tb_pac_cirram;
     test_end();
   endtask
 
+  // Search restarts
+
+  // Queue a restart for an origin, sent exactly lead cycles before that output
+  function automatic void add_restart(logic [31:0] origin, int lead);
+    restart_t item;
+    item.origin = origin;
+    item.lead   = lead;
+    item.sent   = 1'b0;
+    restarts.push_back(item);
+  endfunction
+
+  // First origin O + m*P that leaves lead cycles from the next cycle, plus extra passes
+  function automatic logic [31:0] next_origin(int lead, int extra_passes);
+    logic [31:0] earliest;
+    int passes;
+    earliest = stream_index + 32'(3 * (lead + 1));
+    if (earlier(earliest, open_index)) earliest = open_index + 32'd1;
+    passes = int'((earliest - open_index + 32'(cfg_p - 1)) / 32'(cfg_p)) + extra_passes;
+    return open_index + 32'(passes * cfg_p);
+  endfunction
+
+  function automatic logic [31:0] schedule_restart(int lead, int extra_passes);
+    add_restart(next_origin(lead, extra_passes), lead);
+    return next_origin(lead, extra_passes);
+  endfunction
+
+  task automatic run_past(logic [31:0] index);
+    while (!earlier(index, stream_index)) step();
+  endtask
+
+  task automatic wait_restart_sent();
+    while (!restarts[restarts.size()-1].sent) step();
+  endtask
+
+  // Restarts in search over random lengths, leaks and origin phases
+  task automatic test_restart_search();
+    config_t config_value;
+    logic [31:0] origin;
+    int count;
+    int lead;
+    int extra;
+    test_begin("unit_cirram_restart_search");
+    foreach (restart_lanes[lane]) restart_lanes[lane] = 0;
+    for (int round = 0; round < 6; round++) begin
+      bit s16;
+      s16 = (round % 3 == 2);
+      config_value = default_config(s16 ? rand_range(16, 32) : rand_range(16, 64), s16);
+      config_value.leak = rand_range(0, 7);
+      mag_kind = (round % 2 == 0) ? 0 : 3;
+      start_attempt(config_value, round);
+      run_cycles(rand_range(1, 3) * cfg_p / 3 + rand_range(0, cfg_p / 3));
+
+      // Restart one to four times, the first at the 32-cycle limit in lane round mod 3
+      count = rand_range(1, 4);
+      for (int restart = 0; restart < count; restart++) begin
+        lead  = (restart == 0) ? 32 : rand_range(32, 32 + cfg_p / 3);
+        extra = rand_range(0, 1);
+        if (restart == 0) begin
+          for (extra = 0; extra < 2; extra++) begin
+            origin = next_origin(lead, extra);
+            if ((origin - first_index) % TRN_LANES == round % TRN_LANES) break;
+          end
+        end
+        origin = schedule_restart(lead, extra);
+        run_past(origin + 32'(rand_range(0, 2) * cfg_p + rand_range(0, cfg_p - 1)));
+      end
+      run_cycles(rand_range(1, 2) * cfg_p / 3);
+      check(!pac_saturated && !error_seen, "saturated or error in search");
+      stop_attempt();
+    end
+    $display("cirram:   restart origins in lanes 0, 1, 2: %0d %0d %0d", restart_lanes[0],
+             restart_lanes[1], restart_lanes[2]);
+    check(restart_lanes[0] > 0 && restart_lanes[1] > 0 && restart_lanes[2] > 0,
+          "restart origins did not fall in every lane");
+    test_end();
+  endtask
+
+  // Coherent accumulation after one and after two restarts
+  task automatic test_restart_coherent();
+    config_t config_value;
+    logic [31:0] origin;
+    test_begin("unit_cirram_restart_coherent");
+
+    // One restart at the limit, coherent start in the new pass 1
+    config_value = default_config(32, 1'b0);
+    mag_kind = 0;
+    start_attempt(config_value, 1);
+    run_cycles(2 * cfg_p / 3);
+    origin = schedule_restart(32, 0);
+    run_past(origin + 32'(cfg_p + 20));
+    schedule_coherent(cfg_p / 3 + 60, 6000, 30);
+    frame_symbols(10, 0);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done after one restart");
+    read_cir(1'b1);
+
+    // Two restarts, coherent start in the second pass 0, a gain step in accumulation
+    config_value = default_config(16, 1'b1);
+    config_value.leak = 5;
+    start_attempt(config_value, 2);
+    run_cycles(cfg_p / 3 + 10);
+    origin = schedule_restart(rand_range(33, 60), 1);
+    run_past(origin + 32'(cfg_p / 2));
+    origin = schedule_restart(32, 0);
+    run_past(origin + 32'(10));
+    schedule_coherent(cfg_p / 3 + 60, 3000, 30);
+    frame_symbols(9, 0);
+    add_tag(coh_origin + 32'(5 * cfg_p + 40), 20626);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done after two restarts");
+    read_cir(1'b1);
+
+    // A restart whose origin comes after the coherent start never acts
+    config_value = default_config(24, 1'b0);
+    start_attempt(config_value, 0);
+    run_cycles(3 * cfg_p / 3);
+    origin = schedule_restart(100, 0);
+    wait_restart_sent();
+    schedule_coherent(80, 5000, 30);
+    frame_symbols(8, 0);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done with a restart pending at coherent start");
+    read_cir(1'b0);
+    check_corrections();
+    test_end();
+  endtask
+
+  // Restarts in accumulation and after the outcome are ignored
+  task automatic test_restart_ignored();
+    config_t config_value;
+    test_begin("unit_cirram_restart_ignored");
+    config_value = default_config(20, 1'b0);
+    mag_kind = 2;
+    start_attempt(config_value, 0);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 5000, 30);
+    frame_symbols(10, 0);
+    while (mode == ModeSearch || (mode == ModeCoherent && pass_number < 3)) step();
+
+    // One origin on the search grid and one on a coherent pass start
+    void'(schedule_restart(32, 1));
+    wait_restart_sent();
+    run_cycles(cfg_p / 3);
+    add_restart(pass_start + 32'(2 * cfg_p), 40);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done with restarts in accumulation");
+
+    // After pac_done the search set must stay as it is
+    void'(schedule_restart(32, 0));
+    wait_restart_sent();
+    run_cycles(cfg_p);
+    read_cir(1'b1);
+    stop_attempt();
+    test_end();
+  endtask
+
+  // A restart of an earlier attempt or while idle does not reach the next attempt
+  task automatic test_restart_rearm();
+    config_t config_value;
+    test_begin("unit_cirram_restart_rearm");
+
+    // Restart in search, seq_start again before its origin
+    config_value = default_config(16, 1'b0);
+    mag_kind = 0;
+    start_attempt(config_value, 0);
+    run_cycles(2 * cfg_p / 3);
+    void'(schedule_restart(150, 0));
+    wait_restart_sent();
+    run_cycles(10);
+    config_value = default_config(20, 1'b0);
+    start_attempt(config_value, 0);
+    run_cycles(6 * cfg_p / 3);
+    check(!error_seen, "error after a restart of the previous attempt");
+
+    // Restart while idle, with its origin inside the next search
+    stop_attempt();
+    add_restart(stream_index + 32'(3 * 250 + 3 + 7), 250);
+    wait_restart_sent();
+    run_cycles(5);
+    config_value = default_config(16, 1'b0);
+    start_attempt(config_value, 1);
+    run_cycles(8 * cfg_p / 3);
+    check(!error_seen, "error after a restart while idle");
+
+    // Restart in search, seq_stop and seq_start before its origin
+    void'(schedule_restart(120, 0));
+    wait_restart_sent();
+    stop_attempt();
+    run_cycles(3);
+    config_value = default_config(24, 1'b0);
+    start_attempt(config_value, 2);
+    run_cycles(5 * cfg_p / 3);
+    check(!error_seen, "error after a restart before seq_stop");
+
+    // Restart in search, reset before its origin, then a full attempt
+    void'(schedule_restart(150, 0));
+    wait_restart_sent();
+    reset_unit(3);
+    config_value = default_config(16, 1'b0);
+    mag_kind = 2;
+    start_attempt(config_value, 0);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 6000, 30);
+    frame_symbols(8, 0);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done after a restart before reset");
+    read_cir(1'b0);
+    stop_attempt();
+    test_end();
+  endtask
+
+  // Restarts in a search that runs while the host holds the CIR
+  task automatic test_restart_hold();
+    config_t config_value;
+    logic [31:0] origin;
+    int held_p;
+    int taken;
+    test_begin("unit_cirram_restart_hold");
+    config_value = default_config(16, 1'b0);
+    mag_kind = 2;
+    start_attempt(config_value, 0);
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, 6000, 30);
+    frame_symbols(8, 0);
+    run_to_outcome(30 * cfg_p / 3 + 400);
+    check(done_seen, "no pac_done");
+    held_p = cfg_p;
+
+    // Hold, search with an ignored coherent start and two restarts
+    seq_cir_hold <= 1'b1;
+    hold = 1'b1;
+    config_value = default_config(48, 1'b0);
+    mag_kind = 0;
+    start_attempt(config_value, 2);
+    run_cycles(cfg_p / 3 + 5);
+    coh_origin = stream_index + 32'(3 * 80);
+    coh_when = stream_index + 32'(3 * 30);
+    coh_pending = 1'b1;
+    run_cycles(40);
+    taken  = restarts_taken;
+    origin = schedule_restart(32, 0);
+    for (int i = 0; i < 12; i++) read_window(rand_range(0, held_p - 1));
+    run_past(origin + 32'(cfg_p + 30));
+    origin = schedule_restart(rand_range(32, 80), 0);
+    for (int i = 0; i < 12; i++) read_window(rand_range(0, held_p - 1));
+    run_past(origin + 32'(2 * cfg_p));
+    check(!error_seen && !done_seen, "outcome while the CIR is held");
+    check(restarts_taken == taken + 2, "restarts under hold were not taken in search");
+    stop_attempt();
+    seq_cir_hold <= 1'b0;
+    hold  = 1'b0;
+    cfg_p = held_p;
+    read_cir(1'b0);
+    test_end();
+  endtask
+
+  // RAM errors around a restart: pass 0 does not read, later passes do
+  task automatic test_restart_ram();
+    config_t config_value;
+    logic [31:0] origin;
+    int tap;
+    test_begin("unit_cirram_restart_ram");
+
+    // Spoil two words that the new pass 0 overwrites, then one that its pass 1 reads
+    config_value = default_config(32, 1'b0);
+    mag_kind = 0;
+    start_attempt(config_value, 0);
+    run_past(open_index + 32'(2 * cfg_p + 10));
+    origin = schedule_restart(40, 1);
+    tap = rand_range(120, 160);
+    schedule_plant(origin + 32'(40), 1'b0, tap, 2);
+    schedule_plant(origin + 32'(40), 1'b0, tap + rand_range(1, 40), 1);
+    run_past(origin + 32'(cfg_p + 60));
+    check(!error_seen, "pass 0 of a new origin reported a planted word");
+    check_corrections();
+    tap = rand_range(210, 240);
+    schedule_plant(origin + 32'(cfg_p + 100), 1'b0, tap, 2);
+    run_to_outcome(4 * cfg_p / 3);
+    check(error_seen && error_code_seen == TRN_ERR_RAM, "no RAM error in pass 1 of a new origin");
+    stop_attempt();
+
+    // Spoil a word that the old origin reads between the restart and its origin
+    config_value = default_config(32, 1'b0);
+    start_attempt(config_value, 1);
+    run_past(open_index + 32'(2 * cfg_p + 10));
+    origin = schedule_restart(70, 0);
+    schedule_plant(origin - 32'(3 * 70), 1'b0, rand_range(120, 240), 2);
+    run_to_outcome(4 * cfg_p / 3);
+    check(error_seen && error_code_seen == TRN_ERR_RAM,
+          "no RAM error in the old passes before a restart origin");
+    stop_attempt();
+    test_end();
+  endtask
+
+
+  // Preamble check
+
+  // Start an attempt whose coherent start comes one pass later, with an empty symbol list
+  task automatic start_check(config_t config_value, int peak_amplitude, int noise_amplitude);
+    mag_kind = 2;
+    start_attempt(config_value, rand_range(0, 20));
+    run_cycles(cfg_p / 3 + 5);
+    schedule_coherent(cfg_p / 3 + 60, peak_amplitude, noise_amplitude);
+    pass_symbol_count = 0;
+    tail_symbol = 0;
+  endtask
+
+  function automatic void add_symbols(int value, int count);
+    for (int i = 0; i < count; i++) pass_symbol[pass_symbol_count++] = value;
+  endfunction
+
+  // Append preamble symbols and the SFD pattern
+  function automatic void add_frame(int preamble);
+    add_symbols(1, preamble);
+    for (int i = 0; i < cfg_nsfd; i++) pass_symbol[pass_symbol_count++] = cfg_pattern[i];
+  endfunction
+
+  // Give the five metric taps paths of comparable size, so that a random-sign pass scores
+  // anywhere between -256 and 256 instead of the sign of one strong path
+  function automatic void spread_paths(int peak_amplitude);
+    real angle;
+    int  amplitude;
+    for (int tap = cfg_p / 4 - 2; tap <= cfg_p / 4 + 2; tap++) begin
+      angle = real'(rand_range(0, 359)) * 3.14159265 / 180.0;
+      amplitude = rand_range(peak_amplitude / 2, peak_amplitude);
+      channel_i[tap] = $rtoi(amplitude * $cos(angle));
+      channel_q[tap] = $rtoi(amplitude * $sin(angle));
+    end
+  endfunction
+
+  // Run past the outcome, then watch a quiet unit for two passes
+  task automatic run_check_outcome(int passes);
+    run_to_outcome(passes * (cfg_p / 3 + 1) + 500);
+    run_cycles(2 * cfg_p / 3);
+    check(error_pulses <= 1, $sformatf("%0d pac_error pulses in one attempt", error_pulses));
+  endtask
+
+  task automatic expect_timeout_at(int pass, int miss_count, string what);
+    check(
+        error_seen && error_code_seen == TRN_ERR_SFD_TIMEOUT && outcome_pass == pass &&
+            misses == miss_count,
+        $sformatf(
+        "%s: code %0d at model pass %0d with %0d misses, expected the SFD timeout at pass %0d with %0d",
+        what,
+        error_code_seen,
+        outcome_pass,
+        misses,
+        pass,
+        miss_count
+        ));
+  endtask
+
+  // Random-sign passes after the reference pass, as on an STS
+  task automatic test_check_sts();
+    config_t config_value;
+    int fired;
+    int committed;
+    test_begin("unit_cirram_check_sts");
+    fired = 0;
+    committed = 0;
+    for (int round = 0; round < 8; round++) begin
+      bit s16;
+      int peak;
+      s16 = (round % 4 == 3);
+      config_value = default_config(s16 ? rand_range(16, 24) : rand_range(16, 48), s16);
+      config_value.plus = rand_range(64, 200);
+      config_value.timeout = rand_range(8, 16);
+      peak = rand_range(2000, 6000);
+      start_check(config_value, peak, rand_range(10, 200));
+      spread_paths(peak);
+      add_symbols(1, 1);
+
+      // Round 0 misses on passes 1 and 2 for certain
+      if (round == 0) add_symbols(-1, 2);
+      tail_symbol = RandomSign;
+      if (round % 3 == 2) begin
+        add_tag(coh_origin + 32'(rand_range(cfg_p, 4 * cfg_p)), rand_range(8211, 32690));
+      end
+      run_check_outcome(config_value.timeout + 6);
+      $display("cirram:   round %0d: %0d misses, %0d committed, outcome at pass %0d", round,
+               misses, symbols, outcome_pass);
+      if (round == 0) expect_timeout_at(2, 2, "misses on passes 1 and 2");
+      if (misses == 2) fired++;
+      if (symbols >= 2) committed++;
+    end
+    $display("cirram:   %0d of 8 attempts ended at the second miss, %0d reached N = 2", fired,
+             committed);
+    check(fired >= 2, "too few attempts reached the second miss");
+    stop_attempt();
+    test_end();
+  endtask
+
+  // One miss and a commit, then passes that never commit until the timeout
+  task automatic test_check_commit();
+    config_t config_value;
+    test_begin("unit_cirram_check_commit");
+    config_value = default_config(32, 1'b0);
+    config_value.timeout = 20;
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 1);
+    add_symbols(-1, 1);
+    add_symbols(1, 3);
+    for (int i = 0; i < 10; i++) begin
+      add_symbols(-1, 1);
+      add_symbols(0, 1);
+    end
+    tail_symbol = -1;
+    run_check_outcome(30);
+    expect_timeout_at(20, 1, "one miss before N = 4");
+
+    // A miss of an attempt that is stopped does not count in the next attempt
+    config_value = default_config(24, 1'b0);
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 1);
+    add_symbols(-1, 1);
+    tail_symbol = 1;
+    while (mode == ModeSearch || (mode == ModeCoherent && pass_number < 2)) step();
+    run_cycles(cfg_p / 6);
+    stop_attempt();
+    run_cycles(10);
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 1);
+    add_symbols(-1, 1);
+    add_frame(8);
+    run_check_outcome(30);
+    check(done_seen && !error_seen && misses == 1, $sformatf(
+          "one miss after a stopped attempt: done %0d error %0d misses %0d",
+          done_seen,
+          error_seen,
+          misses
+          ));
+    read_cir(1'b0);
+    test_end();
+  endtask
+
+  // Erased passes are no misses
+  task automatic test_check_erased();
+    config_t config_value;
+    test_begin("unit_cirram_check_erased");
+
+    // One tag erases passes 1 and 2, the faint passes 3 and 4 are the misses
+    config_value = default_config(32, 1'b0);
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 3);
+    tail_symbol = 0;
+    add_tag(coh_origin + 32'(cfg_p + cfg_p / 2), 20626);
+    run_check_outcome(20);
+    expect_timeout_at(4, 2, "passes 1 and 2 erased by one tag");
+
+    // Tags at the starts of passes 1 and 2, then a miss and a commit
+    config_value = default_config(24, 1'b0);
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 3);
+    add_symbols(0, 1);
+    add_frame(8);
+    add_tag(coh_origin + 32'(cfg_p), 13014);
+    add_tag(coh_origin + 32'(2 * cfg_p), 25967);
+    run_check_outcome(30);
+    check(done_seen && !error_seen && misses == 1, $sformatf(
+          "passes 1 and 2 erased by two tags: done %0d error %0d misses %0d",
+          done_seen,
+          error_seen,
+          misses
+          ));
+    read_cir(1'b0);
+    test_end();
+  endtask
+
+  // A level pass and its wait pass while N = 1 are no misses
+  task automatic test_check_level();
+    config_t config_value;
+    test_begin("unit_cirram_check_level");
+
+    // Pass 1 erased, level pass 2, wait pass 3, a miss at pass 4, then a commit
+    config_value = default_config(32, 1'b0);
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 2);
+    add_symbols(-1, 3);
+    add_frame(6);
+    add_tag(coh_origin + 32'(cfg_p), 16384);
+    run_check_outcome(30);
+    check(done_seen && !error_seen && misses == 1 && level_count == 1, $sformatf(
+          "level and wait pass before a commit: done %0d error %0d misses %0d level passes %0d",
+          done_seen,
+          error_seen,
+          misses,
+          level_count
+          ));
+
+    // The same passes with a second miss at pass 5
+    config_value = default_config(20, 1'b1);
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 2);
+    tail_symbol = -1;
+    add_tag(coh_origin + 32'(cfg_p), 20626);
+    run_check_outcome(20);
+    expect_timeout_at(5, 2, "level and wait pass before two misses");
+    check(level_count == 1, $sformatf("%0d level passes, expected 1", level_count));
+    test_end();
+  endtask
+
+  // The SFD declared on the pass that would be the second miss
+  task automatic test_check_sfd();
+    config_t config_value;
+    test_begin("unit_cirram_check_sfd");
+
+    // Passes 1 to 5 erased one by one, faint passes 6 and 7, pattern +1 then seven empty symbols.
+    // Test passes 8 and 9 also start with N = 1 and must not count as misses.
+    config_value = default_config(32, 1'b0);
+    config_value.pattern = 32'h0000_0001;
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 6);
+    tail_symbol = 0;
+    for (int pass = 1; pass <= 5; pass++) add_tag(coh_origin + 32'(pass * cfg_p), 16384);
+    run_check_outcome(30);
+    check(done_seen && !error_seen && sfd_pass == 7 && misses == 1, $sformatf(
+          "SFD on the second miss pass: done %0d error %0d SFD pass %0d misses %0d",
+          done_seen,
+          error_seen,
+          sfd_pass,
+          misses
+          ));
+    read_cir(1'b0);
+
+    // The same candidate rejected on a mismatch with -1 last, so the pass is the second miss
+    config_value.pattern = 32'h0000_C001;
+    config_value.corr = 64;
+    config_value.mismatch_max = 0;
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 6);
+    tail_symbol = 0;
+    for (int pass = 1; pass <= 5; pass++) add_tag(coh_origin + 32'(pass * cfg_p), 16384);
+    run_check_outcome(30);
+    expect_timeout_at(7, 2, "rejected candidate on the second miss pass");
+    check(reject_pulses == 1, $sformatf("%0d pac_reject pulses, expected 1", reject_pulses));
+    test_end();
+  endtask
+
+  // An uncorrectable word in the pass that would be the second miss
+  task automatic test_check_ram();
+    config_t config_value;
+    test_begin("unit_cirram_check_ram");
+    for (int round = 0; round < 2; round++) begin
+      config_value = default_config(32, 1'b0);
+      start_check(config_value, 5000, 30);
+      add_symbols(1, 1);
+      tail_symbol = -1;
+      schedule_plant(coh_origin + 32'(2 * cfg_p + 10), 1'b1, (round == 0) ? cfg_p - 6 : rand_range(
+                     cfg_p / 2, cfg_p - 7), 2);
+      run_check_outcome(20);
+      check(error_seen && error_code_seen == TRN_ERR_RAM && misses == 1 && outcome_pass < 0,
+            $sformatf(
+            "RAM error in the second miss pass: code %0d, %0d misses, outcome pass %0d",
+            error_code_seen,
+            misses,
+            outcome_pass
+            ));
+    end
+    stop_attempt();
+    test_end();
+  endtask
+
+  // The timeout rule at passes 0, 1 and 2, and erased passes up to the timeout
+  task automatic test_check_timeout();
+    config_t config_value;
+    test_begin("unit_cirram_check_timeout");
+    for (int timeout = 0; timeout <= 2; timeout++) begin
+      config_value = default_config(16, 1'b0);
+      config_value.timeout = timeout;
+      start_check(config_value, 5000, 30);
+      add_symbols(1, 1);
+      tail_symbol = -1;
+      run_check_outcome(10);
+      expect_timeout_at(timeout, timeout, $sformatf("TIMEOUT %0d", timeout));
+    end
+
+    // Passes 1 to 6 erased by three tags, the timeout counts them
+    config_value = default_config(16, 1'b0);
+    config_value.timeout = 6;
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 1);
+    tail_symbol = -1;
+    for (int pass = 1; pass <= 5; pass += 2) begin
+      add_tag(coh_origin + 32'(pass * cfg_p + cfg_p / 2), 16384);
+    end
+    run_check_outcome(15);
+    expect_timeout_at(6, 0, "passes 1 to 6 erased");
+    stop_attempt();
+    test_end();
+  endtask
+
   // The bound checker sees the pipeline at work
   int busy_cycles;
   int full_cycles;
@@ -2246,6 +2930,10 @@ module tb_pac_cirram;
     acq_mag = 60'd0;
     acq_coh_start = 1'b0;
     acq_coh_origin = 32'd0;
+    acq_srch_restart = 1'b0;
+    acq_srch_origin = 32'd0;
+    restarts_taken = 0;
+    foreach (restart_lanes[lane]) restart_lanes[lane] = 0;
     fe_tag_valid = 1'b0;
     fe_tag_index = 32'd0;
     fe_tag_ratio = 16'd0;
@@ -2275,7 +2963,7 @@ module tb_pac_cirram;
     tag_count = 0;
     coh_pending = 1'b0;
     coh_origin_valid = 1'b0;
-    plant_pending = 1'b0;
+    plant_q.delete();
     mag_kind = 0;
     for (int set = 0; set < 2; set++) begin
       for (int tap = 0; tap < 1024; tap++) begin
@@ -2307,7 +2995,7 @@ module tb_pac_cirram;
     test_clean(20, 1'b1, 7, -16);
     test_gain();
     test_outcomes();
-    test_random(8);
+    test_random("unit_cirram_random", 8, 1'b0);
     test_saturation();
     test_slips();
     test_slip_rescale();
@@ -2318,6 +3006,21 @@ module tb_pac_cirram;
     test_reset();
     test_search_ceiling();
     test_ram_double_late();
+    test_restart_search();
+    test_restart_coherent();
+    test_restart_ignored();
+    test_restart_rearm();
+    test_restart_hold();
+    test_restart_ram();
+    test_check_sts();
+    test_check_commit();
+    test_check_erased();
+    test_check_level();
+    test_check_sfd();
+    test_check_ram();
+    test_check_timeout();
+    test_random("unit_cirram_restart_random", 6, 1'b1);
+    test_random("unit_cirram_check_random", 10, 1'b0, 1'b1);
     test_checker();
 
     // Report the first read after every pac_done
