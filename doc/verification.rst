@@ -905,7 +905,7 @@ The STS CIR of these frames, read from the model, shows two causes. The cross te
 Next frame after a failed one
 -----------------------------
 
-``make -f dv/tb/Makefile measure-recovery`` measures the recovery target on the input of ``false_sfd_next_frame``. Each of its five cases draws 40 segments, each with a failed frame at a delay of 100 to 348 samples after the arm and the next frame a given distance (plus up to one sample) after the last STS pulse of the failed frame. Every draw is armed by the host with ``AUTO_REARM`` set, and the host commits the next frame's set on every error report. When the segment has ended, the testbench waits 1,500 cycles, clears ``AUTO_REARM`` and aborts a running attempt, so that the next draw starts from an arm of its own. A draw counts as missed when none of its reports is a success with a timestamp within 30 cm of the next frame's marker. The target is the requirement that every error path acquires the next frame, so a case fails when it misses one. Every report that is not aborted is compared with the model, as in every case.
+``make -f dv/tb/Makefile measure-recovery`` measures the recovery target on the input of ``false_sfd_next_frame``. Each of its five cases draws 40 segments, each with a failed frame at a delay of 100 to 348 samples after the arm and the next frame a given distance (plus up to one sample) after the last STS pulse of the failed frame. Every draw is armed by the host with ``AUTO_REARM`` set, and the host commits the next frame's set on every error report. When the segment has ended, the testbench waits 6,000 cycles, long enough for the first path and the report of an attempt that declared the next frame's SFD late in its preamble, clears ``AUTO_REARM`` and aborts a running attempt, so that the next draw starts from an arm of its own. A draw counts as missed when none of its reports is a success with a timestamp within 30 cm of the next frame's marker. The target is the requirement that every error path acquires the next frame, so a case fails when it misses one. Every report that is not aborted is compared with the model, as in every case.
 
 .. list-table::
    :header-rows: 1

@@ -546,7 +546,7 @@ def next_frame_draws(attempts):
     for index in range(attempts):
         steps += ["note draw %d" % index, "ctrl 256", "frame_regs %d" % index, "arm seg:%d" % index,
                   "load_next %d" % index, "commit_on_error 1", "wait_play 300000",
-                  "wait_cycles 1500", "commit_on_error 0", "ctrl 0", "abort 16", "wait_cycles 200", "drain"]
+                  "wait_cycles 6000", "commit_on_error 0", "ctrl 0", "abort 16", "wait_cycles 200", "drain"]
     return steps
 
 
