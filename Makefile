@@ -89,13 +89,13 @@ test:
 coverage:
 	@dv/run_tests.sh "python3 scripts/coverage_report.py"
 
-.PHONY: measure-acq measure-timing measure-sts measure-pld measure-cfo sweep-sts
+.PHONY: measure-acq measure-timing measure-sts measure-pld measure-cfo measure-recovery sweep-sts
 
 # Test plan cover points, from the coverage data that the ci set leaves behind
 cover-points:
 	@$(MAKE) --no-print-directory -f dv/tb/Makefile cover-points
 
-measure-acq measure-timing measure-sts measure-pld measure-cfo sweep-sts:
+measure-acq measure-timing measure-sts measure-pld measure-cfo measure-recovery sweep-sts:
 	@$(MAKE) --no-print-directory -f dv/tb/Makefile $@
 
 # Formal proofs

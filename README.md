@@ -29,8 +29,8 @@ Trnava-UWB is the receive baseband of an impulse-radio UWB ranging chip, one ins
 These work in this release and are tested at the top level against the bit-exact C reference model:
 
 - Front end: per-sample DC removal, digital gain with clip counting, AGC with hold-off, settling delay, gain-step tags and freeze and a window of at least one symbol, NCO with three pipelined CORDIC derotators, second-order carrier tracking loop with gains stepped from wide to narrow and a frequency limit, sample-clock drift slips and the drift fraction at every pass start, NCO phase capture at the exact middle STS pulse, following the drift slips from the request on.
-- Acquisition: 127-tap ternary matched filter at three samples per cycle for S = 4 and 16, a (1, 2, 1) pulse filter before the search magnitude, leaky noncoherent search sums with a threshold per pass from a clipped noise floor and a table of the noise-only distribution at that pass, a restart of the pass statistics after an AGC up step, two-pass confirmation, carrier estimate from symbol products of the pulse-filtered output at lags 1, 2, 4 and 8.
-- Preamble accumulator: eight single-port RAM banks with SEC-DED, a 12-cycle read-modify-write pipeline at three taps per cycle, search and coherent ping-pong modes, commit or discard per pass, pending gain scale and pending slip, level measurement after a gain step or a level drop (a faint pass neither adds to nor ends the run of passes in band), symbol metric on a peak window around the acquisition peak, SFD detection with erasures, SFD timeout, a false-SFD test on the sum of the two passes after the SFD, rescale pass, drift sums for the timestamp.
+- Acquisition: 127-tap ternary matched filter at three samples per cycle for S = 4 and 16, a (1, 2, 1) pulse filter before the search magnitude, leaky noncoherent search sums with a threshold per pass from a clipped noise floor and a table of the noise-only distribution at that pass, a restart of the pass statistics after an AGC up step, two-pass confirmation, carrier estimate from symbol products of the pulse-filtered output at lags 1, 2, 4 and 8, a preamble test of every detection candidate on the same products, which drops a candidate on the STS, the payload or the decaying sums after a signal has stopped, and a restart of the search with fresh sums after a dropped candidate.
+- Preamble accumulator: eight single-port RAM banks with SEC-DED, a 12-cycle read-modify-write pipeline at three taps per cycle, search and coherent ping-pong modes, commit or discard per pass, pending gain scale and pending slip, level measurement after a gain step or a level drop (a faint pass neither adds to nor ends the run of passes in band), symbol metric on a peak window around the acquisition peak, SFD detection with erasures, SFD timeout, a false-SFD test on the sum of the two passes after the SFD, rescale pass, drift sums for the timestamp, a search restart at an origin that the acquisition unit gives, and a preamble check that ends an attempt whose first coherent passes after the reference show no preamble symbol.
 - Sequence unit: iterative AES-128 in counter mode under the key and counter of each attempt, with the shadow set and its fresh flag behind `STS_COMMIT`, the 256-tap STS window with 48 sign-weighted complex accumulations per cycle, drift slips at sample level, a carrier tracking error per 128-pulse block, and the STS CIR window at 0x1000.
 - First path: a tap magnitude from an octant fold and four exact vectoring steps, within 0.2% of the amplitude at any carrier phase, noise estimate, leading-edge search, parabolic interpolation to 1/64 sample (exactly invariant to integer scaling of the CIR), preamble timestamp with antenna delay and the fractional drift correction, preamble quality test (`TRN_ERR_PRE_QUALITY` below `FP_QUALITY`).
 - STS first path and cross-check: the first-path rules on the STS CIR, run by the preamble engine after the preamble CIR, the STS timestamp with its own fractional drift correction, the STS quality error (peak-to-noise, amplitude per pulse against the preamble, stale key and counter), and a path test that accepts an STS timestamp later than `PATH_LIMIT.LIMIT` only when the STS CIR holds a path at the preamble timestamp against reference taps of the same rows (`PATH_LIMIT.MULT`), so that a weak STS first path passes while an early preamble copy is flagged. Report words 10 to 15 carry the STS results and the NCO phase at the middle STS pulse.
@@ -68,7 +68,7 @@ It installs the Debian and Python packages it needs (the Python ones into `build
 | `make formal` | SymbiYosys proofs with a cover task each (see Formal proofs below) |
 | `make mutants` | Every row of the mutant table against its own test in a copy of the repository, with the equivalence proofs of the rows that survive |
 
-On this release `.ci/run` passed on a clean clone with an empty `HOME` in 63 min, on a machine of 8 cores that also ran two layouts. `make test` took 41.0 min and ended 385 passed, 0 failed, with the five listed known failures reported, two suites at a time. `make lint` took 42 s, `make coverage` 5 s, `make cover-points` 3 s (54 of 54 points hit), `make elab` 21 s and `make formal` 3.5 min for its 18 tasks. `make mutants` took 17 min for 38 rows, four at a time, and ended 37 passed, 0 failed: 29 killed, 6 proved equivalent, 2 waived (M002, M028) and M010 a listed known failure with no decided proof. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld` and `make measure-cfo` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
+On this release `.ci/run` passed on a clean clone with an empty `HOME` in 63 min, on a machine of 8 cores that also ran two layouts. `make test` took 41.0 min and ended 385 passed, 0 failed, with the five listed known failures reported, two suites at a time. `make lint` took 42 s, `make coverage` 5 s, `make cover-points` 3 s (54 of 54 points hit), `make elab` 21 s and `make formal` 3.5 min for its 18 tasks. `make mutants` took 17 min for 38 rows, four at a time, and ended 37 passed, 0 failed: 29 killed, 6 proved equivalent, 2 waived (M002, M028) and M010 a listed known failure with no decided proof. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld`, `make measure-cfo` and `make measure-recovery` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
 
 ## Measured results
 
@@ -91,7 +91,7 @@ Every figure below was measured on this release with the make target named besid
 | STS timestamp with the drift correction, 4,096-pulse STS at -40, -25, +25 and +40 ppm | within 3 cm of the truth | -0.44, +0.78, +0.16 and -1.44 cm | `make test` (case `sts_drift_timestamp`) |
 | First-path tap phase of two chains on one signal, detected 5 to 9 symbols apart, corrected by the NCO phase of report word 14 (review R6) | the channel phase difference within 2 degrees | within 0.07 to 0.56 degrees with the AGC off and 0.03 to 0.20 degrees with it on (up to 167 degrees off uncorrected) | `make test` (`make -f dv/tb/Makefile dual`, cases `dual_phase`, `dual_phase_agc`) |
 | Timestamp moves by exactly 64 per sample of delay, noise-free frames, AGC and carrier offset on | every frame | 170 of 170 delayed frames | `make test` (case `one_sample_200`) |
-| Re-arm after every error path | within 64 cycles | 14 to 19 cycles after word 0 of the error report is valid on the stream, and 17 cycles after room appears when the host holds `m_axis_tready` low. A re-arm is proved to follow within 26 cycles of the outcome on every input sequence | `make test` (cases `rearm_errors`, `rearm_quality`, `hold_readout`, `rearm_timing`, `rearm_fifo_room`, `bp_payload_queue`, `pld_error_rearm`, `rearm_key_commit`), `make formal` |
+| Re-arm after every error path, and acquisition of the next frame | every error path re-arms acquisition within 64 cycles and acquires the next frame | Re-arm 14 to 19 cycles after word 0 of the error report is valid on the stream, and 17 cycles after room appears when the host holds `m_axis_tready` low. A re-arm is proved to follow within 26 cycles of the outcome on every input sequence. The next frame (24-symbol preamble, L = 31) after a false SFD whose STS is still on the air is missed in 11 of 40 draws when it starts 1,500 samples after the last STS pulse, 2 of 40 at 8,000 samples and 0 of 40 at 14,000 samples, and at 1,500 samples in 5 of 40 with `SFD_CFG.TIMEOUT` 24 and 9 of 40 with `ACQ_CFG.MAG_SHIFT` 5. The cases after a false SFD, an SFD timeout, an STS quality error with a payload and an arm inside another frame's STS each receive the next frame | `make test` (cases `rearm_errors`, `rearm_quality`, `hold_readout`, `rearm_timing`, `rearm_fifo_room`, `bp_payload_queue`, `pld_error_rearm`, `rearm_key_commit`, `false_sfd_next_frame`, `sfd_timeout_next_frame`, `sts_error_payload_next_frame`, `arm_in_sts_next_frame`), `make measure-recovery`, `make formal` |
 | Abort to idle, every state | within 16 cycles | 2 to 4 cycles in simulation, and 2 cycles proved for every input sequence | `make test` (cases `abort_states`, `abort_edges`, `abort_payload`, `fifo_wait_abort`, `sts_abort_window`, `hold_readout`), `make formal` |
 | Reports equal to the C reference model, bit for bit, with the preamble CIR, the STS CIR and the payload words | every attempt | every scored attempt of the `ci` set and of the measurements | `make test` |
 | Payload of 127 octets at 16 pulses per bit after a 4,096-pulse STS, four-path channels, 36 to 40 ppm of either sign with drift (review R7) | at least 99% received | 20 of 20, every report equal to the model | `make measure-pld` |
@@ -109,7 +109,7 @@ Every figure below was measured on this release with the make target named besid
 | `trn_seq` | No attempt starts while one is open or its report is being written, every stop hands over exactly one report with one last word, re-arm within 26 cycles of the outcome (9 after the last word is written), abort to idle in 2 cycles, `pslverr` only with `pready`, the specified wait states, the stream signals held while `m_axis_tvalid` is high and `m_axis_tready` low, and the window-read time-out and second launch unreachable |
 | `trn_seq_fsm_abort` | Abort bound of the frame state machine |
 | `trn_secded` | Every single-bit error of a word corrected and every double-bit error detected |
-| `trn_pac_leak` | Every leaky search update exact and below the saturation bound, for any search length |
+| `trn_pac_leak` | Every leaky search update exact and below the saturation bound, for any search length, and pass 0 of every search origin, and only that pass, written without a read, with restarts at any allowed time and origin |
 | `trn_pac_ports` | The CIR read ports never share a bank or meet the pipeline, and the window is answered within 6 cycles |
 | `trn_pac_hold` | While the CIR is held, the accumulator stays in search, the committed set does not change and every lane writes the other set |
 | `trn_pld_vit_trace` | Traceback schedule of the Viterbi decoder and its progress bound |
@@ -157,7 +157,10 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - `make pnr`: the `trn_seq` layout routes every net with no DRC violation, but misses hold at the fast corner by 32.1 ps at an output port. The port figures of `syn/trn_rx.sdc` come from the fast-corner clock tree after clock tree synthesis, which the flow estimates 58 to 76 ps slower than the routed tree shows, so the hold repair of every step works against a later launch than the signed-off one. Timed by hand with `syn/corners.tcl` on the same routed database and with port figures from the routed tree (a minimum input delay of 158 ps and a minimum output delay of -187 ps), the layout meets hold at both corners (+11.8 ps), but a layout run with those figures would repair against the same high estimate. The port delays must follow the unit's own tree in every parasitic view of the flow, which is not done. This is the second layout attempt under the present constraints (the first stopped in clock tree synthesis at the flow's hold buffer limit with a hold uncertainty of 50 ps). No other unit has a routed result, and release 1.0 is not declared.
 - `make synth` of the whole block was not run on this release, and its last run, on older RTL and constraints, showed -2.3 ps hold slack from the Viterbi decision flops into the survivor register file, which only a layout of `trn_pld` can show fixed. `make gate` was not run on this release either.
 - `make gate` simulated each unit's netlist among the RTL of the others, not the whole netlist, which passed 7 GB in Icarus.
-- Every unit's ports are timed with the figures of the `trn_seq` clock tree. A neighbour whose tree is shallower launches earlier than those figures allow, and no layout of another unit has measured its own tree.
+- Every unit's ports are timed from the clock at one of the unit's own flops (`-reference_pin` in `syn/trn_rx.sdc`), which assumes that the tree above the units gives every unit's flops the clock at one time within the 25 ps hold uncertainty. No layout of the whole block has checked that assumption.
+- The recovery target is missed after a frame that fails while its STS is still on the air (`make measure-recovery`). The next frame is missed in 11 of 40 draws when it starts 1,500 samples after the last STS pulse, 2 of 40 at 8,000 samples and 0 of 40 at 14,000 samples. With `P` = 248 the STS gives a detection candidate about every 14 symbols, and about 4% of them pass the preamble test, because the peak output holds large STS values only on every other symbol and the even lags rest on few terms. A candidate that passes and then commits one coherent pass by chance is no longer ended by the preamble check, and the check cannot wait for more commits without ending detections made late in a preamble at the empty symbols of the SFD. Most misses at 1,500 samples are such a candidate near the end of the STS or a next frame acquired so late in its 24-symbol preamble that its STS quality or preamble quality error follows. This is the second attempt at this figure.
+- The case `sts_detect_preamble_check` fails and stays in the suite: with one carrier symbol (`ACQ_CFG.CFO_SYMBOLS` 1) every candidate passes the preamble test, and an attempt on the STS that commits in its first coherent passes runs through the next frame's preamble.
+- The preamble test drops weak preambles: a Gaussian model of the peak output gives 54% of candidates passing at 0 dB per symbol at the filter peak and 89% at 2.6 dB, against 99.5% at 5 dB. A dropped candidate costs about `N + 2` symbols of search. The sequencer's `CFO` state now lasts one cycle, because `acq_detect` comes only after the test, so `STATUS` shows `SEARCH` during the carrier estimate.
 - Mutant M010 (the attempt-start clear of the first-path engine's slip register) survives its test and has no decided proof on the present engine: its output miter ran over 90 minutes in ABC and k-induction ran over 25 minutes, both undecided. It is listed in `dv/mutants/known_failures.txt`.
 - CIR RAM set ownership inside the accumulator is proved only for the lanes issued while the CIR is held and for the port readers. The writes still in flight when a hold starts, the set that coherent passes write and the switch of the port set are checked in simulation only. The one-report-per-attempt property is composed of three proofs, not one end-to-end property.
 - `.ci/run` took 63 min on this release (`make test` 41 min two suites at a time beside two layout runs, `make mutants` 17 min), against an aim of half an hour. It has not been timed on an idle machine.
