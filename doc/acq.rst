@@ -96,7 +96,7 @@ Ports
 
 ``fe_time``, ``fe_sync``, ``acq_mf_time`` and ``acq_mf_sync`` are not listed in :doc:`design`. They carry the time base beside the matched filter outputs, so that the accumulator can time-stamp a pass without its own copy of the front end latency.
 
-The events ``acq_detect``, ``acq_cfo_done``, ``acq_nco_load``, ``acq_coh_start`` and ``acq_srch_restart`` are one-cycle pulses. Their data ports are valid in the cycle of the pulse and hold their values until the next event of the same kind or the next ``seq_start``.
+The events ``acq_detect``, ``acq_cfo_done``, ``acq_nco_load``, ``acq_coh_start`` and ``acq_srch_restart`` are one-cycle pulses. Their data ports are valid in the cycle of the pulse and hold their values until the next event of the same kind or the next ``seq_start``. The exceptions are ``acq_cfo_freq``, ``acq_nco_freq`` and ``acq_nco_index``, which are also written while a candidate is tested, so they are valid in the cycle of their event and not before it. The sequencer and the front end read them only in that cycle.
 
 Configuration
 -------------

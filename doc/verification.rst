@@ -1916,7 +1916,7 @@ Layout
 
 ``make pnr`` runs the flow for every unit of ``UNITS`` (by default every unit) in ``build/pnr/UNIT`` and then ``scripts/pnr_check.py`` on the run. The check reads the router DRC count from the metrics of detail routing and the worst slack over both corners from the metrics of the final report. It then loads the routed database with its extracted parasitics in OpenROAD (``syn/corners.tcl``), times it at each corner, and counts the signal nets that have two or more pins and no routed wire. The per-corner report and its worst paths are written to ``reports/asap7/UNIT/base/7_corners.rpt`` and ``7_corners.rpt.paths`` of the run.
 
-A unit laid out alone has flops of its neighbouring units behind its ports. ``syn/trn_rx.sdc`` times every port from the clock pin of one of the design's own flops (``-reference_pin``, the first DFF by instance name), so the port delays follow the design's own tree in every view of the flow: ideal before clock tree synthesis, then the estimated tree, the tree after global routing and the extracted tree. This assumes that the tree above the units gives the flops of every unit the clock at one time, within the hold uncertainty. An input can change 32 ps after the clock at the reference flop (the clock-to-output time of a DFFHQNx1 at the fast corner), and an output must hold for 35 ps after it (its hold time). The maximum delays are 673 ps on the inputs and 1,127 ps on the outputs, the shares of the 3,005 ps period that the paths outside the design take. ``rst_n`` is timed like any other input, by the recovery and removal checks of every reset flop, except in ``trn_rx``, where it feeds only the reset synchronizer and is a false path. Hold checks have a clock uncertainty of 25 ps and setup checks 50 ps. The hold repair works to a margin of 10 ps (``HOLD_SLACK_MARGIN``), because its last pass uses the parasitics estimated after global routing. ``7_corners.rpt.paths`` starts with the clock latency of the design's own tree at each corner.
+A unit laid out alone has flops of its neighbouring units behind its ports. ``syn/trn_rx.sdc`` times every port from the clock pin of one of the design's own flops (``-reference_pin``, the first DFF by instance name), so the port delays follow the design's own tree in every view of the flow: ideal before clock tree synthesis, then the estimated tree, the tree after global routing and the extracted tree. This assumes that the tree above the units gives the flops of every unit the clock at one time, within the hold uncertainty. An input can change 32 ps after the clock at the reference flop (the clock-to-output time of a DFFHQNx1 at the fast corner), and an output must hold for 35 ps after it (its hold time). The maximum delays are 673 ps on the inputs and 1,127 ps on the outputs, the shares of the 3,005 ps period that the paths outside the design take. ``rst_n`` is timed like any other input, by the recovery and removal checks of every reset flop, except in ``trn_rx``, where it feeds only the reset synchronizer and is a false path. Hold checks have a clock uncertainty of 25 ps and setup checks 50 ps. The hold repair works to a margin of 30 ps (``HOLD_SLACK_MARGIN``), because its last pass uses the parasitics estimated after global routing, and at the pins of the register file macro of ``trn_pld`` the extracted parasitics came out up to 22 ps worse than that estimate. ``7_corners.rpt.paths`` starts with the clock latency of the design's own tree at each corner.
 
 .. list-table::
    :header-rows: 1
