@@ -1081,7 +1081,7 @@ These results were taken from runs of this release and earlier ones, as each row
      - 14 cycles after the first word of the error report for each of the four errors of ``rearm_errors``. 18 cycles after the outcome for each of the six acquisition timeouts of ``rearm_fifo_room`` whose report fits in the FIFO, and 1,045 cycles for the seventh, which waits for room until ``m_axis_tready`` returns
    * - Next frame after a failed one
      - ``make -f dv/tb/Makefile ci``, ``make -f dv/tb/Makefile measure-recovery``
-     - Run on the RTL and model with the preamble test at the ratio 0.65 with its energy floor and the preamble check of the accumulator. ``false_sfd_next_frame`` ends the first frame in the false SFD, and the re-armed attempt rejects five candidates on the STS and the gap, restarts its search each time and receives the next frame with its timestamp 0.00 cm from its marker. ``sfd_timeout_next_frame``, ``arm_in_sts_next_frame`` and ``sts_error_payload_next_frame`` receive it as well, every report equal to the model. ``sts_detect_preamble_check`` fails: three of its four attempts on the STS end in the SFD timeout after three coherent passes, but the second one commits in its first passes (15 commits in 45 passes), runs through the next frame's preamble into the SFD timeout, and the next frame is missed. The measurement misses the next frame in 10 of 40 draws at 1,500 samples, 2 of 40 at 8,000, 0 of 40 at 14,000, 5 of 40 at 1,500 with ``SFD_CFG.TIMEOUT`` 24 and 8 of 40 at 1,500 with ``MAG_SHIFT`` 5, every report that is not aborted equal to the model
+     - Run on the RTL and model with the preamble test at the ratio 0.65 with its energy floor and the preamble check of the accumulator. ``false_sfd_next_frame`` ends the first frame in the false SFD, and the re-armed attempt rejects five candidates on the STS and the gap, restarts its search each time and receives the next frame with its timestamp 0.00 cm from its marker. ``sfd_timeout_next_frame``, ``arm_in_sts_next_frame`` and ``sts_error_payload_next_frame`` receive it as well, every report equal to the model. ``sts_detect_preamble_check`` fails: three of its four attempts on the STS end in the SFD timeout after three coherent passes, but the second one commits in its first passes (15 commits in 45 passes), runs through the next frame's preamble into the SFD timeout, and the next frame is missed. The measurement misses the next frame in 11 of 40 draws at 1,500 samples, 2 of 40 at 8,000, 0 of 40 at 14,000, 5 of 40 at 1,500 with ``SFD_CFG.TIMEOUT`` 24 and 9 of 40 at 1,500 with ``MAG_SHIFT`` 5, every report that is not aborted equal to the model
    * - Abort to idle
      - ``make -f dv/tb/Makefile ci``
      - 4 cycles in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS`` (``abort_states``), and 4 cycles with the FIFO full and the writer waiting (``fifo_wait_abort``), where all 15 packets complete once ``m_axis_tready`` returns
@@ -1985,12 +1985,12 @@ Results
 
 At the slow corner the worst setup slack was +995.4 ps, on the path from ``u_pac/u_metric.step[0]`` to ``u_pac/u_metric.p_ii_hi[29]``, and the worst hold slack -2.3 ps, on the paths from the decision flops ``u_pld/u_vit.u_metric.metric_decision_s2`` into the write-data pins of the survivor register file ``u_pld/u_vit.u_survivor.macro``, whose hold time is 50 ps. The synthesis figures of each unit alone on this release are in the README.
 
-``make pnr UNITS=trn_seq CORES=4`` was run on this release. ``scripts/pnr_check.py`` gives:
+``make pnr UNITS=trn_pld CORES=4`` was run twice on this release, with ``HOLD_SLACK_MARGIN`` at 10 ps and then at 30 ps. ``scripts/pnr_check.py`` gives:
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Run
      - Cells
      - Area (um^2)
      - Setup WC (ps)
@@ -1999,17 +1999,28 @@ At the slow corner the worst setup slack was +995.4 ps, on the path from ``u_pac
      - Hold BC (ps)
      - DRC
      - Unrouted nets
-   * - ``trn_seq``
-     - 45,587
-     - 5,644
-     - +1,041.21
-     - +57.94
-     - +1,576.00
-     - -32.12
+   * - ``trn_pld``, margin 10 ps
+     - 47,945
+     - 6,345
+     - +955.84
+     - +22.63
+     - +1,681.87
+     - -11.86
+     - 0
+     - 0
+   * - ``trn_pld``, margin 30 ps
+     - 51,301
+     - 6,589
+     - +938.66
+     - +60.54
+     - +1,672.29
+     - -3.99
      - 0
      - 0
 
-The run fails its check on the hold slack at the fast corner, on the output port ``seq_sts_win_req``. The hold repair inserted 5,169 buffers after clock tree synthesis, on 2,002 endpoints, and 3,117 after global routing, on 1,094 endpoints, which is every output bit. Detail routing took 86 minutes and 12.7 GB. The clock tree reaches its flops at 184 to 227 ps at the fast corner after clock tree synthesis, on the flow's placement estimate, and at 126.5 to 151.2 ps on the extracted parasitics of the routed design (``7_corners.rpt.paths``). The port figures of the constraints come from the first, so every repair step saw the outputs launch later than the signed-off design does. ``syn/corners.tcl`` was run by hand on the same routed database with a copy of ``6_final.sdc`` whose port figures come from the routed tree (a minimum input delay of 126 + 32 = 158 ps and a minimum output delay of -(152 + 35) = -187 ps), and gave a worst hold slack of +11.85 ps at WC and +11.77 ps at BC. A run of the flow with those figures was not made. The other units were not laid out on this release.
+Both runs fail their check on the hold slack at the fast corner, and every violation lies on a pin of the survivor register file macro ``u_vit.u_survivor.macro``, whose library hold time is 50 ps and whose clock pin the tree reaches about 26 ps after the flops that drive it. The first run inserted 703 hold buffers after clock tree synthesis and 259 after global routing, and ended with 76 violating endpoints at the fast corner (64 write data, 6 write address and 6 read address pins, down to -11.86 ps). The second inserted 3,947 and 371 and ended with 2 read address pins at -3.99 ps. The repair after global routing worked to 30 ps on its estimate, so on these pins the extracted parasitics of the detailed routes are more than 30 ps worse than the estimate. No port path violates at either corner in either run. The fast-corner tree reaches the unit's flops at 242.6 ps to 325.4 ps with the macro (``7_corners.rpt.paths``). Detail routing took 67 minutes at a peak of 15.0 GB and 39 minutes at 15.3 GB.
+
+``trn_seq`` was laid out on the previous release under the earlier port constraints, whose minimum delays came from its tree after clock tree synthesis, and missed fast-corner hold by 32.12 ps on the output port ``seq_sts_win_req`` (45,587 cells, WC +1,041.21 ps setup and +57.94 ps hold, BC +1,576.00 ps setup, 0 DRC, 0 unrouted nets). On the extracted parasitics its tree reached its flops 58 to 76 ps earlier than the estimate that those figures came from, which is why the present constraints time the ports from a flop of the unit's own tree. It has not been laid out under them. The other units were not laid out on this release.
 
 ``make gate`` was not run on this release. On the previous release it was run unit by unit, with ``GATE_UNIT`` set to each unit in turn and the unit's module taken from the netlist of ``make synth``:
 

@@ -118,29 +118,32 @@ Each property is also written as concurrent SVA in the bound checkers and runs i
 
 ## Synthesis, layout and gate level
 
-Each unit was synthesized alone on this release with `make synth SYN_TOP=unit`, which reads the whole synthesis list and keeps the unit, and timed at the slow corner against `syn/trn_rx.sdc` before placement. The timing step was repeated on the same netlists with the final constraints, whose hold uncertainty is lower than in the synthesis runs. `trn_fpt` was synthesized before one line of its chip count was rewritten in a logically equivalent form.
+Each unit was synthesized alone on this release with `make synth SYN_TOP=unit`, which reads the whole synthesis list and keeps the unit, and timed at the slow corner against `syn/trn_rx.sdc` before placement.
 
 | Unit | Cells | Worst setup slack | Worst hold slack before layout |
 | --- | --- | --- | --- |
-| `trn_fe` | 53,219 | +299.9 ps | -50.7 ps |
-| `trn_acq` | 162,117 | +731.1 ps | -50.7 ps |
-| `trn_pac` | 95,422 | +1,052.7 ps | -50.7 ps |
-| `trn_sts` | 162,711 | +1,112.3 ps | -50.7 ps |
-| `trn_fpt` | 64,613 | +1,198.9 ps | -33.5 ps |
-| `trn_pld` | 45,290 | +1,112.2 ps | -50.7 ps |
-| `trn_seq` | 33,978 | +1,607.1 ps | -38.3 ps |
+| `trn_fe` | 53,219 | +299.9 ps | -7.7 ps |
+| `trn_acq` | 168,151 | +544.0 ps | -7.7 ps |
+| `trn_pac` | 94,227 | +905.2 ps | -7.7 ps |
+| `trn_sts` | 162,711 | +1,112.3 ps | -7.7 ps |
+| `trn_fpt` | 65,167 | +1,322.0 ps | +9.5 ps |
+| `trn_pld` | 45,290 | +1,112.2 ps | -7.7 ps |
+| `trn_seq` | 33,978 | +1,607.1 ps | +4.7 ps |
 
-Before placement the clock is ideal, with a latency of 227 ps that stands in for the clock tree. The negative hold slack lies on the paths from input ports straight into flops, where the constraints let an input change 216 ps after the clock edge while the flop holds it until after 227 ps plus its hold time and 25 ps of uncertainty. It is the delay that the layout's hold repair must add. The worst setup paths of `trn_fe` and `trn_acq` run from input ports, whose maximum delay is 900 ps, into the drift accumulator and the carrier estimate.
+Before placement the clock is ideal, and the port delays count from the clock pin of one of the unit's own flops, as in the layout. The negative hold slack lies on the paths from input ports straight into flops, where an input may change 32 ps after the clock while the flop holds it for its slow-corner hold time and 25 ps of uncertainty. The layout's hold repair adds that delay. The worst setup paths of `trn_fe` and `trn_acq` run from input ports, whose maximum delay is 673 ps after the reference flop's clock, into the drift accumulator and the matched filter.
 
 `make synth` of the whole block was not run on this release. Its last run, on the RTL before the carrier, first-path and false-SFD changes and under the earlier constraints (a port minimum input delay of 550 ps and a hold uncertainty of 50 ps), gave 581,717 cells and 85,831 um^2 and a worst setup slack of +995.4 ps. Its timing does not check the release of the reset, because the reset net is not buffered before placement. Each unit's layout checks it instead, where `rst_n` is an input timed by the recovery and removal checks of every reset flop.
 
-The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one config and SDC, because the block is far past 40,000 cells, and `scripts/pnr_check.py` reads each run. On this release `trn_seq` was laid out whole, with `make pnr UNITS=trn_seq CORES=4`:
+The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one config and SDC, because the block is far past 40,000 cells, and `scripts/pnr_check.py` reads each run. On this release `trn_pld` was laid out whole twice with `make pnr UNITS=trn_pld CORES=4`, the second time with the hold repair margin raised from 10 ps to 30 ps:
 
 | Unit | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted nets |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `trn_seq` | 45,587 | 5,644 um^2 | +1,041.2 ps | +57.9 ps | +1,576.0 ps | -32.1 ps | 0 | 0 |
+| `trn_pld`, margin 10 ps | 47,945 | 6,345 um^2 | +955.8 ps | +22.6 ps | +1,681.9 ps | -11.9 ps | 0 | 0 |
+| `trn_pld`, margin 30 ps | 51,301 | 6,589 um^2 | +938.7 ps | +60.5 ps | +1,672.3 ps | -4.0 ps | 0 | 0 |
 
-Every net is routed with no router DRC violation, but the fast corner misses hold by 32.1 ps on the output port `seq_sts_win_req`, so the run fails its check. The hold repair inserted 5,169 buffers after clock tree synthesis and 3,117 after global routing, 8,286 of the 45,587 cells. The port figures of the constraints come from the clock tree of `trn_seq` after clock tree synthesis (184 to 227 ps at the fast corner), which the flow estimates from placement. On the extracted parasitics of the routed design the same tree reaches its flops at 126.5 to 151.2 ps, so the outputs launch earlier than every repair step assumed. The other units have no routed result on this release.
+Both runs route every net with no router DRC violation, and no port path fails at either corner. Both miss hold at the fast corner on the pins of the survivor register file macro, whose hold time is 50 ps: 76 endpoints (write data, write and read address) down to -11.9 ps in the first run, and 2 read address bits at -4.0 ps in the second, so both fail their check. The hold repair works on the parasitics estimated after global routing, and on these macro pins the extracted parasitics of the detailed routes come out more than 30 ps worse. The second run inserted 3,947 hold buffers after clock tree synthesis and 371 after global routing. Detail routing took 67 and 39 minutes and 15.0 and 15.3 GB.
+
+`trn_seq` was laid out on the previous release, with the same RTL and under the earlier port constraints (figures from its own tree after clock tree synthesis, not from a reference flop): 45,587 cells, every net routed, 0 DRC, WC +1,041.2 ps setup and +57.9 ps hold, BC +1,576.0 ps setup and -32.1 ps hold on the output port `seq_sts_win_req`. It has not been laid out under the present constraints. The other units have no routed result.
 
 `make gate` was not run on this release. On the previous release it was run unit by unit, each unit's module taken from the netlist of `make synth` among the RTL of the other units. Every unit netlist left reset from X in Icarus with `pready`, `pslverr`, `m_axis_tvalid`, `m_axis_tlast`, `irq` and `rf_gain` known from the fourth cycle of reset, and passed one clean frame (case `gate_clean`) in Verilator with its report equal to the model. The whole netlist was not simulated, because its Icarus compile passed 7 GB of memory.
 
@@ -154,8 +157,8 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - The path test lets through early copies at a high signal level: with an STS peak-to-noise ratio above about 90, 12 of 100 copies 16 samples ahead on one path and 2 of 100 3 m copies in multipath passed (`make sweep-sts`). The cross terms of the pulses with the channel are real multiples of the channel tap and exceed three times their mean far more often than the complex noise that `PATH_MULT` was set from, and a path tap pair that straddles two rows of different level is judged against their joint mean. A copy that leads by the reset `PATH_LIMIT` of two samples (0.6 m) or less is not flagged (38% at 0.6 m in `sweep_sts_early_copy_lead`).
 - 4 of 200 carrier estimates at 36 to 40 ppm leave a residual outside the plus or minus 20 kHz pull-in range (2.0%, `make measure-cfo`), all still received. The pull-in range is 2.8 times the 7.2 kHz RMS estimate error at 8 dB per symbol, short of three times. It is limited by the accumulator sending no tracking event for a pass that is neither a clear +1 nor a clear -1, which the front-end specification states. This is the second attempt at the pull-in range.
 - The reset `CORR` of 0.5625 trades an SFD miss rate of about 0.1% at the timing operating point against an early declaration when gain steps erase three SFD symbols (a modelled 6.2% of such frames lose the SFD). A one-symbol reference that the following passes reject is not replaced, so a first coherent pass far off in phase holds back the commits.
-- `make pnr`: the `trn_seq` layout routes every net with no DRC violation, but misses hold at the fast corner by 32.1 ps at an output port. The port figures of `syn/trn_rx.sdc` come from the fast-corner clock tree after clock tree synthesis, which the flow estimates 58 to 76 ps slower than the routed tree shows, so the hold repair of every step works against a later launch than the signed-off one. Timed by hand with `syn/corners.tcl` on the same routed database and with port figures from the routed tree (a minimum input delay of 158 ps and a minimum output delay of -187 ps), the layout meets hold at both corners (+11.8 ps), but a layout run with those figures would repair against the same high estimate. The port delays must follow the unit's own tree in every parasitic view of the flow, which is not done. This is the second layout attempt under the present constraints (the first stopped in clock tree synthesis at the flow's hold buffer limit with a hold uncertainty of 50 ps). No other unit has a routed result, and release 1.0 is not declared.
-- `make synth` of the whole block was not run on this release, and its last run, on older RTL and constraints, showed -2.3 ps hold slack from the Viterbi decision flops into the survivor register file, which only a layout of `trn_pld` can show fixed. `make gate` was not run on this release either.
+- `make pnr`: the `trn_pld` layout routes every net with no DRC violation and meets every port path, but misses hold at the fast corner by 4.0 ps on two read address pins of the survivor register file macro, after two attempts (-11.9 ps on 76 macro pins with a hold repair margin of 10 ps, -4.0 ps on 2 with 30 ps). The repair works on the parasitics estimated after global routing, which on these macro pins come out more than 30 ps better than the extracted parasitics of the detailed routes. `trn_seq` was laid out only under the earlier port constraints, where it missed fast-corner hold by 32.1 ps at an output port, and has not been laid out under the present ones. No other unit has a routed result, so release 1.0 is not declared.
+- `make synth` of the whole block and `make gate` were not run on this release. The hold path from the Viterbi decision flops into the survivor register file, -2.3 ps in the last whole-block run, is met in the `trn_pld` layout, where the register file misses hold only on two read address pins (above).
 - `make gate` simulated each unit's netlist among the RTL of the others, not the whole netlist, which passed 7 GB in Icarus.
 - Every unit's ports are timed from the clock at one of the unit's own flops (`-reference_pin` in `syn/trn_rx.sdc`), which assumes that the tree above the units gives every unit's flops the clock at one time within the 25 ps hold uncertainty. No layout of the whole block has checked that assumption.
 - The recovery target is missed after a frame that fails while its STS is still on the air (`make measure-recovery`). The next frame is missed in 11 of 40 draws when it starts 1,500 samples after the last STS pulse, 2 of 40 at 8,000 samples and 0 of 40 at 14,000 samples. With `P` = 248 the STS gives a detection candidate about every 14 symbols, and about 4% of them pass the preamble test, because the peak output holds large STS values only on every other symbol and the even lags rest on few terms. A candidate that passes and then commits one coherent pass by chance is no longer ended by the preamble check, and the check cannot wait for more commits without ending detections made late in a preamble at the empty symbols of the SFD. Most misses at 1,500 samples are such a candidate near the end of the STS or a next frame acquired so late in its 24-symbol preamble that its STS quality or preamble quality error follows. This is the second attempt at this figure.
