@@ -2018,7 +2018,7 @@ At the slow corner the worst setup slack was +995.4 ps, on the path from ``u_pac
      - 0
      - 0
 
-Both runs fail their check on the hold slack at the fast corner, and every violation lies on a pin of the survivor register file macro ``u_vit.u_survivor.macro``, whose library hold time is 50 ps and whose clock pin the tree reaches about 26 ps after the flops that drive it. The first run inserted 703 hold buffers after clock tree synthesis and 259 after global routing, and ended with 76 violating endpoints at the fast corner (64 write data, 6 write address and 6 read address pins, down to -11.86 ps). The second inserted 3,947 and 371 and ended with 2 read address pins at -3.99 ps. The repair after global routing worked to 30 ps on its estimate, so on these pins the extracted parasitics of the detailed routes are more than 30 ps worse than the estimate. No port path violates at either corner in either run. The fast-corner tree reaches the unit's flops at 242.6 ps to 325.4 ps with the macro (``7_corners.rpt.paths``). Detail routing took 67 minutes at a peak of 15.0 GB and 39 minutes at 15.3 GB.
+Both runs fail their check on the hold slack at the fast corner, and every violation lies on a pin of the survivor register file macro ``u_vit.u_survivor.macro``, whose library hold time is 50 ps and whose clock pin the tree reaches about 26 ps after the flops that drive it. The first run inserted 703 hold buffers after clock tree synthesis and 259 after global routing, and ended with 76 violating endpoints at the fast corner (64 write data, 6 write address and 6 read address pins, down to -11.86 ps). The second inserted 3,947 and 371 and ended with 2 read address pins at -3.99 ps. The repair after global routing worked to 30 ps on its estimate, so on these pins the extracted parasitics of the detailed routes are more than 30 ps worse than the estimate. No port path violates at either corner in either run. The tree reaches the unit's flops and the macro at 143.5 to 177.3 ps at the fast corner and at 242.6 to 325.4 ps at the slow corner (``7_corners.rpt.paths``). Detail routing took 67 minutes at a peak of 15.0 GB and 39 minutes at 15.3 GB.
 
 ``trn_seq`` was laid out on the previous release under the earlier port constraints, whose minimum delays came from its tree after clock tree synthesis, and missed fast-corner hold by 32.12 ps on the output port ``seq_sts_win_req`` (45,587 cells, WC +1,041.21 ps setup and +57.94 ps hold, BC +1,576.00 ps setup, 0 DRC, 0 unrouted nets). On the extracted parasitics its tree reached its flops 58 to 76 ps earlier than the estimate that those figures came from, which is why the present constraints time the ports from a flop of the unit's own tree. It has not been laid out under them. The other units were not laid out on this release.
 
