@@ -76,15 +76,15 @@ Every figure below was measured on this release with the make target named besid
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 23.5% (47 of 200), against 47.0% for an ideal noncoherent detector on the same frames (1.10 dB loss) | `make measure-acq` |
-| False acquisition, 200 noise-only windows of equal length | at most 1% | 0.5% (1 of 200) | `make measure-acq` |
+| Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 1.5% (3 of 200), against 47.0% for an ideal noncoherent detector on the same frames (3.51 dB loss), because the preamble test drops most candidates at this level | `make measure-acq` |
+| False acquisition, 200 noise-only windows of equal length | at most 1% | 0.0% (0 of 200) | `make measure-acq` |
 | Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm, every frame counted | at most 5 cm | missed as counted: 199 of 200 frames give a timestamp, with 3.58 cm RMS against the truth. Frame 199 (+40 ppm) ends in the STS quality error | `make measure-timing` |
 | Same frames against the floating-point NumPy timing model | within 1 cm RMS | 2.13 cm over the 199 frames. One frame differs by more than a quarter sample (8.85 cm, a carrier residual that turns the CIR over the committed passes, 9% of the squared difference) | `make measure-timing` |
-| Sequence integrity at the timing operating point, 1,024-pulse STS: wrong key, counter off by one, early copy 3 m ahead | at least 99% flagged | 100% (199 by the STS checks, 1 by an SFD timeout), 100% (199 and 1), 99.5% (196 by the STS checks, 167 of them path mismatches, 3 by SFD timeouts) | `make measure-sts` (`_cir20` sets) |
+| Sequence integrity at the timing operating point, 1,024-pulse STS: wrong key, counter off by one, early copy 3 m ahead | at least 99% flagged | 100% (199 by the STS checks, 1 by an SFD timeout), 100% (198 by the STS checks, 2 by earlier errors), 99.5% (196 by the STS checks, 167 of them path mismatches, 3 by SFD timeouts) | `make measure-sts` (`_cir20` sets) |
 | Same with a 4,096-pulse STS | at least 99% flagged | 100% (200 and 0), 100% (200 and 0), 99.5% (198 and 1) | `make measure-sts` (`_4096_cir20` sets) |
 | Clean frames at the timing operating point, 1,024-pulse and 4,096-pulse STS | at most 1% flagged | 0.5% (1 path mismatch) and 0.5% (1 STS quality error) | `make measure-sts` (`measure_sts_clean_cir20`, `measure_sts_clean_4096_cir20`) |
-| Further rows at 20 dB spread over all 32 preamble symbols with `SFD_CFG` 0x1028 (2.5 dB weaker per symbol): wrong key, early copy, wrong key with 4,096 pulses | at least 99% flagged | 100% (159 by the STS checks, 41 by preamble errors), 100% (154 and 46), 100% (146 and 54) | `make measure-sts` |
-| Same, clean frames, and clean frames with a 4,096-pulse STS at 36 to 40 ppm | at most 1% flagged | 24.0% (4 by the STS checks, 44 by preamble errors) and 32.5% (2 and 63) | `make measure-sts` |
+| Further rows at 20 dB spread over all 32 preamble symbols with `SFD_CFG` 0x1028 (2.5 dB weaker per symbol): wrong key, early copy, wrong key with 4,096 pulses | at least 99% flagged | 100% (158 by the STS checks, 42 by preamble errors), 100% (149 and 51), 100% (140 and 60) | `make measure-sts` |
+| Same, clean frames, and clean frames with a 4,096-pulse STS at 36 to 40 ppm | at most 1% flagged | 26.5% (3 by the STS checks, 50 by preamble errors) and 41.0% (2 and 80) | `make measure-sts` |
 | Early-copy lead sweep at the timing operating point, 50 frames per lead (no target) | | flagged 38% at 0.6 m (the reset `PATH_LIMIT` of two samples), 98% at 0.9 m, 100% at 1.2 m and 1.5 m | `make measure-sts` (`sweep_sts_early_copy_lead`) |
 | Early copies at a high signal level, 16 samples and 3 m ahead, one path and multipath, STS pulse-to-noise amplitude 5 and 20, 50 frames per point (no target) | | clean frames 0 of 200 flagged. Copies flagged 44 to 50 of 50 per point (12 of 100 16-sample copies on one path and 2 of 100 3 m copies in multipath pass, see the known issues) | `make sweep-sts` |
 | Carrier estimate at 36 to 40 ppm of either sign, 200 frames at the timing operating point, residual inside the loop's plus or minus 20 kHz pull-in range | at most 1% outside | 2.0% (4 of 200), 8.3 kHz RMS estimate error, largest 22.3 kHz, all 4 received | `make measure-cfo` |
@@ -151,9 +151,9 @@ Both runs route every net with no router DRC violation, and no port path fails a
 
 Each line is a missed target, a failing test that stays in the suite, a feature not built yet, or a weakness found by reasoning or a probe. The failing tests are listed in `dv/known_failures.txt`, so they run and report but do not fail `make test`.
 
-- Acquisition misses its detection target: 23.5% at 15 dB accumulated SNR (`make measure-acq`), against 47.0% for an ideal noncoherent detector that sums all 32 symbols of the same frames with the pulse known, at the same 1% false-alarm rate. At 0 dB per symbol no noncoherent detector can reach 99% (see the detector calculation in `doc/verification.rst`). None of the detected frames is received at this SNR.
+- Acquisition misses its detection target: 1.5% at 15 dB accumulated SNR (`make measure-acq`), against 47.0% for an ideal noncoherent detector that sums all 32 symbols of the same frames with the pulse known, at the same 1% false-alarm rate. The search detected 23.5% of these frames before the preamble test, which at 0 dB per symbol drops most candidates and whose preamble check ends most of the rest. At 0 dB per symbol no noncoherent detector can reach 99% (see the detector calculation in `doc/verification.rst`). None of the detected frames is received at this SNR.
 - First-path accuracy misses its targets as counted (`make measure-timing`): 199 of 200 frames give a timestamp (frame 199 at +40 ppm ends in the STS quality error), with 3.58 cm RMS against the truth, and the RMS difference from the floating-point model is 2.13 cm against 1 cm. One frame differs by more than a quarter sample, through a carrier residual that turns its CIR by 55 degrees over the committed passes. The fixed-point rules on the block's own CIR differ from the floating-point rules by 0.13 cm, so the rest of the difference lies in the CIR that the block accumulates (quantization, AGC, drift correction) and is not split further (`doc/verification.rst`). This is the second attempt at these figures.
-- Sequence integrity meets its targets at the timing operating point, but not in the further rows at 20 dB spread over all 32 preamble symbols: 24.0% of clean frames and 32.5% of clean frames with a 4,096-pulse STS at 36 to 40 ppm are flagged there, almost all by SFD timeouts and preamble quality errors at 2.5 dB less per symbol (`make measure-sts`).
+- Sequence integrity meets its targets at the timing operating point, but not in the further rows at 20 dB spread over all 32 preamble symbols: 26.5% of clean frames and 41.0% of clean frames with a 4,096-pulse STS at 36 to 40 ppm are flagged there, almost all by SFD timeouts and preamble quality errors at 2.5 dB less per symbol (`make measure-sts`).
 - The path test lets through early copies at a high signal level: with an STS peak-to-noise ratio above about 90, 12 of 100 copies 16 samples ahead on one path and 2 of 100 3 m copies in multipath passed (`make sweep-sts`). The cross terms of the pulses with the channel are real multiples of the channel tap and exceed three times their mean far more often than the complex noise that `PATH_MULT` was set from, and a path tap pair that straddles two rows of different level is judged against their joint mean. A copy that leads by the reset `PATH_LIMIT` of two samples (0.6 m) or less is not flagged (38% at 0.6 m in `sweep_sts_early_copy_lead`).
 - 4 of 200 carrier estimates at 36 to 40 ppm leave a residual outside the plus or minus 20 kHz pull-in range (2.0%, `make measure-cfo`), all still received. The pull-in range is 2.8 times the 7.2 kHz RMS estimate error at 8 dB per symbol, short of three times. It is limited by the accumulator sending no tracking event for a pass that is neither a clear +1 nor a clear -1, which the front-end specification states. This is the second attempt at the pull-in range.
 - The reset `CORR` of 0.5625 trades an SFD miss rate of about 0.1% at the timing operating point against an early declaration when gain steps erase three SFD symbols (a modelled 6.2% of such frames lose the SFD). A one-symbol reference that the following passes reject is not replaced, so a first coherent pass far off in phase holds back the commits.
