@@ -1087,7 +1087,7 @@ These results were taken from runs of this release and earlier ones, as each row
      - 4 cycles in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS`` (``abort_states``), and 4 cycles with the FIFO full and the writer waiting (``fifo_wait_abort``), where all 15 packets complete once ``m_axis_tready`` returns
    * - ``measure_acq``
      - ``make measure-acq``
-     - Detection 47 of 200 frames (23.5%) against the target of 99%, false acquisition 1 of 200 windows (0.5%) against the target of 1%. The model gives the same outcome on all 400 attempts and the RTL equals it bit for bit. The ideal detector on all 32 symbols at 1% false alarms detects 94 of the 200 frames (47.0%) and raises 2 false alarms on the 200 windows, so the detection loss of the block is 1.10 dB. 46 of the model's detections fall within one sample of the true peak, and 14 of them come in time for coherent pass 0 to hold a preamble symbol, against 42 for the ideal detector on the first 20 symbols (a loss of 1.26 dB). None of the 47 detected frames ends in success, because at 0 dB per symbol even the early detections end in an SFD timeout
+     - Detection 3 of 200 frames (1.5%) against the target of 99%, false acquisition 0 of 200 windows (0.0%) against the target of 1%. The model gives the same outcome on all 400 attempts and the RTL equals it bit for bit. The ideal detector on all 32 symbols at 1% false alarms detects 94 of the 200 frames (47.0%) and raises 2 false alarms on the 200 windows, so the detection loss of the block is 3.51 dB. All 3 detections fall within one sample of the true peak and in time for coherent pass 0 to hold a preamble symbol, against 42 for the ideal detector on the first 20 symbols. At 0 dB per symbol the preamble test drops most candidates, and the preamble check ends most attempts whose candidate passed. None of the 3 detected frames ends in success
    * - Arm ahead of the frame
      - ``make -f dv/tb/Makefile ci``
      - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``, ``arrival_after_arm`` and ``search_long`` pass, every frame with its timestamp within 15 cm, and ``acq_strong_l31`` passes all 12 frames. ``acq_agc_steps_noise`` ends all 20 windows in the acquisition timeout with 8 gain steps each, and so do ``acq_quiet_noise_l127`` and ``acq_quiet_noise_l31``
@@ -1120,7 +1120,7 @@ These results were taken from runs of this release and earlier ones, as each row
      - 20 of 20 frames received with every octet right, and all 20 reports and payloads equal to the model. The case takes 234 s of simulation on one core, because each frame spans about 215,000 cycles
    * - ``measure_sts_*``
      - ``make measure-sts``
-     - On the RTL with the reset ``STS_LIMITS`` 0x008003E0 and ``PATH_LIMIT`` 0x00300080, counting every report but success as flagged. At the timing operating point with a 1,024-pulse STS: wrong key 200 of 200 (199 by the STS checks, 1 by an SFD timeout), counter off by one 200 of 200 (199 and 1), early copy 3 m ahead 199 of 200 (196 by the STS checks, 167 of them path mismatches, and 3 SFD timeouts), clean 1 of 200 (0.5%, a path mismatch). With a 4,096-pulse STS: wrong key 200 of 200 (200 and 0), counter 200 of 200 (200 and 0), early copy 199 of 200 (198, of them 109 path mismatches, and 1), clean 1 of 200 (0.5%, an STS quality error). At 20 dB over all 32 symbols with ``SFD_CFG`` 0x1028: wrong key 200 of 200 (159 and 41), early copy 200 of 200 (154 and 46), wrong key with 4,096 pulses 200 of 200 (146 and 54), clean 48 of 200 (4 STS quality, 44 earlier errors: 34 SFD timeouts, 9 preamble quality errors, 1 false SFD), clean with 4,096 pulses at 36 to 40 ppm 65 of 200 (2 and 63). The RTL equals the model on every report. On the model alone (``dv/tb/run_case.py --model-only``), before the two-pass false-SFD test, the same sets gave clean 7 and 5 of 200 at the timing operating point
+     - On the RTL with the reset ``STS_LIMITS`` 0x008003E0 and ``PATH_LIMIT`` 0x00300080, counting every report but success as flagged. At the timing operating point with a 1,024-pulse STS: wrong key 200 of 200 (199 by the STS checks, 1 by an SFD timeout), counter off by one 200 of 200 (198 and 2), early copy 3 m ahead 199 of 200 (196 by the STS checks, 167 of them path mismatches, and 3 SFD timeouts), clean 1 of 200 (0.5%, a path mismatch). With a 4,096-pulse STS: wrong key 200 of 200 (200 and 0), counter 200 of 200 (200 and 0), early copy 199 of 200 (198, of them 109 path mismatches, and 1), clean 1 of 200 (0.5%, an STS quality error). At 20 dB over all 32 symbols with ``SFD_CFG`` 0x1028: wrong key 200 of 200 (158 and 42), early copy 200 of 200 (149 and 51), wrong key with 4,096 pulses 200 of 200 (140 and 60), clean 53 of 200 (3 STS quality, 50 earlier errors: 37 SFD timeouts, 11 preamble quality errors, 1 false SFD, 1 acquisition timeout), clean with 4,096 pulses at 36 to 40 ppm 82 of 200 (2 and 80). The RTL equals the model on every report. On the model alone (``dv/tb/run_case.py --model-only``), before the two-pass false-SFD test, the same sets gave clean 7 and 5 of 200 at the timing operating point
    * - ``sweep_sts_early_copy_strong_*``
      - ``make sweep-sts``
      - At pulse-to-noise ratios of 5 and 20, 50 frames per point, with the reset ``PATH_MULT`` of 3.0. Clean: 0 of 50 flagged at each ratio on one path and in multipath. Copies 3 m ahead: 50 and 50 of 50 flagged on one path, 49 and 49 of 50 in multipath. Copies 16 samples (4.80 m) ahead: 44 and 44 of 50 on one path, 49 and 46 of 50 in multipath. All 381 flagged frames end in the STS checks (72 STS quality, 309 path mismatch), none in an earlier error. The STS peak-to-noise ratio of the 600 frames has a median of 118 on one path and 93 in multipath, a 1st percentile of 14 and a 99th percentile at the saturated 256. The RTL equals the model on all 600 reports. The two cases took 1,353 s two at a time on a loaded machine, and 432 s on the model alone (``dv/tb/run_case.py --model-only --jobs 2``)
