@@ -63,7 +63,7 @@ It installs the Debian and Python packages it needs (the Python ones into `build
 | `make lint` | Verilator `-Wall` and slang on the common cells and on the simulation and synthesis builds |
 | `make test` | The suites of `dv/suites.txt`, side by side after the shared builds: model self-test, AES polarity and payload coding checks, register header check, unit benches (SEC-DED, RAM wrappers, matched filter, CIR RAM pipeline, AES, threshold table, Viterbi decoder), the `ci` set, the two-chain bench and the measurements of the top-level testbench. Every simulation writes its own coverage data |
 | `make coverage` | Verilator line and branch coverage of `rtl/` over the runs of `make test`, per unit and in total, against 90% each, with the exclusions of `dv/coverage_waivers.txt` |
-| `make cover-points` | The 54 cover points of the test plan, cover properties of the bound checkers, each hit or missed over the `ci` set |
+| `make cover-points` | The 59 cover points of the test plan, cover properties of the bound checkers, each hit or missed over the `ci` set |
 | `make elab` | Yosys reads the synthesis build and checks for latches, loops and undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs with a cover task each (see Formal proofs below) |
 | `make mutants` | Every row of the mutant table against its own test in a copy of the repository, with the equivalence proofs of the rows that survive |
@@ -86,7 +86,7 @@ Every figure below was measured on this release with the make target named besid
 | Further rows at 20 dB spread over all 32 preamble symbols with `SFD_CFG` 0x1028 (2.5 dB weaker per symbol): wrong key, early copy, wrong key with 4,096 pulses | at least 99% flagged | 100% (158 by the STS checks, 42 by preamble errors), 100% (149 and 51), 100% (140 and 60) | `make measure-sts` |
 | Same, clean frames, and clean frames with a 4,096-pulse STS at 36 to 40 ppm | at most 1% flagged | 26.5% (3 by the STS checks, 50 by preamble errors) and 41.0% (2 and 80) | `make measure-sts` |
 | Early-copy lead sweep at the timing operating point, 50 frames per lead (no target) | | flagged 38% at 0.6 m (the reset `PATH_LIMIT` of two samples), 98% at 0.9 m, 100% at 1.2 m and 1.5 m | `make measure-sts` (`sweep_sts_early_copy_lead`) |
-| Early copies at a high signal level, 16 samples and 3 m ahead, one path and multipath, STS pulse-to-noise amplitude 5 and 20, 50 frames per point (no target) | | clean frames 0 of 200 flagged. Copies flagged 44 to 50 of 50 per point (12 of 100 16-sample copies on one path and 2 of 100 3 m copies in multipath pass, see the known issues) | `make sweep-sts` |
+| Early copies at a high signal level, 16 samples and 3 m ahead, one path and multipath, STS pulse-to-noise amplitude 5 and 20, 50 frames per point (no target) | | clean frames 0 of 200 flagged. Copies flagged 44 to 50 of 50 per point (12 of 100 16-sample copies on one path and 1 of 100 3 m copies in multipath pass, see the known issues) | `make sweep-sts` |
 | Carrier estimate at 36 to 40 ppm of either sign, 200 frames at the timing operating point, residual inside the loop's plus or minus 20 kHz pull-in range | at most 1% outside | 2.0% (4 of 200), 8.3 kHz RMS estimate error, largest 22.3 kHz, all 4 received | `make measure-cfo` |
 | STS timestamp with the drift correction, 4,096-pulse STS at -40, -25, +25 and +40 ppm | within 3 cm of the truth | -0.44, +0.78, +0.16 and -1.44 cm | `make test` (case `sts_drift_timestamp`) |
 | First-path tap phase of two chains on one signal, detected 5 to 9 symbols apart, corrected by the NCO phase of report word 14 (review R6) | the channel phase difference within 2 degrees | within 0.07 to 0.56 degrees with the AGC off and 0.03 to 0.20 degrees with it on (up to 167 degrees off uncorrected) | `make test` (`make -f dv/tb/Makefile dual`, cases `dual_phase`, `dual_phase_agc`) |
@@ -96,7 +96,7 @@ Every figure below was measured on this release with the make target named besid
 | Reports equal to the C reference model, bit for bit, with the preamble CIR, the STS CIR and the payload words | every attempt | every scored attempt of the `ci` set and of the measurements | `make test` |
 | Payload of 127 octets at 16 pulses per bit after a 4,096-pulse STS, four-path channels, 36 to 40 ppm of either sign with drift (review R7) | at least 99% received | 20 of 20, every report equal to the model | `make measure-pld` |
 | Line and branch coverage of `rtl/` over `make test` | 90% each, per unit | every unit passes, 99.4% of lines and 97.7% of branches in total, lowest unit `trn_pac` branches at 95.6% | `make coverage` |
-| Cover points of the test plan | every point hit | 52 of 54 in the run of `make test`, and 54 of 54 after the two cases that missed were re-timed to the two test passes and run again (`ram_double_ports`, `win_meets_fpt_read`) | `make cover-points` |
+| Cover points of the test plan | every point hit | 59 of 59 over the `ci` set | `make cover-points` |
 
 ## Formal proofs
 
@@ -154,7 +154,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - Acquisition misses its detection target: 1.5% at 15 dB accumulated SNR (`make measure-acq`), against 47.0% for an ideal noncoherent detector that sums all 32 symbols of the same frames with the pulse known, at the same 1% false-alarm rate. The search detected 23.5% of these frames before the preamble test, which at 0 dB per symbol drops most candidates and whose preamble check ends most of the rest. At 0 dB per symbol no noncoherent detector can reach 99% (see the detector calculation in `doc/verification.rst`). None of the detected frames is received at this SNR.
 - First-path accuracy misses its targets as counted (`make measure-timing`): 199 of 200 frames give a timestamp (frame 199 at +40 ppm ends in the STS quality error), with 3.58 cm RMS against the truth, and the RMS difference from the floating-point model is 2.13 cm against 1 cm. One frame differs by more than a quarter sample, through a carrier residual that turns its CIR by 55 degrees over the committed passes. The fixed-point rules on the block's own CIR differ from the floating-point rules by 0.13 cm, so the rest of the difference lies in the CIR that the block accumulates (quantization, AGC, drift correction) and is not split further (`doc/verification.rst`). This is the second attempt at these figures.
 - Sequence integrity meets its targets at the timing operating point, but not in the further rows at 20 dB spread over all 32 preamble symbols: 26.5% of clean frames and 41.0% of clean frames with a 4,096-pulse STS at 36 to 40 ppm are flagged there, almost all by SFD timeouts and preamble quality errors at 2.5 dB less per symbol (`make measure-sts`).
-- The path test lets through early copies at a high signal level: with an STS peak-to-noise ratio above about 90, 12 of 100 copies 16 samples ahead on one path and 2 of 100 3 m copies in multipath passed (`make sweep-sts`). The cross terms of the pulses with the channel are real multiples of the channel tap and exceed three times their mean far more often than the complex noise that `PATH_MULT` was set from, and a path tap pair that straddles two rows of different level is judged against their joint mean. A copy that leads by the reset `PATH_LIMIT` of two samples (0.6 m) or less is not flagged (38% at 0.6 m in `sweep_sts_early_copy_lead`).
+- The path test lets through early copies at a high signal level: with an STS peak-to-noise ratio above about 90, 12 of 100 copies 16 samples ahead on one path and 1 of 100 3 m copies in multipath passed (`make sweep-sts`). The cross terms of the pulses with the channel are real multiples of the channel tap and exceed three times their mean far more often than the complex noise that `PATH_MULT` was set from, and a path tap pair that straddles two rows of different level is judged against their joint mean. A copy that leads by the reset `PATH_LIMIT` of two samples (0.6 m) or less is not flagged (38% at 0.6 m in `sweep_sts_early_copy_lead`).
 - 4 of 200 carrier estimates at 36 to 40 ppm leave a residual outside the plus or minus 20 kHz pull-in range (2.0%, `make measure-cfo`), all still received. The pull-in range is 2.8 times the 7.2 kHz RMS estimate error at 8 dB per symbol, short of three times. It is limited by the accumulator sending no tracking event for a pass that is neither a clear +1 nor a clear -1, which the front-end specification states. This is the second attempt at the pull-in range.
 - The reset `CORR` of 0.5625 trades an SFD miss rate of about 0.1% at the timing operating point against an early declaration when gain steps erase three SFD symbols (a modelled 6.2% of such frames lose the SFD). A one-symbol reference that the following passes reject is not replaced, so a first coherent pass far off in phase holds back the commits.
 - `make pnr`: the `trn_pld` layout routes every net with no DRC violation and meets every port path, but misses hold at the fast corner by 4.0 ps on two read address pins of the survivor register file macro, after two attempts (-11.9 ps on 76 macro pins with a hold repair margin of 10 ps, -4.0 ps on 2 with 30 ps). The repair works on the parasitics estimated after global routing, which on these macro pins come out more than 30 ps better than the extracted parasitics of the detailed routes. `trn_seq` was laid out only under the earlier port constraints, where it missed fast-corner hold by 32.1 ps at an output port, and has not been laid out under the present ones. No other unit has a routed result, so release 1.0 is not declared.
