@@ -1123,7 +1123,7 @@ These results were taken from runs of this release and earlier ones, as each row
      - On the RTL with the reset ``STS_LIMITS`` 0x008003E0 and ``PATH_LIMIT`` 0x00300080, counting every report but success as flagged. At the timing operating point with a 1,024-pulse STS: wrong key 200 of 200 (199 by the STS checks, 1 by an SFD timeout), counter off by one 200 of 200 (198 and 2), early copy 3 m ahead 199 of 200 (196 by the STS checks, 167 of them path mismatches, and 3 SFD timeouts), clean 1 of 200 (0.5%, a path mismatch). With a 4,096-pulse STS: wrong key 200 of 200 (200 and 0), counter 200 of 200 (200 and 0), early copy 199 of 200 (198, of them 109 path mismatches, and 1), clean 1 of 200 (0.5%, an STS quality error). At 20 dB over all 32 symbols with ``SFD_CFG`` 0x1028: wrong key 200 of 200 (158 and 42), early copy 200 of 200 (149 and 51), wrong key with 4,096 pulses 200 of 200 (140 and 60), clean 53 of 200 (3 STS quality, 50 earlier errors: 37 SFD timeouts, 11 preamble quality errors, 1 false SFD, 1 acquisition timeout), clean with 4,096 pulses at 36 to 40 ppm 82 of 200 (2 and 80). The RTL equals the model on every report. On the model alone (``dv/tb/run_case.py --model-only``), before the two-pass false-SFD test, the same sets gave clean 7 and 5 of 200 at the timing operating point
    * - ``sweep_sts_early_copy_strong_*``
      - ``make sweep-sts``
-     - At pulse-to-noise ratios of 5 and 20, 50 frames per point, with the reset ``PATH_MULT`` of 3.0. Clean: 0 of 50 flagged at each ratio on one path and in multipath. Copies 3 m ahead: 50 and 50 of 50 flagged on one path, 50 and 49 of 50 in multipath. Copies 16 samples (4.80 m) ahead: 44 and 44 of 50 on one path, 49 and 46 of 50 in multipath. All 382 flagged frames end in the STS checks (77 STS quality, 305 path mismatch), none in an earlier error. The STS peak-to-noise ratio of the 600 frames has a median of 118 on one path and 92 in multipath, a 1st percentile of 14 and a 99th percentile at the saturated 256. The RTL equals the model on all 600 reports. The two cases took 215 s two at a time on this release (`make -f dv/tb/Makefile sweep-sts`)
+     - At pulse-to-noise ratios of 5 and 20, 50 frames per point, with the reset ``PATH_MULT`` of 3.0. Clean: 0 of 50 flagged at each ratio on one path and in multipath. Copies 3 m ahead: 50 and 50 of 50 flagged on one path, 50 and 49 of 50 in multipath. Copies 16 samples (4.80 m) ahead: 44 and 44 of 50 on one path, 49 and 46 of 50 in multipath. All 382 flagged frames end in the STS checks (77 STS quality, 305 path mismatch), none in an earlier error. The STS peak-to-noise ratio of the 600 frames has a median of 118 on one path and 92 in multipath, a 1st percentile of 14 and a 99th percentile at the saturated 256. The RTL equals the model on all 600 reports. The two cases took 215 s two at a time on this release (``make -f dv/tb/Makefile sweep-sts``)
    * - ``sweep_sts_early_copy_lead``
      - ``make measure-sts``
      - Copies 0.6 m (2.00 samples, the reset ``PATH_LIMIT``) ahead: 19 of 50 flagged (15 path mismatches, 4 STS quality), because the distance lands on either side of the limit. 0.9 m: 49 of 50 (44 path mismatches, 5 STS quality). 1.2 m: 50 of 50 (44 and 6). 1.5 m: 50 of 50 (44 and 6). The RTL equals the model on every report
