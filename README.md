@@ -68,7 +68,7 @@ It installs the Debian and Python packages it needs (the Python ones into `build
 | `make formal` | SymbiYosys proofs with a cover task each (see Formal proofs below) |
 | `make mutants` | Every row of the mutant table against its own test in a copy of the repository, with the equivalence proofs of the rows that survive |
 
-On this release `.ci/run` passed on a clean clone with an empty `HOME` in 63 min, on a machine of 8 cores that also ran two layouts. `make test` took 41.0 min and ended 385 passed, 0 failed, with the five listed known failures reported, two suites at a time. `make lint` took 42 s, `make coverage` 5 s, `make cover-points` 3 s (54 of 54 points hit), `make elab` 21 s and `make formal` 3.5 min for its 18 tasks. `make mutants` took 17 min for 38 rows, four at a time, and ended 37 passed, 0 failed: 29 killed, 6 proved equivalent, 2 waived (M002, M028) and M010 a listed known failure with no decided proof. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld`, `make measure-cfo` and `make measure-recovery` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
+On this release `.ci/run` passed on a clean clone with an empty `HOME` in 34 min, with `TRN_TEST_JOBS=2` (two suites at a time) on a machine of 8 cores that also ran the end of a layout, a unit synthesis and a sweep during it. `make test` took 18.2 min and ended 460 passed, 0 failed, with the ten listed known failures reported. `make lint` took 30 s, `make coverage` 3 s, `make cover-points` 1 s (59 of 59 points hit), `make elab` 11 s and `make formal` 2.1 min for its 18 tasks. `make mutants` took 13 min for 38 rows, four at a time, and ended 37 passed, 0 failed: 29 killed, 6 proved equivalent, 2 waived (M002, M028) and M010 a listed known failure with no decided proof. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld`, `make measure-cfo` and `make measure-recovery` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
 
 ## Measured results
 
@@ -166,7 +166,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - The preamble test drops weak preambles: a Gaussian model of the peak output gives 54% of candidates passing at 0 dB per symbol at the filter peak and 89% at 2.6 dB, against 99.5% at 5 dB. A dropped candidate costs about `N + 2` symbols of search. The sequencer's `CFO` state now lasts one cycle, because `acq_detect` comes only after the test, so `STATUS` shows `SEARCH` during the carrier estimate.
 - Mutant M010 (the attempt-start clear of the first-path engine's slip register) survives its test and has no decided proof on the present engine: its output miter ran over 90 minutes in ABC and k-induction ran over 25 minutes, both undecided. It is listed in `dv/mutants/known_failures.txt`.
 - CIR RAM set ownership inside the accumulator is proved only for the lanes issued while the CIR is held and for the port readers. The writes still in flight when a hold starts, the set that coherent passes write and the switch of the port set are checked in simulation only. The one-report-per-attempt property is composed of three proofs, not one end-to-end property.
-- `.ci/run` took 63 min on this release (`make test` 41 min two suites at a time beside two layout runs, `make mutants` 17 min), against an aim of half an hour. It has not been timed on an idle machine.
+- `.ci/run` took 34 min on this release (`make test` 18 min two suites at a time, `make mutants` 13 min), against an aim of half an hour.
 - The payload has no measured bit-error rate, because the requirements set no payload target, and the reset soft-bit scale (`PLD_CFG.SOFT_SHIFT` 3) is reasoned from an assumed noise level. The decoder's rule that the end step must come before the soft pair of step 79 is checked by an assertion and not enforced in the RTL.
 - The forced-event cases (`err_meet_*`) are checked against the priority table and the zero fields only, because the model has no such inputs. The RAM-error attempts of `ram_double_ports` are checked for their code, state and zero fields only, because the model sees neither the search nor the first-path read of a planted word. No cover point or test has an STS window read meeting the first-path unit's STS row reads.
 - No top-level frame set takes an early slip at the start of the first test pass; only a model self-test case and the CIR RAM bench do.
