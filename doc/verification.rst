@@ -1132,7 +1132,7 @@ These results were taken from runs of this release and earlier ones, as each row
      - 493 s for the six measurement cases, three at a time, before ``make measure-sts`` grew from four cases to eight. The longer run was not timed. ``measure_pld_r7`` joined the set after this, and it takes 234 s alone
    * - Every suite
      - ``make test``
-     - 239 tests pass and the listed ones fail, so the run passes. The ten suites take 14.7 minutes from a clean tree, of which 8.2 minutes are the measurements, 3.3 minutes the ``ci`` set and 1.0 minute the matched filter bench. That run was made before the two-chain suite, the four added integrity sets and the ``err_*``, ``sfd_last_symbol``, ``sts_window_edge_s16`` and ``sts_drift_timestamp`` cases were added, and ``make test`` has not been run as a whole since
+     - 460 tests pass and the ten listed ones fail, so the run passes. In ``.ci/run`` on this release the 14 suites took 18.2 minutes from a clean tree, two at a time, of which the measurements took 15.9 minutes (23 cases, six at a time)
 
 Unit testbenches
 ----------------
