@@ -509,7 +509,7 @@ Not covered yet:
 Cover points
 ------------
 
-The cover points of the test plan are SVA cover properties in checkers of their own, ``trn_seq_cover``, ``trn_acq_cover``, ``trn_pac_cover``, ``trn_sfd_cover``, ``trn_fpt_cover``, ``trn_sts_cover`` and ``trn_pld_cover`` in ``dv/checkers``, each bound to its unit like the assertion checkers (``trn_sfd_cover`` to the accumulator). They look at the unit ports and at the sequencer state, outcome and writer signals that ``trn_seq_checker`` also takes, and at nothing else inside a unit. The top-level testbench is built with ``--coverage-user``, so every case writes the counts of its run to ``coverage.dat`` in its folder under ``build/tb/cases``.
+The cover points of the test plan are SVA cover properties in checkers of their own, ``trn_seq_cover``, ``trn_acq_cover``, ``trn_pac_cover``, ``trn_fpt_cover``, ``trn_sts_cover`` and ``trn_pld_cover`` in ``dv/checkers``, each bound to its unit like the assertion checkers. They look at the unit ports and at the sequencer state, outcome and writer signals that ``trn_seq_checker`` also takes, and at nothing else inside a unit. The top-level testbench is built with ``--coverage-user``, so every case writes the counts of its run to ``coverage.dat`` in its folder under ``build/tb/cases``.
 
 You check them with ``make cover-points`` (``dv/tb/cover_points.py``) after the ``ci`` set has run, for example after ``make test`` or ``make -f dv/tb/Makefile ci``. The script does not run any case. It takes the point names from the table below, reads the data of every case of the ``ci`` set, and prints each point with its count and the first cases that hit it. It fails when a point has no hit, when a point is missing from the data or held by two checkers, and when a case of the set has no data or data older than the testbench.
 
@@ -680,8 +680,8 @@ In the last run of the ``ci`` set, on the RTL and model with the preamble check 
      - ``sfd_last_symbol``
    * - ``c_sfd_preamble_miss``
      - ``trn_pac_cover``
-     - ``TRN_ERR_SFD_TIMEOUT`` from the second miss of an attempt (accumulator specification, SFD detection), before pass ``SFD_CFG.TIMEOUT`` can end
-     - ``arm_ahead_20us_24db``, ``arm_in_sts_next_frame``, ``carrier_ppm_extremes``, ``false_sfd_next_frame`` and 3 more
+     - ``TRN_ERR_SFD_TIMEOUT`` with ``pac_symbols`` at 1 before pass ``SFD_CFG.TIMEOUT`` can end, which only the second miss of the preamble check (accumulator specification, SFD detection) gives
+     - ``noise_forced_acq``, ``sts_detect_preamble_check``
    * - ``c_ram_double_search``
      - ``trn_pac_cover``
      - RAM error from a search pass read
@@ -718,10 +718,6 @@ In the last run of the ``ci`` set, on the RTL and model with the preamble check 
      - ``trn_acq_cover``
      - ``acq_detect`` after an ``acq_srch_restart`` of the same attempt
      - ``acq_preamble_test_retry``, ``arm_in_sts_next_frame``, ``false_sfd_next_frame``, ``hold_readout`` and 2 more
-   * - ``c_sfd_preamble_check``
-     - ``trn_sfd_cover``
-     - ``pac_error`` with ``TRN_ERR_SFD_TIMEOUT`` while ``pac_symbols`` is 1, less than ``TIMEOUT`` passes after ``acq_coh_start``, which only the preamble check can give
-     - ``arm_ahead_20us_24db``, ``carrier_ppm_extremes``, ``noise_forced_acq``, ``sts_detect_preamble_check``
    * - ``c_first_path_pre_edge_s4``
      - ``trn_fpt_cover``
      - Preamble first path within one tap of the CIR wrap, S = 4

@@ -15,6 +15,7 @@ module trn_pac_cover (
     input logic pac_done,
     input logic pac_error,
     input logic [3:0] pac_error_code,
+    input logic [15:0] pac_symbols,
     input logic fpt_rd_req,
     input logic pac_rd_valid,
     input logic pac_rd_error,
@@ -81,10 +82,12 @@ module trn_pac_cover (
   cover property (@(posedge clk) disable iff (!rst_n)
       pac_sfd && phase == PhaseCoherent && sfd_pass == int'(cfg_sfd_timeout));
 
-  // An attempt ended by the preamble check, an SFD timeout before pass TIMEOUT can end
+  // An attempt ended by the preamble check, an SFD timeout on one committed symbol before
+  // pass TIMEOUT can end
   c_sfd_preamble_miss :
   cover property (@(posedge clk) disable iff (!rst_n)
-      pac_error && pac_error_code == TRN_ERR_SFD_TIMEOUT && phase == PhaseCoherent &&
+      pac_error && pac_error_code == TRN_ERR_SFD_TIMEOUT && pac_symbols == 16'd1 &&
+      phase == PhaseCoherent &&
       $signed(acq_mf_index - origin) < int'(cfg_sfd_timeout) * period);
 
   // Uncorrectable words on every reader
@@ -123,6 +126,7 @@ bind trn_pac trn_pac_cover u_trn_pac_cover (
     .pac_done(pac_done),
     .pac_error(pac_error),
     .pac_error_code(pac_error_code),
+    .pac_symbols(pac_symbols),
     .fpt_rd_req(fpt_rd_req),
     .pac_rd_valid(pac_rd_valid),
     .pac_rd_error(pac_rd_error),
