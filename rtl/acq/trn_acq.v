@@ -113,6 +113,7 @@ module trn_acq (
   // Setup outputs
   wire s16;
   wire [ACQ_P_W-1:0] period;
+  wire [ACQ_P_W-1:0] period_ports;
   wire [ACQ_Q0_TAPS-1:0] coef_en_q0;
   wire [ACQ_Q0_TAPS-1:0] coef_neg_q0;
   wire [ACQ_Q1_TAPS-1:0] coef_en_q1;
@@ -209,8 +210,7 @@ module trn_acq (
   // Take L and S from the configuration ports while setup registers them. A tag in the cycle
   // after seq_start must already see the new symbol length, or its restart index is wrong.
   assign attempt_s16 = setup_go ? cfg_frame_s16 : s16;
-  assign attempt_period = !setup_go ? period : cfg_frame_s16 ?
-      {cfg_frame_l[TRN_L_W-2:0], 5'd0} : {1'b0, cfg_frame_l, 3'd0};
+  assign attempt_period = setup_go ? period_ports : period;
 
   // Distance from a gain tag to the first magnitude whose inputs all follow it
   assign restart_span = attempt_period - (attempt_s16 ? 11'd32 : 11'd8) +
@@ -226,6 +226,7 @@ module trn_acq (
       .cfg_frame_s16(cfg_frame_s16),
       .s16          (s16),
       .period       (period),
+      .period_ports (period_ports),
       .coef_en_q0   (coef_en_q0),
       .coef_neg_q0  (coef_neg_q0),
       .coef_en_q1   (coef_en_q1),

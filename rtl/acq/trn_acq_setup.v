@@ -9,6 +9,7 @@ module trn_acq_setup (
     cfg_frame_s16,
     s16,
     period,
+    period_ports,
     coef_en_q0,
     coef_neg_q0,
     coef_en_q1,
@@ -42,6 +43,7 @@ module trn_acq_setup (
   input wire cfg_frame_s16;
   output reg s16;
   output reg [ACQ_P_W-1:0] period;
+  output wire [ACQ_P_W-1:0] period_ports;
   output reg [ACQ_Q0_TAPS-1:0] coef_en_q0;
   output reg [ACQ_Q0_TAPS-1:0] coef_neg_q0;
   output reg [ACQ_Q1_TAPS-1:0] coef_en_q1;
@@ -129,6 +131,7 @@ module trn_acq_setup (
   );
 
   assign length_wide = {2'b00, cfg_frame_l};
+  assign period_ports = cfg_frame_s16 ? {cfg_frame_l[TRN_L_W-2:0], 5'd0} : {1'b0, cfg_frame_l, 3'd0};
 
   // Sequence the setup
   always @(posedge clk or negedge rst_n) begin
@@ -157,7 +160,7 @@ module trn_acq_setup (
       phase <= PHASE_SHIFT;
       ready <= 1'b0;
       s16 <= cfg_frame_s16;
-      period <= cfg_frame_s16 ? {cfg_frame_l[TRN_L_W-2:0], 5'd0} : {1'b0, cfg_frame_l, 3'd0};
+      period <= period_ports;
       tap_en <= code_en;
       tap_neg <= code_neg;
       remaining <= TRN_L_MAX[ACQ_REM_W-1:0] - cfg_frame_l;
