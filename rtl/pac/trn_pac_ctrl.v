@@ -435,7 +435,6 @@ module trn_pac_ctrl (
       .has_ref         (has_ref),
       .ref_count       (ref_count),
       .erased_now      (erased_now),
-      .commit          (commit),
       .cur_par         (cur_par),
       .cur_level       (cur_level),
       .cur_wait        (cur_wait),

@@ -13,7 +13,6 @@ module trn_pac_result (
     has_ref,
     ref_count,
     erased_now,
-    commit,
     cur_par,
     cur_level,
     cur_wait,
@@ -87,7 +86,6 @@ module trn_pac_result (
   input wire has_ref;
   input wire [TRN_PAC_N_W-1:0] ref_count;
   input wire erased_now;
-  input wire commit;
   input wire cur_par;
   input wire cur_level;
   input wire cur_wait;
@@ -383,9 +381,9 @@ module trn_pac_result (
           rec_level <= cur_level & ~sfd_found;
           rec_wait <= cur_wait;
           rec_last <= cur_test_last;
-          // A pass on one committed symbol that cannot commit is a miss of the preamble check
-          // when it also turns out faint or of the wrong sign
-          rec_miss <= (ref_count == TRN_PAC_MISS_REF) & ~erased_now & ~cur_wait & ~commit & ~sfd_found;
+          // A pass on one committed symbol is a miss of the preamble check when it also turns
+          // out faint or of the wrong sign, which a committing pass never is
+          rec_miss <= (ref_count == TRN_PAC_MISS_REF) & ~erased_now & ~cur_wait & ~sfd_found;
           rec_pass <= pass_count;
           rec_start <= pass_start;
           rec_end <= pass_end;
