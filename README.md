@@ -68,7 +68,7 @@ It installs the Debian and Python packages it needs (the Python ones into `build
 | `make formal` | SymbiYosys proofs with a cover task each (see Formal proofs below) |
 | `make mutants` | Every row of the mutant table against its own test in a copy of the repository, with the equivalence proofs of the rows that survive |
 
-On this release `.ci/run` passed on a clean clone with an empty `HOME` in 34 min, with `TRN_TEST_JOBS=2` (two suites at a time) on a machine of 8 cores that also ran the end of a layout, a unit synthesis and a sweep during it. `make test` took 18.2 min and ended 460 passed, 0 failed, with the ten listed known failures reported. `make lint` took 30 s, `make coverage` 3 s, `make cover-points` 1 s (59 of 59 points hit, one of them since merged into its twin, and 58 of 58 in a later run), `make elab` 11 s and `make formal` 2.1 min for its 18 tasks. `make mutants` took 13 min for 38 rows, four at a time, and ended 37 passed, 0 failed: 29 killed, 6 proved equivalent, 2 waived (M002, M028) and M010 a listed known failure with no decided proof. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld`, `make measure-cfo` and `make measure-recovery` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
+On this release `.ci/run` passed on a clean clone with an empty `HOME` in 34 min, with `TRN_TEST_JOBS=2` (two suites at a time) on a machine of 8 cores that also ran the end of a layout, a unit synthesis and a sweep during it. `make test` took 18.2 min and ended 460 passed, 0 failed, with the ten listed known failures reported, and ended the same when run again after the last RTL commits, which share the pass-length formula of the acquisition unit and drop a redundant term of the preamble check. `make lint` took 30 s, `make coverage` 3 s, `make cover-points` 1 s (59 of 59 points hit, one of them since merged into its twin, and 58 of 58 in a later run), `make elab` 11 s and `make formal` 2.1 min for its 18 tasks. `make mutants` took 13 min for 38 rows, four at a time, and ended 37 passed, 0 failed: 29 killed, 6 proved equivalent, 2 waived (M002, M028) and M010 a listed known failure with no decided proof. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld`, `make measure-cfo` and `make measure-recovery` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
 
 ## Measured results
 
@@ -123,14 +123,14 @@ Each unit was synthesized alone on this release with `make synth SYN_TOP=unit`, 
 | Unit | Cells | Worst setup slack | Worst hold slack before layout |
 | --- | --- | --- | --- |
 | `trn_fe` | 53,219 | +299.9 ps | -7.7 ps |
-| `trn_acq` | 168,151 | +544.0 ps | -7.7 ps |
-| `trn_pac` | 94,227 | +905.2 ps | -7.7 ps |
+| `trn_acq` | 167,119 | +768.1 ps | -7.7 ps |
+| `trn_pac` | 96,722 | +1,084.9 ps | -7.7 ps |
 | `trn_sts` | 162,711 | +1,112.3 ps | -7.7 ps |
 | `trn_fpt` | 65,167 | +1,322.0 ps | +9.5 ps |
 | `trn_pld` | 45,290 | +1,112.2 ps | -7.7 ps |
 | `trn_seq` | 33,978 | +1,607.1 ps | +4.7 ps |
 
-Before placement the clock is ideal, and the port delays count from the clock pin of one of the unit's own flops, as in the layout. The negative hold slack lies on the paths from input ports straight into flops, where an input may change 32 ps after the clock while the flop holds it for its slow-corner hold time and 25 ps of uncertainty. The layout's hold repair adds that delay. The worst setup paths of `trn_fe` and `trn_acq` run from input ports, whose maximum delay is 673 ps after the reference flop's clock, into the drift accumulator and the matched filter.
+Before placement the clock is ideal, and the port delays count from the clock pin of one of the unit's own flops, as in the layout. The negative hold slack lies on the paths from input ports straight into flops, where an input may change 32 ps after the clock while the flop holds it for its slow-corner hold time and 25 ps of uncertainty. The layout's hold repair adds that delay. The worst setup paths of `trn_fe` and `trn_acq` run from input ports, whose maximum delay is 673 ps after the reference flop's clock, into the drift accumulator and the threshold gain.
 
 `make synth` of the whole block was not run on this release. Its last run, on the RTL before the carrier, first-path and false-SFD changes and under the earlier constraints (a port minimum input delay of 550 ps and a hold uncertainty of 50 ps), gave 581,717 cells and 85,831 um^2 and a worst setup slack of +995.4 ps. Its timing does not check the release of the reset, because the reset net is not buffered before placement. Each unit's layout checks it instead, where `rst_n` is an input timed by the recovery and removal checks of every reset flop.
 
