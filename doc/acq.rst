@@ -3,7 +3,7 @@ Acquisition unit
 
 The acquisition unit ``trn_acq`` runs the ternary matched filter over the derotated samples of the front end, finds the preamble in the leaky search sums that the accumulator keeps, and estimates the carrier offset at the detected peak. It then loads the NCO of the front end and tells the accumulator where coherent accumulation starts.
 
-The matched filter is a shift register of derotated samples followed by six carry-save adder trees, one per lane and rail. Each tree is split into four quarter trees, so the four quarter-symbol partial sums of every output come out of the same hardware that forms the output itself. A three-tap pulse filter combines the adjacent outputs of one pulse before the search magnitude is taken. The magnitudes go to the accumulator, which returns the updated leaky sums. The detector compares the largest sum of every pass with a threshold set from the noise floor of the previous pass and from the distribution that noise alone gives the sums at that pass, for a fixed false-alarm probability per position. The carrier estimate combines quarter products and symbol products over a few symbols after the peak and turns them into angles with one iterative vectoring CORDIC. The same symbol products show whether the detected signal repeats from symbol to symbol. A detection whose products fail this preamble test is dropped, and the search starts again with fresh sums, so that the STS or the payload of a frame, or the decaying sums after a signal has stopped, cannot hold the attempt.
+The matched filter is a shift register of derotated samples followed by six carry-save adder trees, one per lane and rail. Each tree is split into four quarter trees, so the four quarter-symbol partial sums of every output come out of the same hardware that forms the output itself. A three-tap pulse filter combines the adjacent outputs of one pulse before the search magnitude is taken. The magnitudes go to the accumulator, which returns the updated leaky sums. The detector compares the largest sum of every pass with a threshold set from the noise floor of the previous pass and from the distribution that noise alone gives the sums at that pass, for a fixed false-alarm probability per position. The carrier estimate combines quarter products and symbol products over a few symbols after the peak and turns them into angles with one iterative vectoring CORDIC. The search starts again with fresh sums at every detection candidate and keeps running while the candidate is tested, so a candidate that is dropped costs no search time and leaves no energy in the sums. A strong candidate must show that it repeats from symbol to symbol in the same products, or it is dropped, so that the STS or the payload of a frame cannot hold the attempt. A weak candidate is taken as it is, because at that level no test over a few symbols can tell a preamble from a signal that does not repeat.
 
 Every rule below is written per sample index (see :doc:`design`, Sample index). Cycle counts are given only for latencies and margins.
 
@@ -93,10 +93,18 @@ Ports
      - out
      - 1, 32
      - Search restart event for the accumulator and the index of its first output
+   * - ``acq_testing``
+     - out
+     - 1
+     - A candidate is under test
+   * - ``acq_coh_strong``
+     - out
+     - 1
+     - The detection was strong, valid with ``acq_coh_start``
 
 ``fe_time``, ``fe_sync``, ``acq_mf_time`` and ``acq_mf_sync`` are not listed in :doc:`design`. They carry the time base beside the matched filter outputs, so that the accumulator can time-stamp a pass without its own copy of the front end latency.
 
-The events ``acq_detect``, ``acq_cfo_done``, ``acq_nco_load``, ``acq_coh_start`` and ``acq_srch_restart`` are one-cycle pulses. Their data ports are valid in the cycle of the pulse and hold their values until the next event of the same kind or the next ``seq_start``. The exceptions are ``acq_cfo_freq``, ``acq_nco_freq`` and ``acq_nco_index``, which are also written while a candidate is tested, so they are valid in the cycle of their event and not before it. The sequencer and the front end read them only in that cycle.
+The events ``acq_detect``, ``acq_cfo_done``, ``acq_nco_load``, ``acq_coh_start`` and ``acq_srch_restart`` are one-cycle pulses. ``acq_testing`` is a level (see Candidates). Their data ports are valid in the cycle of the pulse and hold their values until the next event of the same kind or the next ``seq_start``. The exceptions are ``acq_cfo_freq``, ``acq_nco_freq`` and ``acq_nco_index``, which are also written while a candidate is tested, so they are valid in the cycle of their event and not before it. The sequencer and the front end read them only in that cycle.
 
 Configuration
 -------------
@@ -340,7 +348,19 @@ A candidate is found at the end of the first pass where ``C`` reaches ``CONFIRM 
 
     n_pk = idx[e*[n]] - 4        modulo 2^32
 
-The carrier estimate and the preamble test below run on the candidate. Returned sums after the candidate are ignored until the search restarts (see Search restart), and for the rest of the attempt when the candidate passes the test. Only a candidate that passes is a detection. The sequencer sees no candidate that fails.
+Candidates
+~~~~~~~~~~
+
+A candidate is found at the end of pass ``n`` when ``C >= CONFIRM + 1`` and
+
+- no candidate is under test, or
+- a candidate is under test and ``p[n]`` is far from its position, that is ``(p[n] - p_c) mod P`` is above ``TRN_ACQ_SPAN`` and below ``P - TRN_ACQ_SPAN``, where ``p_c`` is the position of the candidate under test and ``TRN_ACQ_SPAN`` is 16.
+
+In the second case the new candidate replaces the one under test, which is dropped without a result. A crossing near the candidate under test is left alone, so a path of the same channel a few samples away does not restart the test. The span covers the delay spread of the multipath channels of ``make measure-timing``, whose strongest crossings move between paths up to 6 samples apart.
+
+At every candidate the search restarts (see Search restart), and the carrier estimate and the preamble test below run on it while the search goes on. The candidate is under test from the cycle after it is found until the cycle in which it passes and ``acq_detect`` is sent, the cycle in which it fails (the cycle in which the load and start events would have been sent), or the cycle in which a new candidate replaces it. ``acq_testing`` is high in exactly those cycles, and it stays high from one candidate to the next when a candidate is replaced. Only a candidate that passes is a detection. The sequencer sees no candidate that fails or is replaced, apart from ``acq_testing``, which it reads for the acquisition timeout. Once a candidate passes, returned sums are ignored for the rest of the attempt.
+
+A candidate is strong when ``Emax[n] >= 4 * M[n]``, where ``n`` is the pass in which it is found and ``M[n]`` the floor of that pass. Otherwise it is weak. Noise alone crosses at 2.2 to 16 times the floor depending on the pass, and a preamble at 0 dB per symbol crosses late in the search, near the threshold. A preamble, STS or payload well above the noise gives 8 or more: the STS and the payload put their pulses on every eighth or sixteenth position, so even they hold several times the mean sum at the largest one. A weak candidate passes without a test, and the accumulator does not run its preamble check on it (``acq_coh_strong`` low).
 
 Carrier estimate
 ----------------
@@ -491,14 +511,20 @@ All rows use ``N = 8``. The ``measure_cfo`` row is the bit-exact result of ``mak
 Preamble test
 ~~~~~~~~~~~~~
 
-A preamble repeats with the symbol, so its outputs ``w[i]`` at the peak keep their magnitude and turn by the carrier advance from one symbol to the next, and every ``|Z[D]|`` is close to the energy of the products it sums. The STS and the payload change sign at random from symbol to symbol, and noise has no relation between symbols, so their products add with random phases. The test compares the magnitudes of the symbol sums with the energy of their terms:
+The test is made only on a strong candidate. A preamble repeats with the symbol, so its outputs ``w[i]`` at the peak keep their magnitude and turn by the carrier advance from one symbol to the next, and every ``|Z[D]|`` is close to the energy of the products it sums. Within one symbol the four quarters of the code add in phase too, so ``|Zq|`` is close to the energy of its terms. The STS and the payload change sign at random from pulse to pulse, and noise has no relation between symbols, so their products add with random phases. The test compares the magnitudes of the sums with the energy of their terms:
 
 .. code-block:: text
 
     W[D] = sum over i = 2+D .. N+1 of  |w[i]|^2 + |w[i-D]|^2
-    pass when  512 * (sum of x[D])  >=  TRN_ACQ_PRE_RATIO * (sum of W[D])
+    Wq   = sum over i = 2 .. N+1, m = 0 .. 2 of  |Q[m+1][t[i]]|^2 + |Q[m][t[i]]|^2
+    X    = sum of x[D],  W = sum of W[D]           for N >= 5
+    X    = sum of x[D] + xq,  W = sum of W[D] + Wq   for N = 2 to 4
+    X    = xq,  W = Wq                              for N = 1
+    pass when  W >= 1024  and  512 * X  >=  TRN_ACQ_PRE_RATIO * W
 
-Both sums run over the lags used. ``|w|^2`` is the sum of the squares of both rails, and ``W[D]`` is exact in 35 bits. ``x[D]`` is the value of ``x`` after the last iteration of the CORDIC on ``Z[D]`` (see Angles), which is ``|Z[D]|`` times the CORDIC gain of 1.64676 within a few units. ``TRN_ACQ_PRE_RATIO`` is 274, so the test asks for a ratio ``2 * |Z[D]| / W[D]`` of at least 0.650 averaged over the lags. The ratio is at most 1 for any signal. A candidate with ``sum of W[D]`` below 1,024 fails, because at such small outputs the rounding of the CORDIC, up to about 15 units of ``x`` per lag, would decide the test, and a frame that small cannot be received. With ``N = 1`` no symbol sum is formed and every candidate passes.
+The sums over ``D`` run over the lags used. ``Wq`` is exact in 36 bits, and ``xq`` is the value of ``x`` after the last iteration of the CORDIC on ``Zq``. With ``N`` up to 4 the quarter products join the test, because one to five symbol products alone let about a third of the STS candidates through. With ``N`` from 5 on they are left out, because a quarter holds a quarter of the code and its products lose 6 dB against the symbol products, which would drop preambles at 5 dB per symbol.
+
+ ``|w|^2`` is the sum of the squares of both rails, and ``W[D]`` is exact in 35 bits. ``x[D]`` is the value of ``x`` after the last iteration of the CORDIC on ``Z[D]`` (see Angles), which is ``|Z[D]|`` times the CORDIC gain of 1.64676 within a few units. ``TRN_ACQ_PRE_RATIO`` is 274, so the test asks for a ratio ``2 * |Z[D]| / W[D]`` of at least 0.650 averaged over the lags. The ratio is at most 1 for any signal. A candidate with ``W`` below 1,024 fails, because at such small outputs the rounding of the CORDIC, up to about 15 units of ``x`` per sum, would decide the test, and a frame that small cannot be received.
 
 For a preamble with ``w`` at a signal-to-noise ratio ``gamma`` the ratio is about ``gamma / (1 + gamma)``. With the reset ``N = 8`` (17 products over the lags 1, 2 and 4), a Gaussian model of ``w`` gives these rates:
 
@@ -522,25 +548,25 @@ For a preamble with ``w`` at a signal-to-noise ratio ``gamma`` the ratio is abou
 
 The STS passes more often than the Gaussian model gives. Its pulses come every 16 samples, so with ``P`` an odd multiple of 8 the peak output holds large values only on every other symbol, and the sums of the even lags rest on few terms. In a run of ``make measure-recovery`` at ``P`` = 248, 4 of 91 candidates on the STS and on the noise after it reached the ratio of 0.65, and every candidate on a preamble was above 0.9. A candidate that passes on such a signal is ended by the preamble check of the accumulator within two coherent passes.
 
-A candidate that fails costs the carrier estimate, about ``N + 2`` symbols, and the search then needs its first passes again. A candidate on a frame whose preamble is too weak to pass would rarely give a CIR that the accumulator commits, because a coherent pass commits only when its metric is above ``PLUS``.
+A candidate that fails costs no search time, because the search restarted when the candidate was found. The rates above apply to strong candidates only. A preamble at 0 dB per symbol at the filter peak rarely gives a strong candidate, because it crosses late in the search and near the threshold.
 
 Search restart
 ~~~~~~~~~~~~~~
 
-When the candidate fails, the unit sends ``acq_srch_restart`` in the cycle in which the load and start events would have been sent, with
+At every candidate the unit sends ``acq_srch_restart`` with
 
 .. code-block:: text
 
-    acq_srch_origin = O_r = O + m*P,  with the smallest integer m for which
-                      O_r - (t[N+1] + TRN_NCO_LEAD) >= 0
+    acq_srch_origin = O_r = idx[e] + 1 + m*P,  m = ceil(256 / P)
 
-as a signed 32-bit difference. The accumulator then starts a new search at output ``O_r``, whose first pass writes the magnitudes without reading, so no sum keeps the energy of the failed candidate. The detector restarts with it:
+where ``e`` is the element that ends the pass in which the candidate is found. ``O_r`` is the start of the first pass that begins at least 256 outputs after that pass ends, one pass later for ``P`` of 256 and more and two passes later for shorter ones. The accumulator then starts a new search at output ``O_r``, whose first pass writes the magnitudes without reading, so no sum keeps the energy of the signal that gave the candidate. The detector restarts with it:
 
 - ``C`` becomes 0, and every pass whose first element has ``idx[e] < O_r`` takes no decision.
 - The first pass whose first element has ``idx[e] >= O_r`` is numbered 1, and the passes after it 2, 3 and so on, as after an up step (see Gain steps).
-- The carrier sums are cleared, and the next candidate is found and tested by the same rules.
 
-Gain tags are taken through the carrier estimate as in search. An up step whose range reaches past ``O_r`` numbers the passes from the end of its range, by the Gain steps rules. The acquisition timeout of the sequencer keeps running through every candidate and restart, so an attempt that finds no preamble ends as before.
+The carrier estimate of the candidate is not affected, because it reads the matched filter outputs and not the sums. When the candidate passes, the accumulator ends the search at ``acq_coh_start`` as usual. When it fails, nothing more is sent, and the restarted search goes on and gives the next candidate by the same rules. A search that stays on one candidate's signal, such as a preamble that repeated the crossing while its candidate was tested, confirms again in its third pass at the earliest with the reset ``CONFIRM``.
+
+Gain tags are taken through the carrier estimate as in search. An up step whose range reaches past ``O_r`` numbers the passes from the end of its range, by the Gain steps rules. The acquisition timeout of the sequencer lets a candidate that is under test when the timeout falls due finish its test (see the sequencer specification, Acquisition timeout).
 
 NCO load and coherent start
 ---------------------------
@@ -560,7 +586,7 @@ Coherent accumulation starts one symbol after the load, so that the filter holds
 
 where the difference is taken as a signed 32-bit number. The origin places the peak ``P/4`` samples after tap 0 of every coherent pass.
 
-When the candidate passes the preamble test, ``acq_detect`` is sent with ``acq_peak_index = n_pk``, and ``acq_nco_load``, ``acq_cfo_done`` and ``acq_coh_start`` follow together in the next cycle with the values above, once per attempt. After that the unit only keeps the matched filter running until ``seq_stop``.
+When the candidate passes, ``acq_detect`` is sent with ``acq_peak_index = n_pk``, and ``acq_nco_load``, ``acq_cfo_done`` and ``acq_coh_start`` follow together in the next cycle with the values above, once per attempt. ``acq_coh_strong`` is high with ``acq_coh_start`` when the candidate is strong. After that the unit only keeps the matched filter running until ``seq_stop``.
 
 Latency and margins
 -------------------
@@ -576,14 +602,16 @@ Latency and margins
      - at most 16
    * - Returned element that ends a pass to the candidate
      - 4
+   * - Returned element that ends a pass to ``acq_srch_restart``
+     - 5
    * - End of pass ``n-1`` (returned) to ``T[n]`` ready
      - 29
    * - Output ``t[N+1]`` on ``acq_mf_i`` to ``acq_detect``
      - at most 90 (33 when ``N = 1``)
-   * - Output ``t[N+1]`` on ``acq_mf_i`` to the load and start events or ``acq_srch_restart``
+   * - Output ``t[N+1]`` on ``acq_mf_i`` to the load and start events, or to the cycle in which a failed candidate leaves test
      - at most 91 (34 when ``N = 1``)
    * - ``acq_srch_restart`` to output ``acq_srch_origin`` on ``acq_mf_i``
-     - at least 165
+     - at least 70
 
 The carrier latencies are largest for ``N`` from 9 on, where four lags pass through the CORDIC, and when ``t[N+1]`` is in lane 2. For a target in lane 2, ``acq_detect`` comes 69 cycles after ``t[N+1]`` for ``N`` = 5 to 8, 48 cycles for ``N`` = 3 and 4, and 27 cycles for ``N`` = 2. A target in lane 0 or 1 takes one cycle less, except with ``N = 1``. The other events follow one cycle after ``acq_detect``. The preamble test adds no cycle, because its comparison runs while the frequency word is scaled.
 
@@ -591,6 +619,6 @@ The threshold of pass ``n`` is ready before pass ``n`` ends, because the shortes
 
 The first carrier output ``t[2]`` must not have passed the capture point when the candidate is found. In the worst case (``P = 128`` and the crossing element at position 0) ``t[2]`` reaches the capture point, filter stage 2, 38 cycles after the element that ends the pass leaves the filter. The first capture test comes 5 cycles after the accumulator returns that element. The accumulator must therefore return the sum of matched filter output ``n`` at most 29 cycles after ``n`` was on ``acq_mag``, which leaves 5 cycles of slack. The checker flags a capture that is missed.
 
-The sample ``acq_nco_index`` is 768 samples, exactly 256 cycles, after ``t[N+1]``. Count from the cycle in which sample ``t[N+1]`` is on ``fe_i``. The events are sent at most 97 cycles later, and with the front end latency of 12 cycles the sample ``acq_nco_index`` is on the pins 244 cycles later. The load therefore reaches the front end at least 147 cycles before its sample is on the pins, against the 64 required. ``acq_coh_origin`` is at least ``P`` samples after the load, so the start reaches the accumulator more than 200 cycles before the origin leaves the filter, against the 32 required. The restart origin is at or after the load sample, so ``acq_srch_restart`` reaches the accumulator at least 165 cycles before the output ``acq_srch_origin`` leaves the filter, against the 32 required.
+The sample ``acq_nco_index`` is 768 samples, exactly 256 cycles, after ``t[N+1]``. Count from the cycle in which sample ``t[N+1]`` is on ``fe_i``. The events are sent at most 97 cycles later, and with the front end latency of 12 cycles the sample ``acq_nco_index`` is on the pins 244 cycles later. The load therefore reaches the front end at least 147 cycles before its sample is on the pins, against the 64 required. ``acq_coh_origin`` is at least ``P`` samples after the load, so the start reaches the accumulator more than 200 cycles before the origin leaves the filter, against the 32 required. The restart origin is at least 256 outputs after the element that ends the candidate pass, which is returned 10 cycles after it was on ``acq_mag``, so ``acq_srch_restart`` reaches the accumulator at least 70 cycles before the output ``acq_srch_origin`` leaves the filter, against the 32 required.
 
 The bound checker asserts the two carrier latencies, the load lead, the start lead and the restart lead in every simulation of the unit, that is in ``make test`` and in the unit testbench ``make -f dv/unit/mf/Makefile run``.

@@ -175,8 +175,16 @@ Acquisition outputs
      - Start coherent accumulation with tap 0 of pass 0 at matched filter index ``acq_coh_origin``, which is at least 32 cycles ahead
    * - ``acq_srch_restart``, ``acq_srch_origin``
      - 1, 32
+     - pac, seq
+     - Start a new search with its first pass at matched filter index ``acq_srch_origin``, which is at least 32 cycles ahead, at every detection candidate
+   * - ``acq_testing``
+     - 1
+     - seq
+     - A detection candidate is under test, for the acquisition timeout
+   * - ``acq_coh_strong``
+     - 1
      - pac
-     - Start a new search with its first pass at matched filter index ``acq_srch_origin``, which is at least 32 cycles ahead
+     - The detection was strong, so the accumulator runs its preamble check, valid with ``acq_coh_start``
 
 Accumulator outputs
 ~~~~~~~~~~~~~~~~~~~
@@ -270,7 +278,7 @@ The sequence unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index``,
    * - ``sts_key_used``
      - 1
      - seq
-     - The key and counter copy was taken at coherent start, so the shadow set is no longer fresh
+     - The key and counter copy was taken at the SFD, so the shadow set is no longer fresh
    * - ``sts_done``, ``sts_saturated``, ``sts_stale``
      - 1 each
      - fpt, seq

@@ -376,7 +376,7 @@ The samples presented on the ADC pins ``TRN_ARM_LAT`` (8) cycles after the acces
 STS key and counter
 -------------------
 
-The key and counter registers are a shadow set with a fresh flag. Writing ``STS_COMMIT.COMMIT`` marks the set as fresh. Every arm copies the set and the flag for the attempt, and the attempt's polarities come from that copy only, so a write during an attempt never changes the sequence being checked. When the attempt reaches coherent start, the flag is cleared, unless ``STS_COMMIT`` was written since the arm (a commit in the cycle of the arm, or in the cycle of coherent start, counts as later). An attempt that ends before coherent start leaves the flag as it was. An attempt whose copy was not fresh ends in the STS quality error when it reaches the STS, because a sequence that was already used must never be accepted again. ``STS_STATUS.FRESH`` shows the flag.
+The key and counter registers are a shadow set with a fresh flag. Writing ``STS_COMMIT.COMMIT`` marks the set as fresh. Every arm copies the set and the flag for the attempt, and the attempt's polarities come from that copy only, so a write during an attempt never changes the sequence being checked. When the attempt declares its SFD, the flag is cleared, unless ``STS_COMMIT`` was written since the arm (a commit in the cycle of the arm, or in the cycle in which the SFD is declared, counts as later). An attempt that ends before its SFD leaves the flag as it was. An attempt whose copy was not fresh ends in the STS quality error when it reaches the STS, because a sequence that was already used must never be accepted again. ``STS_STATUS.FRESH`` shows the flag.
 
 Report and packet
 -----------------
@@ -502,7 +502,7 @@ A field that the attempt did not reach reads as zero.
      - Frame received, timestamps valid as flagged in word 1
    * - 1
      - ``ACQ_TIMEOUT``
-     - No detection within ``ACQ_TIMEOUT``
+     - No detection within ``ACQ_TIMEOUT``, or the candidate under test when it fell due failed
    * - 2
      - ``SFD_TIMEOUT``
      - No SFD within ``SFD_CFG.TIMEOUT`` symbols of coherent start, or no preamble symbol in the first coherent passes

@@ -65,6 +65,10 @@ Ports
      - in
      - 1, 32
      - Search restart event and the index of its first output
+   * - ``acq_coh_strong``
+     - in
+     - 1
+     - The detection was strong, valid with ``acq_coh_start``
    * - ``fe_tag_valid``, ``fe_tag_index``, ``fe_tag_ratio``
      - in
      - 1, 32, 16
@@ -194,7 +198,7 @@ Search runs from ``seq_start`` until ``acq_coh_start``. The first search output 
 
 ``E(p)`` is the stored sum, 28 bits unsigned, kept in the in-phase field of the word with a zero quadrature field. The minimum sets the saturation flag. Every updated sum is returned on ``pac_srch_*``: the lane of output ``n`` has ``pac_srch_valid`` set, ``pac_srch_sum = E'(p)`` and ``pac_srch_pos = p``, and ``pac_srch_index`` is the index of lane 0. The lanes of one cycle hold consecutive outputs, and the returned stream has no gaps from ``O`` until the search ends. A sum is returned 10 cycles after its output was on ``acq_mag``.
 
-The acquisition unit restarts the search when a candidate fails its preamble test. An ``acq_srch_restart`` event in search sets ``O_s = acq_srch_origin`` for every output from ``acq_srch_origin`` on, so that output is the first of a new pass 0 and the outputs before it keep the passes of the old origin. ``acq_srch_origin - O`` is always a positive multiple of ``P``, so the positions do not move, and the returned stream goes on without a gap. An attempt can restart any number of times, but a restart must not come before the output at the origin of the previous restart has been presented. The event is ignored outside search and in the cycle of ``seq_start``.
+The acquisition unit restarts the search at every detection candidate. An ``acq_srch_restart`` event in search sets ``O_s = acq_srch_origin`` for every output from ``acq_srch_origin`` on, so that output is the first of a new pass 0 and the outputs before it keep the passes of the old origin. ``acq_srch_origin - O`` is always a positive multiple of ``P``, so the positions do not move, and the returned stream goes on without a gap. An attempt can restart any number of times, but a restart must not come before the output at the origin of the previous restart has been presented. The event is ignored outside search and in the cycle of ``seq_start``.
 
 Search ends in the cycle of ``acq_coh_start``. Outputs that had not entered the pipeline by then are not searched. The acquisition unit no longer uses the sums at that time. ``acq_coh_start`` is ignored while ``seq_cir_hold`` is high, and the unit then stays in search, so a held CIR is never written. It is also ignored outside search and after the first one of an attempt.
 
@@ -382,7 +386,7 @@ The reset ``CORR`` is 0.5625. At the operating point of ``make measure-timing``,
 
 When pass number ``TIMEOUT`` ends without a declaration, the attempt ends with ``TRN_ERR_SFD_TIMEOUT``. Passes count from 0 at coherent start, erased passes included, and pass ``TIMEOUT`` itself may still declare.
 
-The attempt also ends with ``TRN_ERR_SFD_TIMEOUT`` when no preamble follows the detection. Now and then a detection on a signal that does not repeat (the STS or the payload of a frame, or noise) passes the preamble test of the acquisition unit. Its coherent passes then score ``r`` of random sign against the reference, while a preamble symbol scores the sign of the reference at a level well above ``PLUS/4`` even against a reference of one noisy symbol. A miss is a pass that starts with ``N = 1``, is not erased, is neither a level pass nor a wait pass, does not declare the SFD, and has ``d = -1`` or ``|r| <= PLUS/4``. The attempt ends at the end of the second miss. Once ``N`` reaches 2 no pass is a miss. A pass on a signal that does not repeat scores ``r`` with a spread of about 80 against a reference of the same level, so it is a miss on about 65% of passes and commits on about 6%, and the check ends about 85% of such detections within a few passes. The check stops at the first commit after the reference pass, because a detection made late in a preamble can meet the empty symbols of the SFD while it still holds few symbols. An empty SFD symbol is faint, so the check can also end an attempt whose reference pass is the last preamble symbol before an SFD that starts with two empty symbols.
+The attempt also ends with ``TRN_ERR_SFD_TIMEOUT`` when no preamble follows a strong detection, one with ``acq_coh_strong`` high at coherent start. Now and then a strong detection on a signal that does not repeat (the STS or the payload of a frame) passes the preamble test of the acquisition unit. A weak detection is not checked, because at its level a preamble symbol against a reference of one symbol scores about 70 with a spread of about 80, and the check would end most detections of a preamble at 0 dB per symbol. Its coherent passes then score ``r`` of random sign against the reference, while a preamble symbol scores the sign of the reference at a level well above ``PLUS/4`` even against a reference of one noisy symbol. For a strong detection, a miss is a pass that starts with ``N = 1``, is not erased, is neither a level pass nor a wait pass, does not declare the SFD, and has ``d = -1`` or ``|r| <= PLUS/4``. The attempt ends at the end of the second miss. Once ``N`` reaches 2 no pass is a miss. A pass on a signal that does not repeat scores ``r`` with a spread of about 80 against a reference of the same level, so it is a miss on about 65% of passes and commits on about 6%, and the check ends about 85% of such detections within a few passes. The check stops at the first commit after the reference pass, because a detection made late in a preamble can meet the empty symbols of the SFD while it still holds few symbols. An empty SFD symbol is faint, so the check can also end an attempt whose reference pass is the last preamble symbol before an SFD that starts with two empty symbols.
 
 After the SFD
 -------------
@@ -445,7 +449,7 @@ Errors
    * - ``TRN_ERR_RAM``
      - A read of the pipeline (search passes other than pass 0 of an origin, coherent passes with ``N > 0``, the test passes, the rescale pass) or a first-path read between ``seq_start`` and ``seq_stop`` returns an uncorrectable word
    * - ``TRN_ERR_SFD_TIMEOUT``
-     - No SFD by the end of pass ``TIMEOUT``
+     - No SFD by the end of pass ``TIMEOUT``, or the second miss of the preamble check (see SFD detection)
    * - ``TRN_ERR_FALSE_SFD``
      - The test passes fail the false-SFD test
 

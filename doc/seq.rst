@@ -46,10 +46,10 @@ States
      - No attempt runs
    * - ``SEARCH``
      - 1
-     - Waiting for a detection from the acquisition unit
+     - Waiting for a detection from the acquisition unit, including the carrier estimate and the preamble test of every candidate
    * - ``CFO``
      - 2
-     - Waiting for the carrier estimate
+     - The one cycle from ``acq_detect`` to ``acq_cfo_done``, which follows in the next cycle
    * - ``ACCUM``
      - 3
      - Coherent accumulation, waiting for the SFD
@@ -158,7 +158,9 @@ In the outcome cycle the sequencer records the code and the state, and ``seq_sto
 Acquisition timeout
 ~~~~~~~~~~~~~~~~~~~
 
-A 32-bit cycle counter is zero in the ``seq_start`` cycle and advances by one in every later cycle of the attempt, stopping at ``2^32 - 1``. With ``cfg_acq_timeout`` = ``T`` not zero, the timeout request is present in the cycle where the counter equals ``256*T`` if the state is then ``SEARCH``. A detection in that same cycle loses against the timeout. ``T`` = 0 disables the timeout.
+A 32-bit cycle counter is zero in the ``seq_start`` cycle and advances by one in every later cycle of the attempt, stopping at ``2^32 - 1``. With ``cfg_acq_timeout`` = ``T`` not zero, the timeout falls due in the cycle where the counter equals ``256*T``. The timeout request is present in the first cycle from that one on in which the state is ``SEARCH`` and either ``acq_testing`` is low or ``acq_srch_restart`` is high. A candidate that is under test when the timeout falls due can therefore still end in a detection, while a new candidate found after that ends the attempt. A detection in the cycle of the request loses against the timeout. ``T`` = 0 disables the timeout.
+
+The deferral keeps the timeout from cutting off a candidate found in its last symbols, which with a timeout matched to the preamble length is where a weak preamble crosses. It lasts at most one test, because ``acq_testing`` falls at the latest 91 cycles after the last carrier output of the candidate (see the acquisition specification, Latency and margins).
 
 Arm
 ---
@@ -487,9 +489,9 @@ Besides the configuration ports, the unit has the APB and AXI4-Stream ports and 
      - in
      - 32, 24, 1, 1
      - From the front end
-   * - ``acq_detect``, ``acq_cfo_done``, ``acq_cfo_freq``
+   * - ``acq_detect``, ``acq_cfo_done``, ``acq_cfo_freq``, ``acq_testing``, ``acq_srch_restart``
      - in
-     - 1, 1, 24
+     - 1, 1, 24, 1, 1
      - From the acquisition unit
    * - ``pac_sfd``, ``pac_done``, ``pac_error``, ``pac_error_code``, ``pac_peak_tap``, ``pac_symbols``, ``pac_saturated``, ``pac_slips``, ``pac_corrected``, ``pac_reject``
      - in

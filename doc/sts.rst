@@ -158,7 +158,7 @@ Key and counter
 
 The sequencer copies ``STS_KEY*``, ``STS_COUNTER*`` and the fresh flag into ``cfg_sts_key``, ``cfg_sts_counter`` and ``cfg_sts_fresh`` at every arm, and the AES core runs from that copy only. A register write during the attempt never changes the sequence being checked.
 
-The fresh flag is set by writing one to ``STS_COMMIT.COMMIT``. At the first ``acq_coh_start`` of an attempt that is taken while ``seq_cir_hold`` is low, the unit raises ``sts_key_used`` for one cycle. The sequencer then clears the fresh flag, unless ``STS_COMMIT`` was written since the arm of this attempt (a write in the cycle of the arm counts as later). A commit in the same cycle as ``sts_key_used`` leaves the flag set. An attempt that ends before coherent start leaves the flag as it was, so the next attempt can still use the set.
+The fresh flag is set by writing one to ``STS_COMMIT.COMMIT``. At the ``pac_sfd`` of an attempt the unit raises ``sts_key_used`` for one cycle. The sequencer then clears the fresh flag, unless ``STS_COMMIT`` was written since the arm of this attempt (a write in the cycle of the arm counts as later). A commit in the same cycle as ``sts_key_used`` leaves the flag set. An attempt that ends before its SFD leaves the flag as it was, so the next attempt can still use the set. The set is spent at the SFD because the window is built from the SFD on, and before it no result of the sequence can leave the block. An attempt on the STS or the payload of another frame, which reaches coherent start and then ends in an SFD timeout, therefore leaves a set that the host committed for the next frame unused.
 
 ``sts_stale`` is the inverse of ``FRESH`` and holds from the cycle after ``seq_start`` until the next ``seq_start``. The window is built as usual for a stale attempt. The first-path unit turns ``sts_stale`` into the STS quality error, because a sequence that was already used must never be accepted again.
 
