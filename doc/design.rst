@@ -49,7 +49,7 @@ Sample index
 
 Every sample has a 32-bit sample index ``n``. The samples presented on the ADC pins in the first cycle after the synchronized reset get indices 0, 1 and 2 (lanes 0 to 2), and every later cycle adds 3. The index wraps, and every comparison of two indices uses their difference as a signed 32-bit number. Each stream between units carries the index of its lane 0, and lane ``k`` has that index plus ``k``.
 
-Every decision that shapes the CIR is tied to a sample index, never to a cycle. A rule that takes effect "from sample ``n``" applies to every sample whose index is ``n`` or later, wherever ``n`` falls within a cycle. This is what makes a one-sample delay of the input move every timestamp by exactly 64.
+Every decision that shapes the CIR is tied to a sample index, never to a cycle. A rule that takes effect "from sample ``n``" applies to every sample whose index is ``n`` or later, wherever ``n`` falls within a cycle. This is what makes a one-sample delay of the input move every timestamp by exactly 64 while the AGC holds its gain. With the AGC on, a gain step meets a delayed frame one sample earlier, which can change the carrier word, the erased passes and the tracking updates and move a timestamp by one unit more or less.
 
 The matched filter output with index ``n`` is the output whose newest input sample has index ``n``. A pulse that arrives centred on sample ``m`` at the last code chip of a symbol therefore gives a matched filter peak at index ``m``. Because timestamps are computed from the time base captured beside a sample, the pipeline latency of the block does not enter them.
 

@@ -90,7 +90,7 @@ Every figure below was measured on this release with the make target named besid
 | Carrier estimate at 36 to 40 ppm of either sign, 200 frames at the timing operating point, residual inside the loop's plus or minus 20 kHz pull-in range | at most 1% outside | 2.0% (4 of 200), 8.3 kHz RMS estimate error, largest 22.3 kHz, all 4 received | `make measure-cfo` |
 | STS timestamp with the drift correction, 4,096-pulse STS at -40, -25, +25 and +40 ppm | within 3 cm of the truth | -0.44, +0.78, +0.16 and -1.44 cm | `make test` (case `sts_drift_timestamp`) |
 | First-path tap phase of two chains on one signal, detected 5 to 9 symbols apart, corrected by the NCO phase of report word 14 (review R6) | the channel phase difference within 2 degrees | within 0.07 to 0.56 degrees with the AGC off and 0.03 to 0.20 degrees with it on (up to 167 degrees off uncorrected) | `make test` (`make -f dv/tb/Makefile dual`, cases `dual_phase`, `dual_phase_agc`) |
-| Timestamp moves by exactly 64 per sample of delay, noise-free frames, AGC and carrier offset on | every frame | 170 of 170 delayed frames | `make test` (case `one_sample_200`) |
+| Timestamp moves by exactly 64 per sample of delay, noise-free frames with carrier offset and the AGC on but not stepping | every frame | 170 of 170 delayed frames, with 0 gain steps in report word 1 of all 204 attempts | `make test` (case `one_sample_200`) |
 | Re-arm after every error path, and acquisition of the next frame | every error path re-arms acquisition within 64 cycles and acquires the next frame | Re-arm 14 to 19 cycles after word 0 of the error report is valid on the stream, and 17 cycles after room appears when the host holds `m_axis_tready` low. A re-arm is proved to follow within 26 cycles of the outcome on every input sequence. The next frame (24-symbol preamble, L = 31) after a false SFD whose STS is still on the air is missed in 11 of 40 draws when it starts 1,500 samples after the last STS pulse, 2 of 40 at 8,000 samples and 0 of 40 at 14,000 samples, and at 1,500 samples in 5 of 40 with `SFD_CFG.TIMEOUT` 24 and 9 of 40 with `ACQ_CFG.MAG_SHIFT` 5. The cases after a false SFD, an SFD timeout, an STS quality error with a payload and an arm inside another frame's STS each receive the next frame | `make test` (cases `rearm_errors`, `rearm_quality`, `hold_readout`, `rearm_timing`, `rearm_fifo_room`, `bp_payload_queue`, `pld_error_rearm`, `rearm_key_commit`, `false_sfd_next_frame`, `sfd_timeout_next_frame`, `sts_error_payload_next_frame`, `arm_in_sts_next_frame`), `make measure-recovery`, `make formal` |
 | Abort to idle, every state | within 16 cycles | 2 to 4 cycles in simulation, and 2 cycles proved for every input sequence | `make test` (cases `abort_states`, `abort_edges`, `abort_payload`, `fifo_wait_abort`, `sts_abort_window`, `hold_readout`), `make formal` |
 | Reports equal to the C reference model, bit for bit, with the preamble CIR, the STS CIR and the payload words | every attempt | every scored attempt of the `ci` set and of the measurements | `make test` |
@@ -163,7 +163,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - Every unit's ports are timed from the clock at one of the unit's own flops (`-reference_pin` in `syn/trn_rx.sdc`), which assumes that the tree above the units gives every unit's flops the clock at one time within the 25 ps hold uncertainty. No layout of the whole block has checked that assumption.
 - The recovery target is missed after a frame that fails while its STS is still on the air (`make measure-recovery`). The next frame is missed in 11 of 40 draws when it starts 1,500 samples after the last STS pulse, 2 of 40 at 8,000 samples and 0 of 40 at 14,000 samples. With `P` = 248 the STS gives a detection candidate about every 14 symbols, and about 4% of them pass the preamble test, because the peak output holds large STS values only on every other symbol and the even lags rest on few terms. A candidate that passes and then commits one coherent pass by chance is no longer ended by the preamble check, and the check cannot wait for more commits without ending detections made late in a preamble at the empty symbols of the SFD. Most misses at 1,500 samples are such a candidate near the end of the STS or a next frame acquired so late in its 24-symbol preamble that its STS quality or preamble quality error follows. This is the second attempt at this figure.
 - The case `sts_detect_preamble_check` fails and stays in the suite: with one carrier symbol (`ACQ_CFG.CFO_SYMBOLS` 1) every candidate passes the preamble test, and an attempt on the STS that commits in its first coherent passes runs through the next frame's preamble.
-- The preamble test drops weak preambles: a Gaussian model of the peak output gives 54% of candidates passing at 0 dB per symbol at the filter peak and 89% at 2.6 dB, against 99.5% at 5 dB. A dropped candidate costs about `N + 2` symbols of search. The sequencer's `CFO` state now lasts one cycle, because `acq_detect` comes only after the test, so `STATUS` shows `SEARCH` during the carrier estimate.
+- The preamble test drops weak preambles: a Gaussian model of the peak output gives 54% of candidates passing at 0 dB per symbol at the filter peak and 89% at 2.6 dB, against 99.5% at 5 dB. A dropped candidate costs about `N + 2` symbols of search.
 - Mutant M010 (the attempt-start clear of the first-path engine's slip register) survives its test and has no decided proof on the present engine: its output miter ran over 90 minutes in ABC and k-induction ran over 25 minutes, both undecided. It is listed in `dv/mutants/known_failures.txt`.
 - CIR RAM set ownership inside the accumulator is proved only for the lanes issued while the CIR is held and for the port readers. The writes still in flight when a hold starts, the set that coherent passes write and the switch of the port set are checked in simulation only. The one-report-per-attempt property is composed of three proofs, not one end-to-end property.
 - `.ci/run` took 34 min on this release (`make test` 18 min two suites at a time, `make mutants` 13 min), against an aim of half an hour.
