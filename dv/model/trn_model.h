@@ -66,8 +66,16 @@ enum trn_candidate_item {
   TRN_CAND_W_SUM = 4,
   TRN_CAND_PASSED = 5,
   TRN_CAND_EVENT_INDEX = 6,
-  TRN_CAND_ORIGIN = 7
+  TRN_CAND_ORIGIN = 7,
+  TRN_CAND_STRONG = 8,
+  TRN_CAND_REPLACED = 9,
+  TRN_CAND_FOUND_CYCLE = 10,
+  TRN_CAND_LEAVE_CYCLE = 11
 };
+
+/* acq_testing in push cycle `cycle` of the last attempt, from its candidate
+   log */
+int trn_acq_testing_at(trn_ctx *ctx, int64_t cycle);
 
 /* Unit functions for unit testbenches */
 int trn_model_mf(const int *code, int length, int s16, const int *x_i,
@@ -94,10 +102,14 @@ int32_t trn_model_acq_pulse(int32_t before, int32_t centre, int32_t after);
 int64_t trn_model_acq_lag_freq(const int32_t *w_i, const int32_t *w_q,
                                int symbols, uint32_t recip);
 int trn_model_acq_vector(int64_t re, int64_t im, int64_t *x);
-/* Preamble test on w[2] .. w[N+1], with the sums of x[D] and W[D] over the
-   lags used. Returns 1 when the candidate passes. */
-int trn_model_acq_preamble(const int32_t *w_i, const int32_t *w_q, int symbols,
+/* Preamble test of a strong candidate on w[2] .. w[N+1] and the quarter sum
+   Zq with its energy Wq, giving the sums X and W that it compares. Returns 1
+   when the candidate passes. */
+int trn_model_acq_preamble(const int32_t *w_i, const int32_t *w_q,
+                           int64_t zq_i, int64_t zq_q, int64_t wq, int symbols,
                            int64_t *x_sum, int64_t *w_sum);
+/* Cycles from output t[N+1] on acq_mf_i to acq_detect, for its lane */
+int trn_model_acq_detect_latency(int symbols, int lane);
 int64_t trn_model_fpt_magnitude(int32_t tap_i, int32_t tap_q);
 /* Cross-check of the STS and preamble timestamps, distance = STS - preamble,
    with the unwrapped STS first path and fraction. Returns 1 when accepted.
@@ -205,7 +217,7 @@ enum trn_sts_window_state {
 void trn_unit_pac_arm(trn_ctx *ctx);
 void trn_unit_pac_output(trn_ctx *ctx, int64_t index, int y_i, int y_q,
                          uint32_t mag, uint64_t time);
-void trn_unit_pac_coh_start(trn_ctx *ctx, int64_t origin);
+void trn_unit_pac_coh_start(trn_ctx *ctx, int64_t origin, int strong);
 void trn_unit_pac_tag(trn_ctx *ctx, int64_t index, int ratio);
 void trn_unit_pac_slip(trn_ctx *ctx, int64_t index, int late);
 void trn_unit_pac_srch_restart(trn_ctx *ctx, int64_t origin);
@@ -272,6 +284,7 @@ unsigned int trn_model_aes_word(unsigned int key0, unsigned int key1,
                                 unsigned int in2, unsigned int in3, int word);
 long long trn_model_trace(int item);
 long long trn_model_acq_candidate(int number, int item);
+int trn_model_acq_testing(long long cycle);
 int trn_model_packet_words(void);
 unsigned int trn_model_packet_word(int k);
 int trn_model_packet_keep(int k);

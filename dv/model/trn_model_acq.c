@@ -225,6 +225,160 @@ void trn_acq_tag(trn_ctx *ctx, int64_t index, int ratio) {
   a->restart_at = reach;
 }
 
+/* Push cycle in which output n is on acq_mf_i and acq_mag. Sample n is on
+   the pins in push n / 3 and passes the front end and the matched filter. */
+static int64_t trn_acq_output_cycle(int64_t n) {
+  return n / TRN_LANES + TRN_FE_LAT + TRN_MF_LAT;
+}
+
+/* Open the cycles under test of a new candidate */
+static void trn_acq_test_open(trn_acq_state *a, int64_t first) {
+  int slot;
+  if (a->test_count == TRN_ACQ_TESTS) {
+    a->test_head = (a->test_head + 1) % TRN_ACQ_TESTS;
+    a->test_count--;
+  }
+  slot = (a->test_head + a->test_count) % TRN_ACQ_TESTS;
+  a->test_first[slot] = first;
+  a->test_last[slot] = INT64_MAX;
+  a->test_count++;
+}
+
+/* Close the cycles under test of the newest candidate */
+static void trn_acq_test_close(trn_acq_state *a, int64_t last) {
+  if (a->test_count)
+    a->test_last[(a->test_head + a->test_count - 1) % TRN_ACQ_TESTS] = last;
+}
+
+/* acq_testing and acq_srch_restart in push cycle c. The model runs ahead
+   of the pushes, so the spans of later candidates may already be known. */
+int trn_acq_testing(trn_ctx *ctx, int64_t cycle, int *restart) {
+  trn_acq_state *a = &ctx->acq;
+  int testing = 0;
+  int k;
+
+  while (a->test_count && a->test_last[a->test_head] < cycle) {
+    a->test_head = (a->test_head + 1) % TRN_ACQ_TESTS;
+    a->test_count--;
+  }
+  *restart = 0;
+  for (k = 0; k < a->test_count; k++) {
+    int slot = (a->test_head + k) % TRN_ACQ_TESTS;
+    if (a->test_first[slot] == cycle) *restart = 1;
+    if (a->test_first[slot] <= cycle && cycle <= a->test_last[slot])
+      testing = 1;
+  }
+  return testing;
+}
+
+int trn_acq_testing_at(trn_ctx *ctx, int64_t cycle) {
+  const trn_acq_state *a = &ctx->acq;
+  int k;
+  for (k = 0; k < a->candidates && k < TRN_ACQ_CANDIDATE_LOG; k++) {
+    const trn_acq_candidate_record *r = &a->log[k];
+    if (cycle > r->found_cycle && (r->leave_cycle < 0 || cycle <= r->leave_cycle))
+      return 1;
+  }
+  return 0;
+}
+
+/* Keep the record of the newest candidate in the attempt log */
+static void trn_acq_log(trn_ctx *ctx) {
+  trn_acq_state *a = &ctx->acq;
+  int slot = a->candidates - 1;
+  if (slot >= 0 && slot < TRN_ACQ_CANDIDATE_LOG) a->log[slot] = a->current;
+}
+
+static void trn_acq_log_print(trn_ctx *ctx, const char *what) {
+  const trn_acq_candidate_record *r = &ctx->acq.current;
+  if (!ctx->debug) return;
+  fprintf(stderr,
+          "acq: candidate %d %s peak %lld%s x %lld W %lld cycles %lld to "
+          "%lld origin %lld\n",
+          ctx->acq.candidates - 1, what, (long long)r->peak_index,
+          r->strong ? " strong" : " weak", (long long)r->x_sum,
+          (long long)r->w_sum, (long long)r->found_cycle,
+          (long long)r->leave_cycle, (long long)r->origin);
+}
+
+/* Start the search again at origin. The candidate under test goes on. */
+static void trn_acq_restart(trn_ctx *ctx, int64_t origin) {
+  trn_acq_state *a = &ctx->acq;
+  a->confirm = 0;
+  a->pass_open = 0;
+  a->search_resume = origin;
+  a->search_restart_open = 1;
+  ctx->trace[TRN_TRACE_RESTART_ORIGIN] = origin;
+  trn_pac_srch_restart(ctx, origin);
+}
+
+/* Take a candidate at the end of pass n, replace the one under test by a
+   far one, or leave it alone */
+static void trn_acq_candidate_check(trn_ctx *ctx, int64_t n, int pass,
+                                    uint64_t floor) {
+  trn_acq_state *a = &ctx->acq;
+  const trn_cfg *c = &ctx->cfg;
+  int64_t period = c->period;
+  int64_t found = trn_acq_output_cycle(n) + TRN_ACQ_RETURN_LAT +
+                  TRN_ACQ_CANDIDATE_LAT;
+  int64_t steps = (TRN_ACQ_RESTART_GAP + period - 1) / period;
+  trn_acq_candidate_record *r = &a->current;
+
+  /* A passed candidate is the detection from its acq_detect cycle on, and
+     a candidate found in that cycle loses against it */
+  if (a->detect_pending && found >= a->detect_cycle) {
+    a->detected = 1;
+    return;
+  }
+  if (a->confirm < c->acq_confirm + 1) return;
+
+  /* Leave a near candidate under test alone, and drop it for a far one */
+  if (a->candidate || a->detect_pending ||
+      (a->fail_pending && found <= a->leave_cycle)) {
+    int64_t distance =
+        ((a->pass_max_position - a->candidate_position) % period + period) %
+        period;
+    if (distance <= TRN_ACQ_SPAN || distance >= period - TRN_ACQ_SPAN) return;
+    r->passed = 0;
+    r->replaced = 1;
+    r->leave_cycle = found;
+    trn_acq_log(ctx);
+    trn_acq_test_close(a, found);
+    trn_acq_log_print(ctx, "replaced");
+  }
+  a->detect_pending = 0;
+  a->fail_pending = 0;
+
+  /* Start the carrier estimate of the new candidate */
+  a->candidate = 1;
+  a->candidate_passes = a->search_pass;
+  a->candidate_position = a->pass_max_position;
+  a->strong = (uint64_t)a->pass_max >= TRN_ACQ_STRONG * floor;
+  a->peak_index = a->pass_max_index - TRN_ACQ_PULSE_DELAY;
+  a->zq_i = 0;
+  a->zq_q = 0;
+  a->wq = 0;
+  memset(a->cap_i, 0, sizeof(a->cap_i));
+  memset(a->cap_q, 0, sizeof(a->cap_q));
+  memset(r, 0, sizeof(*r));
+  r->end_index = n;
+  r->peak_index = a->peak_index;
+  r->pass_number = pass;
+  r->strong = a->strong;
+  r->found_cycle = found;
+  r->leave_cycle = -1;
+  r->origin = n + 1 + steps * period;
+  a->candidates++;
+  ctx->trace[TRN_TRACE_CANDIDATES] = a->candidates;
+  trn_acq_log(ctx);
+  trn_acq_test_open(a, found + 1);
+  if (ctx->debug)
+    fprintf(stderr, "acq: candidate %d at pass %d number %d peak %lld%s\n",
+            a->candidates - 1, a->search_pass, pass, (long long)a->peak_index,
+            a->strong ? " strong" : " weak");
+  trn_acq_restart(ctx, r->origin);
+}
+
 /* Take one returned search sum */
 void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
                            uint32_t sum) {
@@ -241,7 +395,7 @@ void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
     ctx->unit.last_position = position;
     return;
   }
-  if (a->detected || a->candidate || n < a->search_resume) return;
+  if (a->detected || n < a->search_resume) return;
 
   /* Open a pass, numbered 1 again after a search restart or an up step */
   if (!a->pass_open) {
@@ -313,18 +467,7 @@ void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
   } else {
     a->confirm = 0;
   }
-  if (a->confirm >= c->acq_confirm + 1) {
-    a->candidate = 1;
-    a->candidate_passes = a->search_pass;
-    a->peak_index = a->pass_max_index - TRN_ACQ_PULSE_DELAY;
-    memset(&a->current, 0, sizeof(a->current));
-    a->current.end_index = n;
-    a->current.peak_index = a->peak_index;
-    a->current.pass_number = pass;
-    if (ctx->debug)
-      fprintf(stderr, "acq: candidate %d at pass %d number %d peak %lld\n",
-              a->candidates, a->search_pass, pass, (long long)a->peak_index);
-  }
+  trn_acq_candidate_check(ctx, n, pass, floor);
 }
 
 /* Pulse-filtered output around a capture, scaled back by 4 */
@@ -389,70 +532,57 @@ int64_t trn_model_acq_lag_freq(const int32_t *w_i, const int32_t *w_q,
   return trn_acq_lags(w_i, w_q, symbols, recip, &x_sum, &w_sum);
 }
 
-int trn_model_acq_preamble(const int32_t *w_i, const int32_t *w_q, int symbols,
+int trn_model_acq_preamble(const int32_t *w_i, const int32_t *w_q,
+                           int64_t zq_i, int64_t zq_q, int64_t wq, int symbols,
                            int64_t *x_sum, int64_t *w_sum) {
   int64_t x = 0;
   int64_t w = 0;
+
   if (symbols > 1) trn_acq_lags(w_i, w_q, symbols, 0, &x, &w);
+
+  /* Add the quarter products while the symbol products are few */
+  if (symbols <= 4) {
+    int64_t xq;
+    trn_model_acq_vector(zq_i, zq_q, &xq);
+    x += xq;
+    w += wq;
+  }
   if (x_sum) *x_sum = x;
   if (w_sum) *w_sum = w;
-  if (symbols <= 1) return 1;
   return w >= TRN_ACQ_PRE_W_MIN && 512 * x >= TRN_ACQ_PRE_RATIO * w;
 }
 
-/* Keep a candidate in the attempt log */
-static void trn_acq_log(trn_ctx *ctx) {
-  trn_acq_state *a = &ctx->acq;
-  if (a->candidates < TRN_ACQ_CANDIDATE_LOG) a->log[a->candidates] = a->current;
-  a->candidates++;
-  ctx->trace[TRN_TRACE_CANDIDATES] = a->candidates;
-  if (ctx->debug)
-    fprintf(stderr,
-            "acq: candidate %d peak %lld x %lld W %lld %s origin %lld\n",
-            a->candidates - 1, (long long)a->current.peak_index,
-            (long long)a->current.x_sum, (long long)a->current.w_sum,
-            a->current.passed ? "passes" : "fails",
-            (long long)a->current.origin);
-}
-
-/* Drop a failed candidate and search again from a new origin */
-static void trn_acq_restart(trn_ctx *ctx, int64_t origin) {
-  trn_acq_state *a = &ctx->acq;
-  a->candidate = 0;
-  a->confirm = 0;
-  a->pass_open = 0;
-  a->search_resume = origin;
-  a->search_restart_open = 1;
-  a->zq_i = 0;
-  a->zq_q = 0;
-  memset(a->cap_i, 0, sizeof(a->cap_i));
-  memset(a->cap_q, 0, sizeof(a->cap_q));
-  ctx->trace[TRN_TRACE_RESTART_ORIGIN] = origin;
-  trn_pac_srch_restart(ctx, origin);
-}
-
-/* Test the candidate, then start coherent accumulation or restart the
-   search */
+/* Test the candidate and hold its result for the cycle in which the block
+   gives it */
 static void trn_acq_candidate_end(trn_ctx *ctx, int64_t n) {
   trn_acq_state *a = &ctx->acq;
   const trn_cfg *c = &ctx->cfg;
   trn_acq_candidate_record *r = &a->current;
   int64_t period = c->period;
   int64_t last = a->peak_index + (int64_t)(a->symbols + 1) * period;
+  int64_t detect = trn_acq_detect_cycle(last, a->symbols);
   int64_t f;
   int64_t origin;
   int64_t m;
 
-  r->passed = trn_model_acq_preamble(a->cap_i, a->cap_q, a->symbols,
-                                     &r->x_sum, &r->w_sum);
+  a->candidate = 0;
   r->event_index = n;
+  if (a->strong)
+    r->passed = trn_model_acq_preamble(a->cap_i, a->cap_q, a->zq_i, a->zq_q,
+                                       a->wq, a->symbols, &r->x_sum,
+                                       &r->w_sum);
+  else
+    r->passed = 1;
 
-  /* Restart at the first pass start after the NCO load sample */
+  /* A failed candidate leaves test in the cycle of the load and start
+     events that it does not send */
   if (!r->passed) {
-    m = (last + TRN_NCO_LEAD - period + period - 1) / period;
-    r->origin = period + m * period;
+    a->fail_pending = 1;
+    a->leave_cycle = detect + 1;
+    r->leave_cycle = a->leave_cycle;
+    trn_acq_test_close(a, a->leave_cycle);
     trn_acq_log(ctx);
-    trn_acq_restart(ctx, r->origin);
+    trn_acq_log_print(ctx, "fails");
     return;
   }
 
@@ -470,20 +600,21 @@ static void trn_acq_candidate_end(trn_ctx *ctx, int64_t n) {
   m = (a->nco_index + period - origin + period - 1) / period;
   origin += m * period;
   a->coh_origin = origin;
-  r->origin = origin;
+  r->leave_cycle = detect;
+  trn_acq_test_close(a, detect);
   trn_acq_log(ctx);
-  a->candidate = 0;
-  a->detected = 1;
+  trn_acq_log_print(ctx, "passes");
   a->detect_index = r->end_index;
 
-  /* Hold the events until the cycle in which the RTL sends them, because
-     the sequencer races acq_detect against its acquisition timeout */
+  /* Hold the events until the cycle in which the block sends them, because
+     a far candidate can still replace this one and the sequencer races
+     acq_detect against its acquisition timeout */
   a->detect_pending = 1;
-  a->detect_cycle = trn_acq_detect_cycle(last, a->symbols);
+  a->detect_cycle = detect;
 }
 
 /* Cycles from output t[N+1] on acq_mf_i to acq_detect */
-static int trn_acq_detect_latency(int symbols, int lane) {
+int trn_model_acq_detect_latency(int symbols, int lane) {
   int cycles;
   if (symbols <= 1) return 33;
   if (symbols >= 9)
@@ -497,17 +628,17 @@ static int trn_acq_detect_latency(int symbols, int lane) {
   return lane == 2 ? cycles : cycles - 1;
 }
 
-/* Push cycle of acq_detect for the carrier target t. Sample t is on the pins
-   in push t / 3 and on acq_mf_i TRN_FE_LAT + TRN_MF_LAT cycles later. */
+/* Push cycle of acq_detect for the carrier target t */
 int64_t trn_acq_detect_cycle(int64_t target, int symbols) {
-  return target / TRN_LANES + TRN_FE_LAT + TRN_MF_LAT +
-         trn_acq_detect_latency(symbols, (int)(target % TRN_LANES));
+  return trn_acq_output_cycle(target) +
+         trn_model_acq_detect_latency(symbols, (int)(target % TRN_LANES));
 }
 
 /* Send acq_detect */
 void trn_acq_detect_event(trn_ctx *ctx) {
   trn_acq_state *a = &ctx->acq;
   a->detect_pending = 0;
+  a->detected = 1;
   a->cfo_pending = 1;
   ctx->trace[TRN_TRACE_DETECT_INDEX] = a->detect_index;
   ctx->trace[TRN_TRACE_PEAK_INDEX] = a->peak_index;
@@ -524,9 +655,9 @@ void trn_acq_cfo_event(trn_ctx *ctx) {
 
   a->cfo_done = 1;
   if (ctx->debug)
-    fprintf(stderr, "acq: peak %lld freq %d nco %lld origin %lld\n",
+    fprintf(stderr, "acq: peak %lld freq %d nco %lld origin %lld%s\n",
             (long long)a->peak_index, a->cfo_freq, (long long)a->nco_index,
-            (long long)a->coh_origin);
+            (long long)a->coh_origin, a->strong ? " strong" : " weak");
 
   ctx->trace[TRN_TRACE_CFO_FREQ] = a->cfo_freq;
   ctx->trace[TRN_TRACE_NCO_INDEX] = a->nco_index;
@@ -534,7 +665,7 @@ void trn_acq_cfo_event(trn_ctx *ctx) {
 
   trn_fe_nco_load(ctx, a->nco_index, a->cfo_freq);
   trn_sts_coh_start(ctx);
-  trn_pac_coh_start(ctx, a->coh_origin);
+  trn_pac_coh_start(ctx, a->coh_origin, a->strong);
   trn_seq_cfo_done(ctx);
 }
 
@@ -566,7 +697,7 @@ static void trn_acq_carrier(trn_ctx *ctx, int64_t n, int32_t y_i, int32_t y_q,
                             int capture, int filtered) {
   trn_acq_state *a = &ctx->acq;
 
-  /* Accumulate the quarter products */
+  /* Accumulate the quarter products and their energy */
   if (capture) {
     int m;
     for (m = 0; m < 3; m++) {
@@ -574,6 +705,10 @@ static void trn_acq_carrier(trn_ctx *ctx, int64_t n, int32_t y_i, int32_t y_q,
                  (int64_t)quarter_q[m + 1] * quarter_q[m];
       a->zq_q += (int64_t)quarter_q[m + 1] * quarter_i[m] -
                  (int64_t)quarter_i[m + 1] * quarter_q[m];
+      a->wq += (int64_t)quarter_i[m + 1] * quarter_i[m + 1] +
+               (int64_t)quarter_q[m + 1] * quarter_q[m + 1] +
+               (int64_t)quarter_i[m] * quarter_i[m] +
+               (int64_t)quarter_q[m] * quarter_q[m];
     }
     if (a->symbols == 1) trn_acq_candidate_end(ctx, n);
   }
@@ -621,12 +756,13 @@ void trn_unit_acq_output(trn_ctx *ctx, int64_t index, int y_i, int y_q,
   a->out_index[slot] = index;
   trn_acq_carrier(ctx, index, y_i, y_q, q_i, q_q, capture, filtered);
 
-  /* Send the detection events at once, because a unit testbench has no
+  /* Give the result of the test at once, because a unit testbench has no
      cycles to race against */
   if (a->detect_pending) {
     trn_acq_detect_event(ctx);
     trn_acq_cfo_event(ctx);
   }
+  a->fail_pending = 0;
 }
 
 int64_t trn_acq_candidate(trn_ctx *ctx, int number, int item) {
@@ -652,6 +788,14 @@ int64_t trn_acq_candidate(trn_ctx *ctx, int number, int item) {
       return r->event_index;
     case TRN_CAND_ORIGIN:
       return r->origin;
+    case TRN_CAND_STRONG:
+      return r->strong;
+    case TRN_CAND_REPLACED:
+      return r->replaced;
+    case TRN_CAND_FOUND_CYCLE:
+      return r->found_cycle;
+    case TRN_CAND_LEAVE_CYCLE:
+      return r->leave_cycle;
     default:
       return 0;
   }

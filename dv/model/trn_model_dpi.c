@@ -81,6 +81,10 @@ long long trn_model_acq_candidate(int number, int item) {
   return (long long)trn_acq_candidate(trn_dpi_ctx(), number, item);
 }
 
+int trn_model_acq_testing(long long cycle) {
+  return trn_acq_testing_at(trn_dpi_ctx(), (int64_t)cycle);
+}
+
 int trn_model_packet_words(void) { return trn_packet_words(trn_dpi_ctx()); }
 
 unsigned int trn_model_packet_word(int k) {

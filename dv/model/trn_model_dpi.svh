@@ -43,6 +43,7 @@ import "DPI-C" function longint trn_model_acq_candidate(
   input int number,
   input int item
 );
+import "DPI-C" function int trn_model_acq_testing(input longint cycle);
 import "DPI-C" function int trn_model_packet_words();
 import "DPI-C" function int unsigned trn_model_packet_word(input int k);
 import "DPI-C" function int trn_model_packet_keep(input int k);

@@ -21,6 +21,12 @@
 #define TRN_NCO_LEAD 768
 #define TRN_ACQ_PRE_RATIO 274
 #define TRN_ACQ_PRE_W_MIN 1024
+#define TRN_ACQ_SPAN 16
+#define TRN_ACQ_STRONG 4
+#define TRN_ACQ_RETURN_LAT 10
+#define TRN_ACQ_CANDIDATE_LAT 4
+#define TRN_ACQ_RESTART_GAP 256
+#define TRN_ACQ_TESTS 16
 #define TRN_ACQ_CANDIDATE_LOG 64
 #define TRN_ACQ_FLOOR_MIN 64
 #define TRN_ACQ_UNITY_RATIO 16384
@@ -223,6 +229,10 @@ typedef struct {
   int passed;
   int64_t event_index;
   int64_t origin;
+  int strong;
+  int replaced;
+  int64_t found_cycle;
+  int64_t leave_cycle;
 } trn_acq_candidate_record;
 
 typedef struct {
@@ -261,17 +271,28 @@ typedef struct {
 
   int candidate;
   int candidate_passes;
+  int candidate_position;
+  int strong;
   trn_acq_candidate_record current;
   int search_restart_open;
   int64_t search_resume;
   int candidates;
   trn_acq_candidate_record log[TRN_ACQ_CANDIDATE_LOG];
 
+  /* Cycles under test, first and last, oldest first */
+  int64_t test_first[TRN_ACQ_TESTS];
+  int64_t test_last[TRN_ACQ_TESTS];
+  int test_head;
+  int test_count;
+  int fail_pending;
+  int64_t leave_cycle;
+
   int detected;
   int64_t detect_index;
   int64_t peak_index;
   int64_t zq_i;
   int64_t zq_q;
+  int64_t wq;
   int32_t cap_i[17];
   int32_t cap_q[17];
   int detect_pending;
@@ -341,6 +362,7 @@ typedef struct {
   int history_d[16];
   int history_erased[16];
   int history_count;
+  int strong;
   int misses;
   int sfd_found;
   int sfd_pass;
@@ -610,6 +632,7 @@ void trn_acq_search_result(trn_ctx *ctx, int64_t n, int position,
                            uint32_t sum);
 void trn_acq_cycle(trn_ctx *ctx, int64_t cycle);
 int64_t trn_acq_detect_cycle(int64_t target, int symbols);
+int trn_acq_testing(trn_ctx *ctx, int64_t cycle, int *restart);
 void trn_acq_detect_event(trn_ctx *ctx);
 void trn_acq_cfo_event(trn_ctx *ctx);
 
@@ -617,7 +640,7 @@ void trn_acq_cfo_event(trn_ctx *ctx);
 void trn_pac_arm(trn_ctx *ctx);
 void trn_pac_mf(trn_ctx *ctx, int64_t n, int32_t y_i, int32_t y_q,
                 uint32_t mag);
-void trn_pac_coh_start(trn_ctx *ctx, int64_t origin);
+void trn_pac_coh_start(trn_ctx *ctx, int64_t origin, int strong);
 void trn_pac_srch_restart(trn_ctx *ctx, int64_t origin);
 int trn_pac_wants(trn_ctx *ctx, int64_t n);
 void trn_pac_tag(trn_ctx *ctx, int64_t index, int ratio);

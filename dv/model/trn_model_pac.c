@@ -138,12 +138,13 @@ void trn_pac_drift(trn_ctx *ctx, int64_t index, int frac) {
   p->drift_event_frac = frac;
 }
 
-void trn_pac_coh_start(trn_ctx *ctx, int64_t origin) {
+void trn_pac_coh_start(trn_ctx *ctx, int64_t origin, int strong) {
   trn_pac_state *p = &ctx->pac;
   int period = ctx->cfg.period;
   if (p->mode != TRN_PAC_SEARCH || ctx->cir_held) return;
   trn_fe_coh_start(ctx, origin);
   p->mode = TRN_PAC_WAIT;
+  p->strong = strong;
   p->origin = origin;
   p->pass_start = origin;
   p->pass_boundary = origin - period;

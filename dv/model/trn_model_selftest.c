@@ -991,38 +991,41 @@ static void test_preamble_passes(void) {
             trn_trace(ctx, TRN_TRACE_PEAK_INDEX) == 470 &&
             trn_trace(ctx, TRN_TRACE_SEARCH_PASSES) == 3 &&
             trn_trace(ctx, TRN_TRACE_NCO_INDEX) == 470 + 9 * 128 + 768 &&
-            trn_trace(ctx, TRN_TRACE_RESTART_ORIGIN) == 0,
+            trn_trace(ctx, TRN_TRACE_RESTART_ORIGIN) == 768,
         "acq_preamble_passes", detail);
   trn_free(ctx);
 }
 
-/* STS symbols fail the test, and the search restarts at the first pass
-   start O_r at or after t[9] + 768. A crossing at position 90 gives
-   t[9] + 768 = 1622 + 768 and O_r = 128 + 18 * 128 = 2432, one at position 4
-   gives t[9] + 768 = 2304, which is a pass start itself. */
+/* STS symbols fail the test of a strong candidate. The search restarted at
+   the candidate, whose pass ends at element 511 whatever its position, at
+   O_r = 511 + 1 + 2 * 128 = 768, and passes 4 and 5 before it take no
+   decision however large. The candidate is under test from the cycle after
+   it is found until the cycle after its acq_detect cycle. */
 static void test_sts_fails(int position) {
   trn_ctx *ctx = detector_context(0x0008005A, 256);
   char name[64];
   char detail[320];
   int64_t peak = 128 + 2 * 128 + position - 4;
-  int64_t origin = position == 90 ? 2432 : 2304;
+  int64_t target = peak + 9 * 128;
+  int64_t leave =
+      target / 3 + 18 + trn_model_acq_detect_latency(8, (int)(target % 3)) + 1;
   int64_t w_sum;
   double z_sum;
-  int late;
+  int early;
 
   feed_pass(ctx, 1, 100, -1, 0, -1, 0);
   feed_pass(ctx, 2, 100, -1, 0, -1, 0);
   feed_pass(ctx, 3, 100, position, 1057, -1, 0);
+  early = feed_pass(ctx, 4, 100, 37, 50000, -1, 0);
+  early += feed_pass(ctx, 5, 100, 37, 50000, -1, 0);
   feed_symbols(ctx, peak, 8, 2000.0, 0.0, sts_signs, &w_sum, &z_sum);
-
-  /* Passes that start before O_r take no decision, however large */
-  for (late = 13; 128 * late < origin; late++)
-    feed_pass(ctx, late, 100, 90, 50000, -1, 0);
   snprintf(name, sizeof(name), "acq_sts_fails_restart_pos%d", position);
   snprintf(detail, sizeof(detail),
-           "candidates=%lld passed=%lld x=%lld (%.0f) W=%lld (%lld) origin=%lld "
-           "resume=%lld state=%lld pending=%lld nco=%lld cfo=%lld",
+           "candidates=%lld strong=%lld passed=%lld x=%lld (%.0f) W=%lld "
+           "(%lld) origin=%lld resume=%lld state=%lld pending=%lld nco=%lld "
+           "cfo=%lld",
            (long long)trn_trace(ctx, TRN_TRACE_CANDIDATES),
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_STRONG),
            (long long)trn_acq_candidate(ctx, 0, TRN_CAND_PASSED),
            (long long)trn_acq_candidate(ctx, 0, TRN_CAND_X_SUM),
            1.6467602581 * z_sum,
@@ -1034,28 +1037,32 @@ static void test_sts_fails(int position) {
            (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_CANDIDATE),
            (long long)trn_trace(ctx, TRN_TRACE_NCO_INDEX),
            (long long)trn_trace(ctx, TRN_TRACE_CFO_FREQ));
-  check(trn_trace(ctx, TRN_TRACE_CANDIDATES) == 1 &&
+  check(early == 2 && trn_trace(ctx, TRN_TRACE_CANDIDATES) == 1 &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_STRONG) == 1 &&
             trn_acq_candidate(ctx, 0, TRN_CAND_PASSED) == 0 &&
             trn_acq_candidate(ctx, 0, TRN_CAND_W_SUM) == w_sum &&
             cordic_close(trn_acq_candidate(ctx, 0, TRN_CAND_X_SUM), z_sum, 3) &&
-            trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN) == origin &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN) == 768 &&
             trn_acq_candidate(ctx, 0, TRN_CAND_EVENT_INDEX) == peak + 9 * 128 + 1 &&
-            trn_trace(ctx, TRN_TRACE_RESTART_ORIGIN) == origin &&
-            trn_unit_acq_query(ctx, TRN_UNIT_ACQ_RESUME) == origin &&
+            trn_trace(ctx, TRN_TRACE_RESTART_ORIGIN) == 768 &&
+            trn_unit_acq_query(ctx, TRN_UNIT_ACQ_RESUME) == 768 &&
             trn_trace(ctx, TRN_TRACE_STATE) == 1 &&
             !trn_unit_acq_query(ctx, TRN_UNIT_ACQ_CANDIDATE) &&
             !trn_unit_acq_query(ctx, TRN_UNIT_ACQ_DETECTED) &&
             trn_trace(ctx, TRN_TRACE_NCO_INDEX) == 0 &&
             trn_trace(ctx, TRN_TRACE_CFO_FREQ) == 0 &&
-            trn_trace(ctx, TRN_TRACE_SEARCH_PASSES) == 0,
+            trn_trace(ctx, TRN_TRACE_SEARCH_PASSES) == 0 &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_FOUND_CYCLE) == 511 / 3 + 32 &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_LEAVE_CYCLE) == leave &&
+            trn_acq_testing_at(ctx, leave) && !trn_acq_testing_at(ctx, leave + 1),
         name, detail);
   trn_free(ctx);
 }
 
-/* After a restart the search is a fresh one from O_r = 2432 (pass 19 of
-   the stream): pass 1 takes no decision, the thresholds are T[2] = 1644 and
-   T[3] = 1056 of acq_threshold_passes, and with CONFIRM = 1 a crossing at
-   the old position in pass 2 starts the count at 1 */
+/* The restart at the candidate starts a fresh search from O_r = 768 (pass 6
+   of the stream): C is 0, pass 1 takes no decision, the thresholds are
+   T[2] = 1644 and T[3] = 1056 of acq_threshold_passes, and with CONFIRM = 1
+   a crossing at the old position in pass 2 starts the count at 1 */
 static void test_restart_fresh(void) {
   trn_ctx *ctx = detector_context(0x0008105A, 256);
   char detail[320];
@@ -1064,7 +1071,7 @@ static void test_restart_fresh(void) {
   int64_t number1;
   int64_t t2;
   int64_t t3;
-  int64_t confirm_before;
+  int64_t confirm_after;
   int d1;
   int d2;
   int d3;
@@ -1073,73 +1080,76 @@ static void test_restart_fresh(void) {
   feed_pass(ctx, 1, 100, -1, 0, -1, 0);
   feed_pass(ctx, 2, 100, 90, 5000, -1, 0);
   feed_pass(ctx, 3, 100, 90, 5000, -1, 0);
-  confirm_before = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_CONFIRM);
+  confirm_after = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_CONFIRM);
+  feed_pass(ctx, 4, 100, 90, 5000, -1, 0);
+  feed_pass(ctx, 5, 100, 90, 5000, -1, 0);
   feed_symbols(ctx, 470, 8, 2000.0, 0.0, sts_signs, &w_sum, &z_sum);
 
-  d1 = feed_pass(ctx, 19, 100, -1, 0, -1, 0);
+  d1 = feed_pass(ctx, 6, 100, -1, 0, -1, 0);
   number1 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER);
-  d2 = feed_pass(ctx, 20, 100, 90, 1645, -1, 0);
+  d2 = feed_pass(ctx, 7, 100, 90, 1645, -1, 0);
   t2 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD);
-  d3 = feed_pass(ctx, 21, 100, 37, 1057, -1, 0);
+  d3 = feed_pass(ctx, 8, 100, 37, 1057, -1, 0);
   t3 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD);
-  d4 = feed_pass(ctx, 22, 100, 37, 3000, -1, 0);
+  d4 = feed_pass(ctx, 9, 100, 37, 3000, -1, 0);
   snprintf(detail, sizeof(detail),
-           "C before=%lld origin=%lld d=%d%d%d%d number1=%lld T2=%lld T3=%lld "
+           "C after=%lld origin=%lld d=%d%d%d%d number1=%lld T2=%lld T3=%lld "
            "number=%lld peak=%lld",
-           (long long)confirm_before,
+           (long long)confirm_after,
            (long long)trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN), d1, d2, d3, d4,
            (long long)number1, (long long)t2, (long long)t3,
            (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER),
            (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX));
-  check(confirm_before == 2 && trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN) == 2432 &&
+  check(confirm_after == 0 && trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN) == 768 &&
             !d1 && !d2 && !d3 && d4 && number1 == 1 && t2 == 1644 &&
             t3 == 1056 &&
             trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER) == 4 &&
             trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX) ==
-                2432 + 3 * 128 + 37 - 4,
+                768 + 3 * 128 + 37 - 4,
         "acq_restart_fresh_search", detail);
   trn_free(ctx);
 }
 
-/* An up step at g = 2350 after the restart to O_r = 2432 reaches past it
-   (R = 2475), so pass 19 takes no decision, pass 20 is numbered 1 and its
-   9000 is not tested against T[2] = 8041 of pass 19, and pass 21 is pass 2
-   with T = 169 * 256 * 16839 >> 18 = 2779 */
+/* An up step at g = 700 during the test reaches past the restart origin
+   O_r = 768 (R = 825), so pass 6 takes no decision, pass 7 is numbered 1
+   and its 9000 is not tested, and pass 8 is pass 2 with
+   T = 169 * 256 * 16839 >> 18 = 2779 */
 static void test_restart_gain(void) {
   trn_ctx *ctx = candidate_context(0x0008005A);
   char detail[256];
   int64_t w_sum;
   double z_sum;
-  int64_t number20;
-  int d20;
-  int d21;
+  int64_t number7;
+  int d6;
+  int d7;
+  int d8;
 
-  trn_unit_acq_tag(ctx, 1500, 20626);
+  trn_unit_acq_tag(ctx, 700, 20626);
   feed_symbols(ctx, 470, 8, 2000.0, 0.0, sts_signs, &w_sum, &z_sum);
-  trn_unit_acq_tag(ctx, 2350, 20626);
-  feed_pass(ctx, 19, 100, 90, 50000, -1, 0);
-  d20 = feed_pass(ctx, 20, 100, 37, 9000, -1, 0);
-  number20 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER);
-  d21 = feed_pass(ctx, 21, 100, 37, 2780, -1, 0);
+  d6 = feed_pass(ctx, 6, 100, 90, 50000, -1, 0);
+  d7 = feed_pass(ctx, 7, 100, 37, 9000, -1, 0);
+  number7 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_NUMBER);
+  d8 = feed_pass(ctx, 8, 100, 37, 2780, -1, 0);
   snprintf(detail, sizeof(detail),
-           "origin=%lld d=%d%d number20=%lld T=%lld peak=%lld",
-           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN), d20, d21,
-           (long long)number20,
+           "origin=%lld d=%d%d%d number7=%lld T=%lld peak=%lld",
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN), d6, d7, d8,
+           (long long)number7,
            (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD),
            (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX));
-  check(trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN) == 2432 && !d20 && d21 &&
-            number20 == 1 &&
+  check(trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN) == 768 && !d6 && !d7 &&
+            d8 && number7 == 1 &&
             trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD) == 2779 &&
             trn_unit_acq_query(ctx, TRN_UNIT_ACQ_PEAK_INDEX) ==
-                128 + 20 * 128 + 37 - 4,
+                128 + 7 * 128 + 37 - 4,
         "acq_restart_gain_step", detail);
   trn_free(ctx);
 }
 
-/* Two failed candidates and then a preamble in one attempt. The second
-   candidate peaks at 2432 + 2 * 128 + 86 = 2774, so the second restart is at
-   128 + 36 * 128 = 4736 (t[9] + 768 = 4694), and the third candidate at
-   4736 + 2 * 128 + 86 = 5078 passes */
+/* Two failed candidates and then a preamble in one attempt. Each pass after
+   a restart counts from 1, so the candidates are found at the third pass
+   fed after each test. The second candidate peaks at 128 + 20 * 128 + 86 =
+   2774 and restarts the search at 2816 + 256 = 3072, and the third at
+   5078 passes and restarts it at 5120 + 256 = 5376 */
 static void test_two_restarts(void) {
   trn_ctx *ctx = candidate_context(0x0008005A);
   char detail[400];
@@ -1188,8 +1198,9 @@ static void test_two_restarts(void) {
             !trn_acq_candidate(ctx, 0, TRN_CAND_PASSED) &&
             !trn_acq_candidate(ctx, 1, TRN_CAND_PASSED) &&
             trn_acq_candidate(ctx, 2, TRN_CAND_PASSED) &&
-            trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN) == 2432 &&
-            trn_acq_candidate(ctx, 1, TRN_CAND_ORIGIN) == 4736 &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_ORIGIN) == 768 &&
+            trn_acq_candidate(ctx, 1, TRN_CAND_ORIGIN) == 3072 &&
+            trn_acq_candidate(ctx, 2, TRN_CAND_ORIGIN) == 5376 &&
             trn_acq_candidate(ctx, 1, TRN_CAND_PASS_NUMBER) == 3 &&
             trn_acq_candidate(ctx, 2, TRN_CAND_PASS_NUMBER) == 3 &&
             trn_acq_candidate(ctx, 2, TRN_CAND_W_SUM) == w_sum &&
@@ -1197,53 +1208,336 @@ static void test_two_restarts(void) {
             trn_trace(ctx, TRN_TRACE_STATE) == 3 &&
             trn_trace(ctx, TRN_TRACE_PEAK_INDEX) == 5078 &&
             trn_trace(ctx, TRN_TRACE_SEARCH_PASSES) == 39 &&
-            trn_trace(ctx, TRN_TRACE_RESTART_ORIGIN) == 4736 &&
+            trn_trace(ctx, TRN_TRACE_RESTART_ORIGIN) == 5376 &&
             trn_trace(ctx, TRN_TRACE_COH_ORIGIN) == 5078 - 32 + 17 * 128,
         "acq_two_restarts", detail);
   trn_free(ctx);
 }
 
-/* With N = 1 (and N = 0, taken as 1) no symbol sum is formed and every
-   candidate passes, here on quarter sums of random sign */
+/* With N of 1 and of 0 (taken as 1) a strong candidate is tested on the
+   quarter sums at t[2] alone. Quarters that turn by half a turn each
+   repeat: Zq = (-1790000, -330000) against Wq = 4080000, a ratio
+   2|Zq| / Wq of 0.892. Quarters 1000, 1000, -1000, 1000 give Zq = -10^6
+   against Wq = 6 * 10^6, a ratio of 0.333, and fail. */
 static void test_single_symbol(void) {
-  static const int quarter_i[4] = {900, -700, 800, -600};
-  static const int quarter_q[4] = {-300, 500, 100, -200};
+  static const int turning_i[4] = {900, -700, 800, -600};
+  static const int turning_q[4] = {-300, 500, 100, -200};
+  static const int flipped[4] = {1000, 1000, -1000, 1000};
   int32_t w_i[17] = {0};
   int32_t w_q[17] = {0};
   int64_t x_sum = -1;
   int64_t w_sum = -1;
   int field;
   int ok = 1;
-  char detail[200] = "";
+  char detail[400] = "";
+  trn_ctx *ctx;
 
   for (field = 0; field < 2; field++) {
-    trn_ctx *ctx = candidate_context(field ? 0x0001005Au : 0x0000005Au);
-    trn_unit_acq_output(ctx, 470 + 2 * 128, 500, -400, quarter_i, quarter_q);
+    ctx = candidate_context(field ? 0x0001005Au : 0x0000005Au);
+    trn_unit_acq_output(ctx, 470 + 2 * 128, 500, -400, turning_i, turning_q);
     if (trn_trace(ctx, TRN_TRACE_CANDIDATES) != 1 ||
+        trn_acq_candidate(ctx, 0, TRN_CAND_STRONG) != 1 ||
         trn_acq_candidate(ctx, 0, TRN_CAND_PASSED) != 1 ||
-        trn_acq_candidate(ctx, 0, TRN_CAND_X_SUM) != 0 ||
-        trn_acq_candidate(ctx, 0, TRN_CAND_W_SUM) != 0 ||
+        !cordic_close(trn_acq_candidate(ctx, 0, TRN_CAND_X_SUM),
+                      hypot(1790000.0, 330000.0), 1) ||
+        trn_acq_candidate(ctx, 0, TRN_CAND_W_SUM) != 4080000 ||
         trn_acq_candidate(ctx, 0, TRN_CAND_EVENT_INDEX) != 470 + 2 * 128 ||
         trn_trace(ctx, TRN_TRACE_STATE) != 3 ||
         trn_trace(ctx, TRN_TRACE_NCO_INDEX) != 470 + 2 * 128 + 768)
       ok = 0;
     snprintf(detail + strlen(detail), sizeof(detail) - strlen(detail),
-             "N field %d: candidates=%lld passed=%lld state=%lld; ", field,
-             (long long)trn_trace(ctx, TRN_TRACE_CANDIDATES),
+             "N field %d: candidates=%lld passed=%lld x=%lld W=%lld "
+             "state=%lld; ",
+             field, (long long)trn_trace(ctx, TRN_TRACE_CANDIDATES),
              (long long)trn_acq_candidate(ctx, 0, TRN_CAND_PASSED),
+             (long long)trn_acq_candidate(ctx, 0, TRN_CAND_X_SUM),
+             (long long)trn_acq_candidate(ctx, 0, TRN_CAND_W_SUM),
              (long long)trn_trace(ctx, TRN_TRACE_STATE));
     trn_free(ctx);
   }
 
-  /* The rule alone: N = 1 passes whatever w holds, and N = 2 fails on
-     symbols of unequal magnitude (|Z[1]| = 100,000 against W[1] = 1,010,000) */
+  ctx = candidate_context(0x0001005Au);
+  trn_unit_acq_output(ctx, 470 + 2 * 128, 2000, 0, flipped, NULL);
+  if (trn_acq_candidate(ctx, 0, TRN_CAND_PASSED) != 0 ||
+      trn_acq_candidate(ctx, 0, TRN_CAND_W_SUM) != 6000000 ||
+      !cordic_close(trn_acq_candidate(ctx, 0, TRN_CAND_X_SUM), 1e6, 1) ||
+      trn_trace(ctx, TRN_TRACE_STATE) != 1)
+    ok = 0;
+  snprintf(detail + strlen(detail), sizeof(detail) - strlen(detail),
+           "flipped: passed=%lld W=%lld state=%lld; ",
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_PASSED),
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_W_SUM),
+           (long long)trn_trace(ctx, TRN_TRACE_STATE));
+  trn_free(ctx);
+
+  /* The rule alone: N = 2 fails on symbols of unequal magnitude
+     (|Z[1]| = 100,000 against W[1] = 1,010,000) */
   w_i[2] = 1000;
   w_i[3] = -100;
-  if (!trn_model_acq_preamble(w_i, w_q, 1, &x_sum, &w_sum) || x_sum || w_sum ||
-      trn_model_acq_preamble(w_i, w_q, 2, &x_sum, &w_sum) ||
+  if (trn_model_acq_preamble(w_i, w_q, 0, 0, 0, 2, &x_sum, &w_sum) ||
       w_sum != 1010000)
     ok = 0;
-  check(ok, "acq_single_symbol_passes", detail);
+  check(ok, "acq_single_symbol_quarters", detail);
+}
+
+/* Feed the carrier outputs of a candidate as feed_symbols does, with w[i] =
+   3 y / 4 real, and the quarter sums of row i - 2 at t[i] */
+static void feed_quarter_symbols(trn_ctx *ctx, int64_t peak, int symbols,
+                                 int y, const int quarters[][4]) {
+  int i;
+  for (i = 2; i <= symbols + 1; i++) {
+    int64_t t = peak + (int64_t)i * 128;
+    trn_unit_acq_output(ctx, t - 1, y / 2, 0, NULL, NULL);
+    trn_unit_acq_output(ctx, t, y, 0, quarters ? quarters[i - 2] : NULL, NULL);
+    trn_unit_acq_output(ctx, t + 1, y / 2, 0, NULL, NULL);
+  }
+}
+
+/* The quarter products join the symbol products for N = 2 to 4 and stay out
+   from N = 5 on, worked by hand on real sums. Symbols of 1000 give
+   Z[1] = (N - 1) * 10^6, Z[2] = (N - 2) * 10^6 and Z[4] = (N - 4) * 10^6
+   with W[D] twice that, a ratio of 1 on their own. Quarter rows
+   (1000, 1000, -1000, 1000), (1000, 1000, 1000, 1000) and
+   (1000, -1000, 1000, 1000) give Zq = -10^6 + 3 * 10^6 - 10^6 = 10^6 and
+   Wq = 18 * 10^6. */
+static void test_quarter_products(void) {
+  static const int rows[3][4] = {
+      {1000, 1000, -1000, 1000}, {1000, 1000, 1000, 1000}, {1000, -1000, 1000, 1000}};
+  int32_t w_i[17] = {0};
+  int32_t w_q[17] = {0};
+  int64_t x[6];
+  int64_t w[6];
+  int pass[6];
+  int i;
+  int ok;
+  char detail[600];
+  trn_ctx *alone;
+  trn_ctx *joined;
+
+  for (i = 2; i <= 6; i++) w_i[i] = 1000;
+  pass[0] = trn_model_acq_preamble(w_i, w_q, 0, 0, 0, 3, &x[0], &w[0]);
+  pass[1] = trn_model_acq_preamble(w_i, w_q, 1000000, 0, 18000000, 3, &x[1],
+                                   &w[1]);
+  pass[2] = trn_model_acq_preamble(w_i, w_q, 0, 0, 24000000, 4, &x[2], &w[2]);
+  pass[3] = trn_model_acq_preamble(w_i, w_q, 0, 0, 1000000000000ll, 5, &x[3],
+                                   &w[3]);
+  pass[4] = trn_model_acq_preamble(w_i, w_q, 3000000, 0, 6000000, 1, &x[4],
+                                   &w[4]);
+  pass[5] = trn_model_acq_preamble(w_i, w_q, 1000000, 0, 6000000, 1, &x[5],
+                                   &w[5]);
+
+  /* N = 3 through the candidate path, w = 750, where the symbols alone have
+     W = 4 * 562500 + 2 * 562500 = 3375000 */
+  alone = candidate_context(0x0003005Au);
+  feed_quarter_symbols(alone, 470, 3, 1000, NULL);
+  joined = candidate_context(0x0003005Au);
+  feed_quarter_symbols(joined, 470, 3, 1000, rows);
+  snprintf(detail, sizeof(detail),
+           "N=3 alone %d x=%lld W=%lld, with Zq %d x=%lld W=%lld, N=4 %d "
+           "x=%lld W=%lld, N=5 %d W=%lld, N=1 %d%d W=%lld,%lld, candidates "
+           "alone %lld W=%lld joined %lld W=%lld",
+           pass[0], (long long)x[0], (long long)w[0], pass[1], (long long)x[1],
+           (long long)w[1], pass[2], (long long)x[2], (long long)w[2], pass[3],
+           (long long)w[3], pass[4], pass[5], (long long)w[4], (long long)w[5],
+           (long long)trn_acq_candidate(alone, 0, TRN_CAND_PASSED),
+           (long long)trn_acq_candidate(alone, 0, TRN_CAND_W_SUM),
+           (long long)trn_acq_candidate(joined, 0, TRN_CAND_PASSED),
+           (long long)trn_acq_candidate(joined, 0, TRN_CAND_W_SUM));
+  ok = pass[0] && w[0] == 6000000 && cordic_close(x[0], 3e6, 2) &&
+       !pass[1] && w[1] == 24000000 && cordic_close(x[1], 4e6, 3) &&
+       !pass[2] && w[2] == 34000000 && cordic_close(x[2], 5e6, 3) &&
+       pass[3] && w[3] == 16000000 && cordic_close(x[3], 8e6, 3) &&
+       pass[4] && w[4] == 6000000 && cordic_close(x[4], 3e6, 1) &&
+       !pass[5] && w[5] == 6000000 && cordic_close(x[5], 1e6, 1) &&
+       trn_acq_candidate(alone, 0, TRN_CAND_PASSED) == 1 &&
+       trn_acq_candidate(alone, 0, TRN_CAND_W_SUM) == 3375000 &&
+       trn_trace(alone, TRN_TRACE_STATE) == 3 &&
+       trn_acq_candidate(joined, 0, TRN_CAND_PASSED) == 0 &&
+       trn_acq_candidate(joined, 0, TRN_CAND_W_SUM) == 3375000 + 18000000 &&
+       trn_trace(joined, TRN_TRACE_STATE) == 1;
+  check(ok, "acq_quarter_products", detail);
+  trn_free(alone);
+  trn_free(joined);
+}
+
+/* Push cycle of acq_detect for a candidate of P = 128 with N = 8, and of
+   the candidate found at the end of the pass that ends with element e: the
+   element is on acq_mag 18 cycles after push e / 3, returned 10 cycles later
+   and gives the candidate 4 cycles after that */
+static int64_t unit_detect_cycle(int64_t peak) {
+  int64_t target = peak + 9 * 128;
+  return target / 3 + 18 + trn_model_acq_detect_latency(8, (int)(target % 3));
+}
+
+static int64_t unit_found_cycle(int64_t end) { return end / 3 + 18 + 10 + 4; }
+
+/* A far crossing confirmed while the candidate at position 90 is under test
+   replaces it. The first candidate ends its pass at element 511 and restarts
+   the search at 768, whose pass 2 (pass 7 of the stream, T[2] = 1644)
+   crosses at a position 17 after or 17 before it. The new candidate restarts
+   the search at 1024 + 256 = 1280, and acq_testing stays high from one to
+   the other. */
+static void test_candidate_replaced(int position) {
+  trn_ctx *ctx = candidate_context(0x0008005A);
+  char name[64];
+  char detail[400];
+  int64_t peak = 896 + position - 4;
+  int64_t first_found = unit_found_cycle(511);
+  int64_t found = unit_found_cycle(1023);
+  int64_t detect = unit_detect_cycle(peak);
+  int64_t w_sum;
+  double z_sum;
+  int64_t count6;
+
+  trn_unit_acq_output(ctx, 470 + 2 * 128 - 1, 1000, 0, NULL, NULL);
+  trn_unit_acq_output(ctx, 470 + 2 * 128, 2000, 0, NULL, NULL);
+  trn_unit_acq_output(ctx, 470 + 2 * 128 + 1, 1000, 0, NULL, NULL);
+  feed_pass(ctx, 6, 100, -1, 0, -1, 0);
+  count6 = trn_trace(ctx, TRN_TRACE_CANDIDATES);
+  feed_pass(ctx, 7, 100, position, 1645, -1, 0);
+  feed_symbols(ctx, peak, 8, 2000.0, 0.1, NULL, &w_sum, &z_sum);
+  snprintf(name, sizeof(name), "acq_candidate_replaced_pos%d", position);
+  snprintf(detail, sizeof(detail),
+           "candidates=%lld,%lld first replaced=%lld passed=%lld cycles "
+           "%lld to %lld, second peak=%lld cycles %lld to %lld W=%lld (%lld) "
+           "origin=%lld, state=%lld nco=%lld testing %d%d%d%d%d%d",
+           (long long)count6, (long long)trn_trace(ctx, TRN_TRACE_CANDIDATES),
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_REPLACED),
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_PASSED),
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_FOUND_CYCLE),
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_LEAVE_CYCLE),
+           (long long)trn_acq_candidate(ctx, 1, TRN_CAND_PEAK_INDEX),
+           (long long)trn_acq_candidate(ctx, 1, TRN_CAND_FOUND_CYCLE),
+           (long long)trn_acq_candidate(ctx, 1, TRN_CAND_LEAVE_CYCLE),
+           (long long)trn_acq_candidate(ctx, 1, TRN_CAND_W_SUM),
+           (long long)w_sum,
+           (long long)trn_acq_candidate(ctx, 1, TRN_CAND_ORIGIN),
+           (long long)trn_trace(ctx, TRN_TRACE_STATE),
+           (long long)trn_trace(ctx, TRN_TRACE_NCO_INDEX),
+           trn_acq_testing_at(ctx, first_found),
+           trn_acq_testing_at(ctx, first_found + 1),
+           trn_acq_testing_at(ctx, found),
+           trn_acq_testing_at(ctx, found + 1),
+           trn_acq_testing_at(ctx, detect),
+           trn_acq_testing_at(ctx, detect + 1));
+  check(count6 == 1 && trn_trace(ctx, TRN_TRACE_CANDIDATES) == 2 &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_REPLACED) == 1 &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_PASSED) == 0 &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_FOUND_CYCLE) == first_found &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_LEAVE_CYCLE) == found &&
+            trn_acq_candidate(ctx, 1, TRN_CAND_PEAK_INDEX) == peak &&
+            trn_acq_candidate(ctx, 1, TRN_CAND_FOUND_CYCLE) == found &&
+            trn_acq_candidate(ctx, 1, TRN_CAND_LEAVE_CYCLE) == detect &&
+            trn_acq_candidate(ctx, 1, TRN_CAND_PASSED) == 1 &&
+            trn_acq_candidate(ctx, 1, TRN_CAND_W_SUM) == w_sum &&
+            trn_acq_candidate(ctx, 1, TRN_CAND_ORIGIN) == 1280 &&
+            trn_trace(ctx, TRN_TRACE_RESTART_ORIGIN) == 1280 &&
+            trn_trace(ctx, TRN_TRACE_STATE) == 3 &&
+            trn_trace(ctx, TRN_TRACE_PEAK_INDEX) == peak &&
+            trn_trace(ctx, TRN_TRACE_NCO_INDEX) == peak + 9 * 128 + 768 &&
+            !trn_acq_testing_at(ctx, first_found) &&
+            trn_acq_testing_at(ctx, first_found + 1) &&
+            trn_acq_testing_at(ctx, found) &&
+            trn_acq_testing_at(ctx, found + 1) &&
+            trn_acq_testing_at(ctx, detect) &&
+            !trn_acq_testing_at(ctx, detect + 1),
+        name, detail);
+  trn_free(ctx);
+}
+
+/* With CONFIRM = 1, a crossing confirmed at distance 16 (position 106) or
+   P - 16 (position 74) from the candidate under test is left alone: no
+   candidate, no restart, and C goes on to 2. After the candidate fails, the
+   next pass end with C >= 2, pass 4 of the restarted search with
+   T[4] = 107 * 256 * 7190 >> 18 = 751, gives the candidate at
+   1152 + position - 4 with its own restart at 1280 + 256 = 1536. */
+static void test_candidate_near(int position) {
+  trn_ctx *ctx = detector_context(0x0008105A, 256);
+  char name[64];
+  char detail[400];
+  int64_t w_sum;
+  double z_sum;
+  int64_t confirm8;
+  int64_t origin8;
+  int64_t count8;
+  int d9;
+
+  feed_pass(ctx, 1, 100, -1, 0, -1, 0);
+  feed_pass(ctx, 2, 100, 90, 1645, -1, 0);
+  feed_pass(ctx, 3, 100, 90, 1057, -1, 0);
+  feed_pass(ctx, 6, 100, -1, 0, -1, 0);
+  feed_pass(ctx, 7, 100, position, 1645, -1, 0);
+  feed_pass(ctx, 8, 100, position, 1057, -1, 0);
+  count8 = trn_trace(ctx, TRN_TRACE_CANDIDATES);
+  confirm8 = trn_unit_acq_query(ctx, TRN_UNIT_ACQ_CONFIRM);
+  origin8 = trn_trace(ctx, TRN_TRACE_RESTART_ORIGIN);
+  feed_symbols(ctx, 470, 8, 2000.0, 0.0, sts_signs, &w_sum, &z_sum);
+  d9 = feed_pass(ctx, 9, 100, position, 752, -1, 0);
+  snprintf(name, sizeof(name), "acq_candidate_near_pos%d", position);
+  snprintf(detail, sizeof(detail),
+           "candidates=%lld d9=%d C8=%lld origin8=%lld candidates=%lld first "
+           "passed=%lld second peak=%lld origin=%lld T=%lld",
+           (long long)count8, d9, (long long)confirm8, (long long)origin8,
+           (long long)trn_trace(ctx, TRN_TRACE_CANDIDATES),
+           (long long)trn_acq_candidate(ctx, 0, TRN_CAND_PASSED),
+           (long long)trn_acq_candidate(ctx, 1, TRN_CAND_PEAK_INDEX),
+           (long long)trn_acq_candidate(ctx, 1, TRN_CAND_ORIGIN),
+           (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD));
+  check(count8 == 1 && d9 && confirm8 == 2 && origin8 == 768 &&
+            trn_trace(ctx, TRN_TRACE_CANDIDATES) == 2 &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_PASSED) == 0 &&
+            trn_acq_candidate(ctx, 0, TRN_CAND_REPLACED) == 0 &&
+            trn_acq_candidate(ctx, 1, TRN_CAND_PEAK_INDEX) ==
+                1152 + position - 4 &&
+            trn_acq_candidate(ctx, 1, TRN_CAND_PASS_NUMBER) == 4 &&
+            trn_acq_candidate(ctx, 1, TRN_CAND_ORIGIN) == 1536 &&
+            trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD) == 751,
+        name, detail);
+  trn_free(ctx);
+}
+
+/* A candidate is strong when Emax >= 4 M of its pass. Pass 3 of sums 300
+   with 1227 or 1228 at position 90 crosses T[3] = 100 * 256 * 9655 >> 18
+   = 942 and has M = (127 * 300 + E) * 2^17 >> 24 = 307, so 1227 is weak and
+   passes untested on STS symbols with x and W zero, while 1228 is strong
+   and fails on them */
+static void test_weak_candidate(void) {
+  char detail[400] = "";
+  int ok = 1;
+  int sum;
+
+  for (sum = 1227; sum <= 1228; sum++) {
+    trn_ctx *ctx = detector_context(0x0008005A, 256);
+    int strong = sum == 1228;
+    int64_t w_sum;
+    double z_sum;
+    feed_pass(ctx, 1, 100, -1, 0, -1, 0);
+    feed_pass(ctx, 2, 100, -1, 0, -1, 0);
+    feed_pass(ctx, 3, 300, 90, (uint32_t)sum, -1, 0);
+    feed_symbols(ctx, 470, 8, 2000.0, 0.0, sts_signs, &w_sum, &z_sum);
+    if (trn_trace(ctx, TRN_TRACE_CANDIDATES) != 1 ||
+        trn_unit_acq_query(ctx, TRN_UNIT_ACQ_FLOOR) != 307 ||
+        trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD) != 942 ||
+        trn_acq_candidate(ctx, 0, TRN_CAND_STRONG) != strong ||
+        trn_acq_candidate(ctx, 0, TRN_CAND_PASSED) != !strong ||
+        (!strong && (trn_acq_candidate(ctx, 0, TRN_CAND_X_SUM) != 0 ||
+                     trn_acq_candidate(ctx, 0, TRN_CAND_W_SUM) != 0)) ||
+        (strong && trn_acq_candidate(ctx, 0, TRN_CAND_W_SUM) != w_sum) ||
+        trn_trace(ctx, TRN_TRACE_STATE) != (strong ? 1 : 3))
+      ok = 0;
+    snprintf(detail + strlen(detail), sizeof(detail) - strlen(detail),
+             "Emax %d: M=%lld T=%lld strong=%lld passed=%lld x=%lld W=%lld "
+             "state=%lld; ",
+             sum, (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_FLOOR),
+             (long long)trn_unit_acq_query(ctx, TRN_UNIT_ACQ_THRESHOLD),
+             (long long)trn_acq_candidate(ctx, 0, TRN_CAND_STRONG),
+             (long long)trn_acq_candidate(ctx, 0, TRN_CAND_PASSED),
+             (long long)trn_acq_candidate(ctx, 0, TRN_CAND_X_SUM),
+             (long long)trn_acq_candidate(ctx, 0, TRN_CAND_W_SUM),
+             (long long)trn_trace(ctx, TRN_TRACE_STATE));
+    trn_free(ctx);
+  }
+  check(ok, "acq_weak_candidate_untested", detail);
 }
 
 /* The ratio 274 / 512 of the rule, on two symbols of 1,000 and b where the
@@ -1270,12 +1564,12 @@ static void test_preamble_ratio(void) {
 
   w_i[2] = 1000;
   w_i[3] = 369;
-  low = trn_model_acq_preamble(w_i, w_q, 2, &x_low, &w_low);
+  low = trn_model_acq_preamble(w_i, w_q, 0, 0, 0, 2, &x_low, &w_low);
   w_i[3] = 370;
-  high = trn_model_acq_preamble(w_i, w_q, 2, &x_high, &w_high);
+  high = trn_model_acq_preamble(w_i, w_q, 0, 0, 0, 2, &x_high, &w_high);
   for (i = 2; i <= 10; i++) w_i[i] = 1000;
-  three = trn_model_acq_preamble(w_i, w_q, 3, &x_three, &w_three);
-  nine = trn_model_acq_preamble(w_i, w_q, 9, &x_nine, &w_nine);
+  three = trn_model_acq_preamble(w_i, w_q, 0, 0, 0, 3, &x_three, &w_three);
+  nine = trn_model_acq_preamble(w_i, w_q, 0, 0, 0, 9, &x_nine, &w_nine);
   snprintf(detail, sizeof(detail),
            "b=369: %d x=%lld W=%lld, b=370: %d x=%lld W=%lld, N=3: %d x=%lld "
            "W=%lld, N=9: %d x=%lld W=%lld",
@@ -1291,8 +1585,9 @@ static void test_preamble_ratio(void) {
 
 /* A W sum below 1,024 fails whatever the ratio: all-zero symbols, two
    symbols (22, 7) and (21, 7) with W = 1,023 and 2|Z| / W near 1, and
-   two symbols (16, 16) with W = 1,024, which pass. N = 1 still passes on
-   zero symbols. */
+   two symbols (16, 16) with W = 1,024, which pass. N = 1 fails on zero
+   quarter sums, and Zq = 16 fails against Wq = 1,024 (x of about 26
+   against 548). */
 static void test_preamble_floor(void) {
   int32_t w_i[17] = {0};
   int32_t w_q[17] = {0};
@@ -1308,27 +1603,28 @@ static void test_preamble_floor(void) {
   int at;
   char detail[320];
 
-  zero = trn_model_acq_preamble(w_i, w_q, 2, &x_zero, &w_zero);
-  single = trn_model_acq_preamble(w_i, w_q, 1, NULL, NULL);
+  zero = trn_model_acq_preamble(w_i, w_q, 0, 0, 0, 2, &x_zero, &w_zero);
+  single = trn_model_acq_preamble(w_i, w_q, 0, 0, 0, 1, NULL, NULL);
+  single += 2 * trn_model_acq_preamble(w_i, w_q, 16, 0, 1024, 1, NULL, NULL);
 
   /* Take W one below the floor, then at it */
   w_i[2] = 22;
   w_q[2] = 7;
   w_i[3] = 21;
   w_q[3] = 7;
-  below = trn_model_acq_preamble(w_i, w_q, 2, &x_below, &w_below);
+  below = trn_model_acq_preamble(w_i, w_q, 0, 0, 0, 2, &x_below, &w_below);
   w_i[2] = 16;
   w_q[2] = 16;
   w_i[3] = 16;
   w_q[3] = 16;
-  at = trn_model_acq_preamble(w_i, w_q, 2, &x_at, &w_at);
+  at = trn_model_acq_preamble(w_i, w_q, 0, 0, 0, 2, &x_at, &w_at);
   snprintf(detail, sizeof(detail),
            "W=0: %d x=%lld W=%lld, N=1: %d, W=1023: %d x=%lld W=%lld, "
            "W=1024: %d x=%lld W=%lld",
            zero, (long long)x_zero, (long long)w_zero, single, below,
            (long long)x_below, (long long)w_below, at, (long long)x_at,
            (long long)w_at);
-  check(!zero && w_zero == 0 && single && !below && w_below == 1023 &&
+  check(!zero && w_zero == 0 && single == 0 && !below && w_below == 1023 &&
             512 * x_below >= 274 * w_below && at && w_at == 1024,
         "acq_preamble_floor", detail);
 }
@@ -1383,9 +1679,9 @@ static void add_sts(frame *f, double start, int pulses, double amplitude) {
 
 /* An attempt armed in the STS of an earlier frame drops every candidate
    that the STS gives and receives the next frame, which starts 1,500
-   samples after the last STS pulse. With N = 1 the first candidate is taken,
-   and here the preamble check ends the attempt inside the STS at coherent
-   pass 2 with one symbol committed. */
+   samples after the last STS pulse. With N = 1 the first STS candidate is
+   strong and fails the quarter test. A later one on the STS can pass it,
+   and then the preamble check ends the attempt with one symbol committed. */
 static void test_sts_then_frame(int length, int s16, int symbols_field) {
   frame_cfg c;
   frame f;
@@ -1436,10 +1732,18 @@ static void test_sts_then_frame(int length, int s16, int symbols_field) {
            (long long)trn_trace(ctx, TRN_TRACE_RESTART_ORIGIN),
            (long long)(got - expect));
   if (symbols_field == 1)
-    check(r.done && (r.words[0] & 0xF) == 2 && candidates == 1 && last_pass &&
+    check(r.done && failed_first &&
+              trn_acq_candidate(ctx, 0, TRN_CAND_STRONG) &&
               trn_acq_candidate(ctx, 0, TRN_CAND_PEAK_INDEX) < 16 * pulses &&
-              trn_trace(ctx, TRN_TRACE_PASSES) == 3 &&
-              trn_trace(ctx, TRN_TRACE_COMMITS) == 1,
+              last_pass &&
+              (((r.words[0] & 0xF) == 0 &&
+                llabs((long long)(got - expect)) <= 64) ||
+               ((r.words[0] & 0xFF) == 0x32 &&
+                trn_acq_candidate(ctx, (int)candidates - 1,
+                                  TRN_CAND_STRONG) &&
+                trn_acq_candidate(ctx, (int)candidates - 1,
+                                  TRN_CAND_PEAK_INDEX) < 16 * pulses &&
+                trn_trace(ctx, TRN_TRACE_COMMITS) == 1)),
           name, detail);
   else
     check(r.done && (r.words[0] & 0xF) == 0 && failed_first && last_pass &&
@@ -1450,14 +1754,6 @@ static void test_sts_then_frame(int length, int s16, int symbols_field) {
   free(f.x_i);
   free(f.x_q);
   trn_free(ctx);
-}
-
-/* Latency from output t[N+1] on acq_mf_i to acq_detect, as listed in the
-   acquisition specification */
-static int detect_latency(int symbols, int lane) {
-  int cycles = symbols >= 9 ? 90 : (symbols >= 5 ? 69 : (symbols >= 3 ? 48 : 27));
-  if (symbols == 1) return 33;
-  return lane == 2 ? cycles : cycles - 1;
 }
 
 /* Run a clean frame at delay with the acquisition timeout given, and return
@@ -1487,7 +1783,8 @@ static int64_t race_run(int length, int s16, int symbols, double delay,
   free(f.x_q);
   trn_free(ctx);
   if (target < 0) return -1;
-  return target / 3 + 18 + detect_latency(symbols, (int)(target % 3));
+  return target / 3 + 18 +
+         trn_model_acq_detect_latency(symbols, (int)(target % 3));
 }
 
 /* The acquisition timeout of cycle 256 T wins against acq_detect in that
@@ -1615,7 +1912,7 @@ static void test_pac_unit(int impulse_tap) {
   trn_set_reg(ctx, 0x014, 16u | (8u << 16));
   trn_set_reg(ctx, 0x018, code);
   trn_unit_pac_arm(ctx);
-  trn_unit_pac_coh_start(ctx, origin);
+  trn_unit_pac_coh_start(ctx, origin, 1);
   trn_unit_pac_tag(ctx, tag, ratio);
 
   /* Drive passes of one impulse, scaled after the tag */
@@ -1673,7 +1970,7 @@ static void test_pac_peak_hold(void) {
   trn_set_reg(ctx, 0x014, 16u | (8u << 16));
   trn_unit_pac_arm(ctx);
   armed_peak = trn_unit_pac_query(ctx, TRN_UNIT_PEAK_TAP);
-  trn_unit_pac_coh_start(ctx, origin);
+  trn_unit_pac_coh_start(ctx, origin, 1);
 
   /* Drive an impulse at tap 40, outside the metric taps of P/4 */
   for (n = period; n < origin + (int64_t)passes * period; n++) {
@@ -1716,7 +2013,7 @@ static void preamble_check_run(const int *sign, int passes, int64_t tag_index,
 
   trn_set_reg(ctx, 0x014, 16u | (8u << 16));
   trn_unit_pac_arm(ctx);
-  trn_unit_pac_coh_start(ctx, origin);
+  trn_unit_pac_coh_start(ctx, origin, 1);
   if (tag_index >= 0) trn_unit_pac_tag(ctx, tag_index, ratio);
   for (n = period; n < origin + (int64_t)passes * period; n++) {
     int64_t pass = n < origin ? -1 : (n - origin) / period;
@@ -1887,7 +2184,7 @@ static void test_pac_level(void) {
   trn_set_reg(ctx, 0x014, 16u | (8u << 16));
   trn_set_reg(ctx, 0x018, code);
   trn_unit_pac_arm(ctx);
-  trn_unit_pac_coh_start(ctx, origin);
+  trn_unit_pac_coh_start(ctx, origin, 1);
   trn_unit_pac_tag(ctx, tag, ratio);
   for (n = period; n < origin + (int64_t)(preamble + 12) * period; n++) {
     int64_t pass = (n - origin) / period;
@@ -1958,7 +2255,7 @@ static void test_pac_level_no_tag(void) {
   trn_set_reg(ctx, 0x014, 16u | (8u << 16));
   trn_set_reg(ctx, 0x018, code);
   trn_unit_pac_arm(ctx);
-  trn_unit_pac_coh_start(ctx, origin);
+  trn_unit_pac_coh_start(ctx, origin, 1);
   for (n = period; n < origin + (int64_t)(preamble + 12) * period; n++) {
     int64_t pass = (n - origin) / period;
     int t = (int)((n - origin) % period);
@@ -2022,7 +2319,7 @@ static void test_pac_level_faint(void) {
   trn_set_reg(ctx, 0x014, 16u | (8u << 16));
   trn_set_reg(ctx, 0x018, code);
   trn_unit_pac_arm(ctx);
-  trn_unit_pac_coh_start(ctx, origin);
+  trn_unit_pac_coh_start(ctx, origin, 1);
   for (n = period; n < origin + (int64_t)(preamble + 12) * period; n++) {
     int64_t pass = (n - origin) / period;
     int t = (int)((n - origin) % period);
@@ -2082,7 +2379,7 @@ static int pac_false_sfd_run(int first, int second, int tag_first,
   trn_set_reg(ctx, 0x014, 16u | (8u << 16));
   trn_set_reg(ctx, 0x018, code);
   trn_unit_pac_arm(ctx);
-  trn_unit_pac_coh_start(ctx, origin);
+  trn_unit_pac_coh_start(ctx, origin, 1);
   if (tag_first) trn_unit_pac_tag(ctx, origin + (int64_t)(preamble + 8) * period, 16384);
   if (early_slip) trn_unit_pac_slip(ctx, origin + (int64_t)(preamble + 7) * period + 10, 0);
   for (n = period; n < origin + (int64_t)(preamble + 14) * period; n++) {
@@ -2387,7 +2684,7 @@ static void test_pac_peak_window(void) {
   trn_set_reg(ctx, 0x014, 32u | (8u << 16));
   trn_set_reg(ctx, 0x018, code);
   trn_unit_pac_arm(ctx);
-  trn_unit_pac_coh_start(ctx, origin);
+  trn_unit_pac_coh_start(ctx, origin, 1);
   for (n = period; n < origin + (int64_t)(preamble + 12) * period; n++) {
     int64_t pass = (n - origin) / period;
     int t = (int)((n - origin) % period);
@@ -2621,6 +2918,12 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 94)) test_two_restarts();
   if (selected(argc, argv, 102)) test_restart_gain();
   if (selected(argc, argv, 95)) test_single_symbol();
+  if (selected(argc, argv, 108)) test_quarter_products();
+  if (selected(argc, argv, 109)) test_candidate_replaced(107);
+  if (selected(argc, argv, 110)) test_candidate_replaced(73);
+  if (selected(argc, argv, 111)) test_candidate_near(106);
+  if (selected(argc, argv, 112)) test_candidate_near(74);
+  if (selected(argc, argv, 113)) test_weak_candidate();
   if (selected(argc, argv, 96)) test_pac_search_restart();
   if (selected(argc, argv, 97)) test_sts_then_frame(127, 0, 8);
   if (selected(argc, argv, 98)) test_sts_then_frame(31, 1, 8);

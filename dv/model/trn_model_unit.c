@@ -20,8 +20,8 @@ void trn_unit_pac_output(trn_ctx *ctx, int64_t index, int y_i, int y_q,
   trn_pac_mf(ctx, index, y_i, y_q, mag & 0xFFFFFu);
 }
 
-void trn_unit_pac_coh_start(trn_ctx *ctx, int64_t origin) {
-  trn_pac_coh_start(ctx, origin);
+void trn_unit_pac_coh_start(trn_ctx *ctx, int64_t origin, int strong) {
+  trn_pac_coh_start(ctx, origin, strong);
 }
 
 void trn_unit_pac_tag(trn_ctx *ctx, int64_t index, int ratio) {
