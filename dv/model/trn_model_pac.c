@@ -475,9 +475,10 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
     if (ctx->finished) return;
   }
 
-  /* Count the passes on one symbol that hold no preamble */
-  if (single && !erased && !level && !wait && !commit && !p->sfd_found &&
-      (d == -1 || magnitude <= c->sfd_plus / 4))
+  /* Count the passes on one symbol that hold no preamble, after a strong
+     detection only */
+  if (p->strong && single && !erased && !level && !wait && !commit &&
+      !p->sfd_found && (d == -1 || magnitude <= c->sfd_plus / 4))
     p->misses++;
 
   if (!p->sfd_found && (j == c->sfd_timeout || p->misses == 2)) {

@@ -2002,8 +2002,8 @@ static void test_pac_peak_hold(void) {
    tag_index on (none when tag_index is negative), and the run stops at the
    first outcome or after the passes given. */
 static void preamble_check_run(const int *sign, int passes, int64_t tag_index,
-                               int64_t *error, int64_t *pass_number,
-                               int64_t *symbols) {
+                               int strong, int64_t *error,
+                               int64_t *pass_number, int64_t *symbols) {
   trn_ctx *ctx = trn_new();
   int period = 128;
   int64_t origin = 5 * period + 32;
@@ -2013,7 +2013,7 @@ static void preamble_check_run(const int *sign, int passes, int64_t tag_index,
 
   trn_set_reg(ctx, 0x014, 16u | (8u << 16));
   trn_unit_pac_arm(ctx);
-  trn_unit_pac_coh_start(ctx, origin, 1);
+  trn_unit_pac_coh_start(ctx, origin, strong);
   if (tag_index >= 0) trn_unit_pac_tag(ctx, tag_index, ratio);
   for (n = period; n < origin + (int64_t)passes * period; n++) {
     int64_t pass = n < origin ? -1 : (n - origin) / period;
@@ -2038,30 +2038,38 @@ static void test_preamble_check(void) {
   static const int misses[8] = {1, -1, -1, 1, 1, 1, 1, 1};
   static const int second[8] = {1, -1, 1, 1, 1, -1, -1, 1};
   static const int preamble[8] = {1, 1, 1, 1, 1, 1, 1, 1};
-  int64_t error[4];
-  int64_t pass_number[4];
-  int64_t symbols[4];
-  char detail[400];
+  int64_t error[5];
+  int64_t pass_number[5];
+  int64_t symbols[5];
+  char detail[480];
 
-  preamble_check_run(misses, 8, -1, &error[0], &pass_number[0], &symbols[0]);
-  preamble_check_run(second, 8, -1, &error[1], &pass_number[1], &symbols[1]);
-  preamble_check_run(preamble, 8, -1, &error[2], &pass_number[2], &symbols[2]);
+  preamble_check_run(misses, 8, -1, 1, &error[0], &pass_number[0], &symbols[0]);
+  preamble_check_run(second, 8, -1, 1, &error[1], &pass_number[1], &symbols[1]);
+  preamble_check_run(preamble, 8, -1, 1, &error[2], &pass_number[2],
+                     &symbols[2]);
 
   /* Erase passes 1 and 2 with a tag inside pass 1 */
-  preamble_check_run(misses, 8, 5 * 128 + 32 + 128 + 10, &error[3],
+  preamble_check_run(misses, 8, 5 * 128 + 32 + 128 + 10, 1, &error[3],
                      &pass_number[3], &symbols[3]);
+
+  /* After a weak detection the two misses are no check, and passes 3 to 7
+     commit on the first symbol */
+  preamble_check_run(misses, 8, -1, 0, &error[4], &pass_number[4], &symbols[4]);
   snprintf(detail, sizeof(detail),
            "two misses: error %lld at pass %lld N %lld; commits from pass 2: "
            "error %lld pass %lld N %lld; preamble: error %lld pass %lld N %lld; "
-           "erased: error %lld pass %lld N %lld",
+           "erased: error %lld pass %lld N %lld; weak: error %lld pass %lld "
+           "N %lld",
            (long long)error[0], (long long)pass_number[0], (long long)symbols[0],
            (long long)error[1], (long long)pass_number[1], (long long)symbols[1],
            (long long)error[2], (long long)pass_number[2], (long long)symbols[2],
-           (long long)error[3], (long long)pass_number[3], (long long)symbols[3]);
+           (long long)error[3], (long long)pass_number[3], (long long)symbols[3],
+           (long long)error[4], (long long)pass_number[4], (long long)symbols[4]);
   check(error[0] == 2 && pass_number[0] == 2 && symbols[0] == 1 &&
             error[1] == 0 && pass_number[1] == 8 && symbols[1] >= 2 &&
             error[2] == 0 && pass_number[2] == 8 && symbols[2] == 8 &&
-            error[3] == 0 && pass_number[3] == 8 && symbols[3] >= 2,
+            error[3] == 0 && pass_number[3] == 8 && symbols[3] >= 2 &&
+            error[4] == 0 && pass_number[4] == 8 && symbols[4] == 6,
         "pac_preamble_check", detail);
 }
 
