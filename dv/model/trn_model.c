@@ -202,10 +202,14 @@ int trn_push(trn_ctx *ctx, int i0, int q0, int i1, int q1, int i2, int q2,
     trn_acq_sample(ctx, n, out_i, out_q);
     ctx->index++;
   }
-  /* Acquisition timeout, counted from the seq_start cycle */
+  /* Acquisition timeout, counted from the seq_start cycle and deferred
+     while a candidate is under test */
   if (!ctx->finished && ctx->state == TRN_ST_SEARCH && ctx->cfg.acq_timeout &&
-      ctx->cycle + TRN_ARM_LAT - 1 >= (int64_t)ctx->cfg.acq_timeout * 256)
-    trn_seq_finish(ctx, TRN_ERR_ACQ_TIMEOUT);
+      ctx->cycle + TRN_ARM_LAT - 1 >= (int64_t)ctx->cfg.acq_timeout * 256) {
+    int restart;
+    int testing = trn_acq_testing(ctx, ctx->cycle, &restart);
+    if (!testing || restart) trn_seq_finish(ctx, TRN_ERR_ACQ_TIMEOUT);
+  }
 
   /* Send the detection events after the timeout, which wins a tie */
   if (!ctx->finished) trn_acq_cycle(ctx, ctx->cycle);

@@ -1758,14 +1758,18 @@ static void test_sts_then_frame(int length, int s16, int symbols_field) {
 
 /* Run a clean frame at delay with the acquisition timeout given, and return
    the push cycle of its acq_detect from the first candidate (the pins lead
-   acq_mf_i by 18 cycles), or -1 without a candidate */
+   acq_mf_i by 18 cycles), or -1 without a candidate. levels gets acq_testing
+   in the cycle of the candidate, the cycle after it, the acq_detect cycle
+   and the cycle after that, where the candidate cycle follows the push of
+   the element that ends its pass by 18 + 10 + 4 cycles. */
 static int64_t race_run(int length, int s16, int symbols, double delay,
-                        unsigned timeout, run_result *r) {
+                        unsigned timeout, run_result *r, int *levels) {
   frame_cfg c;
   frame f;
   trn_ctx *ctx = trn_new();
   int period = 2 * length * (s16 ? 16 : 4);
   int64_t target = -1;
+  int64_t detect = -1;
 
   default_frame(&c, length, s16, 70u + (unsigned)length);
   c.delay = delay;
@@ -1776,28 +1780,39 @@ static int64_t race_run(int length, int s16, int symbols, double delay,
                               ((uint32_t)symbols << 16));
   trn_set_reg(ctx, 0x068, timeout);
   run_frame(ctx, &c, &f, 1000000, r, 16);
-  if (trn_trace(ctx, TRN_TRACE_CANDIDATES) > 0)
+  if (trn_trace(ctx, TRN_TRACE_CANDIDATES) > 0) {
+    int64_t found = trn_acq_candidate(ctx, 0, TRN_CAND_END_INDEX) / 3 + 32;
     target = trn_acq_candidate(ctx, 0, TRN_CAND_PEAK_INDEX) +
              (int64_t)(symbols + 1) * period;
+    detect = target / 3 + 18 +
+             trn_model_acq_detect_latency(symbols, (int)(target % 3));
+    if (levels) {
+      levels[0] = trn_acq_testing_at(ctx, found);
+      levels[1] = trn_acq_testing_at(ctx, found + 1);
+      levels[2] = trn_acq_testing_at(ctx, detect);
+      levels[3] = trn_acq_testing_at(ctx, detect + 1);
+    }
+  }
   free(f.x_i);
   free(f.x_q);
   trn_free(ctx);
-  if (target < 0) return -1;
-  return target / 3 + 18 +
-         trn_model_acq_detect_latency(symbols, (int)(target % 3));
+  return detect;
 }
 
-/* The acquisition timeout of cycle 256 T wins against acq_detect in that
-   cycle and loses against acq_detect one cycle earlier. The frame is moved
-   by whole cycles until its detection lands on the timeout cycle (push
-   256 T - 7, because the pins of push 0 are 7 cycles after seq_start). */
+/* An acquisition timeout that falls due in the acq_detect cycle 256 T is
+   deferred, because acq_testing is high in that cycle, and the detection
+   wins, as it does one cycle earlier. The frame is moved by whole cycles
+   until its detection lands on the cycle of the timeout (push 256 T - 7,
+   because the pins of push 0 are 7 cycles after seq_start). acq_testing
+   rises in the cycle after the candidate and falls after acq_detect. */
 static void test_detect_race(int length, int s16, int symbols,
                              double delay) {
   run_result tie;
   run_result early;
   char name[64];
-  char detail[320];
-  int64_t cycle = race_run(length, s16, symbols, delay, 0, &tie);
+  char detail[400];
+  int levels[4] = {-1, -1, -1, -1};
+  int64_t cycle = race_run(length, s16, symbols, delay, 0, &tie, NULL);
   int64_t tie_cycle = -1;
   int64_t early_cycle = -1;
   unsigned timeout = (unsigned)((cycle + 7) / 256 + 1);
@@ -1805,25 +1820,172 @@ static void test_detect_race(int length, int s16, int symbols,
 
   for (step = 0; step < 4 && cycle >= 0; step++) {
     delay += 3.0 * (double)(256 * (int64_t)timeout - 7 - cycle);
-    cycle = race_run(length, s16, symbols, delay, 0, &tie);
+    cycle = race_run(length, s16, symbols, delay, 0, &tie, NULL);
     if (cycle == 256 * (int64_t)timeout - 7) break;
   }
-  tie_cycle = race_run(length, s16, symbols, delay, timeout, &tie);
-  early_cycle = race_run(length, s16, symbols, delay - 3.0, timeout, &early);
+  tie_cycle = race_run(length, s16, symbols, delay, timeout, &tie, levels);
+  early_cycle = race_run(length, s16, symbols, delay - 3.0, timeout, &early,
+                         NULL);
   snprintf(name, sizeof(name), "acq_detect_timeout_race_L%d_N%d", length,
            symbols);
   snprintf(detail, sizeof(detail),
            "TIMEOUT %u (push %lld): detect at push %lld code %u state %u cfo "
-           "%06x, one cycle earlier at %lld code %u state %u cfo %06x",
+           "%06x, one cycle earlier at %lld code %u state %u cfo %06x, "
+           "acq_testing %d%d%d%d",
            timeout, (long long)(256 * (int64_t)timeout - 7),
            (long long)tie_cycle, tie.words[0] & 0xF, (tie.words[0] >> 4) & 0xF,
            tie.words[3] >> 8, (long long)early_cycle, early.words[0] & 0xF,
-           (early.words[0] >> 4) & 0xF, early.words[3] >> 8);
+           (early.words[0] >> 4) & 0xF, early.words[3] >> 8, levels[0],
+           levels[1], levels[2], levels[3]);
   check(tie_cycle == 256 * (int64_t)timeout - 7 && tie.done &&
-            (tie.words[0] & 0xFF) == 0x11 && (tie.words[3] >> 8) == 0 &&
+            (tie.words[0] & 0xF) == 0 && (tie.words[3] >> 8) != 0 &&
             early_cycle == tie_cycle - 1 && early.done &&
-            (early.words[0] & 0xF) == 0 && (early.words[3] >> 8) != 0,
+            (early.words[0] & 0xF) == 0 && (early.words[3] >> 8) != 0 &&
+            !levels[0] && levels[1] && levels[2] && !levels[3],
         name, detail);
+}
+
+/* Add count symbols of the code from sample start, symbol s with the sign
+   signs[s] (all +1 for NULL) */
+static void add_symbols(frame *f, const frame_cfg *c, double start, int count,
+                        double amplitude, const int *signs) {
+  int spread = c->s16 ? 16 : 4;
+  int s;
+  int j;
+  for (s = 0; s < count; s++) {
+    for (j = 0; j < c->length; j++) {
+      if (!c->code[j]) continue;
+      add_pulse(f, start + 2.0 * ((double)s * c->length + j) * spread,
+                amplitude * (signs ? signs[s] : 1) * c->code[j], 0.0);
+    }
+  }
+}
+
+/* Run an attempt of L = 31, S = 4 on symbols of random sign from sample 3000
+   and, when later is not zero, a preamble twice as strong from sample
+   3000 + later, and return the push of the outcome */
+static int64_t timeout_run(trn_ctx *ctx, int64_t later, unsigned timeout,
+                           run_result *r) {
+  frame_cfg c;
+  frame f;
+  int signs[40];
+  int period = 248;
+  int total = 3000 + 60 * period + 20000;
+  int s;
+  int n;
+
+  default_frame(&c, 31, 0, 90u);
+  c.noise = 1.0;
+  f.count = total;
+  f.x_i = (double *)calloc((size_t)total, sizeof(double));
+  f.x_q = (double *)calloc((size_t)total, sizeof(double));
+  for (s = 0; s < 40; s++) signs[s] = uniform() < 0.5 ? -1 : 1;
+  add_symbols(&f, &c, 3000.0, 40, 6.0, signs);
+  if (later) add_symbols(&f, &c, 3000.0 + (double)later, 40, 12.0, NULL);
+  for (n = 0; n < total; n++) {
+    f.x_i[n] += c.noise * normal();
+    f.x_q[n] += c.noise * normal();
+  }
+  program(ctx, &c);
+  trn_set_reg(ctx, 0x068, timeout);
+  run_frame(ctx, &c, &f, 1000000, r, 16);
+  free(f.x_i);
+  free(f.x_q);
+  return trn_trace(ctx, TRN_TRACE_SAMPLES) / 3 - 1;
+}
+
+/* Symbols of random sign give a strong candidate that fails. A timeout due
+   while it is under test is deferred to the cycle after it leaves test, one
+   cycle after its acq_detect cycle, which follows from its peak by the
+   latency of N = 8. */
+static void test_timeout_after_fail(void) {
+  trn_ctx *free_run = trn_new();
+  trn_ctx *ctx = trn_new();
+  run_result r;
+  char detail[400];
+  int64_t found;
+  int64_t target;
+  int64_t leave;
+  int64_t due;
+  int64_t push;
+  unsigned timeout;
+
+  timeout_run(free_run, 0, 0, &r);
+  found = trn_acq_candidate(free_run, 0, TRN_CAND_END_INDEX) / 3 + 32;
+  target = trn_acq_candidate(free_run, 0, TRN_CAND_PEAK_INDEX) + 9 * 248;
+  leave = target / 3 + 18 +
+          trn_model_acq_detect_latency(8, (int)(target % 3)) + 1;
+  timeout = (unsigned)((found + 2 + 7 + 255) / 256);
+  due = 256 * (int64_t)timeout - 7;
+  push = timeout_run(ctx, 0, timeout, &r);
+  snprintf(detail, sizeof(detail),
+           "candidate %s %s, cycles %lld to %lld (%lld), second found %lld, "
+           "TIMEOUT %u due %lld, outcome %02x at push %lld",
+           trn_acq_candidate(free_run, 0, TRN_CAND_STRONG) ? "strong" : "weak",
+           trn_acq_candidate(free_run, 0, TRN_CAND_PASSED) ? "passed" : "failed",
+           (long long)found,
+           (long long)trn_acq_candidate(free_run, 0, TRN_CAND_LEAVE_CYCLE),
+           (long long)leave,
+           (long long)trn_acq_candidate(free_run, 1, TRN_CAND_FOUND_CYCLE),
+           timeout, (long long)due, r.words[0] & 0xFF, (long long)push);
+  check(trn_acq_candidate(free_run, 0, TRN_CAND_STRONG) &&
+            !trn_acq_candidate(free_run, 0, TRN_CAND_PASSED) &&
+            !trn_acq_candidate(free_run, 0, TRN_CAND_REPLACED) &&
+            trn_acq_candidate(free_run, 0, TRN_CAND_LEAVE_CYCLE) == leave &&
+            due > found + 1 && due <= leave && r.done &&
+            (r.words[0] & 0xFF) == 0x11 && push == leave + 1,
+        "acq_timeout_after_failed_test", detail);
+  trn_free(free_run);
+  trn_free(ctx);
+}
+
+/* A stronger preamble that starts half a pass off the symbols of random
+   sign, six symbols later, replaces their candidate while it is under test
+   and is the detection. A timeout due while the first candidate is under
+   test ends the attempt in the cycle of acq_srch_restart of the second,
+   one cycle after it is found. */
+static void test_timeout_replaced(void) {
+  trn_ctx *free_run = trn_new();
+  trn_ctx *ctx = trn_new();
+  run_result r;
+  run_result free_result;
+  char detail[400];
+  int64_t later = 6 * 248 + 124;
+  int64_t first;
+  int64_t second;
+  int64_t due;
+  int64_t push;
+  unsigned timeout;
+
+  timeout_run(free_run, later, 0, &free_result);
+  first = trn_acq_candidate(free_run, 0, TRN_CAND_END_INDEX) / 3 + 32;
+  second = trn_acq_candidate(free_run, 1, TRN_CAND_END_INDEX) / 3 + 32;
+  timeout = (unsigned)((first + 2 + 7 + 255) / 256);
+  due = 256 * (int64_t)timeout - 7;
+  push = timeout_run(ctx, later, timeout, &r);
+  snprintf(detail, sizeof(detail),
+           "candidates %lld, first replaced %lld found %lld leaves %lld, "
+           "second found %lld passed %lld, free run %02x, TIMEOUT %u due %lld, "
+           "outcome %02x at push %lld",
+           (long long)trn_trace(free_run, TRN_TRACE_CANDIDATES),
+           (long long)trn_acq_candidate(free_run, 0, TRN_CAND_REPLACED),
+           (long long)first,
+           (long long)trn_acq_candidate(free_run, 0, TRN_CAND_LEAVE_CYCLE),
+           (long long)second,
+           (long long)trn_acq_candidate(free_run, 1, TRN_CAND_PASSED),
+           free_result.words[0] & 0xFF, timeout, (long long)due,
+           r.words[0] & 0xFF, (long long)push);
+  check(trn_trace(free_run, TRN_TRACE_CANDIDATES) == 2 &&
+            trn_acq_candidate(free_run, 0, TRN_CAND_REPLACED) &&
+            trn_acq_candidate(free_run, 0, TRN_CAND_LEAVE_CYCLE) == second &&
+            trn_acq_candidate(free_run, 1, TRN_CAND_PASSED) &&
+            trn_trace(free_run, TRN_TRACE_PEAK_INDEX) ==
+                trn_acq_candidate(free_run, 1, TRN_CAND_PEAK_INDEX) &&
+            due > first + 1 && due <= second && r.done &&
+            (r.words[0] & 0xFF) == 0x11 && push == second + 1,
+        "acq_timeout_at_replacement", detail);
+  trn_free(free_run);
+  trn_free(ctx);
 }
 
 /* Timing of a batch of frames */
@@ -2944,6 +3106,8 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 105)) test_detect_race(31, 0, 8, 3000.0);
   if (selected(argc, argv, 106)) test_detect_race(63, 0, 2, 2001.0);
   if (selected(argc, argv, 107)) test_detect_race(31, 1, 1, 1502.0);
+  if (selected(argc, argv, 114)) test_timeout_after_fail();
+  if (selected(argc, argv, 115)) test_timeout_replaced();
   printf("model self-test: level and drift\n");
   if (selected(argc, argv, 41)) test_pac_level();
   if (selected(argc, argv, 42)) test_pac_peak_window();
