@@ -664,7 +664,6 @@ void trn_acq_cfo_event(trn_ctx *ctx) {
   ctx->trace[TRN_TRACE_COH_ORIGIN] = a->coh_origin;
 
   trn_fe_nco_load(ctx, a->nco_index, a->cfo_freq);
-  trn_sts_coh_start(ctx);
   trn_pac_coh_start(ctx, a->coh_origin, a->strong);
   trn_seq_cfo_done(ctx);
 }

@@ -450,7 +450,6 @@ typedef struct {
 
   int mid_valid;
   int64_t mid_index;
-  int coh_seen;
   int origin_valid;
   int drift_count;
   int drift_ref;
@@ -660,7 +659,6 @@ void trn_sts_drift(trn_ctx *ctx, int64_t index, int frac);
 void trn_sts_arm(trn_ctx *ctx);
 void trn_sts_sample(trn_ctx *ctx, int64_t n, int y_i, int y_q);
 void trn_sts_slip(trn_ctx *ctx, int64_t index, int late);
-void trn_sts_coh_start(trn_ctx *ctx);
 void trn_sts_sfd(trn_ctx *ctx, int64_t sfd_index, int peak_tap,
                  int slip_pending);
 void trn_sts_commit(trn_ctx *ctx);

@@ -476,6 +476,60 @@ static void test_false_sfd(void) {
         "false_sfd", detail);
 }
 
+/* The key and counter are spent at the SFD. An attempt that reaches
+   coherent start and ends in the SFD timeout leaves the set fresh for the
+   next arm, while one that declares a false SFD spends it. */
+static void test_key_at_sfd(void) {
+  frame_cfg c;
+  frame f;
+  run_result r;
+  trn_ctx *timeout_ctx = trn_new();
+  trn_ctx *false_ctx = trn_new();
+  char detail[300];
+  int64_t fresh[2];
+  int64_t stale[2];
+  unsigned words[2];
+
+  default_frame(&c, 63, 0, 11u);
+  c.symbols = 60;
+  memset(c.sfd, 0, sizeof(c.sfd));
+  c.sfd[0] = 1;
+  c.sfd[1] = 1;
+  make_frame(&c, &f, (int)c.delay + (c.symbols + 16) * 504 + 60000);
+  program(timeout_ctx, &c);
+  trn_set_reg(timeout_ctx, 0x070, 0x1000u | 30u);
+  run_frame(timeout_ctx, &c, &f, 7777, &r, 16);
+  words[0] = r.words[0] & 0xFF;
+  fresh[0] = trn_sts_query(timeout_ctx, TRN_STS_FRESH);
+  trn_arm(timeout_ctx, 0);
+  stale[0] = trn_sts_query(timeout_ctx, TRN_STS_STALE);
+  free(f.x_i);
+  free(f.x_q);
+
+  default_frame(&c, 63, 0, 12u);
+  c.tail_symbols = 4;
+  make_frame(&c, &f, (int)c.delay + (c.symbols + 20) * 504 + 60000);
+  program(false_ctx, &c);
+  run_frame(false_ctx, &c, &f, 7777, &r, 16);
+  words[1] = r.words[0] & 0xFF;
+  fresh[1] = trn_sts_query(false_ctx, TRN_STS_FRESH);
+  trn_arm(false_ctx, 0);
+  stale[1] = trn_sts_query(false_ctx, TRN_STS_STALE);
+  free(f.x_i);
+  free(f.x_q);
+
+  snprintf(detail, sizeof(detail),
+           "SFD timeout: outcome %02x fresh %lld next stale %lld; false SFD: "
+           "outcome %02x fresh %lld next stale %lld",
+           words[0], (long long)fresh[0], (long long)stale[0], words[1],
+           (long long)fresh[1], (long long)stale[1]);
+  check(words[0] == 0x32 && fresh[0] == 1 && stale[0] == 0 &&
+            words[1] == 0x43 && fresh[1] == 0 && stale[1] == 1,
+        "sts_key_spent_at_sfd", detail);
+  trn_free(timeout_ctx);
+  trn_free(false_ctx);
+}
+
 /* Abort during search reports the search state */
 static void test_abort(void) {
   frame_cfg c;
@@ -3064,6 +3118,7 @@ int main(int argc, char **argv) {
   printf("model self-test: errors and abort\n");
   if (selected(argc, argv, 10)) test_sfd_timeout();
   if (selected(argc, argv, 11)) test_false_sfd();
+  if (selected(argc, argv, 116)) test_key_at_sfd();
   if (selected(argc, argv, 12)) test_abort();
   printf("model self-test: channel, drift and AGC\n");
   if (selected(argc, argv, 13)) test_drift(40.0);

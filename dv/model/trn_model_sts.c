@@ -192,7 +192,6 @@ void trn_sts_arm(trn_ctx *ctx) {
   w->track_count = 0;
   w->mid_valid = 0;
   w->mid_index = 0;
-  w->coh_seen = 0;
   w->origin_valid = 0;
   w->origin = 0;
   w->pnr_min = (int)trn_field(r[TRN_REG_STS_LIMITS >> 2], 0, 16);
@@ -207,14 +206,6 @@ void trn_sts_arm(trn_ctx *ctx) {
 void trn_sts_commit(trn_ctx *ctx) {
   ctx->sts_fresh = 1;
   ctx->sts_commit_since_arm = 1;
-}
-
-/* Use up the key and counter at the first coherent start */
-void trn_sts_coh_start(trn_ctx *ctx) {
-  trn_sts_state *w = &ctx->sts;
-  if (!w->running || w->coh_seen || ctx->cir_held) return;
-  w->coh_seen = 1;
-  if (!ctx->sts_commit_since_arm) ctx->sts_fresh = 0;
 }
 
 void trn_sts_slip(trn_ctx *ctx, int64_t index, int late) {
@@ -351,6 +342,9 @@ void trn_sts_sfd(trn_ctx *ctx, int64_t sfd_index, int peak_tap,
   int64_t n;
   if (!w->running || w->placed) return;
   w->placed = 1;
+
+  /* Spend the key and counter at the SFD */
+  if (!ctx->sts_commit_since_arm) ctx->sts_fresh = 0;
   w->sfd_index = sfd_index;
   w->reference = sfd_index + peak_tap + slip_pending + 2 * w->spread + 1024;
   memset(w->tap_i, 0, sizeof(w->tap_i));
