@@ -138,12 +138,13 @@ void trn_pac_drift(trn_ctx *ctx, int64_t index, int frac) {
   p->drift_event_frac = frac;
 }
 
-void trn_pac_coh_start(trn_ctx *ctx, int64_t origin) {
+void trn_pac_coh_start(trn_ctx *ctx, int64_t origin, int strong) {
   trn_pac_state *p = &ctx->pac;
   int period = ctx->cfg.period;
   if (p->mode != TRN_PAC_SEARCH || ctx->cir_held) return;
   trn_fe_coh_start(ctx, origin);
   p->mode = TRN_PAC_WAIT;
+  p->strong = strong;
   p->origin = origin;
   p->pass_start = origin;
   p->pass_boundary = origin - period;
@@ -474,9 +475,10 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
     if (ctx->finished) return;
   }
 
-  /* Count the passes on one symbol that hold no preamble */
-  if (single && !erased && !level && !wait && !commit && !p->sfd_found &&
-      (d == -1 || magnitude <= c->sfd_plus / 4))
+  /* Count the passes on one symbol that hold no preamble, after a strong
+     detection only */
+  if (p->strong && single && !erased && !level && !wait && !commit &&
+      !p->sfd_found && (d == -1 || magnitude <= c->sfd_plus / 4))
     p->misses++;
 
   if (!p->sfd_found && (j == c->sfd_timeout || p->misses == 2)) {
