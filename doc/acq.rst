@@ -383,7 +383,7 @@ This is ``z[t[i]+4] >>> 2`` of the pulse filter, and ``|w|`` is at most 16,256. 
 
 The lags are ``D`` = 1, 2, 4 and 8, and a lag is used when ``D <= N - 1``. ``D*`` is the largest lag used (1 for ``N`` = 2, 2 for ``N`` = 3 and 4, 4 for ``N`` = 5 to 8, 8 for ``N`` = 9 to 15). Every sum is exact. ``Zq`` has 32-bit signed components and each ``Z[D]`` 34-bit signed components, which hold the largest possible sums. The product of ``u`` with the conjugate of ``v`` is ``(uI*vI + uQ*vQ) + j*(uQ*vI - uI*vQ)``.
 
-The symbol products take the pulse-filtered output because a single output of the code filter holds only part of the pulse energy. It loses 2.77 dB against a filter matched to the whole pulse on average over the sample phase, where the (1, 2, 1) filter loses 0.37 dB (see Pulse filter and magnitude). The quarter sums stay unfiltered, because they are used only with ``N = 1``.
+The symbol products take the pulse-filtered output because a single output of the code filter holds only part of the pulse energy. It loses 2.77 dB against a filter matched to the whole pulse on average over the sample phase, where the (1, 2, 1) filter loses 0.37 dB (see Pulse filter and magnitude). The quarter sums stay unfiltered. They enter the preamble test for ``N`` up to 4 and the frequency word only for ``N = 1``.
 
 Angles
 ~~~~~~
@@ -432,7 +432,7 @@ The constants are ``a[i] = round(2^16 * atan(2^-i) / (2*pi))``:
      - 1
      - 1
 
-``theta_q`` is the angle of ``Zq`` and ``theta[D]`` the angle of ``Z[D]``. The unit runs them one after the other on the same CORDIC: ``theta_q`` only when ``N = 1``, otherwise ``theta[1]``, ``theta[2]``, ``theta[4]`` and ``theta[8]`` as far as ``D*``.
+``theta_q`` is the angle of ``Zq`` and ``theta[D]`` the angle of ``Z[D]``. The unit runs them one after the other on the same CORDIC: ``theta_q`` alone when ``N = 1``, otherwise ``theta[1]``, ``theta[2]``, ``theta[4]`` and ``theta[8]`` as far as ``D*``. When ``N`` is 2 to 4, ``Zq`` follows the last lag, and only its ``x`` is used (see Preamble test).
 
 Frequency word
 ~~~~~~~~~~~~~~

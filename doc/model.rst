@@ -3,21 +3,55 @@ Reference model
 
 The reference model in ``dv/model`` is a bit-exact C model of one receive attempt. It takes the register image and the ADC samples on the pins from the first sample of the attempt on, and it produces the 16-word report, the committed preamble CIR and the STS CIR that the block gives for the same input. It is written from the unit specifications alone and never from the RTL, so that the testbench can use it as the expected value for every frame.
 
-The model runs sample by sample in sample-index order. Each sample passes the front end (DC removal, digital gain, NCO and rotation CORDIC, AGC windows, drift accumulator), the matched filter, the accumulator (search sums, coherent passes, symbol metric, SFD detector) and, once the CIR is final, the first-path search. The derotated samples also enter the STS window. Events between units (NCO load, tracking updates, AGC freeze, gain tags, slips) are applied at their own sample index, as the specifications define them, so the model needs no pipeline latencies apart from the detection latency below. All state lives in a context, so you can run several instances side by side.
+The model runs sample by sample in sample-index order. Each sample passes the front end (DC removal, digital gain, NCO and rotation CORDIC, AGC windows, drift accumulator), the matched filter, the accumulator (search sums, coherent passes, symbol metric, SFD detector) and, once the CIR is final, the first-path search. The derotated samples also enter the STS window. Events between units (NCO load, tracking updates, AGC freeze, gain tags, slips) are applied at their own sample index, as the specifications define them, so the model needs no pipeline latencies apart from the candidate cycles below. All state lives in a context, so you can run several instances side by side.
 
 Acquisition
 -----------
 
-The search detector takes the search sums of the accumulator in index order and applies the threshold, floor, clip and confirmation rules of the acquisition specification. A confirmed crossing is a candidate. The model then captures the carrier outputs ``t[2]`` to ``t[N+1]`` and runs the preamble test of that specification on them, with its ratio ``TRN_ACQ_PRE_RATIO`` and its lower limit on the sum of ``W[D]``. A candidate that fails restarts the search at the first pass start at or after ``t[N+1] + TRN_NCO_LEAD``, and the accumulator model starts a search pass 0 there. A candidate that passes is the detection. The carrier word, the NCO load index and the coherent origin are computed at once, but the events that follow are held for the cycle in which the block sends them.
+The search detector takes the search sums of the accumulator in index order and applies the threshold, floor, clip and confirmation rules of the acquisition specification. A confirmed crossing gives a candidate when no candidate is under test, or when its position is more than ``TRN_ACQ_SPAN`` (16) positions from that of the candidate under test, modulo ``P``. The far candidate then replaces the one under test, which is dropped without a result. A near crossing is left alone and keeps its confirmation count, so once the test has failed, the next pass end with ``C >= CONFIRM + 1`` gives a candidate. At every candidate the search restarts at ``idx[e] + 1 + ceil(256/P)*P``, where ``e`` is the element that ends the candidate pass, and the accumulator model starts a search pass 0 there.
 
-That cycle is the only pipeline latency in the model, and it is needed because the sequencer races ``acq_detect`` against its acquisition timeout. Sample ``t[N+1]`` is on the pins in push ``t[N+1] / 3`` (rounded down) and reaches ``acq_mf_i`` 18 cycles later, through the front end and the matched filter. ``acq_detect`` follows after the latency given in Latency and margins of the acquisition specification, which depends on ``N`` and on the lane of ``t[N+1]``. The lane is ``t[N+1]`` modulo 3, because the first sample of an attempt is in lane 0. In the push of ``acq_detect`` the model first applies the acquisition timeout and then the detection, so a timeout in the same cycle wins and the attempt ends in ``SEARCH`` with the carrier word of report word 3 zero. Otherwise the state moves to ``CFO``, and in the next push ``acq_cfo_done`` moves it to ``ACCUM`` and applies the NCO load, the coherent start of the accumulator and the coherent start of the sequence unit. Push ``c`` is cycle ``c + 7`` of the sequencer counter, so a timeout value ``T`` ends the attempt in push ``256*T - 7`` if the state is still ``SEARCH``.
+A candidate is strong when the largest sum of its pass is at least ``TRN_ACQ_STRONG`` (4) times the floor of that pass. While the restarted search goes on, the model captures the carrier outputs ``t[2]`` to ``t[N+1]`` and their quarter sums. A weak candidate passes without a test. A strong one must pass the preamble test of the acquisition specification, with its ratio ``TRN_ACQ_PRE_RATIO`` and its lower limit on ``W``. The test takes the quarter products alone for ``N = 1``, adds them to the symbol products for ``N`` of 2 to 4, and leaves them out from ``N = 5`` on. A candidate that passes is the detection. The carrier word, the NCO load index and the coherent origin are computed at once, but the result of the test, pass or fail, is held for the cycle in which the block gives it, because a far candidate found before that cycle still replaces the one under test.
 
-Every candidate of an attempt is kept in a log with its end and peak index, its pass number, the sums ``x`` and ``W`` of the test, the result, the index at which the test was decided and the origin of the restart or of coherent accumulation. ``trn_acq_candidate(ctx, k, item)`` returns entry ``k``, with the items ``TRN_CAND_*`` of ``trn_model.h``. Only the first 64 candidates are kept, while trace item 16 counts them all.
+The model follows the candidates cycle by cycle because the sequencer reads ``acq_testing`` and ``acq_srch_restart`` for its acquisition timeout and races ``acq_detect`` against it. Output ``n`` is on ``acq_mf_i`` and ``acq_mag`` in push ``n / 3`` (rounded down) plus 18, after the front end and the matched filter. A candidate is found 14 cycles after the element that ends its pass is on ``acq_mag``, and ``acq_srch_restart`` follows in the next cycle, which is the first cycle of the test. ``acq_detect`` follows output ``t[N+1]`` after the latency given in Latency and margins of the acquisition specification, which depends on ``N`` and on the lane of ``t[N+1]``. The lane is ``t[N+1]`` modulo 3, because the first sample of an attempt is in lane 0. A candidate that passes is under test up to its ``acq_detect`` cycle, one that fails up to the cycle after it, and one that is replaced up to the cycle in which the new candidate is found. A candidate found in or after the ``acq_detect`` cycle of one that passed is ignored, because the detection has been made.
+
+Push ``c`` is cycle ``c + 7`` of the sequencer counter, so a timeout value ``T`` falls due in push ``256*T - 7``. The model ends the attempt with ``TRN_ERR_ACQ_TIMEOUT`` in the first push from then on in which the state is still ``SEARCH`` and either no candidate is under test or ``acq_srch_restart`` is sent. It applies the timeout before the detection events of the same push, but ``acq_testing`` is high in the ``acq_detect`` cycle, so a timeout that falls due there waits and the detection wins. At ``acq_detect`` the state moves to ``CFO``, and in the next push ``acq_cfo_done`` moves it to ``ACCUM`` and applies the NCO load and the coherent start of the accumulator, with the strength of the candidate as ``acq_coh_strong``.
+
+Every candidate of an attempt is kept in a log. ``trn_acq_candidate(ctx, k, item)`` returns entry ``k``. Only the first 64 candidates are kept, while trace item 16 counts them all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - ``TRN_CAND_END_INDEX`` (0)
+     - Index of the element that ends the candidate pass
+   * - ``TRN_CAND_PEAK_INDEX`` (1)
+     - Peak index ``n_pk``
+   * - ``TRN_CAND_PASS_NUMBER`` (2)
+     - Number of the candidate pass, as the threshold rules count it
+   * - ``TRN_CAND_X_SUM`` (3), ``TRN_CAND_W_SUM`` (4)
+     - Sums ``X`` and ``W`` of the test, zero when no test was made
+   * - ``TRN_CAND_PASSED`` (5)
+     - 1 when the candidate passed and was not replaced afterwards
+   * - ``TRN_CAND_EVENT_INDEX`` (6)
+     - Index of the output that decided the candidate, zero for one replaced before that
+   * - ``TRN_CAND_ORIGIN`` (7)
+     - Origin of the search restart at the candidate
+   * - ``TRN_CAND_STRONG`` (8)
+     - 1 for a strong candidate
+   * - ``TRN_CAND_REPLACED`` (9)
+     - 1 when a far candidate replaced it
+   * - ``TRN_CAND_FOUND_CYCLE`` (10)
+     - Push in which the candidate was found
+   * - ``TRN_CAND_LEAVE_CYCLE`` (11)
+     - Last push under test, or -1 when the attempt ended before the candidate was decided
+
+``trn_acq_testing_at(ctx, c)`` gives ``acq_testing`` in push ``c`` from this log. It is high after the found push up to the leave push of a candidate.
 
 Preamble check
 --------------
 
-The accumulator model ends an attempt with ``TRN_ERR_SFD_TIMEOUT`` at the end of the second miss, as the SFD detection section of the accumulator specification defines it. A miss is a coherent pass that starts with one committed symbol, is not erased, is neither a level pass nor a wait pass, does not commit and does not declare the SFD. Once two symbols are committed no pass is a miss. The outcome is reported at the end of the pass, with the boundary slip of the next pass counted as for the ``TIMEOUT`` rule.
+After a strong detection, the accumulator model ends an attempt with ``TRN_ERR_SFD_TIMEOUT`` at the end of the second miss, as the SFD detection section of the accumulator specification defines it. A miss is a coherent pass that starts with one committed symbol, is not erased, is neither a level pass nor a wait pass, does not commit, does not declare the SFD, and has ``d = -1`` or ``|r| <= PLUS/4``. Once two symbols are committed no pass is a miss. After a weak detection no pass is a miss. The outcome is reported at the end of the pass, with the boundary slip of the next pass counted as for the ``TIMEOUT`` rule.
 
 STS window
 ----------
@@ -101,6 +135,8 @@ The DPI functions work on one default context, created on first use. A new conte
      - Internal result ``item`` of the last attempt, as ``trn_trace`` below
    * - ``trn_model_acq_candidate(number, item)``
      - Entry ``number`` of the candidate log of the last attempt, as ``trn_acq_candidate`` above
+   * - ``trn_model_acq_testing(cycle)``
+     - ``acq_testing`` in push ``cycle`` of the last attempt, as ``trn_acq_testing_at`` above
    * - ``trn_model_packet_words()``, ``trn_model_packet_word(k)``, ``trn_model_packet_keep(k)``
      - Length of the packet of the last attempt in words, word ``k`` of it (report words first, then the payload words) and the ``m_axis_tkeep`` of word ``k``
    * - ``trn_model_pld_query(item)``
@@ -129,7 +165,7 @@ The shared library gives the same calls on an explicit context: ``trn_new``, ``t
 
 ``trn_pld_query(ctx, item)`` returns the payload results listed in ``trn_model.h``: enabled, the length octet and its flag, the octets decoded, the received and computed CRC, done and error, the fingers and their first tap, the soft-bit shift, the coded bits and steps made, the tracking events sent, the sample of the last step, the value of ``PLD_STATUS`` and the slips counted. ``trn_pld_soft(ctx, i)`` returns the soft value of coded bit ``i``, and ``trn_packet_words``, ``trn_packet_word`` and ``trn_packet_keep`` give the packet.
 
-``trn_trace(ctx, item)`` returns internal results of the last attempt (detection and peak index, carrier word, NCO load index, coherent origin, SFD index, passes, commits and others, listed in ``trn_model.h``). Item 16 is the number of candidates of the attempt and item 17 the origin of the last search restart (0 when there was none). The detection items (2, 3 and 12) are set at ``acq_detect`` and the carrier items (4, 5 and 6) at ``acq_cfo_done``, so they stay zero when the timeout wins. Setting the environment variable ``TRN_MODEL_DEBUG`` makes the model print on standard error one line per search pass (pass and its number, a blocked decision, largest sum, its position and index, and the threshold), one when a candidate is confirmed, one when its preamble test is decided (peak, ``x``, ``W``, the result and the origin), one with the carrier word and the load and origin indices at ``acq_cfo_done``, and one per coherent pass.
+``trn_trace(ctx, item)`` returns internal results of the last attempt (detection and peak index, carrier word, NCO load index, coherent origin, SFD index, passes, commits and others, listed in ``trn_model.h``). Item 16 is the number of candidates of the attempt and item 17 the origin of the last search restart (0 when there was none). The detection items (2, 3 and 12) are set at ``acq_detect`` and the carrier items (4, 5 and 6) at ``acq_cfo_done``, so they stay zero when the timeout wins. Setting the environment variable ``TRN_MODEL_DEBUG`` makes the model print on standard error one line per search pass (pass and its number, a blocked decision, largest sum, its position and index, and the threshold), one when a candidate is found, with its strength, one when it passes, fails or is replaced (peak, strength, ``x``, ``W``, the found and leave pushes and the restart origin), one with the carrier word, the load and origin indices and the strength at ``acq_cfo_done``, and one per coherent pass.
 
 Unit functions
 --------------
@@ -157,6 +193,10 @@ The matched filter and the CIR RAM pipeline testbenches can use these functions 
      - Sample whose NCO phase the front end captures for a middle-pulse request, moved by the slips from ``request - 2048`` on
    * - ``trn_model_acq_pulse(before, centre, after)``, ``trn_model_acq_lag_freq(w_i, w_q, N, recip)``
      - Pulse-filtered output ``w`` of a carrier capture, and the residual frequency word ``f`` from ``w[2]`` to ``w[N+1]`` for ``N`` of 2 or more
+   * - ``trn_model_acq_preamble(w_i, w_q, zq_i, zq_q, wq, N, &x, &w)``
+     - Preamble test of a strong candidate on ``w[2]`` to ``w[N+1]``, the quarter sum ``Zq`` and its energy ``Wq``, which count only for ``N`` up to 4. It returns 1 when the candidate passes and gives the sums ``X`` and ``W`` that it compares
+   * - ``trn_model_acq_detect_latency(N, lane)``
+     - Cycles from output ``t[N+1]`` on ``acq_mf_i`` to ``acq_detect``, for ``t[N+1]`` in the lane given
    * - ``trn_model_thr_factor(k, n)``
      - Threshold factor ``H(k, n)`` of the search detector, with ``k`` of 0 read as 1 and passes from 63 on read as 63
    * - ``trn_model_aes128(key, in, out)``, ``trn_model_aes128_expand(key, round_keys)``, ``trn_model_aes_sbox(x)``
@@ -172,9 +212,9 @@ The matched filter and the CIR RAM pipeline testbenches can use these functions 
 
 The ``trn_unit_sts_*`` calls run the sequence unit alone: ``trn_unit_sts_arm`` latches the register image, and ``trn_unit_sts_sample``, ``trn_unit_sts_slip`` and ``trn_unit_sts_sfd`` deliver the derotated samples, the slips and the SFD event (``s``, ``q``, ``d``). Tracking events are kept in the context and not sent to a front end.
 
-The ``trn_unit_pac_*`` calls run the accumulator alone on a context. ``trn_unit_pac_arm`` latches the register image and starts search, ``trn_unit_pac_output`` feeds one matched filter output with its index relative to ``seq_arm_index`` and its time base, and ``trn_unit_pac_coh_start``, ``trn_unit_pac_tag``, ``trn_unit_pac_slip`` and ``trn_unit_pac_srch_restart`` (a search pass 0 at the given output) deliver the events of the other units. ``trn_unit_pac_query`` returns the last search sum, the SFD index and time, the done and error results, peak tap, symbols, slips, the last tracking vector and the freeze index, and ``trn_unit_pac_tap`` returns a committed tap.
+The ``trn_unit_pac_*`` calls run the accumulator alone on a context. ``trn_unit_pac_arm`` latches the register image and starts search, ``trn_unit_pac_output`` feeds one matched filter output with its index relative to ``seq_arm_index`` and its time base, and ``trn_unit_pac_coh_start`` (origin and strong flag), ``trn_unit_pac_tag``, ``trn_unit_pac_slip`` and ``trn_unit_pac_srch_restart`` (a search pass 0 at the given output) deliver the events of the other units. ``trn_unit_pac_query`` returns the last search sum, the SFD index and time, the done and error results, peak tap, symbols, slips, the last tracking vector and the freeze index, and ``trn_unit_pac_tap`` returns a committed tap.
 
-The ``trn_unit_acq_*`` calls run the search detector alone on returned sums. After ``trn_arm``, ``trn_unit_acq_sum(ctx, index, position, sum)`` takes one returned sum with its matched filter index and position and returns 1 once a candidate is confirmed or the attempt has detected. ``trn_unit_acq_output(ctx, index, y_i, y_q, quarter_i, quarter_q)`` delivers one matched filter output with its four quarter sums (either may be ``NULL`` for zeros), from which the model takes the carrier captures of the candidate. The output that completes ``w[N+1]`` decides the preamble test, and a detection sends its events at once, because a unit testbench has no cycles to race against. ``trn_unit_acq_tag(ctx, index, ratio)`` delivers a gain tag of the front end. ``trn_unit_acq_query`` returns the completed passes, the floor ``M`` and the threshold ``T`` of the last completed pass, the confirmation count, the detection flag, the peak index and the number of the current pass as the threshold rules count it.
+The ``trn_unit_acq_*`` calls run the search detector alone on returned sums. After ``trn_arm``, ``trn_unit_acq_sum(ctx, index, position, sum)`` takes one returned sum with its matched filter index and position and returns 1 while a candidate is in its carrier estimate and once the attempt has detected. ``trn_unit_acq_output(ctx, index, y_i, y_q, quarter_i, quarter_q)`` delivers one matched filter output with its four quarter sums (either may be ``NULL`` for zeros), from which the model takes the carrier captures of the candidate. The output that completes ``w[N+1]``, or ``t[2]`` itself when ``N = 1``, decides the candidate, and the result is given at once, because a unit testbench has no cycles to race against. A detection sends its events there. ``trn_unit_acq_tag(ctx, index, ratio)`` delivers a gain tag of the front end. ``trn_unit_acq_query`` returns the completed passes, the floor ``M`` and the threshold ``T`` of the last completed pass, the confirmation count, the detection flag, the peak index and the number of the current pass as the threshold rules count it.
 
 Self-test
 ---------
@@ -194,6 +234,8 @@ Self-test
      - A one-sample delay of a noise-free frame moves the timestamp by exactly 64
    * - ``noise_only_timeout``, ``sfd_timeout``, ``false_sfd``, ``abort_in_search``
      - The error outcomes, with their report state
+   * - ``sts_key_spent_at_sfd``
+     - An attempt that reaches coherent start and ends in the SFD timeout leaves the key and counter fresh, so the next arm is not stale, while an attempt that declares a false SFD spends them
    * - ``noise_floor_timeout``
      - Faint noise (0.5 ADC steps rms), whose magnitudes are almost all zero, ends in the acquisition timeout because the pass mean is floored at 4
    * - ``drift_*``, ``multipath_*``, ``agc_*``
@@ -211,21 +253,29 @@ Self-test
    * - ``pac_unit_exact_sums``, ``pac_unit_peak_hold``
      - The accumulator alone: exact sums through a gain step with the peak tap moving from ``P/4`` to the impulse once four symbols are committed, and an impulse outside the metric taps of ``P/4``, which leaves one committed symbol, freezes the AGC at pass 1 and ends the attempt at pass 2 by the preamble check
    * - ``pac_preamble_check``
-     - The accumulator alone on an impulse at ``P/4``: with passes 1 and 2 of opposite sign to pass 0 the attempt ends with ``TRN_ERR_SFD_TIMEOUT`` at pass 2 with one symbol, a commit at pass 2 lets the passes run on, a preamble commits every pass, and a gain tag in pass 1 that erases passes 1 and 2 keeps the attempt running
+     - The accumulator alone on an impulse at ``P/4``: with passes 1 and 2 of opposite sign to pass 0 the attempt ends with ``TRN_ERR_SFD_TIMEOUT`` at pass 2 with one symbol, a commit at pass 2 lets the passes run on, a preamble commits every pass, and a gain tag in pass 1 that erases passes 1 and 2 keeps the attempt running. After a weak detection the same two misses are no check, and passes 3 to 7 commit
    * - ``acq_preamble_passes``, ``acq_sts_fails_restart_pos*``
-     - A candidate of ``P = 128`` on eight symbols: a turning preamble passes with the exact ``W`` and ``x`` within the CORDIC rounding, and is the detection with its NCO load index, while STS signs fail and restart the search at the first pass start at or after ``t[9] + 768`` (positions 90 and 4, the latter on a pass start), where passes before the origin take no decision
+     - A candidate of ``P = 128`` on eight symbols, whose pass ends at element 511, restarts the search at 768. A turning preamble passes with the exact ``W`` and ``x`` within the CORDIC rounding, and is the detection with its NCO load index. STS signs fail a strong candidate at positions 90 and 4, passes before the origin take no decision however large, and the candidate is under test from the push after it is found up to the push after its ``acq_detect`` push
    * - ``acq_preamble_ratio``, ``acq_preamble_floor``
-     - The test rule alone: two symbols of 1,000 and ``b`` fail at ``b`` = 369 and pass at 370, three and nine equal symbols pass with ``W`` of 6,000,000 and 42,000,000, a ``W`` sum of 0 or 1,023 fails whatever the ratio, 1,024 passes, and ``N = 1`` passes on zero symbols
+     - The test rule alone: two symbols of 1,000 and ``b`` fail at ``b`` = 369 and pass at 370, three and nine equal symbols pass with ``W`` of 6,000,000 and 42,000,000, a ``W`` sum of 0 or 1,023 fails whatever the ratio, 1,024 passes, and ``N = 1`` fails on zero quarter sums and on ``Zq`` = 16 against ``Wq`` = 1,024
    * - ``acq_restart_fresh_search``, ``acq_restart_gain_step``, ``acq_two_restarts``
-     - After a restart the search starts afresh from the origin (pass numbers, thresholds and confirmation), an up step that reaches past the origin blocks and renumbers the passes as in a first search, and a third candidate is detected after two restarts
-   * - ``acq_single_symbol_passes``
-     - With ``N`` of 1 and of 0 (read as 1) a candidate passes with ``x`` and ``W`` zero at ``t[2]``, and ``N = 2`` fails on two symbols of unequal magnitude
+     - After the restart at a candidate the search starts afresh from the origin (pass numbers, thresholds and confirmation), an up step during the test that reaches past the origin blocks and renumbers the passes as in a first search, and a third candidate is detected after two that fail, with the restart origins 768, 3072 and 5376 of the three candidates
+   * - ``acq_single_symbol_quarters``
+     - With ``N`` of 1 and of 0 (read as 1) a strong candidate is tested on the quarter sums at ``t[2]`` alone. Quarters that turn by half a turn each pass with ``Wq`` = 4,080,000, quarters of 1,000, 1,000, -1,000 and 1,000 fail at a ratio of 0.333, and ``N = 2`` fails on two symbols of unequal magnitude
+   * - ``acq_quarter_products``
+     - Real sums worked by hand: the quarter products join the symbol products for ``N`` of 2 to 4 and make equal symbols fail, they stay out for ``N = 5``, and with ``N = 1`` they decide alone. Through the candidate path with ``N = 3``, equal symbols pass alone and fail with the quarter rows, with ``W`` raised by exactly ``Wq``
+   * - ``acq_candidate_replaced_pos*``, ``acq_candidate_near_pos*``
+     - While the candidate at position 90 is under test, a crossing confirmed 17 positions away (107 and 73) replaces it and is the detection with its own restart origin, with ``acq_testing`` high from one candidate to the next and low after ``acq_detect``. One 16 positions away (106 and 74) is left alone with no restart while its count goes on, and once the test has failed it gives the next candidate at the following pass end
+   * - ``acq_weak_candidate_untested``
+     - With a floor of 307, a largest sum of 1,227 gives a weak candidate that passes on STS symbols untested with ``x`` and ``W`` zero, and 1,228 a strong one that fails
    * - ``pac_search_restart``
      - The accumulator alone: a restart origin writes the magnitude of its output as pass 0, and later passes leak from there
    * - ``sts_then_frame_*``
-     - An attempt armed in an STS of random-sign pulses, with a frame 1,500 samples after it: with ``N = 8`` the STS candidates fail and the frame is received within 64 time base units, and with ``N = 1`` (L = 63) the first candidate is taken and the preamble check ends the attempt with ``TRN_ERR_SFD_TIMEOUT`` at coherent pass 2 with one symbol committed
+     - An attempt armed in an STS of random-sign pulses, with a frame 1,500 samples after it: with ``N = 8`` the STS candidates fail and the frame is received within 64 time base units, and with ``N = 1`` (L = 63) the first STS candidate is strong and fails the quarter test. Then either the frame is received as with ``N = 8``, or a later strong STS candidate passes and the preamble check ends the attempt with ``TRN_ERR_SFD_TIMEOUT`` with one symbol committed
    * - ``acq_detect_timeout_race_*``
-     - Clean frames moved by whole cycles until ``acq_detect`` falls in the timeout cycle, for ``N`` = 8, 2 and 1: there the timeout wins with state ``SEARCH`` and no carrier word, and one cycle earlier the detection wins and the frame succeeds
+     - Clean frames moved by whole cycles until ``acq_detect`` falls in the cycle in which the timeout falls due, for ``N`` = 8, 2 and 1. The timeout waits because ``acq_testing`` is high, and the detection wins there as it does one cycle earlier. ``acq_testing`` rises in the cycle after the candidate and falls after ``acq_detect``
+   * - ``acq_timeout_after_failed_test``, ``acq_timeout_at_replacement``
+     - A timeout that falls due while a strong candidate on symbols of random sign is under test ends the attempt in the push after the candidate leaves test, and when a stronger preamble half a pass away replaces the candidate, it ends the attempt in the push of ``acq_srch_restart`` of the new candidate
    * - ``pac_unit_level_drop``
      - The accumulator alone, with a 6 dB gain tag while the input falls by 16 dB: two erased passes, a level pass whose ratio ``lambda`` is worked out by hand from its metric, a wait pass, and then the committed tap equal to the hand-computed sum
    * - ``pac_unit_level_no_tag``
@@ -260,9 +310,9 @@ The self-test runs on the register reset values, apart from the frame descriptio
 Limits
 ------
 
-- The fresh flag of the key and counter is kept in the context. ``trn_set_reg`` of ``STS_COMMIT`` sets it, and the first coherent start of an attempt clears it unless a commit came after the arm. The testbench replays the commits in order before each scored arm, so an aborted or unscored attempt that reached coherent start is not seen, and the flag that follows it can differ from the block.
+- The fresh flag of the key and counter is kept in the context. ``trn_set_reg`` of ``STS_COMMIT`` sets it, and the first SFD of an attempt clears it unless a commit came after the arm, so an attempt that ends before its SFD leaves it as it was. The testbench replays the commits in order before each scored arm, so an aborted or unscored attempt that declared its SFD is not seen, and the flag that follows it can differ from the block.
 - CIR RAM errors are not modelled. The model never reports ``TRN_ERR_RAM`` or corrected words, so a test that plants errors must expect those fields itself.
-- Apart from ``acq_detect`` and ``acq_cfo_done``, results that the specification ties to cycles rather than to sample indices are modelled from the pin cycles without the pipeline latency: the state in which an abort ends the attempt once it has reached ``ACCUM``, and gain steps counted up to an outcome other than the acquisition timeout. Keep tests several tens of cycles away from these boundaries.
+- Apart from ``acq_detect``, ``acq_cfo_done`` and the cycles in which a candidate is under test, results that the specification ties to cycles rather than to sample indices are modelled from the pin cycles without the pipeline latency: the state in which an abort ends the attempt once it has reached ``ACCUM``, and gain steps counted up to an outcome other than the acquisition timeout. Keep tests several tens of cycles away from these boundaries.
 - The window CIR is the committed set at the end of the last attempt that committed a pass.
 - The model never drops a tracking event for being too close to the one before (the front end converts one event in 19 cycles), and it applies the ``c`` and ``k`` of every event at once, so ``fe_freq`` and ``NCO_STATUS`` are not modelled cycle by cycle. The accumulator and the sequence unit send events hundreds of cycles apart, so no test meets this.
 - The final frequency word (``trn_fe_final_freq``) includes every tracking update of the attempt, while the block drops an update from ``fe_freq`` when ``seq_stop`` comes less than 21 cycles after its event.
