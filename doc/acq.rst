@@ -432,7 +432,7 @@ The constants are ``a[i] = round(2^16 * atan(2^-i) / (2*pi))``:
      - 1
      - 1
 
-``theta_q`` is the angle of ``Zq`` and ``theta[D]`` the angle of ``Z[D]``. The unit runs them one after the other on the same CORDIC: ``theta_q`` only when ``N = 1``, otherwise ``theta[1]``, ``theta[2]``, ``theta[4]`` and ``theta[8]`` as far as ``D*``.
+``theta_q`` is the angle of ``Zq`` and ``theta[D]`` the angle of ``Z[D]``. The unit runs them one after the other on the same CORDIC: ``theta_q`` alone when ``N = 1``, otherwise ``theta[1]``, ``theta[2]``, ``theta[4]`` and ``theta[8]`` as far as ``D*``. When ``N`` is 2 to 4, ``Zq`` follows the last lag, and only its ``x`` is used (see Preamble test).
 
 Frequency word
 ~~~~~~~~~~~~~~
@@ -613,7 +613,39 @@ Latency and margins
    * - ``acq_srch_restart`` to output ``acq_srch_origin`` on ``acq_mf_i``
      - at least 70
 
-The carrier latencies are largest for ``N`` from 9 on, where four lags pass through the CORDIC, and when ``t[N+1]`` is in lane 2. For a target in lane 2, ``acq_detect`` comes 69 cycles after ``t[N+1]`` for ``N`` = 5 to 8, 48 cycles for ``N`` = 3 and 4, and 27 cycles for ``N`` = 2. A target in lane 0 or 1 takes one cycle less, except with ``N = 1``. The other events follow one cycle after ``acq_detect``. The preamble test adds no cycle, because its comparison runs while the frequency word is scaled.
+The carrier latency depends on ``N``, which sets the sums that pass through the CORDIC, and on the lane of ``t[N+1]``. The table gives the cycles from output ``t[N+1]`` on ``acq_mf_i`` to ``acq_detect``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``N``
+     - CORDIC passes
+     - ``t[N+1]`` in lane 2
+     - ``t[N+1]`` in lane 0 or 1
+   * - 1
+     - ``Zq``
+     - 33
+     - 33
+   * - 2
+     - ``Z[1]``, ``Zq``
+     - 44
+     - 43
+   * - 3 and 4
+     - ``Z[1]``, ``Z[2]``, ``Zq``
+     - 65
+     - 64
+   * - 5 to 8
+     - ``Z[1]``, ``Z[2]``, ``Z[4]``
+     - 69
+     - 68
+   * - 9 to 15
+     - ``Z[1]``, ``Z[2]``, ``Z[4]``, ``Z[8]``
+     - 90
+     - 89
+
+The load and start events follow one cycle after ``acq_detect``. A candidate that fails leaves test in the cycle in which those events would have been sent, and ``acq_testing`` is low from the next cycle. A weak candidate takes the same time as a strong one. The preamble test adds no cycle, because its comparison runs while the frequency word is scaled. When ``N`` is 2 to 4, the quarter products of every capture are formed after its lag products, so those of the last capture are complete long before the CORDIC reaches ``Zq``.
+
+The strength of a candidate is known 15 cycles after the returned element that ends its pass, when the floor ``M[n]`` of that pass leaves the threshold pipeline. The test reads it only at its decision, at least 35 cycles after that element even with ``N = 1``, and the checker flags a strength that is late.
 
 The threshold of pass ``n`` is ready before pass ``n`` ends, because the shortest pass (``P = 128``) lasts 42 or 43 cycles. The floor ``M[n-1]`` comes out of the same pipeline about 15 cycles after the end of pass ``n-1``, so it is ready when the clip of pass ``n+1`` is set at the end of pass ``n``. The checker flags a threshold or a floor that is late.
 
@@ -621,4 +653,4 @@ The first carrier output ``t[2]`` must not have passed the capture point when th
 
 The sample ``acq_nco_index`` is 768 samples, exactly 256 cycles, after ``t[N+1]``. Count from the cycle in which sample ``t[N+1]`` is on ``fe_i``. The events are sent at most 97 cycles later, and with the front end latency of 12 cycles the sample ``acq_nco_index`` is on the pins 244 cycles later. The load therefore reaches the front end at least 147 cycles before its sample is on the pins, against the 64 required. ``acq_coh_origin`` is at least ``P`` samples after the load, so the start reaches the accumulator more than 200 cycles before the origin leaves the filter, against the 32 required. The restart origin is at least 256 outputs after the element that ends the candidate pass, which is returned 10 cycles after it was on ``acq_mag``, so ``acq_srch_restart`` reaches the accumulator at least 70 cycles before the output ``acq_srch_origin`` leaves the filter, against the 32 required.
 
-The bound checker asserts the two carrier latencies, the load lead, the start lead and the restart lead in every simulation of the unit, that is in ``make test`` and in the unit testbench ``make -f dv/unit/mf/Makefile run``.
+The bound checker asserts the carrier latencies of the table, the restart latency, the load lead, the start lead and the 32 cycles of restart lead that the accumulator needs in every simulation of the unit, that is in ``make test`` and in the unit testbench ``make -f dv/unit/mf/Makefile run``.
