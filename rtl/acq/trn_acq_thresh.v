@@ -13,6 +13,7 @@ module trn_acq_thresh (
     floor_value,
     floor_pass,
     floor_valid,
+    floor_done,
     thr_value,
     thr_pass,
     thr_valid
@@ -38,6 +39,7 @@ module trn_acq_thresh (
   output reg [ACQ_MEAN_W-1:0] floor_value;
   output reg [ACQ_PASS_W-1:0] floor_pass;
   output reg floor_valid;
+  output reg floor_done;
   output reg [ACQ_THRV_W-1:0] thr_value;
   output reg [ACQ_PASS_W-1:0] thr_pass;
   output reg thr_valid;
@@ -124,12 +126,17 @@ module trn_acq_thresh (
       floor_value <= {ACQ_MEAN_W{1'b0}};
       floor_pass  <= {ACQ_PASS_W{1'b0}};
       floor_valid <= 1'b0;
+      floor_done  <= 1'b0;
     end else if (clear) begin
       floor_valid <= 1'b0;
-    end else if (mean_done) begin
-      floor_value <= mean_floored;
-      floor_pass  <= source_pass;
-      floor_valid <= 1'b1;
+      floor_done  <= 1'b0;
+    end else begin
+      floor_done <= mean_done;
+      if (mean_done) begin
+        floor_value <= mean_floored;
+        floor_pass  <= source_pass;
+        floor_valid <= 1'b1;
+      end
     end
   end
 

@@ -52,6 +52,11 @@ localparam [31:0] ACQ_STEP_FIRST = 32'd3;
 localparam [31:0] ACQ_PEAK_LAG = 32'd4;
 localparam integer ACQ_RESTART_EXTRA = 5;
 
+// Candidates
+localparam integer TRN_ACQ_SPAN = 16;
+localparam integer ACQ_STRONG_SHIFT = 2;
+localparam [ACQ_P_W-1:0] ACQ_RESTART_ONE_PASS = 11'd256;
+
 // Carrier estimate
 localparam integer ACQ_ZQ_W = 32;
 localparam integer ACQ_ZS_W = 34;
@@ -70,7 +75,6 @@ localparam integer ACQ_XSUM_W = 38;
 localparam integer ACQ_TEST_W = 47;
 localparam integer ACQ_TEST_SHIFT = 9;
 localparam [ACQ_ENERGY_W-1:0] ACQ_TEST_FLOOR = 37'd1024;
-localparam integer ACQ_OFFSET_W = 11;
 
 // Unit states
 localparam integer ACQ_STATE_W = 3;
