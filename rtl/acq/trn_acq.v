@@ -43,8 +43,10 @@ module trn_acq (
     acq_nco_index,
     acq_coh_start,
     acq_coh_origin,
+    acq_coh_strong,
     acq_srch_restart,
-    acq_srch_origin
+    acq_srch_origin,
+    acq_testing
 );
 
   `include "trn_defs.vh"
@@ -96,8 +98,10 @@ module trn_acq (
   output wire [TRN_INDEX_W-1:0] acq_nco_index;
   output wire acq_coh_start;
   output wire [TRN_INDEX_W-1:0] acq_coh_origin;
+  output wire acq_coh_strong;
   output wire acq_srch_restart;
   output wire [TRN_INDEX_W-1:0] acq_srch_origin;
+  output reg acq_testing;
 
   reg [ACQ_STATE_W-1:0] acq_state;
   reg setup_go;
@@ -142,15 +146,21 @@ module trn_acq (
   wire [ACQ_MEAN_W-1:0] floor_value;
   wire [ACQ_PASS_W-1:0] floor_pass;
   wire floor_valid;
+  wire floor_done;
   wire tag_enable;
   wire attempt_s16;
   wire [ACQ_P_W-1:0] attempt_period;
   wire [ACQ_P_W-1:0] restart_span;
   wire candidate;
   wire [TRN_INDEX_W-1:0] candidate_index;
-  wire [TRN_POS_W-1:0] candidate_pos;
+  wire candidate_strong;
+  wire test_fail;
   // Only the bound checker reads these flags
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [TRN_POS_W-1:0] candidate_pos;
+  wire strong_wait;
+  wire request;
+  wire request_far;
   wire stream_gap;
   wire thr_late;
   wire floor_late;
@@ -166,21 +176,24 @@ module trn_acq (
   assign open_valid = (acq_state == ACQ_ST_SEARCH) || (acq_state == ACQ_ST_CARRIER) ||
       (acq_state == ACQ_ST_DONE);
 
-  // Step through the attempt
+  // Step through the attempt, testing in CARRIER until a detection or a failure
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acq_state  <= ACQ_ST_IDLE;
-      setup_go   <= 1'b0;
-      arm_index  <= {TRN_INDEX_W{1'b0}};
-      open_index <= {TRN_INDEX_W{1'b0}};
+      acq_state   <= ACQ_ST_IDLE;
+      acq_testing <= 1'b0;
+      setup_go    <= 1'b0;
+      arm_index   <= {TRN_INDEX_W{1'b0}};
+      open_index  <= {TRN_INDEX_W{1'b0}};
     end else begin
       setup_go   <= seq_start;
       open_index <= arm_index + {{(TRN_INDEX_W - ACQ_P_W) {1'b0}}, attempt_period};
       if (seq_start) begin
-        acq_state <= ACQ_ST_SETUP;
-        arm_index <= seq_arm_index;
+        acq_state   <= ACQ_ST_SETUP;
+        acq_testing <= 1'b0;
+        arm_index   <= seq_arm_index;
       end else if (seq_stop) begin
-        acq_state <= ACQ_ST_IDLE;
+        acq_state   <= ACQ_ST_IDLE;
+        acq_testing <= 1'b0;
       end else begin
         case (acq_state)
           ACQ_ST_SETUP: begin
@@ -190,14 +203,17 @@ module trn_acq (
           end
           ACQ_ST_SEARCH: begin
             if (candidate) begin
-              acq_state <= ACQ_ST_CARRIER;
+              acq_state   <= ACQ_ST_CARRIER;
+              acq_testing <= 1'b1;
             end
           end
           ACQ_ST_CARRIER: begin
-            if (acq_nco_load) begin
-              acq_state <= ACQ_ST_DONE;
-            end else if (acq_srch_restart) begin
-              acq_state <= ACQ_ST_SEARCH;
+            if (acq_detect) begin
+              acq_state   <= ACQ_ST_DONE;
+              acq_testing <= 1'b0;
+            end else if (test_fail && !candidate) begin
+              acq_state   <= ACQ_ST_SEARCH;
+              acq_testing <= 1'b0;
             end
           end
           default: begin
@@ -278,39 +294,46 @@ module trn_acq (
 
   // Detection on the returned sums
   trn_acq_detect detector (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .clear          (attempt_clear),
-      .enable         (detect_enable),
-      .period         (period),
-      .open_index     (open_index),
-      .restart_span   (restart_span),
-      .confirm        (cfg_acq_confirm),
-      .tag_enable     (tag_enable),
-      .search_restart (acq_srch_restart),
-      .search_origin  (acq_srch_origin),
-      .fe_tag_valid   (fe_tag_valid),
-      .fe_tag_index   (fe_tag_index),
-      .fe_tag_ratio   (fe_tag_ratio),
-      .pac_srch_valid (pac_srch_valid),
-      .pac_srch_sum   (pac_srch_sum),
-      .pac_srch_pos   (pac_srch_pos),
-      .pac_srch_index (pac_srch_index),
-      .floor_value    (floor_value),
-      .floor_pass     (floor_pass),
-      .floor_valid    (floor_valid),
-      .thr_value      (thr_value),
-      .thr_pass       (thr_pass),
-      .thr_valid      (thr_valid),
-      .pass_end       (pass_end),
-      .pass_sum       (pass_sum),
-      .pass_number    (pass_number),
-      .candidate      (candidate),
-      .candidate_index(candidate_index),
-      .candidate_pos  (candidate_pos),
-      .stream_gap     (stream_gap),
-      .thr_late       (thr_late),
-      .floor_late     (floor_late)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (attempt_clear),
+      .enable          (detect_enable),
+      .period          (period),
+      .open_index      (open_index),
+      .restart_span    (restart_span),
+      .confirm         (cfg_acq_confirm),
+      .tag_enable      (tag_enable),
+      .testing         (acq_testing),
+      .block           (acq_detect),
+      .fe_tag_valid    (fe_tag_valid),
+      .fe_tag_index    (fe_tag_index),
+      .fe_tag_ratio    (fe_tag_ratio),
+      .pac_srch_valid  (pac_srch_valid),
+      .pac_srch_sum    (pac_srch_sum),
+      .pac_srch_pos    (pac_srch_pos),
+      .pac_srch_index  (pac_srch_index),
+      .floor_value     (floor_value),
+      .floor_pass      (floor_pass),
+      .floor_valid     (floor_valid),
+      .floor_done      (floor_done),
+      .thr_value       (thr_value),
+      .thr_pass        (thr_pass),
+      .thr_valid       (thr_valid),
+      .pass_end        (pass_end),
+      .pass_sum        (pass_sum),
+      .pass_number     (pass_number),
+      .candidate       (candidate),
+      .candidate_index (candidate_index),
+      .candidate_pos   (candidate_pos),
+      .candidate_strong(candidate_strong),
+      .strong_wait     (strong_wait),
+      .request         (request),
+      .request_far     (request_far),
+      .search_restart  (acq_srch_restart),
+      .search_origin   (acq_srch_origin),
+      .stream_gap      (stream_gap),
+      .thr_late        (thr_late),
+      .floor_late      (floor_late)
   );
 
   trn_acq_thresh thresh (
@@ -326,6 +349,7 @@ module trn_acq (
       .floor_value       (floor_value),
       .floor_pass        (floor_pass),
       .floor_valid       (floor_valid),
+      .floor_done        (floor_done),
       .thr_value         (thr_value),
       .thr_pass          (thr_pass),
       .thr_valid         (thr_valid)
@@ -338,7 +362,7 @@ module trn_acq (
       .clear              (attempt_clear),
       .start              (candidate),
       .peak_index         (candidate_index),
-      .candidate_pos      (candidate_pos),
+      .candidate_strong   (candidate_strong),
       .period             (period),
       .cfg_acq_cfo_symbols(cfg_acq_cfo_symbols),
       .cfg_recip_p        (cfg_recip_p),
@@ -357,8 +381,8 @@ module trn_acq (
       .acq_nco_index      (acq_nco_index),
       .acq_coh_start      (acq_coh_start),
       .acq_coh_origin     (acq_coh_origin),
-      .acq_srch_restart   (acq_srch_restart),
-      .acq_srch_origin    (acq_srch_origin),
+      .acq_coh_strong     (acq_coh_strong),
+      .test_fail          (test_fail),
       .capture_missed     (capture_missed)
   );
 

@@ -6,7 +6,7 @@ module trn_acq_cfo (
     clear,
     start,
     peak_index,
-    candidate_pos,
+    candidate_strong,
     period,
     cfg_acq_cfo_symbols,
     cfg_recip_p,
@@ -25,8 +25,8 @@ module trn_acq_cfo (
     acq_nco_index,
     acq_coh_start,
     acq_coh_origin,
-    acq_srch_restart,
-    acq_srch_origin,
+    acq_coh_strong,
+    test_fail,
     capture_missed
 );
 
@@ -57,7 +57,7 @@ module trn_acq_cfo (
   input wire clear;
   input wire start;
   input wire [TRN_INDEX_W-1:0] peak_index;
-  input wire [TRN_POS_W-1:0] candidate_pos;
+  input wire candidate_strong;
   input wire [ACQ_P_W-1:0] period;
   input wire [TRN_ACQ_CFO_SYM_W-1:0] cfg_acq_cfo_symbols;
   input wire [RECIP_W-1:0] cfg_recip_p;
@@ -76,15 +76,18 @@ module trn_acq_cfo (
   output reg [TRN_INDEX_W-1:0] acq_nco_index;
   output reg acq_coh_start;
   output reg [TRN_INDEX_W-1:0] acq_coh_origin;
-  output reg acq_srch_restart;
-  output reg [TRN_INDEX_W-1:0] acq_srch_origin;
+  output reg acq_coh_strong;
+  output reg test_fail;
   output wire capture_missed;
 
   reg [2:0] phase;
   reg [ACQ_SYM_W-1:0] symbols;
   reg [1:0] last_lag;
+  reg [TRN_INDEX_W-1:0] peak;
   wire [TRN_INDEX_W-1:0] period_ext;
+  wire [ACQ_SYM_W-1:0] symbols_cfg;
   wire quarter_mode = (symbols == 4'd1);
+  wire quarter_test = (symbols <= 4'd4);
 
   // Capture state
   reg [TRN_INDEX_W-1:0] target;
@@ -111,6 +114,7 @@ module trn_acq_cfo (
 
   // Product state
   reg product_busy;
+  reg step_quarter;
   reg [ACQ_STEP_W-1:0] step;
   reg [ACQ_STEP_W-1:0] step_last;
   reg [TRN_MF_W-1:0] factor_a;
@@ -154,17 +158,10 @@ module trn_acq_cfo (
   reg origin_ready;
   reg [TRN_INDEX_W-1:0] origin;
   wire [TRN_INDEX_W-1:0] origin_margin;
-  reg [ACQ_OFFSET_W-1:0] restart_offset;
-  reg restart_busy;
-  reg restart_ready;
-  reg [TRN_INDEX_W-1:0] restart_origin;
-  wire [TRN_INDEX_W-1:0] restart_margin;
 
   // Preamble test
   reg [TRN_MF_W-1:0] square_factor;
-  wire test_start = start && (phase == PHASE_IDLE);
-  wire square_enable = product_busy && !quarter_mode;
-  wire magnitude_valid = (phase == PHASE_ANGLE_S) && cordic_done;
+  wire magnitude_valid = ((phase == PHASE_ANGLE_S) || (phase == PHASE_ANGLE_Q)) && cordic_done;
   wire [ACQ_CORDIC_W-1:0] cordic_magnitude;
   wire test_pass;
   wire decide;
@@ -175,6 +172,8 @@ module trn_acq_cfo (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign period_ext = {{(TRN_INDEX_W - ACQ_P_W) {1'b0}}, period};
+  assign symbols_cfg = (cfg_acq_cfo_symbols == {TRN_ACQ_CFO_SYM_W{1'b0}}) ? 4'd1 :
+      cfg_acq_cfo_symbols;
 
   // Find the target output among the three lanes
   assign target_distance = target - index_s2;
@@ -193,7 +192,7 @@ module trn_acq_cfo (
   reg [TRN_MF_W-1:0] v_q;
 
   always @(*) begin
-    if (quarter_mode) begin
+    if (step_quarter) begin
       u_i = capture_i[pair_next*TRN_QSUM_W+:TRN_QSUM_W];
       u_q = capture_q[pair_next*TRN_QSUM_W+:TRN_QSUM_W];
       v_i = capture_i[pair*TRN_QSUM_W+:TRN_QSUM_W];
@@ -246,16 +245,17 @@ module trn_acq_cfo (
     endcase
   end
 
-  // Count the lag products of a capture, lags 1, 2, 4 and 8 behind it
+  // Count the lag products of a capture, lags 1, 2, 4 and 8 behind it, then the quarter products
   reg [ACQ_STEP_W-1:0] lag_steps;
   always @(*) begin
-    if (quarter_mode) lag_steps = 4'd11;
-    else if (taken >= 4'd8) lag_steps = 4'd15;
+    if (taken >= 4'd8) lag_steps = 4'd15;
     else if (taken >= 4'd4) lag_steps = 4'd11;
     else if (taken >= 4'd2) lag_steps = 4'd7;
     else lag_steps = 4'd3;
   end
-  wire capture_products = quarter_mode || (taken != {ACQ_SYM_W{1'b0}});
+  wire lag_products = (taken != {ACQ_SYM_W{1'b0}});
+  wire lags_done = !(product_busy && !step_quarter) && !(product_valid && !product_quarter);
+  wire products_done = !product_busy && !product_valid;
 
   // Unwrap the angle of a longer lag with twice the estimate of the shorter one
   assign theta = {{(UNWRAP_W - TRN_ANGLE_W) {cordic_angle[TRN_ANGLE_W-1]}}, cordic_angle};
@@ -273,19 +273,16 @@ module trn_acq_cfo (
   // Test the origin against one symbol after the load
   assign origin_margin = origin - acq_nco_index - period_ext;
 
-  // Test the restart origin against the load sample
-  assign restart_margin = restart_origin - acq_nco_index;
-
   // Decide in the last scaling step at the earliest. The test result of the last magnitude
   // passes three registers after the CORDIC is done, so it settles exactly in that step.
   assign decide = (((phase == PHASE_FREQ) && (freq_step == 2'd2)) || (phase == PHASE_ISSUE)) &&
-      origin_ready && restart_ready;
+      origin_ready;
 
   // Angle unit for every sum
   trn_acq_cordic cordic (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (clear),
+      .clear    (clear || start),
       .start    (cordic_start),
       .x_in     (cordic_x),
       .y_in     (cordic_y),
@@ -298,9 +295,9 @@ module trn_acq_cfo (
   trn_acq_preamble_test test (
       .clk            (clk),
       .rst_n          (rst_n),
-      .start          (test_start),
-      .bypass         (quarter_mode),
-      .square_enable  (square_enable),
+      .start          (start),
+      .bypass         (!candidate_strong),
+      .square_enable  (product_busy),
       .square_factor  (square_factor),
       .magnitude_valid(magnitude_valid),
       .magnitude      (cordic_magnitude),
@@ -315,6 +312,7 @@ module trn_acq_cfo (
       phase <= PHASE_IDLE;
       symbols <= {ACQ_SYM_W{1'b0}};
       last_lag <= 2'd0;
+      peak <= {TRN_INDEX_W{1'b0}};
       target <= {TRN_INDEX_W{1'b0}};
       captures_left <= {ACQ_SYM_W{1'b0}};
       taken <= {ACQ_SYM_W{1'b0}};
@@ -327,6 +325,7 @@ module trn_acq_cfo (
       hist_i <= {HIST * TRN_MF_W{1'b0}};
       hist_q <= {HIST * TRN_MF_W{1'b0}};
       product_busy <= 1'b0;
+      step_quarter <= 1'b0;
       step <= {ACQ_STEP_W{1'b0}};
       step_last <= {ACQ_STEP_W{1'b0}};
       product_valid <= 1'b0;
@@ -351,10 +350,6 @@ module trn_acq_cfo (
       origin_busy <= 1'b0;
       origin_ready <= 1'b0;
       origin <= {TRN_INDEX_W{1'b0}};
-      restart_offset <= {ACQ_OFFSET_W{1'b0}};
-      restart_busy <= 1'b0;
-      restart_ready <= 1'b0;
-      restart_origin <= {TRN_INDEX_W{1'b0}};
       acq_detect <= 1'b0;
       acq_peak_index <= {TRN_INDEX_W{1'b0}};
       acq_cfo_done <= 1'b0;
@@ -364,8 +359,8 @@ module trn_acq_cfo (
       acq_nco_index <= {TRN_INDEX_W{1'b0}};
       acq_coh_start <= 1'b0;
       acq_coh_origin <= {TRN_INDEX_W{1'b0}};
-      acq_srch_restart <= 1'b0;
-      acq_srch_origin <= {TRN_INDEX_W{1'b0}};
+      acq_coh_strong <= 1'b0;
+      test_fail <= 1'b0;
     end else if (clear) begin
       phase <= PHASE_IDLE;
       captures_left <= {ACQ_SYM_W{1'b0}};
@@ -375,48 +370,52 @@ module trn_acq_cfo (
       cordic_start <= 1'b0;
       origin_busy <= 1'b0;
       origin_ready <= 1'b0;
-      restart_busy <= 1'b0;
-      restart_ready <= 1'b0;
       acq_detect <= 1'b0;
       acq_cfo_done <= 1'b0;
       acq_nco_load <= 1'b0;
       acq_coh_start <= 1'b0;
-      acq_srch_restart <= 1'b0;
+      test_fail <= 1'b0;
+    end else if (start) begin
+      // Drop the candidate under test and arm the first capture two symbols after the peak
+      cordic_start <= 1'b0;
+      acq_detect <= 1'b0;
+      acq_cfo_done <= 1'b0;
+      acq_nco_load <= 1'b0;
+      acq_coh_start <= 1'b0;
+      test_fail <= 1'b0;
+      phase <= PHASE_CAPTURE;
+      symbols <= symbols_cfg;
+      captures_left <= symbols_cfg;
+      if (symbols_cfg >= 4'd9) last_lag <= 2'd3;
+      else if (symbols_cfg >= 4'd5) last_lag <= 2'd2;
+      else if (symbols_cfg >= 4'd3) last_lag <= 2'd1;
+      else last_lag <= 2'd0;
+      peak <= peak_index;
+      target <= peak_index + {period_ext[TRN_INDEX_W-2:0], 1'b0};
+      taken <= {ACQ_SYM_W{1'b0}};
+      y_wait <= 2'd0;
+      product_busy <= 1'b0;
+      product_valid <= 1'b0;
+      zq_re <= {ACQ_ZQ_W{1'b0}};
+      zq_im <= {ACQ_ZQ_W{1'b0}};
+      zs_re <= {LAGS * ACQ_ZS_W{1'b0}};
+      zs_im <= {LAGS * ACQ_ZS_W{1'b0}};
+      origin_busy <= 1'b0;
+      origin_ready <= 1'b0;
     end else begin
       cordic_start <= 1'b0;
       acq_detect <= 1'b0;
       acq_cfo_done <= 1'b0;
       acq_nco_load <= 1'b0;
       acq_coh_start <= 1'b0;
-      acq_srch_restart <= 1'b0;
+      test_fail <= 1'b0;
 
-      // Detect only when the candidate passes the test
+      // Detect a weak candidate or one that passes the test
       if (decide) begin
         acq_detect <= test_pass;
         if (test_pass) begin
-          acq_peak_index <= peak_index;
+          acq_peak_index <= peak;
         end
-      end
-
-      // Arm the first capture two symbols after the peak
-      if (start && (phase == PHASE_IDLE)) begin
-        phase <= PHASE_CAPTURE;
-        symbols <= (cfg_acq_cfo_symbols == {TRN_ACQ_CFO_SYM_W{1'b0}}) ? 4'd1 : cfg_acq_cfo_symbols;
-        captures_left <= (cfg_acq_cfo_symbols == {TRN_ACQ_CFO_SYM_W{1'b0}}) ? 4'd1 :
-            cfg_acq_cfo_symbols;
-        if (cfg_acq_cfo_symbols >= 4'd9) last_lag <= 2'd3;
-        else if (cfg_acq_cfo_symbols >= 4'd5) last_lag <= 2'd2;
-        else if (cfg_acq_cfo_symbols >= 4'd3) last_lag <= 2'd1;
-        else last_lag <= 2'd0;
-        target <= peak_index + {period_ext[TRN_INDEX_W-2:0], 1'b0};
-        taken <= {ACQ_SYM_W{1'b0}};
-        zq_re <= {ACQ_ZQ_W{1'b0}};
-        zq_im <= {ACQ_ZQ_W{1'b0}};
-        zs_re <= {LAGS * ACQ_ZS_W{1'b0}};
-        zs_im <= {LAGS * ACQ_ZS_W{1'b0}};
-        origin_ready <= 1'b0;
-        restart_ready <= 1'b0;
-        restart_offset <= ACQ_PEAK_LAG[ACQ_OFFSET_W-1:0] - {1'b0, candidate_pos};
       end
 
       // Take the quarter sums of the target lane
@@ -433,9 +432,6 @@ module trn_acq_cfo (
           acq_nco_index <= target + TRN_NCO_LEAD;
           origin <= target - {2'b00, period_ext[TRN_INDEX_W-1:2]};
           origin_busy <= 1'b1;
-          restart_origin <= target +
-              {{(TRN_INDEX_W - ACQ_OFFSET_W) {restart_offset[ACQ_OFFSET_W-1]}}, restart_offset};
-          restart_busy <= 1'b1;
         end
       end else if (capture_missed) begin
         target <= target + period_ext;
@@ -450,23 +446,30 @@ module trn_acq_cfo (
         hist_q <= {hist_q[(HIST-1)*TRN_MF_W-1:0], y_now_q};
         y_now_i <= pulse_pick_i[ACQ_PULSE_W-1:2];
         y_now_q <= pulse_pick_q[ACQ_PULSE_W-1:2];
-        product_busy <= capture_products;
-        step_last <= lag_steps;
+        product_busy <= lag_products || quarter_test;
+        step_quarter <= !lag_products;
+        step_last <= lag_products ? lag_steps : 4'd11;
         step <= {ACQ_STEP_W{1'b0}};
         taken <= taken + 1'b1;
       end
 
-      // Multiply one pair of rails per cycle
+      // Multiply one pair of rails per cycle, the lag products first
       product_valid <= product_busy;
       if (product_busy) begin
         product <= $signed(factor_a) * $signed(factor_b);
-        product_quarter <= quarter_mode;
+        product_quarter <= step_quarter;
         product_lag <= pair;
         product_imag <= term[1];
         product_negate <= (term == 2'd3);
         step <= step + 1'b1;
         if (step == step_last) begin
-          product_busy <= 1'b0;
+          if (!step_quarter && quarter_test) begin
+            step_quarter <= 1'b1;
+            step <= {ACQ_STEP_W{1'b0}};
+            step_last <= 4'd11;
+          end else begin
+            product_busy <= 1'b0;
+          end
         end
       end
 
@@ -500,21 +503,13 @@ module trn_acq_cfo (
         end
       end
 
-      // Place the search restart on a pass start at or after the load sample
-      if (restart_busy) begin
-        if (restart_margin[TRN_INDEX_W-1]) begin
-          restart_origin <= restart_origin + period_ext;
-        end else begin
-          restart_busy  <= 1'b0;
-          restart_ready <= 1'b1;
-        end
-      end
-
       case (phase)
         PHASE_CAPTURE: begin
-          // Turn the first sum into an angle once every product is in
-          if ((captures_left == {ACQ_SYM_W{1'b0}}) && !y_pending && !product_busy &&
-              !product_valid) begin
+          // Turn the first sum into an angle once its products are in. The quarter products of
+          // the last capture still run behind the lag products, and they end long before their
+          // own CORDIC pass, which comes after every lag.
+          if ((captures_left == {ACQ_SYM_W{1'b0}}) && !y_pending &&
+              (quarter_mode ? products_done : lags_done)) begin
             cordic_start <= 1'b1;
             angle_lag <= 2'd0;
             if (quarter_mode) begin
@@ -529,8 +524,11 @@ module trn_acq_cfo (
           end
         end
         PHASE_ANGLE_Q: begin
+          // Keep the quarter angle only as the estimate of one symbol
           if (cordic_done) begin
-            unwrapped <= {theta[UNWRAP_W-3:0], 2'b00};
+            if (quarter_mode) begin
+              unwrapped <= {theta[UNWRAP_W-3:0], 2'b00};
+            end
             freq_step <= 2'd0;
             phase <= PHASE_FREQ;
           end
@@ -540,8 +538,15 @@ module trn_acq_cfo (
           if (cordic_done) begin
             unwrapped <= (angle_lag == 2'd0) ? theta : unwrap_next;
             if (angle_lag == last_lag) begin
-              freq_step <= 2'd0;
-              phase <= PHASE_FREQ;
+              if (quarter_test) begin
+                cordic_start <= 1'b1;
+                cordic_x <= {{(ACQ_CORDIC_W - ACQ_ZQ_W) {zq_re[ACQ_ZQ_W-1]}}, zq_re};
+                cordic_y <= {{(ACQ_CORDIC_W - ACQ_ZQ_W) {zq_im[ACQ_ZQ_W-1]}}, zq_im};
+                phase <= PHASE_ANGLE_Q;
+              end else begin
+                freq_step <= 2'd0;
+                phase <= PHASE_FREQ;
+              end
             end else begin
               cordic_start <= 1'b1;
               angle_lag <= angle_lag + 1'b1;
@@ -584,16 +589,16 @@ module trn_acq_cfo (
           end
         end
         PHASE_EVENT: begin
-          // Load and start after a detection, otherwise restart the search
+          // Load and start after a detection, otherwise leave the test in the cycle of the load
           if (acq_detect) begin
             acq_coh_origin <= origin;
+            acq_coh_strong <= candidate_strong;
             acq_nco_load <= 1'b1;
             acq_cfo_done <= 1'b1;
             acq_coh_start <= 1'b1;
             phase <= PHASE_DONE;
           end else begin
-            acq_srch_restart <= 1'b1;
-            acq_srch_origin <= restart_origin;
+            test_fail <= 1'b1;
             phase <= PHASE_IDLE;
           end
         end

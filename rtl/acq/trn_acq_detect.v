@@ -10,8 +10,8 @@ module trn_acq_detect (
     restart_span,
     confirm,
     tag_enable,
-    search_restart,
-    search_origin,
+    testing,
+    block,
     fe_tag_valid,
     fe_tag_index,
     fe_tag_ratio,
@@ -22,6 +22,7 @@ module trn_acq_detect (
     floor_value,
     floor_pass,
     floor_valid,
+    floor_done,
     thr_value,
     thr_pass,
     thr_valid,
@@ -31,6 +32,12 @@ module trn_acq_detect (
     candidate,
     candidate_index,
     candidate_pos,
+    candidate_strong,
+    strong_wait,
+    request,
+    request_far,
+    search_restart,
+    search_origin,
     stream_gap,
     thr_late,
     floor_late
@@ -54,8 +61,8 @@ module trn_acq_detect (
   input wire [ACQ_P_W-1:0] restart_span;
   input wire [TRN_ACQ_CONFIRM_W-1:0] confirm;
   input wire tag_enable;
-  input wire search_restart;
-  input wire [TRN_INDEX_W-1:0] search_origin;
+  input wire testing;
+  input wire block;
   input wire fe_tag_valid;
   input wire [TRN_INDEX_W-1:0] fe_tag_index;
   input wire [TRN_RATIO_W-1:0] fe_tag_ratio;
@@ -66,15 +73,22 @@ module trn_acq_detect (
   input wire [ACQ_MEAN_W-1:0] floor_value;
   input wire [ACQ_PASS_W-1:0] floor_pass;
   input wire floor_valid;
+  input wire floor_done;
   input wire [ACQ_THRV_W-1:0] thr_value;
   input wire [ACQ_PASS_W-1:0] thr_pass;
   input wire thr_valid;
   output reg pass_end;
   output reg [ACQ_PSUM_W-1:0] pass_sum;
   output reg [ACQ_PASS_W-1:0] pass_number;
-  output reg candidate;
-  output reg [TRN_INDEX_W-1:0] candidate_index;
-  output reg [TRN_POS_W-1:0] candidate_pos;
+  output wire candidate;
+  output wire [TRN_INDEX_W-1:0] candidate_index;
+  output wire [TRN_POS_W-1:0] candidate_pos;
+  output reg candidate_strong;
+  output reg strong_wait;
+  output reg request;
+  output reg request_far;
+  output reg search_restart;
+  output reg [TRN_INDEX_W-1:0] search_origin;
   output wire stream_gap;
   output wire thr_late;
   output wire floor_late;
@@ -110,6 +124,7 @@ module trn_acq_detect (
   reg [TRN_ESUM_W-1:0] end_max;
   reg [TRN_POS_W-1:0] end_pos;
   reg [TRN_INDEX_W-1:0] end_index;
+  reg [TRN_INDEX_W-1:0] end_last;
   reg end_quiet;
   reg end_search_restart;
 
@@ -141,6 +156,14 @@ module trn_acq_detect (
   reg [ACQ_COUNT_W-1:0] confirm_count;
   reg [TRN_POS_W-1:0] last_pos;
   reg hold;
+
+  // Candidate, stage 4
+  reg [TRN_INDEX_W-1:0] request_index;
+  reg [TRN_POS_W-1:0] request_pos;
+  reg [TRN_INDEX_W-1:0] request_origin;
+  reg [TRN_POS_W-1:0] test_pos;
+  reg [ACQ_P_W:0] restart_reach;
+  reg [ACQ_P_W-1:0] far_limit;
 
   integer lane;
   genvar lane_gen;
@@ -201,8 +224,9 @@ module trn_acq_detect (
     end
   end
 
-  assign tag_counts = tag_valid_r && tag_enable && !clear &&
-      ($signed(tag_restart_r - open_index) > 0);
+  assign tag_counts = tag_valid_r && tag_enable && !clear && ($signed(
+      tag_restart_r - open_index
+  ) > 0);
 
   // Compare the index of each lane with the range, one add per compare
   generate
@@ -382,11 +406,11 @@ module trn_acq_detect (
   end
 
   // Select values by lane
-  reg [TRN_ESUM_W-1:0] end_value;
-  reg [TRN_POS_W-1:0] end_position;
+  reg [ TRN_ESUM_W-1:0] end_value;
+  reg [  TRN_POS_W-1:0] end_position;
   reg [TRN_INDEX_W-1:0] end_idx;
-  reg [TRN_ESUM_W-1:0] next_value;
-  reg [TRN_POS_W-1:0] next_position;
+  reg [ TRN_ESUM_W-1:0] next_value;
+  reg [  TRN_POS_W-1:0] next_position;
   reg [TRN_INDEX_W-1:0] next_idx;
 
   always @(*) begin
@@ -436,15 +460,19 @@ module trn_acq_detect (
     endcase
   end
 
+  // Index of the element that ends the pass
+  wire [TRN_INDEX_W-1:0] end_element_index = lane_end[0] ? index_s1 :
+      lane_end[1] ? index_s1 + 32'd1 : index_s1 + 32'd2;
+
   // Add the clipped elements of the ended and of the running pass
   wire [4*ACQ_PSUM_W-1:0] old_operands;
   wire [3*ACQ_PSUM_W-1:0] new_operands;
-  wire [  ACQ_PSUM_W-1:0] old_carry_save;
-  wire [  ACQ_PSUM_W-1:0] old_carry;
-  wire [  ACQ_PSUM_W-1:0] new_carry_save;
-  wire [  ACQ_PSUM_W-1:0] new_carry;
-  wire [  ACQ_PSUM_W-1:0] old_total;
-  wire [  ACQ_PSUM_W-1:0] new_total;
+  wire [ACQ_PSUM_W-1:0] old_carry_save;
+  wire [ACQ_PSUM_W-1:0] old_carry;
+  wire [ACQ_PSUM_W-1:0] new_carry_save;
+  wire [ACQ_PSUM_W-1:0] new_carry;
+  wire [ACQ_PSUM_W-1:0] old_total;
+  wire [ACQ_PSUM_W-1:0] new_total;
 
   generate
     for (lane_gen = 0; lane_gen < TRN_LANES; lane_gen = lane_gen + 1) begin : g_sum
@@ -495,6 +523,7 @@ module trn_acq_detect (
       end_max <= {TRN_ESUM_W{1'b0}};
       end_pos <= {TRN_POS_W{1'b0}};
       end_index <= {TRN_INDEX_W{1'b0}};
+      end_last <= {TRN_INDEX_W{1'b0}};
       end_quiet <= 1'b0;
       end_search_restart <= 1'b0;
     end else if (clear) begin
@@ -506,8 +535,8 @@ module trn_acq_detect (
     end else begin
       pass_end <= fold_ended;
       if (!fold_empty) begin
-        run_max <= next_value;
-        run_pos <= next_position;
+        run_max   <= next_value;
+        run_pos   <= next_position;
         run_index <= next_idx;
       end
       run_empty <= fold_empty;
@@ -517,6 +546,7 @@ module trn_acq_detect (
         end_max <= end_value;
         end_pos <= end_position;
         end_index <= end_idx;
+        end_last <= end_element_index;
         end_quiet <= quiet_s1;
         end_search_restart <= search_restart_s1;
         if (restart_s1 || search_restart_s1) begin
@@ -540,13 +570,36 @@ module trn_acq_detect (
   wire [ACQ_P_W-1:0] wrap_down = {{(ACQ_P_W - 1) {1'b0}}, 1'b1} - period;
   wire near = (pos_step == 11'd0) || (pos_step == 11'd1) || (pos_step == {(TRN_POS_W + 1) {1'b1}}) ||
       (pos_step == wrap_up) || (pos_step == wrap_down);
+  wire [ACQ_COUNT_W-1:0] count_up = (confirm_count == {ACQ_COUNT_W{1'b1}}) ? confirm_count :
+      confirm_count + 1'b1;
   wire [ACQ_COUNT_W-1:0] count_next = !crossing ? {ACQ_COUNT_W{1'b0}} :
-      ((confirm_count != {ACQ_COUNT_W{1'b0}}) && near) ? confirm_count + 1'b1 :
+      ((confirm_count != {ACQ_COUNT_W{1'b0}}) && near) ? count_up :
       {{(ACQ_COUNT_W - 1) {1'b0}}, 1'b1};
   wire [ACQ_COUNT_W-1:0] confirm_passes = {1'b0, confirm} + 1'b1;
 
+  // Circular distance from the candidate under test, far when above the span both ways
+  wire [TRN_POS_W:0] test_step = {1'b0, end_pos} - {1'b0, test_pos};
+  wire [TRN_POS_W:0] test_distance = test_step[TRN_POS_W] ? -test_step : test_step;
+  wire far = (test_distance > TRN_ACQ_SPAN[TRN_POS_W:0]) && (test_distance < far_limit);
+
   assign thr_late = pass_end && enable && !hold && (pass_number >= 6'd2) && !end_quiet &&
       !threshold_ready;
+
+  // A confirmed crossing is a candidate unless it is near the one under test
+  assign candidate = request && enable && !clear && !block && (!testing || request_far);
+  assign candidate_index = request_index;
+  assign candidate_pos = request_pos;
+
+  // Restart the search one pass after the candidate pass, two below 256 positions
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_reach <= {(ACQ_P_W + 1) {1'b0}};
+      far_limit <= {ACQ_P_W{1'b0}};
+    end else begin
+      restart_reach <= (period >= ACQ_RESTART_ONE_PASS) ? {1'b0, period} + 1'b1 : {period, 1'b1};
+      far_limit <= period - TRN_ACQ_SPAN[ACQ_P_W-1:0];
+    end
+  end
 
   // Hold the decisions from a candidate until the pass that ends before the restart origin
   always @(posedge clk or negedge rst_n) begin
@@ -554,15 +607,22 @@ module trn_acq_detect (
       confirm_count <= {ACQ_COUNT_W{1'b0}};
       last_pos <= {TRN_POS_W{1'b0}};
       hold <= 1'b0;
-      candidate <= 1'b0;
-      candidate_index <= {TRN_INDEX_W{1'b0}};
-      candidate_pos <= {TRN_POS_W{1'b0}};
+      request <= 1'b0;
+      request_far <= 1'b0;
+      request_index <= {TRN_INDEX_W{1'b0}};
+      request_pos <= {TRN_POS_W{1'b0}};
+      request_origin <= {TRN_INDEX_W{1'b0}};
+      test_pos <= {TRN_POS_W{1'b0}};
+      search_restart <= 1'b0;
+      search_origin <= {TRN_INDEX_W{1'b0}};
     end else if (clear) begin
       confirm_count <= {ACQ_COUNT_W{1'b0}};
       hold <= 1'b0;
-      candidate <= 1'b0;
+      request <= 1'b0;
+      search_restart <= 1'b0;
     end else begin
-      candidate <= 1'b0;
+      request <= 1'b0;
+      search_restart <= candidate;
       if (pass_end && end_search_restart) begin
         hold <= 1'b0;
       end
@@ -571,14 +631,36 @@ module trn_acq_detect (
         if (crossing) begin
           last_pos <= end_pos;
         end
-        if (crossing && (count_next == confirm_passes)) begin
-          hold <= 1'b1;
-          candidate <= 1'b1;
-          confirm_count <= {ACQ_COUNT_W{1'b0}};
-          candidate_index <= end_index - ACQ_PEAK_LAG;
-          candidate_pos <= end_pos;
-        end
+        request <= crossing && (count_next >= confirm_passes);
+        request_far <= far;
+        request_index <= end_index - ACQ_PEAK_LAG;
+        request_pos <= end_pos;
+        request_origin <= end_last + {{(TRN_INDEX_W - ACQ_P_W - 1) {1'b0}}, restart_reach};
       end
+
+      // Take the candidate and restart the search and the count
+      if (candidate) begin
+        hold <= 1'b1;
+        confirm_count <= {ACQ_COUNT_W{1'b0}};
+        test_pos <= request_pos;
+        search_origin <= request_origin;
+      end
+    end
+  end
+
+  // Call the candidate strong from its pass maximum and the floor of the same pass
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      candidate_strong <= 1'b0;
+      strong_wait <= 1'b0;
+    end else if (clear) begin
+      strong_wait <= 1'b0;
+    end else if (candidate) begin
+      strong_wait <= 1'b1;
+    end else if (strong_wait && floor_done) begin
+      strong_wait <= 1'b0;
+      candidate_strong <= {{(ACQ_MEAN_W + ACQ_STRONG_SHIFT - TRN_ESUM_W) {1'b0}}, end_max} >=
+          {floor_value, {ACQ_STRONG_SHIFT{1'b0}}};
     end
   end
 

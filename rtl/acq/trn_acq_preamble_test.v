@@ -73,7 +73,7 @@ module trn_acq_preamble_test (
       energy <= {ACQ_ENERGY_W{1'b0}};
       magnitude_sum <= {ACQ_XSUM_W{1'b0}};
     end else begin
-      square_valid <= square_enable;
+      square_valid <= square_enable && !start;
       if (square_enable) begin
         square <= square_full[SQUARE_W-1:0];
       end
