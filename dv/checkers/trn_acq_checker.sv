@@ -10,6 +10,7 @@ module trn_acq_checker (
     input logic [31:0] fe_index,
     input logic [2:0] pac_srch_valid,
     input logic [29:0] pac_srch_pos,
+    input logic [31:0] pac_srch_index,
     input logic [47:0] acq_mf_i,
     input logic [47:0] acq_mf_q,
     input logic [59:0] acq_mag,
@@ -23,8 +24,10 @@ module trn_acq_checker (
     input logic [31:0] acq_nco_index,
     input logic acq_coh_start,
     input logic [31:0] acq_coh_origin,
+    input logic acq_coh_strong,
     input logic acq_srch_restart,
     input logic [31:0] acq_srch_origin,
+    input logic acq_testing,
     input logic [2:0] acq_state,
     input logic [10:0] period,
     input logic stream_gap,
@@ -34,12 +37,22 @@ module trn_acq_checker (
     input logic capture_missed,
     input logic candidate,
     input logic [31:0] candidate_index,
+    input logic [9:0] candidate_pos,
+    input logic request,
+    input logic candidate_strong,
+    input logic strong_wait,
+    input logic [27:0] pass_max,
+    input logic [31:0] floor_value,
+    input logic floor_done,
+    input logic test_fail,
     input logic capture_take,
     input logic [53:0] capture_i,
     input logic [53:0] capture_q,
     input logic [1:0] capture_lane,
-    input logic [135:0] lag_re,
-    input logic [135:0] lag_im,
+    input logic [63:0] quarter_i,
+    input logic [63:0] quarter_q,
+    input logic quarter_cordic_start,
+    input logic products_done,
     input logic test_decide,
     input logic [36:0] test_energy
 );
@@ -47,6 +60,7 @@ module trn_acq_checker (
   localparam logic [2:0] StIdle = 3'd0;
   localparam logic [2:0] StSearch = 3'd2;
   localparam logic [2:0] StCarrier = 3'd3;
+  localparam logic [2:0] StDone = 3'd4;
   localparam int FrontEndLatency = 12;
   localparam int NcoLeadCycles = 64;
   localparam int StartLeadCycles = 32;
@@ -55,15 +69,19 @@ module trn_acq_checker (
   localparam int FilterBound = 16256;
   localparam int NcoLead = 768;
   localparam int PeakLag = 4;
+  localparam int Span = 16;
+  localparam int StrongFactor = 4;
   localparam int PreRatio = 274;
   localparam longint EnergyFloor = 1024;
-  localparam int LagWidth = 34;
   localparam int CordicWidth = 36;
   localparam int CordicSteps = 15;
-  localparam int DetectLatency = 90;
-  localparam int EventLatency = 91;
+
+  // Output t[N+1] in lane 2 of acq_mf_i to acq_detect, one cycle less in lanes 0 and 1 for N >= 2
   localparam int QuarterDetectLatency = 33;
-  localparam int QuarterEventLatency = 34;
+  localparam int OneLagDetectLatency = 44;
+  localparam int TwoLagDetectLatency = 65;
+  localparam int ThreeLagDetectLatency = 69;
+  localparam int FourLagDetectLatency = 90;
 
   typedef logic signed [CordicWidth-1:0] cordic_t;
 
@@ -75,25 +93,37 @@ module trn_acq_checker (
   logic [31:0] arm_index;
   logic [31:0] last_candidate;
   logic [31:0] last_origin;
+  logic [9:0] test_position;
   logic [3:0] restarts;
   logic [3:0] symbols;
   logic [4:0] taken;
   logic signed [15:0] taken_i[16];
   logic signed [15:0] taken_q[16];
+  logic signed [15:0] taken_quarter_i[16][4];
+  logic signed [15:0] taken_quarter_q[16][4];
   logic [63:0] model_energy;
   logic model_pass;
   logic last_seen;
+  logic [1:0] last_lane;
   logic [15:0] since_last;
   logic [31:0] open_index;
   logic [31:0] last_output;
-  logic [31:0] restart_gap;
   logic [31:0] last_distance;
+  logic [31:0] end_element;
+  logic [31:0] restart_reach;
+  logic pass_returned;
+  logic [2:0] returned_lane;
+  int detect_latency;
+  logic searching;
+  logic request_far;
 
   assign symbols = (cfg_acq_cfo_symbols == 4'd0) ? 4'd1 : cfg_acq_cfo_symbols;
   assign open_index = arm_index + 32'(period);
   assign last_output = last_candidate + 32'(symbols + 1) * 32'(period);
-  assign restart_gap = acq_srch_origin - (last_output + NcoLead);
   assign last_distance = last_output - acq_mf_index;
+  assign restart_reach = (period >= 11'd256) ? 32'(period) : 32'(2 * period);
+  assign searching = acq_state == StSearch || acq_state == StCarrier;
+  assign request_far = far_from(candidate_pos, test_position);
 
   // Largest lag index in use, for lags 1, 2, 4 and 8
   function automatic int last_lag(input logic [3:0] count);
@@ -101,6 +131,24 @@ module trn_acq_checker (
     else if (count >= 4'd5) last_lag = 2;
     else if (count >= 4'd3) last_lag = 1;
     else last_lag = 0;
+  endfunction
+
+  // Cycles from t[N+1] on acq_mf_i to acq_detect
+  function automatic int expected_latency(input logic [3:0] count, input logic [1:0] lane);
+    int cycles;
+    if (count == 4'd1) return QuarterDetectLatency;
+    if (count >= 4'd9) cycles = FourLagDetectLatency;
+    else if (count >= 4'd5) cycles = ThreeLagDetectLatency;
+    else if (count >= 4'd3) cycles = TwoLagDetectLatency;
+    else cycles = OneLagDetectLatency;
+    return (lane == 2'd2) ? cycles : cycles - 1;
+  endfunction
+
+  // Circular distance of two positions above the span both ways
+  function automatic logic far_from(input logic [9:0] position, input logic [9:0] other);
+    int step;
+    step = (int'(position) - int'(other) + int'(period)) % int'(period);
+    far_from = step > Span && step < int'(period) - Span;
   endfunction
 
   // Magnitude of the CORDIC after its last iteration
@@ -139,6 +187,7 @@ module trn_acq_checker (
       arm_index <= 32'd0;
       last_candidate <= 32'd0;
       last_origin <= 32'd0;
+      test_position <= 10'd0;
     end else if (seq_start) begin
       detected <= 1'b0;
       loaded <= 1'b0;
@@ -154,6 +203,7 @@ module trn_acq_checker (
       end
       if (candidate) begin
         last_candidate <= candidate_index;
+        test_position  <= candidate_pos;
       end
       if (acq_srch_restart) begin
         restarted   <= 1'b1;
@@ -165,7 +215,26 @@ module trn_acq_checker (
     end
   end
 
-  // Keep the pulse-filtered outputs of the candidate
+  // Find the returned element that ends a pass
+  always_comb begin
+    returned_lane = 3'd4;
+    for (int lane = 2; lane >= 0; lane--) begin
+      if (pac_srch_valid[lane] && {1'b0, pac_srch_pos[10*lane+:10]} == period - 11'd1) begin
+        returned_lane = 3'(lane);
+      end
+    end
+  end
+  assign pass_returned = searching && !seq_start && !seq_stop && returned_lane != 3'd4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_element <= 32'd0;
+    end else if (pass_returned) begin
+      end_element <= pac_srch_index + 32'(returned_lane);
+    end
+  end
+
+  // Keep the pulse-filtered outputs and the quarter sums of the candidate
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taken <= 5'd0;
@@ -174,36 +243,61 @@ module trn_acq_checker (
     end else if (capture_take && taken < 5'd16) begin
       taken_i[taken[3:0]] <= 16'(capture_i[18*capture_lane+2+:16]);
       taken_q[taken[3:0]] <= 16'(capture_q[18*capture_lane+2+:16]);
+      for (int m = 0; m < 4; m++) begin
+        taken_quarter_i[taken[3:0]][m] <= quarter_i[16*m+:16];
+        taken_quarter_q[taken[3:0]][m] <= quarter_q[16*m+:16];
+      end
       taken <= taken + 5'd1;
     end
   end
 
-  // Work out the preamble test from the outputs and the lag sums
+  // Work out the preamble test from the captured outputs and quarter sums
   always_ff @(posedge clk) begin
     if (test_decide) begin
       longint energy;
       longint magnitudes;
+      longint z_re;
+      longint z_im;
       int lag;
       energy = 0;
       magnitudes = 0;
-      for (int index = 0; index <= last_lag(symbols); index++) begin
-        lag = 1 << index;
-        for (int newer = lag; newer < int'(symbols); newer++) begin
-          energy += longint'(taken_i[newer]) * longint'(taken_i[newer]);
-          energy += longint'(taken_q[newer]) * longint'(taken_q[newer]);
-          energy += longint'(taken_i[newer-lag]) * longint'(taken_i[newer-lag]);
-          energy += longint'(taken_q[newer-lag]) * longint'(taken_q[newer-lag]);
+      if (symbols >= 4'd2) begin
+        for (int index = 0; index <= last_lag(symbols); index++) begin
+          lag  = 1 << index;
+          z_re = 0;
+          z_im = 0;
+          for (int newer = lag; newer < int'(symbols); newer++) begin
+            energy += longint'(taken_i[newer]) * longint'(taken_i[newer]);
+            energy += longint'(taken_q[newer]) * longint'(taken_q[newer]);
+            energy += longint'(taken_i[newer-lag]) * longint'(taken_i[newer-lag]);
+            energy += longint'(taken_q[newer-lag]) * longint'(taken_q[newer-lag]);
+            z_re += longint'(taken_i[newer]) * longint'(taken_i[newer-lag]) +
+                longint'(taken_q[newer]) * longint'(taken_q[newer-lag]);
+            z_im += longint'(taken_q[newer]) * longint'(taken_i[newer-lag]) -
+                longint'(taken_i[newer]) * longint'(taken_q[newer-lag]);
+          end
+          magnitudes += longint'(cordic_magnitude(cordic_t'(z_re), cordic_t'(z_im)));
         end
-        magnitudes += longint'(cordic_magnitude(
-            cordic_t'($signed(
-                lag_re[LagWidth*index+:LagWidth]
-            )),
-            cordic_t'($signed(
-                lag_im[LagWidth*index+:LagWidth]))
-        ));
+      end
+      if (symbols <= 4'd4) begin
+        z_re = 0;
+        z_im = 0;
+        for (int capture = 0; capture < int'(symbols); capture++) begin
+          for (int m = 0; m < 3; m++) begin
+            energy += longint'(taken_quarter_i[capture][m+1]) * longint'(taken_quarter_i[capture][m+1]);
+            energy += longint'(taken_quarter_q[capture][m+1]) * longint'(taken_quarter_q[capture][m+1]);
+            energy += longint'(taken_quarter_i[capture][m]) * longint'(taken_quarter_i[capture][m]);
+            energy += longint'(taken_quarter_q[capture][m]) * longint'(taken_quarter_q[capture][m]);
+            z_re += longint'(taken_quarter_i[capture][m+1]) * longint'(taken_quarter_i[capture][m]) +
+                longint'(taken_quarter_q[capture][m+1]) * longint'(taken_quarter_q[capture][m]);
+            z_im += longint'(taken_quarter_q[capture][m+1]) * longint'(taken_quarter_i[capture][m]) -
+                longint'(taken_quarter_i[capture][m+1]) * longint'(taken_quarter_q[capture][m]);
+          end
+        end
+        magnitudes += longint'(cordic_magnitude(cordic_t'(z_re), cordic_t'(z_im)));
       end
       model_energy <= 64'(energy);
-      model_pass <= (symbols == 4'd1) ||
+      model_pass <= !candidate_strong ||
           (energy >= EnergyFloor && magnitudes * 512 >= energy * PreRatio);
     end
   end
@@ -212,19 +306,22 @@ module trn_acq_checker (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_seen  <= 1'b0;
+      last_lane  <= 2'd0;
       since_last <= 16'd0;
     end else if (seq_start || candidate) begin
       last_seen  <= 1'b0;
       since_last <= 16'd0;
-    end else if (acq_state == StCarrier) begin
+    end else if (acq_state == StCarrier || acq_state == StDone) begin
       if (!last_seen && last_distance < 32'd3) begin
         last_seen  <= 1'b1;
+        last_lane  <= last_distance[1:0];
         since_last <= 16'd1;
       end else if (last_seen && since_last != 16'hFFFF) begin
         since_last <= since_last + 16'd1;
       end
     end
   end
+  assign detect_latency = expected_latency(symbols, last_lane);
 
   // Count the cycles since reset until the index pipeline has filled
   always_ff @(posedge clk or negedge rst_n) begin
@@ -244,9 +341,61 @@ module trn_acq_checker (
     within_bound = ($signed(value) <= FilterBound) && ($signed(value) >= -FilterBound);
   endfunction
 
-  // Candidates, detection and the events after it
+  // Candidates, replacement and the crossings left alone
   a_candidate_in_search :
-  assert property (@(posedge clk) disable iff (!rst_n) candidate |-> acq_state == StSearch);
+  assert property (@(posedge clk) disable iff (!rst_n) candidate |-> searching);
+  a_candidate_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request && acq_state == StSearch && !seq_start && !seq_stop |-> candidate);
+  a_candidate_replaces_far :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request && acq_testing && request_far && !acq_detect && !seq_start && !seq_stop |-> candidate);
+  a_candidate_near_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request && acq_testing && !request_far |-> !candidate);
+  a_candidate_after_detect :
+  assert property (@(posedge clk) disable iff (!rst_n) candidate |-> !acq_detect && !detected);
+
+  // Candidate under test
+  a_testing_state :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_testing == (acq_state == StCarrier));
+  a_testing_after_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n) candidate |=> acq_testing);
+  a_testing_from_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(acq_testing) |-> $past(candidate));
+  a_testing_at_detect :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_detect |-> acq_testing);
+  a_testing_at_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) test_fail |-> acq_testing);
+  a_testing_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      acq_testing
+  ) |-> $past(
+      acq_detect
+  ) || $past(
+      test_fail
+  ) || $past(
+      seq_start
+  ) || $past(
+      seq_stop
+  ));
+  a_fail_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      test_fail |-> last_seen && 32'(since_last) == detect_latency + 1);
+
+  // Strong candidates
+  a_strong_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) test_decide |-> !strong_wait);
+  a_strong_value :
+  assert property (@(posedge clk) disable iff (!rst_n) strong_wait && floor_done && !candidate &&
+      !seq_start && !seq_stop |=> candidate_strong == (36'(pass_max) >= 36'(floor_value) * StrongFactor));
+  a_coh_strong :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_coh_start |-> acq_coh_strong == candidate_strong);
+  a_coh_strong_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(acq_coh_strong) |-> acq_coh_start);
+
+  // Detection and the events after it
   a_detect_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) acq_detect |=> !acq_detect);
   a_detect_once :
@@ -255,6 +404,8 @@ module trn_acq_checker (
   assert property (@(posedge clk) disable iff (!rst_n) acq_detect |-> acq_state == StCarrier);
   a_detect_passes_test :
   assert property (@(posedge clk) disable iff (!rst_n) acq_detect |-> model_pass);
+  a_fail_fails_test :
+  assert property (@(posedge clk) disable iff (!rst_n) test_fail |-> !model_pass && candidate_strong);
   a_detect_peak :
   assert property (@(posedge clk) disable iff (!rst_n) acq_detect |-> acq_peak_index == last_candidate);
   a_peak_held :
@@ -268,8 +419,8 @@ module trn_acq_checker (
   assert property (@(posedge clk) disable iff (!rst_n) acq_nco_load |=> !acq_nco_load);
   a_load_once :
   assert property (@(posedge clk) disable iff (!rst_n) acq_nco_load |-> !loaded && detected);
-  a_load_in_carrier :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_nco_load |-> acq_state == StCarrier);
+  a_load_in_done :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_nco_load |-> acq_state == StDone);
   a_events_together :
   assert property (@(posedge clk) disable iff (!rst_n)
       acq_nco_load |-> acq_cfo_done && acq_coh_start && acq_cfo_freq == acq_nco_freq);
@@ -278,46 +429,44 @@ module trn_acq_checker (
   a_start_with_load :
   assert property (@(posedge clk) disable iff (!rst_n) acq_coh_start |-> acq_nco_load);
   a_quiet_after_stop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      seq_stop && !seq_start |=> !acq_detect && !acq_nco_load && !acq_srch_restart);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_stop && !seq_start |=> !acq_detect &&
+      !acq_nco_load && !acq_srch_restart && !acq_testing && !test_fail);
 
   // Preamble test against the sums of the captured outputs
   a_test_energy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (acq_detect || acq_srch_restart) && symbols != 4'd1 |-> 64'(test_energy) == model_energy);
+      acq_detect || test_fail |-> 64'(test_energy) == model_energy);
   a_test_captures :
   assert property (@(posedge clk) disable iff (!rst_n)
-      acq_detect || acq_srch_restart |-> taken == 5'(symbols));
+      acq_detect || test_fail |-> taken == 5'(symbols));
+  a_quarter_products_in :
+  assert property (@(posedge clk) disable iff (!rst_n) quarter_cordic_start |-> $past(
+      products_done
+  ));
 
-  // Search restart after a failed test
+  // Search restart at every candidate
   a_restart_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) acq_srch_restart |=> !acq_srch_restart);
-  a_restart_in_carrier :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_srch_restart |-> acq_state == StCarrier);
-  a_restart_fails_test :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acq_srch_restart |-> !model_pass && symbols != 4'd1);
+  a_restart_at_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_srch_restart == $past(candidate));
+  a_restart_after_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_srch_restart |-> $past(
+      pass_returned, 5
+  ));
   a_restart_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      acq_srch_restart |-> !acq_nco_load && !acq_detect && !$past(
-      acq_detect
-  ));
+      acq_srch_restart |-> !acq_nco_load && !acq_detect);
   a_restart_origin_held :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(
       acq_srch_origin
   ) |-> acq_srch_restart);
+  a_restart_origin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_srch_restart |-> acq_srch_origin == end_element + 32'd1 + restart_reach);
   a_restart_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) acq_srch_restart |-> int'($signed(
       acq_srch_origin - open_index
   )) % int'(period) == 0);
-  a_restart_first_origin :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_srch_restart |-> $signed(
-      restart_gap
-  ) >= 0 && $signed(
-      restart_gap
-  ) < $signed(
-      32'(period)
-  ));
   a_restart_lead :
   assert property (@(posedge clk) disable iff (!rst_n) acq_srch_restart |-> $signed(
       acq_srch_origin - acq_mf_index
@@ -331,11 +480,11 @@ module trn_acq_checker (
 
   // Latency from the last carrier output on acq_mf_i to the events
   a_detect_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_detect |-> last_seen &&
-      32'(since_last) <= ((symbols == 4'd1) ? QuarterDetectLatency : DetectLatency));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_detect |-> last_seen && 32'(since_last) == detect_latency);
   a_event_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_nco_load || acq_srch_restart |-> last_seen &&
-      32'(since_last) <= ((symbols == 4'd1) ? QuarterEventLatency : EventLatency));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_nco_load |-> last_seen && 32'(since_last) == detect_latency + 1);
 
   // Front end needs the load 64 cycles before its sample is on the pins
   a_nco_lead :
@@ -378,8 +527,7 @@ module trn_acq_checker (
   ));
 
   a_position_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (acq_state == StSearch || acq_state == StCarrier) && pac_srch_valid[0] |->
+  assert property (@(posedge clk) disable iff (!rst_n) searching && pac_srch_valid[0] |->
       {1'b0, pac_srch_pos[9:0]} < period);
 
   a_no_stream_gap :
@@ -403,8 +551,16 @@ module trn_acq_checker (
   cover property (@(posedge clk) disable iff (!rst_n) acq_srch_restart);
   c_second_restart :
   cover property (@(posedge clk) disable iff (!rst_n) acq_srch_restart && restarts != 4'd0);
-  c_detect_after_restart :
-  cover property (@(posedge clk) disable iff (!rst_n) acq_detect && restarted);
+  c_replace :
+  cover property (@(posedge clk) disable iff (!rst_n) candidate && acq_testing);
+  c_near_left_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) request && acq_testing && !request_far);
+  c_weak_detect :
+  cover property (@(posedge clk) disable iff (!rst_n) acq_detect && !candidate_strong);
+  c_quarter_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) test_fail && symbols == 4'd1);
+  c_detect_after_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) acq_detect && restarts >= 4'd2);
 
 endmodule
 
@@ -418,6 +574,7 @@ bind trn_acq trn_acq_checker u_acq_checker (
     .fe_index(fe_index),
     .pac_srch_valid(pac_srch_valid),
     .pac_srch_pos(pac_srch_pos),
+    .pac_srch_index(pac_srch_index),
     .acq_mf_i(acq_mf_i),
     .acq_mf_q(acq_mf_q),
     .acq_mag(acq_mag),
@@ -431,8 +588,10 @@ bind trn_acq trn_acq_checker u_acq_checker (
     .acq_nco_index(acq_nco_index),
     .acq_coh_start(acq_coh_start),
     .acq_coh_origin(acq_coh_origin),
+    .acq_coh_strong(acq_coh_strong),
     .acq_srch_restart(acq_srch_restart),
     .acq_srch_origin(acq_srch_origin),
+    .acq_testing(acq_testing),
     .acq_state(acq_state),
     .period(period),
     .stream_gap(stream_gap),
@@ -442,12 +601,22 @@ bind trn_acq trn_acq_checker u_acq_checker (
     .capture_missed(capture_missed),
     .candidate(candidate),
     .candidate_index(candidate_index),
+    .candidate_pos(candidate_pos),
+    .request(request),
+    .candidate_strong(candidate_strong),
+    .strong_wait(strong_wait),
+    .pass_max(detector.end_max),
+    .floor_value(floor_value),
+    .floor_done(floor_done),
+    .test_fail(test_fail),
     .capture_take(cfo.y_take),
     .capture_i(cfo.pulse_i_s4),
     .capture_q(cfo.pulse_q_s4),
     .capture_lane(cfo.pulse_lane),
-    .lag_re(cfo.zs_re),
-    .lag_im(cfo.zs_im),
+    .quarter_i(cfo.capture_i),
+    .quarter_q(cfo.capture_q),
+    .quarter_cordic_start(cfo.cordic_start && cfo.phase == 3'd2),
+    .products_done(cfo.products_done),
     .test_decide(cfo.decide),
     .test_energy(cfo.test_energy)
 );
