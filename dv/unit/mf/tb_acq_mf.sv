@@ -13,18 +13,27 @@ module tb_acq_mf;
   localparam int MagMax = (1 << TRN_MAG_W) - 1;
   localparam int SumMax = (1 << TRN_ESUM_W) - 1;
 
-  // Output t[N+1] in lane 2 of acq_mf_i to acq_detect, one cycle less in lanes 0 and 1
+  // Output t[N+1] in lane 2 of acq_mf_i to acq_detect for N = 1, 2, 3 and 4, 5 to 8 and 9 to 15,
+  // one cycle less in lanes 0 and 1 from N = 2 on
   localparam int QuarterLatency = 33;
-  localparam int LagLatency = 27;
-  localparam int LagStep = 21;
-  localparam int CarrierLatency = LagLatency + 3 * LagStep + 1;
+  localparam int OneLagLatency = 44;
+  localparam int TwoLagLatency = 65;
+  localparam int ThreeLagLatency = 69;
+  localparam int FourLagLatency = 90;
+  localparam int CarrierLatency = FourLagLatency + 1;
 
-  // Preamble test ratio and energy floor of the specification
+  // Returned element that ends the candidate pass to the candidate and to acq_srch_restart
+  localparam int CandidateLatency = 4;
+  localparam int RestartLatency = 5;
+
+  // Preamble test ratio, energy floor, strong factor and candidate span of the specification
   localparam int PreRatio = 274;
   localparam longint PreEnergyFloor = 1024;
+  localparam int StrongFactor = 4;
+  localparam int Span = 16;
 
-  // Cycles from acq_srch_restart to its origin on acq_mf_i
-  localparam int RestartLead = 165;
+  // Cycles from acq_srch_restart to its origin on acq_mf_i that the accumulator needs
+  localparam int RestartLead = 32;
 
   // Stimulus kinds
   typedef enum int {
@@ -42,7 +51,7 @@ module tb_acq_mf;
     SegPeriodic,
     SegPreamble,
     SegSts,
-    SegPair
+    SegDesign
   } segment_e;
 
   // Source of the returned search sums
@@ -51,13 +60,19 @@ module tb_acq_mf;
     SumsAccumulated
   } sums_e;
 
-  // Detector model states
+  // Detector model states, no candidate, a candidate under test and a detection
   typedef enum int {
     DetSearch,
     DetCandidate,
-    DetRestart,
     DetDone
   } detector_e;
+
+  // Designed carrier captures of the exact preamble tests
+  typedef enum int {
+    DesignNone,
+    DesignPulses,
+    DesignSwing
+  } design_e;
 
   logic clk;
   logic rst_n;
@@ -103,8 +118,10 @@ module tb_acq_mf;
   logic [31:0] acq_nco_index;
   logic acq_coh_start;
   logic [31:0] acq_coh_origin;
+  logic acq_coh_strong;
   logic acq_srch_restart;
   logic [31:0] acq_srch_origin;
+  logic acq_testing;
 
   trn_acq dut (
       .clk                (clk),
@@ -149,8 +166,10 @@ module tb_acq_mf;
       .acq_nco_index      (acq_nco_index),
       .acq_coh_start      (acq_coh_start),
       .acq_coh_origin     (acq_coh_origin),
+      .acq_coh_strong     (acq_coh_strong),
       .acq_srch_restart   (acq_srch_restart),
-      .acq_srch_origin    (acq_srch_origin)
+      .acq_srch_origin    (acq_srch_origin),
+      .acq_testing        (acq_testing)
   );
 
   // Sample history by index
@@ -199,6 +218,7 @@ module tb_acq_mf;
   int detect_position;
   int detect_step;
   int detect_tie;
+  int detect_jump;
   int detect_cluster;
   int detect_cluster_level;
   int detect_wobble[64];
@@ -232,13 +252,20 @@ module tb_acq_mf;
   int segment_length[4];
   int segment_amplitude[4];
   real segment_frequency[4];
-  real segment_swing[4];
   int noise_level;
   int pattern_i[TRN_P_MAX];
   int pattern_q[TRN_P_MAX];
-  int pair_offset;
-  int pair_i[2];
-  int pair_q[2];
+  // Designed quarter sums by symbol parity at the newest taps of quarters 3 and 2, and the
+  // symbol swing of a periodic pattern, from the first candidate on
+  design_e design_kind;
+  bit anchor_on;
+  logic [31:0] anchor_peak;
+  int design_taps;
+  int design_q3_i[2];
+  int design_q3_q[2];
+  int design_q2_i[2];
+  int design_q2_q[2];
+  real design_swing;
 
   // Threshold table, read from the specification
   int thr_table[8][64];
@@ -254,12 +281,25 @@ module tb_acq_mf;
   int detector_pass;
   int detector_count;
   detector_e detector_state;
+  bit search_hold;
+  logic [31:0] hold_origin;
   bit step_pending;
   logic [31:0] step_first;
   logic [31:0] step_restart;
   logic [31:0] expect_peak;
   logic [31:0] carrier_last;
   logic [31:0] expect_restart;
+  bit restart_expected;
+  longint restart_cycle;
+  bit request_valid;
+  longint request_cycle;
+  logic [31:0] request_peak;
+  int request_position;
+  logic [31:0] request_origin;
+  bit request_strong;
+  int candidate_position;
+  bit candidate_strong;
+  longint candidate_cycle;
   logic [23:0] expect_frequency;
   logic [31:0] expect_nco_index;
   logic [31:0] expect_origin;
@@ -268,11 +308,16 @@ module tb_acq_mf;
   longint outcome_due;
   longint outcome_start;
   int model_candidates;
-  int model_restarts;
+  int model_failures;
+  int model_replacements;
+  int model_near;
+  int model_weak;
+  int model_retakes;
   int model_near_limit;
   longint model_first_energy;
 
   // Events seen at the ports
+  int testing_errors;
   int detect_events;
   longint detect_cycle;
   int carrier_events;
@@ -449,19 +494,55 @@ module tb_acq_mf;
     return value;
   endfunction
 
+  // Split a quarter sum over the taps that carry it
+  function automatic int design_share(int value, int tap);
+    return (value * (tap + 1)) / design_taps - (value * tap) / design_taps;
+  endfunction
+
+  // Place the designed quarter sums of captures 2 to 16 at the newest taps of quarters 3 and 2
+  task automatic design_sample(logic [31:0] index, output int value_i, output int value_q);
+    int period;
+    int from_anchor;
+    int symbol;
+    int before_tap;
+    int tap;
+    int second;
+    int parity;
+    value_i = 0;
+    value_q = 0;
+    period = 2 * spread * code_length;
+    second = code_length / 4;
+    from_anchor = int'($signed(index - anchor_peak));
+    if (from_anchor <= period) return;
+    symbol = (from_anchor + period - 1) / period;
+    before_tap = symbol * period - from_anchor;
+    if (symbol > 16 || before_tap % (2 * spread) != 0) return;
+    tap = before_tap / (2 * spread);
+    parity = symbol % 2;
+    if (tap < design_taps) begin
+      value_i = code_chip[code_length-1-tap] * design_share(design_q3_i[parity], tap);
+      value_q = code_chip[code_length-1-tap] * design_share(design_q3_q[parity], tap);
+    end else if (tap >= second && tap < second + design_taps) begin
+      value_i = code_chip[code_length-1-tap] * design_share(design_q2_i[parity], tap - second);
+      value_q = code_chip[code_length-1-tap] * design_share(design_q2_q[parity], tap - second);
+    end
+  endtask
+
   // Draw one sample of the frame stimulus, signal segments over noise
   task automatic frame_sample(logic [31:0] index, output int value_i, output int value_q);
     real signal_i;
     real signal_q;
     real swing;
     real phase;
-    int offset;
-    int period;
-    int real_part;
-    int imag_part;
+    int  offset;
+    int  period;
+    int  real_part;
+    int  imag_part;
+    int  from_anchor;
+    int  symbol;
     signal_i = 0.0;
     signal_q = 0.0;
-    period = 2 * spread * code_length;
+    period   = 2 * spread * code_length;
     for (int segment = 0; segment < segment_count; segment++) begin
       offset = int'($signed(index - segment_begin[segment]));
       if (offset < 0 || offset >= segment_length[segment]) continue;
@@ -471,9 +552,13 @@ module tb_acq_mf;
         SegPeriodic: begin
           real_part = pattern_i[offset%period];
           imag_part = pattern_q[offset%period];
-          if (segment_swing[segment] != 0.0) begin
-            swing = ((offset / period) % 2 == 0) ? 1.0 + segment_swing[segment] :
-                1.0 - segment_swing[segment];
+
+          // Scale the symbols of even carrier captures by 1 + r and the odd ones by 1 - r, each
+          // symbol ending between the pulse filter of its capture and the filter span of the next
+          if (design_kind == DesignSwing && anchor_on) begin
+            from_anchor = int'($signed(index - anchor_peak)) - 3 - (2 * spread - 3) / 2;
+            symbol = (from_anchor >= 0) ? from_anchor / period + 1 : 0;
+            swing = (symbol % 2 == 0) ? 1.0 + design_swing : 1.0 - design_swing;
             real_part = $rtoi($floor(real'(real_part) * swing + 0.5));
             imag_part = $rtoi($floor(real'(imag_part) * swing + 0.5));
           end
@@ -482,15 +567,14 @@ module tb_acq_mf;
           if (offset % (2 * spread) == 0)
             real_part = segment_amplitude[segment] * code_chip[(offset%period)/(2*spread)];
         end
-        SegPair: begin
-          if (offset % period == pair_offset) begin
-            real_part = pair_i[(offset/period)%2];
-            imag_part = pair_q[(offset/period)%2];
-          end
+        SegDesign: begin
+          if (anchor_on) design_sample(index, real_part, imag_part);
         end
         default: begin
           if (offset % 16 == 0)
-            real_part = $urandom_range(1) ? segment_amplitude[segment] : -segment_amplitude[segment];
+            real_part = $urandom_range(
+                1
+            ) ? segment_amplitude[segment] : -segment_amplitude[segment];
         end
       endcase
       phase = 6.283185307179586 * segment_frequency[segment] * real'(offset);
@@ -553,30 +637,30 @@ module tb_acq_mf;
     longint clip;
     longint threshold;
     longint gain;
+    longint floor_now;
     bit crossing;
     int delta;
     bit quiet;
     bit restart;
-    bit searching;
+    int reach;
     threshold = 0;
     if (detector_state == DetDone) return;
-    searching = (detector_state == DetSearch);
-    if (searching && sum > detector_max) begin
+    if (sum > detector_max) begin
       detector_max = sum;
       detector_best_index = index;
       detector_best_position = position;
     end
     clip = (detector_pass >= 3) ? 16 * detector_floor_before : longint'(1) << 40;
-    if (searching) detector_sum += (sum > clip) ? clip : sum;
+    detector_sum += (sum > clip) ? clip : sum;
     if (position != detect_p - 1) return;
 
-    // Decide the pass that ends here, no decision in a pass reached by an up step
+    // Decide the pass that ends here, none in a pass reached by an up step or before the restart
     crossing = 1'b0;
     quiet = step_pending && $signed(index - step_first) >= 0 &&
         $signed(index - 32'(detect_p - 1) - step_restart) < 0;
     restart = step_pending && $signed(index + 32'd1 - step_restart) >= 0;
-    if (searching && detector_pass >= 2 && !quiet) begin
-      gain = longint'(detect_thr) * thr_table[detect_leak][(detector_pass > 63) ? 63 : detector_pass];
+    if (!search_hold && detector_pass >= 2 && !quiet) begin
+      gain = longint'(detect_thr) * thr_table[detect_leak][(detector_pass>63)?63 : detector_pass];
       threshold = (detector_floor * gain) >>> 18;
       crossing = detector_max > threshold;
     end
@@ -589,34 +673,40 @@ module tb_acq_mf;
       detector_count = 0;
     end
     if (crossing) detector_previous_position = detector_best_position;
-    if (trace_on || crossing || (quiet && searching)) begin
+    floor_now = (detector_sum * detect_recip) >>> 24;
+    if (floor_now < 64) floor_now = 64;
+    if (trace_on || crossing || (quiet && !search_hold)) begin
       $display("mf:   model: pass %0d floor %0d threshold %0d max %0d at %0d, count %0d%s",
-               detector_pass, detector_floor, threshold, detector_max, detector_best_position,
+               detector_pass, floor_now, threshold, detector_max, detector_best_position,
                detector_count, quiet ? ", quiet" : "");
     end
 
-    // Take a candidate at the centre of the pulse filter
-    if (searching && detector_count == detect_confirm + 1) begin
-      detector_state = DetCandidate;
-      model_candidates++;
-      expect_peak = detector_best_index - 32'd4;
-      carrier_last = expect_peak + 32'((detect_symbols + 1) * detect_p);
-      expect_restart = open_index;
-      while ($signed(expect_restart - (carrier_last + 32'(TRN_NCO_LEAD))) < 0) begin
-        expect_restart = expect_restart + 32'(detect_p);
-      end
-      $display("mf:   model: candidate %0d at pass %0d, peak index %h (position %0d), restart origin %h",
-               model_candidates, detector_pass, expect_peak, detector_best_position, expect_restart);
-      if (near_tag_on && model_candidates == 1) begin
-        near_tag_armed = 1'b1;
-        near_tag_index = expect_restart + 32'(near_tag_delta - 2 * spread * (code_length - 1) - 5);
-      end
+    // Place an up step against the restart origin that the next pass end would give
+    if (near_tag_on && crossing && detector_count == detect_confirm &&
+        detector_state == DetSearch) begin
+      reach = (detect_p >= 256) ? detect_p : 2 * detect_p;
+      near_tag_on = 1'b0;
+      near_tag_armed = 1'b1;
+      near_tag_index = index + 32'(detect_p + 1 + reach + near_tag_delta) -
+          32'(2 * spread * (code_length - 1) + 5);
+      $display("mf:   model: up step armed at %h for the restart origin %h", near_tag_index,
+               index + 32'(detect_p + 1 + reach));
+    end
+
+    // Ask for a candidate at the centre of the pulse filter, decided with the test state of its cycle
+    if (crossing && detector_count >= detect_confirm + 1) begin
+      reach = (detect_p >= 256) ? detect_p : 2 * detect_p;
+      request_valid = 1'b1;
+      request_cycle = cycle + CandidateLatency;
+      request_peak = detector_best_index - 32'd4;
+      request_position = detector_best_position;
+      request_origin = index + 32'd1 + 32'(reach);
+      request_strong = detector_max >= StrongFactor * floor_now;
     end
 
     // Keep the floors of this pass and the one before
     detector_floor_before = detector_floor;
-    detector_floor = (detector_sum * detect_recip) >>> 24;
-    if (detector_floor < 64) detector_floor = 64;
+    detector_floor = floor_now;
     detector_sum = 0;
     detector_max = -1;
     detector_pass++;
@@ -627,14 +717,71 @@ module tb_acq_mf;
     end
 
     // Search again from the restart origin with a fresh pass count
-    if (detector_state == DetCandidate && $signed(index + 32'd1 - expect_restart) >= 0) begin
-      check(1'b0, "bench: restart origin reached before the preamble test");
-    end
-    if (detector_state == DetRestart && $signed(index + 32'd1 - expect_restart) >= 0) begin
-      detector_state = DetSearch;
-      detector_pass  = 1;
+    if (search_hold && $signed(index + 32'd1 - hold_origin) >= 0) begin
+      search_hold = 1'b0;
+      detector_pass = 1;
       detector_count = 0;
       $display("mf:   model: search restarts at %h, next pass is pass 1", index + 32'd1);
+    end
+  endfunction
+
+  // Circular distance of two positions above the span both ways
+  function automatic bit far_apart(int position, int other);
+    int delta;
+    delta = (position - other + detect_p) % detect_p;
+    return delta > Span && delta < detect_p - Span;
+  endfunction
+
+  // Last cycle under test of the candidate, once its outcome is known
+  function automatic longint last_test_cycle();
+    return outcome_pass ? outcome_due - 1 : outcome_due;
+  endfunction
+
+  // Take or leave the candidate asked for in this cycle
+  function automatic void resolve_request();
+    bit under;
+    bit passed;
+    int count_before;
+    if (!request_valid || cycle != request_cycle) return;
+    request_valid = 1'b0;
+    passed = detector_state == DetDone ||
+        (outcome_ready && outcome_pass && cycle >= outcome_due - 1);
+    under = detector_state == DetCandidate && (!outcome_ready || cycle <= last_test_cycle());
+    if (passed) return;
+    if (under && !far_apart(request_position, candidate_position)) begin
+      model_near++;
+      $display("mf:   model: crossing at %0d near the candidate at %0d left alone, count %0d",
+               request_position, candidate_position, detector_count);
+      return;
+    end
+    if (under) model_replacements++;
+
+    // Count a candidate taken with the confirmations kept through the test before it
+    count_before = detector_count;
+    if (!under && detector_count > detect_confirm + 1) model_retakes++;
+    model_candidates++;
+    detector_state = DetCandidate;
+    candidate_cycle = cycle;
+    candidate_position = request_position;
+    candidate_strong = request_strong;
+    if (!request_strong) model_weak++;
+    expect_peak = request_peak;
+    carrier_last = expect_peak + 32'((detect_symbols + 1) * detect_p);
+    outcome_ready = 1'b0;
+    search_hold = 1'b1;
+    hold_origin = request_origin;
+    detector_count = 0;
+    restart_expected = 1'b1;
+    restart_cycle = cycle + 1;
+    expect_restart = request_origin;
+    $display(
+        "mf:   model: candidate %0d %0s, %0s, count %0d, peak index %h (position %0d), restart origin %h",
+        model_candidates, under ? "replaces the one under test" : "found",
+        request_strong ? "strong" : "weak", count_before, expect_peak, request_position,
+        expect_restart);
+    if (design_kind != DesignNone && !anchor_on) begin
+      anchor_on   = 1'b1;
+      anchor_peak = expect_peak;
     end
   endfunction
 
@@ -719,8 +866,8 @@ module tb_acq_mf;
     magnitude_sum = 0;
     energy_sum = 0;
     for (int lag = 1; lag <= 8 && lag <= detect_symbols - 1; lag = lag * 2) begin
-      z_re = 0;
-      z_im = 0;
+      z_re   = 0;
+      z_im   = 0;
       energy = 0;
       for (int i = 2 + lag; i <= detect_symbols + 1; i++) begin
         z_re += out_i[i] * out_i[i-lag] + out_q[i] * out_q[i-lag];
@@ -748,37 +895,52 @@ module tb_acq_mf;
     longint quarter_q[4];
     longint zq_re;
     longint zq_im;
+    longint quarter_x;
+    longint quarter_energy;
     longint frequency;
     longint magnitude_sum;
     longint energy_sum;
-    longint unused_x;
+    int quarter_angle;
     logic [31:0] start;
 
-    // Take the quarter products for one symbol, the lag products for more
+    // Sum the quarter products and their energy over the captures, used up to N = 4
     zq_re = 0;
     zq_im = 0;
-    magnitude_sum = 0;
-    energy_sum = 0;
-    if (detect_symbols == 1) begin
-      quarter_sums(expect_peak + 32'(2 * detect_p), quarter_i, quarter_q);
+    quarter_energy = 0;
+    for (int i = 2; i <= detect_symbols + 1 && detect_symbols <= 4; i++) begin
+      quarter_sums(expect_peak + 32'(i * detect_p), quarter_i, quarter_q);
       for (int m = 0; m < 3; m++) begin
         zq_re += quarter_i[m+1] * quarter_i[m] + quarter_q[m+1] * quarter_q[m];
         zq_im += quarter_q[m+1] * quarter_i[m] - quarter_i[m+1] * quarter_q[m];
+        quarter_energy += quarter_i[m+1] * quarter_i[m+1] + quarter_q[m+1] * quarter_q[m+1] +
+            quarter_i[m] * quarter_i[m] + quarter_q[m] * quarter_q[m];
       end
-      frequency = (4 * longint'(vector_angle(zq_re, zq_im, unused_x)) * detect_recip) >>> 16;
-      outcome_pass = 1'b1;
+    end
+    quarter_angle = vector_angle(zq_re, zq_im, quarter_x);
+
+    // Take the quarter estimate for one symbol, the lag products for more
+    if (detect_symbols == 1) begin
+      frequency = (4 * longint'(quarter_angle) * detect_recip) >>> 16;
+      magnitude_sum = quarter_x;
+      energy_sum = quarter_energy;
     end else begin
       lag_frequency(frequency, magnitude_sum, energy_sum);
-      outcome_pass = energy_sum >= PreEnergyFloor &&
-          512 * magnitude_sum >= longint'(TRN_ACQ_PRE_RATIO) * energy_sum;
-      if (model_candidates == 1) model_first_energy = energy_sum;
-
-      // Count the tests above the floor decided within 1% of the limit
-      if (energy_sum >= PreEnergyFloor &&
-          100 * 512 * magnitude_sum >= 99 * longint'(TRN_ACQ_PRE_RATIO) * energy_sum &&
-          100 * 512 * magnitude_sum <= 101 * longint'(TRN_ACQ_PRE_RATIO) * energy_sum) begin
-        model_near_limit++;
+      if (detect_symbols <= 4) begin
+        magnitude_sum += quarter_x;
+        energy_sum += quarter_energy;
       end
+    end
+
+    // Test a strong candidate, pass a weak one as it is
+    outcome_pass = !candidate_strong || (energy_sum >= PreEnergyFloor &&
+        512 * magnitude_sum >= longint'(TRN_ACQ_PRE_RATIO) * energy_sum);
+    if (model_candidates == 1) model_first_energy = energy_sum;
+
+    // Count the tests above the floor decided within 1% of the limit
+    if (candidate_strong && energy_sum >= PreEnergyFloor &&
+        100 * 512 * magnitude_sum >= 99 * longint'(TRN_ACQ_PRE_RATIO) * energy_sum &&
+        100 * 512 * magnitude_sum <= 101 * longint'(TRN_ACQ_PRE_RATIO) * energy_sum) begin
+      model_near_limit++;
     end
     expect_frequency = 24'(longint'(detect_nco) + frequency);
     expect_nco_index = carrier_last + 32'(TRN_NCO_LEAD);
@@ -789,31 +951,53 @@ module tb_acq_mf;
     ) < 0) begin
       expect_origin = expect_origin + 32'(detect_p);
     end
-    if (detect_symbols == 1) begin
-      $display("mf:   model: carrier frequency %h, origin %h, one symbol passes", expect_frequency,
-               expect_origin);
-    end else begin
-      $display(
-          "mf:   model: carrier frequency %h, origin %h, preamble test %0d / %0d (ratio %.3f, energy %0d) %0s",
-          expect_frequency, expect_origin, 512 * magnitude_sum,
-          longint'(TRN_ACQ_PRE_RATIO) * energy_sum,
-          (energy_sum == 0) ? 0.0 : 2.0 * real'(magnitude_sum) / 1.64676 / real'(energy_sum),
-          energy_sum, outcome_pass ? "passes" : (energy_sum < PreEnergyFloor) ?
-          "fails below the energy floor" : "fails");
-    end
+    $display(
+        "mf:   model: carrier frequency %h, origin %h, preamble test %0d / %0d (ratio %.3f, energy %0d) %0s",
+        expect_frequency, expect_origin, 512 * magnitude_sum,
+        longint'(TRN_ACQ_PRE_RATIO) * energy_sum,
+        (energy_sum == 0) ? 0.0 : 2.0 * real'(magnitude_sum) / 1.64676 / real'(energy_sum),
+        energy_sum,
+        !candidate_strong ? "passes untested" : outcome_pass ? "passes" : (energy_sum < PreEnergyFloor) ? "fails below the energy floor" : "fails");
   endtask
 
   // Cycles from output t[N+1] in a lane of acq_mf_i to acq_detect
   function automatic int event_latency(int lane);
-    int lags;
+    int cycles;
     if (detect_symbols == 1) return QuarterLatency;
-    lags = (detect_symbols >= 9) ? 4 : (detect_symbols >= 5) ? 3 : (detect_symbols >= 3) ? 2 : 1;
-    return LagLatency + LagStep * (lags - 1) - ((lane == 2) ? 0 : 1);
+    cycles = (detect_symbols >= 9) ? FourLagLatency : (detect_symbols >= 5) ? ThreeLagLatency :
+        (detect_symbols >= 3) ? TwoLagLatency : OneLagLatency;
+    return cycles - ((lane == 2) ? 0 : 1);
   endfunction
 
-  // Check detection, carrier and restart events against the model
+  // Check detection, carrier, restart and test events against the model
   task automatic check_detection();
     bit carrier_event;
+    bit testing;
+
+    // End the test of a candidate after its last cycle under test
+    if (detector_state == DetCandidate && outcome_ready && cycle > last_test_cycle()) begin
+      if (outcome_pass) begin
+        detector_state = DetDone;
+        check(detect_events == 1, "acq_detect missing");
+      end else begin
+        detector_state = DetSearch;
+        model_failures++;
+      end
+    end
+
+    // Check the level of acq_testing, high through the cycle of a replacement, then take or leave
+    // the candidate of this cycle
+    testing = detector_state == DetCandidate && cycle > candidate_cycle &&
+        (!outcome_ready || cycle <= last_test_cycle());
+    resolve_request();
+    if (acq_testing != testing) begin
+      testing_errors++;
+      if (testing_errors <= 4) begin
+        check(1'b0, $sformatf("acq_testing %0d, expected %0d", acq_testing, testing));
+      end
+    end else begin
+      check(1'b1, "acq_testing");
+    end
 
     // Form the outcome of the candidate once t[N+1] is on acq_mf_i
     if (detector_state == DetCandidate && !outcome_ready && $signed(
@@ -824,42 +1008,40 @@ module tb_acq_mf;
       expected_carrier();
       outcome_ready = 1'b1;
       outcome_start = cycle;
-      outcome_due = cycle + 1 + event_latency(int'(carrier_last - acq_mf_index));
-      if (outcome_pass) begin
-        detector_state = DetDone;
-      end else begin
-        detector_state = DetRestart;
-        model_restarts++;
-      end
+      outcome_due   = cycle + 1 + event_latency(int'(carrier_last - acq_mf_index));
     end
 
     // Check a restart and act on it as the accumulator does
     if (acq_srch_restart) begin
       restart_events++;
-      check(outcome_ready && !outcome_pass && acq_srch_origin == expect_restart, $sformatf(
-            "acq_srch_restart origin %h, expected %0s %h",
+      check(restart_expected && cycle == restart_cycle && acq_srch_origin == expect_restart,
+            $sformatf(
+            "acq_srch_restart origin %h, expected %0s %h in this cycle",
             acq_srch_origin,
-            (outcome_ready && !outcome_pass) ? "" : "none",
+            (restart_expected && cycle == restart_cycle) ? "" : "none",
             expect_restart
             ));
-      $display("mf:   acq_srch_restart to %h, %0d cycles after t[N+1]", acq_srch_origin,
-               cycle - outcome_start);
-      check(!outcome_ready || cycle == outcome_due, $sformatf(
-            "acq_srch_restart %0d cycles after t[N+1], expected %0d", cycle - outcome_start,
-            outcome_due - outcome_start));
+      $display("mf:   acq_srch_restart to %h, %0d cycles ahead of its origin", acq_srch_origin,
+               $signed(acq_srch_origin - acq_mf_index) / 3);
       check(!acq_detect && !acq_cfo_done && !acq_nco_load && !acq_coh_start,
             "acq_srch_restart with a detection or carrier event");
       check($signed(acq_srch_origin - acq_mf_index) >= 3 * RestartLead, $sformatf(
             "acq_srch_restart %0d samples before its origin, expected at least %0d",
-            $signed(acq_srch_origin - acq_mf_index),
+            $signed(
+                acq_srch_origin - acq_mf_index
+            ),
             3 * RestartLead
             ));
-      if (!outcome_pass) outcome_ready = 1'b0;
+      restart_expected = 1'b0;
       origin_pending = 1'b1;
       origin_next = acq_srch_origin;
       restart_value = acq_srch_origin;
     end else if (restart_events > 0) begin
       check(acq_srch_origin == restart_value, "acq_srch_origin changed between restarts");
+    end
+    if (restart_expected && cycle > restart_cycle) begin
+      check(1'b0, "acq_srch_restart missing");
+      restart_expected = 1'b0;
     end
 
     // Check the detection one cycle ahead of the carrier events
@@ -875,8 +1057,10 @@ module tb_acq_mf;
       $display("mf:   acq_detect at %h, %0d cycles after t[N+1]", acq_peak_index,
                cycle - outcome_start);
       check(!outcome_ready || cycle + 1 == outcome_due, $sformatf(
-            "acq_detect %0d cycles after t[N+1], expected %0d", cycle - outcome_start,
-            outcome_due - 1 - outcome_start));
+            "acq_detect %0d cycles after t[N+1], expected %0d",
+            cycle - outcome_start,
+            outcome_due - 1 - outcome_start
+            ));
       detect_cycle = cycle;
       peak_value   = acq_peak_index;
     end else if (detect_events > 0) begin
@@ -888,37 +1072,35 @@ module tb_acq_mf;
     end
     if (carrier_event) begin
       carrier_events++;
-      check(detect_events == 1 && cycle == detect_cycle + 1 && carrier_events == 1 &&
+      check(
+          detect_events == 1 && cycle == detect_cycle + 1 && carrier_events == 1 &&
               acq_cfo_done && acq_nco_load && acq_coh_start,
-            "carrier events apart, repeated or not one cycle after acq_detect");
+          "carrier events apart, repeated or not one cycle after acq_detect");
       check(
           acq_cfo_freq == expect_frequency && acq_nco_freq == expect_frequency &&
-            acq_nco_index == expect_nco_index && acq_coh_origin == expect_origin,
+            acq_nco_index == expect_nco_index && acq_coh_origin == expect_origin &&
+            acq_coh_strong == candidate_strong,
           $sformatf(
-          "carrier freq %h/%h index %h origin %h, expected %h index %h origin %h",
+          "carrier freq %h/%h index %h origin %h strong %0d, expected %h index %h origin %h strong %0d",
           acq_cfo_freq,
           acq_nco_freq,
           acq_nco_index,
           acq_coh_origin,
+          acq_coh_strong,
           expect_frequency,
           expect_nco_index,
-          expect_origin
+          expect_origin,
+          candidate_strong
           ));
       check(!outcome_ready || cycle == outcome_due, $sformatf(
-            "carrier events %0d cycles after t[N+1], expected %0d", cycle - outcome_start,
-            outcome_due - outcome_start));
-      if (outcome_pass) outcome_ready = 1'b0;
+            "carrier events %0d cycles after t[N+1], expected %0d",
+            cycle - outcome_start,
+            outcome_due - outcome_start
+            ));
     end
     if (acq_coh_start && search_on) begin
       search_on  = 1'b0;
       search_end = acq_mf_index + 32'(TRN_LANES);
-    end
-
-    // Flag an outcome that never came
-    if (outcome_ready && cycle > outcome_due) begin
-      check(1'b0, outcome_pass ? "acq_detect and carrier events missing" :
-                                 "acq_srch_restart missing");
-      outcome_ready = 1'b0;
     end
   endtask
 
@@ -947,7 +1129,7 @@ module tb_acq_mf;
     open_index = previous_open;
     keep_length = code_length;
     keep_spread = spread;
-    keep_shift  = mag_shift;
+    keep_shift = mag_shift;
     for (int j = 0; j < TRN_L_MAX; j++) keep_chip[j] = code_chip[j];
     code_length = previous_length;
     spread = previous_spread;
@@ -1031,7 +1213,7 @@ module tb_acq_mf;
     if (!rst_n) begin
       return;
     end else if (detect_on) begin
-      check_detection();
+      if (model_armed) check_detection();
     end else begin
       check(!acq_detect && !acq_cfo_done && !acq_nco_load && !acq_coh_start && !acq_srch_restart,
             "event without search sums");
@@ -1077,13 +1259,15 @@ module tb_acq_mf;
         end
         search_sum[position] = int'(sum);
 
-      // Noise, a cluster of strong sums held below the threshold, and a peak that grows
+        // Noise, a cluster of strong sums held below the threshold, and a peak that grows and
+        // moves by the jump after the first candidate
       end else begin
         sum = 1000 + rand_range(0, 100);
         step_from_cluster = (position - detect_cluster + detect_p) % detect_p;
         if (step_from_cluster < 6) sum = detect_cluster_level + rand_range(0, 50);
         if (pass >= detect_peak_pass) begin
-          peak = (detect_position + detect_wobble[(pass > 63) ? 63 : pass] + detect_p) % detect_p;
+          peak = (detect_position + detect_wobble[(pass > 63) ? 63 : pass] +
+                  ((model_candidates > 0) ? detect_jump : 0) + detect_p) % detect_p;
           if (position == peak || (detect_tie != 0 && position == (peak + detect_tie) % detect_p)) begin
             sum = 1000 + longint'(detect_step) * (pass - detect_peak_pass + 1);
             if (sum > SumMax) sum = SumMax;
@@ -1110,6 +1294,7 @@ module tb_acq_mf;
     // Send the up step near the restart origin 40 cycles ahead of its output
     if (near_tag_armed) begin
       if ($signed(near_tag_index - index) > 120) return;
+      check($signed(near_tag_index - index) >= 36, "bench: up step sent too late for its output");
       near_tag_armed = 1'b0;
       tag = near_tag_index;
       up = 1'b1;
@@ -1172,6 +1357,7 @@ module tb_acq_mf;
   // Run every cycle from one process, the tests act after cycle_done
   event cycle_done;
   bit driver_on;
+  bit model_armed;
   bit take_attempt;
   bit take_stop;
   logic [31:0] pending_arm;
@@ -1190,11 +1376,13 @@ module tb_acq_mf;
         origin_pending = 1'b0;
         search_on = 1'b1;
         sums_hold = 1'b0;
+        model_armed = 1'b1;
       end
       if (take_stop) begin
         take_stop = 1'b0;
         save_previous();
-        attempt_on = 1'b0;
+        attempt_on  = 1'b0;
+        model_armed = 1'b0;
       end
       check_outputs();
       seq_start <= 1'b0;
@@ -1276,18 +1464,31 @@ module tb_acq_mf;
     detector_pass = 1;
     detector_count = 0;
     detector_state = DetSearch;
+    search_hold = 1'b0;
+    request_valid = 1'b0;
+    restart_expected = 1'b0;
+    candidate_cycle = 0;
+    candidate_strong = 1'b0;
     outcome_ready = 1'b0;
     outcome_pass = 1'b0;
     outcome_due = 0;
     model_candidates = 0;
-    model_restarts = 0;
+    model_failures = 0;
+    model_replacements = 0;
+    model_near = 0;
+    model_weak = 0;
+    model_retakes = 0;
     model_near_limit = 0;
     model_first_energy = -1;
+    testing_errors = 0;
     detect_events = 0;
     detect_cycle = 0;
     carrier_events = 0;
     restart_events = 0;
     near_tag_armed = 1'b0;
+    design_kind = DesignNone;
+    anchor_on = 1'b0;
+    model_armed = 1'b0;
   endtask
 
   // Run the attempt until the carrier events or the end of the budget
@@ -1297,21 +1498,30 @@ module tb_acq_mf;
 
     // Let a candidate under test reach its outcome
     settle = (detect_symbols + 2) * (detect_p / 3 + 1) + 2 * CarrierLatency;
-    for (int i = 0; i < settle && (detector_state == DetCandidate || outcome_ready); i++) step();
+    for (
+        int i = 0;
+        i < settle && (detector_state == DetCandidate || request_valid || restart_expected);
+        i++
+    ) begin
+      step();
+    end
     run_cycles(20);
-    check(restart_events == model_restarts && detect_events == ((detector_state == DetDone) ? 1 : 0)
-            && carrier_events == detect_events, $sformatf(
-          "model %0d candidates, %0d restarts, detection %0d, got %0d restarts, acq_detect %0d, carrier events %0d",
-          model_candidates,
-          model_restarts,
-          detector_state == DetDone,
-          restart_events,
-          detect_events,
-          carrier_events
-          ));
+    check(
+        restart_events == model_candidates && detect_events == ((detector_state == DetDone) ? 1 : 0)
+            && carrier_events == detect_events && testing_errors == 0,
+        $sformatf(
+        "model %0d candidates, detection %0d, got %0d restarts, acq_detect %0d, carrier events %0d, %0d cycles of acq_testing wrong",
+        model_candidates,
+        detector_state == DetDone,
+        restart_events,
+        detect_events,
+        carrier_events,
+        testing_errors
+        ));
     $display(
-        "mf:   model: %0d candidates, %0d restarts, %0d tests within 1%% of the limit, %0s in %0d passes",
-        model_candidates, model_restarts, model_near_limit,
+        "mf:   model: %0d candidates (%0d weak), %0d failed, %0d replaced, %0d near crossings left alone, %0d taken with the count kept, %0d tests within 1%% of the limit, %0s in %0d passes",
+        model_candidates, model_weak, model_failures, model_replacements, model_near,
+        model_retakes, model_near_limit,
         (detector_state == DetDone) ? "detection" : "no detection", detector_pass - 1);
   endtask
 
@@ -1320,43 +1530,150 @@ module tb_acq_mf;
     detect_on = 1'b0;
   endtask
 
+  // Aims of the synthetic detection tests
+  typedef enum int {
+    AimNone,
+    AimReplace,
+    AimRetake,
+    AimWeak
+  } aim_e;
+
+  // Swing of even and odd symbols for a ratio of lags 1, 2 and 4 at N = 5, found by bisection
+  function automatic real swing_for(real ratio);
+    real low;
+    real high;
+    real r;
+    real a;
+    real b;
+    low  = 0.0;
+    high = 0.99;
+    for (int iteration = 0; iteration < 40; iteration++) begin
+      r = (low + high) / 2.0;
+      a = 1.0 + r;
+      b = 1.0 - r;
+      if ((8.0 * a * b + 6.0 * a * a + 2.0 * b * b) / (10.0 * a * a + 6.0 * b * b) > ratio) low = r;
+      else high = r;
+    end
+    return (low + high) / 2.0;
+  endfunction
+
+  // Round a designed quarter sum
+  function automatic int design_round(real value);
+    return $rtoi(value + ((value >= 0.0) ? 0.5 : -0.5));
+  endfunction
+
+  // Design the quarter sums or the swing of the carrier captures for an exact test
+  task automatic set_design(int limit_permille, int energy_aim);
+    real ratio;
+    real scale;
+    real r;
+    ratio = real'(limit_permille) / 1000.0;
+    design_taps = 4;
+    if (energy_aim >= 0) begin
+      // Two captures of N = 2 whose lag and quarter energies add up to the aim
+      design_kind = DesignPulses;
+      design_taps = 1;
+      case (energy_aim)
+        1023: begin
+          design_q3_i = '{9, -15};
+          design_q3_q = '{11, -2};
+          design_q2_i = '{5, -8};
+          design_q2_q = '{8, -2};
+        end
+        1024: begin
+          design_q3_i = '{-12, -12};
+          design_q3_q = '{-7, -7};
+          design_q2_i = '{-7, -7};
+          design_q2_q = '{-6, -6};
+        end
+        default: begin
+          design_q3_i = '{0, 0};
+          design_q3_q = '{0, 0};
+          design_q2_i = '{0, 0};
+          design_q2_q = '{0, 0};
+        end
+      endcase
+      $display(
+          "mf:   quarter sums (%0d, %0d) (%0d, %0d) and (%0d, %0d) (%0d, %0d) for an energy sum of %0d",
+          design_q3_i[0], design_q3_q[0], design_q2_i[0], design_q2_q[0], design_q3_i[1],
+          design_q3_q[1], design_q2_i[1], design_q2_q[1], energy_aim);
+    end else if (detect_symbols == 1) begin
+      // Quarter 2 at lambda times quarter 3, for a ratio 2 lambda / (1 + 2 lambda^2)
+      design_kind = DesignPulses;
+      scale = (1.0 + $sqrt(1.0 - 2.0 * ratio * ratio)) / (2.0 * ratio);
+      for (int parity = 0; parity < 2; parity++) begin
+        design_q3_i[parity] = 280;
+        design_q3_q[parity] = -140;
+        design_q2_i[parity] = design_round(280.0 * scale);
+        design_q2_q[parity] = design_round(-140.0 * scale);
+      end
+      $display("mf:   quarter 2 at %.4f times quarter 3 for a test ratio of %0d/1000", scale,
+               limit_permille);
+    end else if (detect_symbols == 2) begin
+      // Equal quarters 3 and 2 scaled by 1 + r and 1 - r, for a ratio 1/2 + (1 - r^2) / (4 + 4 r^2)
+      design_kind = DesignPulses;
+      r = $sqrt((1.0 - (4.0 * ratio - 2.0)) / (1.0 + (4.0 * ratio - 2.0)));
+      for (int parity = 0; parity < 2; parity++) begin
+        scale = (parity == 0) ? 1.0 + r : 1.0 - r;
+        design_q3_i[parity] = design_round(240.0 * scale);
+        design_q3_q[parity] = design_round(120.0 * scale);
+        design_q2_i[parity] = design_q3_i[parity];
+        design_q2_q[parity] = design_q3_q[parity];
+      end
+      $display("mf:   captures alternate by %.4f for a test ratio of %0d/1000", r, limit_permille);
+    end else begin
+      design_kind  = DesignSwing;
+      design_swing = swing_for(ratio);
+      $display("mf:   symbols alternate by %.4f for a test ratio of %0d/1000", design_swing,
+               limit_permille);
+    end
+  endtask
+
+  // Give the taps of the designed quarter sums nonzero chips
+  task automatic force_design_chips(int length);
+    int chip;
+    int tap;
+    for (int k = 0; k < 8; k++) begin
+      tap = (k < 4) ? k : length / 4 + k - 4;
+      chip = $urandom_range(1) ? 1 : -1;
+      next_chip[length-1-tap] = chip;
+      next_code[2*(length-1-tap)+:2] = (chip > 0) ? TRN_TERN_PLUS : TRN_TERN_MINUS;
+    end
+  endtask
+
   // Detection from synthetic search sums, then the carrier events
   task automatic run_detection(int length, bit s16, int position, bit periodic,
-                               int limit_permille = 0, bit tag_first = 1'b0,
-                               int energy_aim = -1);
+                               int limit_permille = 0, bit tag_first = 1'b0, int energy_aim = -1,
+                               int symbols_field = -1, aim_e aim = AimNone);
     int wait_cycles;
     int scale;
     int estimate;
-    int margin;
-    int begin_offset;
-    int chip;
     bit exact;
+    bit reached;
     exact = limit_permille != 0 || energy_aim >= 0;
     set_config(length, s16, rand_range(0, 15), 0);
-
-    // Give the newest tap a nonzero chip for a single pulse at the peak
-    if (energy_aim >= 0) begin
-      chip = $urandom_range(1) ? 1 : -1;
-      next_chip[length-1] = chip;
-      next_code[2*(length-1)+:2] = (chip > 0) ? TRN_TERN_PLUS : TRN_TERN_MINUS;
-    end
+    if (exact) force_design_chips(length);
     detect_p = 2 * (s16 ? 16 : 4) * length;
-    detect_leak = rand_range(0, 7);
+    detect_leak = (aim == AimWeak) ? rand_range(3, 5) : rand_range(0, 7);
     detect_k = (detect_leak == 0) ? 1 : detect_leak;
-    detect_confirm = rand_range(0, 2);
-    detect_symbols_field = exact ? 2 : rand_range(0, 6);
+    detect_confirm = (aim == AimNone) ? rand_range(0, 2) : rand_range(0, 1);
+    detect_symbols_field = (symbols_field >= 0) ? symbols_field : exact ? 2 :
+        (aim == AimReplace || aim == AimRetake) ? 15 : rand_range(0, 6);
     detect_symbols = (detect_symbols_field == 0) ? 1 : detect_symbols_field;
-    detect_thr = $urandom_range(1) ? rand_range(128, 1024) : rand_range(1024, 4095);
+    detect_thr = (aim == AimWeak) ? 128 : (exact || aim == AimRetake) ? rand_range(1024, 4095) :
+        $urandom_range(1) ? rand_range(128, 1024) : rand_range(1024, 4095);
     detect_recip = ((1 << 24) + detect_p / 2) / detect_p;
     detect_nco = int'($urandom_range(24'hFFFFFF));
-    detect_peak_pass = rand_range(1, 3);
+    detect_peak_pass = (aim == AimNone) ? rand_range(1, 3) : 1;
     detect_position = position;
-    detect_tie = ($urandom_range(1) && !exact) ? rand_range(1, detect_p - 1) : 0;
+    detect_jump = (aim == AimReplace) ? detect_p / 2 : 0;
+    detect_tie = ($urandom_range(1) && !exact && aim == AimNone) ? rand_range(1, detect_p - 1) : 0;
     for (int number = 0; number < 2; number++) begin
       detect_tag_pass[number] = 0;
-      detect_tag_up[number] = $urandom_range(3) != 0;
+      detect_tag_up[number]   = $urandom_range(3) != 0;
     end
-    if ($urandom_range(1)) detect_tag_pass[0] = rand_range(1, detect_peak_pass + 4);
+    if ($urandom_range(1) && aim == AimNone)
+      detect_tag_pass[0] = rand_range(1, detect_peak_pass + 4);
     if (detect_tag_pass[0] != 0 && $urandom_range(2) == 0) begin
       detect_tag_pass[1] = detect_tag_pass[0] + rand_range(0, 2);
     end
@@ -1369,36 +1686,41 @@ module tb_acq_mf;
       tag_at_start = 1'b1;
     end
     for (int pass = 0; pass < 64; pass++) begin
-      case ($urandom_range(19))
+      case ($urandom_range(
+          19
+      ))
         0: detect_wobble[pass] = -2;
         1: detect_wobble[pass] = 2;
         2, 3, 4: detect_wobble[pass] = -1;
         5, 6, 7: detect_wobble[pass] = 1;
         default: detect_wobble[pass] = 0;
       endcase
-      if (exact) detect_wobble[pass] = 0;
+      if (exact || aim != AimNone) detect_wobble[pass] = 0;
     end
 
-    // Hold the cluster at about half the lowest threshold, and let the peak cross in a few passes
+    // Hold the cluster at about half the lowest threshold, and let the peak cross in a few passes,
+    // in two when the restarted search must confirm again while the candidate is under test
     scale = (detect_thr >= 256) ? detect_thr / 256 : 1;
     detect_cluster = rand_range(0, detect_p - 1);
     detect_cluster_level = 1050 + rand_range(0, 1050 * scale);
     estimate = int'((longint'(1100) * thr_table[detect_leak][6] * detect_thr) >>> 18);
-    detect_step = estimate / rand_range(2, 6) + 1;
+    detect_step = (aim == AimReplace || aim == AimRetake) ? estimate / 2 + 1 :
+        (aim == AimWeak) ? estimate / 6 + 1 : estimate / rand_range(2, 6) + 1;
     $display(
-        "mf:   detection L=%0d S=%0d k=%0d confirm %0d N=%0d THR %0d, peak at %0d from pass %0d, step %0d, tie %0d, cluster %0d at %0d, %0s samples",
+        "mf:   detection L=%0d S=%0d k=%0d confirm %0d N=%0d THR %0d, peak at %0d from pass %0d, step %0d, tie %0d, jump %0d, cluster %0d at %0d, %0s samples",
         length, s16 ? 16 : 4, detect_k, detect_confirm, detect_symbols, detect_thr, position,
-        detect_peak_pass, detect_step, detect_tie, detect_cluster_level, detect_cluster,
-        periodic ? "periodic" : "random");
+        detect_peak_pass, detect_step, detect_tie, detect_jump, detect_cluster_level,
+        detect_cluster, periodic ? "periodic" : "random");
 
     // Repeat a random pattern with the symbol under a carrier offset, or send noise
-    for (int sample = 0; sample < detect_p; sample++) begin
-      pattern_i[sample] = rand_range(-60, 60);
-      pattern_q[sample] = rand_range(-60, 60);
+    for (int sample = 0; sample < detect_p; sample ++) begin
+      pattern_i[sample] = exact ? rand_range(-40, 40) : rand_range(-60, 60);
+      pattern_q[sample] = exact ? rand_range(-40, 40) : rand_range(-60, 60);
     end
     segment_count = 0;
-    noise_level = 2;
+    noise_level   = 2;
     clear_detection();
+    if (exact) set_design(limit_permille, energy_aim);
     sums_mode = SumsSynthetic;
     sum_lag = 4;
     near_tag_on = 1'b0;
@@ -1407,73 +1729,44 @@ module tb_acq_mf;
     start_attempt(rand_range(0, 20));
     detect_next = 1'b0;
     if (periodic) begin
-      segment_kind[0] = SegPeriodic;
+      segment_kind[0] = (design_kind == DesignPulses) ? SegDesign : SegPeriodic;
       segment_begin[0] = open_index - 32'(detect_p);
       segment_length[0] = 1 << 30;
-      segment_frequency[0] = real'(rand_range(-320, 320)) * 1.0e-6;
-      segment_swing[0] = 0.0;
+      segment_frequency[0] = (design_kind == DesignPulses) ? 0.0 :
+          real'(rand_range(-320, 320)) * 1.0e-6;
       segment_count = 1;
       stim = StimFrame;
-
-      // Scale alternate symbols by 1 + r and 1 - r, with the filter span of the peak inside one
-      // symbol, so that the single product of N = 2 gives the ratio (1 - r^2) / (1 + r^2)
-      if (limit_permille != 0) begin
-        margin = (detect_p - 2 * spread * (code_length - 1) - 3) / 2;
-        begin_offset = ((position - 5 - 2 * spread * (code_length - 1) - margin) % detect_p +
-                        detect_p) % detect_p;
-        segment_begin[0] = open_index - 32'(2 * detect_p - begin_offset);
-        segment_swing[0] = $sqrt((1000.0 - limit_permille) / (1000.0 + limit_permille));
-        noise_level = 0;
-        $display("mf:   symbols alternate by %.4f for a test ratio of %0d/1000", segment_swing[0],
-                 limit_permille);
-      end
-
-      // Send one pulse per symbol at the peak, alternating between two outputs w whose energies
-      // add up to the aim, and nothing else
-      if (energy_aim >= 0) begin
-        case (energy_aim)
-          0: begin
-            pair_i = '{0, 0};
-            pair_q = '{0, 0};
-          end
-          1023: begin
-            pair_i = '{22, 17};
-            pair_q = '{5, 15};
-          end
-          1024: begin
-            pair_i = '{16, 16};
-            pair_q = '{16, -16};
-          end
-          default: check(1'b0, $sformatf("bench: no output pair for energy %0d", energy_aim));
-        endcase
-
-        // Scale by 2 and the chip, because w is a quarter of twice the tap 0 output
-        for (int parity = 0; parity < 2; parity++) begin
-          pair_i[parity] = 2 * chip * pair_i[parity];
-          pair_q[parity] = 2 * chip * pair_q[parity];
-        end
-        segment_kind[0] = SegPair;
-        segment_begin[0] = open_index - 32'(2 * detect_p);
-        segment_frequency[0] = 0.0;
-        pair_offset = ((position - 4) % detect_p + detect_p) % detect_p;
-        noise_level = 0;
-        $display("mf:   pulse pair (%0d, %0d) and (%0d, %0d) for an energy sum of %0d", pair_i[0],
-                 pair_q[0], pair_i[1], pair_q[1], energy_aim);
-      end
+      if (exact) noise_level = 0;
     end else begin
       stim = StimRandom;
     end
     wait_cycles = (detect_peak_pass + 24 + detect_symbols + 4) * (detect_p / 3 + 1) + 400;
     finish_detection(wait_cycles);
+
+    // Check that the stimulus gave what the test is for
     if (energy_aim >= 0) begin
       check(model_first_energy == longint'(energy_aim), $sformatf(
-            "bench: energy sum %0d of the first candidate, aimed at %0d", model_first_energy,
-            energy_aim));
-      check((energy_aim >= PreEnergyFloor) ? (detector_state == DetDone && model_restarts == 0) :
-                (model_restarts >= 1 && detector_state != DetDone), $sformatf(
-            "bench: energy %0d gave %0d candidates and %0d restarts", energy_aim,
-            model_candidates, model_restarts));
+            "bench: energy sum %0d of the first candidate, aimed at %0d",
+            model_first_energy,
+            energy_aim
+            ));
+      check(
+          (energy_aim >= PreEnergyFloor) ? (detector_state == DetDone && model_failures == 0) :
+                (model_failures >= 1 && detector_state != DetDone),
+          $sformatf(
+          "bench: energy %0d gave %0d candidates and %0d failures",
+          energy_aim,
+          model_candidates,
+          model_failures
+          ));
     end
+    case (aim)
+      AimReplace: reached = model_replacements >= 1;
+      AimRetake: reached = model_near >= 1 && model_retakes >= 1;
+      AimWeak: reached = model_weak >= 1 && detector_state == DetDone;
+      default: reached = 1'b1;
+    endcase
+    check(reached, $sformatf("bench: the detection did not reach its aim %0s", aim.name()));
     end_detection();
   endtask
 
@@ -1565,18 +1858,20 @@ module tb_acq_mf;
     $display(
         "mf:   frame %0s L=%0d S=%0d k=%0d confirm %0d N=%0d THR %0d, noise %0d, MAG_SHIFT %0d, sums after %0d cycles%0s",
         kind.name(), length, s16 ? 16 : 4, detect_k, confirm, detect_symbols, thr, noise_level,
-        shift, sum_lag, (kind == FrameNearStep) ? $sformatf(", up step at origin plus %0d", step_delta) : "");
+        shift, sum_lag, (kind == FrameNearStep) ? $sformatf(", up step at origin plus %0d",
+                                                            step_delta) : "");
     // End the attempt while its first candidate is under test, no event of it may follow
     if (kind == FrameStop || kind == FrameStart) begin
-      for (int i = 0; i < passes * (detect_p / 3 + 1) && model_candidates == 0; i++) step();
+      for (int i = 0; i < passes * (detect_p / 3 + 1) && detector_state != DetCandidate; i++)
+      step();
       run_cycles(rand_range(0, (detect_symbols - 1) * detect_p / 3));
-      reached = model_candidates == 1 && detector_state == DetCandidate;
+      reached = detector_state == DetCandidate;
       if (reached || last) begin
-        check(reached, $sformatf("bench: the %0s stimulus did not end a candidate under test",
-                                 kind.name()));
+        check(reached, $sformatf(
+              "bench: the %0s stimulus did not end a candidate under test", kind.name()));
       end
-      $display("mf:   %0s with candidate %0d under test", (kind == FrameStop) ? "stop" : "new attempt",
-               model_candidates);
+      $display("mf:   %0s with candidate %0d under test",
+               (kind == FrameStop) ? "stop" : "new attempt", model_candidates);
 
       // Leave the attempt running for the next one to start over it
       if (kind == FrameStart && reached) begin
@@ -1592,11 +1887,12 @@ module tb_acq_mf;
     // Check that the stimulus gave what the attempt is for
     case (kind)
       FramePreamble: reached = detector_state == DetDone;
-      FrameSts: reached = model_restarts >= 2;
-      FrameStsPreamble: reached = model_restarts >= 1 && detector_state == DetDone;
-      FrameNearStep: reached = model_restarts >= 1 && model_candidates >= 2;
-      FrameOneSymbol: reached = detector_state == DetDone && model_restarts == 0;
-      default: reached = model_restarts >= 1;
+      FrameSts: reached = model_failures + model_replacements >= 2 && detector_state != DetDone;
+      FrameStsPreamble:
+      reached = model_failures + model_replacements >= 1 && detector_state == DetDone;
+      FrameNearStep: reached = model_candidates >= 2;
+      FrameOneSymbol: reached = model_failures >= 1;
+      default: reached = model_candidates >= 1;
     endcase
     if (reached || last) begin
       check(reached, $sformatf("bench: the %0s stimulus did not reach its aim", kind.name()));
@@ -1612,7 +1908,8 @@ module tb_acq_mf;
     bit reached;
     reached = 1'b0;
     for (int trial = 0; trial < 3 && !reached; trial++) begin
-      frame_attempt(kind, length, s16, confirm, symbols_field, thr, step_delta, trial == 2, reached);
+      frame_attempt(kind, length, s16, confirm, symbols_field, thr, step_delta, trial == 2,
+                    reached);
     end
   endtask
 
@@ -1646,6 +1943,7 @@ module tb_acq_mf;
     previous_matches = 0;
     previous_on = 1'b0;
     driver_on = 1'b0;
+    model_armed = 1'b0;
     take_attempt = 1'b0;
     take_stop = 1'b0;
     detect_on = 1'b0;
@@ -1798,18 +2096,38 @@ module tb_acq_mf;
     run_frame(FrameStsPreamble, rand_range(16, 64), 1'b0, 1, rand_range(9, 15), 256);
     run_frame(FrameStsPreamble, 16, 1'b1, 1, rand_range(9, 15), 256);
     run_frame(FrameNoise, rand_range(16, 127), 1'b0, 0, rand_range(8, 15), rand_range(60, 110));
-    run_frame(FrameNearStep, rand_range(16, 64), 1'b0, 0, rand_range(9, 15), 256, rand_range(-2, 2));
-    run_frame(FrameNearStep, 31, 1'b0, 0, 12, 256, 248 + rand_range(-1, 1));
-    run_frame(FrameOneSymbol, rand_range(16, 127), 1'b0, 0, rand_range(0, 1), 256);
-    run_detection(31, 1'b0, rand_range(0, 247), 1'b1, 645);
-    run_detection(rand_range(16, 64), 1'b0, rand_range(0, 127), 1'b1, 648);
-    run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511), 1'b1, 651);
-    run_detection(rand_range(16, 127), 1'b0, rand_range(0, 127), 1'b1, 654);
-    run_detection(rand_range(16, 64), 1'b0, rand_range(0, 127), 1'b1, 0, 1'b0, 1023);
-    run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511), 1'b1, 0, 1'b0, 1024);
-    run_detection(rand_range(16, 127), 1'b0, rand_range(0, 127), 1'b1, 0, 1'b0, 0);
+    run_frame(FrameNearStep, rand_range(16, 64), 1'b0, 1, rand_range(9, 15), 256, rand_range(-2, 2
+              ));
+    run_frame(FrameNearStep, 31, 1'b0, 1, 12, 256, 248 + rand_range(-1, 1));
     run_frame(FrameStart, rand_range(16, 64), 1'b0, 0, rand_range(4, 9), 256);
     run_frame(FrameStop, rand_range(16, 64), 1'b0, 0, rand_range(4, 9), 256);
+    test_end();
+
+    // Preamble test of strong candidates near its limit and at its energy floor
+    test_begin($sformatf("unit_mf_preamble_test_s%0d", seed));
+    run_detection(31, 1'b0, rand_range(124, 247), 1'b1, 645);
+    run_detection(64, 1'b0, rand_range(256, 511), 1'b1, 648);
+    run_detection(rand_range(16, 32), 1'b1, rand_range(260, 511), 1'b1, 651);
+    run_detection(127, 1'b0, rand_range(508, 1015), 1'b1, 654);
+    run_detection(31, 1'b0, rand_range(124, 247), 1'b1, 646, 1'b0, -1, 1);
+    run_detection(rand_range(16, 64), 1'b0, rand_range(260, 511), 1'b1, 654, 1'b0, -1, 1);
+    run_detection(rand_range(16, 32), 1'b1, rand_range(260, 511), 1'b1, 647, 1'b0, -1, 5);
+    run_detection(rand_range(64, 127), 1'b0, rand_range(508, 1015), 1'b1, 653, 1'b0, -1, 5);
+    run_detection(64, 1'b0, rand_range(256, 511), 1'b1, 0, 1'b0, 1023);
+    run_detection(rand_range(16, 32), 1'b1, rand_range(260, 511), 1'b1, 0, 1'b0, 1024);
+    run_detection(127, 1'b0, rand_range(508, 1015), 1'b1, 0, 1'b0, 0);
+    run_frame(FramePreamble, rand_range(16, 127), 1'b0, rand_range(0, 1), rand_range(0, 1), 256);
+    run_frame(FrameOneSymbol, rand_range(16, 127), 1'b0, 0, rand_range(0, 1), 256);
+    test_end();
+
+    // Candidates replaced by far crossings, near crossings left alone and weak candidates
+    test_begin($sformatf("unit_mf_candidates_s%0d", seed));
+    run_detection(rand_range(32, 127), 1'b0, rand_range(0, 255), 1'b1, 0, 1'b0, -1, -1, AimReplace);
+    run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511), 1'b1, 0, 1'b0, -1, -1, AimReplace);
+    run_detection(rand_range(16, 127), 1'b0, rand_range(0, 127), 1'b0, 0, 1'b0, -1, -1, AimRetake);
+    run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511), 1'b0, 0, 1'b0, -1, -1, AimRetake);
+    run_detection(rand_range(16, 127), 1'b0, rand_range(0, 127), 1'b0, 0, 1'b0, -1, -1, AimWeak);
+    run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511), 1'b0, 0, 1'b0, -1, 1, AimWeak);
     test_end();
 
     // Report the cycles right after seq_start and seq_stop
