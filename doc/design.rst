@@ -258,7 +258,7 @@ Other inputs of the accumulator are ``fpt_rd_req`` and ``fpt_rd_tap`` (10 bits, 
 Sequence unit outputs
 ~~~~~~~~~~~~~~~~~~~~~
 
-The sequence unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index``, the slip events of the front end, ``acq_coh_start``, ``pac_sfd``, ``pac_sfd_index``, ``pac_peak_tap`` and ``pac_slip_pending``, the key and counter copy ``cfg_sts_key`` and ``cfg_sts_counter`` (128 bits each, byte 0 in bits ``[127:120]``) with ``cfg_sts_fresh``, ``seq_cir_hold``, ``cfg_frame_s16``, ``cfg_frame_sts_blocks`` and ``cfg_sts_trk_en``, and the read requests ``fpt_sts_rd_req`` with ``fpt_sts_rd_row`` (4 bits) and ``seq_sts_win_req`` with ``seq_sts_win_tap`` (8 bits).
+The sequence unit takes the derotated lanes ``fe_i``, ``fe_q`` and ``fe_index``, the slip events of the front end, ``pac_sfd``, ``pac_sfd_index``, ``pac_peak_tap`` and ``pac_slip_pending``, the key and counter copy ``cfg_sts_key`` and ``cfg_sts_counter`` (128 bits each, byte 0 in bits ``[127:120]``) with ``cfg_sts_fresh``, ``cfg_frame_s16``, ``cfg_frame_sts_blocks`` and ``cfg_sts_trk_en``, and the read requests ``fpt_sts_rd_req`` with ``fpt_sts_rd_row`` (4 bits) and ``seq_sts_win_req`` with ``seq_sts_win_tap`` (8 bits).
 
 .. list-table::
    :header-rows: 1

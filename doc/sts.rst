@@ -231,10 +231,10 @@ Ports
      - in
      - 1 each
      - Clock and synchronized active-low reset
-   * - ``seq_start``, ``seq_stop``, ``seq_cir_hold``
+   * - ``seq_start``, ``seq_stop``
      - in
      - 1 each
-     - Attempt control and CIR hold
+     - Attempt control
    * - ``cfg_frame_s16``, ``cfg_frame_sts_blocks``, ``cfg_sts_trk_en``
      - in
      - 1, 6, 1
@@ -255,10 +255,6 @@ Ports
      - in
      - 1, 16, 32
      - Drift fraction at a pass start
-   * - ``acq_coh_start``
-     - in
-     - 1
-     - Coherent start
    * - ``pac_sfd``, ``pac_sfd_index``, ``pac_peak_tap``, ``pac_slip_pending``
      - in
      - 1, 32, 10, 2
@@ -303,6 +299,8 @@ Ports
      - out
      - 1, 40
      - Tap read data
+
+The unit takes neither ``acq_coh_start`` nor ``seq_cir_hold``. The key is spent at ``pac_sfd``, and the window is built only from the SFD on, so neither the coherent start nor a held CIR changes what the unit does.
 
 Implementation notes
 --------------------

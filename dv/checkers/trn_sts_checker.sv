@@ -8,6 +8,7 @@ module trn_sts_checker (
     input logic [31:0] fe_index,
     input logic fe_slip_valid,
     input logic [31:0] fe_slip_index,
+    input logic pac_sfd,
     input logic [2:0] state,
     input logic [31:0] sfd_index,
     input logic in_slip,
@@ -146,6 +147,12 @@ module trn_sts_checker (
   a_key_once :
   assert property (@(posedge clk) disable iff (!rst_n) sts_key_used |-> !key_seen);
 
+  // The key is spent at the SFD that places the window, and at no other time
+  a_key_at_sfd :
+  assert property (@(posedge clk) disable iff (!rst_n) sts_key_used == $past(
+      pac_sfd && state == StWait && !seq_start && !seq_stop
+  ));
+
   a_trk_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
       sts_trk_valid |-> $signed(sts_trk_index - fe_index) >= FeLatencySamples + PinLeadSamples);
@@ -206,6 +213,7 @@ bind trn_sts trn_sts_checker u_sts_checker (
     .fe_index(fe_index),
     .fe_slip_valid(fe_slip_valid),
     .fe_slip_index(fe_slip_index),
+    .pac_sfd(pac_sfd),
     .state(ctl_state),
     .sfd_index(u_ctrl.sfd_index),
     .in_slip(u_ctrl.in_slip),

@@ -316,7 +316,7 @@ module trn_seq_regs (
     end
   end
 
-  // Mark the key and counter fresh on commit, used at coherent start unless committed since the arm
+  // Mark the key and counter fresh on commit, used at the SFD unless committed since the arm
   assign sts_commit = wr_en && (wr_word == TRN_REG_STS_COMMIT) && wr_strb[0] &&
       wr_data[TRN_STS_COMMIT_BIT];
 

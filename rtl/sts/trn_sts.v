@@ -5,7 +5,6 @@ module trn_sts (
     rst_n,
     seq_start,
     seq_stop,
-    seq_cir_hold,
     cfg_frame_s16,
     cfg_frame_sts_blocks,
     cfg_sts_key,
@@ -21,7 +20,6 @@ module trn_sts (
     fe_drift_valid,
     fe_drift_frac,
     fe_drift_index,
-    acq_coh_start,
     pac_sfd,
     pac_sfd_index,
     pac_peak_tap,
@@ -59,7 +57,6 @@ module trn_sts (
   input wire rst_n;
   input wire seq_start;
   input wire seq_stop;
-  input wire seq_cir_hold;
   input wire cfg_frame_s16;
   input wire [TRN_STS_BLOCK_W-1:0] cfg_frame_sts_blocks;
   input wire [TRN_AES_W-1:0] cfg_sts_key;
@@ -75,7 +72,6 @@ module trn_sts (
   input wire fe_drift_valid;
   input wire [TRN_STS_DRIFT_W-1:0] fe_drift_frac;
   input wire [TRN_INDEX_W-1:0] fe_drift_index;
-  input wire acq_coh_start;
   input wire pac_sfd;
   input wire [TRN_INDEX_W-1:0] pac_sfd_index;
   input wire [TRN_POS_W-1:0] pac_peak_tap;
@@ -155,12 +151,10 @@ module trn_sts (
       .rst_n(rst_n),
       .seq_start(seq_start),
       .seq_stop(seq_stop),
-      .seq_cir_hold(seq_cir_hold),
       .cfg_frame_s16(cfg_frame_s16),
       .cfg_frame_sts_blocks(cfg_frame_sts_blocks),
       .cfg_sts_fresh(cfg_sts_fresh),
       .cfg_sts_trk_en(cfg_sts_trk_en),
-      .acq_coh_start(acq_coh_start),
       .pac_sfd(pac_sfd),
       .pac_sfd_index(pac_sfd_index),
       .pac_peak_tap(pac_peak_tap),

@@ -5,12 +5,10 @@ module trn_sts_ctrl (
     rst_n,
     seq_start,
     seq_stop,
-    seq_cir_hold,
     cfg_frame_s16,
     cfg_frame_sts_blocks,
     cfg_sts_fresh,
     cfg_sts_trk_en,
-    acq_coh_start,
     pac_sfd,
     pac_sfd_index,
     pac_peak_tap,
@@ -52,12 +50,10 @@ module trn_sts_ctrl (
   input wire rst_n;
   input wire seq_start;
   input wire seq_stop;
-  input wire seq_cir_hold;
   input wire cfg_frame_s16;
   input wire [TRN_STS_BLOCK_W-1:0] cfg_frame_sts_blocks;
   input wire cfg_sts_fresh;
   input wire cfg_sts_trk_en;
-  input wire acq_coh_start;
   input wire pac_sfd;
   input wire [TRN_INDEX_W-1:0] pac_sfd_index;
   input wire [TRN_POS_W-1:0] pac_peak_tap;
@@ -97,7 +93,6 @@ module trn_sts_ctrl (
 
   // Attempt configuration and reference
   reg s16;
-  reg coh_seen;
   wire [TRN_INDEX_W-1:0] sfd_index;
   reg [TRN_POS_W-1:0] peak_tap;
   reg [1:0] slip_pending;
@@ -114,9 +109,9 @@ module trn_sts_ctrl (
   wire [TRN_LANE_OFFSET_W-1:0] offset0;
   wire [TRN_LANE_OFFSET_W-1:0] offset1;
   wire [TRN_LANE_OFFSET_W-1:0] offset2;
-  wire attempt;
+  wire sfd_taken;
 
-  assign attempt = (ctl_state != TRN_STS_IDLE);
+  assign sfd_taken = (ctl_state == TRN_STS_WAIT) && pac_sfd && !ctl_kill;
   assign ctl_clear = (ctl_state == TRN_STS_LOAD);
   assign ctl_kill = seq_start || seq_stop;
   assign ctl_sfd_index = sfd_index;
@@ -128,7 +123,7 @@ module trn_sts_ctrl (
       .rst_n(rst_n),
       .seq_start(seq_start),
       .trk_wait(ctl_state == TRN_STS_WAIT),
-      .trk_capture(ctl_state == TRN_STS_WAIT && pac_sfd && !ctl_kill),
+      .trk_capture(sfd_taken),
       .pac_sfd_index(pac_sfd_index),
       .fe_i(fe_i),
       .fe_q(fe_q),
@@ -192,20 +187,12 @@ module trn_sts_ctrl (
     end
   end
 
-  // Mark the key used at the first coherent start
+  // Mark the key used at the SFD
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      coh_seen <= 1'b0;
-      sts_key_used <= 1'b0;
-    end else if (seq_start) begin
-      coh_seen <= 1'b0;
       sts_key_used <= 1'b0;
     end else begin
-      sts_key_used <= 1'b0;
-      if (attempt && !seq_stop && acq_coh_start && !seq_cir_hold && !coh_seen) begin
-        coh_seen <= 1'b1;
-        sts_key_used <= 1'b1;
-      end
+      sts_key_used <= sfd_taken;
     end
   end
 
@@ -214,7 +201,7 @@ module trn_sts_ctrl (
     if (!rst_n) begin
       peak_tap <= {TRN_POS_W{1'b0}};
       slip_pending <= 2'd0;
-    end else if (ctl_state == TRN_STS_WAIT && pac_sfd && !ctl_kill) begin
+    end else if (sfd_taken) begin
       peak_tap <= pac_peak_tap;
       slip_pending <= pac_slip_pending;
     end
