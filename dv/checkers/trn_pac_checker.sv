@@ -8,6 +8,8 @@ module trn_pac_checker (
     input logic seq_cir_hold,
     input logic [31:0] seq_arm_index,
     input logic [31:0] acq_mf_index,
+    input logic acq_coh_start,
+    input logic acq_coh_strong,
     input logic acq_srch_restart,
     input logic [31:0] acq_srch_origin,
     input logic [1:0] mode,
@@ -205,7 +207,8 @@ module trn_pac_checker (
   a_srch_position :
   assert property (@(posedge clk) disable iff (!rst_n) lane_tap_bad == 3'd0);
 
-  // Follow the preamble check of the passes up to the SFD
+  // Follow the preamble check of the passes up to the SFD, made only for a strong detection
+  logic check_on;
   logic sfd_seen;
   logic pass_miss;
   logic [2:0] miss_stage;
@@ -218,11 +221,17 @@ module trn_pac_checker (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      check_on <= 1'b0;
       sfd_seen <= 1'b0;
       pass_miss <= 1'b0;
       miss_stage <= '0;
       miss_counted <= 1'b0;
     end else begin
+      if (seq_start) begin
+        check_on <= 1'b0;
+      end else if (acq_coh_start && mode == ModeSearch && !seq_cir_hold) begin
+        check_on <= acq_coh_strong;
+      end
       if (seq_start) begin
         sfd_seen <= 1'b0;
       end else if (pac_sfd) begin
@@ -231,7 +240,7 @@ module trn_pac_checker (
 
       // Note the conditions of the ending pass that are known at its end
       if (boundary && mode == ModeCoherent && !sfd_seen) begin
-        pass_miss <= pac_symbols == 16'd1 && !erased_now && !cur_wait && !commit;
+        pass_miss <= check_on && pac_symbols == 16'd1 && !erased_now && !cur_wait && !commit;
       end
 
       // Follow its result through the SFD detector, a level pass is never a miss and
@@ -254,6 +263,8 @@ module trn_pac_checker (
   assert property (@(posedge clk) disable iff (!rst_n) sfd_lost == (miss_now && miss_counted));
   a_miss_single_ref :
   assert property (@(posedge clk) disable iff (!rst_n) sfd_lost |-> pac_symbols == 16'd1);
+  a_miss_strong :
+  assert property (@(posedge clk) disable iff (!rst_n) sfd_lost |-> check_on);
   a_miss_error :
   assert property (@(posedge clk) disable iff (!rst_n)
       sfd_lost && attempt && !error_seen && !pac_error && !seq_start && !seq_stop |=>
@@ -356,6 +367,8 @@ bind trn_pac trn_pac_checker u_pac_checker (
     .seq_cir_hold    (seq_cir_hold),
     .seq_arm_index   (seq_arm_index),
     .acq_mf_index    (acq_mf_index),
+    .acq_coh_start   (acq_coh_start),
+    .acq_coh_strong  (acq_coh_strong),
     .acq_srch_restart(acq_srch_restart),
     .acq_srch_origin (acq_srch_origin),
     .mode            (u_ctrl.u_pass.mode),

@@ -9,6 +9,7 @@ module trn_pac_cover (
     input logic [11:0] cfg_sfd_timeout,
     input logic acq_coh_start,
     input logic [31:0] acq_coh_origin,
+    input logic acq_coh_strong,
     input logic [31:0] acq_mf_index,
     input logic pac_sfd,
     input logic [31:0] pac_sfd_index,
@@ -33,6 +34,8 @@ module trn_pac_cover (
 
   logic [1:0] phase;
   logic [31:0] origin;
+  logic weak_detection;
+  logic error_seen;
   int period;
   int sfd_pass;
   logic fpt_request_last;
@@ -49,8 +52,10 @@ module trn_pac_cover (
     if (!rst_n) begin
       phase <= PhaseSearch;
       origin <= '0;
+      weak_detection <= 1'b0;
     end else if (seq_start) begin
       phase <= PhaseSearch;
+      weak_detection <= 1'b0;
     end else if (pac_done) begin
       phase <= PhaseFinal;
     end else if (pac_sfd) begin
@@ -58,6 +63,17 @@ module trn_pac_cover (
     end else if (acq_coh_start && phase == PhaseSearch) begin
       phase <= PhaseCoherent;
       origin <= acq_coh_origin;
+      weak_detection <= !acq_coh_strong;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_seen <= 1'b0;
+    end else if (seq_start) begin
+      error_seen <= 1'b0;
+    end else if (pac_error) begin
+      error_seen <= 1'b1;
     end
   end
 
@@ -90,6 +106,13 @@ module trn_pac_cover (
       phase == PhaseCoherent &&
       $signed(acq_mf_index - origin) < int'(cfg_sfd_timeout) * period);
 
+  // A weak detection still accumulating on one committed symbol 32 cycles after pass 2 ended,
+  // where the preamble check of a strong one would have ended it if both passes had missed
+  c_sfd_check_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      phase == PhaseCoherent && weak_detection && !error_seen && !pac_error &&
+      pac_symbols == 16'd1 && acq_mf_index - origin - 32'(3 * period + 96) < 32'd3);
+
   // Uncorrectable words on every reader
   c_ram_double_search :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -120,6 +143,7 @@ bind trn_pac trn_pac_cover u_trn_pac_cover (
     .cfg_sfd_timeout(cfg_sfd_timeout),
     .acq_coh_start(acq_coh_start),
     .acq_coh_origin(acq_coh_origin),
+    .acq_coh_strong(acq_coh_strong),
     .acq_mf_index(acq_mf_index),
     .pac_sfd(pac_sfd),
     .pac_sfd_index(pac_sfd_index),

@@ -26,6 +26,7 @@ module trn_pac_hold_formal (
     acq_coh_origin,
     acq_srch_restart,
     acq_srch_origin,
+    acq_coh_strong,
     fe_tag_valid,
     fe_tag_index,
     fe_tag_ratio,
@@ -71,6 +72,7 @@ module trn_pac_hold_formal (
   input logic [TRN_INDEX_W-1:0] acq_coh_origin;
   input logic acq_srch_restart;
   input logic [TRN_INDEX_W-1:0] acq_srch_origin;
+  input logic acq_coh_strong;
   input logic fe_tag_valid;
   input logic [TRN_INDEX_W-1:0] fe_tag_index;
   input logic [TRN_RATIO_W-1:0] fe_tag_ratio;
@@ -146,6 +148,7 @@ module trn_pac_hold_formal (
       .acq_coh_origin(acq_coh_origin),
       .acq_srch_restart(acq_srch_restart),
       .acq_srch_origin(acq_srch_origin),
+      .acq_coh_strong(acq_coh_strong),
       .fe_tag_valid(fe_tag_valid),
       .fe_tag_index(fe_tag_index),
       .fe_tag_ratio(fe_tag_ratio),

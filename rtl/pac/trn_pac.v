@@ -26,6 +26,7 @@ module trn_pac (
     acq_coh_origin,
     acq_srch_restart,
     acq_srch_origin,
+    acq_coh_strong,
     fe_tag_valid,
     fe_tag_index,
     fe_tag_ratio,
@@ -103,6 +104,7 @@ module trn_pac (
   input wire [TRN_INDEX_W-1:0] acq_coh_origin;
   input wire acq_srch_restart;
   input wire [TRN_INDEX_W-1:0] acq_srch_origin;
+  input wire acq_coh_strong;
   input wire fe_tag_valid;
   input wire [TRN_INDEX_W-1:0] fe_tag_index;
   input wire [TRN_RATIO_W-1:0] fe_tag_ratio;
@@ -328,6 +330,7 @@ module trn_pac (
       .acq_coh_origin  (acq_coh_origin),
       .acq_srch_restart(acq_srch_restart),
       .acq_srch_origin (acq_srch_origin),
+      .acq_coh_strong  (acq_coh_strong),
       .fe_slip_valid   (fe_slip_valid),
       .fe_slip_late    (fe_slip_late),
       .fe_slip_index   (fe_slip_index),

@@ -20,6 +20,7 @@ module trn_pac_ctrl (
     acq_coh_origin,
     acq_srch_restart,
     acq_srch_origin,
+    acq_coh_strong,
     fe_slip_valid,
     fe_slip_late,
     fe_slip_index,
@@ -131,6 +132,7 @@ module trn_pac_ctrl (
   input wire [TRN_INDEX_W-1:0] acq_coh_origin;
   input wire acq_srch_restart;
   input wire [TRN_INDEX_W-1:0] acq_srch_origin;
+  input wire acq_coh_strong;
   input wire fe_slip_valid;
   input wire fe_slip_late;
   input wire [TRN_INDEX_W-1:0] fe_slip_index;
@@ -239,6 +241,7 @@ module trn_pac_ctrl (
   wire next_set;
   wire srch_first;
   wire srch_restart;
+  wire coh_strong;
   wire cur_par;
   wire cur_read;
   wire cur_rset;
@@ -302,6 +305,7 @@ module trn_pac_ctrl (
       .acq_coh_origin  (acq_coh_origin),
       .acq_srch_restart(acq_srch_restart),
       .acq_srch_origin (acq_srch_origin),
+      .acq_coh_strong  (acq_coh_strong),
       .fe_slip_valid   (fe_slip_valid),
       .fe_slip_late    (fe_slip_late),
       .fe_slip_index   (fe_slip_index),
@@ -346,6 +350,7 @@ module trn_pac_ctrl (
       .next_set        (next_set),
       .srch_first      (srch_first),
       .srch_restart    (srch_restart),
+      .coh_strong      (coh_strong),
       .cur_par         (cur_par),
       .cur_read        (cur_read),
       .cur_rset        (cur_rset),
@@ -434,6 +439,7 @@ module trn_pac_ctrl (
       .boundary        (boundary),
       .has_ref         (has_ref),
       .ref_count       (ref_count),
+      .coh_strong      (coh_strong),
       .erased_now      (erased_now),
       .cur_par         (cur_par),
       .cur_level       (cur_level),

@@ -15,6 +15,7 @@ module trn_pac_pass (
     acq_coh_origin,
     acq_srch_restart,
     acq_srch_origin,
+    acq_coh_strong,
     fe_slip_valid,
     fe_slip_late,
     fe_slip_index,
@@ -59,6 +60,7 @@ module trn_pac_pass (
     next_set,
     srch_first,
     srch_restart,
+    coh_strong,
     cur_par,
     cur_read,
     cur_rset,
@@ -115,6 +117,7 @@ module trn_pac_pass (
   input wire [TRN_INDEX_W-1:0] acq_coh_origin;
   input wire acq_srch_restart;
   input wire [TRN_INDEX_W-1:0] acq_srch_origin;
+  input wire acq_coh_strong;
   input wire fe_slip_valid;
   input wire fe_slip_late;
   input wire [TRN_INDEX_W-1:0] fe_slip_index;
@@ -159,6 +162,7 @@ module trn_pac_pass (
   output wire next_set;
   output wire srch_first;
   output wire srch_restart;
+  output reg coh_strong;
   output reg cur_par;
   output reg cur_read;
   output reg cur_rset;
@@ -292,6 +296,17 @@ module trn_pac_pass (
       .head_index(slip_head_index),
       .head_late (slip_head_late)
   );
+
+  // Keep the strength of the detection at coherent start, for the preamble check
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coh_strong <= 1'b0;
+    end else if (seq_start) begin
+      coh_strong <= 1'b0;
+    end else if ((mode == TRN_MODE_SEARCH) && acq_coh_start && !seq_cir_hold) begin
+      coh_strong <= acq_coh_strong;
+    end
+  end
 
   trn_pac_restart u_restart (
       .clk             (clk),

@@ -12,6 +12,7 @@ module trn_pac_result (
     boundary,
     has_ref,
     ref_count,
+    coh_strong,
     erased_now,
     cur_par,
     cur_level,
@@ -85,6 +86,7 @@ module trn_pac_result (
   input wire boundary;
   input wire has_ref;
   input wire [TRN_PAC_N_W-1:0] ref_count;
+  input wire coh_strong;
   input wire erased_now;
   input wire cur_par;
   input wire cur_level;
@@ -381,9 +383,10 @@ module trn_pac_result (
           rec_level <= cur_level & ~sfd_found;
           rec_wait <= cur_wait;
           rec_last <= cur_test_last;
-          // A pass on one committed symbol is a miss of the preamble check when it also turns
-          // out faint or of the wrong sign, which a committing pass never is
-          rec_miss <= (ref_count == TRN_PAC_MISS_REF) & ~erased_now & ~cur_wait & ~sfd_found;
+          // A pass on one committed symbol of a strong detection is a miss of the preamble check
+          // when it also turns out faint or of the wrong sign, which a committing pass never is
+          rec_miss <= coh_strong & (ref_count == TRN_PAC_MISS_REF) & ~erased_now & ~cur_wait &
+              ~sfd_found;
           rec_pass <= pass_count;
           rec_start <= pass_start;
           rec_end <= pass_end;

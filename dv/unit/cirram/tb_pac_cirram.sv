@@ -102,6 +102,7 @@ module tb_pac_cirram;
   logic [31:0] acq_coh_origin;
   logic acq_srch_restart;
   logic [31:0] acq_srch_origin;
+  logic acq_coh_strong;
   logic fe_tag_valid;
   logic [31:0] fe_tag_index;
   logic [15:0] fe_tag_ratio;
@@ -174,6 +175,7 @@ module tb_pac_cirram;
       .acq_coh_origin      (acq_coh_origin),
       .acq_srch_restart    (acq_srch_restart),
       .acq_srch_origin     (acq_srch_origin),
+      .acq_coh_strong      (acq_coh_strong),
       .fe_tag_valid        (fe_tag_valid),
       .fe_tag_index        (fe_tag_index),
       .fe_tag_ratio        (fe_tag_ratio),
@@ -305,6 +307,8 @@ module tb_pac_cirram;
   logic [31:0] previous_start;
   logic [31:0] origin_index;
   bit coh_pending;
+  bit strong_next;
+  bit coh_strong;
   logic [31:0] coh_when;
   logic [31:0] coh_origin;
   int pass_symbol[MaxPasses];
@@ -640,8 +644,8 @@ module tb_pac_cirram;
     level_pass = !test_pass && level_due && !erased && pass_reads && decision != 1 && !faint;
     wait_pass = level_before;
     commit = !erased && decision == 1 && !test_pass && !wait_pass;
-    miss = symbols == 1 && !erased && !level_pass && !wait_pass && !commit && !test_pass &&
-        (decision == -1 || faint);
+    miss = coh_strong && symbols == 1 && !erased && !level_pass && !wait_pass && !commit &&
+        !test_pass && (decision == -1 || faint);
     used_scale = scale;
     if (trace_on) begin
       $display(
@@ -1199,6 +1203,7 @@ module tb_pac_cirram;
     seq_stop <= 1'b0;
     acq_coh_start <= 1'b0;
     acq_srch_restart <= 1'b0;
+    acq_coh_strong <= ^stream_index[5:3];
     fe_tag_valid <= 1'b0;
     fe_slip_valid <= 1'b0;
     fe_drift_valid <= 1'b0;
@@ -1226,8 +1231,10 @@ module tb_pac_cirram;
       coh_pending = 1'b0;
       acq_coh_start  <= 1'b1;
       acq_coh_origin <= coh_origin;
+      acq_coh_strong <= strong_next;
       if (mode == ModeSearch && !hold) begin
         coh_cycle = cycle;
+        coh_strong = strong_next;
         pass_start = coh_origin;
         pass_number = 0;
         pass_opened = 1'b0;
@@ -1238,12 +1245,14 @@ module tb_pac_cirram;
         misses = 0;
         origin_index = coh_origin;
         previous_start = coh_origin - 32'(cfg_p);
-        $display("cirram:   coherent start at cycle %0d, origin %h", cycle, coh_origin);
+        $display("cirram:   coherent start at cycle %0d, origin %h, strong %0d", cycle, coh_origin,
+                 coh_strong);
       end
     end else if (extra_coh_pending) begin
       extra_coh_pending = 1'b0;
       acq_coh_start  <= 1'b1;
       acq_coh_origin <= index + 32'(300);
+      acq_coh_strong <= !coh_strong;
       $display("cirram:   second coherent start at cycle %0d, to be ignored", cycle);
     end
 
@@ -1439,6 +1448,8 @@ module tb_pac_cirram;
     mode = ModeSearch;
     coh_cycle = -1;
     coh_pending = 1'b0;
+    strong_next = 1'b1;
+    coh_strong = 1'b0;
     extra_coh_pending = 1'b0;
     coh_origin_valid = 1'b0;
     symbols = 0;
@@ -1769,16 +1780,24 @@ module tb_pac_cirram;
       start_attempt(config_value, rand_range(0, 30));
       run_cycles(rand_range(1, 3) * cfg_p / 3);
 
-      // Restart the search once or twice before the coherent start
+      // Restart the search once or twice before the coherent start. The acquisition unit
+      // restarts at every candidate, so the start of a candidate that passes its test can
+      // also come soon after the last restart, before or after its origin.
       if (with_restarts) begin
         int count;
+        bit start_soon;
         logic [31:0] origin;
         count = rand_range(1, 2);
+        start_soon = $urandom_range(1);
         for (int restart = 0; restart < count; restart++) begin
           origin = schedule_restart(rand_range(32, 40 + cfg_p / 3), rand_range(0, 1));
-          run_past(origin + 32'(rand_range(0, cfg_p)));
+          if (start_soon && restart == count - 1) wait_restart_sent();
+          else run_past(origin + 32'(rand_range(0, cfg_p)));
         end
       end
+
+      // Make one detection in three weak, and half of them when no preamble follows
+      strong_next = no_preamble ? ($urandom_range(1) == 1) : ($urandom_range(2) != 0);
       schedule_coherent(cfg_p / 3 + 50, rand_range(500, 6000), rand_range(10, 400), ($urandom_range(
                         1) == 1) ? rand_range(-cfg_p / 4 + 4, cfg_p / 4) : 0);
       pass_symbol_count = rand_range(2, 40);
@@ -2866,6 +2885,93 @@ module tb_pac_cirram;
     test_end();
   endtask
 
+  // A weak detection is not checked, and the strength of one attempt does not reach the next
+  task automatic test_check_weak();
+    config_t config_value;
+    int timed_out;
+    test_begin("unit_cirram_check_weak");
+
+    // Two passes of the wrong sign on one committed symbol, then a frame
+    config_value = default_config(32, 1'b0);
+    start_check(config_value, 5000, 30);
+    strong_next = 1'b0;
+    add_symbols(1, 1);
+    add_symbols(-1, 2);
+    add_frame(8);
+    run_check_outcome(30);
+    check(done_seen && !error_seen && misses == 0, $sformatf(
+          "weak detection with two wrong-sign passes: done %0d error %0d misses %0d",
+          done_seen,
+          error_seen,
+          misses
+          ));
+    read_cir(1'b0);
+
+    // Random-sign passes, as on an STS, run to the timeout or to a chance SFD
+    timed_out = 0;
+    for (int round = 0; round < 4; round++) begin
+      bit s16;
+      int peak;
+      s16 = (round == 3);
+      config_value = default_config(s16 ? rand_range(16, 24) : rand_range(16, 48), s16);
+      config_value.plus = rand_range(64, 200);
+      config_value.timeout = rand_range(6, 12);
+      peak = rand_range(2000, 6000);
+      start_check(config_value, peak, rand_range(10, 200));
+      strong_next = 1'b0;
+      spread_paths(peak);
+      add_symbols(1, 1);
+      if (round == 0) add_symbols(-1, 2);
+      tail_symbol = RandomSign;
+      run_check_outcome(config_value.timeout + 6);
+      $display("cirram:   weak round %0d: %0d committed, outcome at pass %0d", round, symbols,
+               outcome_pass);
+      check(misses == 0, $sformatf("%0d misses counted on a weak detection", misses));
+      if (error_seen && error_code_seen == TRN_ERR_SFD_TIMEOUT) begin
+        check(
+            outcome_pass == config_value.timeout, $sformatf(
+            "weak detection timed out at pass %0d, TIMEOUT %0d", outcome_pass, config_value.timeout
+            ));
+        timed_out++;
+      end
+    end
+    check(timed_out > 0, "no weak detection on random-sign passes reached the timeout");
+
+    // A strong attempt stopped after one miss, then a weak one with two wrong-sign passes
+    config_value = default_config(24, 1'b0);
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 1);
+    add_symbols(-1, 1);
+    tail_symbol = 1;
+    while (mode == ModeSearch || (mode == ModeCoherent && pass_number < 2)) step();
+    run_cycles(cfg_p / 6);
+    check(misses == 1, $sformatf("%0d misses before the stop, expected 1", misses));
+    stop_attempt();
+    run_cycles(10);
+    start_check(config_value, 5000, 30);
+    strong_next = 1'b0;
+    add_symbols(1, 1);
+    add_symbols(-1, 2);
+    add_frame(8);
+    run_check_outcome(30);
+    check(done_seen && !error_seen && misses == 0, $sformatf(
+          "weak detection after a stopped strong one: done %0d error %0d misses %0d",
+          done_seen,
+          error_seen,
+          misses
+          ));
+
+    // A strong attempt after the weak one is checked again, with a weak second start ignored
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 1);
+    tail_symbol = -1;
+    while (mode == ModeSearch || (mode == ModeCoherent && pass_number < 1)) step();
+    extra_coh_pending = 1'b1;
+    run_check_outcome(10);
+    expect_timeout_at(2, 2, "strong detection after a weak one");
+    test_end();
+  endtask
+
   // The bound checker sees the pipeline at work
   int busy_cycles;
   int full_cycles;
@@ -2932,6 +3038,9 @@ module tb_pac_cirram;
     acq_coh_origin = 32'd0;
     acq_srch_restart = 1'b0;
     acq_srch_origin = 32'd0;
+    acq_coh_strong = 1'b0;
+    strong_next = 1'b1;
+    coh_strong = 1'b0;
     restarts_taken = 0;
     foreach (restart_lanes[lane]) restart_lanes[lane] = 0;
     fe_tag_valid = 1'b0;
@@ -3019,6 +3128,7 @@ module tb_pac_cirram;
     test_check_sfd();
     test_check_ram();
     test_check_timeout();
+    test_check_weak();
     test_random("unit_cirram_restart_random", 6, 1'b1);
     test_random("unit_cirram_check_random", 10, 1'b0, 1'b1);
     test_checker();
