@@ -51,10 +51,17 @@ module trn_seq_checker (
   input logic win_busy,
     input logic [6:0] cfg_frame_l,
     input logic [23:0] cfg_acq_timeout,
-    input logic [253:0] cfg_code
+    input logic [253:0] cfg_code,
+    input logic acq_testing,
+    input logic acq_srch_restart
 );
 
   localparam logic [3:0] StIdle = 4'd0;
+  localparam logic [3:0] StSearch = 4'd1;
+  localparam logic [3:0] CodeAcqTimeout = 4'd1;
+  localparam logic [3:0] CodeRam = 4'd4;
+  localparam logic [3:0] CodeCirHeld = 4'd9;
+  localparam logic [3:0] CodeAborted = 4'd10;
   localparam logic [3:0] StReport = 4'd6;
   localparam logic [3:0] StPayload = 4'd5;
   localparam logic [3:0] CodeOk = 4'd0;
@@ -299,6 +306,37 @@ module trn_seq_checker (
   a_abort_bound :
   assert property (@(posedge clk) disable iff (!rst_n) abort_age <= AbortLimit);
 
+  // Count the cycles of the attempt, zero in the seq_start cycle
+  logic [31:0] attempt_cycles;
+  logic [31:0] cycles_now;
+  logic timeout_due;
+  logic timeout_expected;
+
+  assign cycles_now = seq_start ? 32'd0 : attempt_cycles;
+  assign timeout_due = cfg_acq_timeout != 24'd0 && cycles_now >= {cfg_acq_timeout, 8'd0};
+  assign timeout_expected = timeout_due && fsm_state == StSearch &&
+      (!acq_testing || acq_srch_restart);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      attempt_cycles <= '0;
+    end else if (seq_start) begin
+      attempt_cycles <= 32'd1;
+    end else if (attempt_cycles != '1) begin
+      attempt_cycles <= attempt_cycles + 32'd1;
+    end
+  end
+
+  // The acquisition timeout waits for a candidate under test, and only an abort, a RAM error
+  // or a detection under a held CIR comes before it
+  a_acq_timeout_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timeout_expected |-> outcome && outcome_code inside {CodeAborted, CodeRam, CodeCirHeld,
+                                                           CodeAcqTimeout});
+  a_acq_timeout_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outcome && outcome_code == CodeAcqTimeout |-> timeout_expected);
+
   // Window request holds until served
   a_win_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -359,5 +397,7 @@ bind trn_seq trn_seq_checker u_trn_seq_checker (
     .win_busy(win_busy),
     .cfg_frame_l(cfg_frame_l),
     .cfg_acq_timeout(cfg_acq_timeout),
-    .cfg_code(cfg_code)
+    .cfg_code(cfg_code),
+    .acq_testing(acq_testing),
+    .acq_srch_restart(acq_srch_restart)
 );

@@ -16,7 +16,14 @@ module trn_seq_cover (
     input logic fpt_error,
     input logic pld_error,
     input logic writer_wait,
-    input logic [7:0] fifo_words
+    input logic [7:0] fifo_words,
+    input logic seq_start,
+    input logic [23:0] cfg_acq_timeout,
+    input logic acq_testing,
+    input logic acq_srch_restart,
+    input logic cfg_sts_fresh,
+    input logic pac_sfd,
+    input logic sts_key_used
 );
 
   `include "trn_defs.vh"
@@ -40,6 +47,40 @@ module trn_seq_cover (
   int requests;
   assign requests = int'(cmd_abort && running) + int'(pac_error) + int'(fpt_error) + int'(pld_error) +
       int'(acq_detect && seq_cir_hold && fsm_state == TRN_ST_SEARCH);
+
+  // Note a timeout that fell due while a candidate was under test
+  int unsigned attempt_cycles;
+  logic timeout_deferred;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      attempt_cycles   <= 0;
+      timeout_deferred <= 1'b0;
+    end else if (seq_start) begin
+      attempt_cycles   <= 1;
+      timeout_deferred <= 1'b0;
+    end else begin
+      if (attempt_cycles != '1) attempt_cycles <= attempt_cycles + 1;
+      if (fsm_state == TRN_ST_SEARCH && cfg_acq_timeout != 24'd0 &&
+          attempt_cycles >= {cfg_acq_timeout, 8'd0} && acq_testing && !acq_srch_restart) begin
+        timeout_deferred <= 1'b1;
+      end
+    end
+  end
+
+  // Note whether the fresh key of the attempt was spent
+  logic key_fresh;
+  logic key_spent;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_fresh <= 1'b0;
+      key_spent <= 1'b0;
+    end else if (seq_start) begin
+      key_fresh <= cfg_sts_fresh;
+      key_spent <= 1'b0;
+    end else if (sts_key_used || pac_sfd) begin
+      key_spent <= 1'b1;
+    end
+  end
 
   // Outcome codes
   c_outcome_ok :
@@ -122,6 +163,16 @@ module trn_seq_cover (
   cover property (@(posedge clk) disable iff (!rst_n)
       fe_gain_step && fsm_state == TRN_ST_ACCUM && pac_symbols != 16'd0);
 
+  // A timeout deferred by a candidate under test and ended when the test failed
+  c_acq_timeout_deferred :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      outcome && outcome_code == TRN_ERR_ACQ_TIMEOUT && timeout_deferred && !acq_srch_restart);
+
+  // A fresh key left unspent by an attempt that reached coherent start but no SFD
+  c_sts_key_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      outcome && fsm_state == TRN_ST_ACCUM && key_fresh && !key_spent && !pac_sfd);
+
   // Output FIFO and CIR hold
   c_fifo_full_report_due :
   cover property (@(posedge clk) disable iff (!rst_n) writer_wait && int'(fifo_words) == FifoDepth);
@@ -147,5 +198,12 @@ bind trn_seq trn_seq_cover u_trn_seq_cover (
     .fpt_error(fpt_error),
     .pld_error(pld_error),
     .writer_wait(u_writer.writer_wait),
-    .fifo_words(fifo_words)
+    .fifo_words(fifo_words),
+    .seq_start(seq_start),
+    .cfg_acq_timeout(cfg_acq_timeout),
+    .acq_testing(acq_testing),
+    .acq_srch_restart(acq_srch_restart),
+    .cfg_sts_fresh(cfg_sts_fresh),
+    .pac_sfd(pac_sfd),
+    .sts_key_used(sts_key_used)
 );

@@ -29,7 +29,11 @@ module trn_seq_proof_checker (
     input logic seq_sts_win_req,
     input logic seq_cir_hold,
     input logic pac_done,
-    input logic [3:0] fsm_state
+    input logic [3:0] fsm_state,
+    input logic [23:0] cfg_acq_timeout,
+    input logic acq_testing,
+    input logic acq_srch_restart,
+    input logic req_timeout
 );
 
   localparam int WindowWaits = 7;
@@ -173,6 +177,28 @@ module trn_seq_proof_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_cir_hold |-> fsm_state inside {StIdle, StSearch, StReport});
 
+  // The acquisition timeout is requested from the cycle it falls due, in search, with no
+  // candidate under test or with a new candidate
+  logic [31:0] attempt_cycles;
+  logic [31:0] cycles_now;
+
+  assign cycles_now = seq_start ? 32'd0 : attempt_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      attempt_cycles <= '0;
+    end else if (seq_start) begin
+      attempt_cycles <= 32'd1;
+    end else if (attempt_cycles != '1) begin
+      attempt_cycles <= attempt_cycles + 32'd1;
+    end
+  end
+
+  a_proof_acq_timeout_request :
+  assert property (@(posedge clk) disable iff (!rst_n) req_timeout == (cfg_acq_timeout != '0 &&
+      cycles_now >= {cfg_acq_timeout, 8'd0} && fsm_state == StSearch &&
+      (!acq_testing || acq_srch_restart)));
+
 endmodule
 
 bind trn_seq trn_seq_proof_checker u_trn_seq_proof_checker (
@@ -204,5 +230,9 @@ bind trn_seq trn_seq_proof_checker u_trn_seq_proof_checker (
     .seq_sts_win_req(seq_sts_win_req),
     .seq_cir_hold(seq_cir_hold),
     .pac_done(pac_done),
-    .fsm_state(u_fsm.fsm_state)
+    .fsm_state(u_fsm.fsm_state),
+    .cfg_acq_timeout(cfg_acq_timeout),
+    .acq_testing(acq_testing),
+    .acq_srch_restart(acq_srch_restart),
+    .req_timeout(u_fsm.req_timeout)
 );

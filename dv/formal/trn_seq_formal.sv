@@ -21,6 +21,8 @@ module trn_seq_formal (
     acq_detect,
     acq_cfo_done,
     acq_cfo_freq,
+    acq_testing,
+    acq_srch_restart,
     pac_sfd,
     pac_done,
     pac_error,
@@ -92,6 +94,8 @@ module trn_seq_formal (
   input logic acq_detect;
   input logic acq_cfo_done;
   input logic [TRN_FREQ_W-1:0] acq_cfo_freq;
+  input logic acq_testing;
+  input logic acq_srch_restart;
   input logic pac_sfd;
   input logic pac_done;
   input logic pac_error;
@@ -249,6 +253,8 @@ module trn_seq_formal (
       .acq_detect(acq_detect),
       .acq_cfo_done(acq_cfo_done),
       .acq_cfo_freq(acq_cfo_freq),
+      .acq_testing(acq_testing),
+      .acq_srch_restart(acq_srch_restart),
       .pac_sfd(pac_sfd),
       .pac_done(pac_done),
       .pac_error(pac_error),
@@ -650,6 +656,39 @@ module trn_seq_formal (
       a_rearm_after_last : assert (done_age <= WindowWaits + 1);
       a_abort_bound : assert (abort_age <= AbortLimit);
       a_abort_short : assert (abort_age <= 2);
+    end
+  end
+
+  // Count the cycles of the attempt for the acquisition timeout, zero in the seq_start cycle
+  logic [31:0] attempt_cycles;
+  logic [31:0] cycles_now;
+  logic timeout_due;
+  logic timeout_expected;
+
+  assign cycles_now = seq_start ? 32'd0 : attempt_cycles;
+  assign timeout_due = cfg_acq_timeout != '0 && cycles_now >= {cfg_acq_timeout, 8'd0};
+  assign timeout_expected = timeout_due && state == TRN_ST_SEARCH &&
+      (!acq_testing || acq_srch_restart);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      attempt_cycles <= '0;
+    end else if (seq_start) begin
+      attempt_cycles <= 32'd1;
+    end else if (attempt_cycles != '1) begin
+      attempt_cycles <= attempt_cycles + 32'd1;
+    end
+  end
+
+  // The timeout is requested from the cycle it falls due, in search, with no candidate under
+  // test or with a new candidate, for every timeout value
+  always_comb begin
+    if (rst_n && !init_cycle) begin
+      a_acq_timeout_request : assert (u_seq.u_fsm.req_timeout == timeout_expected);
+      a_held_cycles : assert (state != TRN_ST_SEARCH || cycles_now == u_seq.u_fsm.fsm_cycles);
+      a_held_timeout_due :
+      assert (state != TRN_ST_SEARCH || u_seq.u_fsm.fsm_timeout_due == (cfg_acq_timeout != '0 &&
+                                u_seq.u_fsm.fsm_cycles > {cfg_acq_timeout, 8'd0}));
     end
   end
 

@@ -29,6 +29,8 @@ module trn_seq (
     acq_detect,
     acq_cfo_done,
     acq_cfo_freq,
+    acq_testing,
+    acq_srch_restart,
     pac_sfd,
     pac_done,
     pac_error,
@@ -176,6 +178,8 @@ module trn_seq (
   input wire acq_detect;
   input wire acq_cfo_done;
   input wire [TRN_FREQ_W-1:0] acq_cfo_freq;
+  input wire acq_testing;
+  input wire acq_srch_restart;
   input wire pac_sfd;
   input wire pac_done;
   input wire pac_error;
@@ -587,6 +591,8 @@ module trn_seq (
       .acq_detect(acq_detect),
       .acq_cfo_done(acq_cfo_done),
       .acq_cfo_freq(acq_cfo_freq),
+      .acq_testing(acq_testing),
+      .acq_srch_restart(acq_srch_restart),
       .pac_sfd(pac_sfd),
       .pac_done(pac_done),
       .pac_error(pac_error),

@@ -19,6 +19,8 @@ module trn_seq_fsm (
     acq_detect,
     acq_cfo_done,
     acq_cfo_freq,
+    acq_testing,
+    acq_srch_restart,
     pac_sfd,
     pac_done,
     pac_error,
@@ -90,6 +92,8 @@ module trn_seq_fsm (
   input wire acq_detect;
   input wire acq_cfo_done;
   input wire [TRN_FREQ_W-1:0] acq_cfo_freq;
+  input wire acq_testing;
+  input wire acq_srch_restart;
   input wire pac_sfd;
   input wire pac_done;
   input wire pac_error;
@@ -147,6 +151,7 @@ module trn_seq_fsm (
   reg fsm_rearm_pending;
   reg fsm_cir_held;
   reg [TRN_SEQ_CYCLE_W-1:0] fsm_cycles;
+  reg fsm_timeout_due;
   reg fsm_first_pending;
   reg [TRN_SEQ_FIRST_W-1:0] fsm_first_count;
   reg fsm_first_reached;
@@ -208,6 +213,7 @@ module trn_seq_fsm (
   wire outcome;
   reg [TRN_CODE_W-1:0] outcome_code;
   wire timeout_hit;
+  wire timeout_due;
   wire first_now;
   wire sync_now;
   wire rearm_go;
@@ -224,13 +230,15 @@ module trn_seq_fsm (
   // Acquisition timeout
   assign timeout_hit = (cfg_acq_timeout != {TRN_SEQ_TIMEOUT_W{1'b0}}) &&
       (fsm_cycles == {cfg_acq_timeout, {TRN_SEQ_TIMEOUT_SHIFT{1'b0}}});
+  assign timeout_due = timeout_hit || fsm_timeout_due;
 
   // Collect outcome requests
   assign req_abort = cmd_abort;
   assign req_ram = pac_error && (pac_error_code != TRN_ERR_SFD_TIMEOUT) &&
       (pac_error_code != TRN_ERR_FALSE_SFD);
   assign req_held = acq_detect && in_search && fsm_cir_held;
-  assign req_timeout = timeout_hit && in_search;
+  // A candidate under test defers the timeout until it ends or a new candidate restarts the search
+  assign req_timeout = timeout_due && in_search && (!acq_testing || acq_srch_restart);
   assign req_sfd_timeout = pac_error && (pac_error_code == TRN_ERR_SFD_TIMEOUT);
   assign req_false_sfd = pac_error && (pac_error_code == TRN_ERR_FALSE_SFD);
   assign req_sts_quality = fpt_error && (fpt_error_code == TRN_ERR_STS_QUALITY) && after_sfd;
@@ -388,6 +396,17 @@ module trn_seq_fsm (
       end else if (cmd_release) begin
         fsm_cir_held <= 1'b0;
       end
+    end
+  end
+
+  // Hold the timeout from the cycle it falls due
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fsm_timeout_due <= 1'b0;
+    end else if (arm_go) begin
+      fsm_timeout_due <= 1'b0;
+    end else if (timeout_hit) begin
+      fsm_timeout_due <= 1'b1;
     end
   end
 
