@@ -89,6 +89,8 @@ module trn_rx (
   wire [TRN_INDEX_W-1:0] acq_coh_origin;
   wire acq_srch_restart;
   wire [TRN_INDEX_W-1:0] acq_srch_origin;
+  wire acq_testing;
+  wire acq_coh_strong;
   wire [TRN_LANES-1:0] pac_srch_valid;
   wire [3*TRN_ESUM_W-1:0] pac_srch_sum;
   wire [3*TRN_POS_W-1:0] pac_srch_pos;
@@ -388,7 +390,9 @@ module trn_rx (
       .acq_coh_start(acq_coh_start),
       .acq_coh_origin(acq_coh_origin),
       .acq_srch_restart(acq_srch_restart),
-      .acq_srch_origin(acq_srch_origin)
+      .acq_srch_origin(acq_srch_origin),
+      .acq_testing(acq_testing),
+      .acq_coh_strong(acq_coh_strong)
   );
 
   // Preamble accumulator and SFD
@@ -418,6 +422,7 @@ module trn_rx (
       .acq_coh_origin(acq_coh_origin),
       .acq_srch_restart(acq_srch_restart),
       .acq_srch_origin(acq_srch_origin),
+      .acq_coh_strong(acq_coh_strong),
       .fe_tag_valid(fe_tag_valid),
       .fe_tag_index(fe_tag_index),
       .fe_tag_ratio(fe_tag_ratio),
@@ -652,6 +657,8 @@ module trn_rx (
       .acq_detect(acq_detect),
       .acq_cfo_done(acq_cfo_done),
       .acq_cfo_freq(acq_cfo_freq),
+      .acq_testing(acq_testing),
+      .acq_srch_restart(acq_srch_restart),
       .pac_sfd(pac_sfd),
       .pac_done(pac_done),
       .pac_error(pac_error),
