@@ -509,16 +509,22 @@ def wrong_key(key, rng):
 
 
 def expand_segments(case):
-    """Unroll repeat, sweep and random fields of the segment list."""
+    """Unroll repeat, sweep and random fields of the segment list.
+
+    An entry with "draws" keeps only the repeats of those numbers. Every
+    repeat is still drawn, so a kept one equals the same repeat of a case
+    without "draws".
+    """
     rng = np.random.default_rng(int(case.get("seed", 1)) + 7)
     segments = []
     for entry in case["segments"]:
         repeat = int(entry.get("repeat", 1))
         sweep = entry.get("sweep", {})
         sweep_key = next(iter(sweep), None)
+        kept = entry.get("draws")
         for number_in_group in range(repeat):
             base = copy.deepcopy({k: v for k, v in entry.items()
-                                  if k not in ("repeat", "sweep", "random", "choose", "random_int")})
+                                  if k not in ("repeat", "sweep", "random", "choose", "random_int", "draws")})
             for key, (low, high) in entry.get("random", {}).items():
                 set_field(base, key, float(rng.uniform(low, high)))
 
@@ -536,6 +542,8 @@ def expand_segments(case):
                 base["next"]["frame"].setdefault("key", [int(b) for b in rng.integers(0, 256, 16)])
                 base["next"]["frame"].setdefault("counter", [int(b) for b in rng.integers(0, 256, 16)])
             group_seed = int(rng.integers(1, 2 ** 31))
+            if kept is not None and number_in_group not in kept:
+                continue
             values = sweep[sweep_key] if sweep_key else [None]
             for value in values:
                 segment = copy.deepcopy(base)
