@@ -62,6 +62,8 @@ PRINT_LOCK = threading.Lock()
 MODEL_ONLY = False
 JOBS = 4
 FPT_ITEMS = ("sfd_time", "slip_pending", "symbols", "peak", "nsum", "edge", "first", "frac", "drift")
+TRACE_PASSES = 9
+CHECK_PASSES = 6
 
 
 def number(value):
@@ -221,8 +223,9 @@ def model_attempt(job):
     values["arm_time"] = arm_time(words)
     period = 2 * (image[REGS["FRAME"]] & 0x7F) * (16 if image[REGS["FRAME"]] >> 8 & 1 else 4)
     values["cir"] = [complex(lib.trn_cir_i(context, t), lib.trn_cir_q(context, t)) for t in range(min(period, 1024))]
+    passes = lib.trn_trace(context, TRACE_PASSES)
     lib.trn_free(context)
-    return {"code": words[0] & 0xF, "words": words, "done": bool(done), "model": values}
+    return {"code": words[0] & 0xF, "words": words, "done": bool(done), "model": values, "passes": passes}
 
 
 def model_jobs(case, truths, workdir, indices):
@@ -841,6 +844,8 @@ def judge(case, truths, reports, log):
         figures += measure_noise_success(truths, reports, checks["noise_success"], failures)
     if "detect" in checks:
         figures += measure_detection(case, truths, reports, log, checks["detect"], failures)
+    if checks.get("detected"):
+        figures += judge_detected(case, truths, reports, log, failures)
     if "timing" in checks:
         figures += measure_timing(case, truths, reports, errors_cm, checks["timing"], failures)
     if "carrier" in checks:
@@ -1136,6 +1141,56 @@ def detection_counts(truths, codes):
             sum(1 for c in windows if c != timeout), len(windows))
 
 
+def coherent_passes(log, reports):
+    """Coherent passes of every attempt, from the model trace of the log or from the model's own reports."""
+    passes = {number: entry[0] for number, entry in model_coherent(log).items()}
+    for number, report in enumerate(reports):
+        if "passes" in report:
+            passes[number] = report["passes"]
+    return passes
+
+
+def lasting_counts(case, truths, codes, passes):
+    """Frames detected and not ended by the preamble check within CHECK_PASSES coherent passes.
+
+    The report does not carry the number of coherent passes, so it comes from
+    the model's trace of the same attempt. An SFD timeout within those passes
+    is the preamble check's, unless SFD_CFG.TIMEOUT of the attempt ends it
+    within them as well. Such an attempt, and one without a trace, cannot be
+    told and is counted apart.
+    """
+    timeout = CODE_NAMES["ACQ_TIMEOUT"]
+    kept = ended = unknown = 0
+    for number, (code, truth) in enumerate(zip(codes, truths)):
+        if not truth["frame"] or code == timeout:
+            continue
+        if code != CODE_NAMES["SFD_TIMEOUT"]:
+            kept += 1
+        elif number not in passes or (segment_image(case, truth)[REGS["SFD_CFG"]] & 0xFFF) + 1 <= CHECK_PASSES:
+            unknown += 1
+        elif passes[number] <= CHECK_PASSES:
+            ended += 1
+        else:
+            kept += 1
+    return kept, ended, unknown
+
+
+def lasting_text(label, kept, ended, unknown, frames):
+    return ("%s: detection not ended by the preamble check within %d coherent passes %d of %d frames (%.1f%%), %d ended "
+            "by the check%s" % (label, CHECK_PASSES, kept, frames, 100.0 * kept / max(frames, 1), ended,
+                                ", %d that the report and the model trace cannot tell" % unknown if unknown else ""))
+
+
+def judge_detected(case, truths, reports, log, failures):
+    """Every frame must be detected and not ended by the preamble check within CHECK_PASSES coherent passes."""
+    frames = sum(1 for truth in truths if truth["frame"])
+    kept, ended, unknown = lasting_counts(case, truths, [r["code"] for r in reports], coherent_passes(log, reports))
+    if kept < frames:
+        failures.append("%d of %d frames detected and not ended by the preamble check within %d coherent passes"
+                        % (kept, frames, CHECK_PASSES))
+    return [lasting_text("RTL", kept, ended, unknown, frames)]
+
+
 def rate_text(label, detected, received, frames, false, windows):
     return ("%s: detection %d of %d frames (%.1f%%), of which %d received, false acquisition %d of %d noise windows "
             "(%.1f%%)" % (label, detected, frames, 100.0 * detected / max(frames, 1), received, false, windows,
@@ -1156,6 +1211,16 @@ def measure_detection(case, truths, reports, log, target, failures):
     if false_rate > target.get("max_false", 1.0):
         failures.append("false acquisition %.1f%% above %.1f%%" % (false_rate, target.get("max_false", 1.0)))
 
+    # Detections that the preamble check does not end
+    passes = coherent_passes(log, reports)
+    kept, ended, unknown = lasting_counts(case, truths, [r["code"] for r in reports], passes)
+    figures.append(lasting_text("RTL", kept, ended, unknown, frames))
+    if unknown:
+        failures.append("%d detections that the report and the model trace cannot tell" % unknown)
+    if 100.0 * kept / max(frames, 1) < target.get("min_detect", 99.0):
+        failures.append("detection not ended by the preamble check %.1f%% below %.1f%%"
+                        % (100.0 * kept / max(frames, 1), target.get("min_detect", 99.0)))
+
     # Model outcomes on the same pins
     model_codes = {int(a): int(c) for a, c in re.findall(r"^MODEL_CODE (\d+) (\d+)", log, re.M)}
     if len(model_codes) != len(truths) or sorted(model_codes) != list(range(len(truths))):
@@ -1165,6 +1230,7 @@ def measure_detection(case, truths, reports, log, target, failures):
         equal = sum(1 for r, c in zip(reports, codes) if r["code"] == c)
         figures.append(rate_text("model", *detection_counts(truths, codes))
                        + ", outcome equal to the RTL on %d of %d attempts" % (equal, len(truths)))
+        figures.append(lasting_text("model", *lasting_counts(case, truths, codes, passes), frames=frames))
 
     # Model detections at the true peak early enough for coherent pass 0 to fall in the preamble
     image = dict(RESET_VALUES)
