@@ -120,6 +120,8 @@ The generator builds frames as the frame format specification defines them, with
    * - Payload
      - ``payload`` (a list of data octets, or a count of random ones) sends a payload after the STS with ``burst`` pulses per coded bit, through the same channel, carrier offset and drift as the rest of the frame. ``length_octet`` sends another length octet than the data imply, and ``crc_error`` is XORed into the CRC that is sent. ``rx_payload`` sets ``PLD_EN`` of the receiver apart from what the frame carries. A segment entry can also draw a field from a list with ``choose`` and an integer from a range with ``random_int``, once per repeat, from the case seed. The truth lists the data octets, the length octet and the CRC sent
 
+A segment entry with ``draws`` keeps only the repeats of the listed numbers. Every repeat is still drawn from the case seed, so a kept repeat equals the same repeat of the entry without ``draws``, and a short case can replay single draws of a measurement.
+
 The stimulus file holds the analog complex samples at the ADC input before the RF gain stage, as little-endian 16-bit pairs with 256 counts per ADC step. The truth file gives for every segment the first-path delay, the ranging marker's position in samples from the segment start, and the frame registers to program.
 
 The testbench models the RF stage and the ADC. A code that appears on ``rf_gain`` in cycle ``c`` applies to the samples on the pins from cycle ``c + SETTLE`` on, with amplitude gain ``10^((g-16)/10)``. The product is rounded to the nearest integer (halves up) and limited to -32 and +31. Outside a segment the pins carry zero or, if the case asks for it, white noise.
@@ -195,6 +197,9 @@ Test plan
    * - ``acq_preamble_test_retry``
      - ci
      - A weak L = 31 preamble of 96 symbols (pulse peak 0.45 in 2.0 rms of noise) whose first detection candidate fails the preamble test, so the search restarts and a later candidate passes. The frame is received with its report and STS window equal to the model, and the testbench counts exactly as many ``acq_srch_restart`` pulses as the model rejects candidates
+   * - ``acq_weak_candidate``
+     - ci
+     - Frames 15, 24 and 75 of ``measure_acq`` (L = 127, 32 symbols at 0 dB per symbol), whose detection candidate is weak, so it passes without the preamble test and the accumulator runs no preamble check. Every frame must be detected by the definition of ``measure_acq`` (see Accumulated SNR and the detector), with its report equal to the model. In the model they end in the false SFD, the SFD timeout after 45 coherent passes and the preamble quality error. Without the weak rule the test drops each candidate and the attempt ends in the acquisition timeout
    * - ``acq_agc_steps_noise``
      - ci
      - Twenty noise-only windows of the measurement length at 2.0 rms with the AGC on at its reset band, so that the gain steps up at least four times in every search (eight in this case): every window ends in the acquisition timeout. Without the restart of the pass statistics after an up step, the model acquires falsely in 19 of the 20 windows
@@ -270,6 +275,9 @@ Test plan
    * - ``sfd_timeout``, ``acq_timeout``, ``false_sfd``
      - ci
      - The three error outcomes with their report state
+   * - ``acq_timeout_in_test``
+     - ci
+     - A strong L = 31 frame 3,000 samples after the arm whose candidate the model finds 1,271 cycles after the first sample and tests until cycle 1,993, with ``ACQ_TIMEOUT`` 6, so that the timeout falls due in cycle 1,529, inside the carrier estimate. The candidate must finish its test and pass, and the frame must be received with its report equal to the model and its timestamp within 15 cm. A timeout that is not deferred ends the attempt in the acquisition timeout
    * - ``ram_double_error``
      - ci
      - A double-bit error planted in both RAM sets during accumulation ends in the RAM error
@@ -303,7 +311,13 @@ Test plan
    * - ``sts_error_payload_next_frame``
      - ci
      - A frame with a 127-octet payload at one pulse per bit under a wrong key, received with ``PLD_EN`` clear, ends in the STS quality or path mismatch error after its STS, and the re-arm comes with its payload (about 33,500 samples of pulses) on the air. The next frame, with no payload, starts 1,500 samples after the last payload pulse and must be received as above
-   * - ``measure_next_frame_1500``, ``measure_next_frame_8000``, ``measure_next_frame_14000``, ``measure_next_frame_1500_sfd24``, ``measure_next_frame_1500_mag5``
+   * - ``false_sfd_next_frame_draws``
+     - ci
+     - Draws 11, 15 and 21 of ``measure_next_frame_1500``, played with the steps of the measurement. Each first frame ends in the false SFD with its STS on the air, the host commits the next frame's set on word 0 of every error report, and the next frame, 1,500 samples after the last STS pulse, must be received in every draw with its timestamp within 30 cm of its marker. A search that keeps the candidates on the STS through their whole carrier estimate acquires it too late in these draws
+   * - ``false_sfd_next_frame_cfo1``
+     - ci
+     - The same draws with ``ACQ_CFG.CFO_SYMBOLS`` 1, and the next frame's set committed only once per draw, on word 0 of the false SFD report. No attempt may end in the STS quality error, ``STS_STATUS.STALE`` must read clear 6,000 cycles after each segment, and the next frame must be received in every draw. An attempt on the STS that reaches coherent start and ends in the SFD timeout must leave the set fresh, because the next frame otherwise ends in the STS quality error with a stale set
+   * - ``measure_next_frame_1500``, ``measure_next_frame_8000``, ``measure_next_frame_14000``, ``measure_next_frame_1500_sfd24``, ``measure_next_frame_1500_mag5``, ``measure_next_frame_1500_cfo1``, ``measure_next_frame_1500_cfo2``, ``measure_next_frame_1500_cfo4``, ``measure_next_frame_1500_cfo15``
      - measure-recovery
      - The next frame after a false SFD, 40 draws each (see Next frame after a failed one)
    * - ``reset_traffic``
@@ -390,6 +404,9 @@ Test plan
    * - ``sts_key_stale``
      - ci
      - A second attempt with no new commit ends in the STS quality error, and ``STS_STATUS.STALE`` is set
+   * - ``sts_key_sfd_timeout``
+     - ci
+     - The host writes the next frame's key and counter and ``STS_COMMIT``, and an attempt on noise alone with acquisition forced through (``ACQ_THRESH`` 1, one confirmation pass, one carrier symbol) reaches coherent start and ends in the SFD timeout in ``ACCUM``. ``STS_STATUS.FRESH`` must still be set after it, and the next frame, armed with no new commit, must be received with ``STALE`` and ``FRESH`` clear after it, its report and STS window equal to the model. A set spent at coherent start instead of at the SFD ends that frame in the STS quality error
    * - ``rearm_key_commit``
      - ci
      - Automatic re-arm with the next key and counter committed during the re-armed search. A wrong-key frame uses up its commit and re-arms, and ``STS_STATUS`` shows ``STALE`` set and ``FRESH`` clear. The host writes the next key, counter and ``STS_COMMIT`` during the re-armed search, which sets ``FRESH`` while ``STALE`` stays set. The frame that arrives in that attempt ends in the STS quality error, ``FRESH`` outlives it, and the attempt re-armed after it starts with ``STALE`` clear, receives the next frame and clears ``FRESH``. Every report equals the model, both windows are read back, and both re-arms come 14 cycles after word 0 of the error report
@@ -901,7 +918,7 @@ The STS CIR of these frames, read from the model, shows two causes. The cross te
 Next frame after a failed one
 -----------------------------
 
-``make -f dv/tb/Makefile measure-recovery`` measures the recovery target on the input of ``false_sfd_next_frame``. Each of its five cases draws 40 segments, each with a failed frame at a delay of 100 to 348 samples after the arm and the next frame a given distance (plus up to one sample) after the last STS pulse of the failed frame. Every draw is armed by the host with ``AUTO_REARM`` set, and the host commits the next frame's set on every error report. When the segment has ended, the testbench waits 6,000 cycles, long enough for the first path and the report of an attempt that declared the next frame's SFD late in its preamble, clears ``AUTO_REARM`` and aborts a running attempt, so that the next draw starts from an arm of its own. A draw counts as missed when none of its reports is a success with a timestamp within 30 cm of the next frame's marker. The target is the requirement that every error path acquires the next frame, so a case fails when it misses one. Every report that is not aborted is compared with the model, as in every case.
+``make -f dv/tb/Makefile measure-recovery`` measures the recovery target on the input of ``false_sfd_next_frame``. Each of its nine cases draws 40 segments, each with a failed frame at a delay of 100 to 348 samples after the arm and the next frame a given distance (plus up to one sample) after the last STS pulse of the failed frame. Every draw is armed by the host with ``AUTO_REARM`` set, and the host commits the next frame's set on every error report. When the segment has ended, the testbench waits 6,000 cycles, long enough for the first path and the report of an attempt that declared the next frame's SFD late in its preamble, clears ``AUTO_REARM`` and aborts a running attempt, so that the next draw starts from an arm of its own. A draw counts as missed when none of its reports is a success with a timestamp within 30 cm of the next frame's marker. The target is the requirement that every error path acquires the next frame, so a case fails when it misses one. Every report that is not aborted is compared with the model, as in every case.
 
 .. list-table::
    :header-rows: 1
@@ -924,6 +941,20 @@ Next frame after a failed one
    * - ``measure_next_frame_1500_mag5``
      - 1,500 samples
      - ``ACQ_CFG`` 0x00081055 (``MAG_SHIFT`` 5)
+   * - ``measure_next_frame_1500_cfo1``
+     - 1,500 samples
+     - ``ACQ_CFG`` 0x0001105A (``CFO_SYMBOLS`` 1)
+   * - ``measure_next_frame_1500_cfo2``
+     - 1,500 samples
+     - ``ACQ_CFG`` 0x0002105A (``CFO_SYMBOLS`` 2)
+   * - ``measure_next_frame_1500_cfo4``
+     - 1,500 samples
+     - ``ACQ_CFG`` 0x0004105A (``CFO_SYMBOLS`` 4)
+   * - ``measure_next_frame_1500_cfo15``
+     - 1,500 samples
+     - ``ACQ_CFG`` 0x000F105A (``CFO_SYMBOLS`` 15)
+
+The four ``CFO_SYMBOLS`` cases have the seed of ``measure_next_frame_1500``, so they play exactly its draws with only ``CFO_SYMBOLS`` changed.
 
 Each case prints one line of the form ``next frame missed M of 40 at D samples``, followed by the report codes over its draws.
 
@@ -990,6 +1021,8 @@ At 15 dB accumulated SNR a symbol carries 0 dB, so even an ideal noncoherent det
 ``make measure-acq`` runs the same detector (``IdealBound`` in ``dv/gen/trn_detect_calc.py``) on the analog frames and noise windows of the measurement, before quantization. A noise window raises a false alarm when its largest ``T`` over the ``P`` positions crosses, and a frame is detected when a position within one sample of its true delay crosses. Because the frame delays fall anywhere between samples, it detects fewer frames than the table gives. The generator hands the noise-free signal over separately, so the same frames can be run with the signal lowered. The implementation loss is the smallest lowering, in steps of 0.01 dB, at which the ideal detector detects no more frames than the block, at the larger of the target and the block's measured false-acquisition rate.
 
 A detection counts for the target whatever happens after it, but a late one leaves no preamble for the accumulator. The detected peak is repeated ``m`` symbols later in coherent pass 0, where ``m`` is the smallest integer for which ``m*P - P/4`` reaches ``(N + 2)*P + 768`` (``m = 12`` for ``P = 1016`` and ``N = 8``). The measurement therefore also reports the detections that the model makes within one sample of the true peak and early enough for coherent pass 0 to hold a preamble symbol, which the testbench reads from the model for every attempt (``MODEL_DETECT`` lines in the log). Beside them it runs the ideal detector on the first ``Npre - m`` symbols (20 of 32 here), with the loss computed the same way. It also reports how many detected frames end in success, which depends on the carrier estimate and the accumulator as well as on the detector.
+
+The measurement also counts, for the RTL and for the model, the frames in which ``acq_detect`` comes and the attempt is not ended by the preamble check of the accumulator within six coherent passes, and it checks this count against the detection target as well. An outcome other than the acquisition timeout shows that ``acq_detect`` came, but the report does not say how many coherent passes an SFD timeout took. That count comes from the model's trace of the same attempt (``MODEL_COHERENT`` lines in the log, or the model itself with ``--model-only``), which is valid because the report equals the model bit for bit. An SFD timeout within six passes is the preamble check's when ``SFD_CFG.TIMEOUT`` is 6 or more. With a smaller ``TIMEOUT`` the two cannot be told apart, and the measurement counts such attempts apart and fails.
 
 Search detector
 ~~~~~~~~~~~~~~~
@@ -1083,7 +1116,7 @@ These results were taken from runs of this release and earlier ones, as each row
      - 4 cycles in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS`` (``abort_states``), and 4 cycles with the FIFO full and the writer waiting (``fifo_wait_abort``), where all 15 packets complete once ``m_axis_tready`` returns
    * - ``measure_acq``
      - ``make measure-acq``
-     - Detection 3 of 200 frames (1.5%) against the target of 99%, false acquisition 0 of 200 windows (0.0%) against the target of 1%. The model gives the same outcome on all 400 attempts and the RTL equals it bit for bit. The ideal detector on all 32 symbols at 1% false alarms detects 94 of the 200 frames (47.0%) and raises 2 false alarms on the 200 windows, so the detection loss of the block is 3.51 dB. All 3 detections fall within one sample of the true peak and in time for coherent pass 0 to hold a preamble symbol, against 42 for the ideal detector on the first 20 symbols. At 0 dB per symbol the preamble test drops most candidates, and the preamble check ends most attempts whose candidate passed. None of the 3 detected frames ends in success
+     - Detection 3 of 200 frames (1.5%) against the target of 99%, false acquisition 0 of 200 windows (0.0%) against the target of 1%. The model gives the same outcome on all 400 attempts and the RTL equals it bit for bit. The ideal detector on all 32 symbols at 1% false alarms detects 94 of the 200 frames (47.0%) and raises 2 false alarms on the 200 windows, so the detection loss of the block is 3.51 dB. All 3 detections fall within one sample of the true peak and in time for coherent pass 0 to hold a preamble symbol, against 42 for the ideal detector on the first 20 symbols. At 0 dB per symbol the preamble test drops most candidates, and the preamble check ends most attempts whose candidate passed. None of the 3 detected frames ends in success. Without the detections that the preamble check ends within six coherent passes, the RTL and the model detect 2 of 200 frames (1.0%)
    * - Arm ahead of the frame
      - ``make -f dv/tb/Makefile ci``
      - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``, ``arrival_after_arm`` and ``search_long`` pass, every frame with its timestamp within 15 cm, and ``acq_strong_l31`` passes all 12 frames. ``acq_agc_steps_noise`` ends all 20 windows in the acquisition timeout with 8 gain steps each, and so do ``acq_quiet_noise_l127`` and ``acq_quiet_noise_l31``
