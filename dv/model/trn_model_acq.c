@@ -622,9 +622,9 @@ int trn_model_acq_detect_latency(int symbols, int lane) {
   else if (symbols >= 5)
     cycles = 69;
   else if (symbols >= 3)
-    cycles = 48;
+    cycles = 65;
   else
-    cycles = 27;
+    cycles = 44;
   return lane == 2 ? cycles : cycles - 1;
 }
 
