@@ -70,8 +70,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - S1
      - Automatic re-arm generates the next frame's STS polarities from the previous frame's key and counter, so a good frame can fail and a replayed sequence can pass.
      - High
-     - The key and counter form a shadow set committed by ``STS_COMMIT``. The sequence unit copies a fresh set at coherent start, uses it once, and fails the STS without one (see :doc:`interface`, STS key and counter).
-     - ``sts_key_stale`` (a second attempt with no new commit ends in the STS quality error) and ``sts_key_fresh`` (a commit is used up at coherent start, a commit during search outlives its attempt).
+     - The key and counter form a shadow set committed by ``STS_COMMIT``. The sequence unit copies the set and its fresh flag at arm, spends a fresh set at the SFD, and fails the STS without one (see :doc:`interface`, STS key and counter).
+     - ``sts_key_stale`` (a second attempt with no new commit ends in the STS quality error) and ``sts_key_fresh`` (a commit is used up at the SFD, a commit during search outlives its attempt), and ``sts_key_sfd_timeout`` (an attempt that reaches coherent start but no SFD leaves the set fresh).
    * - S2
      - Correcting timestamps by whole slips leaves up to half a sample of drift error (about 8.7 cm RMS at 15 ppm over a long STS).
      - Medium

@@ -585,7 +585,7 @@ These requests can fall in one cycle. The outcome of each pair is fixed.
      - The outcome uses the value before the write
    * - A write of a configuration register in the arm cycle
      - The attempt uses the value before the write
-   * - A write of ``STS_COMMIT`` in the arm cycle or at coherent start
+   * - A write of ``STS_COMMIT`` in the arm cycle or in the cycle of ``sts_key_used`` (the SFD)
      - The fresh flag stays set, as the interface specification states
    * - A write of one to an ``IRQ_STATUS`` bit and its event
      - The bit stays set

@@ -388,7 +388,7 @@ Test plan
      - A 4,096-pulse STS at +40 and -40 ppm with sample drift and the STS tracking events, STS CIR and preamble CIR read back, timestamp within 30 cm
    * - ``sts_key_fresh``
      - ci
-     - ``STS_STATUS`` through five attempts with commits written by the case: a commit is used up at coherent start, an acquisition timeout leaves it and the STS window unchanged, and a commit during search outlives its attempt while that attempt's own copy reads as stale. The STS window is read back after every good frame and after the timeout
+     - ``STS_STATUS`` through five attempts with commits written by the case: a commit is used up at the SFD, an acquisition timeout leaves it and the STS window unchanged, and a commit during search outlives its attempt while that attempt's own copy reads as stale. The STS window is read back after every good frame and after the timeout
    * - ``sts_drift_timestamp``
      - ci
      - Single-path frames with a 4,096-pulse STS at -40, -25, +25 and +40 ppm and noise of 0.1 rms: the STS timestamp within 3 cm and the preamble timestamp within 5 cm of the truth, which needs the drift inside the STS corrected (without the correction the STS timestamps lie up to 6 cm off), reports and STS CIR equal to the model
@@ -1216,7 +1216,7 @@ CIR RAM pipeline
 
 The bench acts as the acquisition unit. It presents three matched filter outputs and magnitudes per cycle with their index and time base, sends ``acq_srch_restart``, ``acq_coh_start``, gain tags, slips and read requests, and plants bit errors with ``inject_flip``. Its model follows the accumulator specification output by output: search sums with the leak shift, the search origin and its restarts, coherent passes with the pending scale, the pending slip and saturation, the symbol metric with exact 128-bit division, commit and discard, the peak tap (``P/4`` until ``N`` reaches 4), tracking, freeze, SFD detection and rejection, the preamble check, the two test passes, the rescale pass, and the contents of both RAM sets. Every returned search sum is checked to arrive exactly 10 cycles after its output, and every event within 20 cycles of the end of its pass. A restart is sent a chosen number of cycles ahead of its origin output, never fewer than 32, and its origin is always ``O + m*P``, so the model expects pass 0 from that output on and the old passes before it. The model takes a restart only while the attempt is in search, that is after ``seq_start`` and before an ``acq_coh_start`` that is taken, and ``seq_start``, ``seq_stop`` and reset drop a restart whose origin has not yet been reached. Committed CIRs are read back through both read ports. The configuration ports are scrambled after ``seq_start``, because the unit must keep its own copy. Coherent passes carry a channel of one strong path with a few echoes times a symbol of +1, -1 or 0, plus noise, and the channel moves by one sample with every slip. A pass can also take a random sign for every output, which stands for an STS or a payload that does not repeat.
 
-The model counts a miss for every pass that starts with ``N = 1``, is not erased, is neither a level pass nor a wait pass, does not commit and does not declare the SFD, and expects ``TRN_ERR_SFD_TIMEOUT`` at the end of the second miss with the latency of any other result of a pass. The count is cleared at ``seq_start`` and at coherent start. A pass that reads an uncorrectable word gives no result, so it is never a miss. The test passes after the SFD are not counted either, because the SFD timeout no longer applies once the SFD is declared. The specification does not say this in so many words, and the RTL agrees with this reading (``unit_cirram_check_sfd``). Each test of the check also runs two passes past the outcome and expects exactly one ``pac_error`` and no other event in that time.
+After a strong detection (``acq_coh_strong`` high at coherent start) the model counts a miss for every pass that starts with ``N = 1``, is not erased, is neither a level pass nor a wait pass, does not commit and does not declare the SFD, and expects ``TRN_ERR_SFD_TIMEOUT`` at the end of the second miss with the latency of any other result of a pass. The count is cleared at ``seq_start`` and at coherent start. A pass that reads an uncorrectable word gives no result, so it is never a miss. The test passes after the SFD are not counted either, because the SFD timeout no longer applies once the SFD is declared. The specification does not say this in so many words, and the RTL agrees with this reading (``unit_cirram_check_sfd``). Each test of the check also runs two passes past the outcome and expects exactly one ``pac_error`` and no other event in that time.
 
 .. list-table::
    :header-rows: 1
