@@ -278,6 +278,9 @@ Test plan
    * - ``acq_timeout_in_test``
      - ci
      - A strong L = 31 frame 3,000 samples after the arm whose candidate the model finds 1,271 cycles after the first sample and tests until cycle 1,993, with ``ACQ_TIMEOUT`` 6, so that the timeout falls due in cycle 1,529, inside the carrier estimate. The candidate must finish its test and pass, and the frame must be received with its report equal to the model and its timestamp within 15 cm. A timeout that is not deferred ends the attempt in the acquisition timeout
+   * - ``acq_timeout_test_fails``
+     - ci
+     - The receiver is armed in the STS of a strong L = 31 frame, 10,840 samples after its first STS pulse. The model tests a strong candidate on the STS from cycle 858 to cycle 1,615, where it fails, and with ``ACQ_TIMEOUT`` 5 the timeout falls due in cycle 1,273, inside its carrier estimate. The attempt must end in the acquisition timeout with its report equal to the model, and the sequencer checker asserts that the outcome comes in the cycle after the candidate leaves test. The case hits ``c_acq_timeout_deferred``
    * - ``ram_double_error``
      - ci
      - A double-bit error planted in both RAM sets during accumulation ends in the RAM error
