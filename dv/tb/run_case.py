@@ -866,15 +866,17 @@ def model_coherent(log):
 
 
 def judge_candidates(reports, log, rule, failures):
-    """Search restarts of the RTL against the candidates that the model rejects."""
+    """Search restarts of the RTL against the candidates that the model logs, one restart each."""
     model = model_coherent(log)
     restarts = len(re.findall(r"^ACQ_RESTART ", log, re.M))
+    candidates = sum(entry[2] for entry in model.values())
     rejected = sum(entry[3] for entry in model.values())
-    figures = ["%d search restarts, %d candidates rejected by the model" % (restarts, rejected)]
+    figures = ["%d search restarts, %d candidates logged by the model, %d of them rejected"
+               % (restarts, candidates, rejected)]
     if len(model) != len(reports):
         failures.append("model candidates of %d of %d reports" % (len(model), len(reports)))
-    if restarts != rejected:
-        failures.append("%d search restarts, the model rejects %d candidates" % (restarts, rejected))
+    if restarts != candidates:
+        failures.append("%d search restarts, the model logs %d candidates" % (restarts, candidates))
     for number, report in enumerate(reports):
         if report["code"] == 0 and number in model:
             figures.append("report %d: received after %d rejected candidates" % (number, model[number][3]))
