@@ -196,7 +196,7 @@ Test plan
      - Twelve strong frames of L = 31, S = 4 (about 33 dB per symbol) at delays spread over four symbols, so that the pass boundary falls at every part of the first symbol, detector registers at reset values: every frame ends in success with its timestamp within 15 cm
    * - ``acq_preamble_test_retry``
      - ci
-     - A weak L = 31 preamble of 96 symbols (pulse peak 0.45 in 2.0 rms of noise) whose first detection candidate fails the preamble test, so the search restarts and a later candidate passes. The frame is received with its report and STS window equal to the model, and the testbench counts exactly as many ``acq_srch_restart`` pulses as the model rejects candidates
+     - Two frames of L = 31, S = 4 with a 1,024-pulse STS, pulse peak 12 in 0.99 rms of noise. The receiver is armed 1,256 samples before the last STS pulse of the first frame, which is sent under another key, and the second frame starts 1,500 samples after that pulse. The first detection candidate, on the last STS pulses, is strong and fails the preamble test, and the candidate on the second frame's preamble passes. That frame is received in the same attempt with its timestamp within 15 cm of its marker and its report and STS window equal to the model. The testbench counts exactly one ``acq_srch_restart`` pulse for every candidate that the model logs, and the model must reject at least one candidate before the frame
    * - ``acq_weak_candidate``
      - ci
      - Frames 15, 24 and 75 of ``measure_acq`` (L = 127, 32 symbols at 0 dB per symbol), whose detection candidate is weak, so it passes without the preamble test and the accumulator runs no preamble check. Every frame must be detected by the definition of ``measure_acq`` (see Accumulated SNR and the detector), with its report equal to the model. In the model they end in the false SFD, the SFD timeout after 45 coherent passes and the preamble quality error. Without the weak rule the test drops each candidate and the attempt ends in the acquisition timeout
@@ -307,7 +307,7 @@ Test plan
      - The host arms the receiver 8,000 samples after the first STS pulse of a frame of the same configuration, and the next frame starts 1,500 samples after the last STS pulse of that frame. It must be received with its timestamp within 15 cm of its marker and every report equal to the model
    * - ``sts_detect_preamble_check``
      - ci
-     - The arm of ``arm_in_sts_next_frame`` with ``ACQ_CFG.CFO_SYMBOLS`` 1, so that every detection candidate on the STS passes the preamble test of the acquisition unit. Every attempt on the STS must end in the SFD timeout within three coherent passes with only the reference pass committed (the pass and commit counts of the model, whose report the RTL report must equal), and the next frame must be received with its timestamp within 15 cm of its marker
+     - The arm of ``arm_in_sts_next_frame`` with ``ACQ_CFG.CFO_SYMBOLS`` 1, so that the preamble test of a strong candidate rests on the quarter products of one symbol alone and a candidate on the STS passes it now and then. Every attempt on the STS must end in the SFD timeout within three coherent passes with only the reference pass committed (the pass and commit counts of the model, whose report the RTL report must equal), and the next frame must be received with its timestamp within 15 cm of its marker
    * - ``sts_error_payload_next_frame``
      - ci
      - A frame with a 127-octet payload at one pulse per bit under a wrong key, received with ``PLD_EN`` clear, ends in the STS quality or path mismatch error after its STS, and the re-arm comes with its payload (about 33,500 samples of pulses) on the air. The next frame, with no payload, starts 1,500 samples after the last payload pulse and must be received as above
@@ -526,7 +526,7 @@ Not covered yet:
 Cover points
 ------------
 
-The cover points of the test plan are SVA cover properties in checkers of their own, ``trn_seq_cover``, ``trn_acq_cover``, ``trn_pac_cover``, ``trn_fpt_cover``, ``trn_sts_cover`` and ``trn_pld_cover`` in ``dv/checkers``, each bound to its unit like the assertion checkers. They look at the unit ports and at the sequencer state, outcome and writer signals that ``trn_seq_checker`` also takes, and at nothing else inside a unit. The top-level testbench is built with ``--coverage-user``, so every case writes the counts of its run to ``coverage.dat`` in its folder under ``build/tb/cases``.
+The cover points of the test plan are SVA cover properties in checkers of their own, ``trn_seq_cover``, ``trn_acq_cover``, ``trn_pac_cover``, ``trn_fpt_cover``, ``trn_sts_cover`` and ``trn_pld_cover`` in ``dv/checkers``, each bound to its unit like the assertion checkers. They look at the unit ports and at the sequencer state, outcome and writer signals that ``trn_seq_checker`` also takes, and at nothing else inside a unit. The exception is ``c_near_left_alone``, which is held by the assertion checker ``trn_acq_checker``, because a crossing that is left alone shows at no port and only the candidate request inside the unit marks it. The top-level testbench is built with ``--coverage-user``, so every case writes the counts of its run to ``coverage.dat`` in its folder under ``build/tb/cases``.
 
 You check them with ``make cover-points`` (``dv/tb/cover_points.py``) after the ``ci`` set has run, for example after ``make test`` or ``make -f dv/tb/Makefile ci``. The script does not run any case. It takes the point names from the table below, reads the data of every case of the ``ci`` set, and prints each point with its count and the first cases that hit it. It fails when a point has no hit, when a point is missing from the data or held by two checkers, and when a case of the set has no data or data older than the testbench.
 
@@ -538,7 +538,7 @@ The points are defined as follows where the table is too short:
 - The windows are served only outside the running states, and the first-path unit reads from ``pac_done`` on and lowers its request in the cycle after ``seq_stop``. The one cycle in which a served window read can be launched while a first-path read starts is therefore the ``REPORT`` cycle of an attempt that ends during the first-path run. The accumulator then takes the first-path request, and the window request, raised in the next cycle, is served after it.
 - The accumulator sends the AGC freeze for the SFD pass at the latest, so the gain step points cover ``SEARCH``, ``CFO`` and ``ACCUM``, the last before and after the first commit. A read by the payload unit has no point, because the accumulator does not report its uncorrectable-word flag.
 
-In the last run of the ``ci`` set, on the RTL and model with the preamble check of the accumulator, 106 of its 109 cases passed in 347 s two at a time, and the three others are listed in ``dv/known_failures.txt``. ``make cover-points`` then found all 58 points hit. ``c_gain_step_cfo`` needs ``gain_step_cfo_forced``, because no gain step can fall in a ``CFO`` state of one cycle. The points need no run of their own, but they need the testbench built with ``--coverage-user``. Measured with valgrind's callgrind on ``reset_report``, that build executes 11% more instructions than one without the option: 5% for the cover properties that the assertion checkers already held, and 5% for the cover checkers above.
+In the last run of the ``ci`` set, on the RTL and model with the candidate rules of the acquisition unit (see the acquisition unit specification, Candidates), 113 of its 114 cases passed in 585 s two at a time, and ``sts_detect_preamble_check`` is listed in ``dv/known_failures.txt``. ``make cover-points`` then found 64 of the 65 points hit. ``c_acq_timeout_deferred`` was missed, because no case of the set has a candidate that fails its test after the acquisition timeout fell due. ``c_gain_step_cfo`` needs ``gain_step_cfo_forced``, because no gain step can fall in a ``CFO`` state of one cycle. The points need no run of their own, but they need the testbench built with ``--coverage-user``. Measured with valgrind's callgrind on ``reset_report``, that build executes 11% more instructions than one without the option: 5% for the cover properties that the assertion checkers already held, and 5% for the cover checkers above.
 
 .. list-table::
    :header-rows: 1
@@ -683,6 +683,14 @@ In the last run of the ``ci`` set, on the RTL and model with the preamble check 
      - ``trn_seq_cover``
      - ``fe_gain_step`` in ``ACCUM`` after a commit
      - ``agc_window_short``, ``clean_l127_s4_agc``, ``first_pass_gain_step``, ``gain_step_double`` and 13 more
+   * - ``c_acq_timeout_deferred``
+     - ``trn_seq_cover``
+     - Outcome ``TRN_ERR_ACQ_TIMEOUT`` of a timeout that fell due while a candidate was under test, taken when its test failed
+     - None. In ``acq_timeout_in_test`` the candidate under test passes, and no other case of the set has a candidate under test when the timeout falls due
+   * - ``c_sts_key_kept``
+     - ``trn_seq_cover``
+     - An outcome in ``ACCUM`` of an attempt that started with a fresh STS set and has neither raised ``sts_key_used`` nor seen ``pac_sfd``
+     - ``abort_states``, ``acq_weak_candidate``, ``carrier_residual_sweep``, ``err_meet_abort`` and 10 more
    * - ``c_fifo_full_report_due``
      - ``trn_seq_cover``
      - The writer waits for room with 96 words in the FIFO
@@ -699,6 +707,10 @@ In the last run of the ``ci`` set, on the RTL and model with the preamble check 
      - ``trn_pac_cover``
      - ``TRN_ERR_SFD_TIMEOUT`` with ``pac_symbols`` at 1 before pass ``SFD_CFG.TIMEOUT`` can end, which only the second miss of the preamble check (accumulator specification, SFD detection) gives
      - ``noise_forced_acq``, ``sts_detect_preamble_check``
+   * - ``c_sfd_check_skipped``
+     - ``trn_pac_cover``
+     - A weak detection that still holds only the reference symbol, with no error, 32 cycles after coherent pass 2 ends. The preamble check would have ended a strong one there if passes 1 and 2 had both missed
+     - ``acq_weak_candidate``, ``arm_ahead_20us_24db``, ``noise_forced_acq``, ``sts_key_sfd_timeout``
    * - ``c_ram_double_search``
      - ``trn_pac_cover``
      - RAM error from a search pass read
@@ -725,16 +737,32 @@ In the last run of the ``ci`` set, on the RTL and model with the preamble check 
      - ``win_meets_fpt_read``
    * - ``c_acq_restart``
      - ``trn_acq_cover``
-     - ``acq_srch_restart``, a candidate that fails the preamble test
-     - ``acq_preamble_test_retry``, ``arm_in_sts_next_frame``, ``false_sfd_next_frame``, ``hold_readout`` and 2 more
+     - ``acq_srch_restart``, which comes at every candidate
+     - ``abort_payload``, ``abort_states``, ``acq_agc_extend_bound``, ``acq_agc_extend_late`` and 100 more
    * - ``c_acq_restart_twice``
      - ``trn_acq_cover``
      - A second ``acq_srch_restart`` in one attempt
-     - ``arm_in_sts_next_frame``, ``false_sfd_next_frame``, ``sfd_timeout_next_frame``, ``sts_error_payload_next_frame``
+     - ``acq_preamble_test_retry``, ``arm_in_sts_next_frame``, ``false_sfd_next_frame``, ``false_sfd_next_frame_cfo1`` and 6 more
    * - ``c_acq_detect_after_restart``
      - ``trn_acq_cover``
      - ``acq_detect`` after an ``acq_srch_restart`` of the same attempt
-     - ``acq_preamble_test_retry``, ``arm_in_sts_next_frame``, ``false_sfd_next_frame``, ``hold_readout`` and 2 more
+     - ``abort_payload``, ``abort_states``, ``acq_agc_extend_bound``, ``acq_agc_extend_late`` and 100 more
+   * - ``c_acq_replace``
+     - ``trn_acq_cover``
+     - ``acq_srch_restart`` of a candidate found while another is under test, which it replaces
+     - ``arm_in_sts_next_frame``, ``false_sfd_next_frame``, ``false_sfd_next_frame_draws``, ``hold_readout`` and 2 more
+   * - ``c_acq_weak_detect``
+     - ``trn_acq_cover``
+     - ``acq_coh_start`` with ``acq_coh_strong`` low, a weak candidate that passed without the preamble test
+     - ``acq_weak_candidate``, ``arm_ahead_100us``, ``arm_ahead_20us``, ``arm_ahead_20us_24db`` and 2 more
+   * - ``c_acq_quarter_fail``
+     - ``trn_acq_cover``
+     - A candidate that leaves test without ``acq_detect`` (a strong one that fails the preamble test) with ``N`` = 1, where the test rests on the quarter products alone
+     - ``false_sfd_next_frame_cfo1``, ``noise_forced_acq``, ``sts_detect_preamble_check``
+   * - ``c_near_left_alone``
+     - ``trn_acq_checker``
+     - A confirmed crossing at the end of a pass within ``TRN_ACQ_SPAN`` positions of the candidate under test, which is left alone
+     - ``abort_payload``, ``abort_states``, ``acq_agc_extend_bound``, ``acq_agc_extend_late`` and 95 more
    * - ``c_first_path_pre_edge_s4``
      - ``trn_fpt_cover``
      - Preamble first path within one tap of the CIR wrap, S = 4
