@@ -342,7 +342,7 @@ A confirmation count ``C`` is zero at the start of the attempt. At the end of pa
 
 Two positions ``a`` and ``b`` are near when ``a - b`` is -1, 0 or +1 modulo ``P``, that is when ``a - b`` is one of -1, 0, 1, ``P-1`` or ``-(P-1)``. ``C`` is not zero only when pass ``n-1`` crossed, so ``p[n-1]`` always exists when it is compared.
 
-A candidate is found at the end of the first pass where ``C`` reaches ``CONFIRM + 1``. The reset value ``CONFIRM = 1`` asks for two passes in a row. It is needed at high SNR, because the pass that holds the partly filled first symbol of a preamble has aperiodic sidelobes that cross the threshold away from the true peak. The next pass holds the full peak, so the count restarts there and the detection is made one pass later at the right position. For a noise-free L = 31, S = 4 frame whose first full peak is in pass 13, pass 12 crosses at a sidelobe about 16 dB below the peak, and with ``CONFIRM = 0`` it would be detected at the wrong position. The confirmation also removes most of the noise crossings of the early passes, where the sums of one position are still nearly independent from pass to pass, which pays for the same ``q`` in every pass. The peak index is the centre of the pulse filter of the crossing element:
+A candidate needs ``C >= CONFIRM + 1`` at the end of its pass, and Candidates below gives the other conditions. The reset value ``CONFIRM = 1`` asks for two passes in a row. It is needed at high SNR, because the pass that holds the partly filled first symbol of a preamble has aperiodic sidelobes that cross the threshold away from the true peak. The next pass holds the full peak, so the count restarts there and the detection is made one pass later at the right position. For a noise-free L = 31, S = 4 frame whose first full peak is in pass 13, pass 12 crosses at a sidelobe about 16 dB below the peak, and with ``CONFIRM = 0`` it would be detected at the wrong position. The confirmation also removes most of the noise crossings of the early passes, where the sums of one position are still nearly independent from pass to pass, which pays for the same ``q`` in every pass. The peak index is the centre of the pulse filter of the crossing element:
 
 .. code-block:: text
 
@@ -356,11 +356,11 @@ A candidate is found at the end of pass ``n`` when ``C >= CONFIRM + 1`` and
 - no candidate is under test, or
 - a candidate is under test and ``p[n]`` is far from its position, that is ``(p[n] - p_c) mod P`` is above ``TRN_ACQ_SPAN`` and below ``P - TRN_ACQ_SPAN``, where ``p_c`` is the position of the candidate under test and ``TRN_ACQ_SPAN`` is 16.
 
-In the second case the new candidate replaces the one under test, which is dropped without a result. A crossing near the candidate under test is left alone, so a path of the same channel a few samples away does not restart the test. The span covers the delay spread of the multipath channels of ``make measure-timing``, whose strongest crossings move between paths up to 6 samples apart.
+In the second case the new candidate replaces the one under test, which is dropped without a result. A crossing confirmed in the cycle of ``acq_detect`` or later gives no candidate and no restart, so a candidate that passes is never replaced. A crossing near the candidate under test is left alone, so a path of the same channel a few samples away does not restart the test. The span covers the delay spread of the multipath channels of ``make measure-timing``, whose strongest crossings move between paths up to 6 samples apart.
 
 At every candidate the search restarts (see Search restart), and the carrier estimate and the preamble test below run on it while the search goes on. The candidate is under test from the cycle after it is found until the cycle in which it passes and ``acq_detect`` is sent, the cycle in which it fails (the cycle in which the load and start events would have been sent), or the cycle in which a new candidate replaces it. ``acq_testing`` is high in exactly those cycles, and it stays high from one candidate to the next when a candidate is replaced. Only a candidate that passes is a detection. The sequencer sees no candidate that fails or is replaced, apart from ``acq_testing``, which it reads for the acquisition timeout. Once a candidate passes, returned sums are ignored for the rest of the attempt.
 
-A candidate is strong when ``Emax[n] >= 4 * M[n]``, where ``n`` is the pass in which it is found and ``M[n]`` the floor of that pass. Otherwise it is weak. Noise alone crosses at 2.2 to 16 times the floor depending on the pass, and a preamble at 0 dB per symbol crosses late in the search, near the threshold. A preamble, STS or payload well above the noise gives 8 or more: the STS and the payload put their pulses on every eighth or sixteenth position, so even they hold several times the mean sum at the largest one. A weak candidate passes without a test, and the accumulator does not run its preamble check on it (``acq_coh_strong`` low).
+A candidate is strong when ``Emax[n] >= 4 * M[n]``, where ``n`` is the pass in which it is found and ``M[n]`` the floor of that pass. Otherwise it is weak. Noise alone crosses at 2.2 to 16 times the floor depending on the pass, and a preamble at 0 dB per symbol crosses late in the search, near the threshold. A preamble well above the noise gives far more. The STS and the payload put their pulses on every eighth position with ``S = 4`` and every 16th with ``S = 16``, so at the largest sum they hold only a few times the mean, and with ``S = 4`` and a level a little above the noise their candidates can be weak. A weak candidate passes without a test, and the accumulator does not run its preamble check on it (``acq_coh_strong`` low).
 
 Carrier estimate
 ----------------

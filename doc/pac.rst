@@ -198,7 +198,7 @@ Search runs from ``seq_start`` until ``acq_coh_start``. The first search output 
 
 ``E(p)`` is the stored sum, 28 bits unsigned, kept in the in-phase field of the word with a zero quadrature field. The minimum sets the saturation flag. Every updated sum is returned on ``pac_srch_*``: the lane of output ``n`` has ``pac_srch_valid`` set, ``pac_srch_sum = E'(p)`` and ``pac_srch_pos = p``, and ``pac_srch_index`` is the index of lane 0. The lanes of one cycle hold consecutive outputs, and the returned stream has no gaps from ``O`` until the search ends. A sum is returned 10 cycles after its output was on ``acq_mag``.
 
-The acquisition unit restarts the search at every detection candidate. An ``acq_srch_restart`` event in search sets ``O_s = acq_srch_origin`` for every output from ``acq_srch_origin`` on, so that output is the first of a new pass 0 and the outputs before it keep the passes of the old origin. ``acq_srch_origin - O`` is always a positive multiple of ``P``, so the positions do not move, and the returned stream goes on without a gap. An attempt can restart any number of times, but a restart must not come before the output at the origin of the previous restart has been presented. The event is ignored outside search and in the cycle of ``seq_start``.
+The acquisition unit restarts the search at every detection candidate. An ``acq_srch_restart`` event in search sets ``O_s = acq_srch_origin`` for every output from ``acq_srch_origin`` on, so that output is the first of a new pass 0 and the outputs before it keep the passes of the old origin. ``acq_srch_origin - O`` is always a positive multiple of ``P``, so the positions do not move, and the returned stream goes on without a gap. An attempt can restart any number of times, but a restart must not come before the output at the origin of the previous restart has been presented. The event is ignored outside search and in the cycle of ``seq_start``. A restart whose origin has not been presented is dropped by ``seq_start`` and when the search ends, so it never reaches the next attempt or a coherent pass.
 
 Search ends in the cycle of ``acq_coh_start``. Outputs that had not entered the pipeline by then are not searched. The acquisition unit no longer uses the sums at that time. ``acq_coh_start`` is ignored while ``seq_cir_hold`` is high, and the unit then stays in search, so a held CIR is never written. It is also ignored outside search and after the first one of an attempt.
 

@@ -158,7 +158,7 @@ In the outcome cycle the sequencer records the code and the state, and ``seq_sto
 Acquisition timeout
 ~~~~~~~~~~~~~~~~~~~
 
-A 32-bit cycle counter is zero in the ``seq_start`` cycle and advances by one in every later cycle of the attempt, stopping at ``2^32 - 1``. With ``cfg_acq_timeout`` = ``T`` not zero, the timeout falls due in the cycle where the counter equals ``256*T``. The timeout request is present in the first cycle from that one on in which the state is ``SEARCH`` and either ``acq_testing`` is low or ``acq_srch_restart`` is high. A candidate that is under test when the timeout falls due can therefore still end in a detection, while a new candidate found after that ends the attempt. A detection in the cycle of the request loses against the timeout. ``T`` = 0 disables the timeout.
+A 32-bit cycle counter is zero in the ``seq_start`` cycle and advances by one in every later cycle of the attempt, stopping at ``2^32 - 1``. With ``cfg_acq_timeout`` = ``T`` not zero, the timeout falls due in the cycle where the counter equals ``256*T``. The timeout request is present in the first cycle from that one on in which the state is ``SEARCH`` and either ``acq_testing`` is low or ``acq_srch_restart`` is high. A candidate whose ``acq_srch_restart`` came before the cycle in which the timeout falls due can therefore still end in a detection, while a candidate whose ``acq_srch_restart`` comes in that cycle or later ends the attempt. A detection in the cycle of the request loses against the timeout. ``T`` = 0 disables the timeout.
 
 The deferral keeps the timeout from cutting off a candidate found in its last symbols, which with a timeout matched to the preamble length is where a weak preamble crosses. It lasts at most one test, because ``acq_testing`` falls at the latest 91 cycles after the last carrier output of the candidate (see the acquisition specification, Latency and margins).
 
