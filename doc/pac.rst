@@ -386,7 +386,14 @@ The reset ``CORR`` is 0.5625. At the operating point of ``make measure-timing``,
 
 When pass number ``TIMEOUT`` ends without a declaration, the attempt ends with ``TRN_ERR_SFD_TIMEOUT``. Passes count from 0 at coherent start, erased passes included, and pass ``TIMEOUT`` itself may still declare.
 
-The attempt also ends with ``TRN_ERR_SFD_TIMEOUT`` when no preamble follows a strong detection, one with ``acq_coh_strong`` high at coherent start. Now and then a strong detection on a signal that does not repeat (the STS or the payload of a frame) passes the preamble test of the acquisition unit. A weak detection is not checked, because at its level a preamble symbol against a reference of one symbol scores about 70 with a spread of about 80, and the check would end most detections of a preamble at 0 dB per symbol. Its coherent passes then score ``r`` of random sign against the reference, while a preamble symbol scores the sign of the reference at a level well above ``PLUS/4`` even against a reference of one noisy symbol. For a strong detection, a miss is a pass that starts with ``N = 1``, is not erased, is neither a level pass nor a wait pass, does not declare the SFD, and has ``d = -1`` or ``|r| <= PLUS/4``. The attempt ends at the end of the second miss. Once ``N`` reaches 2 no pass is a miss. A pass on a signal that does not repeat scores ``r`` with a spread of about 80 against a reference of the same level, so it is a miss on about 65% of passes and commits on about 6%, and the check ends about 85% of such detections within a few passes. The check stops at the first commit after the reference pass, because a detection made late in a preamble can meet the empty symbols of the SFD while it still holds few symbols. An empty SFD symbol is faint, so the check can also end an attempt whose reference pass is the last preamble symbol before an SFD that starts with two empty symbols.
+The attempt also ends with ``TRN_ERR_SFD_TIMEOUT`` when no preamble follows a strong detection, one with ``acq_coh_strong`` high at coherent start. Now and then a strong detection on a signal that does not repeat (the STS or the payload of a frame) passes the preamble test of the acquisition unit. Its coherent passes then score ``r`` of random sign against the reference, while a preamble symbol scores the sign of the reference at a level well above ``PLUS/4`` even against a reference of one noisy symbol. This preamble check has two rules:
+
+- A miss is a pass that starts with ``N = 1``, is not erased, is neither a level pass nor a wait pass, does not declare the SFD, and has ``d = -1`` or ``|r| <= PLUS/4``. The attempt ends at the end of the second miss. Once ``N`` reaches 2 no pass is a miss.
+- At the end of pass ``2 * N_sfd - 1``, the attempt ends when that pass has not declared the SFD and ``N`` is below ``N_sfd``.
+
+A pass on a signal that does not repeat scores ``r`` with a spread of about 80 against a reference of the same level, so it is a miss on about 65% of passes and commits on about 6%, and the first rule ends about 85% of such detections within a few passes. It stops at the first commit after the reference pass, because a detection made late in a preamble can meet the empty symbols of the SFD while it still holds few symbols. An empty SFD symbol is faint, so the first rule can also end an attempt whose reference pass is the last preamble symbol before an SFD that starts with two empty symbols. The second rule ends a detection that commits now and then by chance, as one on the STS does. A detection whose reference pass lies at most ``N_sfd`` passes before the SFD declares it by pass ``2 * N_sfd - 1``, and an earlier one has more than ``N_sfd`` preamble passes before that pass, each of which commits unless it is erased, faint or below ``PLUS``.
+
+A weak detection is not checked, because at its level a preamble symbol against a reference of one symbol scores about 70 with a spread of about 80, and the check would end most detections of a preamble at 0 dB per symbol.
 
 After the SFD
 -------------
@@ -449,7 +456,7 @@ Errors
    * - ``TRN_ERR_RAM``
      - A read of the pipeline (search passes other than pass 0 of an origin, coherent passes with ``N > 0``, the test passes, the rescale pass) or a first-path read between ``seq_start`` and ``seq_stop`` returns an uncorrectable word
    * - ``TRN_ERR_SFD_TIMEOUT``
-     - No SFD by the end of pass ``TIMEOUT``, or the second miss of the preamble check (see SFD detection)
+     - No SFD by the end of pass ``TIMEOUT``, or the end of an attempt by the preamble check (see SFD detection)
    * - ``TRN_ERR_FALSE_SFD``
      - The test passes fail the false-SFD test
 
