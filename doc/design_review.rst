@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was raised later against the plan. The redesign of the search detector (pulse filter, per-pass threshold table, floor clip) got the same review of its specification before its RTL, and its rows start with A. The phase-independent first-path magnitude and the path test of the cross-check got the same review before their RTL, and their rows start with F. Each row gives the failing case, its severity, the fix, and the test or run that covers it. A test named here is a case file in ``dv/tests/cases/`` run by ``make test`` unless the row says otherwise.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second set of cases was raised later against the plan. The redesign of the search detector (pulse filter, per-pass threshold table, floor clip) got the same review of its specification before its RTL, and its rows start with A. The phase-independent first-path magnitude and the path test of the cross-check got the same review before their RTL, and their rows start with F. The candidate rules of the acquisition unit (a search restart at every candidate, replacement by a far crossing, strong and weak candidates, quarter products in the test), the deferred acquisition timeout and the key spent at the SFD got the same review of their specification after their first RTL, and their rows start with C. Each row gives the failing case, its severity, the fix, and the test or run that covers it. A test named here is a case file in ``dv/tests/cases/`` run by ``make test`` unless the row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -198,3 +198,38 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Low
      - The bound is given as 1191.61.
      - Model self-test case ``fpt_magnitude_taps``
+   * - C1
+     - A timeout that falls due while a candidate is under test ends the attempt in the cycle of a new candidate's ``acq_srch_restart``, whose origin lies after the next ``seq_start``. Read literally, the accumulator's search rule would then start the next attempt's passes at the old origin, 177 positions off with ``P`` = 1016, and pass 1 would read positions that the attempt never wrote.
+     - High
+     - The accumulator specification states that ``seq_start`` and the end of the search drop a restart whose origin has not been presented, which the RTL already did.
+     - ``make -f dv/unit/cirram/Makefile run`` (coherent start before and after a restart origin) and the checker assertion that the acquisition unit sends no restart left over from an earlier attempt (row C2)
+   * - C2
+     - A far crossing confirmed in the cycle of ``acq_detect`` could be read as replacing the candidate that passed. The sequencer is then in ``CFO`` with no timeout and waits for an ``acq_cfo_done`` that never comes.
+     - High
+     - The acquisition specification states that a crossing confirmed in the cycle of ``acq_detect`` or later gives no candidate and no restart, which the RTL and the model already did.
+     - Bound checker assertion of the acquisition unit (no ``acq_srch_restart`` from ``acq_detect`` to the next ``seq_start``) in every simulation, and a unit testbench test with the crossing in that cycle and one cycle before it
+   * - C3
+     - With ``S = 4`` the STS puts its energy on every eighth position, so at a level a little above the noise its candidates are weak. They pass untested, get no preamble check and hold the attempt until ``SFD_CFG.TIMEOUT``.
+     - Medium
+     - The false claim that the STS always gives strong candidates is removed. No fix in this release. Testing weak candidates, even at a ratio of 0.45, or checking weak detections drops weak preambles as well and missed more next frames at this level in a model run. Listed in the README known issues.
+     - ``measure_next_frame_1500_low`` (``make measure-recovery``), a known failure
+   * - C4
+     - The Decision section found a candidate where ``C`` reaches ``CONFIRM + 1``, while Candidates needed ``C >= CONFIRM + 1``. Under the first reading a preamble that kept confirming while a near candidate was tested would never become a candidate after that test failed.
+     - Medium
+     - Decision now points to Candidates and uses ``C >= CONFIRM + 1``, as the RTL and the model do.
+     - Model self-tests ``acq_candidate_near_pos106`` and ``acq_candidate_near_pos74``, and the unit testbench test of a near crossing
+   * - C5
+     - The sequencer text let a candidate found just before the timeout fell due detect, while the rule ended the attempt when that candidate's restart came in the due cycle.
+     - Low
+     - The text now names the cycle of ``acq_srch_restart`` against the due cycle.
+     - ``acq_timeout_in_test``, ``acq_timeout_test_fails``, the ``trn_seq`` proof of the request rule and the model self-test ``acq_timeout_at_replacement``
+   * - C6
+     - The description of the matched filter unit testbench in the verification document still gave the old rules (no test with one carrier symbol, a restart only after a failed test, the old latencies).
+     - Low
+     - The description follows the acquisition specification.
+     - Document change, ``make -f dv/unit/mf/Makefile run``
+   * - C7
+     - A weak noise candidate blocks a preamble whose peak lies within 16 positions of it (33 of 128 positions with ``P`` = 128), because a near crossing never replaces a candidate. The weak candidate passes untested, and its CIR is centred away from the path.
+     - Low
+     - No fix in this release, because the strength of a new crossing is known only 15 cycles after the replacement decision. Noise candidates come from the search's false-alarm rate, so the case is rare. Listed in the README known issues.
+     - Not covered by a test of its own
