@@ -38,6 +38,9 @@ module trn_pac_checker (
     input logic [1:0] sfd_push_dec,
     input logic sfd_declare,
     input logic sfd_lost,
+    input logic sfd_slow,
+    input logic [15:0] sfd_push_pass,
+    input logic sfd16,
     input logic peak_par,
     input logic cur_par,
     input logic met_dec_plus,
@@ -270,6 +273,45 @@ module trn_pac_checker (
       sfd_lost && attempt && !error_seen && !pac_error && !seq_start && !seq_stop |=>
       pac_error && (pac_error_code == ErrSfdTimeout || pac_error_code == ErrRam));
 
+  // Follow the end of a strong detection at pass 2 * N_sfd - 1 with fewer than N_sfd commits
+  logic [15:0] sfd_length;
+  logic [15:0] slow_pass;
+  logic pass_slow;
+  logic [2:0] slow_stage;
+  logic slow_now;
+
+  assign sfd_length = sfd16 ? 16'd16 : 16'd8;
+  assign slow_pass = 2 * sfd_length - 16'd1;
+  assign slow_now = slow_stage[2] && !sfd_declare;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_slow  <= 1'b0;
+      slow_stage <= '0;
+    end else begin
+      // Count the commit of the ending pass
+      if (boundary && mode == ModeCoherent && !sfd_seen) begin
+        pass_slow <= check_on && (pac_symbols + 16'(commit)) < sfd_length;
+      end
+
+      // Follow its result through the SFD detector
+      slow_stage[0] <= sfd_push && pass_slow && sfd_push_pass == slow_pass && !sfd_clear;
+      slow_stage[1] <= slow_stage[0] && !sfd_clear;
+      slow_stage[2] <= slow_stage[1] && !sfd_clear;
+    end
+  end
+
+  a_slow_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) sfd_slow == slow_now);
+  a_slow_strong :
+  assert property (@(posedge clk) disable iff (!rst_n) sfd_slow |-> check_on);
+  a_slow_count :
+  assert property (@(posedge clk) disable iff (!rst_n) sfd_slow |-> pac_symbols < sfd_length);
+  a_slow_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sfd_slow && attempt && !error_seen && !pac_error && !seq_start && !seq_stop |=>
+      pac_error && (pac_error_code == ErrSfdTimeout || pac_error_code == ErrRam));
+
   // Reads and writes of one cycle use different banks
   a_bank_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n) !bank_clash);
@@ -397,6 +439,9 @@ bind trn_pac trn_pac_checker u_pac_checker (
     .sfd_push_dec    (sfd_push_dec),
     .sfd_declare     (sfd_declare),
     .sfd_lost        (sfd_lost),
+    .sfd_slow        (sfd_slow),
+    .sfd_push_pass   (sfd_push_pass),
+    .sfd16           (sfd16),
     .peak_par        (rmw_peak_par),
     .cur_par         (u_ctrl.cur_par),
     .met_dec_plus    (met_dec_plus),

@@ -7,6 +7,9 @@ module trn_pac_cover (
     input logic [6:0] cfg_frame_l,
     input logic cfg_frame_s16,
     input logic [11:0] cfg_sfd_timeout,
+    input logic [10:0] attempt_len,
+    input logic attempt_sfd16,
+    input logic [11:0] attempt_timeout,
     input logic acq_coh_start,
     input logic [31:0] acq_coh_origin,
     input logic acq_coh_strong,
@@ -106,6 +109,15 @@ module trn_pac_cover (
       phase == PhaseCoherent &&
       $signed(acq_mf_index - origin) < int'(cfg_sfd_timeout) * period);
 
+  // An attempt ended at pass 2 * N_sfd - 1 by the preamble check, an SFD timeout of a strong
+  // detection on 2 to N_sfd - 1 committed symbols before pass TIMEOUT can end
+  c_sfd_preamble_slow :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pac_error && pac_error_code == TRN_ERR_SFD_TIMEOUT && phase == PhaseCoherent &&
+      !weak_detection && pac_symbols >= 16'd2 &&
+      pac_symbols < (attempt_sfd16 ? 16'd16 : 16'd8) &&
+      $signed(acq_mf_index - origin) < int'(attempt_timeout) * int'(attempt_len));
+
   // A weak detection still accumulating on one committed symbol 32 cycles after pass 2 ended,
   // where the preamble check of a strong one would have ended it if both passes had missed
   c_sfd_check_skipped :
@@ -141,6 +153,9 @@ bind trn_pac trn_pac_cover u_trn_pac_cover (
     .cfg_frame_l(cfg_frame_l),
     .cfg_frame_s16(cfg_frame_s16),
     .cfg_sfd_timeout(cfg_sfd_timeout),
+    .attempt_len(pass_len),
+    .attempt_sfd16(sfd16),
+    .attempt_timeout(sfd_timeout),
     .acq_coh_start(acq_coh_start),
     .acq_coh_origin(acq_coh_origin),
     .acq_coh_strong(acq_coh_strong),

@@ -249,6 +249,7 @@ module trn_pac (
   wire dec_missing;
   wire read_set;
   wire sfd_lost;
+  wire sfd_slow;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // SFD detector
@@ -259,6 +260,7 @@ module trn_pac (
   wire sfd_push_erased;
   wire [TRN_PAC_PASS_W-1:0] sfd_push_pass;
   wire sfd_push_miss;
+  wire sfd_push_slow;
   wire sfd_declare;
   wire sfd_reject;
   wire sfd_expire;
@@ -321,6 +323,7 @@ module trn_pac (
       .start_len       (start_len),
       .plus_thr        (sfd_plus),
       .false_thr       (sfd_false),
+      .sfd16           (sfd16),
       .in_index        (in_index),
       .in_time         (in_time),
       .in_i            (in_i),
@@ -392,6 +395,7 @@ module trn_pac (
       .sfd_push_erased (sfd_push_erased),
       .sfd_push_pass   (sfd_push_pass),
       .sfd_push_miss   (sfd_push_miss),
+      .sfd_push_slow   (sfd_push_slow),
       .port_double     (pac_rd_error),
       .port_single     (port_single),
       .read_set        (read_set),
@@ -544,10 +548,12 @@ module trn_pac (
       .push_erased (sfd_push_erased),
       .push_pass   (sfd_push_pass),
       .push_miss   (sfd_push_miss),
+      .push_slow   (sfd_push_slow),
       .declare     (sfd_declare),
       .reject      (sfd_reject),
       .expire      (sfd_expire),
       .lost        (sfd_lost),
+      .slow        (sfd_slow),
       .busy        (sfd_busy)
   );
 

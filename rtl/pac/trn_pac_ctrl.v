@@ -11,6 +11,7 @@ module trn_pac_ctrl (
     start_len,
     plus_thr,
     false_thr,
+    sfd16,
     in_index,
     in_time,
     in_i,
@@ -82,6 +83,7 @@ module trn_pac_ctrl (
     sfd_push_erased,
     sfd_push_pass,
     sfd_push_miss,
+    sfd_push_slow,
     port_double,
     port_single,
     read_set,
@@ -123,6 +125,7 @@ module trn_pac_ctrl (
   input wire [TRN_PAC_LEN_W-1:0] start_len;
   input wire [7:0] plus_thr;
   input wire [7:0] false_thr;
+  input wire sfd16;
   input wire [TRN_INDEX_W-1:0] in_index;
   input wire [TRN_TIME_W-1:0] in_time;
   input wire [TRN_MF_W*TRN_LANES-1:0] in_i;
@@ -197,6 +200,7 @@ module trn_pac_ctrl (
   output wire sfd_push_erased;
   output wire [TRN_PAC_PASS_W-1:0] sfd_push_pass;
   output wire sfd_push_miss;
+  output wire sfd_push_slow;
   input wire port_double;
   input wire port_single;
   output wire read_set;
@@ -434,6 +438,7 @@ module trn_pac_ctrl (
       .seq_stop        (seq_stop),
       .plus_thr        (plus_thr),
       .false_thr       (false_thr),
+      .sfd16           (sfd16),
       .attempt         (attempt),
       .mode            (mode),
       .boundary        (boundary),
@@ -441,6 +446,7 @@ module trn_pac_ctrl (
       .ref_count       (ref_count),
       .coh_strong      (coh_strong),
       .erased_now      (erased_now),
+      .commit          (commit),
       .cur_par         (cur_par),
       .cur_level       (cur_level),
       .cur_wait        (cur_wait),
@@ -483,6 +489,7 @@ module trn_pac_ctrl (
       .sfd_push_erased (sfd_push_erased),
       .sfd_push_pass   (sfd_push_pass),
       .sfd_push_miss   (sfd_push_miss),
+      .sfd_push_slow   (sfd_push_slow),
       .dec_missing     (dec_missing),
       .pac_sfd         (pac_sfd),
       .pac_sfd_index   (pac_sfd_index),

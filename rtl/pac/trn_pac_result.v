@@ -7,6 +7,7 @@ module trn_pac_result (
     seq_stop,
     plus_thr,
     false_thr,
+    sfd16,
     attempt,
     mode,
     boundary,
@@ -14,6 +15,7 @@ module trn_pac_result (
     ref_count,
     coh_strong,
     erased_now,
+    commit,
     cur_par,
     cur_level,
     cur_wait,
@@ -56,6 +58,7 @@ module trn_pac_result (
     sfd_push_erased,
     sfd_push_pass,
     sfd_push_miss,
+    sfd_push_slow,
     dec_missing,
     pac_sfd,
     pac_sfd_index,
@@ -81,6 +84,7 @@ module trn_pac_result (
   input wire seq_stop;
   input wire [7:0] plus_thr;
   input wire [7:0] false_thr;
+  input wire sfd16;
   input wire attempt;
   input wire [TRN_MODE_W-1:0] mode;
   input wire boundary;
@@ -88,6 +92,7 @@ module trn_pac_result (
   input wire [TRN_PAC_N_W-1:0] ref_count;
   input wire coh_strong;
   input wire erased_now;
+  input wire commit;
   input wire cur_par;
   input wire cur_level;
   input wire cur_wait;
@@ -130,6 +135,7 @@ module trn_pac_result (
   output reg sfd_push_erased;
   output reg [TRN_PAC_PASS_W-1:0] sfd_push_pass;
   output reg sfd_push_miss;
+  output reg sfd_push_slow;
   output reg dec_missing;
   output reg pac_sfd;
   output reg [TRN_INDEX_W-1:0] pac_sfd_index;
@@ -161,6 +167,7 @@ module trn_pac_result (
   reg rec_wait;
   reg rec_last;
   reg rec_miss;
+  reg rec_slow;
   reg [TRN_PAC_PASS_W-1:0] rec_pass;
   reg [TRN_INDEX_W-1:0] rec_start;
   reg [TRN_INDEX_W-1:0] rec_end;
@@ -191,6 +198,8 @@ module trn_pac_result (
   wire [NORM_NUM_W-1:0] norm_num;
 
   wire coh_boundary;
+  wire [TRN_PAC_N_W-1:0] sfd_last;
+  wire count_short;
   wire step;
   wire metric_ready;
   wire signed [TRN_PAC_R_W-1:0] raw_ratio;
@@ -216,6 +225,10 @@ module trn_pac_result (
   wire results_busy;
 
   assign coh_boundary = boundary & (mode == TRN_MODE_COHERENT);
+
+  // N below N_sfd after the commit decision of the ending pass
+  assign sfd_last = sfd16 ? 16'd15 : 16'd7;
+  assign count_short = (ref_count < sfd_last) | ((ref_count == sfd_last) & ~commit);
 
   // Result step of a pass once its metric is ready and every read of the pass is decoded
   assign metric_ready = ~rec_ref | (met_res_valid & (met_res_par == rec_par));
@@ -285,6 +298,7 @@ module trn_pac_result (
       rec_wait <= 1'b0;
       rec_last <= 1'b0;
       rec_miss <= 1'b0;
+      rec_slow <= 1'b0;
       test_sum <= {(TRN_PAC_R_W + 1) {1'b0}};
       test_counted <= 1'b0;
       level_hit <= 1'b0;
@@ -306,6 +320,7 @@ module trn_pac_result (
       sfd_push_erased <= 1'b0;
       sfd_push_pass <= {TRN_PAC_PASS_W{1'b0}};
       sfd_push_miss <= 1'b0;
+      sfd_push_slow <= 1'b0;
       dec_missing <= 1'b0;
       pac_sfd <= 1'b0;
       pac_sfd_index <= {TRN_INDEX_W{1'b0}};
@@ -387,6 +402,8 @@ module trn_pac_result (
           // when it also turns out faint or of the wrong sign, which a committing pass never is
           rec_miss <= coh_strong & (ref_count == TRN_PAC_MISS_REF) & ~erased_now & ~cur_wait &
               ~sfd_found;
+          // The SFD detector ends a strong detection still short of N_sfd at pass 2 * N_sfd - 1
+          rec_slow <= coh_strong & count_short & ~sfd_found;
           rec_pass <= pass_count;
           rec_start <= pass_start;
           rec_end <= pass_end;
@@ -435,6 +452,7 @@ module trn_pac_result (
               sfd_push_erased <= rec_erased;
               sfd_push_pass <= rec_pass;
               sfd_push_miss <= rec_miss & ~is_level & (faint | (raw_dec == TRN_TERN_MINUS));
+              sfd_push_slow <= rec_slow;
               cand_start <= rec_start;
               cand_end <= rec_end;
               cand_time <= rec_time;

@@ -15,10 +15,12 @@ module trn_pac_sfd (
     push_erased,
     push_pass,
     push_miss,
+    push_slow,
     declare,
     reject,
     expire,
     lost,
+    slow,
     busy
 );
 
@@ -39,10 +41,12 @@ module trn_pac_sfd (
   input wire push_erased;
   input wire [TRN_PAC_PASS_W-1:0] push_pass;
   input wire push_miss;
+  input wire push_slow;
   output reg declare;
   output reg reject;
   output reg expire;
   output reg lost;
+  output reg slow;
   output wire busy;
 
   localparam integer C_W = TRN_PAC_R_W + 5;
@@ -53,11 +57,13 @@ module trn_pac_sfd (
   reg [TRN_PAC_PASS_W-1:0] pass_s1;
   reg eval_s1;
   reg miss_s1;
+  reg slow_s1;
   reg signed [C_W-1:0] corr_s2;
   reg [4:0] mismatch_s2;
   reg [TRN_PAC_PASS_W-1:0] pass_s2;
   reg eval_s2;
   reg miss_s2;
+  reg slow_s2;
   reg eval_s3;
   reg [12:0] corr_need;
 
@@ -66,6 +72,8 @@ module trn_pac_sfd (
   wire found_s2;
   wire candidate_s2;
   wire timeout_s2;
+  wire [5:0] slow_pass;
+  wire slow_end_s2;
 
   reg signed [C_W-1:0] corr_sum;
   reg [4:0] mismatch_sum;
@@ -93,11 +101,13 @@ module trn_pac_sfd (
       hist_erased <= {TRN_SFD_MAX{1'b0}};
       eval_s1 <= 1'b0;
       miss_s1 <= 1'b0;
+      slow_s1 <= 1'b0;
       pass_s1 <= {TRN_PAC_PASS_W{1'b0}};
     end else begin
       eval_s1 <= push & ~clear;
       if (push) begin
         miss_s1 <= push_miss;
+        slow_s1 <= push_slow;
         hist_ratio[0] <= push_ratio;
         hist_dec[0] <= push_dec;
         hist_erased[0] <= push_erased;
@@ -216,6 +226,7 @@ module trn_pac_sfd (
       pass_s2 <= {TRN_PAC_PASS_W{1'b0}};
       eval_s2 <= 1'b0;
       miss_s2 <= 1'b0;
+      slow_s2 <= 1'b0;
       corr_need <= 13'd0;
     end else begin
       corr_s2 <= corr_sum;
@@ -223,6 +234,7 @@ module trn_pac_sfd (
       pass_s2 <= pass_s1;
       eval_s2 <= eval_s1 & ~clear;
       miss_s2 <= miss_s1;
+      slow_s2 <= slow_s1;
       corr_need <= corr_thr * nonzero;
     end
   end
@@ -234,13 +246,18 @@ module trn_pac_sfd (
   assign found_s2 = candidate_s2 && (mismatch_s2 <= {1'b0, mismatch_max});
   assign timeout_s2 = (pass_s2 == {4'd0, timeout});
 
-  // Declare, reject or time out, and end the attempt at the second miss
+  // Pass 2 * N_sfd - 1 of a strong detection short of N_sfd committed passes
+  assign slow_pass = {length, 1'b0} - 6'd1;
+  assign slow_end_s2 = slow_s2 & (pass_s2 == {10'd0, slow_pass});
+
+  // Declare, reject or time out, and end the attempt by the preamble check
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       declare <= 1'b0;
       reject <= 1'b0;
       expire <= 1'b0;
       lost <= 1'b0;
+      slow <= 1'b0;
       eval_s3 <= 1'b0;
       miss_seen <= 1'b0;
     end else begin
@@ -248,6 +265,7 @@ module trn_pac_sfd (
       reject  <= 1'b0;
       expire  <= 1'b0;
       lost    <= 1'b0;
+      slow    <= 1'b0;
       eval_s3 <= eval_s2 & ~clear;
       if (clear) begin
         miss_seen <= 1'b0;
@@ -256,8 +274,9 @@ module trn_pac_sfd (
           declare <= 1'b1;
         end else begin
           reject <= candidate_s2;
-          expire <= timeout_s2 | (miss_s2 & miss_seen);
+          expire <= timeout_s2 | (miss_s2 & miss_seen) | slow_end_s2;
           lost   <= miss_s2 & miss_seen;
+          slow   <= slow_end_s2;
           if (miss_s2) begin
             miss_seen <= 1'b1;
           end

@@ -347,6 +347,7 @@ module tb_pac_cirram;
   int restarts_taken;
   int restart_lanes[TRN_LANES];
   int misses;
+  bit slow_end;
   int outcome_pass;
   int error_pulses;
   int reject_pulses;
@@ -622,6 +623,7 @@ module tb_pac_cirram;
     int r_size;
     int normalised;
     bit miss;
+    bit slow;
 
     // Form the normalised metric
     if (!pass_reads) begin
@@ -783,9 +785,13 @@ module tb_pac_cirram;
       return;
     end
 
-    // End at the timeout pass or at the second miss
-    if (sfd_pass < 0 && (pass_number == cfg_timeout || misses == 2)) begin
-      $display("cirram:   model: SFD timeout at pass %0d, %0d misses", pass_number, misses);
+    // End at the timeout pass, at the second miss, or at pass 2 * N_sfd - 1 of a strong
+    // detection that holds fewer than N_sfd committed passes
+    slow = coh_strong && pass_number == 2 * cfg_nsfd - 1 && symbols < cfg_nsfd;
+    if (sfd_pass < 0 && (pass_number == cfg_timeout || misses == 2 || slow)) begin
+      $display("cirram:   model: SFD timeout at pass %0d, %0d misses, %0d committed", pass_number,
+               misses, symbols);
+      slow_end = slow && pass_number != cfg_timeout && misses != 2;
       outcome_pass = pass_number;
       end_attempt_error(TRN_ERR_SFD_TIMEOUT, result_due);
       return;
@@ -1243,6 +1249,7 @@ module tb_pac_cirram;
         slip_base = 0;
         band_count = 0;
         misses = 0;
+        slow_end = 1'b0;
         origin_index = coh_origin;
         previous_start = coh_origin - 32'(cfg_p);
         $display("cirram:   coherent start at cycle %0d, origin %h, strong %0d", cycle, coh_origin,
@@ -1479,6 +1486,7 @@ module tb_pac_cirram;
     reject_pulses = 0;
     level_count = 0;
     misses = 0;
+    slow_end = 1'b0;
     outcome_pass = -1;
     plant_q.delete();
     $display("cirram:   attempt L=%0d S=%0d P=%0d k=%0d, arm %h", config_value.length,
@@ -2646,13 +2654,16 @@ module tb_pac_cirram;
         ));
   endtask
 
-  // Random-sign passes after the reference pass, as on an STS
+  // Random-sign passes after the reference pass, as on an STS, with TIMEOUT after pass 15 so
+  // that either rule of the preamble check can end the attempt
   task automatic test_check_sts();
     config_t config_value;
     int fired;
+    int slow_count;
     int committed;
     test_begin("unit_cirram_check_sts");
     fired = 0;
+    slow_count = 0;
     committed = 0;
     for (int round = 0; round < 8; round++) begin
       bit s16;
@@ -2660,7 +2671,7 @@ module tb_pac_cirram;
       s16 = (round % 4 == 3);
       config_value = default_config(s16 ? rand_range(16, 24) : rand_range(16, 48), s16);
       config_value.plus = rand_range(64, 200);
-      config_value.timeout = rand_range(8, 16);
+      config_value.timeout = rand_range(16, 24);
       peak = rand_range(2000, 6000);
       start_check(config_value, peak, rand_range(10, 200));
       spread_paths(peak);
@@ -2677,21 +2688,24 @@ module tb_pac_cirram;
                misses, symbols, outcome_pass);
       if (round == 0) expect_timeout_at(2, 2, "misses on passes 1 and 2");
       if (misses == 2) fired++;
+      if (slow_end) slow_count++;
       if (symbols >= 2) committed++;
     end
-    $display("cirram:   %0d of 8 attempts ended at the second miss, %0d reached N = 2", fired,
-             committed);
-    check(fired >= 2, "too few attempts reached the second miss");
+    $display(
+        "cirram:   of 8 attempts %0d ended at the second miss and %0d at pass 15, %0d reached N = 2",
+        fired, slow_count, committed);
+    check(fired + slow_count >= 2, "too few attempts ended by the preamble check");
     stop_attempt();
     test_end();
   endtask
 
-  // One miss and a commit, then passes that never commit until the timeout
+  // One miss and a commit, then passes that never commit until the timeout, which comes
+  // before pass 2 * N_sfd - 1 can end the attempt
   task automatic test_check_commit();
     config_t config_value;
     test_begin("unit_cirram_check_commit");
     config_value = default_config(32, 1'b0);
-    config_value.timeout = 20;
+    config_value.timeout = 14;
     start_check(config_value, 5000, 30);
     add_symbols(1, 1);
     add_symbols(-1, 1);
@@ -2702,7 +2716,7 @@ module tb_pac_cirram;
     end
     tail_symbol = -1;
     run_check_outcome(30);
-    expect_timeout_at(20, 1, "one miss before N = 4");
+    expect_timeout_at(14, 1, "one miss before N = 4");
 
     // A miss of an attempt that is stopped does not count in the next attempt
     config_value = default_config(24, 1'b0);
@@ -2972,6 +2986,96 @@ module tb_pac_cirram;
     test_end();
   endtask
 
+  // Add commits, each followed by a pass of the wrong sign
+  function automatic void add_commits(int count);
+    for (int i = 0; i < count; i++) begin
+      add_symbols(1, 1);
+      add_symbols(-1, 1);
+    end
+  endfunction
+
+  // Pass 2 * N_sfd - 1 ends a strong detection that holds fewer than N_sfd committed passes
+  task automatic test_check_slow();
+    config_t config_value;
+    test_begin("unit_cirram_check_slow");
+
+    // Seven committed passes at the end of pass 15, with TIMEOUT after it and at it
+    for (int round = 0; round < 2; round++) begin
+      config_value = default_config(24, 1'b0);
+      config_value.timeout = (round == 0) ? 60 : 15;
+      start_check(config_value, 5000, 30);
+      add_symbols(1, 2);
+      add_commits(5);
+      add_symbols(-1, 4);
+      tail_symbol = 1;
+      run_check_outcome(config_value.timeout + 6);
+      expect_timeout_at(15, 0, $sformatf("seven commits, TIMEOUT %0d", config_value.timeout));
+      check(symbols == 7, $sformatf("%0d committed passes, expected 7", symbols));
+      check(slow_end == (round == 0), $sformatf(
+            "end by pass 15 flagged %0d in round %0d", slow_end, round));
+    end
+
+    // The commit of pass 15 itself brings N to N_sfd, and a frame follows
+    config_value = default_config(24, 1'b0);
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 2);
+    add_commits(5);
+    add_symbols(-1, 3);
+    add_symbols(1, 1);
+    add_frame(3);
+    run_check_outcome(40);
+    check(done_seen && !error_seen && sfd_pass == 26, $sformatf(
+          "N_sfd committed passes at pass 15: done %0d error %0d SFD pass %0d",
+          done_seen,
+          error_seen,
+          sfd_pass
+          ));
+    read_cir(1'b0);
+
+    // The SFD declared at pass 15 with four committed passes
+    config_value = default_config(24, 1'b0);
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 2);
+    add_symbols(-1, 6);
+    add_frame(0);
+    run_check_outcome(30);
+    check(done_seen && !error_seen && sfd_pass == 15 && symbols == 4, $sformatf(
+          "SFD at pass 15: done %0d error %0d SFD pass %0d committed %0d",
+          done_seen,
+          error_seen,
+          sfd_pass,
+          symbols
+          ));
+    read_cir(1'b0);
+
+    // A 16-symbol SFD, with passes 5 and 6 erased by one tag, ends at pass 31
+    config_value = default_config(20, 1'b0);
+    config_value.sfd16 = 1'b1;
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 2);
+    add_commits(13);
+    add_symbols(-1, 4);
+    tail_symbol = 1;
+    add_tag(coh_origin + 32'(5 * cfg_p + cfg_p / 2), 16384);
+    run_check_outcome(40);
+    expect_timeout_at(31, 0, "16-symbol SFD with two erased passes");
+    check(slow_end, "the attempt did not end by the rule of pass 31");
+    check(symbols < 16, $sformatf("%0d committed passes, expected fewer than 16", symbols));
+
+    // A weak detection with the passes of the first round runs to TIMEOUT
+    config_value = default_config(24, 1'b0);
+    config_value.timeout = 20;
+    start_check(config_value, 5000, 30);
+    strong_next = 1'b0;
+    add_symbols(1, 2);
+    add_commits(5);
+    add_symbols(-1, 4);
+    tail_symbol = -1;
+    run_check_outcome(26);
+    expect_timeout_at(20, 0, "weak detection with seven committed passes");
+    test_end();
+  endtask
+
   // The bound checker sees the pipeline at work
   int busy_cycles;
   int full_cycles;
@@ -3129,6 +3233,7 @@ module tb_pac_cirram;
     test_check_ram();
     test_check_timeout();
     test_check_weak();
+    test_check_slow();
     test_random("unit_cirram_restart_random", 6, 1'b1);
     test_random("unit_cirram_check_random", 10, 1'b0, 1'b1);
     test_checker();
