@@ -51,7 +51,11 @@ Every candidate of an attempt is kept in a log. ``trn_acq_candidate(ctx, k, item
 Preamble check
 --------------
 
-After a strong detection, the accumulator model ends an attempt with ``TRN_ERR_SFD_TIMEOUT`` at the end of the second miss, as the SFD detection section of the accumulator specification defines it. A miss is a coherent pass that starts with one committed symbol, is not erased, is neither a level pass nor a wait pass, does not commit, does not declare the SFD, and has ``d = -1`` or ``|r| <= PLUS/4``. Once two symbols are committed no pass is a miss. After a weak detection no pass is a miss. The outcome is reported at the end of the pass, with the boundary slip of the next pass counted as for the ``TIMEOUT`` rule.
+After a strong detection, the accumulator model ends an attempt with ``TRN_ERR_SFD_TIMEOUT`` at the end of the second miss, as the SFD detection section of the accumulator specification defines it. A miss is a coherent pass that starts with one committed symbol, is not erased, is neither a level pass nor a wait pass, does not commit, does not declare the SFD, and has ``d = -1`` or ``|r| <= PLUS/4``. Once two symbols are committed no pass is a miss. After a weak detection no pass is a miss.
+
+A strong detection also ends with ``TRN_ERR_SFD_TIMEOUT`` at the end of pass ``2 * N_sfd - 1`` (15, or 31 for a 16-symbol SFD) when that pass has not declared the SFD and fewer than ``N_sfd`` symbols are committed. The count includes a commit made by that pass itself, and the pass number counts erased passes, as for ``TIMEOUT``.
+
+Both rules report the outcome at the end of the pass, with the boundary slip of the next pass counted as for the ``TIMEOUT`` rule.
 
 STS window
 ----------
@@ -254,6 +258,8 @@ Self-test
      - The accumulator alone: exact sums through a gain step with the peak tap moving from ``P/4`` to the impulse once four symbols are committed, and an impulse outside the metric taps of ``P/4``, which leaves one committed symbol, freezes the AGC at pass 1 and ends the attempt at pass 2 by the preamble check
    * - ``pac_preamble_check``
      - The accumulator alone on an impulse at ``P/4``: with passes 1 and 2 of opposite sign to pass 0 the attempt ends with ``TRN_ERR_SFD_TIMEOUT`` at pass 2 with one symbol, a commit at pass 2 lets the passes run on, a preamble commits every pass, and a gain tag in pass 1 that erases passes 1 and 2 keeps the attempt running. After a weak detection the same two misses are no check, and passes 3 to 7 commit
+   * - ``pac_preamble_symbols``
+     - The accumulator alone on an impulse at ``P/4`` of sign +1 or -1 per pass, where the zero SFD pattern never declares: after a strong detection seven symbols at pass 15 end the attempt with ``TRN_ERR_SFD_TIMEOUT`` at that pass, and eight, the last committed by pass 15, let it run on. A weak detection with seven runs on, a gain tag that erases passes 1 and 2 leaves seven at pass 15 and ends the attempt there, and with a 16-symbol SFD twelve symbols end it at pass 31 and not at 15. An SFD of 0, +1, 0, -1, +1, 0, 0, -1 declared at pass 15 on six symbols gives ``pac_done``
    * - ``acq_preamble_passes``, ``acq_sts_fails_restart_pos*``
      - A candidate of ``P = 128`` on eight symbols, whose pass ends at element 511, restarts the search at 768. A turning preamble passes with the exact ``W`` and ``x`` within the CORDIC rounding, and is the detection with its NCO load index. STS signs fail a strong candidate at positions 90 and 4, passes before the origin take no decision however large, and the candidate is under test from the push after it is found up to the push after its ``acq_detect`` push
    * - ``acq_preamble_ratio``, ``acq_preamble_floor``

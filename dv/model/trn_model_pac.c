@@ -392,6 +392,7 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
   int had_reference = p->commits > 0;
   int single = p->commits == 1;
   int64_t event_index = start + period + TRN_EVENT_LEAD;
+  int few_symbols;
   int late;
   int i;
 
@@ -481,7 +482,12 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
       !p->sfd_found && (d == -1 || magnitude <= c->sfd_plus / 4))
     p->misses++;
 
-  if (!p->sfd_found && (j == c->sfd_timeout || p->misses == 2)) {
+  /* Check the committed symbols at pass 2 N_sfd - 1, after a strong
+     detection only */
+  few_symbols = p->strong && j == 2 * c->sfd_count - 1 &&
+                p->commits < c->sfd_count;
+  if (!p->sfd_found &&
+      (j == c->sfd_timeout || p->misses == 2 || few_symbols)) {
     /* The next pass has started before the timeout is reported, so its
        boundary slip is already counted */
     trn_pac_take_slip(p, start + period);

@@ -2213,21 +2213,34 @@ static void test_pac_peak_hold(void) {
   trn_free(ctx);
 }
 
+/* Outcome of a run on impulses at P/4 */
+typedef struct {
+  int64_t error;
+  int64_t passes;
+  int64_t symbols;
+  int64_t done;
+  int64_t sfd_index;
+} preamble_result;
+
+#define PREAMBLE_FRAME (16u | (8u << 16))
+#define PREAMBLE_ORIGIN (5 * 128 + 32)
+
 /* Drive coherent passes of P = 128 with an impulse at the metric tap P/4.
    Pass j holds sign[j] * 300, scaled by the tag ratio from a tag at
    tag_index on (none when tag_index is negative), and the run stops at the
-   first outcome or after the passes given. */
+   first error or after the passes given. */
 static void preamble_check_run(const int *sign, int passes, int64_t tag_index,
-                               int strong, int64_t *error,
-                               int64_t *pass_number, int64_t *symbols) {
+                               int strong, uint32_t frame, uint32_t pattern,
+                               preamble_result *result) {
   trn_ctx *ctx = trn_new();
   int period = 128;
-  int64_t origin = 5 * period + 32;
+  int64_t origin = PREAMBLE_ORIGIN;
   int ratio = 20626;
   int scaled = (300 * ratio + 8192) >> 14;
   int64_t n;
 
-  trn_set_reg(ctx, 0x014, 16u | (8u << 16));
+  trn_set_reg(ctx, 0x014, frame);
+  trn_set_reg(ctx, 0x018, pattern);
   trn_unit_pac_arm(ctx);
   trn_unit_pac_coh_start(ctx, origin, strong);
   if (tag_index >= 0) trn_unit_pac_tag(ctx, tag_index, ratio);
@@ -2240,9 +2253,13 @@ static void preamble_check_run(const int *sign, int passes, int64_t tag_index,
     trn_unit_pac_output(ctx, n, value, 0, 0, (uint64_t)n * 64u);
     if (trn_unit_pac_query(ctx, TRN_UNIT_ERROR)) break;
   }
-  *error = trn_unit_pac_query(ctx, TRN_UNIT_ERROR);
-  *pass_number = trn_unit_pac_query(ctx, TRN_UNIT_PASSES);
-  *symbols = trn_unit_pac_query(ctx, TRN_UNIT_SYMBOLS);
+  result->error = trn_unit_pac_query(ctx, TRN_UNIT_ERROR);
+  result->passes = trn_unit_pac_query(ctx, TRN_UNIT_PASSES);
+  result->symbols = trn_unit_pac_query(ctx, TRN_UNIT_SYMBOLS);
+  result->done = trn_unit_pac_query(ctx, TRN_UNIT_DONE);
+  result->sfd_index = -1;
+  if (trn_unit_pac_query(ctx, TRN_UNIT_SFD))
+    result->sfd_index = trn_unit_pac_query(ctx, TRN_UNIT_SFD_INDEX);
   trn_free(ctx);
 }
 
@@ -2254,39 +2271,94 @@ static void test_preamble_check(void) {
   static const int misses[8] = {1, -1, -1, 1, 1, 1, 1, 1};
   static const int second[8] = {1, -1, 1, 1, 1, -1, -1, 1};
   static const int preamble[8] = {1, 1, 1, 1, 1, 1, 1, 1};
-  int64_t error[5];
-  int64_t pass_number[5];
-  int64_t symbols[5];
+  preamble_result r[5];
   char detail[480];
 
-  preamble_check_run(misses, 8, -1, 1, &error[0], &pass_number[0], &symbols[0]);
-  preamble_check_run(second, 8, -1, 1, &error[1], &pass_number[1], &symbols[1]);
-  preamble_check_run(preamble, 8, -1, 1, &error[2], &pass_number[2],
-                     &symbols[2]);
+  preamble_check_run(misses, 8, -1, 1, PREAMBLE_FRAME, 0, &r[0]);
+  preamble_check_run(second, 8, -1, 1, PREAMBLE_FRAME, 0, &r[1]);
+  preamble_check_run(preamble, 8, -1, 1, PREAMBLE_FRAME, 0, &r[2]);
 
   /* Erase passes 1 and 2 with a tag inside pass 1 */
-  preamble_check_run(misses, 8, 5 * 128 + 32 + 128 + 10, 1, &error[3],
-                     &pass_number[3], &symbols[3]);
+  preamble_check_run(misses, 8, PREAMBLE_ORIGIN + 128 + 10, 1, PREAMBLE_FRAME,
+                     0, &r[3]);
 
   /* After a weak detection the two misses are no check, and passes 3 to 7
      commit on the first symbol */
-  preamble_check_run(misses, 8, -1, 0, &error[4], &pass_number[4], &symbols[4]);
+  preamble_check_run(misses, 8, -1, 0, PREAMBLE_FRAME, 0, &r[4]);
   snprintf(detail, sizeof(detail),
            "two misses: error %lld at pass %lld N %lld; commits from pass 2: "
            "error %lld pass %lld N %lld; preamble: error %lld pass %lld N %lld; "
            "erased: error %lld pass %lld N %lld; weak: error %lld pass %lld "
            "N %lld",
-           (long long)error[0], (long long)pass_number[0], (long long)symbols[0],
-           (long long)error[1], (long long)pass_number[1], (long long)symbols[1],
-           (long long)error[2], (long long)pass_number[2], (long long)symbols[2],
-           (long long)error[3], (long long)pass_number[3], (long long)symbols[3],
-           (long long)error[4], (long long)pass_number[4], (long long)symbols[4]);
-  check(error[0] == 2 && pass_number[0] == 2 && symbols[0] == 1 &&
-            error[1] == 0 && pass_number[1] == 8 && symbols[1] >= 2 &&
-            error[2] == 0 && pass_number[2] == 8 && symbols[2] == 8 &&
-            error[3] == 0 && pass_number[3] == 8 && symbols[3] >= 2 &&
-            error[4] == 0 && pass_number[4] == 8 && symbols[4] == 6,
+           (long long)r[0].error, (long long)r[0].passes, (long long)r[0].symbols,
+           (long long)r[1].error, (long long)r[1].passes, (long long)r[1].symbols,
+           (long long)r[2].error, (long long)r[2].passes, (long long)r[2].symbols,
+           (long long)r[3].error, (long long)r[3].passes, (long long)r[3].symbols,
+           (long long)r[4].error, (long long)r[4].passes, (long long)r[4].symbols);
+  check(r[0].error == 2 && r[0].passes == 2 && r[0].symbols == 1 &&
+            r[1].error == 0 && r[1].passes == 8 && r[1].symbols >= 2 &&
+            r[2].error == 0 && r[2].passes == 8 && r[2].symbols == 8 &&
+            r[3].error == 0 && r[3].passes == 8 && r[3].symbols >= 2 &&
+            r[4].error == 0 && r[4].passes == 8 && r[4].symbols == 6,
         "pac_preamble_check", detail);
+}
+
+/* Every pass scores r = +256 or -256 against the reference, so pass j
+   commits exactly when sign[j] is +1. With the zero SFD pattern every window
+   of signs holds N_sfd mismatches and never declares. */
+static void test_preamble_symbols(void) {
+  static const int seven[20] = {1, 1, -1, 1, -1, -1, 1, -1, -1, 1,
+                                -1, -1, 1, -1, 1, -1, 1, 1, 1, 1};
+  static const int eight[20] = {1, 1, -1, 1, -1, -1, 1, -1, -1, 1,
+                                -1, -1, 1, -1, 1, 1, 1, 1, 1, 1};
+  static const int declare[18] = {1, 1, -1, 1, -1, -1, 1, -1, 0,
+                                  1, 0, -1, 1, 0, 0, -1, 0, 0};
+  int third[34];
+  preamble_result r[6];
+  char detail[600];
+  int j;
+
+  /* Commit every third pass after two, 12 symbols by pass 31 */
+  for (j = 0; j < 34; j++) third[j] = j < 2 || j % 3 == 1 ? 1 : -1;
+
+  /* Seven symbols at pass 15 end the attempt, and eight, the last committed
+     by pass 15 itself, let it run on */
+  preamble_check_run(seven, 20, -1, 1, PREAMBLE_FRAME, 0, &r[0]);
+  preamble_check_run(eight, 20, -1, 1, PREAMBLE_FRAME, 0, &r[1]);
+
+  /* Check no weak detection */
+  preamble_check_run(seven, 20, -1, 0, PREAMBLE_FRAME, 0, &r[2]);
+
+  /* Erase passes 1 and 2, which still count, so pass 15 holds seven */
+  preamble_check_run(eight, 20, PREAMBLE_ORIGIN + 128 + 10, 1, PREAMBLE_FRAME,
+                     0, &r[3]);
+
+  /* Move the check to pass 31 for a 16-symbol SFD */
+  preamble_check_run(third, 34, -1, 1, PREAMBLE_FRAME | (1u << 9), 0, &r[4]);
+
+  /* Declare 0, +1, 0, -1, +1, 0, 0, -1 at pass 15 on six symbols */
+  preamble_check_run(declare, 18, -1, 1, PREAMBLE_FRAME, 0xC1C4u, &r[5]);
+
+  snprintf(detail, sizeof(detail),
+           "seven: error %lld pass %lld N %lld; eight: error %lld pass %lld "
+           "N %lld; weak: error %lld pass %lld N %lld; erased: error %lld "
+           "pass %lld N %lld; sfd16: error %lld pass %lld N %lld; declared: "
+           "error %lld done %lld sfd %lld N %lld",
+           (long long)r[0].error, (long long)r[0].passes, (long long)r[0].symbols,
+           (long long)r[1].error, (long long)r[1].passes, (long long)r[1].symbols,
+           (long long)r[2].error, (long long)r[2].passes, (long long)r[2].symbols,
+           (long long)r[3].error, (long long)r[3].passes, (long long)r[3].symbols,
+           (long long)r[4].error, (long long)r[4].passes, (long long)r[4].symbols,
+           (long long)r[5].error, (long long)r[5].done,
+           (long long)r[5].sfd_index, (long long)r[5].symbols);
+  check(r[0].error == 2 && r[0].passes == 15 && r[0].symbols == 7 &&
+            r[1].error == 0 && r[1].passes == 20 && r[1].symbols == 12 &&
+            r[2].error == 0 && r[2].passes == 20 && r[2].symbols == 11 &&
+            r[3].error == 2 && r[3].passes == 15 && r[3].symbols == 7 &&
+            r[4].error == 2 && r[4].passes == 31 && r[4].symbols == 12 &&
+            r[5].error == 0 && r[5].done == 1 &&
+            r[5].sfd_index == PREAMBLE_ORIGIN + 15 * 128 && r[5].symbols == 6,
+        "pac_preamble_symbols", detail);
 }
 
 /* Parse a hex string of 16 bytes */
@@ -3158,6 +3230,7 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 23)) test_pac_unit(33);
   if (selected(argc, argv, 26)) test_pac_peak_hold();
   if (selected(argc, argv, 104)) test_preamble_check();
+  if (selected(argc, argv, 117)) test_preamble_symbols();
   if (selected(argc, argv, 105)) test_detect_race(31, 0, 8, 3000.0);
   if (selected(argc, argv, 106)) test_detect_race(63, 0, 2, 2001.0);
   if (selected(argc, argv, 107)) test_detect_race(31, 1, 1, 1502.0);
