@@ -65,6 +65,7 @@ module trn_acq_checker (
   localparam int NcoLeadCycles = 64;
   localparam int StartLeadCycles = 32;
   localparam int RestartLeadCycles = 32;
+  localparam int RestartLatency = 5;
   localparam int FilterLatency = 6;
   localparam int FilterBound = 16256;
   localparam int NcoLead = 768;
@@ -116,6 +117,8 @@ module trn_acq_checker (
   int detect_latency;
   logic searching;
   logic request_far;
+  logic attempt_open;
+  logic [2:0] attempt_age;
 
   assign symbols = (cfg_acq_cfo_symbols == 4'd0) ? 4'd1 : cfg_acq_cfo_symbols;
   assign open_index = arm_index + 32'(period);
@@ -211,6 +214,24 @@ module trn_acq_checker (
         if (restarts != 4'hF) begin
           restarts <= restarts + 4'd1;
         end
+      end
+    end
+  end
+
+  // Count the first cycles of the attempt, closed by seq_stop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      attempt_open <= 1'b0;
+      attempt_age  <= 3'd0;
+    end else if (seq_start) begin
+      attempt_open <= 1'b1;
+      attempt_age  <= 3'd1;
+    end else begin
+      if (seq_stop) begin
+        attempt_open <= 1'b0;
+      end
+      if (attempt_age != 3'd7) begin
+        attempt_age <= attempt_age + 3'd1;
       end
     end
   end
@@ -472,6 +493,16 @@ module trn_acq_checker (
       acq_srch_origin - acq_mf_index
   ) >= 3 * RestartLeadCycles);
 
+  // No restart from acq_detect until the next seq_start
+  a_restart_after_detect :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_srch_restart |-> !acq_detect && !detected);
+
+  // A restart needs a pass end returned after seq_start, and none comes while idle
+  a_restart_in_attempt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_srch_restart |-> attempt_open && attempt_age > 3'(RestartLatency));
+
   // The first decision after a restart is at the end of its second pass
   a_candidate_after_restart :
   assert property (@(posedge clk) disable iff (!rst_n) candidate && restarted |-> $signed(
@@ -561,6 +592,13 @@ module trn_acq_checker (
   cover property (@(posedge clk) disable iff (!rst_n) test_fail && symbols == 4'd1);
   c_detect_after_fail :
   cover property (@(posedge clk) disable iff (!rst_n) acq_detect && restarts >= 4'd2);
+  c_far_at_detect :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      request && acq_testing && request_far && acq_detect);
+  c_replace_at_decide :
+  cover property (@(posedge clk) disable iff (!rst_n) candidate && acq_testing && test_decide);
+  c_clear_drops_request :
+  cover property (@(posedge clk) disable iff (!rst_n) request && (seq_start || seq_stop));
 
 endmodule
 
