@@ -315,6 +315,16 @@ module tb_acq_mf;
   int model_retakes;
   int model_near_limit;
   longint model_first_energy;
+  bit model_late_seen;
+  longint model_late_gap;
+  bit model_late_far;
+
+  // Far crossing placed against the acq_detect cycle, and the lead of an attempt end on a
+  // confirmed crossing
+  bit late_on;
+  int late_pass;
+  int late_level;
+  int clear_lead;
 
   // Events seen at the ports
   int testing_errors;
@@ -744,10 +754,21 @@ module tb_acq_mf;
     int count_before;
     if (!request_valid || cycle != request_cycle) return;
     request_valid = 1'b0;
+
+    // Note the cycle of the request against acq_detect of a candidate that passes
+    if (detector_state == DetCandidate && outcome_ready && outcome_pass && !model_late_seen) begin
+      model_late_seen = 1'b1;
+      model_late_gap  = cycle - (outcome_due - 1);
+      model_late_far  = far_apart(request_position, candidate_position);
+    end
     passed = detector_state == DetDone ||
         (outcome_ready && outcome_pass && cycle >= outcome_due - 1);
     under = detector_state == DetCandidate && (!outcome_ready || cycle <= last_test_cycle());
-    if (passed) return;
+    if (passed) begin
+      $display("mf:   model: crossing at %0d confirmed %0d cycles after acq_detect, no candidate",
+               request_position, cycle - (outcome_due - 1));
+      return;
+    end
     if (under && !far_apart(request_position, candidate_position)) begin
       model_near++;
       $display("mf:   model: crossing at %0d near the candidate at %0d left alone, count %0d",
@@ -1265,7 +1286,14 @@ module tb_acq_mf;
         sum = 1000 + rand_range(0, 100);
         step_from_cluster = (position - detect_cluster + detect_p) % detect_p;
         if (step_from_cluster < 6) sum = detect_cluster_level + rand_range(0, 50);
-        if (pass >= detect_peak_pass) begin
+
+        // Send the far crossing only in the passes that confirm it, once the first restart holds
+        if (late_on && model_candidates > 0) begin
+          if (restart_events == 1 && !origin_pending && pass >= late_pass - detect_confirm &&
+              pass <= late_pass && position == (detect_position + detect_jump) % detect_p) begin
+            sum = late_level;
+          end
+        end else if (pass >= detect_peak_pass) begin
           peak = (detect_position + detect_wobble[(pass > 63) ? 63 : pass] +
                   ((model_candidates > 0) ? detect_jump : 0) + detect_p) % detect_p;
           if (position == peak || (detect_tie != 0 && position == (peak + detect_tie) % detect_p)) begin
@@ -1480,6 +1508,10 @@ module tb_acq_mf;
     model_retakes = 0;
     model_near_limit = 0;
     model_first_energy = -1;
+    model_late_seen = 1'b0;
+    model_late_gap = 0;
+    model_late_far = 1'b0;
+    late_on = 1'b0;
     testing_errors = 0;
     detect_events = 0;
     detect_cycle = 0;
@@ -1535,7 +1567,11 @@ module tb_acq_mf;
     AimNone,
     AimReplace,
     AimRetake,
-    AimWeak
+    AimWeak,
+    AimDetectCycle,
+    AimBeforeDetect,
+    AimStopRequest,
+    AimStartRequest
   } aim_e;
 
   // Swing of even and odd symbols for a ratio of lags 1, 2 and 4 at N = 5, found by bisection
@@ -1641,6 +1677,54 @@ module tb_acq_mf;
     end
   endtask
 
+  // Choose the peak position, the restarted pass and the return lag that bring the confirmation
+  // of a far crossing to the given cycle from acq_detect. P must be a multiple of 3, so that the
+  // pass of the first candidate drops out of the cycle count.
+  task automatic place_late_crossing(int offset);
+    int reach_passes;
+    int choice_position[$];
+    int choice_pass[$];
+    int choice_lag[$];
+    longint ahead;
+    longint to_last;
+    longint to_end;
+    int lag;
+    int pick;
+    check(detect_p % 3 == 0, "bench: the late crossing needs P divisible by 3");
+    reach_passes = (detect_p >= 256) ? 1 : 2;
+    ahead = longint'($signed(open_index - acq_mf_index));
+
+    // Collect every position and restarted pass whose lag lies in the range of the other tests
+    for (int position = 4; position < detect_p; position++) begin
+      for (int pass = detect_confirm + 3; pass <= 24; pass++) begin
+        to_last = ahead + position - 4 + (detect_symbols + 1) * detect_p;
+        to_end = ahead + (1 + reach_passes + pass) * detect_p - 1;
+        lag = int'(to_last / 3 - to_end / 3) + event_latency(int'(to_last % 3)) -
+            CandidateLatency + offset;
+        if (lag >= 4 && lag <= 29) begin
+          choice_position.push_back(position);
+          choice_pass.push_back(pass);
+          choice_lag.push_back(lag);
+        end
+      end
+    end
+    if (choice_position.size() == 0) begin
+      check(1'b0, "bench: no position places the far crossing");
+      return;
+    end
+
+    // Take one at random, with a far sum well above any threshold of the attempt
+    pick = $urandom_range(choice_position.size() - 1);
+    detect_position = choice_position[pick];
+    late_pass = choice_pass[pick];
+    sum_lag = choice_lag[pick];
+    late_level = int'((longint'(8000) * thr_table[detect_leak][2] * detect_thr) >>> 18);
+    late_on = 1'b1;
+    $display(
+        "mf:   peak at %0d, far crossing at %0d confirmed in restarted pass %0d, sums after %0d cycles, %0d cycles from acq_detect",
+        detect_position, (detect_position + detect_jump) % detect_p, late_pass, sum_lag, offset);
+  endtask
+
   // Detection from synthetic search sums, then the carrier events
   task automatic run_detection(int length, bit s16, int position, bit periodic,
                                int limit_permille = 0, bit tag_first = 1'b0, int energy_aim = -1,
@@ -1649,8 +1733,11 @@ module tb_acq_mf;
     int scale;
     int estimate;
     bit exact;
+    bit late;
     bit reached;
+    longint target;
     exact = limit_permille != 0 || energy_aim >= 0;
+    late = aim == AimDetectCycle || aim == AimBeforeDetect;
     set_config(length, s16, rand_range(0, 15), 0);
     if (exact) force_design_chips(length);
     detect_p = 2 * (s16 ? 16 : 4) * length;
@@ -1658,7 +1745,7 @@ module tb_acq_mf;
     detect_k = (detect_leak == 0) ? 1 : detect_leak;
     detect_confirm = (aim == AimNone) ? rand_range(0, 2) : rand_range(0, 1);
     detect_symbols_field = (symbols_field >= 0) ? symbols_field : exact ? 2 :
-        (aim == AimReplace || aim == AimRetake) ? 15 : rand_range(0, 6);
+        (aim == AimReplace || aim == AimRetake) ? 15 : late ? rand_range(8, 15) : rand_range(0, 6);
     detect_symbols = (detect_symbols_field == 0) ? 1 : detect_symbols_field;
     detect_thr = (aim == AimWeak) ? 128 : (exact || aim == AimRetake) ? rand_range(1024, 4095) :
         $urandom_range(1) ? rand_range(128, 1024) : rand_range(1024, 4095);
@@ -1666,7 +1753,7 @@ module tb_acq_mf;
     detect_nco = int'($urandom_range(24'hFFFFFF));
     detect_peak_pass = (aim == AimNone) ? rand_range(1, 3) : 1;
     detect_position = position;
-    detect_jump = (aim == AimReplace) ? detect_p / 2 : 0;
+    detect_jump = (aim == AimReplace || late) ? detect_p / 2 : 0;
     detect_tie = ($urandom_range(1) && !exact && aim == AimNone) ? rand_range(1, detect_p - 1) : 0;
     for (int number = 0; number < 2; number++) begin
       detect_tag_pass[number] = 0;
@@ -1704,7 +1791,7 @@ module tb_acq_mf;
     detect_cluster = rand_range(0, detect_p - 1);
     detect_cluster_level = 1050 + rand_range(0, 1050 * scale);
     estimate = int'((longint'(1100) * thr_table[detect_leak][6] * detect_thr) >>> 18);
-    detect_step = (aim == AimReplace || aim == AimRetake) ? estimate / 2 + 1 :
+    detect_step = (aim == AimReplace || aim == AimRetake || late) ? estimate / 2 + 1 :
         (aim == AimWeak) ? estimate / 6 + 1 : estimate / rand_range(2, 6) + 1;
     $display(
         "mf:   detection L=%0d S=%0d k=%0d confirm %0d N=%0d THR %0d, peak at %0d from pass %0d, step %0d, tie %0d, jump %0d, cluster %0d at %0d, %0s samples",
@@ -1740,7 +1827,35 @@ module tb_acq_mf;
     end else begin
       stim = StimRandom;
     end
+    if (late) place_late_crossing((aim == AimDetectCycle) ? 0 : -1);
     wait_cycles = (detect_peak_pass + 24 + detect_symbols + 4) * (detect_p / 3 + 1) + 400;
+
+    // End the attempt on its first confirmed crossing, clear_lead cycles before its candidate
+    if (aim == AimStopRequest || aim == AimStartRequest) begin
+      for (int i = 0; i < wait_cycles && !request_valid; i++) step();
+      if (!request_valid) begin
+        check(1'b0, "bench: no confirmed crossing to end the attempt on");
+        end_detection();
+        return;
+      end
+      target = request_cycle - clear_lead;
+      while (cycle < target - 1) step();
+      $display("mf:   %0s %0d cycles before the candidate of the crossing at %0d",
+               (aim == AimStopRequest) ? "seq_stop" : "seq_start", clear_lead, request_position);
+      request_valid = 1'b0;
+      if (aim == AimStopRequest) begin
+        end_detection();
+        check(!acq_srch_restart && !acq_testing, "acq_srch_restart or acq_testing after seq_stop");
+        run_cycles(40);
+        return;
+      end
+
+      // Start the next attempt over the crossing with the same settings
+      clear_detection();
+      detect_next = 1'b1;
+      start_attempt(rand_range(0, 20));
+      detect_next = 1'b0;
+    end
     finish_detection(wait_cycles);
 
     // Check that the stimulus gave what the test is for
@@ -1764,6 +1879,12 @@ module tb_acq_mf;
       AimReplace: reached = model_replacements >= 1;
       AimRetake: reached = model_near >= 1 && model_retakes >= 1;
       AimWeak: reached = model_weak >= 1 && detector_state == DetDone;
+      AimDetectCycle:
+      reached = model_late_seen && model_late_gap == 0 && model_late_far &&
+          model_replacements == 0 && detector_state == DetDone;
+      AimBeforeDetect:
+      reached = model_late_seen && model_late_gap == -1 && model_late_far &&
+          model_replacements == 1;
       default: reached = 1'b1;
     endcase
     check(reached, $sformatf("bench: the detection did not reach its aim %0s", aim.name()));
@@ -1951,6 +2072,8 @@ module tb_acq_mf;
     near_tag_on = 1'b0;
     near_tag_armed = 1'b0;
     tag_at_start = 1'b0;
+    late_on = 1'b0;
+    clear_lead = 0;
     segment_count = 0;
     noise_level = 0;
     sums_mode = SumsSynthetic;
@@ -2128,6 +2251,26 @@ module tb_acq_mf;
     run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511), 1'b0, 0, 1'b0, -1, -1, AimRetake);
     run_detection(rand_range(16, 127), 1'b0, rand_range(0, 127), 1'b0, 0, 1'b0, -1, -1, AimWeak);
     run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511), 1'b0, 0, 1'b0, -1, 1, AimWeak);
+    test_end();
+
+    // Far crossings confirmed in the cycle of acq_detect and in the cycle before it
+    test_begin($sformatf("unit_mf_detect_cycle_s%0d", seed));
+    run_detection(3 * rand_range(6, 42), 1'b0, 0, 1'b1, 0, 1'b0, -1, -1, AimDetectCycle);
+    run_detection(3 * rand_range(6, 10), 1'b1, 0, 1'b1, 0, 1'b0, -1, -1, AimDetectCycle);
+    run_detection(3 * rand_range(6, 42), 1'b0, 0, 1'b1, 0, 1'b0, -1, -1, AimBeforeDetect);
+    run_detection(3 * rand_range(6, 10), 1'b1, 0, 1'b1, 0, 1'b0, -1, -1, AimBeforeDetect);
+    test_end();
+
+    // Attempts ended by seq_stop or seq_start between a confirmed crossing and its candidate
+    test_begin($sformatf("unit_mf_stale_restart_s%0d", seed));
+    for (int lead = 0; lead < 4; lead++) begin
+      clear_lead = lead;
+      run_detection(rand_range(16, 127), 1'b0, rand_range(0, 127), 1'b1, 0, 1'b0, -1, -1,
+                    AimStopRequest);
+      clear_lead = 3 - lead;
+      run_detection(rand_range(16, 32), 1'b1, rand_range(0, 511), 1'b1, 0, 1'b0, -1, -1,
+                    AimStartRequest);
+    end
     test_end();
 
     // Report the cycles right after seq_start and seq_stop
