@@ -29,8 +29,8 @@ Trnava-UWB is the receive baseband of an impulse-radio UWB ranging chip, one ins
 These work in this release and are tested at the top level against the bit-exact C reference model:
 
 - Front end: per-sample DC removal, digital gain with clip counting, AGC with hold-off, settling delay, gain-step tags and freeze and a window of at least one symbol, NCO with three pipelined CORDIC derotators, second-order carrier tracking loop with gains stepped from wide to narrow and a frequency limit, sample-clock drift slips and the drift fraction at every pass start, NCO phase capture at the exact middle STS pulse, following the drift slips from the request on.
-- Acquisition: 127-tap ternary matched filter at three samples per cycle for S = 4 and 16, a (1, 2, 1) pulse filter before the search magnitude, leaky noncoherent search sums with a threshold per pass from a clipped noise floor and a table of the noise-only distribution at that pass, a restart of the pass statistics after an AGC up step, two-pass confirmation, carrier estimate from symbol products of the pulse-filtered output at lags 1, 2, 4 and 8, a preamble test of every detection candidate on the same products, which drops a candidate on the STS, the payload or the decaying sums after a signal has stopped, and a restart of the search with fresh sums after a dropped candidate.
-- Preamble accumulator: eight single-port RAM banks with SEC-DED, a 12-cycle read-modify-write pipeline at three taps per cycle, search and coherent ping-pong modes, commit or discard per pass, pending gain scale and pending slip, level measurement after a gain step or a level drop (a faint pass neither adds to nor ends the run of passes in band), symbol metric on a peak window around the acquisition peak, SFD detection with erasures, SFD timeout, a false-SFD test on the sum of the two passes after the SFD, rescale pass, drift sums for the timestamp, a search restart at an origin that the acquisition unit gives, and a preamble check that ends an attempt whose first coherent passes after the reference show no preamble symbol.
+- Acquisition: 127-tap ternary matched filter at three samples per cycle for S = 4 and 16, a (1, 2, 1) pulse filter before the search magnitude, leaky noncoherent search sums with a threshold per pass from a clipped noise floor and a table of the noise-only distribution at that pass, a restart of the pass statistics after an AGC up step, two-pass confirmation, a restart of the search with fresh sums at every detection candidate while the candidate is tested, replacement of the candidate under test by a confirmed crossing more than 16 positions away, carrier estimate from symbol products of the pulse-filtered output at lags 1, 2, 4 and 8, and a preamble test of every strong candidate (largest sum at least four times the floor) on the same products, joined by the quarter products for up to four carrier symbols, which drops a candidate on the STS or the payload of a frame. A weak candidate passes untested.
+- Preamble accumulator: eight single-port RAM banks with SEC-DED, a 12-cycle read-modify-write pipeline at three taps per cycle, search and coherent ping-pong modes, commit or discard per pass, pending gain scale and pending slip, level measurement after a gain step or a level drop (a faint pass neither adds to nor ends the run of passes in band), symbol metric on a peak window around the acquisition peak, SFD detection with erasures, SFD timeout, a false-SFD test on the sum of the two passes after the SFD, rescale pass, drift sums for the timestamp, a search restart at an origin that the acquisition unit gives, and a preamble check after a strong detection that ends an attempt whose first coherent passes after the reference show no preamble symbol, or that has not committed as many passes as the SFD has symbols by pass 2 * N_sfd - 1.
 - Sequence unit: iterative AES-128 in counter mode under the key and counter of each attempt, with the shadow set and its fresh flag behind `STS_COMMIT`, the 256-tap STS window with 48 sign-weighted complex accumulations per cycle, drift slips at sample level, a carrier tracking error per 128-pulse block, and the STS CIR window at 0x1000.
 - First path: a tap magnitude from an octant fold and four exact vectoring steps, within 0.2% of the amplitude at any carrier phase, noise estimate, leading-edge search, parabolic interpolation to 1/64 sample (exactly invariant to integer scaling of the CIR), preamble timestamp with antenna delay and the fractional drift correction, preamble quality test (`TRN_ERR_PRE_QUALITY` below `FP_QUALITY`).
 - STS first path and cross-check: the first-path rules on the STS CIR, run by the preamble engine after the preamble CIR, the STS timestamp with its own fractional drift correction, the STS quality error (peak-to-noise, amplitude per pulse against the preamble, stale key and counter), and a path test that accepts an STS timestamp later than `PATH_LIMIT.LIMIT` only when the STS CIR holds a path at the preamble timestamp against reference taps of the same rows (`PATH_LIMIT.MULT`), so that a weak STS first path passes while an early preamble copy is flagged. Report words 10 to 15 carry the STS results and the NCO phase at the middle STS pulse.
@@ -76,22 +76,22 @@ Every figure below was measured on this release with the make target named besid
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 1.5% (3 of 200), against 47.0% for an ideal noncoherent detector on the same frames (3.51 dB loss), because the preamble test drops most candidates at this level | `make measure-acq` |
-| False acquisition, 200 noise-only windows of equal length | at most 1% | 0.0% (0 of 200) | `make measure-acq` |
+| Preamble detection, 200 frames of 32-symbol preambles at 15 dB accumulated SNR | at least 99% | 23.0% (46 of 200), each detection not ended by the preamble check within six coherent passes, against 47.0% for an ideal noncoherent detector on the same frames (1.13 dB loss) | `make measure-acq` |
+| False acquisition, 200 noise-only windows of equal length | at most 1% | 0.5% (1 of 200) | `make measure-acq` |
 | Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm, every frame counted | at most 5 cm | missed as counted: 199 of 200 frames give a timestamp, with 3.58 cm RMS against the truth. Frame 199 (+40 ppm) ends in the STS quality error | `make measure-timing` |
 | Same frames against the floating-point NumPy timing model | within 1 cm RMS | 2.13 cm over the 199 frames. One frame differs by more than a quarter sample (8.85 cm, a carrier residual that turns the CIR over the committed passes, 9% of the squared difference) | `make measure-timing` |
-| Sequence integrity at the timing operating point, 1,024-pulse STS: wrong key, counter off by one, early copy 3 m ahead | at least 99% flagged | 100% (199 by the STS checks, 1 by an SFD timeout), 100% (198 by the STS checks, 2 by earlier errors), 99.5% (196 by the STS checks, 167 of them path mismatches, 3 by SFD timeouts) | `make measure-sts` (`_cir20` sets) |
-| Same with a 4,096-pulse STS | at least 99% flagged | 100% (200 and 0), 100% (200 and 0), 99.5% (198 and 1) | `make measure-sts` (`_4096_cir20` sets) |
+| Sequence integrity at the timing operating point, 1,024-pulse STS: wrong key, counter off by one, early copy 3 m ahead | at least 99% flagged | 100% (198 by the STS checks, 2 by SFD timeouts), 100% (199 by the STS checks, 1 by an SFD timeout), 99.5% (196 by the STS checks, 167 of them path mismatches, 3 by SFD timeouts) | `make measure-sts` (`_cir20` sets) |
+| Same with a 4,096-pulse STS | at least 99% flagged | 100% (200 and 0), 100% (200 and 0), 99.5% (197 and 2) | `make measure-sts` (`_4096_cir20` sets) |
 | Clean frames at the timing operating point, 1,024-pulse and 4,096-pulse STS | at most 1% flagged | 0.5% (1 path mismatch) and 0.5% (1 STS quality error) | `make measure-sts` (`measure_sts_clean_cir20`, `measure_sts_clean_4096_cir20`) |
-| Further rows at 20 dB spread over all 32 preamble symbols with `SFD_CFG` 0x1028 (2.5 dB weaker per symbol): wrong key, early copy, wrong key with 4,096 pulses | at least 99% flagged | 100% (158 by the STS checks, 42 by preamble errors), 100% (149 and 51), 100% (140 and 60) | `make measure-sts` |
-| Same, clean frames, and clean frames with a 4,096-pulse STS at 36 to 40 ppm | at most 1% flagged | 26.5% (3 by the STS checks, 50 by preamble errors) and 41.0% (2 and 80) | `make measure-sts` |
+| Further rows at 20 dB spread over all 32 preamble symbols with `SFD_CFG` 0x1028 (2.5 dB weaker per symbol): wrong key, early copy, wrong key with 4,096 pulses | at least 99% flagged | 100% (157 by the STS checks, 43 by preamble errors), 100% (147 and 53), 100% (141 and 59) | `make measure-sts` |
+| Same, clean frames, and clean frames with a 4,096-pulse STS at 36 to 40 ppm | at most 1% flagged | 26.5% (3 by the STS checks, 50 by preamble errors) and 40.0% (2 and 78) | `make measure-sts` |
 | Early-copy lead sweep at the timing operating point, 50 frames per lead (no target) | | flagged 38% at 0.6 m (the reset `PATH_LIMIT` of two samples), 98% at 0.9 m, 100% at 1.2 m and 1.5 m | `make measure-sts` (`sweep_sts_early_copy_lead`) |
 | Early copies at a high signal level, 16 samples and 3 m ahead, one path and multipath, STS pulse-to-noise amplitude 5 and 20, 50 frames per point (no target) | | clean frames 0 of 200 flagged. Copies flagged 44 to 50 of 50 per point (12 of 100 16-sample copies on one path and 1 of 100 3 m copies in multipath pass, see the known issues) | `make sweep-sts` |
 | Carrier estimate at 36 to 40 ppm of either sign, 200 frames at the timing operating point, residual inside the loop's plus or minus 20 kHz pull-in range | at most 1% outside | 2.0% (4 of 200), 8.3 kHz RMS estimate error, largest 22.3 kHz, all 4 received | `make measure-cfo` |
 | STS timestamp with the drift correction, 4,096-pulse STS at -40, -25, +25 and +40 ppm | within 3 cm of the truth | -0.44, +0.78, +0.16 and -1.44 cm | `make test` (case `sts_drift_timestamp`) |
 | First-path tap phase of two chains on one signal, detected 5 to 9 symbols apart, corrected by the NCO phase of report word 14 (review R6) | the channel phase difference within 2 degrees | within 0.07 to 0.56 degrees with the AGC off and 0.03 to 0.20 degrees with it on (up to 167 degrees off uncorrected) | `make test` (`make -f dv/tb/Makefile dual`, cases `dual_phase`, `dual_phase_agc`) |
 | Timestamp moves by exactly 64 per sample of delay, noise-free frames with carrier offset and the AGC on but not stepping | every frame | 170 of 170 delayed frames, with 0 gain steps in report word 1 of all 204 attempts | `make test` (case `one_sample_200`) |
-| Re-arm after every error path, and acquisition of the next frame | every error path re-arms acquisition within 64 cycles and acquires the next frame | Re-arm 14 to 19 cycles after word 0 of the error report is valid on the stream, and 17 cycles after room appears when the host holds `m_axis_tready` low. A re-arm is proved to follow within 26 cycles of the outcome on every input sequence. The next frame (24-symbol preamble, L = 31) after a false SFD whose STS is still on the air is missed in 11 of 40 draws when it starts 1,500 samples after the last STS pulse, 2 of 40 at 8,000 samples and 0 of 40 at 14,000 samples, and at 1,500 samples in 5 of 40 with `SFD_CFG.TIMEOUT` 24 and 9 of 40 with `ACQ_CFG.MAG_SHIFT` 5. The cases after a false SFD, an SFD timeout, an STS quality error with a payload and an arm inside another frame's STS each receive the next frame | `make test` (cases `rearm_errors`, `rearm_quality`, `hold_readout`, `rearm_timing`, `rearm_fifo_room`, `bp_payload_queue`, `pld_error_rearm`, `rearm_key_commit`, `false_sfd_next_frame`, `sfd_timeout_next_frame`, `sts_error_payload_next_frame`, `arm_in_sts_next_frame`), `make measure-recovery`, `make formal` |
+| Re-arm after every error path, and acquisition of the next frame | every error path re-arms acquisition within 64 cycles and acquires the next frame | Re-arm 14 to 19 cycles after word 0 of the error report is valid on the stream, and 17 cycles after room appears when the host holds `m_axis_tready` low. A re-arm is proved to follow within 26 cycles of the outcome on every input sequence. The next frame (24-symbol preamble, L = 31) after a false SFD whose STS is still on the air is missed in 0 of 40 draws when it starts 1,500 samples after the last STS pulse, 0 of 40 at 8,000 samples and 1 of 40 at 14,000 samples, and at 1,500 samples in 0 of 40 with `SFD_CFG.TIMEOUT` 24, 0 of 40 with `ACQ_CFG.MAG_SHIFT` 5, 2, 1, 1 and 4 of 40 with `ACQ_CFG.CFO_SYMBOLS` 1, 2, 4 and 15, and 7 of 40 at a pulse peak of 2.5 ADC steps in place of 12. The cases after a false SFD, an SFD timeout, an STS quality error with a payload and an arm inside another frame's STS each receive the next frame, and so do three draws that the previous release missed, with the reset setting and with one carrier symbol | `make test` (cases `rearm_errors`, `rearm_quality`, `hold_readout`, `rearm_timing`, `rearm_fifo_room`, `bp_payload_queue`, `pld_error_rearm`, `rearm_key_commit`, `false_sfd_next_frame`, `sfd_timeout_next_frame`, `sts_error_payload_next_frame`, `arm_in_sts_next_frame`, `false_sfd_next_frame_draws`, `false_sfd_next_frame_cfo1`, `sts_key_sfd_timeout`, `acq_timeout_in_test`, `acq_timeout_test_fails`), `make measure-recovery`, `make formal` |
 | Abort to idle, every state | within 16 cycles | 2 to 4 cycles in simulation, and 2 cycles proved for every input sequence | `make test` (cases `abort_states`, `abort_edges`, `abort_payload`, `fifo_wait_abort`, `sts_abort_window`, `hold_readout`), `make formal` |
 | Reports equal to the C reference model, bit for bit, with the preamble CIR, the STS CIR and the payload words | every attempt | every scored attempt of the `ci` set and of the measurements | `make test` |
 | Payload of 127 octets at 16 pulses per bit after a 4,096-pulse STS, four-path channels, 36 to 40 ppm of either sign with drift (review R7) | at least 99% received | 20 of 20, every report equal to the model | `make measure-pld` |
@@ -118,30 +118,32 @@ Each property is also written as concurrent SVA in the bound checkers and runs i
 
 ## Synthesis, layout and gate level
 
-Each unit was synthesized alone on this release with `make synth SYN_TOP=unit`, which reads the whole synthesis list and keeps the unit, and timed at the slow corner against `syn/trn_rx.sdc` before placement.
+Each unit was synthesized alone with `make synth SYN_TOP=unit` (`trn_acq`, `trn_pac`, `trn_sts` and `trn_seq` on this release, the others on the previous one, whose RTL they share), which reads the whole synthesis list and keeps the unit, and timed at the slow corner against `syn/trn_rx.sdc` before placement.
 
 | Unit | Cells | Worst setup slack | Worst hold slack before layout |
 | --- | --- | --- | --- |
 | `trn_fe` | 53,219 | +299.9 ps | -7.7 ps |
-| `trn_acq` | 167,119 | +768.1 ps | -7.7 ps |
-| `trn_pac` | 96,722 | +1,084.9 ps | -7.7 ps |
-| `trn_sts` | 162,711 | +1,112.3 ps | -7.7 ps |
+| `trn_acq` | 168,383 | +690.5 ps | -7.7 ps |
+| `trn_pac` | 96,303 | +942.7 ps | -7.7 ps |
+| `trn_sts` | 155,154 | +1,302.4 ps | -7.7 ps |
 | `trn_fpt` | 65,167 | +1,322.0 ps | +9.5 ps |
 | `trn_pld` | 45,290 | +1,112.2 ps | -7.7 ps |
-| `trn_seq` | 33,978 | +1,607.1 ps | +4.7 ps |
+| `trn_seq` | 33,584 | +1,592.9 ps | +5.1 ps |
 
 Before placement the clock is ideal, and the port delays count from the clock pin of one of the unit's own flops, as in the layout. The negative hold slack lies on the paths from input ports straight into flops, where an input may change 32 ps after the clock while the flop holds it for its slow-corner hold time and 25 ps of uncertainty. The layout's hold repair adds that delay. The worst setup paths of `trn_fe` and `trn_acq` run from input ports, whose maximum delay is 673 ps after the reference flop's clock, into the drift accumulator and the threshold gain.
 
 `make synth` of the whole block was not run on this release. Its last run, on the RTL before the carrier, first-path and false-SFD changes and under the earlier constraints (a port minimum input delay of 550 ps and a hold uncertainty of 50 ps), gave 581,717 cells and 85,831 um^2 and a worst setup slack of +995.4 ps. Its timing does not check the release of the reset, because the reset net is not buffered before placement. Each unit's layout checks it instead, where `rst_n` is an input timed by the recovery and removal checks of every reset flop.
 
-The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one config and SDC, because the block is far past 40,000 cells, and `scripts/pnr_check.py` reads each run. On this release `trn_pld` was laid out whole twice with `make pnr UNITS=trn_pld CORES=4`, the second time with the hold repair margin raised from 10 ps to 30 ps:
+The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one config and SDC, because the block is far past 40,000 cells, and `scripts/pnr_check.py` reads each run. On this release `trn_fe` and `trn_fpt` were laid out with `make pnr UNITS=<unit> CORES=4`, one at a time, on RTL that this release does not change. `trn_pld` was laid out twice on the previous release with the same RTL and constraints, the second time with the hold repair margin raised from 10 ps to 30 ps:
 
 | Unit | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted nets |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `trn_fe` | 63,431 | 7,740 um^2 | +92.6 ps | +40.8 ps | +980.4 ps | +20.5 ps | 0 | 0 |
+| `trn_fpt` | 70,206 | 8,843 um^2 | +525.1 ps | +56.2 ps | +1,626.1 ps | +22.5 ps | 0 | 0 |
 | `trn_pld`, margin 10 ps | 47,945 | 6,345 um^2 | +955.8 ps | +22.6 ps | +1,681.9 ps | -11.9 ps | 0 | 0 |
 | `trn_pld`, margin 30 ps | 51,301 | 6,589 um^2 | +938.7 ps | +60.5 ps | +1,672.3 ps | -4.0 ps | 0 | 0 |
 
-Both runs route every net with no router DRC violation, and no port path fails at either corner. Both miss hold at the fast corner on the pins of the survivor register file macro, whose hold time is 50 ps: 76 endpoints (write data, write and read address) down to -11.9 ps in the first run, and 2 read address bits at -4.0 ps in the second, so both fail their check. The hold repair works on the parasitics estimated after global routing, and on these macro pins the extracted parasitics of the detailed routes come out more than 30 ps worse. The second run inserted 3,947 hold buffers after clock tree synthesis and 371 after global routing. Detail routing took 67 and 39 minutes and 15.0 and 15.3 GB.
+`trn_fe` and `trn_fpt` route every net with no router DRC violation and meet setup and hold at both corners, so both pass their check. Detail routing peaked at about 16 and 19 GB. The two `trn_pld` runs route every net with no router DRC violation, and no port path fails at either corner. Both miss hold at the fast corner on the pins of the survivor register file macro, whose hold time is 50 ps: 76 endpoints (write data, write and read address) down to -11.9 ps in the first run, and 2 read address bits at -4.0 ps in the second, so both fail their check. The hold repair works on the parasitics estimated after global routing, and on these macro pins the extracted parasitics of the detailed routes come out more than 30 ps worse. The second run inserted 3,947 hold buffers after clock tree synthesis and 371 after global routing. Detail routing took 67 and 39 minutes and 15.0 and 15.3 GB.
 
 `trn_seq` was laid out on the previous release, with the same RTL and under the earlier port constraints (figures from its own tree after clock tree synthesis, not from a reference flop): 45,587 cells, every net routed, 0 DRC, WC +1,041.2 ps setup and +57.9 ps hold, BC +1,576.0 ps setup and -32.1 ps hold on the output port `seq_sts_win_req`. It has not been laid out under the present constraints. The other units have no routed result.
 
@@ -151,19 +153,19 @@ Both runs route every net with no router DRC violation, and no port path fails a
 
 Each line is a missed target, a failing test that stays in the suite, a feature not built yet, or a weakness found by reasoning or a probe. The failing tests are listed in `dv/known_failures.txt`, so they run and report but do not fail `make test`.
 
-- Acquisition misses its detection target: 1.5% at 15 dB accumulated SNR (`make measure-acq`), against 47.0% for an ideal noncoherent detector that sums all 32 symbols of the same frames with the pulse known, at the same 1% false-alarm rate. The search detected 23.5% of these frames before the preamble test, which at 0 dB per symbol drops most candidates and whose preamble check ends most of the rest. At 0 dB per symbol no noncoherent detector can reach 99% (see the detector calculation in `doc/verification.rst`). None of the detected frames is received at this SNR.
+- Acquisition misses its detection target: 23.0% (46 of 200) at 15 dB accumulated SNR (`make measure-acq`), against 47.0% for an ideal noncoherent detector that sums all 32 symbols of the same frames with the pulse known, at the same 1% false-alarm rate. That is one frame fewer than the 47 of 200 that the search detected before the preamble test existed. Weak candidates now pass untested, so 1 of 200 noise-only windows gives a false acquisition, where the previous release gave none. At 0 dB per symbol no noncoherent detector can reach 99% (see the detector calculation in `doc/verification.rst`). None of the detected frames is received at this SNR.
 - First-path accuracy misses its targets as counted (`make measure-timing`): 199 of 200 frames give a timestamp (frame 199 at +40 ppm ends in the STS quality error), with 3.58 cm RMS against the truth, and the RMS difference from the floating-point model is 2.13 cm against 1 cm. One frame differs by more than a quarter sample, through a carrier residual that turns its CIR by 55 degrees over the committed passes. The fixed-point rules on the block's own CIR differ from the floating-point rules by 0.13 cm, so the rest of the difference lies in the CIR that the block accumulates (quantization, AGC, drift correction) and is not split further (`doc/verification.rst`). This is the second attempt at these figures.
 - Sequence integrity meets its targets at the timing operating point, but not in the further rows at 20 dB spread over all 32 preamble symbols: 26.5% of clean frames and 41.0% of clean frames with a 4,096-pulse STS at 36 to 40 ppm are flagged there, almost all by SFD timeouts and preamble quality errors at 2.5 dB less per symbol (`make measure-sts`).
 - The path test lets through early copies at a high signal level: with an STS peak-to-noise ratio above about 90, 12 of 100 copies 16 samples ahead on one path and 1 of 100 3 m copies in multipath passed (`make sweep-sts`). The cross terms of the pulses with the channel are real multiples of the channel tap and exceed three times their mean far more often than the complex noise that `PATH_MULT` was set from, and a path tap pair that straddles two rows of different level is judged against their joint mean. A copy that leads by the reset `PATH_LIMIT` of two samples (0.6 m) or less is not flagged (38% at 0.6 m in `sweep_sts_early_copy_lead`).
 - 4 of 200 carrier estimates at 36 to 40 ppm leave a residual outside the plus or minus 20 kHz pull-in range (2.0%, `make measure-cfo`), all still received. The pull-in range is 2.8 times the 7.2 kHz RMS estimate error at 8 dB per symbol, short of three times. It is limited by the accumulator sending no tracking event for a pass that is neither a clear +1 nor a clear -1, which the front-end specification states. This is the second attempt at the pull-in range.
 - The reset `CORR` of 0.5625 trades an SFD miss rate of about 0.1% at the timing operating point against an early declaration when gain steps erase three SFD symbols (a modelled 6.2% of such frames lose the SFD). A one-symbol reference that the following passes reject is not replaced, so a first coherent pass far off in phase holds back the commits.
-- `make pnr`: the `trn_pld` layout routes every net with no DRC violation and meets every port path, but misses hold at the fast corner by 4.0 ps on two read address pins of the survivor register file macro, after two attempts (-11.9 ps on 76 macro pins with a hold repair margin of 10 ps, -4.0 ps on 2 with 30 ps). The repair works on the parasitics estimated after global routing, which on these macro pins come out more than 30 ps better than the extracted parasitics of the detailed routes. `trn_seq` was laid out only under the earlier port constraints, where it missed fast-corner hold by 32.1 ps at an output port, and has not been laid out under the present ones. No other unit has a routed result, so release 1.0 is not declared.
+- `make pnr`: `trn_fe` and `trn_fpt` route clean at both corners. The `trn_pld` layout of the previous release routes every net with no DRC violation and meets every port path, but misses hold at the fast corner by 4.0 ps on two read address pins of the survivor register file macro, after two attempts (-11.9 ps on 76 macro pins with a hold repair margin of 10 ps, -4.0 ps on 2 with 30 ps). The repair works on the parasitics estimated after global routing, which on these macro pins come out more than 30 ps better than the extracted parasitics of the detailed routes. SEQ_LAYOUT_LINE `trn_acq`, `trn_pac` and `trn_sts` have no routed result, so release 1.0 is not declared.
 - `make synth` of the whole block and `make gate` were not run on this release. The hold path from the Viterbi decision flops into the survivor register file, -2.3 ps in the last whole-block run, is met in the `trn_pld` layout, where the register file misses hold only on two read address pins (above).
 - `make gate` simulated each unit's netlist among the RTL of the others, not the whole netlist, which passed 7 GB in Icarus.
 - Every unit's ports are timed from the clock at one of the unit's own flops (`-reference_pin` in `syn/trn_rx.sdc`), which assumes that the tree above the units gives every unit's flops the clock at one time within the 25 ps hold uncertainty. No layout of the whole block has checked that assumption.
-- The recovery target is missed after a frame that fails while its STS is still on the air (`make measure-recovery`). The next frame is missed in 11 of 40 draws when it starts 1,500 samples after the last STS pulse, 2 of 40 at 8,000 samples and 0 of 40 at 14,000 samples. With `P` = 248 the STS gives a detection candidate about every 14 symbols, and about 4% of them pass the preamble test, because the peak output holds large STS values only on every other symbol and the even lags rest on few terms. A candidate that passes and then commits one coherent pass by chance is no longer ended by the preamble check, and the check cannot wait for more commits without ending detections made late in a preamble at the empty symbols of the SFD. Most misses at 1,500 samples are such a candidate near the end of the STS or a next frame acquired so late in its 24-symbol preamble that its STS quality or preamble quality error follows. This is the second attempt at this figure.
-- The case `sts_detect_preamble_check` fails and stays in the suite: with one carrier symbol (`ACQ_CFG.CFO_SYMBOLS` 1) every candidate passes the preamble test, and an attempt on the STS that commits in its first coherent passes runs through the next frame's preamble.
-- The preamble test drops weak preambles: a Gaussian model of the peak output gives 54% of candidates passing at 0 dB per symbol at the filter peak and 89% at 2.6 dB, against 99.5% at 5 dB. A dropped candidate costs about `N + 2` symbols of search.
+- The recovery target is still missed in some draws after a frame that fails while its STS is still on the air (`make measure-recovery`). With the reset settings the next frame is missed in 0 of 40 draws at 1,500 samples after the last STS pulse and at 8,000 samples, but in 1 of 40 at 14,000 samples, where the previous release missed none of the same draws: a weak candidate on the decaying sums just after the STS passes untested, gets no preamble check and holds the attempt for 45 passes until the SFD timeout. At 1,500 samples it is missed in 2, 1, 1 and 4 of 40 draws with `ACQ_CFG.CFO_SYMBOLS` 1, 2, 4 and 15 (17, 15, 4 and 7 on the previous release), where a strong STS candidate now and then passes the shorter test or a 17-symbol carrier estimate leaves few preamble symbols, and in 7 of 40 at a pulse peak of 2.5 ADC steps (10 before), where the STS gives weak candidates (design review C3). This is the third attempt at this figure.
+- The case `sts_detect_preamble_check` fails and stays in the suite. The next frame is now received, but with one carrier symbol the first attempt on the STS passes the quarter test, and the preamble check ends it at pass 15 by its second rule with 2 commits, not within three passes and one commit as the case requires.
+- Weak candidates (largest sum below four times the floor) pass untested and get no preamble check, because at that level no test over a few symbols tells a preamble from the STS. On the STS with S = 4 a little above the noise, or on the decaying sums after a signal, such a candidate holds the attempt until `SFD_CFG.TIMEOUT` (design review C3). A weak noise candidate also keeps a preamble whose peak lies within 16 positions of it from replacing it, and its CIR is then centred away from the path (design review C7).
 - Mutant M010 (the attempt-start clear of the first-path engine's slip register) survives its test and has no decided proof on the present engine: its output miter ran over 90 minutes in ABC and k-induction ran over 25 minutes, both undecided. It is listed in `dv/mutants/known_failures.txt`.
 - CIR RAM set ownership inside the accumulator is proved only for the lanes issued while the CIR is held and for the port readers. The writes still in flight when a hold starts, the set that coherent passes write and the switch of the port set are checked in simulation only. The one-report-per-attempt property is composed of three proofs, not one end-to-end property.
 - `.ci/run` took 34 min on this release (`make test` 18 min two suites at a time, `make mutants` 13 min), against an aim of half an hour.
