@@ -320,7 +320,7 @@ Test plan
    * - ``false_sfd_next_frame_cfo1``
      - ci
      - The same draws with ``ACQ_CFG.CFO_SYMBOLS`` 1, and the next frame's set committed only once per draw, on word 0 of the false SFD report. No attempt may end in the STS quality error, ``STS_STATUS.STALE`` must read clear 6,000 cycles after each segment, and the next frame must be received in every draw. An attempt on the STS that reaches coherent start and ends in the SFD timeout must leave the set fresh, because the next frame otherwise ends in the STS quality error with a stale set
-   * - ``measure_next_frame_1500``, ``measure_next_frame_8000``, ``measure_next_frame_14000``, ``measure_next_frame_1500_sfd24``, ``measure_next_frame_1500_mag5``, ``measure_next_frame_1500_cfo1``, ``measure_next_frame_1500_cfo2``, ``measure_next_frame_1500_cfo4``, ``measure_next_frame_1500_cfo15``
+   * - ``measure_next_frame_1500``, ``measure_next_frame_8000``, ``measure_next_frame_14000``, ``measure_next_frame_1500_sfd24``, ``measure_next_frame_1500_mag5``, ``measure_next_frame_1500_cfo1``, ``measure_next_frame_1500_cfo2``, ``measure_next_frame_1500_cfo4``, ``measure_next_frame_1500_cfo15``, ``measure_next_frame_1500_low``
      - measure-recovery
      - The next frame after a false SFD, 40 draws each (see Next frame after a failed one)
    * - ``reset_traffic``
@@ -541,7 +541,9 @@ The points are defined as follows where the table is too short:
 - The windows are served only outside the running states, and the first-path unit reads from ``pac_done`` on and lowers its request in the cycle after ``seq_stop``. The one cycle in which a served window read can be launched while a first-path read starts is therefore the ``REPORT`` cycle of an attempt that ends during the first-path run. The accumulator then takes the first-path request, and the window request, raised in the next cycle, is served after it.
 - The accumulator sends the AGC freeze for the SFD pass at the latest, so the gain step points cover ``SEARCH``, ``CFO`` and ``ACCUM``, the last before and after the first commit. A read by the payload unit has no point, because the accumulator does not report its uncorrectable-word flag.
 
-In the last run of the ``ci`` set, on the RTL and model with the candidate rules of the acquisition unit (see the acquisition unit specification, Candidates), 113 of its 114 cases passed in 585 s two at a time, and ``sts_detect_preamble_check`` is listed in ``dv/known_failures.txt``. ``make cover-points`` then found 64 of the 65 points hit. ``c_acq_timeout_deferred`` was missed, because no case of the set has a candidate that fails its test after the acquisition timeout fell due. ``c_gain_step_cfo`` needs ``gain_step_cfo_forced``, because no gain step can fall in a ``CFO`` state of one cycle. The points need no run of their own, but they need the testbench built with ``--coverage-user``. Measured with valgrind's callgrind on ``reset_report``, that build executes 11% more instructions than one without the option: 5% for the cover properties that the assertion checkers already held, and 5% for the cover checkers above.
+In the last run of the ``ci`` set, on the RTL and model with the candidate rules of the acquisition unit (see the acquisition unit specification, Candidates) and both rules of the preamble check, 114 of its 115 cases passed in 359 s two at a time (``TRN_TB_JOBS=2``), and ``sts_detect_preamble_check`` is listed in ``dv/known_failures.txt``. ``make cover-points`` then found all 66 points hit, with the cases in the table below. ``c_gain_step_cfo`` needs ``gain_step_cfo_forced``, because no gain step can fall in a ``CFO`` state of one cycle. The points need no run of their own, but they need the testbench built with ``--coverage-user``. Measured with valgrind's callgrind on ``reset_report``, that build executes 11% more instructions than one without the option: 5% for the cover properties that the assertion checkers already held, and 5% for the cover checkers above.
+
+``trn_acq_checker`` holds three more cover points, which are not plan points because no case of the ``ci`` set reaches them: ``c_far_at_detect`` (a far crossing confirmed in the cycle of ``acq_detect``), ``c_replace_at_decide`` (a far crossing that replaces the candidate under test in the cycle in which its preamble test decides) and ``c_clear_drops_request`` (a confirmed crossing whose candidate is dropped by ``seq_start`` or ``seq_stop``). Each needs a crossing placed to the cycle, which only the matched filter testbench does, in ``unit_mf_detect_cycle`` and ``unit_mf_stale_restart`` (see Matched filter). That testbench is built without ``--coverage-user``. A build of it with the option, run on seeds 1 to 3, counted 2 hits of ``c_far_at_detect`` and of ``c_replace_at_decide`` and 2 or 3 of ``c_clear_drops_request`` per seed.
 
 .. list-table::
    :header-rows: 1
@@ -553,19 +555,19 @@ In the last run of the ``ci`` set, on the RTL and model with the candidate rules
    * - ``c_outcome_ok``
      - ``trn_seq_cover``
      - Outcome ``TRN_OK``
-     - ``abort_payload``, ``acq_strong_l31``, ``agc_window_short``, ``arm_ahead_0us`` and 70 more
+     - ``abort_payload``, ``acq_agc_extend_bound``, ``acq_agc_extend_late``, ``acq_agc_own_range_bound`` and 88 more
    * - ``c_outcome_acq_timeout``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_ACQ_TIMEOUT``
-     - ``abort_edges``, ``acq_agc_steps_noise``, ``acq_quiet_noise_l127``, ``acq_quiet_noise_l31`` and 14 more
+     - ``abort_edges``, ``acq_agc_steps_noise``, ``acq_quiet_noise_l127``, ``acq_quiet_noise_l31`` and 16 more
    * - ``c_outcome_sfd_timeout``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_SFD_TIMEOUT``
-     - ``carrier_residual_sweep``, ``err_meet_units``, ``level_drop_late``, ``noise_forced_acq`` and 3 more
+     - ``acq_weak_candidate``, ``carrier_residual_sweep``, ``err_meet_units``, ``false_sfd_next_frame_cfo1`` and 7 more
    * - ``c_outcome_false_sfd``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_FALSE_SFD``
-     - ``err_meet_units``, ``false_sfd``, ``noise_forced_acq``, ``rearm_errors``
+     - ``acq_weak_candidate``, ``err_meet_units``, ``false_sfd``, ``false_sfd_next_frame`` and 4 more
    * - ``c_outcome_ram``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_RAM``
@@ -573,7 +575,7 @@ In the last run of the ``ci`` set, on the RTL and model with the candidate rules
    * - ``c_outcome_sts_quality``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_STS_QUALITY``
-     - ``pld_enable_mismatch``, ``rearm_key_commit``, ``rearm_quality``, ``sts_counter_off_by_one`` and 4 more
+     - ``pld_enable_mismatch``, ``rearm_key_commit``, ``rearm_quality``, ``sts_amp_zero_chips_10`` and 6 more
    * - ``c_outcome_path_mismatch``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_PATH_MISMATCH``
@@ -597,7 +599,7 @@ In the last run of the ``ci`` set, on the RTL and model with the candidate rules
    * - ``c_outcome_pre_quality``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_PRE_QUALITY``
-     - ``err_meet_units``, ``hold_readout``, ``noise_forced_acq``, ``rearm_quality``
+     - ``acq_weak_candidate``, ``err_meet_units``, ``hold_readout``, ``noise_forced_acq`` and 1 more
    * - ``c_outcome_two_units``
      - ``trn_seq_cover``
      - Errors of two units in the outcome cycle
@@ -609,15 +611,15 @@ In the last run of the ``ci`` set, on the RTL and model with the candidate rules
    * - ``c_abort_idle``
      - ``trn_seq_cover``
      - ``CTRL.ABORT`` written in ``IDLE``
-     - ``abort_edges``, ``fifo_wait_abort``, ``reg_map``
+     - ``abort_edges``, ``false_sfd_next_frame_cfo1``, ``false_sfd_next_frame_draws``, ``fifo_wait_abort`` and 1 more
    * - ``c_abort_search``
      - ``trn_seq_cover``
      - ``CTRL.ABORT`` written in ``SEARCH``
-     - ``abort_edges``, ``abort_states``, ``err_meet_timeout``, ``fifo_wait_abort`` and 3 more
+     - ``abort_edges``, ``abort_states``, ``err_meet_timeout``, ``fifo_wait_abort`` and 4 more
    * - ``c_abort_cfo``
      - ``trn_seq_cover``
      - ``CTRL.ABORT`` written in ``CFO``
-     - ``abort_states``, ``err_meet_timeout``, ``win_traffic``
+     - ``abort_states``, ``err_meet_timeout``
    * - ``c_abort_accum``
      - ``trn_seq_cover``
      - ``CTRL.ABORT`` written in ``ACCUM``
@@ -673,7 +675,7 @@ In the last run of the ``ci`` set, on the RTL and model with the candidate rules
    * - ``c_gain_step_search``
      - ``trn_seq_cover``
      - ``fe_gain_step`` in ``SEARCH``
-     - ``acq_agc_steps_noise``, ``agc_window_short``, ``arrival_after_arm``, ``clean_l127_s4_agc`` and 13 more
+     - ``acq_agc_extend_bound``, ``acq_agc_extend_late``, ``acq_agc_own_range_bound``, ``acq_agc_steps_noise`` and 17 more
    * - ``c_gain_step_cfo``
      - ``trn_seq_cover``
      - ``fe_gain_step`` in ``CFO``
@@ -685,11 +687,11 @@ In the last run of the ``ci`` set, on the RTL and model with the candidate rules
    * - ``c_gain_step_accum_committed``
      - ``trn_seq_cover``
      - ``fe_gain_step`` in ``ACCUM`` after a commit
-     - ``agc_window_short``, ``clean_l127_s4_agc``, ``first_pass_gain_step``, ``gain_step_double`` and 13 more
+     - ``agc_window_short``, ``clean_l127_s4_agc``, ``first_pass_gain_step``, ``gain_step_cfo_forced`` and 14 more
    * - ``c_acq_timeout_deferred``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_ACQ_TIMEOUT`` of a timeout that fell due while a candidate was under test, taken when its test failed
-     - None. In ``acq_timeout_in_test`` the candidate under test passes, and no other case of the set has a candidate under test when the timeout falls due
+     - ``acq_timeout_test_fails``
    * - ``c_sts_key_kept``
      - ``trn_seq_cover``
      - An outcome in ``ACCUM`` of an attempt that started with a fresh STS set and has neither raised ``sts_key_used`` nor seen ``pac_sfd``
@@ -705,11 +707,15 @@ In the last run of the ``ci`` set, on the RTL and model with the candidate rules
    * - ``c_sfd_last_pass``
      - ``trn_pac_cover``
      - SFD declared in pass ``SFD_CFG.TIMEOUT``, the last one allowed
-     - ``sfd_last_symbol``
+     - ``noise_forced_acq``, ``sfd_last_symbol``
    * - ``c_sfd_preamble_miss``
      - ``trn_pac_cover``
      - ``TRN_ERR_SFD_TIMEOUT`` with ``pac_symbols`` at 1 before pass ``SFD_CFG.TIMEOUT`` can end, which only the second miss of the preamble check (accumulator specification, SFD detection) gives
-     - ``noise_forced_acq``, ``sts_detect_preamble_check``
+     - ``false_sfd_next_frame_cfo1``, ``noise_forced_acq``
+   * - ``c_sfd_preamble_slow``
+     - ``trn_pac_cover``
+     - ``TRN_ERR_SFD_TIMEOUT`` of a strong detection with 2 to ``N_sfd - 1`` committed symbols before pass ``SFD_CFG.TIMEOUT`` can end, which only the second rule of the preamble check gives, at the end of pass ``2 * N_sfd - 1``
+     - ``carrier_residual_sweep``, ``false_sfd_next_frame_cfo1``, ``noise_forced_acq``, ``sts_detect_preamble_check``
    * - ``c_sfd_check_skipped``
      - ``trn_pac_cover``
      - A weak detection that still holds only the reference symbol, with no error, 32 cycles after coherent pass 2 ends. The preamble check would have ended a strong one there if passes 1 and 2 had both missed
@@ -741,11 +747,11 @@ In the last run of the ``ci`` set, on the RTL and model with the candidate rules
    * - ``c_acq_restart``
      - ``trn_acq_cover``
      - ``acq_srch_restart``, which comes at every candidate
-     - ``abort_payload``, ``abort_states``, ``acq_agc_extend_bound``, ``acq_agc_extend_late`` and 100 more
+     - ``abort_payload``, ``abort_states``, ``acq_agc_extend_bound``, ``acq_agc_extend_late`` and 101 more
    * - ``c_acq_restart_twice``
      - ``trn_acq_cover``
      - A second ``acq_srch_restart`` in one attempt
-     - ``acq_preamble_test_retry``, ``arm_in_sts_next_frame``, ``false_sfd_next_frame``, ``false_sfd_next_frame_cfo1`` and 6 more
+     - ``acq_preamble_test_retry``, ``acq_timeout_test_fails``, ``arm_in_sts_next_frame``, ``false_sfd_next_frame`` and 7 more
    * - ``c_acq_detect_after_restart``
      - ``trn_acq_cover``
      - ``acq_detect`` after an ``acq_srch_restart`` of the same attempt
@@ -753,7 +759,7 @@ In the last run of the ``ci`` set, on the RTL and model with the candidate rules
    * - ``c_acq_replace``
      - ``trn_acq_cover``
      - ``acq_srch_restart`` of a candidate found while another is under test, which it replaces
-     - ``arm_in_sts_next_frame``, ``false_sfd_next_frame``, ``false_sfd_next_frame_draws``, ``hold_readout`` and 2 more
+     - ``acq_timeout_test_fails``, ``arm_in_sts_next_frame``, ``false_sfd_next_frame``, ``false_sfd_next_frame_draws`` and 3 more
    * - ``c_acq_weak_detect``
      - ``trn_acq_cover``
      - ``acq_coh_start`` with ``acq_coh_strong`` low, a weak candidate that passed without the preamble test
@@ -765,7 +771,7 @@ In the last run of the ``ci`` set, on the RTL and model with the candidate rules
    * - ``c_near_left_alone``
      - ``trn_acq_checker``
      - A confirmed crossing at the end of a pass within ``TRN_ACQ_SPAN`` positions of the candidate under test, which is left alone
-     - ``abort_payload``, ``abort_states``, ``acq_agc_extend_bound``, ``acq_agc_extend_late`` and 95 more
+     - ``abort_payload``, ``abort_states``, ``acq_agc_extend_bound``, ``acq_agc_extend_late`` and 96 more
    * - ``c_first_path_pre_edge_s4``
      - ``trn_fpt_cover``
      - Preamble first path within one tap of the CIR wrap, S = 4
@@ -809,7 +815,7 @@ In the last run of the ``ci`` set, on the RTL and model with the candidate rules
    * - ``c_pld_burst_16``
      - ``trn_pld_cover``
      - The same at 16 pulses per bit
-     - ``pld_bursts``, ``pld_noisy_multipath``, ``pld_ppm_r7``, ``pld_random``
+     - ``pld_bursts``, ``pld_noisy_multipath``, ``pld_ppm_r7``, ``pld_random`` and 1 more
 
 Payload code and model
 ----------------------
@@ -918,7 +924,7 @@ The first five sets were meant to run at the timing operating point, but they sp
 Frames that end before the STS check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In the last run against the RTL, before the present first-path magnitude, every report of these sets equalled the model bit for bit, so the block and the model lose the same frames. Besides the outcome codes, the measurement prints the committed symbols of every code and the carrier residual after the estimate (the truth less report word 3). The losses come from the operating point and the settings of the first four sets, not from a difference between block and model. At about 5 dB per symbol with ``MISMATCH_MAX`` 1, frames that commit as many passes as the received ones still miss the SFD and end in the SFD timeout, and frames that commit few passes end with a CIR below ``FP_QUALITY`` (6.0). The ``_cir20`` sets show the same frames 2.5 dB stronger per symbol with the reset settings (see Results). At 36 to 40 ppm gross carrier estimates add to the SFD timeouts.
+In the last run of ``make -f dv/tb/Makefile measure`` every report of these sets equalled the model bit for bit, so the block and the model lose the same frames. Besides the outcome codes, the measurement prints the committed symbols of every code and the carrier residual after the estimate (the truth less report word 3). The losses come from the operating point and the settings of the first four sets, not from a difference between block and model. At about 5 dB per symbol with ``MISMATCH_MAX`` 1, frames that commit as many passes as the received ones still miss the SFD and end in the SFD timeout, and frames that commit few passes end with a CIR below ``FP_QUALITY`` (6.0). The ``_cir20`` sets show the same frames 2.5 dB stronger per symbol with the reset settings (see Results). At 36 to 40 ppm gross carrier estimates add to the SFD timeouts.
 
 Early copies at a high signal level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -949,7 +955,7 @@ The STS CIR of these frames, read from the model, shows two causes. The cross te
 Next frame after a failed one
 -----------------------------
 
-``make -f dv/tb/Makefile measure-recovery`` measures the recovery target on the input of ``false_sfd_next_frame``. Each of its nine cases draws 40 segments, each with a failed frame at a delay of 100 to 348 samples after the arm and the next frame a given distance (plus up to one sample) after the last STS pulse of the failed frame. Every draw is armed by the host with ``AUTO_REARM`` set, and the host commits the next frame's set on every error report. When the segment has ended, the testbench waits 6,000 cycles, long enough for the first path and the report of an attempt that declared the next frame's SFD late in its preamble, clears ``AUTO_REARM`` and aborts a running attempt, so that the next draw starts from an arm of its own. A draw counts as missed when none of its reports is a success with a timestamp within 30 cm of the next frame's marker. The target is the requirement that every error path acquires the next frame, so a case fails when it misses one. Every report that is not aborted is compared with the model, as in every case.
+``make -f dv/tb/Makefile measure-recovery`` measures the recovery target on the input of ``false_sfd_next_frame``. Each of its ten cases draws 40 segments, each with a failed frame at a delay of 100 to 348 samples after the arm and the next frame a given distance (plus up to one sample) after the last STS pulse of the failed frame. Every draw is armed by the host with ``AUTO_REARM`` set, and the host commits the next frame's set on every error report. When the segment has ended, the testbench waits 6,000 cycles, long enough for the first path and the report of an attempt that declared the next frame's SFD late in its preamble, clears ``AUTO_REARM`` and aborts a running attempt, so that the next draw starts from an arm of its own. A draw counts as missed when none of its reports is a success with a timestamp within 30 cm of the next frame's marker. The target is the requirement that every error path acquires the next frame, so a case fails when it misses one. Every report that is not aborted is compared with the model, as in every case.
 
 .. list-table::
    :header-rows: 1
@@ -984,8 +990,11 @@ Next frame after a failed one
    * - ``measure_next_frame_1500_cfo15``
      - 1,500 samples
      - ``ACQ_CFG`` 0x000F105A (``CFO_SYMBOLS`` 15)
+   * - ``measure_next_frame_1500_low``
+     - 1,500 samples
+     - None, with a pulse peak of 2.5 ADC steps in place of 12 in both frames
 
-The four ``CFO_SYMBOLS`` cases have the seed of ``measure_next_frame_1500``, so they play exactly its draws with only ``CFO_SYMBOLS`` changed.
+The four ``CFO_SYMBOLS`` cases and ``measure_next_frame_1500_low`` have the seed of ``measure_next_frame_1500``, so they play exactly its draws with only ``CFO_SYMBOLS`` or the pulse peak changed. At a pulse peak of 2.5 the STS of the failed frame gives weak candidates, which pass without the preamble test and get no preamble check.
 
 Each case prints one line of the form ``next frame missed M of 40 at D samples``, followed by the report codes over its draws.
 
@@ -1119,7 +1128,7 @@ The largest part names the cause. On the block (``make measure-timing``), one fr
 Results
 -------
 
-These results were taken from runs of this release and earlier ones, as each row says. The rows ``measure_timing``, ``measure_sts_*`` and ``sweep_sts_early_copy_lead`` come from one run of ``.ci/run`` on a clean clone of this release, two suites at a time on a machine of 8 cores that also ran a layout. The tests that fail are listed in ``dv/known_failures.txt``.
+These results were taken from runs of this release and earlier ones, as each row says. The rows ``measure_acq``, ``measure_timing``, ``measure_pld_r7``, ``measure_sts_*`` and ``sweep_sts_early_copy_lead`` and the measurement in Next frame after a failed one come from one run of ``make -f dv/tb/Makefile measure`` on this release, six cases at a time on a machine of 8 cores that also ran a layout and a ``ci`` set. The tests that fail are listed in ``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -1141,19 +1150,19 @@ These results were taken from runs of this release and earlier ones, as each row
      - 14 cycles after the first word of the error report for each of the four errors of ``rearm_errors``. 18 cycles after the outcome for each of the six acquisition timeouts of ``rearm_fifo_room`` whose report fits in the FIFO, and 1,045 cycles for the seventh, which waits for room until ``m_axis_tready`` returns
    * - Next frame after a failed one
      - ``make -f dv/tb/Makefile ci``, ``make -f dv/tb/Makefile measure-recovery``
-     - Run on the RTL and model with the preamble test at the ratio 0.65 with its energy floor and the preamble check of the accumulator. ``false_sfd_next_frame`` ends the first frame in the false SFD, and the re-armed attempt rejects five candidates on the STS and the gap, restarts its search each time and receives the next frame with its timestamp 0.00 cm from its marker. ``sfd_timeout_next_frame``, ``arm_in_sts_next_frame`` and ``sts_error_payload_next_frame`` receive it as well, every report equal to the model. ``sts_detect_preamble_check`` fails: three of its four attempts on the STS end in the SFD timeout after three coherent passes, but the second one commits in its first passes (15 commits in 45 passes), runs through the next frame's preamble into the SFD timeout, and the next frame is missed. The measurement misses the next frame in 11 of 40 draws at 1,500 samples, 2 of 40 at 8,000, 0 of 40 at 14,000, 5 of 40 at 1,500 with ``SFD_CFG.TIMEOUT`` 24 and 9 of 40 at 1,500 with ``MAG_SHIFT`` 5, every report that is not aborted equal to the model
+     - Run on the RTL and model with the candidate rules of the acquisition unit and both rules of the preamble check. ``false_sfd_next_frame`` ends the first frame in the false SFD. The re-armed attempt takes 13 candidates on the STS, the gap and the next frame, restarts its search at each, and detects the next frame with the 13th after none of the first 12 has passed. The re-arm comes 14 cycles after word 0 of the error report, and the next frame is received with its timestamp 0.00 cm from its marker. ``sfd_timeout_next_frame``, ``arm_in_sts_next_frame`` and ``sts_error_payload_next_frame`` receive it as well, and so do ``false_sfd_next_frame_draws`` and ``false_sfd_next_frame_cfo1`` in all three draws, the latter after six SFD timeouts of attempts between the two frames. In ``acq_preamble_test_retry`` the candidate on the last STS pulses fails its test, and the next frame is received in the same attempt. Every report equals the model. ``sts_detect_preamble_check`` fails. Its first attempt takes a strong candidate on the STS that passes the quarter test, commits two passes and is ended by the second rule of the preamble check at pass 15, where the case allows three passes and one commit. The re-armed attempt then receives the next frame with its timestamp 0.00 cm from its marker. ``make -f dv/tb/Makefile measure-recovery`` misses the next frame in 0 of 40 draws at 1,500 samples, 0 at 8,000, 1 at 14,000, 0 at 1,500 with ``SFD_CFG.TIMEOUT`` 24, 0 with ``MAG_SHIFT`` 5, 2, 1, 1 and 4 with ``CFO_SYMBOLS`` 1, 2, 4 and 15, and 7 at a pulse peak of 2.5, with every report that is not aborted equal to the model. On the RTL before the candidate rules the same cases missed 11, 2, 0, 5, 9, 17, 15, 4, 7 and 10 of 40
    * - Abort to idle
      - ``make -f dv/tb/Makefile ci``
      - 4 cycles in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS`` (``abort_states``), and 4 cycles with the FIFO full and the writer waiting (``fifo_wait_abort``), where all 15 packets complete once ``m_axis_tready`` returns
    * - ``measure_acq``
      - ``make measure-acq``
-     - Detection 3 of 200 frames (1.5%) against the target of 99%, false acquisition 0 of 200 windows (0.0%) against the target of 1%. The model gives the same outcome on all 400 attempts and the RTL equals it bit for bit. The ideal detector on all 32 symbols at 1% false alarms detects 94 of the 200 frames (47.0%) and raises 2 false alarms on the 200 windows, so the detection loss of the block is 3.51 dB. All 3 detections fall within one sample of the true peak and in time for coherent pass 0 to hold a preamble symbol, against 42 for the ideal detector on the first 20 symbols. At 0 dB per symbol the preamble test drops most candidates, and the preamble check ends most attempts whose candidate passed. None of the 3 detected frames ends in success. Without the detections that the preamble check ends within six coherent passes, the RTL and the model detect 2 of 200 frames (1.0%)
+     - Detection 46 of 200 frames (23.0%) against the target of 99%, false acquisition 1 of 200 windows (0.5%) against the target of 1%. The model gives the same outcome on all 400 attempts and the RTL equals it bit for bit. The ideal detector on all 32 symbols at 1% false alarms detects 94 of the 200 frames (47.0%) and raises 2 false alarms on the 200 windows, so the detection loss of the block is 1.13 dB. Of the model's detections, 45 fall within one sample of the true peak and 13 of those in time for coherent pass 0 to hold a preamble symbol, against 42 for the ideal detector on the first 20 symbols, a loss of 1.28 dB. The preamble check ends none of the 46 detections, so all 46 count for the target without it as well. A preamble at 0 dB per symbol rarely gives a strong candidate (see the acquisition unit specification, Preamble test), so most candidates pass untested and get no preamble check. None of the detected frames ends in success
    * - Arm ahead of the frame
      - ``make -f dv/tb/Makefile ci``
      - ``arm_ahead_0us``, ``arm_ahead_20us``, ``arm_ahead_100us``, ``arrival_after_arm`` and ``search_long`` pass, every frame with its timestamp within 15 cm, and ``acq_strong_l31`` passes all 12 frames. ``acq_agc_steps_noise`` ends all 20 windows in the acquisition timeout with 8 gain steps each, and so do ``acq_quiet_noise_l127`` and ``acq_quiet_noise_l31``
    * - ``measure_timing``
      - ``make measure-timing``
-     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings (``CORR`` 0.5625, the two-pass false-SFD test), 199 of 200 frames give a timestamp and frame 199 (+40 ppm) ends in the STS quality error. No frame ends in a false SFD or an SFD timeout. The PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and word 6 reads 21.0 dB on average. The 199 timestamps are 3.58 cm RMS from the truth (target 5 cm) and 2.13 cm from the floating-point model (target 1 cm). One frame (93) lies more than 16 units from the floating-point model, by a carrier residual (see Differences from the block). The RTL equals the model on all 200 attempts. Before the two-pass test and the new ``CORR``, with the one-pass test and ``CORR`` 0.625, 193 of 200 frames gave a timestamp. The model's pass trace (``TRN_MODEL_DEBUG``) of the run with ``CORR`` 0.625 shows, over its 197 received frames, that the first test pass gave ``r`` of -0.2 on average with a spread of 52.4 (2 above 128), and the sum of both test passes -1.5 with a spread of 78.0 (at most 213, none above 256)
+     - With 32-symbol preambles at 20 dB over 18 symbols and the reset SFD settings (``CORR`` 0.5625, the two-pass false-SFD test), 199 of 200 frames give a timestamp and frame 199 (+40 ppm) ends in the STS quality error. No frame ends in a false SFD or an SFD timeout. The PNR set at the reported symbols was 18.2 to 20.7 dB (mean 20.1 dB), and word 6 reads 21.0 dB on average. The 199 timestamps are 3.58 cm RMS from the truth (target 5 cm) and 2.13 cm from the floating-point model (target 1 cm). One frame (93) lies more than 16 units from the floating-point model, by a carrier residual (see Differences from the block). The RTL equals the model on all 200 attempts, and every figure is the same as before the candidate rules. Before the two-pass test and the new ``CORR``, with the one-pass test and ``CORR`` 0.625, 193 of 200 frames gave a timestamp. The model's pass trace (``TRN_MODEL_DEBUG``) of the run with ``CORR`` 0.625 shows, over its 197 received frames, that the first test pass gave ``r`` of -0.2 on average with a spread of 52.4 (2 above 128), and the sum of both test passes -1.5 with a spread of 78.0 (at most 213, none above 256)
    * - Carrier pull-in
      - ``make -f dv/tb/Makefile ci``
      - ``carrier_residual_sweep`` (5 dB per symbol) and ``carrier_residual_sweep_8db``: every frame whose residual against the estimate lies within +-20 kHz reaches a preamble timestamp, but 6 of 11 at 5 dB and 2 of 10 at 8 dB then end in the STS quality error of their 1,024-pulse STS. Before the cross-check was merged, 11 of 11 and 10 of 10 gave a timestamp within 7.1 cm of the truth. ``carrier_ppm_extremes``: all 8 frames at +40 and -40 ppm give a timestamp, the worst 7.55 cm from the truth
@@ -1177,10 +1186,10 @@ These results were taken from runs of this release and earlier ones, as each row
      - All thirteen ``pld_*`` cases pass on the RTL with the payload unit and the sequencer's payload state: every report word, payload word, ``m_axis_tkeep`` and packet length equals the model, every ``TRN_OK`` payload equals the octets sent, ``PLD_STATUS`` equals the model after each attempt of the cases that read it, and all 15,241 payload tracking events of the 47 attempts that send them equal the model's. That includes 127 octets at 16 pulses per bit at +40 and -40 ppm after a 4,096-pulse STS (``pld_ppm_r7``), and the noisy frames of ``pld_noisy_multipath``, whose soft values spread over their range and whose weakest frame ends in the length error on a wrongly decoded length octet, as in the model. The re-arm after a CRC error and after a length error takes 14 cycles from the first word of the error report (``pld_error_rearm``). Before the payload tracking groups were widened to eight pulses, the front end dropped the fifth and sixth waiting update, which only ``pld_noisy_multipath`` showed in the reports, because its soft values are not saturated
    * - ``measure_pld_r7``
      - ``make measure-pld``
-     - 20 of 20 frames received with every octet right, and all 20 reports and payloads equal to the model. The case takes 234 s of simulation on one core, because each frame spans about 215,000 cycles
+     - 20 of 20 frames received with every octet right, and all 20 reports and payloads equal to the model. The case took 239 s of simulation on one core, because each frame spans about 215,000 cycles
    * - ``measure_sts_*``
      - ``make measure-sts``
-     - On the RTL with the reset ``STS_LIMITS`` 0x008003E0 and ``PATH_LIMIT`` 0x00300080, counting every report but success as flagged. At the timing operating point with a 1,024-pulse STS: wrong key 200 of 200 (199 by the STS checks, 1 by an SFD timeout), counter off by one 200 of 200 (198 and 2), early copy 3 m ahead 199 of 200 (196 by the STS checks, 167 of them path mismatches, and 3 SFD timeouts), clean 1 of 200 (0.5%, a path mismatch). With a 4,096-pulse STS: wrong key 200 of 200 (200 and 0), counter 200 of 200 (200 and 0), early copy 199 of 200 (198, of them 109 path mismatches, and 1), clean 1 of 200 (0.5%, an STS quality error). At 20 dB over all 32 symbols with ``SFD_CFG`` 0x1028: wrong key 200 of 200 (158 and 42), early copy 200 of 200 (149 and 51), wrong key with 4,096 pulses 200 of 200 (140 and 60), clean 53 of 200 (3 STS quality, 50 earlier errors: 37 SFD timeouts, 11 preamble quality errors, 1 false SFD, 1 acquisition timeout), clean with 4,096 pulses at 36 to 40 ppm 82 of 200 (2 and 80). The RTL equals the model on every report. On the model alone (``dv/tb/run_case.py --model-only``), before the two-pass false-SFD test, the same sets gave clean 7 and 5 of 200 at the timing operating point
+     - On the RTL with the reset ``STS_LIMITS`` 0x008003E0 and ``PATH_LIMIT`` 0x00300080, counting every report but success as flagged. At the timing operating point with a 1,024-pulse STS: wrong key 200 of 200 (198 by the STS checks, 2 by SFD timeouts), counter off by one 200 of 200 (199 and 1), early copy 3 m ahead 199 of 200 (196 by the STS checks, 167 of them path mismatches, and 3 SFD timeouts), clean 1 of 200 (0.5%, a path mismatch). With a 4,096-pulse STS: wrong key 200 of 200 (200 and 0), counter 200 of 200 (200 and 0), early copy 199 of 200 (197, of them 108 path mismatches, and 2), clean 1 of 200 (0.5%, an STS quality error). At 20 dB over all 32 symbols with ``SFD_CFG`` 0x1028: wrong key 200 of 200 (157 and 43), early copy 200 of 200 (147 and 53), wrong key with 4,096 pulses 200 of 200 (141 and 59), clean 53 of 200 (3 STS quality, 50 earlier errors: 40 SFD timeouts, 9 preamble quality errors, 1 false SFD), clean with 4,096 pulses at 36 to 40 ppm 80 of 200 (2 and 78: 55 SFD timeouts, 22 preamble quality errors, 1 acquisition timeout). The RTL equals the model on every report. On the model alone (``dv/tb/run_case.py --model-only``), before the two-pass false-SFD test, the same sets gave clean 7 and 5 of 200 at the timing operating point
    * - ``sweep_sts_early_copy_strong_*``
      - ``make sweep-sts``
      - At pulse-to-noise ratios of 5 and 20, 50 frames per point, with the reset ``PATH_MULT`` of 3.0. Clean: 0 of 50 flagged at each ratio on one path and in multipath. Copies 3 m ahead: 50 and 50 of 50 flagged on one path, 50 and 49 of 50 in multipath. Copies 16 samples (4.80 m) ahead: 44 and 44 of 50 on one path, 49 and 46 of 50 in multipath. All 382 flagged frames end in the STS checks (77 STS quality, 305 path mismatch), none in an earlier error. The STS peak-to-noise ratio of the 600 frames has a median of 118 on one path and 92 in multipath, a 1st percentile of 14 and a 99th percentile at the saturated 256. The RTL equals the model on all 600 reports. The two cases took 215 s two at a time on this release (``make -f dv/tb/Makefile sweep-sts``)
@@ -1189,7 +1198,7 @@ These results were taken from runs of this release and earlier ones, as each row
      - Copies 0.6 m (2.00 samples, the reset ``PATH_LIMIT``) ahead: 19 of 50 flagged (15 path mismatches, 4 STS quality), because the distance lands on either side of the limit. 0.9 m: 49 of 50 (44 path mismatches, 5 STS quality). 1.2 m: 50 of 50 (44 and 6). 1.5 m: 50 of 50 (44 and 6). The RTL equals the model on every report
    * - Every measurement
      - ``make -f dv/tb/Makefile measure``
-     - 493 s for the six measurement cases, three at a time, before ``make measure-sts`` grew from four cases to eight. The longer run was not timed. ``measure_pld_r7`` joined the set after this, and it takes 234 s alone
+     - 1,139 s for the 28 cases, six at a time, on a machine of 8 cores that also ran a layout and a ``ci`` set
    * - Every suite
      - ``make test``
      - 460 tests pass and the ten listed ones fail, so the run passes. In ``.ci/run`` on this release the 14 suites took 18.2 minutes from a clean tree, two at a time, of which the measurements took 15.9 minutes (23 cases, six at a time)
@@ -1206,15 +1215,20 @@ Matched filter
 
 The bench drives ``fe_*`` with a continuous sample stream and ``seq_start`` and ``seq_stop`` with attempts. It keeps every sample by index and forms ``y[n]`` and ``mag[n]`` from the Matched filter and Pulse filter and magnitude rules of the acquisition specification for every lane of every cycle, with the pulse filter taken over its own expected outputs, zero before ``O``. Outputs before ``O = seq_arm_index + P`` and outputs while the unit is idle must be zero. ``acq_mf_index``, ``acq_mf_time`` and ``acq_mf_sync`` must follow the inputs by 6 cycles. The configuration changes in the cycle after ``seq_start``, when the unit starts to read it. Outside the detection tests ``pac_srch_valid`` is low and no detection, carrier or restart event may appear. The bound ``trn_acq_checker`` is compiled in when it exists, and a failing assertion stops the run with a ``FAIL`` line.
 
-In the detection tests the bench takes the place of the accumulator. It returns one search sum for every output from ``O`` on and stops at ``acq_coh_start``. The sums are either synthetic, returned 4 cycles after their output was on ``acq_mag``, or accumulated from the expected magnitudes by the Search rules of the accumulator specification and returned 4, 10 or 29 cycles after it, chosen per attempt. After ``acq_srch_restart`` the bench starts a new search at ``acq_srch_origin``, whose first pass returns the magnitudes themselves. Its detector model follows the Detection rules of the acquisition specification and turns every confirmed crossing into a candidate. For each candidate it forms the carrier estimate and the preamble test from its own samples, with ``W[D]`` exact, ``x[D]`` from its own vectoring CORDIC and ``TRN_ACQ_PRE_RATIO`` from ``trn_defs.vh``, which the restart test checks against the value 274 of the specification. A candidate whose sum of ``W[D]`` is below 1,024 fails, and a candidate with ``N = 1`` always passes. The following is checked for every candidate:
+In the detection tests the bench takes the place of the accumulator. It returns one search sum for every output from ``O`` on and stops at ``acq_coh_start``. The sums are either synthetic, returned 4 cycles after their output was on ``acq_mag`` (4 to 29 cycles in ``unit_mf_detect_cycle``), or accumulated from the expected magnitudes by the Search rules of the accumulator specification and returned 4, 10 or 29 cycles after it, chosen per attempt. After ``acq_srch_restart`` the bench starts a new search at ``acq_srch_origin``, whose first pass returns the magnitudes themselves.
 
-- A candidate that passes gives ``acq_detect`` with ``n_pk`` exactly one cycle before ``acq_cfo_done``, ``acq_nco_load`` and ``acq_coh_start``, which come together with the values of the Carrier estimate and NCO load rules.
-- A candidate that fails gives ``acq_srch_restart`` with ``acq_srch_origin = O_r`` and no other event, at least 165 cycles before output ``O_r`` is on ``acq_mf_index``.
+Its detector model follows the Detection rules of the acquisition specification, Candidates included. A confirmed crossing gives a candidate when none is under test, replaces the candidate under test when it lies more than ``TRN_ACQ_SPAN`` (16) positions from it both ways, and is left alone when it lies nearer. A crossing confirmed in the cycle of ``acq_detect`` or later gives nothing. A candidate is strong when ``Emax >= 4*M`` in the pass that found it, and weak otherwise. For each candidate the model forms the carrier estimate and the preamble test from its own samples, with ``W[D]`` and ``Wq`` exact, ``x[D]`` and ``xq`` from its own vectoring CORDIC, and ``TRN_ACQ_PRE_RATIO`` from ``trn_defs.vh``, which the restart test checks against the value 274 of the specification. The quarter products join the symbol products for ``N`` of 2 to 4 and stand alone for ``N = 1``. A strong candidate whose ``W`` is below 1,024 fails, and a weak candidate passes without a test. The following is checked for every candidate:
+
+- ``acq_srch_restart`` comes 5 cycles after the returned element that ends the pass of the candidate, with ``acq_srch_origin = O_r``, with no detection or carrier event in its cycle, and at least 32 cycles before output ``O_r`` is on ``acq_mf_index``, which is the lead that the accumulator needs. The specification gives at least 70 cycles for sums returned 10 cycles after their output. In the run of seeds 1 to 3 the restarts came 76 to 333 cycles ahead of their origin with sums returned after 4 or 10 cycles, and down to 59 cycles with sums returned after 29.
+- ``acq_testing`` is high from the cycle after the candidate to its last cycle under test, stays high through a replacement, and is low in every other cycle.
+- A candidate that passes gives ``acq_detect`` with ``n_pk`` exactly one cycle before ``acq_cfo_done``, ``acq_nco_load`` and ``acq_coh_start``, which come together with the values of the Carrier estimate and NCO load rules and with ``acq_coh_strong`` equal to the strength of the candidate. A candidate that fails gives no event after its restart.
 - After a restart the next event must belong to the candidate that the model finds when it takes no decision before the pass that starts at ``O_r``, numbers that pass 1 and applies the Gain steps rules.
-- ``acq_detect`` comes after output ``t[N+1]`` is on ``acq_mf_i`` by the cycle count that the Latency and margins section gives for ``N`` and the lane of ``t[N+1]`` (33 for ``N = 1``, and 27, 48, 69 and 90 in lane 2 with one to four lags, one less in lanes 0 and 1). The load, start and restart events come one cycle after that, and a restart comes in the same cycle as the load would have.
-- ``acq_peak_index`` and ``acq_srch_origin`` hold their values between events, and the number of restarts and detections of the attempt matches the model.
+- ``acq_detect`` comes after output ``t[N+1]`` is on ``acq_mf_i`` by the cycle count that the Latency and margins section gives for ``N`` and the lane of ``t[N+1]``: 33 for ``N = 1``, and 44, 65, 69 and 90 in lane 2 for ``N`` = 2, 3 and 4, 5 to 8, and 9 to 15, one less in lanes 0 and 1. A candidate that fails leaves test one cycle after that.
+- ``acq_peak_index`` and ``acq_srch_origin`` hold their values between events, and the attempt has exactly one restart for every candidate of the model and as many detections as the model.
 
-Each frame attempt also checks that its stimulus reached its aim (for example two restarts in the STS attempts). Because a candidate on STS or noise passes the preamble test now and then, an attempt that misses its aim is run again with new random draws, and the third miss fails the test with a line that begins ``bench:``.
+The bound ``trn_acq_checker`` checks the same rules from inside the unit. Among its assertions, ``a_restart_after_detect`` forbids a restart from ``acq_detect`` until the next ``seq_start``, and ``a_restart_in_attempt`` forbids one while the unit is idle or from a pass end returned before ``seq_start``. ``unit_mf_detect_cycle`` and ``unit_mf_stale_restart`` place crossings at the cycles where these rules decide.
+
+Each frame attempt also checks that its stimulus reached its aim (for example two failed or replaced candidates in the STS attempts). Because a candidate on the STS or on noise passes the preamble test now and then, a frame attempt that misses its aim is run again with new random draws, and the third miss fails the test with a line that begins ``bench:``. The attempts with synthetic sums in ``unit_mf_preamble_test``, ``unit_mf_candidates``, ``unit_mf_detect_cycle`` and ``unit_mf_stale_restart`` are placed exactly and must reach their aim at once.
 
 .. list-table::
    :header-rows: 1
@@ -1232,11 +1246,19 @@ Each frame attempt also checks that its stimulus reached its aim (for example tw
    * - ``unit_mf_reset``
      - Reset during an attempt, then ``seq_start`` in the first cycle after reset
    * - ``unit_mf_detect``
-     - Ten attempts with synthetic sums returned four cycles after each output: noise, a cluster of strong sums held below the threshold, and a peak that grows from pass to pass, moves by up to two positions and has an equal twin in half of the attempts, with random ``k``, ``CONFIRM``, ``THR`` and ``N`` up to 6. After a restart the pattern starts again from the new origin. Half of the attempts get one or two gain tags, up or down, during search. The threshold table is read from its listing in the acquisition specification (``+spec=``). Eight attempts send a random pattern that repeats with the symbol under a carrier offset, so their candidates pass. Two send noise, so that most of their candidates with ``N > 1`` fail and the search restarts
+     - Ten attempts with synthetic sums returned four cycles after each output: noise, a cluster of strong sums held below the threshold, and a peak that grows from pass to pass, moves by up to two positions and has an equal twin in half of the attempts, with random ``k``, ``CONFIRM``, ``THR`` and ``N`` up to 6. After a restart the pattern starts again from the new origin. Half of the attempts get one or two gain tags, up or down, during search. The threshold table is read from its listing in the acquisition specification (``+spec=``). Eight attempts send a random pattern that repeats with the symbol under a carrier offset, and two send noise. The candidates of the pattern pass with ``N`` of 5 and 6. With ``N`` up to 4 the quarter products of a random pattern do not add in phase, so many of its candidates fail, as most candidates on noise do, and the search restarts
    * - ``unit_mf_tag_start``
      - Four attempts with synthetic sums and periodic samples. The second and fourth get one up step in the cycle after ``seq_start``, each after an attempt with another ``L`` or ``S`` (``L`` = 127 before 16, and ``L`` = 32 with ``S = 16`` before 16 to 40 with ``S = 4``), so that ``R`` must be formed with the configuration of the new attempt
    * - ``unit_mf_restart``
-     - Twelve attempts with accumulated sums. Every sample carries triangular noise of 8 to 16 LSB per rail, each signal a carrier offset of up to 3.2e-4 turn per sample (320 kHz), and ``MAG_SHIFT`` is set for a mean noise magnitude of 400 to 800. The signals are a preamble of the attempt code with one pulse per chip and STS pulses of random sign every 16 samples. The attempts are two preambles (``N`` = 8, and 2 to 15 with ``S = 16``), two STS bursts of 40 symbols that must give at least two restarts, two STS bursts of 14 symbols followed 1,500 samples later by a preamble that must be detected after a restart, noise alone with ``THR`` below 0.45, two STS bursts with one up step whose ``R`` lies within 2 samples of ``O_r`` or ``P - 1`` to ``P + 1`` samples after it, an STS burst with ``N = 1`` that must be detected, and two STS bursts whose first candidate is still under test when ``seq_start`` starts the next attempt or ``seq_stop`` ends it, after which no event of that attempt may appear. In every third seed the sample index wraps at 2^32 early in this test. Four more attempts use synthetic sums with ``N = 2`` and a random pattern that repeats with the symbol, scaled by ``1 + r`` and ``1 - r`` on alternate symbols, so that the single product gives a test ratio of ``(1 - r^2) / (1 + r^2)``. The targets of 0.645 to 0.654 lie on both sides of the limit of 0.650. In ``make -f dv/unit/mf/Makefile run`` with seeds 1 to 3 they gave 27 candidates with ratios from 0.58 to 0.72, of which 9 lie within 1% of the limit and 21 fail, two of them by the energy floor. Three attempts use synthetic sums with ``N = 2`` and one pulse per symbol on the newest tap at the peak, with no noise and no carrier offset, so that the outputs ``w`` at ``t[2]`` and ``t[3]`` are set exactly. The pairs (22, 5) and (17, 15) give a sum of ``W[D]`` of 1,023 at a ratio of almost 1, and the candidate must fail and restart the search. The pairs (16, 16) and (16, -16) give 1,024, and the candidate must pass. The third attempt sends zero samples, so that every output and both sums of the test are zero, and its candidates must fail. The bench checks that the first candidate of each of the three has the energy sum it aims at. The STS attempts use ``N`` = 9 to 15 and the noise attempt 8 to 15, so that few of their candidates pass. The two ended attempts use 4 to 9
+     - Eleven attempts with accumulated sums. Every sample carries triangular noise of 8 to 16 LSB per rail, each signal a carrier offset of up to 3.2e-4 turn per sample (320 kHz), and ``MAG_SHIFT`` is set for a mean noise magnitude of 400 to 800. The signals are a preamble of the attempt code with one pulse per chip and STS pulses of random sign every 16 samples. The attempts are two preambles (``N`` = 8, and 2 to 15 with ``S = 16``) that must be detected, two STS bursts of 40 symbols that must give at least two failed or replaced candidates and no detection, two STS bursts of 14 symbols followed 1,500 samples later by a preamble that must be detected after at least one failed or replaced candidate, noise alone with ``THR`` below 0.45, two STS bursts with one up step whose ``R`` lies within 2 samples of ``O_r`` or ``P - 1`` to ``P + 1`` samples after it, which must give at least two candidates, and two STS bursts whose first candidate is still under test when ``seq_start`` starts the next attempt or ``seq_stop`` ends it, after which no event of that attempt may appear. In every third seed the sample index wraps at 2^32 early in this test. The STS attempts use ``N`` = 9 to 15 and the noise attempt 8 to 15, so that few of their candidates pass. The two ended attempts use 4 to 9
+   * - ``unit_mf_preamble_test``
+     - Strong candidates on noise-free synthetic sums whose preamble test is set close to its limit of 0.650. Four attempts with ``N = 2`` have equal sums in quarters 3 and 2, scaled by ``1 + r`` and ``1 - r`` on alternate captures, two with ``N = 1`` have quarter 2 at a fixed multiple of quarter 3, and two with ``N = 5`` send a random pattern whose symbols alternate by ``1 + r`` and ``1 - r``. Each aims at a ratio of 0.645 to 0.654. In the run of seeds 1 to 3 the first candidates of these 24 attempts had ratios of 0.645 to 0.656, exactly the aimed ratio with ``N`` of 1 and 2, and 12 of them failed. Three attempts with ``N = 2`` put single pulses on the quarter taps so that ``W`` is exactly 1,023, 1,024 and 0. The first and third candidates must fail and restart the search, and the second must pass. The bench checks that the first candidate of each of the three has the sum it aims at. Last come a preamble with ``N = 1``, which must be detected, and an STS burst with ``N = 1``, which must give at least one candidate that fails its quarter test
+   * - ``unit_mf_candidates``
+     - Six attempts with synthetic sums. In two (``S`` = 4 and 16, ``N = 15``) the peak jumps by ``P/2`` after the first candidate, so that a far crossing is confirmed while that candidate is under test and must replace it. In two more on noise samples (``N = 15``) the restarted search confirms again near the candidate under test, which must be left alone, and a later candidate must be taken with the confirmations kept through the test before it. In the last two ``THR`` is 0.5 and the peak rises slowly, so that the candidate is weak and must pass without a test (``N`` up to 6 with ``S = 4``, ``N = 1`` with ``S = 16``)
+   * - ``unit_mf_detect_cycle``
+     - Four attempts with synthetic sums, ``P`` a multiple of 3 and ``N`` of 8 to 15, whose peak jumps by ``P/2`` after the first candidate. The bench chooses the position, the restarted pass and the return lag of the sums so that the far crossing is confirmed in the cycle of ``acq_detect`` in two attempts, where it must give no candidate and no restart and the detection stands, and in the cycle before it in the other two, where it must replace the candidate
+   * - ``unit_mf_stale_restart``
+     - Eight attempts with synthetic sums that end on their first confirmed crossing, four by ``seq_stop`` and four by ``seq_start``, 0 to 3 cycles before the cycle of its candidate. After ``seq_stop`` neither ``acq_srch_restart`` nor ``acq_testing`` may follow. After ``seq_start`` the new attempt runs over the same crossing with the same settings and must give only the candidates and restarts of its own search
    * - ``unit_mf_edges``
      - The cycle after every ``seq_start`` and ``seq_stop`` of the run, collected from the tests above
 
@@ -1247,7 +1269,7 @@ CIR RAM pipeline
 
 The bench acts as the acquisition unit. It presents three matched filter outputs and magnitudes per cycle with their index and time base, sends ``acq_srch_restart``, ``acq_coh_start``, gain tags, slips and read requests, and plants bit errors with ``inject_flip``. Its model follows the accumulator specification output by output: search sums with the leak shift, the search origin and its restarts, coherent passes with the pending scale, the pending slip and saturation, the symbol metric with exact 128-bit division, commit and discard, the peak tap (``P/4`` until ``N`` reaches 4), tracking, freeze, SFD detection and rejection, the preamble check, the two test passes, the rescale pass, and the contents of both RAM sets. Every returned search sum is checked to arrive exactly 10 cycles after its output, and every event within 20 cycles of the end of its pass. A restart is sent a chosen number of cycles ahead of its origin output, never fewer than 32, and its origin is always ``O + m*P``, so the model expects pass 0 from that output on and the old passes before it. The model takes a restart only while the attempt is in search, that is after ``seq_start`` and before an ``acq_coh_start`` that is taken, and ``seq_start``, ``seq_stop`` and reset drop a restart whose origin has not yet been reached. Committed CIRs are read back through both read ports. The configuration ports are scrambled after ``seq_start``, because the unit must keep its own copy. Coherent passes carry a channel of one strong path with a few echoes times a symbol of +1, -1 or 0, plus noise, and the channel moves by one sample with every slip. A pass can also take a random sign for every output, which stands for an STS or a payload that does not repeat.
 
-After a strong detection (``acq_coh_strong`` high at coherent start) the model counts a miss for every pass that starts with ``N = 1``, is not erased, is neither a level pass nor a wait pass, does not commit and does not declare the SFD, and expects ``TRN_ERR_SFD_TIMEOUT`` at the end of the second miss with the latency of any other result of a pass. The count is cleared at ``seq_start`` and at coherent start. A pass that reads an uncorrectable word gives no result, so it is never a miss. The test passes after the SFD are not counted either, because the SFD timeout no longer applies once the SFD is declared. The specification does not say this in so many words, and the RTL agrees with this reading (``unit_cirram_check_sfd``). Each test of the check also runs two passes past the outcome and expects exactly one ``pac_error`` and no other event in that time.
+The bench drives ``acq_coh_strong`` with random values outside the cycles of ``acq_coh_start``, which the unit must ignore. After a strong detection (``acq_coh_strong`` high at coherent start) the model counts a miss for every pass that starts with ``N = 1``, is not erased, is neither a level pass nor a wait pass, does not commit and does not declare the SFD, and expects ``TRN_ERR_SFD_TIMEOUT`` at the end of the second miss with the latency of any other result of a pass. It also expects that error at the end of pass ``2 * N_sfd - 1`` when that pass has not declared the SFD and fewer than ``N_sfd`` passes are committed. After a weak detection it expects neither. The miss count is cleared at ``seq_start`` and at coherent start. A pass that reads an uncorrectable word gives no result, so it is never a miss. The test passes after the SFD are not counted either, because the SFD timeout no longer applies once the SFD is declared. The specification does not say this in so many words, and the RTL agrees with this reading (``unit_cirram_check_sfd``). Each test of the check also runs two passes past the outcome and expects exactly one ``pac_error`` and no other event in that time.
 
 .. list-table::
    :header-rows: 1
@@ -1265,7 +1287,7 @@ After a strong detection (``acq_coh_strong`` high at coherent start) the model c
    * - ``unit_cirram_outcomes``
      - SFD timeout, false SFD, false SFD with the second test pass erased, one preamble symbol after the SFD that passes one test pass but not the sum of two (``FALSE`` = 200), rejected candidates on every pass up to the timeout pass, and a second ``acq_coh_start`` that must be ignored
    * - ``unit_cirram_random``
-     - Eight attempts with random ``L``, ``S``, SFD length and pattern, thresholds, noise, peak position and symbol sequences, and in some of them up to three slips and a gain step
+     - Eight attempts with random ``L``, ``S``, SFD length and pattern, thresholds, noise, peak position and symbol sequences, and in some of them up to three slips and a gain step. One detection in three is weak
    * - ``unit_cirram_saturation``
      - Two rounds of the largest pending scale, so that the taps saturate, ending in an SFD timeout and a window readout
    * - ``unit_cirram_slips``
@@ -1297,13 +1319,13 @@ After a strong detection (``acq_coh_strong`` high at coherent start) the model c
    * - ``unit_cirram_restart_ram``
      - A double-bit and a single-bit error in words that pass 0 of a new origin overwrites (no ``pac_error``, no ``pac_corrected``), a double-bit error that its pass 1 reads, and one that an old pass reads between the restart and its origin (both ``TRN_ERR_RAM``)
    * - ``unit_cirram_restart_random``
-     - Six attempts drawn as in ``unit_cirram_random``, each with one or two restarts at random leads before the coherent start
+     - Six attempts drawn as in ``unit_cirram_random``, each with one or two restarts at random leads before the coherent start. In half of them the coherent start follows the last restart as soon as it is sent, before or after its origin, as it does when the candidate of that restart passes its test
    * - ``unit_cirram_check_random``
-     - Ten attempts drawn as in ``unit_cirram_random``, where passes 1 and 2 take +1, -1, an empty symbol or a random sign for every output, and half of the attempts have five metric taps of comparable size, so that misses meet slips, gain tags and level passes
+     - Ten attempts drawn as in ``unit_cirram_random``, where passes 1 and 2 take +1, -1, an empty symbol or a random sign for every output, and half of the attempts have five metric taps of comparable size, so that misses meet slips, gain tags and level passes. Half of the detections are weak
    * - ``unit_cirram_check_sts``
-     - Eight attempts with random ``L``, ``S``, ``PLUS`` (64 to 200) and ``TIMEOUT`` (8 to 16), a reference pass and then a random sign for every output on five metric taps of comparable size, some with a gain tag. The first attempt has -1 symbols on passes 1 and 2 and must end at pass 2. At least two of the eight must end at the second miss
+     - Eight attempts with random ``L``, ``S``, ``PLUS`` (64 to 200) and ``TIMEOUT`` (16 to 24, after pass 15), a reference pass and then a random sign for every output on five metric taps of comparable size, some with a gain tag. The first attempt has -1 symbols on passes 1 and 2 and must end at pass 2. At least two of the eight must be ended by the preamble check, at the second miss or at pass 15. In the run of seeds 1 to 3, 12 of the 24 ended at the second miss and 11 at pass 15
    * - ``unit_cirram_check_commit``
-     - One miss and then a commit, followed by -1 and empty symbols that never commit, which must run to the timeout pass (``TIMEOUT`` = 20). Then a miss in an attempt that is stopped, and a new attempt with one miss that must reach ``pac_done``
+     - One miss and then a commit, followed by -1 and empty symbols that never commit, which must run to the timeout pass (``TIMEOUT`` = 14, before pass 15 of the second rule). Then a miss in an attempt that is stopped, and a new attempt with one miss that must reach ``pac_done``
    * - ``unit_cirram_check_erased``
      - One tag that erases passes 1 and 2, with the misses on the empty passes 3 and 4 (timeout at pass 4), and two tags at the starts of passes 1 and 2 with one miss before a commit, which must reach ``pac_done``
    * - ``unit_cirram_check_level``
@@ -1314,6 +1336,10 @@ After a strong detection (``acq_coh_strong`` high at coherent start) the model c
      - One miss, then an uncorrectable committed word that pass 2 reads, in tap ``P - 6`` or a random tap of its second half, which must end the attempt with ``TRN_ERR_RAM`` alone
    * - ``unit_cirram_check_timeout``
      - ``TIMEOUT`` of 0, 1 and 2 with -1 symbols after the reference pass, where the timeout pass and the second miss fall on pass 2 together, and ``TIMEOUT`` = 6 with passes 1 to 6 erased by three tags, which the timeout counts and the check does not
+   * - ``unit_cirram_check_weak``
+     - Weak detections. Two passes of the wrong sign on one committed symbol, followed by a frame that must reach ``pac_done`` with no miss counted. Four attempts of random-sign passes, as on an STS, with ``TIMEOUT`` of 6 to 12, which must run to the timeout or to a chance SFD, and at least one of which must reach the timeout. A strong attempt stopped after one miss and then a weak one with two wrong-sign passes, which must reach ``pac_done``, and a strong attempt after it, with a weak second ``acq_coh_start`` that must be ignored, which must end at pass 2
+   * - ``unit_cirram_check_slow``
+     - The second rule of the preamble check with an 8-symbol SFD. Seven committed passes at the end of pass 15 end the attempt there, with ``TIMEOUT`` 60 and with ``TIMEOUT`` 15. A commit in pass 15 that brings ``N`` to 8 lets the attempt run on to ``pac_done`` with its SFD at pass 26, and an SFD declared at pass 15 with four committed passes reaches ``pac_done``. With a 16-symbol SFD and passes 5 and 6 erased by one gain tag, fewer than 16 committed passes end the attempt at pass 31. A weak detection with the passes of the first attempt runs to its ``TIMEOUT`` of 20
    * - ``unit_cirram_checker``, ``unit_cirram_checker_live``, ``unit_cirram_assertions``
      - The bound ``trn_pac_checker`` sees the pipeline at full load, fires on a forced bank clash, and stays silent in the normal runs
 
@@ -1351,15 +1377,15 @@ Unit results
    * - Bench
      - Result with seeds 1, 2 and 3
    * - Matched filter
-     - 30 tests in ``make -f dv/unit/mf/Makefile run``, all pass (also on seeds 4 to 6)
+     - 42 tests in ``make -f dv/unit/mf/Makefile run``, all pass. An earlier version of the bench, before the candidate rules, also passed on seeds 4 to 6
    * - CIR RAM pipeline
-     - 67 tests, all pass (also on seeds 4 to 12). Over seeds 1 to 12 the pipeline took 63 late and 80 early slips and ran 27 rescale passes with every tap exact
+     - 118 tests in ``make -f dv/unit/cirram/Makefile run``, all pass. An earlier version of the bench, before the weak detections and the second rule of the preamble check, also passed on seeds 4 to 12, and over seeds 1 to 12 the pipeline took 63 late and 80 early slips and ran 27 rescale passes with every tap exact
    * - Viterbi decoder
      - 30 tests, all pass, 446 decodes bit-exact with the reference decoder. The first bit of a regular block comes 72 cycles after the pair of its traceback step in every decode, and the last bit at most 123 cycles after the final traceback can start. At 0, 2, 4 and 6 dB Eb/N0 about 22%, 2%, 0.01% and none of the decoded bits differ from the bits sent
 
 Earlier versions of the RTL failed these tests in seven ways: late zeroing after ``seq_stop``, the rescale pass with a gain scale, a torn CIR after an SFD timeout, a slow first read after ``pac_done``, a missing ``pac_reject`` on the timeout pass, the commit of a pass that read an uncorrectable word at its end, and a checker assertion that forbade the RAM error after ``pac_done``. The tests in the tables above cover each of them.
 
-The matched filter bench checks the quarter sums only through the carrier word. The detection test uses clean synthetic sums, so it shows the arithmetic of the detector and not its performance, which the top-level measurements give.
+The matched filter bench checks the quarter sums only through the carrier word and the outcome of the preamble test. The detection test uses clean synthetic sums, so it shows the arithmetic of the detector and not its performance, which the top-level measurements give.
 
 Coverage
 --------
