@@ -63,7 +63,7 @@ It installs the Debian and Python packages it needs (the Python ones into `build
 | `make lint` | Verilator `-Wall` and slang on the common cells and on the simulation and synthesis builds |
 | `make test` | The suites of `dv/suites.txt`, side by side after the shared builds: model self-test, AES polarity and payload coding checks, register header check, unit benches (SEC-DED, RAM wrappers, matched filter, CIR RAM pipeline, AES, threshold table, Viterbi decoder), the `ci` set, the two-chain bench and the measurements of the top-level testbench. Every simulation writes its own coverage data |
 | `make coverage` | Verilator line and branch coverage of `rtl/` over the runs of `make test`, per unit and in total, against 90% each, with the exclusions of `dv/coverage_waivers.txt` |
-| `make cover-points` | The 58 cover points of the test plan, cover properties of the bound checkers, each hit or missed over the `ci` set |
+| `make cover-points` | The 66 cover points of the test plan, cover properties of the bound checkers, each hit or missed over the `ci` set |
 | `make elab` | Yosys reads the synthesis build and checks for latches, loops and undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs with a cover task each (see Formal proofs below) |
 | `make mutants` | Every row of the mutant table against its own test in a copy of the repository, with the equivalence proofs of the rows that survive |
@@ -96,7 +96,7 @@ Every figure below was measured on this release with the make target named besid
 | Reports equal to the C reference model, bit for bit, with the preamble CIR, the STS CIR and the payload words | every attempt | every scored attempt of the `ci` set and of the measurements | `make test` |
 | Payload of 127 octets at 16 pulses per bit after a 4,096-pulse STS, four-path channels, 36 to 40 ppm of either sign with drift (review R7) | at least 99% received | 20 of 20, every report equal to the model | `make measure-pld` |
 | Line and branch coverage of `rtl/` over `make test` | 90% each, per unit | every unit passes, 99.4% of lines and 97.7% of branches in total, lowest unit `trn_pac` branches at 95.6% | `make coverage` |
-| Cover points of the test plan | every point hit | 58 of 58 over the `ci` set | `make cover-points` |
+| Cover points of the test plan | every point hit | 66 of 66 over the `ci` set | `make cover-points` |
 
 ## Formal proofs
 
