@@ -68,7 +68,7 @@ It installs the Debian and Python packages it needs (the Python ones into `build
 | `make formal` | SymbiYosys proofs with a cover task each (see Formal proofs below) |
 | `make mutants` | Every row of the mutant table against its own test in a copy of the repository, with the equivalence proofs of the rows that survive |
 
-On this release `.ci/run` passed on a clean clone with an empty `HOME` in 34 min, with `TRN_TEST_JOBS=2` (two suites at a time) on a machine of 8 cores that also ran the end of a layout, a unit synthesis and a sweep during it. `make test` took 18.2 min and ended 460 passed, 0 failed, with the ten listed known failures reported, and ended the same when run again after the last RTL commits, which share the pass-length formula of the acquisition unit and drop a redundant term of the preamble check. `make lint` took 30 s, `make coverage` 3 s, `make cover-points` 1 s (59 of 59 points hit, one of them since merged into its twin, and 58 of 58 in a later run), `make elab` 11 s and `make formal` 2.1 min for its 18 tasks. `make mutants` took 13 min for 38 rows, four at a time, and ended 37 passed, 0 failed: 29 killed, 6 proved equivalent, 2 waived (M002, M028) and M010 a listed known failure with no decided proof. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld`, `make measure-cfo` and `make measure-recovery` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
+On this release `.ci/run` passed on a clean clone with an empty `HOME` in 40 min, with `TRN_TEST_JOBS=2` (two suites at a time) on a machine of 8 cores that also ran the layout of `trn_seq` during it. `make test` took 19.5 min and ended 497 passed, 0 failed, with the twelve listed known failures reported. `make lint` took 25 s, `make coverage` 4 s, `make cover-points` 3 s (66 of 66 points hit), `make elab` 13 s and `make formal` 3.2 min for its 18 tasks. `make mutants` took 16 min for 38 rows, four at a time, and ended 37 passed, 0 failed: 29 killed, 6 proved equivalent, 2 waived (M002, M028) and M010 a listed known failure with no decided proof. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld`, `make measure-cfo` and `make measure-recovery` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
 
 ## Measured results
 
@@ -134,18 +134,19 @@ Before placement the clock is ideal, and the port delays count from the clock pi
 
 `make synth` of the whole block was not run on this release. Its last run, on the RTL before the carrier, first-path and false-SFD changes and under the earlier constraints (a port minimum input delay of 550 ps and a hold uncertainty of 50 ps), gave 581,717 cells and 85,831 um^2 and a worst setup slack of +995.4 ps. Its timing does not check the release of the reset, because the reset net is not buffered before placement. Each unit's layout checks it instead, where `rst_n` is an input timed by the recovery and removal checks of every reset flop.
 
-The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one config and SDC, because the block is far past 40,000 cells, and `scripts/pnr_check.py` reads each run. On this release `trn_fe` and `trn_fpt` were laid out with `make pnr UNITS=<unit> CORES=4`, one at a time, on RTL that this release does not change. `trn_pld` was laid out twice on the previous release with the same RTL and constraints, the second time with the hold repair margin raised from 10 ps to 30 ps:
+The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one config and SDC, because the block is far past 40,000 cells, and `scripts/pnr_check.py` reads each run. On this release `trn_fe`, `trn_fpt` and `trn_seq` were laid out with `make pnr UNITS=<unit> CORES=4`, one at a time, `trn_fe` and `trn_fpt` on RTL that this release does not change and `trn_seq` on its final RTL. `trn_pld` was laid out twice on the previous release with the same RTL and constraints, the second time with the hold repair margin raised from 10 ps to 30 ps:
 
 | Unit | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted nets |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `trn_fe` | 63,431 | 7,740 um^2 | +92.6 ps | +40.8 ps | +980.4 ps | +20.5 ps | 0 | 0 |
 | `trn_fpt` | 70,206 | 8,843 um^2 | +525.1 ps | +56.2 ps | +1,626.1 ps | +22.5 ps | 0 | 0 |
+| `trn_seq` | 41,215 | 5,343 um^2 | +1,001.2 ps | +55.1 ps | +1,633.5 ps | +18.0 ps | 0 | 0 |
 | `trn_pld`, margin 10 ps | 47,945 | 6,345 um^2 | +955.8 ps | +22.6 ps | +1,681.9 ps | -11.9 ps | 0 | 0 |
 | `trn_pld`, margin 30 ps | 51,301 | 6,589 um^2 | +938.7 ps | +60.5 ps | +1,672.3 ps | -4.0 ps | 0 | 0 |
 
-`trn_fe` and `trn_fpt` route every net with no router DRC violation and meet setup and hold at both corners, so both pass their check. Detail routing peaked at about 16 and 19 GB. The two `trn_pld` runs route every net with no router DRC violation, and no port path fails at either corner. Both miss hold at the fast corner on the pins of the survivor register file macro, whose hold time is 50 ps: 76 endpoints (write data, write and read address) down to -11.9 ps in the first run, and 2 read address bits at -4.0 ps in the second, so both fail their check. The hold repair works on the parasitics estimated after global routing, and on these macro pins the extracted parasitics of the detailed routes come out more than 30 ps worse. The second run inserted 3,947 hold buffers after clock tree synthesis and 371 after global routing. Detail routing took 67 and 39 minutes and 15.0 and 15.3 GB.
+`trn_fe`, `trn_fpt` and `trn_seq` route every net with no router DRC violation and meet setup and hold at both corners, so each passes its check. Detail routing of `trn_fe` and `trn_fpt` peaked at about 16 and 19 GB. The two `trn_pld` runs route every net with no router DRC violation, and no port path fails at either corner. Both miss hold at the fast corner on the pins of the survivor register file macro, whose hold time is 50 ps: 76 endpoints (write data, write and read address) down to -11.9 ps in the first run, and 2 read address bits at -4.0 ps in the second, so both fail their check. The hold repair works on the parasitics estimated after global routing, and on these macro pins the extracted parasitics of the detailed routes come out more than 30 ps worse. The second run inserted 3,947 hold buffers after clock tree synthesis and 371 after global routing. Detail routing took 67 and 39 minutes and 15.0 and 15.3 GB.
 
-`trn_seq` was laid out on the previous release, with the same RTL and under the earlier port constraints (figures from its own tree after clock tree synthesis, not from a reference flop): 45,587 cells, every net routed, 0 DRC, WC +1,041.2 ps setup and +57.9 ps hold, BC +1,576.0 ps setup and -32.1 ps hold on the output port `seq_sts_win_req`. It has not been laid out under the present constraints. The other units have no routed result.
+`trn_acq`, `trn_pac` and `trn_sts` have no routed result.
 
 `make gate` was not run on this release. On the previous release it was run unit by unit, each unit's module taken from the netlist of `make synth` among the RTL of the other units. Every unit netlist left reset from X in Icarus with `pready`, `pslverr`, `m_axis_tvalid`, `m_axis_tlast`, `irq` and `rf_gain` known from the fourth cycle of reset, and passed one clean frame (case `gate_clean`) in Verilator with its report equal to the model. The whole netlist was not simulated, because its Icarus compile passed 7 GB of memory.
 
@@ -159,7 +160,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - The path test lets through early copies at a high signal level: with an STS peak-to-noise ratio above about 90, 12 of 100 copies 16 samples ahead on one path and 1 of 100 3 m copies in multipath passed (`make sweep-sts`). The cross terms of the pulses with the channel are real multiples of the channel tap and exceed three times their mean far more often than the complex noise that `PATH_MULT` was set from, and a path tap pair that straddles two rows of different level is judged against their joint mean. A copy that leads by the reset `PATH_LIMIT` of two samples (0.6 m) or less is not flagged (38% at 0.6 m in `sweep_sts_early_copy_lead`).
 - 4 of 200 carrier estimates at 36 to 40 ppm leave a residual outside the plus or minus 20 kHz pull-in range (2.0%, `make measure-cfo`), all still received. The pull-in range is 2.8 times the 7.2 kHz RMS estimate error at 8 dB per symbol, short of three times. It is limited by the accumulator sending no tracking event for a pass that is neither a clear +1 nor a clear -1, which the front-end specification states. This is the second attempt at the pull-in range.
 - The reset `CORR` of 0.5625 trades an SFD miss rate of about 0.1% at the timing operating point against an early declaration when gain steps erase three SFD symbols (a modelled 6.2% of such frames lose the SFD). A one-symbol reference that the following passes reject is not replaced, so a first coherent pass far off in phase holds back the commits.
-- `make pnr`: `trn_fe` and `trn_fpt` route clean at both corners. The `trn_pld` layout of the previous release routes every net with no DRC violation and meets every port path, but misses hold at the fast corner by 4.0 ps on two read address pins of the survivor register file macro, after two attempts (-11.9 ps on 76 macro pins with a hold repair margin of 10 ps, -4.0 ps on 2 with 30 ps). The repair works on the parasitics estimated after global routing, which on these macro pins come out more than 30 ps better than the extracted parasitics of the detailed routes. SEQ_LAYOUT_LINE `trn_acq`, `trn_pac` and `trn_sts` have no routed result, so release 1.0 is not declared.
+- `make pnr`: `trn_fe`, `trn_fpt` and `trn_seq` route clean at both corners. The `trn_pld` layout of the previous release routes every net with no DRC violation and meets every port path, but misses hold at the fast corner by 4.0 ps on two read address pins of the survivor register file macro, after two attempts (-11.9 ps on 76 macro pins with a hold repair margin of 10 ps, -4.0 ps on 2 with 30 ps). The repair works on the parasitics estimated after global routing, which on these macro pins come out more than 30 ps better than the extracted parasitics of the detailed routes. `trn_acq`, `trn_pac` and `trn_sts` have no routed result, so release 1.0 is not declared.
 - `make synth` of the whole block and `make gate` were not run on this release. The hold path from the Viterbi decision flops into the survivor register file, -2.3 ps in the last whole-block run, is met in the `trn_pld` layout, where the register file misses hold only on two read address pins (above).
 - `make gate` simulated each unit's netlist among the RTL of the others, not the whole netlist, which passed 7 GB in Icarus.
 - Every unit's ports are timed from the clock at one of the unit's own flops (`-reference_pin` in `syn/trn_rx.sdc`), which assumes that the tree above the units gives every unit's flops the clock at one time within the 25 ps hold uncertainty. No layout of the whole block has checked that assumption.
@@ -168,7 +169,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - Weak candidates (largest sum below four times the floor) pass untested and get no preamble check, because at that level no test over a few symbols tells a preamble from the STS. On the STS with S = 4 a little above the noise, or on the decaying sums after a signal, such a candidate holds the attempt until `SFD_CFG.TIMEOUT` (design review C3). A weak noise candidate also keeps a preamble whose peak lies within 16 positions of it from replacing it, and its CIR is then centred away from the path (design review C7).
 - Mutant M010 (the attempt-start clear of the first-path engine's slip register) survives its test and has no decided proof on the present engine: its output miter ran over 90 minutes in ABC and k-induction ran over 25 minutes, both undecided. It is listed in `dv/mutants/known_failures.txt`.
 - CIR RAM set ownership inside the accumulator is proved only for the lanes issued while the CIR is held and for the port readers. The writes still in flight when a hold starts, the set that coherent passes write and the switch of the port set are checked in simulation only. The one-report-per-attempt property is composed of three proofs, not one end-to-end property.
-- `.ci/run` took 34 min on this release (`make test` 18 min two suites at a time, `make mutants` 13 min), against an aim of half an hour.
+- `.ci/run` took 40 min on this release (`make test` 19.5 min two suites at a time, `make mutants` 16 min), against an aim of half an hour.
 - The payload has no measured bit-error rate, because the requirements set no payload target, and the reset soft-bit scale (`PLD_CFG.SOFT_SHIFT` 3) is reasoned from an assumed noise level. The decoder's rule that the end step must come before the soft pair of step 79 is checked by an assertion and not enforced in the RTL.
 - The forced-event cases (`err_meet_*`) are checked against the priority table and the zero fields only, because the model has no such inputs. The RAM-error attempts of `ram_double_ports` are checked for their code, state and zero fields only, because the model sees neither the search nor the first-path read of a planted word. No cover point or test has an STS window read meeting the first-path unit's STS row reads.
 - No top-level frame set takes an early slip at the start of the first test pass; only a model self-test case and the CIR RAM bench do.
