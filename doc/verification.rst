@@ -1201,7 +1201,7 @@ These results were taken from runs of this release and earlier ones, as each row
      - 1,139 s for the 28 cases, six at a time, on a machine of 8 cores that also ran a layout and a ``ci`` set
    * - Every suite
      - ``make test``
-     - 460 tests pass and the ten listed ones fail, so the run passes. In ``.ci/run`` on this release the 14 suites took 18.2 minutes from a clean tree, two at a time, of which the measurements took 15.9 minutes (23 cases, six at a time)
+     - 497 tests pass and the twelve listed ones fail, so the run passes. In ``.ci/run`` on this release the 14 suites took 19.5 minutes from a clean tree, two at a time, of which the measurements took 17.4 minutes (28 cases, six at a time)
 
 Unit testbenches
 ----------------
@@ -1413,7 +1413,7 @@ Line coverage makes a simulation slower, because every block increments a counte
 Results
 ~~~~~~~
 
-``make coverage`` gave these figures after one ``make test`` on a machine shared with other jobs. In that run the ``measure`` suite and the ``ci`` cases ``one_sample_200`` and ``search_long`` reached the suite time limit, then 30 min. The two cases were then run alone with ``dv/tb/run_case.py`` and passed, so the figures cover the whole ``ci`` set, the two-chain case and the unit testbenches, and not the measurements. A run that adds the measurements can only raise them.
+``make coverage`` gave these figures in ``.ci/run`` on this release, after one ``make test`` of every suite (the ``ci`` set, the measurements, the two-chain cases and the unit testbenches) on a machine of 8 cores that also ran a layout.
 
 .. list-table::
    :header-rows: 1
@@ -1422,37 +1422,37 @@ Results
      - Lines
      - Branches
    * - fe
-     - 159 of 165, 96.4%
-     - 187 of 192, 97.4%
+     - 166 of 172, 96.5%
+     - 201 of 206, 97.6%
    * - acq
-     - 652 of 653, 99.8%
-     - 156 of 158, 98.7%
+     - 673 of 674, 99.9%
+     - 208 of 212, 98.1%
    * - pac
-     - 215 of 218, 98.6%
-     - 340 of 356, 95.5%
+     - 227 of 230, 98.7%
+     - 354 of 370, 95.7%
    * - sts
-     - 379 of 379, 100.0%
-     - 117 of 120, 97.5%
+     - 375 of 375, 100.0%
+     - 109 of 112, 97.3%
    * - fpt
-     - 123 of 124, 99.2%
-     - 163 of 168, 97.0%
+     - 140 of 141, 99.3%
+     - 188 of 190, 98.9%
    * - pld
-     - 158 of 158, 100.0%
-     - 227 of 228, 99.6%
+     - 157 of 157, 100.0%
+     - 219 of 220, 99.5%
    * - seq
-     - 200 of 200, 100.0%
-     - 153 of 156, 98.1%
+     - 203 of 203, 100.0%
+     - 155 of 158, 98.1%
    * - common
      - 20 of 20, 100.0%
      - 37 of 38, 97.4%
    * - top
-     - no point
-     - no point
+     - 5 of 5, 100.0%
+     - 4 of 4, 100.0%
    * - Total
-     - 1,906 of 1,917, 99.4%
-     - 1,380 of 1,416, 97.5%
+     - 1,966 of 1,977, 99.4%
+     - 1,475 of 1,510, 97.7%
 
-Every unit meets the 90% target, with 12 points excluded. The 47 points left uncovered include codes of 8 chips or fewer in the period width of ``trn_fe.v``, the clamping of ``DC_SHIFT`` values outside its range in ``trn_fe_dc_rail.v``, the saturation arms of the pass counter, the slip count and the STS accumulator, and a slip queue push while a slip is popped in ``trn_pac_slipq.v``.
+Every unit meets the 90% target, with 12 points excluded. The 46 points left uncovered include codes of 8 chips or fewer in the period width of ``trn_fe.v``, the clamping of ``DC_SHIFT`` values outside its range in ``trn_fe_dc_rail.v``, the saturation arms of the pass counter, the slip count and the STS accumulator, and a slip queue push while a slip is popped in ``trn_pac_slipq.v``.
 
 Formal proofs
 -------------
