@@ -227,7 +227,8 @@ module trn_pac_result (
   assign coh_boundary = boundary & (mode == TRN_MODE_COHERENT);
 
   // N below N_sfd after the commit decision of the ending pass
-  assign sfd_last = sfd16 ? 16'd15 : 16'd7;
+  assign sfd_last = sfd16 ? TRN_SFD_MAX[TRN_PAC_N_W-1:0] - 1'b1 :
+      (TRN_SFD_MAX[TRN_PAC_N_W-1:0] >> 1) - 1'b1;
   assign count_short = (ref_count < sfd_last) | ((ref_count == sfd_last) & ~commit);
 
   // Result step of a pass once its metric is ready and every read of the pass is decoded
