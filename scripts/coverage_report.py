@@ -24,7 +24,8 @@ BENCHES = [("tb/obj/Vtrn_tb", "tb/cases/*/coverage.dat"),
            ("unittb/thr/Vtb_acq_thr", "unittb/thr/coverage.dat"),
            ("unittb/cirram/Vtb_pac_cirram", "unittb/cirram/coverage_*.dat"),
            ("unittb/aes/Vtb_sts_aes", "unittb/aes/coverage_*.dat"),
-           ("unittb/vit/Vtb_pld_vit", "unittb/vit/coverage_*.dat")]
+           ("unittb/vit/Vtb_pld_vit", "unittb/vit/coverage_*.dat"),
+           ("unittb/nco/Vtb_fe_nco", "unittb/nco/coverage_*.dat")]
 
 
 def fail(message):
