@@ -49,7 +49,7 @@ Continuous integration
      - Every row of the mutant table against its own test, with the proofs of the rows that survive (see Mutants)
      - 14.8 min for 38 rows, four rows at a time
 
-The times of ``make lint``, ``make test``, ``make elab``, ``make formal`` and ``make mutants`` come from one run of ``.ci/run`` on a clean clone with an empty ``HOME``, on an otherwise idle machine, 40.5 min in all. That run predates the coverage build and the side-by-side suites, and ``make test`` then ran its suites one after the other. ``make test`` ended 330 passed, 0 failed, and ``make mutants`` 38 passed, 0 failed (29 killed, 7 proved equivalent, 2 waived). The ``make coverage`` time comes from a run on a machine shared with other jobs, where the new ``make test`` has not been timed to the end (see Coverage).
+The times of ``make lint``, ``make test``, ``make elab``, ``make formal`` and ``make mutants`` come from one run of ``.ci/run`` on a clean clone with an empty ``HOME``, on an otherwise idle machine, 40.5 min in all. That run predates the coverage build and the side-by-side suites, and ``make test`` then ran its suites one after the other. ``make test`` ended 330 passed, 0 failed. The counts of ``make mutants`` in the ``.ci/run`` of this release are given under Mutants. The ``make coverage`` time comes from a run on a machine shared with other jobs, where the new ``make test`` has not been timed to the end (see Coverage).
 
 Top-level testbench
 -------------------
@@ -1632,6 +1632,8 @@ The table ``dv/mutants/mutants.tsv`` holds one row per mutant: the file and line
 
 The sequence unit's share, M032 to M035, was drawn when its RTL landed and committed before its first run: two rows with seed ``trn-mutants-sts-1`` over the AES and polarity files, and two with ``trn-mutants-sts-2`` over the window files. The payload unit's share, M040 to M043, was drawn in the same way from the payload RTL that first passed its own tests, and committed before its first run: one control and one data row with seed ``trn-mutants-pld-1`` over the Viterbi decoder files, named with ``unit_vit_noise_s1``, and one of each with seed ``trn-mutants-pld-2`` over the soft-bit, CRC and buffer files, named with ``pld_lengths``.
 
+The table holds 39 rows, M001 to M044 with gaps. The requirements ask that every survivor is killed by a test or proved equivalent, with at most two waived. The table does not meet that yet, because M010 survives with no decided proof (see Survivors).
+
 Running the mutants
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1656,14 +1658,22 @@ You run every row with ``make mutants``, and ``.ci/run`` runs it after ``make el
      - all rows
      - Row ids or units to run alone, for example ``"M012 sts"``
 
-A mutant is killed when its command prints ``FAIL`` for the named test, or a ``FAIL`` line from a testbench cycle watchdog. A build error or a wall-clock time-out is no kill. A mutant that survives is proved equivalent when ``dv/mutants/proofs/miter_ID.sv`` exists and ``dv/mutants/proofs/prove.sh ID`` passes. The script applies the row to a renamed copy of the module and proves that the original and the copy agree at every output after reset. A hand-written miter is proved by SymbiYosys, with k-induction or with the PDR engine of abc as the miter says. Where the whole state must be compared for the induction to hold, the script lists the registers of the original and the miter checks them all. A miter file that holds the line ``// miter: outputs`` instead gets its miter written by the script from the ports of the module. Both copies see the same inputs, both are held in reset in the first cycle, and every output is compared in every cycle. Its proof (``// engine: abc dprove``) starts every register at zero, including the few data registers without reset, and ABC merges the equal register pairs of the two copies by induction (``scorr``) before ``dprove`` decides what is left. Each ``// assert:`` line of the file adds an invariant that the induction needs, and the invariant is proved together with the outputs. The proof passes only when ABC shows the reduced miter unsatisfiable or the two networks equivalent, so an undecided proof fails. At most two other survivors may be waived in ``dv/mutants/waivers.txt``, each with its reason. The run ends with ``N passed, M failed``, where killed, proved and waived rows pass, and it fails for any other survivor, stale line, build error or time-out. A run writes ``$BUILD/mutants/results.tsv``, and ``dv/mutants/results.tsv`` keeps the latest result of every row (``not_run`` for a row not run since its RTL changed).
+A mutant is killed when its command prints ``FAIL`` for the named test, or a ``FAIL`` line from a testbench cycle watchdog. A build error or a wall-clock time-out is no kill. A mutant that survives is proved equivalent when ``dv/mutants/proofs/miter_ID.sv`` exists and ``dv/mutants/proofs/prove.sh ID`` passes. The script applies the row to a renamed copy of the module and proves that the original and the copy agree at every output after reset. A hand-written miter is proved by SymbiYosys, with k-induction in ``smtbmc`` or with the PDR engine of abc, at the depth and with the engine that the miter file names. Where the whole state must be compared for the induction to hold, the script lists the registers of the original and the miter checks them all, except those that the miter file names on a ``// state except:`` line. A miter file that holds the line ``// miter: outputs`` instead gets its miter written by the script from the ports of the module. Both copies see the same inputs, both are held in reset in the first cycle, and every output is compared in every cycle. Its proof (``// engine: abc dprove``) starts every register at zero, including the few data registers without reset, and ABC merges the equal register pairs of the two copies by induction (``scorr``) before ``dprove`` decides what is left. Each ``// assert:`` line of the file adds an invariant that the induction needs, and the invariant is proved together with the outputs. The proof passes only when ABC shows the reduced miter unsatisfiable or the two networks equivalent, so an undecided proof fails.
+
+A survivor with no decided proof can be listed in ``dv/mutants/known_failures.txt``, one id per line with its reason after a ``#``. The run reports it as a known failure and does not run its proof again, and it counts neither as passed nor as failed. At most two other survivors may be waived in ``dv/mutants/waivers.txt``, each with its reason, and a run fails when the file names more than two. The run ends with ``N passed, M failed``, where killed, proved and waived rows pass, and it fails for any other survivor, stale line, build error or time-out.
+
+A run writes its results to ``$BUILD/mutants/results.tsv``, one line per row with its result and the file and line it was applied to. The committed ``dv/mutants/results.tsv`` holds the result of each row as it was last recorded, ``not_run`` for a row whose RTL changed before it was run again (see Results).
+
+The requirements name eqy or mcy for the equivalence proofs. These proofs do not use either tool. ``prove.sh`` runs SymbiYosys or reads the miter into ABC, because the miters were written for those tools from the first proof on and have not been ported. No row has been proved with eqy or mcy, and ``.ci/run`` does not check for either tool, so this requirement is not met.
 
 Keeping the table in step
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When the RTL changes, you run ``scripts/mutants_repoint.py``. It moves every row whose old text no longer stands at its line to the line of its unit where that text now stands. When the text stands at several lines, it follows the diff of the file from the last committed table in which the row still matched. When every match lies in one other file of the unit, the line moved there with its neighbours, and the script follows the diff from the old file to that one. This is how M007, M008, M010 and M011 moved from ``trn_fpt.v`` to ``trn_fpt_engine.v`` when the two first-path instances became one engine. A row whose text stands nowhere in its unit is left as it is, and the next run reports it as stale. Such a row leaves the table, and a replacement is drawn in the same unit and of the same kind with a new seed, then committed before it is run.
+When the RTL changes, you run ``scripts/mutants_repoint.py``. It moves every row whose old text no longer stands at its line to the line of its unit where that text now stands. When the text stands at several lines, it follows the diff of the file from the last committed table in which the row still matched. When every match lies in one other file of the unit, the line moved there with its neighbours, and the script follows the diff from the old file to that one. A row whose text stands nowhere in its unit is left as it is, and the next run reports it as stale. Such a row leaves the table, and a replacement is drawn in the same unit and of the same kind with a new seed, then committed before it is run.
 
 Every run of ``scripts/mutants_run.sh`` also locates moved lines in this way on its own copy of the table, and it lists each row it moved. A run on RTL that changed after the last re-pointing therefore still applies every row to its own line, while a row whose line is gone still fails as stale.
+
+No row has been redrawn and no fault has been rewritten. The kind, operator, old text and new text of every row are those of its draw. When ``scripts/mutants_draw.py`` is run again with seeds ``trn-mutants-1`` and ``trn-mutants-2`` on the RTL that those draws read, it gives the lines and faults of M001 to M031. Many lines have moved since. M007, M008 and M010 moved from ``trn_fpt.v`` to ``trn_fpt_engine.v`` when the two first-path instances became one engine, and M011 moved with them and then to ``trn_fpt_ops.v``. M025 moved from ``trn_pac_ctrl.v`` to ``trn_pac_post.v``, and M027 and M028 to ``trn_pac_pass.v``, when the accumulator control was split. M043 moved from ``trn_pld_soft_pos.v`` to ``rtl/common/trn_slip_track.v`` with the shared slip tracking. The other rows moved within their own files, except M001, M002, M009, M024, M030, M032, M033, M036 to M038, M040 and M041, which stand at the lines they were drawn on.
 
 These rows have left the table:
 
@@ -1672,19 +1682,26 @@ These rows have left the table:
 
    * - Row
      - Reason
+     - Last result
      - Replaced by
    * - M026
-     - An RTL change moved its line before the re-pointing script existed
-     - M031, seed ``trn-mutants-2``
+     - Drawn on ``if (eval_s2 && !clear) begin`` of ``trn_pac_sfd.v`` (``swap_and_or``). The registered SFD correlation moved the line before the first table was committed, and the row was left out of that table although its text still stood at another line of the file
+     - None recorded
+     - M031, seed ``trn-mutants-2``. M026 itself is back in the table (see below)
    * - M020, M021, M022
      - Their file, the growth table ``trn_acq_rho_rom.v``, is gone, because the detector now takes its threshold factors from ``trn_acq_thr_rom.v``
+     - Killed by ``unit_rho_table``
      - M036, M037, M038, seed ``trn-mutants-3``, all three drawn on ``trn_acq_thr_rom.v`` and named with ``unit_thr_table``
    * - M018
      - Its line in ``trn_acq_cfo.v`` is gone with the lagged carrier estimate
+     - Killed by ``unit_mf_detect_s1``
      - M039, seed ``trn-mutants-4``
    * - M035
      - Its line in ``trn_sts_ctrl.v`` is gone, because the lane offset function moved to ``rtl/include/trn_funcs.vh``, shared with the payload unit
+     - Killed by ``sts_clean``
      - M044, seed ``trn-mutants-5``, drawn on the window files of the sequence unit and named with ``sts_clean``
+
+M026 left against the table's rule, since its line had only moved. It is back with the fault of its draw. Its text stood in ``trn_pac_sfd.v`` until the SFD detector gained the miss count that ends an attempt at the second miss, which split the condition into ``if (clear) begin`` and ``end else if (eval_s2) begin`` (line 272). The row applies the drawn fault to line 272 as ``end else if (eval_s2 || !clear) begin``, so the detector evaluates a stale result in every cycle without ``clear``, as the drawn fault does. It is named with ``unit_cirram_outcomes_s1``, which covers the false SFD, the rejected candidates and the timeout that this stage decides. M031 stays, because a later draw only adds rows. M018, M020 to M022 and M035 left because their lines are gone, each after it had been killed, and they stay out.
 
 Results
 ~~~~~~~
@@ -1757,9 +1774,9 @@ Results
      - data
      - ``change_constant``
      - ``clean_l31_s4``
-     - Proved equivalent
+     - Survived, no decided proof, listed known failure
    * - M011
-     - ``trn_fpt_engine.v``
+     - ``trn_fpt_ops.v``
      - data
      - ``change_constant``
      - ``mutant_weak_first_path``
@@ -1823,6 +1840,12 @@ Results
      - control
      - ``invert_condition``
      - ``unit_cirram_saturation_s1``
+     - Killed
+   * - M026
+     - ``trn_pac_sfd.v``
+     - control
+     - ``swap_and_or``
+     - ``unit_cirram_outcomes_s1``
      - Killed
    * - M027
      - ``trn_pac_pass.v``
@@ -1927,7 +1950,9 @@ Results
      - ``sts_clean``
      - Killed
 
-Every row before the payload share was run on this release in one ``make mutants``, three rows at a time on a shared machine of 8 cores, and the run ended 34 passed, 0 failed: 25 killed, 7 proved equivalent and 2 waived. A threshold table or AES row took seconds, a CIR RAM row 1 to 2.5 minutes and a top-level row 1.5 to 4 minutes, most of it in the simulator build, and rows M007 and M010 about 16 minutes each with their proofs under that load. The whole table of 38 rows was then run on a trial merge of this release with the payload unit, the single first-path engine and the new sequencer files, three rows at a time in 28 minutes on the same shared machine. Every row before the payload share passed again, with M007, M008, M010 and M011 located in ``trn_fpt_engine.v``. Of the payload rows, M041 was killed by its test, and M040 and M042 were killed once named with the tests above. M043 survived every payload case of the suite at first. It counts the newest drift slip before the SFD even when it came before ``pac_sfd_index``, which moves the payload origin by one sample, but the payload cases at 40 ppm have preambles too short for a drift slip to fall before the SFD. The case ``pld_long_preamble_ppm`` adds a 20-octet payload to the 1,024-symbol preambles at +40 and -40 ppm of ``ppm_long_preamble``, and the mutant fails it on the first payload tracking event of both frames (RTL 873955328, model 894009344 in the in-phase part of the first one), so the row names that case. The line later moved, with the slip recording that the payload unit and the sequence unit had each written, into the shared ``rtl/common/trn_slip_track.v``, so the fault now moves the STS window of such a frame as well. After the merge, the 17 rows of the first-path unit, the accumulator and the sequence unit were run again on the merged RTL with its new checkers and CIR RAM bench, in 21 minutes, and all 17 passed. When the lane offset and the STS block clamp moved into ``rtl/include/trn_funcs.vh``, the rows on moved lines (M034, M042) and the new row M044 were run alone with ``TRN_MUTANT_ROWS``, and all three were killed.
+The latest runs give 30 killed rows, 6 proved equivalent, 2 waived (M002, M028) and M010 as a listed known failure. The latest run of the whole table is the ``make mutants`` of ``.ci/run`` on this release, on the 38 rows without M026, four rows at a time on a machine of 8 cores that also ran a layout. It took 16 min and ended 37 passed, 0 failed: 29 killed, 6 proved equivalent, 2 waived and M010 reported as a known failure. The last RTL commit of this release, in ``trn_pac_result.v``, which holds no row, came after that run. M026 was then run alone with ``TRN_MUTANT_ROWS="M026" TRN_MUTANT_JOBS=1 make mutants``, which took 2.5 min with the baseline build of the CIR RAM bench. The mutant failed ``unit_cirram_outcomes_s1`` on 312 of its 3,524 checks, starting with an SFD event and a freeze event that the model does not expect and a false SFD error. ``unit_cirram_clean_l127_s4_s1``, ``unit_cirram_clean_l32_s16_s1``, ``unit_cirram_clean_l24_s4_s1``, ``unit_cirram_clean_l20_s16_s1`` and ``unit_cirram_gain_s1`` failed before it, and ``unit_cirram_clean_l16_s4_s1`` passed.
+
+The committed ``dv/mutants/results.tsv`` was last brought up to date for most rows before the latest moves of the acquisition, accumulator, sequencer and sequence-unit lines. It still gives M010 as ``not_run``, and for M012, M013, M016, M017, M019, M027, M028, M034, M039, M043 and M044 the lines those rows were last recorded at, not their present lines. A run of the whole table writes the present figures to ``$BUILD/mutants/results.tsv``.
 
 In the first run 19 mutants survived, which showed where the tests were thin. Four were killed by existing tests that the table had not named: automatic re-arm for M012, a bound checker assertion at the top level for M019 (the matched filter bench stops at the assertion before it can report the test), the CIR RAM checker for M023 and the saturation test for M025. Seven needed new tests:
 
@@ -1953,9 +1978,14 @@ In the first run 19 mutants survived, which showed where the tests were thin. Fo
      - M020, M021, M022
      - Every entry of the growth table against the exact rule of the acquisition specification (``dv/unit/rho``), removed together with the growth table
 
-Four rows were named with other tests later. M034 was drawn with ``sts_clean`` and is named with ``sts_abort_window``, an abort inside the STS window that the bound assertion against accumulation after ``seq_stop`` catches. When the lagged carrier estimate landed, ``unit_mf_detect_s1`` became a known failure, because the matched filter bench still expects the former estimate, so M017 is named with ``clean_l31_s4``, which kills it. M040 was drawn with ``unit_vit_noise_s1`` and is named with ``pld_lengths``. Its Viterbi bench run stops at the checker assertion ``a_end_in_time`` before any test of the bench reports, and the top-level case receives no payload bits. M042 was drawn with ``pld_lengths``, which has no length error, and is named with ``pld_length_invalid``, where the checker assertion that no bit, step or tracking event follows a length error catches it.
+The other rows whose test changed were named with tests that kill them. M034 was drawn with ``sts_clean`` and is named with ``sts_abort_window``, an abort inside the STS window that the bound assertion against accumulation after ``seq_stop`` catches. When the lagged carrier estimate landed, ``unit_mf_detect_s1`` became a known failure, because the matched filter bench still expects the former estimate, so M017 is named with ``clean_l31_s4``, which kills it. M040 was drawn with ``unit_vit_noise_s1`` and is named with ``pld_lengths``. Its Viterbi bench run stops at the checker assertion ``a_end_in_time`` before any test of the bench reports, and the top-level case receives no payload bits. M042 was drawn with ``pld_lengths``, which has no length error, and is named with ``pld_length_invalid``, where the checker assertion that no bit, step or tracking event follows a length error catches it.
 
-Seven survivors are equivalent, and their miters prove it:
+M043 was drawn with ``pld_lengths`` and survived every payload case of the suite at first. It counts the newest drift slip before the SFD even when it came before ``pac_sfd_index``, which moves the payload origin by one sample, but the payload cases at 40 ppm have preambles too short for a drift slip to fall before the SFD. The case ``pld_long_preamble_ppm`` adds a 20-octet payload to the 1,024-symbol preambles at +40 and -40 ppm of ``ppm_long_preamble``, and the mutant fails it on the first payload tracking event of both frames (RTL 873955328, model 894009344 in the in-phase part of the first one), so the row names that case. The line later moved, with the slip recording that the payload unit and the sequence unit had each written, into the shared ``rtl/common/trn_slip_track.v``, so the fault now moves the STS window of such a frame as well.
+
+Survivors
+~~~~~~~~~
+
+Six survivors are equivalent, and their miters prove it:
 
 .. list-table::
    :header-rows: 1
@@ -1965,27 +1995,26 @@ Seven survivors are equivalent, and their miters prove it:
      - Proof
    * - M001
      - The DC estimate pipeline register is reloaded in the first cycle after reset, so its reset value reaches the output for one cycle only. That sample comes before any attempt can start and is never used
-     - Outputs equal from the second cycle after every reset, depth 3
+     - Outputs equal from the second cycle after every reset, depth 3, ``smtbmc`` with bitwuzla
    * - M007
      - The extra peak clear in the first cycle after reset finds the peak search already at its reset state
-     - Outputs equal in every cycle, with the invariant that the two peak clears differ only while the unit is idle and the peak search is at its reset state, by ``scorr`` in ABC
+     - Outputs equal in every cycle, with the invariant that the two peak clears differ only while the unit is idle and the peak search is at its reset state, by ``scorr`` and ``dprove`` in ABC
    * - M009
      - The bit shifted into the multiplier operand never reaches its top bit before the product is done
-     - Outputs equal, depth 24
-   * - M010
-     - The slip count cleared at ``seq_start`` is overwritten at ``pac_done`` before it is read
-     - Outputs equal in every cycle, with the invariant that the slip counts are equal outside ``IDLE`` and ``WAIT``, by ``scorr`` in ABC
+     - Outputs equal, depth 24, ``smtbmc`` with yices
    * - M029
      - The initial quotient bits are shifted out before the ratio is formed
-     - Outputs equal, and the quotients equal in every bit written since the start, depth 3
+     - Outputs equal, and the quotients equal in every bit written since the start, depth 3, ``smtbmc`` with yices
    * - M030
      - A search sum stays at or below ``2^27 - 1`` (see CIR RAM pipeline), so the saturation of the leaky sum is never reached
-     - Outputs equal when every search pass reads a sum below ``2^27`` at the unit scale, and every written sum keeps that bound, depth 8
+     - Outputs equal when every search pass reads a sum below ``2^27`` at the unit scale, and every written sum keeps that bound, depth 8, ``smtbmc`` with yices
    * - M032
      - The AES round counter is read only while the core is busy, and every start loads it, so its reset value never reaches an output
      - All other state and the outputs equal, and the round counters equal while busy, depth 3 with the PDR engine of abc, because k-induction fails while the S-box ROMs are free state in the induction step
 
-M002 and M028 are waived with the reasons in ``dv/mutants/waivers.txt``. Neither could be proved at unit level, and a case that aborts in accumulation and then arms for a scored frame did not kill M002.
+M010 sets the first-path engine's slip register to all ones, in place of zero, when an attempt starts. It survives ``clean_l31_s4``, because every path into the timestamp states loads the register first, but no proof of that has been decided on the present engine. Its miter asks for k-induction at depth 3 in ``smtbmc`` with yices, with the whole state compared except ``slip_r``, which may differ only while the engine idles, waits for the CIR or reads the path taps. That proof ran over 25 minutes without a result, and an earlier output miter in ABC ran over 90 minutes without one, both since the engine gained its wide magnitude and divider arithmetic. The row is listed in ``dv/mutants/known_failures.txt``, so ``make mutants`` runs it, reports it and does not run its proof. It is neither killed, proved nor waived, so the table does not meet the requirement on survivors while it stays there.
+
+M002 and M028 are waived with the reasons in ``dv/mutants/waivers.txt``, which uses both waivers that the requirements allow. Both rest on an argument, and neither has a proof. M002 leaves a tracking entry of the front-end NCO valid at ``seq_start`` or ``seq_stop``, so it fires on a stale index. It fires only outside an attempt or before the start load of the next one, and the start load and the acquisition load set the NCO phase and frequency again. A case that aborts in accumulation and then arms for a scored frame did not kill it, and it was not proved, because the NCO queue and the loads span the whole front end. M028 takes the time of coherent pass 0 with the lane offset added. That time reaches only the SFD candidate of pass 0, which has no reference symbol and so can never end a declared SFD. It was not proved, because the argument runs through the accumulator control and the SFD detector together.
 
 Synthesis, layout and gate-level runs
 -------------------------------------
