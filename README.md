@@ -68,7 +68,7 @@ It installs the Debian and Python packages it needs (the Python ones into `build
 | `make formal` | SymbiYosys proofs with a cover task each (see Formal proofs below) |
 | `make mutants` | Every row of the mutant table against its own test in a copy of the repository, with the equivalence proofs of the rows that survive |
 
-On this release `.ci/run` passed on a clean clone with an empty `HOME` in 40 min, with `TRN_TEST_JOBS=2` (two suites at a time) on a machine of 8 cores that also ran the layout of `trn_seq` during it. `make test` took 19.5 min and ended 497 passed, 0 failed, with the twelve listed known failures reported. `make lint` took 25 s, `make coverage` 4 s, `make cover-points` 3 s (66 of 66 points hit), `make elab` 13 s and `make formal` 3.2 min for its 18 tasks. `make mutants` took 16 min for 38 rows, four at a time, and ended 37 passed, 0 failed: 29 killed, 6 proved equivalent, 2 waived (M002, M028) and M010 a listed known failure with no decided proof. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld`, `make measure-cfo` and `make measure-recovery` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
+On this release `.ci/run` passed on a clean clone with an empty `HOME` in 40 min, with `TRN_TEST_JOBS=2` (two suites at a time) on a machine of 8 cores that also ran the layout of `trn_seq` during it. `make test` took 19.5 min and ended 497 passed, 0 failed, with the twelve listed known failures reported. `make lint` took 25 s, `make coverage` 4 s, `make cover-points` 3 s (66 of 66 points hit), `make elab` 13 s and `make formal` 3.2 min for its 18 tasks. `make mutants` took 16 min for 38 rows, four at a time, and ended 37 passed, 0 failed: 29 killed, 6 proved equivalent, 2 waived (M002, M028) and M010 a listed known failure with no decided proof. Row M026, left out of the first table when its line moved, is back in the table as its 39th row and was killed when run alone. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld`, `make measure-cfo` and `make measure-recovery` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
 
 ## Measured results
 
@@ -167,7 +167,9 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - The recovery target is still missed in some draws after a frame that fails while its STS is still on the air (`make measure-recovery`). With the reset settings the next frame is missed in 0 of 40 draws at 1,500 samples after the last STS pulse and at 8,000 samples, but in 1 of 40 at 14,000 samples, where the previous release missed none of the same draws: a weak candidate on the decaying sums just after the STS passes untested, gets no preamble check and holds the attempt for 45 passes until the SFD timeout. At 1,500 samples it is missed in 2, 1, 1 and 4 of 40 draws with `ACQ_CFG.CFO_SYMBOLS` 1, 2, 4 and 15 (17, 15, 4 and 7 on the previous release), where a strong STS candidate now and then passes the shorter test or a 17-symbol carrier estimate leaves few preamble symbols, and in 7 of 40 at a pulse peak of 2.5 ADC steps (10 before), where the STS gives weak candidates (design review C3). This is the third attempt at this figure.
 - The case `sts_detect_preamble_check` fails and stays in the suite. The next frame is now received, but with one carrier symbol the first attempt on the STS passes the quarter test, and the preamble check ends it at pass 15 by its second rule with 2 commits, not within three passes and one commit as the case requires.
 - Weak candidates (largest sum below four times the floor) pass untested and get no preamble check, because at that level no test over a few symbols tells a preamble from the STS. On the STS with S = 4 a little above the noise, or on the decaying sums after a signal, such a candidate holds the attempt until `SFD_CFG.TIMEOUT` (design review C3). A weak noise candidate also keeps a preamble whose peak lies within 16 positions of it from replacing it, and its CIR is then centred away from the path (design review C7).
-- Mutant M010 (the attempt-start clear of the first-path engine's slip register) survives its test and has no decided proof on the present engine: its output miter ran over 90 minutes in ABC and k-induction ran over 25 minutes, both undecided. It is listed in `dv/mutants/known_failures.txt`.
+- Mutant M010 (the attempt-start clear of the first-path engine's slip register) survives its test and has no decided proof on the present engine: its output miter ran over 90 minutes in ABC and k-induction ran over 25 minutes, both undecided. It is listed in `dv/mutants/known_failures.txt`, so the mutant table does not yet meet the rule that every survivor is killed, proved or one of at most two waived.
+- The two mutant waivers that the requirements allow are both used, by M002 (front-end NCO) and M028 (accumulator pass time), each on an argument with no proof.
+- The mutant equivalence proofs run through `dv/mutants/proofs/prove.sh` with SymbiYosys and ABC, not with eqy or mcy as the requirements name, because the miters were written for those tools and have not been ported. No row has been proved with eqy or mcy.
 - CIR RAM set ownership inside the accumulator is proved only for the lanes issued while the CIR is held and for the port readers. The writes still in flight when a hold starts, the set that coherent passes write and the switch of the port set are checked in simulation only. The one-report-per-attempt property is composed of three proofs, not one end-to-end property.
 - `.ci/run` took 40 min on this release (`make test` 19.5 min two suites at a time, `make mutants` 16 min), against an aim of half an hour.
 - The payload has no measured bit-error rate, because the requirements set no payload target, and the reset soft-bit scale (`PLD_CFG.SOFT_SHIFT` 3) is reasoned from an assumed noise level. The decoder's rule that the end step must come before the soft pair of step 79 is checked by an assertion and not enforced in the RTL.
