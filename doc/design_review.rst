@@ -233,3 +233,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Low
      - No fix in this release, because the strength of a new crossing is known only 15 cycles after the replacement decision. Noise candidates come from the search's false-alarm rate, so the case is rare. Listed in the README known issues.
      - Not covered by a test of its own
+   * - N1
+     - The NCO unit testbench found two cases in which the NCO differed from the front end specification. Two tracking updates whose samples fall in one cycle (``e`` and ``e + 1``, ``e`` and ``e + 2``, or lanes 1 and 2) were each to act at their own sample, but the NCO takes one update per cycle and applies the second at lane 0 of the next cycle. An ``acq_nco_load`` taken in the cycle after ``seq_start`` replaced the attempt start, which the NCO holds as its pending load, so the samples from ``seq_arm_index`` up to the load kept the phase and frequency of the previous attempt instead of phase 0 and ``NCO_FREQ``.
+     - Low
+     - Neither case occurs in the block. The first ``acq_nco_load`` of an attempt comes at least 228 cycles after ``seq_start``, and the tracking updates of one source are more than 100 samples apart and those of two sources more than 500 apart. The front end specification now states what the NCO does (NCO section), and the RTL is unchanged.
+     - ``unit_nco_update_pair`` and ``unit_nco_load_before_start`` of the NCO unit testbench (``make -f dv/unit/nco/Makefile run``), the second also with loads in the cycle of the start sample on the pins and one and two cycles later
