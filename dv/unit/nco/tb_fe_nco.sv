@@ -14,6 +14,9 @@ module tb_fe_nco;
   localparam integer EventLead = 3 * 64;
   localparam integer StartLead = 3 * 2;
 
+  // A load replaces the attempt start up to the cycle after its sample was on the pins
+  localparam integer StartHold = 3;
+
   // The specification does not fix the sample at which a pending event counts as taken, so the
   // stimulus keeps every event out of this window around index_s3 wherever that decides the outcome
   // (seq_start, seq_stop, a load that replaces another, an update at a full queue). The reference
@@ -102,6 +105,8 @@ module tb_fe_nco;
   int attempts;
   int shared_samples;
   int shared_cycles;
+  int held_updates;
+  int replaced_starts;
 
   // Generator state
   int last_update_cycle;
@@ -137,6 +142,21 @@ module tb_fe_nco;
 
   function automatic int pending_updates();
     return count_from(1 << KindUpdate, -ZoneBefore);
+  endfunction
+
+  // Count the updates that the unit still holds, which leave one per cycle up to the pins
+  function automatic int queued_updates();
+    logic [31:0] samples[$];
+    int left = 0;
+    foreach (events[i]) if (events[i].kind == KindUpdate) samples.push_back(events[i].sample);
+    for (int step = 0; step < PinAhead / 3; step++)
+    if (left < samples.size() && ahead(samples[left], index_s3 + 32'(3 * step)) < 3) left++;
+    return samples.size() - left;
+  endfunction
+
+  function automatic bit update_before(int position);
+    for (int i = 0; i < position; i++) if (events[i].kind == KindUpdate) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic bit start_pending();
@@ -183,6 +203,16 @@ module tb_fe_nco;
     end
   endfunction
 
+  // Drop an attempt start that is still held as the pending load
+  function automatic void replace_start();
+    for (int i = events.size() - 1; i >= 0; i--) begin
+      if (events[i].kind == KindStart && ahead(events[i].sample, pin_index()) >= -StartHold) begin
+        events.delete(i);
+        replaced_starts++;
+      end
+    end
+  endfunction
+
   // Reference of the unit, one sample at a time, and every check of a cycle
   always @(posedge clk) begin
     logic [31:0] sample;
@@ -190,6 +220,7 @@ module tb_fe_nco;
     logic [PW-1:0] freq;
     logic acq;
     bit loaded;
+    bit update_taken;
     int waiting;
 
     cycle <= cycle + 1;
@@ -208,6 +239,7 @@ module tb_fe_nco;
     end else begin
 
       // Step the samples on the s4 outputs, those of index_s3 one cycle earlier
+      update_taken = 1'b0;
       for (int lane = 0; lane < 3; lane++) begin
         sample = index_s3 - 32'd3 + 32'(lane);
         if (sample != ref_next) stimulus_error($sformatf("sample %h out of order", sample));
@@ -219,9 +251,18 @@ module tb_fe_nco;
           for (int i = 0; i < events.size(); i++) begin
             if (events[i].kind != kind || events[i].sample != sample) continue;
             if (kind == KindUpdate) begin
+              // Hold a second update of the cycle back to lane 0 of the next cycle
+              if (update_taken) begin
+                events[i].sample = index_s3;
+                held_updates++;
+                continue;
+              end
+              if (update_before(i))
+                stimulus_error($sformatf("update at %h ahead of an earlier one", sample));
               phase = phase + events[i].phase;
               freq  = freq + events[i].freq;
               applied_updates++;
+              update_taken = 1'b1;
               if (loaded) shared_samples++;
             end else begin
               phase = {PW{1'b0}};
@@ -265,6 +306,7 @@ module tb_fe_nco;
         if (load_valid) begin
           ref_target = load_freq + (upd_valid ? upd_freq : {PW{1'b0}});
           if (ahead(load_index, index_s3 + PinAhead) < EventLead) stimulus_error("late load");
+          replace_start();
           cancel(1 << KindLoad, "a load");
           events.push_back('{KindLoad, load_index, {PW{1'b0}}, load_freq});
           taken_loads++;
@@ -277,7 +319,7 @@ module tb_fe_nco;
           if ((count_from(1 << KindUpdate, -ZoneBefore) >= QueueDepth) !=
               (count_from(1 << KindUpdate, ZoneAfter + 1) >= QueueDepth))
             stimulus_error("update at a full queue in the boundary window");
-          waiting = count_from(1 << KindUpdate, PinAhead);
+          waiting = queued_updates();
           if (waiting < QueueDepth) events.push_back('{KindUpdate, upd_index, upd_phase, upd_freq});
           else dropped_updates++;
           taken_updates++;
@@ -371,6 +413,8 @@ module tb_fe_nco;
     attempts = 0;
     shared_samples = 0;
     shared_cycles = 0;
+    held_updates = 0;
+    replaced_starts = 0;
     $display("nco: test %s at cycle %0d", test_name, cycle);
   endtask
 
@@ -712,6 +756,11 @@ module tb_fe_nco;
     next_cycle();
     stop = 1'b1;
     wait_cycles(20);
+    $display("nco:   %0d updates held back to the next cycle", held_updates);
+    if (held_updates != 3) begin
+      test_errors++;
+      $display("nco:   expected 3 updates held back");
+    end
     test_end();
   endtask
 
@@ -726,9 +775,25 @@ module tb_fe_nco;
     next_cycle();
     send_load(pin_index() + 32'(EventLead), small_freq());
     wait_cycles(200);
+
+    // Load in the cycle of the start sample on the pins, and one and two cycles later
+    for (int round = 0; round < 9; round++) begin
+      next_cycle();
+      sample = sample_in_lane(StartLead + 30, round % 3);
+      send_start(sample, small_freq());
+      while (ahead(sample, pin_index()) >= 3) next_cycle();
+      wait_cycles(round / 3);
+      send_load(pin_index() + 32'(EventLead), small_freq());
+      wait_cycles(100);
+    end
     next_cycle();
     stop = 1'b1;
     wait_cycles(20);
+    $display("nco:   %0d starts replaced by a load", replaced_starts);
+    if (replaced_starts != 7) begin
+      test_errors++;
+      $display("nco:   expected 7 starts replaced");
+    end
     test_end();
   endtask
 
