@@ -3,6 +3,7 @@
 // depth: 3
 // engine: smtbmc yices
 // state except: slip_r
+// miter: shared registers
 module miter_M010 (
     input wire clk,
     input wire rst_n,

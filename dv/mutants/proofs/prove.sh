@@ -61,6 +61,127 @@ yosys -p "read_slang -I rtl/include -I rtl/common $file$others --top $module; hi
   echo "      ;"
 } >"$out/state_equal.svh"
 
+# Prove on a product of the two copies when the miter asks for shared registers. The
+# logic of the mutant reads every register outside the "state except" list from its twin
+# in the original, and the mutant's own flop is left only for state_equal, which then
+# checks that each next value stays equal. Identical logic merges, so the solver sees
+# one copy of the arithmetic.
+if grep -q '^ *// miter: shared registers' "$miter"; then
+  echo "proof: $id, $module against its mutant, $engine, depth $depth, registers shared"
+  grep -q 'assert (state_equal);' "$miter" ||
+    { echo "FAIL proof_$id (a miter with shared registers must assert state_equal)"; exit 0; }
+  yosys -ql "$out/ports.log" -p "read_slang -I rtl/include -I rtl/common $file$others --top $module; \
+    hierarchy -top $module; write_json $out/ports.json" >/dev/null 2>&1 ||
+    { echo "FAIL proof_$id (yosys could not read $module, log $out/ports.log)"; exit 0; }
+  yosys -ql "$out/flat.log" -p "read_slang -I $root/rtl/include -I $root/rtl/common -I $out $root/$file$others \
+    $out/${module}_mutant.v $miter --top miter_$id; prep -flatten -top miter_$id; write_json $out/flat.json" >/dev/null 2>&1 ||
+    { echo "FAIL proof_$id (yosys could not read the miter, log $out/flat.log)"; exit 0; }
+  MODULE=$module TOP=miter_$id EXCEPT=$except python3 - "$out/flat.json" "$out/ports.json" "$out/registers.txt" \
+    "$out/product.json" <<'PY' ||
+import json, os, sys
+design = json.load(open(sys.argv[1]))
+top = design["modules"][os.environ["TOP"]]
+cells, nets = top["cells"], top["netnames"]
+ports = json.load(open(sys.argv[2]))["modules"][os.environ["MODULE"]]["ports"]
+outputs = [port for port, info in ports.items() if info["direction"] == "output"]
+apart = set(os.environ["EXCEPT"].split())
+checked = set(open(sys.argv[3]).read().split()) - apart
+flops = {"$dff", "$dffe", "$adff", "$adffe", "$aldff", "$aldffe", "$sdff", "$sdffe", "$sdffce", "$dffsr", "$dffsre"}
+
+# Name every flop of the two copies by the registers that its output drives whole
+names = {}
+for net, info in nets.items():
+    names.setdefault(tuple(info["bits"]), []).append(net)
+copies = {"gold": {}, "mutant": {}}
+for name, cell in cells.items():
+    if cell["type"] not in flops:
+        continue
+    found = names.get(tuple(cell["connections"]["Q"]), [])
+    for copy in copies:
+        registers = sorted(net[len(copy) + 1:] for net in found if net.startswith(copy + "."))
+        if registers:
+            copies[copy][name] = registers
+
+# Pair the flops. A register is shared only when the miter compares it, and the
+# excepted registers stay apart.
+gold = {registers[0]: name for name, registers in copies["gold"].items()}
+twin, kept = {}, []
+for name, registers in copies["mutant"].items():
+    if apart & set(registers) or not checked & set(registers) or registers[0] not in gold:
+        kept.append(registers[0])
+        continue
+    mine, theirs = cells[name]["connections"]["Q"], cells[gold[registers[0]]]["connections"]["Q"]
+    if len(mine) != len(theirs):
+        sys.exit(f"register {registers[0]} differs in width between the copies")
+    twin.update(zip(mine, theirs))
+missing = apart - {register for registers in copies["mutant"].values() for register in registers}
+if missing or not twin:
+    sys.exit(f"no register {' '.join(sorted(missing))} in the mutant" if missing else "no register to share")
+print(f"registers: {len(copies['mutant']) - len(kept)} shared, kept apart: {' '.join(sorted(kept))}")
+
+# Collect the logic of the mutant back from its flop inputs and its outputs, up to flops
+driver = {}
+for name, cell in cells.items():
+    for port, bits in cell["connections"].items():
+        if cell["port_directions"][port] == "output":
+            driver.update((bit, name) for bit in bits)
+cone = set(copies["mutant"])
+pending = [bit for name in cone for port, bits in cells[name]["connections"].items()
+           if cells[name]["port_directions"][port] == "input" for bit in bits]
+for port in outputs:
+    if "mutant." + port not in nets:
+        sys.exit(f"no output {port} of the mutant in the miter")
+    pending += nets["mutant." + port]["bits"]
+seen = set()
+while pending:
+    bit = pending.pop()
+    if isinstance(bit, str) or bit in seen:
+        continue
+    seen.add(bit)
+    name = driver.get(bit)
+    if name is None or name in cone or cells[name]["type"] in flops:
+        continue
+    cone.add(name)
+    pending += [bit for port, bits in cells[name]["connections"].items()
+                if cells[name]["port_directions"][port] == "input" for bit in bits]
+
+# Read the shared registers of the original in that logic only, so the miter's checks
+# still see the mutant's own flops
+rewired = 0
+for name in cone:
+    cell = cells[name]
+    for port, bits in cell["connections"].items():
+        if cell["port_directions"][port] == "input" and any(bit in twin for bit in bits if not isinstance(bit, str)):
+            cell["connections"][port] = [bit if isinstance(bit, str) else twin.get(bit, bit) for bit in bits]
+            rewired += 1
+print(f"logic: {len(cone)} cells of the mutant, {rewired} inputs moved to the original")
+json.dump(design, open(sys.argv[4], "w"))
+PY
+    { echo "FAIL proof_$id (could not build the product)"; exit 0; }
+
+  cat >"$out/$id.sby" <<SBY
+[options]
+mode prove
+depth $depth
+
+[engines]
+$engine
+
+[script]
+read_json $out/product.json
+prep -top miter_$id
+setundef -zero
+opt
+SBY
+  if sby -f -d "$out/work" "$out/$id.sby" >"$out/sby.log" 2>&1 && grep -q "DONE (PASS" "$out/sby.log"; then
+    echo "PASS proof_$id ($module equals its mutant at every output)"
+  else
+    tail -5 "$out/sby.log"
+    echo "FAIL proof_$id (log $out/sby.log)"
+  fi
+  exit 0
+fi
+
 # Prove with signal correspondence in ABC. Every register starts at zero and the miter
 # holds both copies in reset for the first cycle, then scorr merges the equal register
 # pairs by induction and dprove decides what is left.
