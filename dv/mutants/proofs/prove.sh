@@ -61,6 +61,48 @@ yosys -p "read_slang -I rtl/include -I rtl/common $file$others --top $module; hi
   echo "      ;"
 } >"$out/state_equal.svh"
 
+# Put the mutant inside renamed copies of the parents named on "// parent: MODULE PATH"
+# lines of the miter, innermost first. The registers of the outermost parent, which sits
+# at PATH below gold and mutant, then replace those of the module in the compared state.
+state_module=""
+child=$module
+while read -r parent path; do
+  [[ -n $parent ]] || continue
+  source=$(grep -l -E "^module\s+$parent\b" rtl/*.v rtl/*/*.v | head -n 1)
+  [[ -n $source ]] || { echo "FAIL proof_$id no source for parent $parent"; exit 1; }
+  PARENT=$parent CHILD=$child python3 - "$source" "$out/${parent}_mutant.v" <<'PY' ||
+import os, re, sys
+parent, child = os.environ["PARENT"], os.environ["CHILD"]
+text = open(sys.argv[1]).read()
+text, modules = re.subn(r"^module\s+" + parent + r"\b", "module " + parent + "_mutant", text, count=1, flags=re.M)
+text, instances = re.subn(r"^(\s*)" + child + r"(\s)", r"\g<1>" + child + r"_mutant\g<2>", text, flags=re.M)
+if modules != 1 or instances < 1:
+    sys.exit(f"{parent} has no instance of {child}")
+open(sys.argv[2], "w").write(text)
+PY
+    { echo "FAIL proof_$id (could not put the mutant inside $parent)"; exit 1; }
+  [[ "$file$others " == *"/$source "* || $source == "$file" ]] || others+=" $root/$source"
+  state_module=$parent
+  state_path=${path:+$path.}
+  child=$parent
+done < <(sed -n 's#^ *// parent: *##p' "$miter")
+if [[ -n $state_module ]]; then
+  yosys -p "read_slang -I rtl/include -I rtl/common $file$others --top $state_module; hierarchy -top $state_module; \
+    proc; flatten; opt_clean; select -list t:\$aldff t:\$dff %x:+[Q] t:* %d" 2>/dev/null |
+    sed -n "s#^$state_module/##p" | sed 's/\$driver\$//' | sort -u >"$out/registers.txt"
+  [[ -s $out/registers.txt ]] || { echo "FAIL proof_$id (no registers listed for $state_module)"; exit 1; }
+  {
+    echo "  wire state_equal = 1'b1"
+    while read -r name; do
+      [[ " $except " == *" $name "* ]] || echo "      && (gold.$state_path$name == mutant.$state_path$name)"
+    done <"$out/registers.txt"
+    echo "      ;"
+  } >"$out/state_equal.svh"
+  for parent in $(sed -n 's#^ *// parent: *\([^ ]*\).*#\1#p' "$miter"); do
+    others+=" $out/${parent}_mutant.v"
+  done
+fi
+
 # Prove with signal correspondence in ABC. Every register starts at zero and the miter
 # holds both copies in reset for the first cycle, then scorr merges the equal register
 # pairs by induction and dprove decides what is left.
