@@ -324,7 +324,7 @@ SBY
 
 echo "proof: $id, $module against its mutant, $engine, depth $depth"
 if sby -f -d "$out/work" "$out/$id.sby" >"$out/sby.log" 2>&1 && grep -q "DONE (PASS" "$out/sby.log"; then
-  echo "PASS proof_$id ($module equals its mutant at every output)"
+  echo "PASS proof_$id ($module equals its mutant at every output${state_module:+ of $state_module})"
 else
   tail -5 "$out/sby.log"
   echo "FAIL proof_$id (log $out/sby.log)"
