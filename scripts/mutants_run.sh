@@ -5,10 +5,11 @@
 # under $BUILD/mutants/ and its suite command is run there. A mutant is killed
 # when the run prints "FAIL <test>" for the named test or a FAIL line from a
 # testbench watchdog. A build error or a wall-clock time-out is no kill.
-# A survivor with a miter in dv/mutants/proofs is proved equivalent there, and
-# other survivors may be waived in dv/mutants/waivers.txt ("id  # reason", two
-# at most). A survivor listed in dv/mutants/known_failures.txt is reported as a
-# known failure and does not fail the run.
+# A survivor with a miter or an eqy configuration in dv/mutants/proofs is proved
+# equivalent there, and other survivors may be waived in dv/mutants/waivers.txt
+# ("id  # reason", two at most). A survivor listed in
+# dv/mutants/known_failures.txt is reported as a known failure and does not
+# fail the run.
 
 set -euo pipefail
 cd "$(dirname "$0")/.."
@@ -196,7 +197,7 @@ PY
     result=$(verdict "$dir/run.log" "$status" "$test")
     if [[ $result == survived && " $known_ids " == *" $id "* ]]; then
       echo "proof of $id not run, the row is a listed known failure" >"$dir/proof.log"
-    elif [[ $result == survived && -f $root/dv/mutants/proofs/miter_$id.sv ]]; then
+    elif [[ $result == survived && ( -f $root/dv/mutants/proofs/miter_$id.sv || -f $root/dv/mutants/proofs/eqy_$id.eqy ) ]]; then
       if TRN_MUTANT_TABLE=$table BUILD="$dir/build" timeout -k 10 "$proof_limit" "$root/dv/mutants/proofs/prove.sh" "$id" >"$dir/proof.log" 2>&1 &&
         grep -q "^PASS proof_$id " "$dir/proof.log"; then
         result=equivalent
@@ -218,7 +219,7 @@ order() {
   while IFS= read -r row; do
     [[ $row =~ ^[[:space:]]*$ ]] && continue
     IFS=$'\t' read -r id _ _ _ _ _ _ command _ <<<"$row"
-    if [[ -f $root/dv/mutants/proofs/miter_$id.sv ]]; then
+    if [[ -f $root/dv/mutants/proofs/miter_$id.sv || -f $root/dv/mutants/proofs/eqy_$id.eqy ]]; then
       rank=0
     elif [[ $command == *dv/unit/cirram/* ]]; then
       rank=1
