@@ -6,13 +6,16 @@ cd "$(dirname "$0")/../../.."
 root=$PWD
 if (($# < 1)); then
   echo "usage: dv/mutants/proofs/prove.sh ID [DEPTH [ENGINE]], depth and engine default to the miter's own"
+  echo "       TRN_MUTANT_PROOF_ROUTE=miter runs the miter of a row that also has an eqy configuration"
   exit 1
 fi
 id=$1
 miter=$root/dv/mutants/proofs/miter_$id.sv
-[[ -f $miter ]] || { echo "FAIL proof_$id no miter $miter"; exit 1; }
-depth=${2:-$(sed -n 's#^ *// depth: *##p' "$miter")}
-engine=${3:-$(sed -n 's#^ *// engine: *##p' "$miter")}
+config=$root/dv/mutants/proofs/eqy_$id.eqy
+[[ ${TRN_MUTANT_PROOF_ROUTE:-eqy} == miter ]] && config=""
+[[ -f $miter || -f $config ]] || { echo "FAIL proof_$id no miter or eqy configuration for the row"; exit 1; }
+depth=${2:-$(sed -n 's#^ *// depth: *##p' "$miter" 2>/dev/null || true)}
+engine=${3:-$(sed -n 's#^ *// engine: *##p' "$miter" 2>/dev/null || true)}
 depth=${depth:-24}
 engine=${engine:-smtbmc yices}
 build=${BUILD:-build}
@@ -40,6 +43,41 @@ module = os.environ["MODULE"]
 text = re.sub(r"^module\s+" + module + r"\b", "module " + module + "_mutant", text, count=1, flags=re.M)
 open(sys.argv[2], "w").write(text)
 PY
+
+# Prove with eqy when the row has a configuration for it, unless
+# TRN_MUTANT_PROOF_ROUTE=miter asks for the miter. The gate is the mutant copy
+# under the original module name, and every partition must be proved.
+if [[ -f $config ]]; then
+  echo "proof: $id, $module against its mutant, eqy"
+  mkdir -p "$out/gate"
+  sed "s/^module ${module}_mutant\b/module $module/" "$out/${module}_mutant.v" >"$out/gate/$(basename "$file")"
+  includes="-I $root/rtl/include -I $root/rtl/common"
+  echo "$includes" >"$out/gold.f"
+  echo "$includes" >"$out/gate.f"
+  for source in "$(dirname "$file")"/*.v; do
+    echo "$root/$source" >>"$out/gold.f"
+    if [[ $source == "$file" ]]; then
+      echo "$out/gate/$(basename "$file")" >>"$out/gate.f"
+    else
+      echo "$root/$source" >>"$out/gate.f"
+    fi
+  done
+
+  # Run the partitions one at a time
+  (cd "$out" && eqy -f -j 1 -d eqy "$config") >"$out/eqy.log" 2>&1 || true
+  proved=$(grep -c "Successfully proved equivalence of partition" "$out/eqy.log" || true)
+  failed=$(grep -c "Failed to prove equivalence of partition" "$out/eqy.log" || true)
+  echo "eqy: $proved partitions proved, $failed not proved"
+  grep "Failed to prove equivalence of partition" "$out/eqy.log" | sed 's/^.*\] /  /' || true
+  if ((proved > 0 && failed == 0)) && grep -q "Successfully proved designs equivalent" "$out/eqy.log" &&
+    grep -q "DONE (PASS, rc=0)" "$out/eqy.log"; then
+    echo "PASS proof_$id ($module equals its mutant at every output and matched net, eqy)"
+  else
+    tail -3 "$out/eqy.log"
+    echo "FAIL proof_$id (log $out/eqy.log)"
+  fi
+  exit 0
+fi
 
 # Take the other modules of the unit unchanged
 others=""
