@@ -1206,9 +1206,14 @@ These results were taken from runs of this release and earlier ones, as each row
 Unit testbenches
 ----------------
 
-Three units have a testbench of their own, because their arithmetic is easier to check exhaustively at the unit ports than through frames: the matched filter in ``trn_acq`` (``dv/unit/mf``), the CIR RAM pipeline in ``trn_pac`` (``dv/unit/cirram``) and the Viterbi decoder in ``trn_pld`` (``dv/unit/vit``). The first two hold their own implementation of the unit specification and compare every output bit for bit. The Viterbi bench compares with the reference decoder of the C model. None takes an expected value from the RTL.
+Four units have a testbench of their own, because their arithmetic or their event rules are easier to check exhaustively at the unit ports than through frames: the NCO in ``trn_fe`` (``dv/unit/nco``), the matched filter in ``trn_acq`` (``dv/unit/mf``), the CIR RAM pipeline in ``trn_pac`` (``dv/unit/cirram``) and the Viterbi decoder in ``trn_pld`` (``dv/unit/vit``). The NCO, matched filter and CIR RAM benches hold their own implementation of the unit specification and compare every output bit for bit. The Viterbi bench compares with the reference decoder of the C model. None takes an expected value from the RTL.
 
 You run them with ``make -f dv/unit/mf/Makefile run`` and ``make -f dv/unit/cirram/Makefile run``, and both are listed in ``dv/suites.txt``. The build goes to ``build/unittb/``. Each run repeats the bench for the seeds in ``SEEDS`` (1, 2 and 3 by default), from random initial state (``+verilator+rand+reset+2``), and the CIR RAM bench also seeds the RAM models with ``+trn_ram_seed``. Test names end in the seed, for example ``unit_cirram_gain_s2``. A cycle watchdog ends a run that hangs with a ``FAIL`` line. A simulation takes a few seconds per seed, and the matched filter bench builds in well under a minute on an idle machine. The CIR RAM bench took 81 s to build (``make -f dv/unit/cirram/Makefile build``) on a lightly loaded machine before the preamble check tests were added, and 4.5 minutes with them while a layout ran in the background. Every cycle of a bench runs from one process, because Verilator copies a task into every place that calls it, and a bench that calls its checks from many places takes minutes to build. Add ``+trace`` to the CIR RAM simulation to print the decision of every coherent pass.
+
+Front-end NCO
+~~~~~~~~~~~~~
+
+The bench ``dv/unit/nco`` drives ``trn_fe_nco`` alone. ``index_s3`` advances by 3 in every cycle, and ``active`` is formed from ``seq_start`` and ``seq_stop`` as in ``trn_fe``. Its reference applies the NCO rules of the front end specification sample by sample. The attempt start, ``acq_nco_load`` and every tracking update act at their own sample, and a load acts before an update on the same sample. A new load replaces a pending one, the attempt start included, four updates can wait and a fifth is dropped, at most one update acts in a cycle, ``seq_start`` cancels and ``seq_stop`` drops what is pending, and no event is taken outside an attempt. In every cycle the bench compares the top 16 phase bits on ``angle_s4``, the frequency word on ``freq_s4`` and the load mark on ``load_s4``, and ``fe_freq`` one cycle after each event. The specification does not fix the sample at which a pending event counts as taken, so wherever that decides the outcome, the stimulus keeps every event out of the window from 24 samples before to 48 samples after ``index_s3``. Each seed runs ``unit_nco_idle``, ``unit_nco_start_load``, ``unit_nco_update``, ``unit_nco_start_stop``, ``unit_nco_random`` (60,000 cycles with about 160 attempts, 850 loads and 830 updates), ``unit_nco_update_pair`` (two updates in one cycle, the second acting at lane 0 of the next) and ``unit_nco_load_before_start`` (loads in the cycles around the start sample, seven of which must replace the start). ``unit_nco_start_stop`` ends attempts that have waiting updates and a pending load by ``seq_stop``, by a new ``seq_start`` and by both in one cycle, and then sends events outside the attempt. You run it with ``make -f dv/unit/nco/Makefile run``.
 
 Matched filter
 ~~~~~~~~~~~~~~
@@ -1376,6 +1381,8 @@ Unit results
 
    * - Bench
      - Result with seeds 1, 2 and 3
+   * - Front-end NCO
+     - 7 tests per seed in ``make -f dv/unit/nco/Makefile run``, all pass, in 15 to 18 s on seeds 1 to 3 with a build of about 20 s
    * - Matched filter
      - 42 tests in ``make -f dv/unit/mf/Makefile run``, all pass. An earlier version of the bench, before the candidate rules, also passed on seeds 4 to 6
    * - CIR RAM pipeline
@@ -1632,7 +1639,7 @@ The table ``dv/mutants/mutants.tsv`` holds one row per mutant: the file and line
 
 The sequence unit's share, M032 to M035, was drawn when its RTL landed and committed before its first run: two rows with seed ``trn-mutants-sts-1`` over the AES and polarity files, and two with ``trn-mutants-sts-2`` over the window files. The payload unit's share, M040 to M043, was drawn in the same way from the payload RTL that first passed its own tests, and committed before its first run: one control and one data row with seed ``trn-mutants-pld-1`` over the Viterbi decoder files, named with ``unit_vit_noise_s1``, and one of each with seed ``trn-mutants-pld-2`` over the soft-bit, CRC and buffer files, named with ``pld_lengths``.
 
-The table holds 39 rows, M001 to M044 with gaps. The requirements ask that every survivor is killed by a test or proved equivalent, with at most two waived. The table does not meet that yet, because M010 survives with no decided proof (see Survivors).
+The table holds 39 rows, M001 to M044 with gaps. The requirements ask that every survivor is killed by a test or proved equivalent, with at most two waived. Every row is now killed or proved, and none is waived (see Survivors).
 
 Running the mutants
 ~~~~~~~~~~~~~~~~~~~
@@ -1658,13 +1665,15 @@ You run every row with ``make mutants``, and ``.ci/run`` runs it after ``make el
      - all rows
      - Row ids or units to run alone, for example ``"M012 sts"``
 
-A mutant is killed when its command prints ``FAIL`` for the named test, or a ``FAIL`` line from a testbench cycle watchdog. A build error or a wall-clock time-out is no kill. A mutant that survives is proved equivalent when ``dv/mutants/proofs/miter_ID.sv`` exists and ``dv/mutants/proofs/prove.sh ID`` passes. The script applies the row to a renamed copy of the module and proves that the original and the copy agree at every output after reset. A hand-written miter is proved by SymbiYosys, with k-induction in ``smtbmc`` or with the PDR engine of abc, at the depth and with the engine that the miter file names. Where the whole state must be compared for the induction to hold, the script lists the registers of the original and the miter checks them all, except those that the miter file names on a ``// state except:`` line. A miter file that holds the line ``// miter: outputs`` instead gets its miter written by the script from the ports of the module. Both copies see the same inputs, both are held in reset in the first cycle, and every output is compared in every cycle. Its proof (``// engine: abc dprove``) starts every register at zero, including the few data registers without reset, and ABC merges the equal register pairs of the two copies by induction (``scorr``) before ``dprove`` decides what is left. Each ``// assert:`` line of the file adds an invariant that the induction needs, and the invariant is proved together with the outputs. The proof passes only when ABC shows the reduced miter unsatisfiable or the two networks equivalent, so an undecided proof fails.
+A mutant is killed when its command prints ``FAIL`` for the named test, or a ``FAIL`` line from a testbench cycle watchdog. A build error or a wall-clock time-out is no kill. A mutant that survives is proved equivalent when ``dv/mutants/proofs/eqy_ID.eqy`` or ``dv/mutants/proofs/miter_ID.sv`` exists and ``dv/mutants/proofs/prove.sh ID`` passes. An eqy configuration comes first. The script writes the mutated file under the module's own name as the gate, lists the unit's files for the gold and the gate, and runs eqy with one job. The configuration names the registers that must stay unmatched, so that the partition that holds them also holds the logic that hides the fault, and the proof passes only when eqy proves every partition and the designs equivalent. ``TRN_MUTANT_PROOF_ROUTE=miter`` runs the miter of a row that has both. The script applies the row to a renamed copy of the module and proves that the original and the copy agree at every output after reset. A hand-written miter is proved by SymbiYosys, with k-induction in ``smtbmc`` or with the PDR engine of abc, at the depth and with the engine that the miter file names. Where the whole state must be compared for the induction to hold, the script lists the registers of the original and the miter checks them all, except those that the miter file names on a ``// state except:`` line. A miter file that holds the line ``// miter: outputs`` instead gets its miter written by the script from the ports of the module. Both copies see the same inputs, both are held in reset in the first cycle, and every output is compared in every cycle. Its proof (``// engine: abc dprove``) starts every register at zero, including the few data registers without reset, and ABC merges the equal register pairs of the two copies by induction (``scorr``) before ``dprove`` decides what is left. Each ``// assert:`` line of the file adds an invariant that the induction needs, and the invariant is proved together with the outputs. The proof passes only when ABC shows the reduced miter unsatisfiable or the two networks equivalent, so an undecided proof fails.
+
+Two more lines of a miter file change how it is proved. ``// parent: MODULE PATH`` lines, innermost first, put the mutated module inside renamed copies of its parents, and the compared state is then made of the registers of the outermost parent at ``PATH`` below each copy (M028, whose pass time is an output of ``trn_pac_pass`` itself). ``// miter: shared registers`` proves the miter on a product of the two copies, in which the logic of the mutant reads every register that the miter compares from its twin in the original, while the mutant's own flops stay only for the comparison, which then checks that every next value is equal. The registers of the ``// state except:`` line stay apart. The identical logic merges, so the solver meets one copy of the arithmetic, and because the miter asserts the comparison in every cycle after reset, every state that the product reaches is one the two copies reach (M010, whose two-copy miter ran over 25 minutes undecided, and which this way takes about 10 s).
 
 A survivor with no decided proof can be listed in ``dv/mutants/known_failures.txt``, one id per line with its reason after a ``#``. The run reports it as a known failure and does not run its proof again, and it counts neither as passed nor as failed. At most two other survivors may be waived in ``dv/mutants/waivers.txt``, each with its reason, and a run fails when the file names more than two. The run ends with ``N passed, M failed``, where killed, proved and waived rows pass, and it fails for any other survivor, stale line, build error or time-out.
 
 A run writes its results to ``$BUILD/mutants/results.tsv``, one line per row with its result and the file and line it was applied to. The committed ``dv/mutants/results.tsv`` holds the result of each row as it was last recorded, ``not_run`` for a row whose RTL changed before it was run again (see Results).
 
-The requirements name eqy or mcy for the equivalence proofs. These proofs do not use either tool. ``prove.sh`` runs SymbiYosys or reads the miter into ABC, because the miters were written for those tools from the first proof on and have not been ported. No row has been proved with eqy or mcy, and ``.ci/run`` does not check for either tool, so this requirement is not met.
+The requirements name eqy or mcy for the equivalence proofs. Four rows are proved with eqy, and four keep a miter for the reasons given under Survivors. ``.ci/run`` checks that eqy is on the path.
 
 Keeping the table in step
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1725,8 +1734,8 @@ Results
      - ``trn_fe_nco.v``
      - control
      - ``change_constant``
-     - ``one_sample_short``
-     - Waived
+     - ``mutant_track_update_rearm``
+     - Killed
    * - M003
      - ``trn_fe_trk.v``
      - control
@@ -1774,7 +1783,7 @@ Results
      - data
      - ``change_constant``
      - ``clean_l31_s4``
-     - Survived, no decided proof, listed known failure
+     - Proved equivalent
    * - M011
      - ``trn_fpt_ops.v``
      - data
@@ -1858,7 +1867,7 @@ Results
      - data
      - ``swap_add_sub``
      - ``unit_cirram_random_s1``
-     - Waived
+     - Proved equivalent
    * - M029
      - ``trn_pac_div.v``
      - data
@@ -1985,7 +1994,7 @@ M043 was drawn with ``pld_lengths`` and survived every payload case of the suite
 Survivors
 ~~~~~~~~~
 
-Six survivors are equivalent, and their miters prove it:
+Eight survivors are equivalent, and a tool proves each of them. Four are proved with eqy from a configuration ``dv/mutants/proofs/eqy_ID.eqy``, and four with a miter ``dv/mutants/proofs/miter_ID.sv`` in SymbiYosys or ABC (see Running the mutants).
 
 .. list-table::
    :header-rows: 1
@@ -1995,26 +2004,34 @@ Six survivors are equivalent, and their miters prove it:
      - Proof
    * - M001
      - The DC estimate pipeline register is reloaded in the first cycle after reset, so its reset value reaches the output for one cycle only. That sample comes before any attempt can start and is never used
-     - Outputs equal from the second cycle after every reset, depth 3, ``smtbmc`` with bitwuzla
+     - Miter, outputs equal from the second cycle after every reset, depth 3, ``smtbmc`` with bitwuzla
    * - M007
      - The extra peak clear in the first cycle after reset finds the peak search already at its reset state
-     - Outputs equal in every cycle, with the invariant that the two peak clears differ only while the unit is idle and the peak search is at its reset state, by ``scorr`` and ``dprove`` in ABC
+     - eqy, with the peak clear, the magnitude valid chain and the peak quad valid left unmatched so that they stay inside the peak partitions, induction at depth 2 and then 10 with yices. The earlier miter (``scorr`` and ``dprove`` in ABC) stays in the directory and runs with ``TRN_MUTANT_PROOF_ROUTE=miter``
    * - M009
      - The bit shifted into the multiplier operand never reaches its top bit before the product is done
-     - Outputs equal, depth 24, ``smtbmc`` with yices
+     - eqy, with the operand shifter and its control unmatched, induction at depth 24 with yices
+   * - M010
+     - The slip count that ``seq_start`` clears is read only in the timestamp states. The engine enters them only at ``pac_done``, which loads the count from ``pac_slip_pending``, or at the start of the STS run, which loads zero, and the path test never reads it
+     - Miter on shared registers, all other state and the outputs equal in every cycle, with the invariant that the slip counts differ only in ``IDLE``, ``WAIT``, ``PATH`` and ``REF``, k-induction at depth 3 with yices
+   * - M028
+     - The time of pass 0 taken at ``first_begin`` with the lane offset added is replaced at every pass boundary. ``first_begin`` comes by the third boundary of a coherent start, so a wrong time is held only for pass 0, 1 or 2, and the SFD detector never declares a pass below ``N_sfd - 1``
+     - Miter of ``trn_pac_ctrl`` with the SFD detector joined as in ``trn_pac`` and every other unit's outputs free. Outputs and all other state equal. The pass, record and candidate times are equal unless they belong to pass 0 to 2, ``first_begin`` comes before the third boundary, and passes reach the SFD detector in order. The matched filter index is taken to step by 0 or 3 samples a cycle, which ``a_index_step`` in the acquisition checker asserts from reset in every top-level run. k-induction at depth 1 with bitwuzla
    * - M029
      - The initial quotient bits are shifted out before the ratio is formed
-     - Outputs equal, and the quotients equal in every bit written since the start, depth 3, ``smtbmc`` with yices
+     - eqy, with the quotient and the step control unmatched, PDR in abc
    * - M030
      - A search sum stays at or below ``2^27 - 1`` (see CIR RAM pipeline), so the saturation of the leaky sum is never reached
-     - Outputs equal when every search pass reads a sum below ``2^27`` at the unit scale, and every written sum keeps that bound, depth 8, ``smtbmc`` with yices
+     - Miter, outputs equal when every search pass reads a sum below ``2^27`` at the unit scale, and every written sum keeps that bound, depth 8, ``smtbmc`` with yices
    * - M032
      - The AES round counter is read only while the core is busy, and every start loads it, so its reset value never reaches an output
-     - All other state and the outputs equal, and the round counters equal while busy, depth 3 with the PDR engine of abc, because k-induction fails while the S-box ROMs are free state in the induction step
+     - eqy, with the round counter unmatched, the S-box ROMs mapped to logic and the busy flag bound into every partition that reads the counter, PDR in abc
 
-M010 sets the first-path engine's slip register to all ones, in place of zero, when an attempt starts. It survives ``clean_l31_s4``, because every path into the timestamp states loads the register first, but no proof of that has been decided on the present engine. Its miter asks for k-induction at depth 3 in ``smtbmc`` with yices, with the whole state compared except ``slip_r``, which may differ only while the engine idles, waits for the CIR or reads the path taps. That proof ran over 25 minutes without a result, and an earlier output miter in ABC ran over 90 minutes without one, both since the engine gained its wide magnitude and divider arithmetic. The row is listed in ``dv/mutants/known_failures.txt``, so ``make mutants`` runs it, reports it and does not run its proof. It is neither killed, proved nor waived, so the table does not meet the requirement on survivors while it stays there.
+The requirements name eqy or mcy for these proofs. M001, M010, M028 and M030 are not proved with eqy. eqy cuts the design at matched nets and proves each partition with its cut points free. M010 and M028 hold only under an invariant that ties the two copies' states to the control state (the slip counts, and the pass times), which a partition with a free state register cannot use, and eqy found the partition of ``first_slip`` not equivalent for M010 at its base case. M001 differs at the output in the first cycle after reset, and M030 holds only under the bound on the search sums, which eqy cannot take as an assumption. mcy was not tried.
 
-M002 and M028 are waived with the reasons in ``dv/mutants/waivers.txt``, which uses both waivers that the requirements allow. Both rest on an argument, and neither has a proof. M002 leaves a tracking entry of the front-end NCO valid at ``seq_start`` or ``seq_stop``, so it fires on a stale index. It fires only outside an attempt or before the start load of the next one, and the start load and the acquisition load set the NCO phase and frequency again. A case that aborts in accumulation and then arms for a scored frame did not kill it, and it was not proved, because the NCO queue and the loads span the whole front end. M028 takes the time of coherent pass 0 with the lane offset added. That time reaches only the SFD candidate of pass 0, which has no reference symbol and so can never end a declared SFD. It was not proved, because the argument runs through the accumulator control and the SFD detector together.
+M002 keeps every entry of the front-end NCO's tracking queue pending at ``seq_start`` and ``seq_stop``. It survived ``one_sample_short`` and was waived until this release. Two tests now kill it. ``unit_nco_start_stop`` of the NCO unit testbench ends attempts that have waiting updates and a pending load. At the top level, ``mutant_track_update_rearm`` ends a preamble with P = 128 and a carrier residual of 150 kHz in the SFD timeout at pass 4, while the tracking update of pass 3 still waits for a sample 87 samples after the first sample of the automatic re-arm, and the re-armed attempt must equal the model. The row names the top-level case, whose carrier estimate on the mutant reads ``000969ff`` against the model's ``0009c9ff``. An earlier case that aborted in accumulation and then armed for a scored frame did not kill it, because the arm came too late and the waiting update was small.
+
+No row is waived, and ``dv/mutants/waivers.txt`` and ``dv/mutants/known_failures.txt`` hold only their headers.
 
 Synthesis, layout and gate-level runs
 -------------------------------------
@@ -2100,7 +2117,7 @@ Results
 
 At the slow corner the worst setup slack was +995.4 ps, on the path from ``u_pac/u_metric.step[0]`` to ``u_pac/u_metric.p_ii_hi[29]``, and the worst hold slack -2.3 ps, on the paths from the decision flops ``u_pld/u_vit.u_metric.metric_decision_s2`` into the write-data pins of the survivor register file ``u_pld/u_vit.u_survivor.macro``, whose hold time is 50 ps. The synthesis figures of each unit alone on this release are in the README.
 
-``make pnr UNITS=trn_pld CORES=4`` was run twice on this release, with ``HOLD_SLACK_MARGIN`` at 10 ps and then at 30 ps. ``scripts/pnr_check.py`` gives:
+``make pnr UNITS=trn_pld CORES=4`` was run twice on an earlier release, on RTL that this release shares, with ``HOLD_SLACK_MARGIN`` at 10 ps and then at 30 ps. ``scripts/pnr_check.py`` gives:
 
 .. list-table::
    :header-rows: 1
@@ -2135,9 +2152,11 @@ At the slow corner the worst setup slack was +995.4 ps, on the path from ``u_pac
 
 Both runs fail their check on the hold slack at the fast corner, and every violation lies on a pin of the survivor register file macro ``u_vit.u_survivor.macro``, whose library hold time is 50 ps and whose clock pin the tree reaches about 26 ps after the flops that drive it. The first run inserted 703 hold buffers after clock tree synthesis and 259 after global routing, and ended with 76 violating endpoints at the fast corner (64 write data, 6 write address and 6 read address pins, down to -11.86 ps). The second inserted 3,947 and 371 and ended with 2 read address pins at -3.99 ps. The repair after global routing worked to 30 ps on its estimate, so on these pins the extracted parasitics of the detailed routes are more than 30 ps worse than the estimate. No port path violates at either corner in either run. The tree reaches the unit's flops and the macro at 143.5 to 177.3 ps at the fast corner and at 242.6 to 325.4 ps at the slow corner (``7_corners.rpt.paths``). Detail routing took 67 minutes at a peak of 15.0 GB and 39 minutes at 15.3 GB.
 
-``trn_seq`` was laid out on the previous release under the earlier port constraints, whose minimum delays came from its tree after clock tree synthesis, and missed fast-corner hold by 32.12 ps on the output port ``seq_sts_win_req`` (45,587 cells, WC +1,041.21 ps setup and +57.94 ps hold, BC +1,576.00 ps setup, 0 DRC, 0 unrouted nets). On the extracted parasitics its tree reached its flops 58 to 76 ps earlier than the estimate that those figures came from, which is why the present constraints time the ports from a flop of the unit's own tree. It has not been laid out under them. The other units were not laid out on this release.
+``make pnr UNITS=trn_pac`` was run on this release, first with ``CORES=4`` and then, resumed after global routing, with ``CORES=2``. The unit placed with 117,079 instances after clock tree synthesis, and no signal net has more than 200 pins. Both detail routing runs ran out of the machine's 23 GB in the first iteration. With 4 threads the router held 9.8 GB at 10% of the iteration and 20.6 GB at 20%, and the system killed it at 23.7 GB near 30%. With 2 threads it held 9.4 GB at 10% and was stopped at 19.3 GB. The router's memory follows the share of the iteration done rather than its thread count, so ``trn_pac``, and the larger ``trn_acq`` and ``trn_sts``, need a machine with more memory or other router settings.
 
-``make gate`` was not run on this release. On the previous release it was run unit by unit, with ``GATE_UNIT`` set to each unit in turn and the unit's module taken from the netlist of ``make synth``:
+``trn_seq`` was laid out on an earlier release under the earlier port constraints, whose minimum delays came from its tree after clock tree synthesis, and missed fast-corner hold by 32.12 ps on the output port ``seq_sts_win_req`` (45,587 cells, WC +1,041.21 ps setup and +57.94 ps hold, BC +1,576.00 ps setup, 0 DRC, 0 unrouted nets). On the extracted parasitics its tree reached its flops 58 to 76 ps earlier than the estimate that those figures came from, which is why the present constraints time the ports from a flop of the unit's own tree. It has not been laid out under them. The other units were not laid out on this release.
+
+``make gate`` was not run on this release. On an earlier release it was run unit by unit, with ``GATE_UNIT`` set to each unit in turn and the unit's module taken from the netlist of ``make synth``:
 
 .. list-table::
    :header-rows: 1

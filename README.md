@@ -72,7 +72,7 @@ On this release `.ci/run` passed on a clean clone with an empty `HOME` in 40 min
 
 ## Measured results
 
-Every figure below was measured on this release with the make target named beside it. The targets are those of the customer requirements. A frame of an integrity set counts as flagged when its report is not a success.
+Every figure below was measured with the make target named beside it, on the previous release, whose RTL and model this release shares. The targets are those of the customer requirements. A frame of an integrity set counts as flagged when its report is not a success.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -118,7 +118,7 @@ Each property is also written as concurrent SVA in the bound checkers and runs i
 
 ## Synthesis, layout and gate level
 
-Each unit was synthesized alone with `make synth SYN_TOP=unit` (`trn_acq`, `trn_pac`, `trn_sts` and `trn_seq` on this release, the others on the previous one, whose RTL they share), which reads the whole synthesis list and keeps the unit, and timed at the slow corner against `syn/trn_rx.sdc` before placement.
+Each unit was synthesized alone with `make synth SYN_TOP=unit` (`trn_acq`, `trn_pac`, `trn_sts` and `trn_seq` on the previous release, the others on the one before it, on RTL that this release shares), which reads the whole synthesis list and keeps the unit, and timed at the slow corner against `syn/trn_rx.sdc` before placement.
 
 | Unit | Cells | Worst setup slack | Worst hold slack before layout |
 | --- | --- | --- | --- |
@@ -134,7 +134,7 @@ Before placement the clock is ideal, and the port delays count from the clock pi
 
 `make synth` of the whole block was not run on this release. Its last run, on the RTL before the carrier, first-path and false-SFD changes and under the earlier constraints (a port minimum input delay of 550 ps and a hold uncertainty of 50 ps), gave 581,717 cells and 85,831 um^2 and a worst setup slack of +995.4 ps. Its timing does not check the release of the reset, because the reset net is not buffered before placement. Each unit's layout checks it instead, where `rst_n` is an input timed by the recovery and removal checks of every reset flop.
 
-The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one config and SDC, because the block is far past 40,000 cells, and `scripts/pnr_check.py` reads each run. On this release `trn_fe`, `trn_fpt` and `trn_seq` were laid out with `make pnr UNITS=<unit> CORES=4`, one at a time, `trn_fe` and `trn_fpt` on RTL that this release does not change and `trn_seq` on its final RTL. `trn_pld` was laid out twice on the previous release with the same RTL and constraints, the second time with the hold repair margin raised from 10 ps to 30 ps:
+The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one config and SDC, because the block is far past 40,000 cells, and `scripts/pnr_check.py` reads each run. On the previous release `trn_fe`, `trn_fpt` and `trn_seq` were laid out with `make pnr UNITS=<unit> CORES=4`, one at a time, on RTL that this release shares. `trn_pld` was laid out twice on the release before it with the same RTL and constraints, the second time with the hold repair margin raised from 10 ps to 30 ps:
 
 | Unit | Cells | Area | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted nets |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -146,9 +146,9 @@ The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one confi
 
 `trn_fe`, `trn_fpt` and `trn_seq` route every net with no router DRC violation and meet setup and hold at both corners, so each passes its check. Detail routing of `trn_fe` and `trn_fpt` peaked at about 16 and 19 GB. The two `trn_pld` runs route every net with no router DRC violation, and no port path fails at either corner. Both miss hold at the fast corner on the pins of the survivor register file macro, whose hold time is 50 ps: 76 endpoints (write data, write and read address) down to -11.9 ps in the first run, and 2 read address bits at -4.0 ps in the second, so both fail their check. The hold repair works on the parasitics estimated after global routing, and on these macro pins the extracted parasitics of the detailed routes come out more than 30 ps worse. The second run inserted 3,947 hold buffers after clock tree synthesis and 371 after global routing. Detail routing took 67 and 39 minutes and 15.0 and 15.3 GB.
 
-`trn_acq`, `trn_pac` and `trn_sts` have no routed result.
+This release changes no RTL, so the synthesis and layout figures of this section, all taken on the previous release's RTL, stand for it. `trn_acq`, `trn_pac` and `trn_sts` have no routed result. On this release `make pnr UNITS=trn_pac` placed the unit (117,079 instances after clock tree synthesis, no signal net over 200 pins) and finished global routing, but detail routing ran out of the machine's 23 GB twice: with `CORES=4` its memory grew to 20.6 GB at 20% of the first iteration and the run was killed by the system at 23.7 GB near 30%, and again with `CORES=2`, which reached 9.4 GB at 10% and 19.3 GB a little later, when it was stopped. The router's memory grows with the share of the first iteration done, not with its threads, so neither `trn_pac` nor the larger `trn_acq` and `trn_sts` can be routed on this machine with the present flow settings.
 
-`make gate` was not run on this release. On the previous release it was run unit by unit, each unit's module taken from the netlist of `make synth` among the RTL of the other units. Every unit netlist left reset from X in Icarus with `pready`, `pslverr`, `m_axis_tvalid`, `m_axis_tlast`, `irq` and `rf_gain` known from the fourth cycle of reset, and passed one clean frame (case `gate_clean`) in Verilator with its report equal to the model. The whole netlist was not simulated, because its Icarus compile passed 7 GB of memory.
+`make gate` was not run on this release. On an earlier release it was run unit by unit, each unit's module taken from the netlist of `make synth` among the RTL of the other units. Every unit netlist left reset from X in Icarus with `pready`, `pslverr`, `m_axis_tvalid`, `m_axis_tlast`, `irq` and `rf_gain` known from the fourth cycle of reset, and passed one clean frame (case `gate_clean`) in Verilator with its report equal to the model. The whole netlist was not simulated, because its Icarus compile passed 7 GB of memory.
 
 ## Known issues
 
@@ -160,16 +160,14 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - The path test lets through early copies at a high signal level: with an STS peak-to-noise ratio above about 90, 12 of 100 copies 16 samples ahead on one path and 1 of 100 3 m copies in multipath passed (`make sweep-sts`). The cross terms of the pulses with the channel are real multiples of the channel tap and exceed three times their mean far more often than the complex noise that `PATH_MULT` was set from, and a path tap pair that straddles two rows of different level is judged against their joint mean. A copy that leads by the reset `PATH_LIMIT` of two samples (0.6 m) or less is not flagged (38% at 0.6 m in `sweep_sts_early_copy_lead`).
 - 4 of 200 carrier estimates at 36 to 40 ppm leave a residual outside the plus or minus 20 kHz pull-in range (2.0%, `make measure-cfo`), all still received. The pull-in range is 2.8 times the 7.2 kHz RMS estimate error at 8 dB per symbol, short of three times. It is limited by the accumulator sending no tracking event for a pass that is neither a clear +1 nor a clear -1, which the front-end specification states. This is the second attempt at the pull-in range.
 - The reset `CORR` of 0.5625 trades an SFD miss rate of about 0.1% at the timing operating point against an early declaration when gain steps erase three SFD symbols (a modelled 6.2% of such frames lose the SFD). A one-symbol reference that the following passes reject is not replaced, so a first coherent pass far off in phase holds back the commits.
-- `make pnr`: `trn_fe`, `trn_fpt` and `trn_seq` route clean at both corners. The `trn_pld` layout of the previous release routes every net with no DRC violation and meets every port path, but misses hold at the fast corner by 4.0 ps on two read address pins of the survivor register file macro, after two attempts (-11.9 ps on 76 macro pins with a hold repair margin of 10 ps, -4.0 ps on 2 with 30 ps). The repair works on the parasitics estimated after global routing, which on these macro pins come out more than 30 ps better than the extracted parasitics of the detailed routes. `trn_acq`, `trn_pac` and `trn_sts` have no routed result, so release 1.0 is not declared.
+- `make pnr`: `trn_fe`, `trn_fpt` and `trn_seq` route clean at both corners. The `trn_pld` layout of an earlier release, on RTL that this release shares, routes every net with no DRC violation and meets every port path, but misses hold at the fast corner by 4.0 ps on two read address pins of the survivor register file macro, after two attempts (-11.9 ps on 76 macro pins with a hold repair margin of 10 ps, -4.0 ps on 2 with 30 ps). The repair works on the parasitics estimated after global routing, which on these macro pins come out more than 30 ps better than the extracted parasitics of the detailed routes. `trn_acq`, `trn_pac` and `trn_sts` have no routed result, so release 1.0 is not declared. Detail routing of `trn_pac` ran out of the machine's 23 GB at 4 and at 2 threads (see Synthesis, layout and gate level).
 - `make synth` of the whole block and `make gate` were not run on this release. The hold path from the Viterbi decision flops into the survivor register file, -2.3 ps in the last whole-block run, is met in the `trn_pld` layout, where the register file misses hold only on two read address pins (above).
 - `make gate` simulated each unit's netlist among the RTL of the others, not the whole netlist, which passed 7 GB in Icarus.
 - Every unit's ports are timed from the clock at one of the unit's own flops (`-reference_pin` in `syn/trn_rx.sdc`), which assumes that the tree above the units gives every unit's flops the clock at one time within the 25 ps hold uncertainty. No layout of the whole block has checked that assumption.
 - The recovery target is still missed in some draws after a frame that fails while its STS is still on the air (`make measure-recovery`). With the reset settings the next frame is missed in 0 of 40 draws at 1,500 samples after the last STS pulse and at 8,000 samples, but in 1 of 40 at 14,000 samples, where the previous release missed none of the same draws: a weak candidate on the decaying sums just after the STS passes untested, gets no preamble check and holds the attempt for 45 passes until the SFD timeout. At 1,500 samples it is missed in 2, 1, 1 and 4 of 40 draws with `ACQ_CFG.CFO_SYMBOLS` 1, 2, 4 and 15 (17, 15, 4 and 7 on the previous release), where a strong STS candidate now and then passes the shorter test or a 17-symbol carrier estimate leaves few preamble symbols, and in 7 of 40 at a pulse peak of 2.5 ADC steps (10 before), where the STS gives weak candidates (design review C3). This is the third attempt at this figure.
 - The case `sts_detect_preamble_check` fails and stays in the suite. The next frame is now received, but with one carrier symbol the first attempt on the STS passes the quarter test, and the preamble check ends it at pass 15 by its second rule with 2 commits, not within three passes and one commit as the case requires.
 - Weak candidates (largest sum below four times the floor) pass untested and get no preamble check, because at that level no test over a few symbols tells a preamble from the STS. On the STS with S = 4 a little above the noise, or on the decaying sums after a signal, such a candidate holds the attempt until `SFD_CFG.TIMEOUT` (design review C3). A weak noise candidate also keeps a preamble whose peak lies within 16 positions of it from replacing it, and its CIR is then centred away from the path (design review C7).
-- Mutant M010 (the attempt-start clear of the first-path engine's slip register) survives its test and has no decided proof on the present engine: its output miter ran over 90 minutes in ABC and k-induction ran over 25 minutes, both undecided. It is listed in `dv/mutants/known_failures.txt`, so the mutant table does not yet meet the rule that every survivor is killed, proved or one of at most two waived.
-- The two mutant waivers that the requirements allow are both used, by M002 (front-end NCO) and M028 (accumulator pass time), each on an argument with no proof.
-- The mutant equivalence proofs run through `dv/mutants/proofs/prove.sh` with SymbiYosys and ABC, not with eqy or mcy as the requirements name, because the miters were written for those tools and have not been ported. No row has been proved with eqy or mcy.
+- Four of the eight mutant equivalence proofs use eqy (M007, M009, M029, M032). M001, M010, M028 and M030 keep SymbiYosys miters, because each holds only under an invariant that ties the two copies' states together, an input bound or a first-cycle difference that eqy's partitions cannot express, and mcy was not tried. The M028 proof assumes that the matched filter index steps by 0 or 3 samples a cycle, which the acquisition checker asserts in every top-level run but no proof shows.
 - CIR RAM set ownership inside the accumulator is proved only for the lanes issued while the CIR is held and for the port readers. The writes still in flight when a hold starts, the set that coherent passes write and the switch of the port set are checked in simulation only. The one-report-per-attempt property is composed of three proofs, not one end-to-end property.
 - `.ci/run` took 40 min on this release (`make test` 19.5 min two suites at a time, `make mutants` 16 min), against an aim of half an hour.
 - The payload has no measured bit-error rate, because the requirements set no payload target, and the reset soft-bit scale (`PLD_CFG.SOFT_SHIFT` 3) is reasoned from an assumed noise level. The decoder's rule that the end step must come before the soft pair of step 79 is checked by an assertion and not enforced in the RTL.
