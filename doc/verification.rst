@@ -2016,7 +2016,7 @@ Eight survivors are equivalent, and a tool proves each of them. Four are proved 
      - Miter on shared registers, all other state and the outputs equal in every cycle, with the invariant that the slip counts differ only in ``IDLE``, ``WAIT``, ``PATH`` and ``REF``, k-induction at depth 3 with yices
    * - M028
      - The time of pass 0 taken at ``first_begin`` with the lane offset added is replaced at every pass boundary. ``first_begin`` comes by the third boundary of a coherent start, so a wrong time is held only for pass 0, 1 or 2, and the SFD detector never declares a pass below ``N_sfd - 1``
-     - Miter of ``trn_pac_ctrl`` with the SFD detector joined as in ``trn_pac`` and every other unit's outputs free. Outputs and all other state equal. The pass, record and candidate times are equal unless they belong to pass 0 to 2, ``first_begin`` comes before the third boundary, and passes reach the SFD detector in order. The matched filter index is taken to step by 0 or 3 samples a cycle, which ``a_index_step`` in the acquisition checker asserts from reset in every top-level run. k-induction at depth 1 with bitwuzla
+     - Miter of ``trn_pac_ctrl`` with the SFD detector joined as in ``trn_pac`` and every other unit's outputs free. Outputs and all other state equal. The pass, record and candidate times are equal unless they belong to pass 0 to 2, ``first_begin`` comes before the third boundary, and passes reach the SFD detector in order. The matched filter index is taken to step by 0 or 3 samples a cycle, which ``a_index_step`` in the port checker of the top-level testbenches asserts from reset in every top-level run. k-induction at depth 1 with bitwuzla
    * - M029
      - The initial quotient bits are shifted out before the ratio is formed
      - eqy, with the quotient and the step control unmatched, PDR in abc

@@ -534,11 +534,6 @@ module trn_acq_checker (
       fe_index, FilterLatency
   ));
 
-  // The index holds while the pipeline fills after reset and steps by one cycle of samples after it
-  a_index_step :
-  assert property (@(posedge clk) disable iff (!rst_n) filled != 6'd0 |->
-      acq_mf_index == $past(acq_mf_index) || acq_mf_index == $past(acq_mf_index) + 32'd3);
-
   a_zero_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       acq_state == StIdle && idle_before |-> acq_mf_i == 48'd0 && acq_mf_q == 48'd0 && acq_mag == 60'd0);

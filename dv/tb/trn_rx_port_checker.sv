@@ -18,7 +18,8 @@ module trn_rx_port_checker (
     input logic [31:0] m_axis_tdata,
     input logic [3:0] m_axis_tkeep,
     input logic m_axis_tlast,
-    input logic irq
+    input logic irq,
+    input logic [31:0] acq_mf_index
 );
 
   localparam int RESET_CYCLES = 2;
@@ -125,6 +126,13 @@ module trn_rx_port_checker (
                    !$isunknown({rf_gain, pready, m_axis_tvalid, irq}))
   else $error("unknown control output");
 
+  // Hold the filter index while its pipeline fills after reset, then step it by one cycle of
+  // samples. The equivalence proof of mutant M028 takes this rule as an assumption, and the
+  // matched filter bench, which starts the index anywhere, cannot hold it.
+  a_index_step :
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset != 0 |->
+      acq_mf_index == $past(acq_mf_index) || acq_mf_index == $past(acq_mf_index) + 32'd3);
+
 endmodule
 
 bind trn_rx trn_rx_port_checker u_port_checker (
@@ -145,5 +153,6 @@ bind trn_rx trn_rx_port_checker u_port_checker (
     .m_axis_tdata(m_axis_tdata),
     .m_axis_tkeep(m_axis_tkeep),
     .m_axis_tlast(m_axis_tlast),
-    .irq(irq)
+    .irq(irq),
+    .acq_mf_index(acq_mf_index)
 );

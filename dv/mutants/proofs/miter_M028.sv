@@ -269,8 +269,8 @@ module miter_M028 (
   end
   always @(*) if (init) assume (!rst_n);
 
-  // Advance the matched filter index by 0 or 3 samples a cycle, as a_index_step in the acquisition
-  // checker asserts from reset in every top-level run.
+  // Advance the matched filter index by 0 or 3 samples a cycle, as a_index_step in the
+  // top-level port checker asserts from reset in every top-level run.
   // The index stands still while the filter fills after reset.
   wire [31:0] index_step = acq_mf_index - gold.in_index;
   always @(*) if (rst_n && running) assume (index_step == 32'd0 || index_step == 32'd3);
