@@ -2007,7 +2007,7 @@ Eight survivors are equivalent, and a tool proves each of them. Four are proved 
      - Miter, outputs equal from the second cycle after every reset, depth 3, ``smtbmc`` with bitwuzla
    * - M007
      - The extra peak clear in the first cycle after reset finds the peak search already at its reset state
-     - eqy, with the peak clear, the magnitude valid chain and the peak quad valid left unmatched so that they stay inside the peak partitions, induction at depth 2 and then 10 with yices. The earlier miter (``scorr`` and ``dprove`` in ABC) stays in the directory and runs with ``TRN_MUTANT_PROOF_ROUTE=miter``
+     - eqy, with the peak clear, the magnitude valid chain and the peak quad valid left unmatched so that they stay inside the peak partitions, induction at depth 2 and then 10 with yices. The earlier miter (``scorr`` and ``dprove`` in ABC) stays in the directory and runs with ``TRN_MUTANT_PROOF_ROUTE=miter``, because it starts the few data registers without reset at zero and compares the outputs that read them, which eqy leaves undefined
    * - M009
      - The bit shifted into the multiplier operand never reaches its top bit before the product is done
      - eqy, with the operand shifter and its control unmatched, induction at depth 24 with yices
@@ -2027,7 +2027,7 @@ Eight survivors are equivalent, and a tool proves each of them. Four are proved 
      - The AES round counter is read only while the core is busy, and every start loads it, so its reset value never reaches an output
      - eqy, with the round counter unmatched, the S-box ROMs mapped to logic and the busy flag bound into every partition that reads the counter, PDR in abc
 
-The requirements name eqy or mcy for these proofs. M001, M010, M028 and M030 are not proved with eqy. eqy cuts the design at matched nets and proves each partition with its cut points free. M010 and M028 hold only under an invariant that ties the two copies' states to the control state (the slip counts, and the pass times), which a partition with a free state register cannot use, and eqy found the partition of ``first_slip`` not equivalent for M010 at its base case. M001 differs at the output in the first cycle after reset, and M030 holds only under the bound on the search sums, which eqy cannot take as an assumption. mcy was not tried.
+The requirements name eqy or mcy for these proofs. M001, M010, M028 and M030 are not proved with eqy. eqy cuts the design at matched nets and proves each partition with its cut points free. M010 and M028 hold only under an invariant that ties the two copies' states to the control state (the slip counts, and the pass times), which a partition with a free state register cannot use, and eqy found the partition of ``first_slip`` not equivalent for M010 at its base case. M001 differs at the output ``d_s3`` in the first cycle after every reset, so eqy finds the two modules different, and its miter proves the outputs equal only from the second cycle. M030 differs whenever the leaky search sum overflows, which only the bound on the search sums rules out, and eqy cannot constrain the inputs of the two designs. Each eqy configuration can fail: run against a fault that really differs (the operand shifted in at the wrong end for M009, the count loaded with one step less for M029, the round counter started at 0 for M032, the peak clear in every cycle for M007), each gave a partition that was not equivalent. mcy was not tried.
 
 M002 keeps every entry of the front-end NCO's tracking queue pending at ``seq_start`` and ``seq_stop``. It survived ``one_sample_short`` and was waived until this release. Two tests now kill it. ``unit_nco_start_stop`` of the NCO unit testbench ends attempts that have waiting updates and a pending load. At the top level, ``mutant_track_update_rearm`` ends a preamble with P = 128 and a carrier residual of 150 kHz in the SFD timeout at pass 4, while the tracking update of pass 3 still waits for a sample 87 samples after the first sample of the automatic re-arm, and the re-armed attempt must equal the model. The row names the top-level case, whose carrier estimate on the mutant reads ``000969ff`` against the model's ``0009c9ff``. An earlier case that aborted in accumulation and then armed for a scored frame did not kill it, because the arm came too late and the waiting update was small.
 
