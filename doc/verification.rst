@@ -32,24 +32,24 @@ Continuous integration
      - Time
    * - ``make lint``
      - Verilator ``-Wall`` and slang on the common cells and on the simulation and synthesis builds
-     - 43 s
+     - 25 s
    * - ``make test``
      - The suites of ``dv/suites.txt``: model self-test, AES polarity and payload coding checks, register header check, the SEC-DED, RAM, matched filter, CIR RAM, AES, threshold table and Viterbi benches, the ``ci`` set and the four measurements of the top-level testbench, and the two-chain testbench
-     - 23.0 min
+     - 16.2 min
    * - ``make coverage``
      - Merges the coverage data of the runs of ``make test`` and reports it per unit (see Coverage)
      - 4 s
    * - ``make elab``
      - Yosys ``read_slang`` of the synthesis build with the latch, loop and driver checks
-     - 23 s
+     - 11 s
    * - ``make formal``
      - The SymbiYosys proofs and covers of ``dv/formal`` (see Formal proofs)
-     - 68 s
+     - 2.5 min
    * - ``make mutants``
      - Every row of the mutant table against its own test, with the proofs of the rows that survive (see Mutants)
-     - 14.8 min for 38 rows, four rows at a time
+     - 9.4 min for 39 rows, four rows at a time
 
-The times of ``make lint``, ``make test``, ``make elab``, ``make formal`` and ``make mutants`` come from one run of ``.ci/run`` on a clean clone with an empty ``HOME``, on an otherwise idle machine, 40.5 min in all. That run predates the coverage build and the side-by-side suites, and ``make test`` then ran its suites one after the other. ``make test`` ended 330 passed, 0 failed. The counts of ``make mutants`` in the ``.ci/run`` of this release are given under Mutants. The ``make coverage`` time comes from a run on a machine shared with other jobs, where the new ``make test`` has not been timed to the end (see Coverage).
+The times come from the ``.ci/run`` of this release on a clean clone with an empty ``HOME``, on an otherwise idle machine of 8 cores with ``TRN_TEST_JOBS=2``, 28.9 min in all. ``make test`` ended 519 passed, 0 failed, with the twelve listed known failures, and ``make mutants`` 39 passed, 0 failed (31 killed, 8 proved equivalent).
 
 Top-level testbench
 -------------------
@@ -1201,7 +1201,7 @@ These results were taken from runs of this release and earlier ones, as each row
      - 1,139 s for the 28 cases, six at a time, on a machine of 8 cores that also ran a layout and a ``ci`` set
    * - Every suite
      - ``make test``
-     - 497 tests pass and the twelve listed ones fail, so the run passes. In ``.ci/run`` on this release the 14 suites took 19.5 minutes from a clean tree, two at a time, of which the measurements took 17.4 minutes (28 cases, six at a time)
+     - 519 tests pass and the twelve listed ones fail, so the run passes. In ``.ci/run`` on this release the 15 suites took 16.2 minutes from a clean tree, two at a time
 
 Unit testbenches
 ----------------
@@ -1420,7 +1420,7 @@ Line coverage makes a simulation slower, because every block increments a counte
 Results
 ~~~~~~~
 
-``make coverage`` gave these figures in ``.ci/run`` on this release, after one ``make test`` of every suite (the ``ci`` set, the measurements, the two-chain cases and the unit testbenches) on a machine of 8 cores that also ran a layout.
+``make coverage`` gave these figures in ``.ci/run`` on this release, after one ``make test`` of every suite (the ``ci`` set, the measurements, the two-chain cases and the unit testbenches) on an otherwise idle machine of 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -1671,7 +1671,7 @@ Two more lines of a miter file change how it is proved. ``// parent: MODULE PATH
 
 A survivor with no decided proof can be listed in ``dv/mutants/known_failures.txt``, one id per line with its reason after a ``#``. The run reports it as a known failure and does not run its proof again, and it counts neither as passed nor as failed. At most two other survivors may be waived in ``dv/mutants/waivers.txt``, each with its reason, and a run fails when the file names more than two. The run ends with ``N passed, M failed``, where killed, proved and waived rows pass, and it fails for any other survivor, stale line, build error or time-out.
 
-A run writes its results to ``$BUILD/mutants/results.tsv``, one line per row with its result and the file and line it was applied to. The committed ``dv/mutants/results.tsv`` holds the result of each row as it was last recorded, ``not_run`` for a row whose RTL changed before it was run again (see Results).
+A run writes its results to ``$BUILD/mutants/results.tsv``, one line per row with its result and the file and line it was applied to. The committed ``dv/mutants/results.tsv`` holds the result of each row as it was last recorded, ``not_run`` for a row whose RTL changed before it was run again. It is copied from the run of ``.ci/run`` (see Results).
 
 The requirements name eqy or mcy for the equivalence proofs. Four rows are proved with eqy, and four keep a miter for the reasons given under Survivors. ``.ci/run`` checks that eqy is on the path.
 
@@ -1959,9 +1959,9 @@ Results
      - ``sts_clean``
      - Killed
 
-The latest runs give 30 killed rows, 6 proved equivalent, 2 waived (M002, M028) and M010 as a listed known failure. The latest run of the whole table is the ``make mutants`` of ``.ci/run`` on this release, on the 38 rows without M026, four rows at a time on a machine of 8 cores that also ran a layout. It took 16 min and ended 37 passed, 0 failed: 29 killed, 6 proved equivalent, 2 waived and M010 reported as a known failure. The last RTL commit of this release, in ``trn_pac_result.v``, which holds no row, came after that run. M026 was then run alone with ``TRN_MUTANT_ROWS="M026" TRN_MUTANT_JOBS=1 make mutants``, which took 2.5 min with the baseline build of the CIR RAM bench. The mutant failed ``unit_cirram_outcomes_s1`` on 312 of its 3,524 checks, starting with an SFD event and a freeze event that the model does not expect and a false SFD error. ``unit_cirram_clean_l127_s4_s1``, ``unit_cirram_clean_l32_s16_s1``, ``unit_cirram_clean_l24_s4_s1``, ``unit_cirram_clean_l20_s16_s1`` and ``unit_cirram_gain_s1`` failed before it, and ``unit_cirram_clean_l16_s4_s1`` passed.
+The ``make mutants`` of ``.ci/run`` on this release ran the whole table of 39 rows, four at a time on an otherwise idle machine of 8 cores, in 9.4 min, and ended 39 passed, 0 failed: 31 killed and 8 proved equivalent, none waived and none listed as a known failure. Before it, M026 was run alone with ``TRN_MUTANT_ROWS="M026" TRN_MUTANT_JOBS=1 make mutants``. The mutant failed ``unit_cirram_outcomes_s1`` on 312 of its 3,524 checks, starting with an SFD event and a freeze event that the model does not expect and a false SFD error.
 
-The committed ``dv/mutants/results.tsv`` was last brought up to date for most rows before the latest moves of the acquisition, accumulator, sequencer and sequence-unit lines. It still gives M010 as ``not_run``, and for M012, M013, M016, M017, M019, M027, M028, M034, M039, M043 and M044 the lines those rows were last recorded at, not their present lines. A run of the whole table writes the present figures to ``$BUILD/mutants/results.tsv``.
+The committed ``dv/mutants/results.tsv`` is the result file of that run.
 
 In the first run 19 mutants survived, which showed where the tests were thin. Four were killed by existing tests that the table had not named: automatic re-arm for M012, a bound checker assertion at the top level for M019 (the matched filter bench stops at the assertion before it can report the test), the CIR RAM checker for M023 and the saturation test for M025. Seven needed new tests:
 

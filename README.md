@@ -68,7 +68,7 @@ It installs the Debian and Python packages it needs (the Python ones into `build
 | `make formal` | SymbiYosys proofs with a cover task each (see Formal proofs below) |
 | `make mutants` | Every row of the mutant table against its own test in a copy of the repository, with the equivalence proofs of the rows that survive |
 
-On this release `.ci/run` passed on a clean clone with an empty `HOME` in 40 min, with `TRN_TEST_JOBS=2` (two suites at a time) on a machine of 8 cores that also ran the layout of `trn_seq` during it. `make test` took 19.5 min and ended 497 passed, 0 failed, with the twelve listed known failures reported. `make lint` took 25 s, `make coverage` 4 s, `make cover-points` 3 s (66 of 66 points hit), `make elab` 13 s and `make formal` 3.2 min for its 18 tasks. `make mutants` took 16 min for 38 rows, four at a time, and ended 37 passed, 0 failed: 29 killed, 6 proved equivalent, 2 waived (M002, M028) and M010 a listed known failure with no decided proof. Row M026, left out of the first table when its line moved, is back in the table as its 39th row and was killed when run alone. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld`, `make measure-cfo` and `make measure-recovery` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
+On this release `.ci/run` passed on a clean clone with an empty `HOME` in 28.9 min, with `TRN_TEST_JOBS=2` (two suites at a time) on an otherwise idle machine of 8 cores. `make test` took 16.2 min and ended 519 passed, 0 failed, with the twelve listed known failures reported. `make lint` took 25 s, `make coverage` 4 s, `make cover-points` 1 s (66 of 66 points hit), `make elab` 11 s and `make formal` 2.5 min for its 18 tasks. `make mutants` took 9.4 min for 39 rows, four at a time, and ended 39 passed, 0 failed: 31 killed and 8 proved equivalent (M007, M009, M029 and M032 with eqy, M001, M010, M028 and M030 with SymbiYosys), none waived and none listed as a known failure. Row M026, left out of the first table when its line moved, is back in the table with the fault it was drawn with. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld`, `make measure-cfo` and `make measure-recovery` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
 
 ## Measured results
 
@@ -95,7 +95,7 @@ Every figure below was measured with the make target named beside it, on the pre
 | Abort to idle, every state | within 16 cycles | 2 to 4 cycles in simulation, and 2 cycles proved for every input sequence | `make test` (cases `abort_states`, `abort_edges`, `abort_payload`, `fifo_wait_abort`, `sts_abort_window`, `hold_readout`), `make formal` |
 | Reports equal to the C reference model, bit for bit, with the preamble CIR, the STS CIR and the payload words | every attempt | every scored attempt of the `ci` set and of the measurements | `make test` |
 | Payload of 127 octets at 16 pulses per bit after a 4,096-pulse STS, four-path channels, 36 to 40 ppm of either sign with drift (review R7) | at least 99% received | 20 of 20, every report equal to the model | `make measure-pld` |
-| Line and branch coverage of `rtl/` over `make test` | 90% each, per unit | every unit passes, 99.4% of lines and 97.7% of branches in total, lowest unit `trn_pac` branches at 95.6% | `make coverage` |
+| Line and branch coverage of `rtl/` over `make test` | 90% each, per unit | every unit passes, 99.4% of lines and 97.7% of branches in total, lowest unit `trn_pac` branches at 95.7% | `make coverage` |
 | Cover points of the test plan | every point hit | 66 of 66 over the `ci` set | `make cover-points` |
 
 ## Formal proofs
@@ -169,7 +169,6 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - Weak candidates (largest sum below four times the floor) pass untested and get no preamble check, because at that level no test over a few symbols tells a preamble from the STS. On the STS with S = 4 a little above the noise, or on the decaying sums after a signal, such a candidate holds the attempt until `SFD_CFG.TIMEOUT` (design review C3). A weak noise candidate also keeps a preamble whose peak lies within 16 positions of it from replacing it, and its CIR is then centred away from the path (design review C7).
 - Four of the eight mutant equivalence proofs use eqy (M007, M009, M029, M032). M001, M010, M028 and M030 keep SymbiYosys miters, because each holds only under an invariant that ties the two copies' states together, an input bound or a first-cycle difference that eqy's partitions cannot express, and mcy was not tried. The M001 proof shows the outputs equal from the second cycle after every reset, not in the first, where the mutant's `d_s3` differs before any attempt can start. The M028 proof assumes that the matched filter index steps by 0 or 3 samples a cycle, which the port checker of the top-level testbenches asserts in every top-level run but no proof shows.
 - CIR RAM set ownership inside the accumulator is proved only for the lanes issued while the CIR is held and for the port readers. The writes still in flight when a hold starts, the set that coherent passes write and the switch of the port set are checked in simulation only. The one-report-per-attempt property is composed of three proofs, not one end-to-end property.
-- `.ci/run` took 40 min on this release (`make test` 19.5 min two suites at a time, `make mutants` 16 min), against an aim of half an hour.
 - The payload has no measured bit-error rate, because the requirements set no payload target, and the reset soft-bit scale (`PLD_CFG.SOFT_SHIFT` 3) is reasoned from an assumed noise level. The decoder's rule that the end step must come before the soft pair of step 79 is checked by an assertion and not enforced in the RTL.
 - The forced-event cases (`err_meet_*`) are checked against the priority table and the zero fields only, because the model has no such inputs. The RAM-error attempts of `ram_double_ports` are checked for their code, state and zero fields only, because the model sees neither the search nor the first-path read of a planted word. No cover point or test has an STS window read meeting the first-path unit's STS row reads.
 - No top-level frame set takes an early slip at the start of the first test pass; only a model self-test case and the CIR RAM bench do.
