@@ -85,19 +85,24 @@ for other in "$(dirname "$file")"/*.v; do
   [[ $other == "$file" ]] || others+=" $root/$other"
 done
 
-# List the registers of the original for miters that compare the whole state,
-# leaving out those named on a "// state except:" line of the miter
+# List the registers of TOP in the original for miters that compare the whole state,
+# leaving out those named on a "// state except:" line of the miter. PREFIX is the
+# path of TOP below gold and mutant, empty or ending in a dot.
 except=$(sed -n 's#^ *// state except:##p' "dv/mutants/proofs/miter_$id.sv")
-yosys -p "read_slang -I rtl/include -I rtl/common $file$others --top $module; hierarchy -top $module; \
-  proc; flatten; opt_clean; select -list t:\$aldff t:\$dff %x:+[Q] t:* %d" 2>/dev/null |
-  sed -n "s#^$module/##p" | sed 's/\$driver\$//' | sort -u >"$out/registers.txt"
-{
-  echo "  wire state_equal = 1'b1"
-  while read -r name; do
-    [[ " $except " == *" $name "* ]] || echo "      && (gold.$name == mutant.$name)"
-  done <"$out/registers.txt"
-  echo "      ;"
-} >"$out/state_equal.svh"
+list_state() {
+  local top=$1 prefix=$2 name
+  yosys -p "read_slang -I rtl/include -I rtl/common $file$others --top $top; hierarchy -top $top; \
+    proc; flatten; opt_clean; select -list t:\$aldff t:\$dff %x:+[Q] t:* %d" 2>/dev/null |
+    sed -n "s#^$top/##p" | sed 's/\$driver\$//' | sort -u >"$out/registers.txt"
+  {
+    echo "  wire state_equal = 1'b1"
+    while read -r name; do
+      [[ " $except " == *" $name "* ]] || echo "      && (gold.$prefix$name == mutant.$prefix$name)"
+    done <"$out/registers.txt"
+    echo "      ;"
+  } >"$out/state_equal.svh"
+}
+list_state "$module" ""
 
 # Put the mutant inside renamed copies of the parents named on "// parent: MODULE PATH"
 # lines of the miter, innermost first. The registers of the outermost parent, which sits
@@ -125,17 +130,8 @@ PY
   child=$parent
 done < <(sed -n 's#^ *// parent: *##p' "$miter")
 if [[ -n $state_module ]]; then
-  yosys -p "read_slang -I rtl/include -I rtl/common $file$others --top $state_module; hierarchy -top $state_module; \
-    proc; flatten; opt_clean; select -list t:\$aldff t:\$dff %x:+[Q] t:* %d" 2>/dev/null |
-    sed -n "s#^$state_module/##p" | sed 's/\$driver\$//' | sort -u >"$out/registers.txt"
+  list_state "$state_module" "$state_path"
   [[ -s $out/registers.txt ]] || { echo "FAIL proof_$id (no registers listed for $state_module)"; exit 1; }
-  {
-    echo "  wire state_equal = 1'b1"
-    while read -r name; do
-      [[ " $except " == *" $name "* ]] || echo "      && (gold.$state_path$name == mutant.$state_path$name)"
-    done <"$out/registers.txt"
-    echo "      ;"
-  } >"$out/state_equal.svh"
   for parent in $(sed -n 's#^ *// parent: *\([^ ]*\).*#\1#p' "$miter"); do
     others+=" $out/${parent}_mutant.v"
   done
