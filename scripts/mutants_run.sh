@@ -176,6 +176,11 @@ run_watched() {
   echo "$status"
 }
 
+# Tell whether a row has a miter or an eqy configuration to prove it with
+has_proof() {
+  [[ -f $root/dv/mutants/proofs/miter_$1.sv || -f $root/dv/mutants/proofs/eqy_$1.eqy ]]
+}
+
 # Run one mutant
 run_one() {
   local row=$1 id unit file line kind operator test command old new dir status result current started=$SECONDS
@@ -197,7 +202,7 @@ PY
     result=$(verdict "$dir/run.log" "$status" "$test")
     if [[ $result == survived && " $known_ids " == *" $id "* ]]; then
       echo "proof of $id not run, the row is a listed known failure" >"$dir/proof.log"
-    elif [[ $result == survived && ( -f $root/dv/mutants/proofs/miter_$id.sv || -f $root/dv/mutants/proofs/eqy_$id.eqy ) ]]; then
+    elif [[ $result == survived ]] && has_proof "$id"; then
       if TRN_MUTANT_TABLE=$table BUILD="$dir/build" timeout -k 10 "$proof_limit" "$root/dv/mutants/proofs/prove.sh" "$id" >"$dir/proof.log" 2>&1 &&
         grep -q "^PASS proof_$id " "$dir/proof.log"; then
         result=equivalent
@@ -210,7 +215,7 @@ PY
   printf '%s\t%s\t%s\t%s\n' "$id" "$result" "$unit" "$file:$line" >"$out/$id.result"
   echo "mutants: $id $unit $file:$line $operator: $result ($((SECONDS - started))s)"
 }
-export -f run_one run_watched verdict
+export -f run_one run_watched verdict has_proof
 
 # Start the longest rows first: rows with a proof, then the unit benches that simulate
 # several cases in one run, then the rest in table order
@@ -219,7 +224,7 @@ order() {
   while IFS= read -r row; do
     [[ $row =~ ^[[:space:]]*$ ]] && continue
     IFS=$'\t' read -r id _ _ _ _ _ _ command _ <<<"$row"
-    if [[ -f $root/dv/mutants/proofs/miter_$id.sv || -f $root/dv/mutants/proofs/eqy_$id.eqy ]]; then
+    if has_proof "$id"; then
       rank=0
     elif [[ $command == *dv/unit/cirram/* ]]; then
       rank=1
