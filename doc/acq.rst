@@ -360,7 +360,7 @@ In the second case the new candidate replaces the one under test, which is dropp
 
 At every candidate the search restarts (see Search restart), and the carrier estimate and the preamble test below run on it while the search goes on. The candidate is under test from the cycle after it is found until the cycle in which it passes and ``acq_detect`` is sent, the cycle in which it fails (the cycle in which the load and start events would have been sent), or the cycle in which a new candidate replaces it. ``acq_testing`` is high in exactly those cycles, and it stays high from one candidate to the next when a candidate is replaced. Only a candidate that passes is a detection. The sequencer sees no candidate that fails or is replaced, apart from ``acq_testing``, which it reads for the acquisition timeout. Once a candidate passes, returned sums are ignored for the rest of the attempt.
 
-A candidate is strong when ``Emax[n] >= 4 * M[n]``, where ``n`` is the pass in which it is found and ``M[n]`` the floor of that pass. Otherwise it is weak. Noise alone crosses at 2.2 to 16 times the floor depending on the pass, and a preamble at 0 dB per symbol crosses late in the search, near the threshold. A preamble well above the noise gives far more. The STS and the payload put their pulses on every eighth position with ``S = 4`` and every 16th with ``S = 16``, so at the largest sum they hold only a few times the mean, and with ``S = 4`` and a level a little above the noise their candidates can be weak. A weak candidate passes without a test, and the accumulator runs only the negative rule of its preamble check on it (``acq_coh_strong`` low).
+A candidate is strong when ``Emax[n] >= 4 * M[n]``, where ``n`` is the pass in which it is found and ``M[n]`` the floor of that pass. Otherwise it is weak. Noise alone crosses at 2.2 to 16 times the floor depending on the pass, and a preamble at 0 dB per symbol crosses late in the search, near the threshold. A preamble well above the noise gives far more. The STS and the payload put their pulses on every eighth position with ``S = 4`` and every 16th with ``S = 16``, so at the largest sum they hold only a few times the mean, and with ``S = 4`` and a level a little above the noise their candidates can be weak. A weak candidate passes without a test, and the accumulator does not run its preamble check on it (``acq_coh_strong`` low).
 
 Carrier estimate
 ----------------

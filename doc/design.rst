@@ -184,7 +184,7 @@ Acquisition outputs
    * - ``acq_coh_strong``
      - 1
      - pac
-     - The detection was strong, so the accumulator runs the commit rule of its preamble check, valid with ``acq_coh_start``
+     - The detection was strong, so the accumulator runs its preamble check, valid with ``acq_coh_start``
 
 Accumulator outputs
 ~~~~~~~~~~~~~~~~~~~
