@@ -1710,7 +1710,7 @@ These rows have left the table:
      - Killed by ``sts_clean``
      - M044, seed ``trn-mutants-5``, drawn on the window files of the sequence unit and named with ``sts_clean``
 
-M026 left against the table's rule, since its line had only moved. It is back with the fault of its draw. Its text stood in ``trn_pac_sfd.v`` until the SFD detector gained the miss count that ends an attempt at the second miss, which split the condition into ``if (clear) begin`` and ``end else if (eval_s2) begin`` (line 272). The row applies the drawn fault to line 272 as ``end else if (eval_s2 || !clear) begin``, so the detector evaluates a stale result in every cycle without ``clear``, as the drawn fault does. It is named with ``unit_cirram_outcomes_s1``, which covers the false SFD, the rejected candidates and the timeout that this stage decides. M031 stays, because a later draw only adds rows. M018, M020 to M022 and M035 left because their lines are gone, each after it had been killed, and they stay out.
+M026 left against the table's rule, since its line had only moved. It is back with the fault of its draw. Its text ``if (eval_s2 && !clear) begin`` was split into ``if (clear) begin`` and ``end else if (eval_s2) begin`` while the SFD detector held a miss count, and the row then applied the fault to the second line as ``end else if (eval_s2 || !clear) begin``. The preamble check no longer keeps state in the detector, so the drawn text stands again at line 278 and the row holds the drawn fault ``if (eval_s2 || !clear) begin``, which makes the detector evaluate a stale result in every cycle without ``clear``. It is named with ``unit_cirram_outcomes_s1``, which covers the false SFD, the rejected candidates and the timeout that this stage decides. M031 stays, because a later draw only adds rows. M018, M020 to M022 and M035 left because their lines are gone, each after it had been killed, and they stay out.
 
 Results
 ~~~~~~~

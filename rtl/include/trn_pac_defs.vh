@@ -24,9 +24,6 @@ localparam [9:0] TRN_PAC_R_ONE = 10'd256;
 localparam integer TRN_PAC_DRIFT_W = 16;
 localparam integer TRN_PAC_DRIFT_SUM_W = 32;
 
-// Committed passes at the start of a pass that the preamble check counts
-localparam [15:0] TRN_PAC_MISS_REF = 16'd1;
-
 // Pass length and counters
 localparam integer TRN_PAC_LEN_W = 11;
 localparam integer TRN_PAC_PASS_W = 16;

@@ -248,7 +248,7 @@ module trn_pac (
   /* verilator lint_off UNUSEDSIGNAL */
   wire dec_missing;
   wire read_set;
-  wire sfd_lost;
+  wire sfd_negative;
   wire sfd_slow;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -259,7 +259,6 @@ module trn_pac (
   wire [1:0] sfd_push_dec;
   wire sfd_push_erased;
   wire [TRN_PAC_PASS_W-1:0] sfd_push_pass;
-  wire sfd_push_miss;
   wire sfd_push_slow;
   wire sfd_declare;
   wire sfd_reject;
@@ -394,7 +393,6 @@ module trn_pac (
       .sfd_push_dec    (sfd_push_dec),
       .sfd_push_erased (sfd_push_erased),
       .sfd_push_pass   (sfd_push_pass),
-      .sfd_push_miss   (sfd_push_miss),
       .sfd_push_slow   (sfd_push_slow),
       .port_double     (pac_rd_error),
       .port_single     (port_single),
@@ -547,12 +545,11 @@ module trn_pac (
       .push_dec    (sfd_push_dec),
       .push_erased (sfd_push_erased),
       .push_pass   (sfd_push_pass),
-      .push_miss   (sfd_push_miss),
       .push_slow   (sfd_push_slow),
       .declare     (sfd_declare),
       .reject      (sfd_reject),
       .expire      (sfd_expire),
-      .lost        (sfd_lost),
+      .negative    (sfd_negative),
       .slow        (sfd_slow),
       .busy        (sfd_busy)
   );

@@ -82,7 +82,6 @@ module trn_pac_ctrl (
     sfd_push_dec,
     sfd_push_erased,
     sfd_push_pass,
-    sfd_push_miss,
     sfd_push_slow,
     port_double,
     port_single,
@@ -199,7 +198,6 @@ module trn_pac_ctrl (
   output wire [1:0] sfd_push_dec;
   output wire sfd_push_erased;
   output wire [TRN_PAC_PASS_W-1:0] sfd_push_pass;
-  output wire sfd_push_miss;
   output wire sfd_push_slow;
   input wire port_double;
   input wire port_single;
@@ -488,7 +486,6 @@ module trn_pac_ctrl (
       .sfd_push_dec    (sfd_push_dec),
       .sfd_push_erased (sfd_push_erased),
       .sfd_push_pass   (sfd_push_pass),
-      .sfd_push_miss   (sfd_push_miss),
       .sfd_push_slow   (sfd_push_slow),
       .dec_missing     (dec_missing),
       .pac_sfd         (pac_sfd),

@@ -57,7 +57,6 @@ module trn_pac_result (
     sfd_push_dec,
     sfd_push_erased,
     sfd_push_pass,
-    sfd_push_miss,
     sfd_push_slow,
     dec_missing,
     pac_sfd,
@@ -134,7 +133,6 @@ module trn_pac_result (
   output reg [1:0] sfd_push_dec;
   output reg sfd_push_erased;
   output reg [TRN_PAC_PASS_W-1:0] sfd_push_pass;
-  output reg sfd_push_miss;
   output reg sfd_push_slow;
   output reg dec_missing;
   output reg pac_sfd;
@@ -166,13 +164,16 @@ module trn_pac_result (
   reg rec_level;
   reg rec_wait;
   reg rec_last;
-  reg rec_miss;
-  reg rec_slow;
+  reg rec_strong;
+  reg rec_short;
   reg [TRN_PAC_PASS_W-1:0] rec_pass;
   reg [TRN_INDEX_W-1:0] rec_start;
   reg [TRN_INDEX_W-1:0] rec_end;
   reg [TRN_TIME_W-1:0] rec_time;
   reg [TRN_PAC_DRIFT_W-1:0] rec_drift;
+
+  // Passes counted for the commit rule since pass 0, up to 2 * N_sfd
+  reg [5:0] counted;
 
   // Metric sum of the first test pass, and whether that pass was counted
   reg signed [TRN_PAC_R_W:0] test_sum;
@@ -200,6 +201,10 @@ module trn_pac_result (
   wire coh_boundary;
   wire [TRN_PAC_N_W-1:0] sfd_last;
   wire count_short;
+  wire [5:0] count_limit;
+  wire [5:0] count_base;
+  wire count_pass;
+  wire count_due;
   wire step;
   wire metric_ready;
   wire signed [TRN_PAC_R_W-1:0] raw_ratio;
@@ -250,6 +255,12 @@ module trn_pac_result (
   assign level_next = (raw_mag < 11'd16) ? 11'd16 : ((raw_mag > 11'd512) ? 11'd512 : raw_mag);
   assign band_full = (band_run == 2'd3);
 
+  // Count the pass for the commit rule when it is not erased, level or wait
+  assign count_limit = sfd16 ? 6'd32 : 6'd16;
+  assign count_base = (rec_pass == {TRN_PAC_PASS_W{1'b0}}) ? 6'd0 : counted;
+  assign count_pass = ~rec_erased & ~is_level & ~rec_wait;
+  assign count_due = count_pass & (count_base == count_limit - 6'd1);
+
   // A level pass counts as a full symbol, a wait pass at the new level
   assign step_ratio = rec_wait ? norm_ratio : (is_level ? (raw_ratio[TRN_PAC_R_W-1] ? -$signed(
       TRN_PAC_R_ONE
@@ -298,8 +309,9 @@ module trn_pac_result (
       rec_level <= 1'b0;
       rec_wait <= 1'b0;
       rec_last <= 1'b0;
-      rec_miss <= 1'b0;
-      rec_slow <= 1'b0;
+      rec_strong <= 1'b0;
+      rec_short <= 1'b0;
+      counted <= 6'd0;
       test_sum <= {(TRN_PAC_R_W + 1) {1'b0}};
       test_counted <= 1'b0;
       level_hit <= 1'b0;
@@ -320,7 +332,6 @@ module trn_pac_result (
       sfd_push_dec <= 2'b00;
       sfd_push_erased <= 1'b0;
       sfd_push_pass <= {TRN_PAC_PASS_W{1'b0}};
-      sfd_push_miss <= 1'b0;
       sfd_push_slow <= 1'b0;
       dec_missing <= 1'b0;
       pac_sfd <= 1'b0;
@@ -353,6 +364,7 @@ module trn_pac_result (
         freeze_sent <= 1'b0;
         rec_valid <= 1'b0;
         test_counted <= 1'b0;
+        counted <= 6'd0;
         band_run <= 2'd0;
         error_wait <= 1'b0;
         pac_sfd_index <= {TRN_INDEX_W{1'b0}};
@@ -399,12 +411,8 @@ module trn_pac_result (
           rec_level <= cur_level & ~sfd_found;
           rec_wait <= cur_wait;
           rec_last <= cur_test_last;
-          // A pass on one committed symbol of a strong detection is a miss of the preamble check
-          // when it also turns out faint or of the wrong sign, which a committing pass never is
-          rec_miss <= coh_strong & (ref_count == TRN_PAC_MISS_REF) & ~erased_now & ~cur_wait &
-              ~sfd_found;
-          // The SFD detector ends a strong detection still short of N_sfd at pass 2 * N_sfd - 1
-          rec_slow <= coh_strong & count_short & ~sfd_found;
+          rec_strong <= coh_strong;
+          rec_short <= count_short;
           rec_pass <= pass_count;
           rec_start <= pass_start;
           rec_end <= pass_end;
@@ -452,12 +460,16 @@ module trn_pac_result (
               sfd_push_dec <= step_dec;
               sfd_push_erased <= rec_erased;
               sfd_push_pass <= rec_pass;
-              sfd_push_miss <= rec_miss & ~is_level & (faint | (raw_dec == TRN_TERN_MINUS));
-              sfd_push_slow <= rec_slow;
+              sfd_push_slow <= rec_strong & rec_short & count_due;
               cand_start <= rec_start;
               cand_end <= rec_end;
               cand_time <= rec_time;
               cand_drift <= rec_drift;
+
+              // Count up to the pass that the commit rule checks
+              if (count_base != count_limit) begin
+                counted <= count_base + {5'd0, count_pass};
+              end
             end
           end
         end

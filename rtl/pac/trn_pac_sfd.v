@@ -14,12 +14,11 @@ module trn_pac_sfd (
     push_dec,
     push_erased,
     push_pass,
-    push_miss,
     push_slow,
     declare,
     reject,
     expire,
-    lost,
+    negative,
     slow,
     busy
 );
@@ -40,12 +39,11 @@ module trn_pac_sfd (
   input wire [1:0] push_dec;
   input wire push_erased;
   input wire [TRN_PAC_PASS_W-1:0] push_pass;
-  input wire push_miss;
   input wire push_slow;
   output reg declare;
   output reg reject;
   output reg expire;
-  output reg lost;
+  output reg negative;
   output reg slow;
   output wire busy;
 
@@ -56,24 +54,21 @@ module trn_pac_sfd (
   reg [TRN_SFD_MAX-1:0] hist_erased;
   reg [TRN_PAC_PASS_W-1:0] pass_s1;
   reg eval_s1;
-  reg miss_s1;
   reg slow_s1;
   reg signed [C_W-1:0] corr_s2;
   reg [4:0] mismatch_s2;
   reg [TRN_PAC_PASS_W-1:0] pass_s2;
   reg eval_s2;
-  reg miss_s2;
   reg slow_s2;
+  reg negative_s2;
   reg eval_s3;
   reg [12:0] corr_need;
 
-  // First miss of the attempt seen
-  reg miss_seen;
+  // History slot of the earliest -1 of the pattern, 0 when it has none
+  reg [3:0] negative_slot;
   wire found_s2;
   wire candidate_s2;
   wire timeout_s2;
-  wire [5:0] slow_pass;
-  wire slow_end_s2;
 
   reg signed [C_W-1:0] corr_sum;
   reg [4:0] mismatch_sum;
@@ -100,13 +95,11 @@ module trn_pac_sfd (
       end
       hist_erased <= {TRN_SFD_MAX{1'b0}};
       eval_s1 <= 1'b0;
-      miss_s1 <= 1'b0;
       slow_s1 <= 1'b0;
       pass_s1 <= {TRN_PAC_PASS_W{1'b0}};
     end else begin
       eval_s1 <= push & ~clear;
       if (push) begin
-        miss_s1 <= push_miss;
         slow_s1 <= push_slow;
         hist_ratio[0] <= push_ratio;
         hist_dec[0] <= push_dec;
@@ -128,6 +121,7 @@ module trn_pac_sfd (
       slot_minus <= {TRN_SFD_MAX{1'b0}};
       slot_zero  <= {TRN_SFD_MAX{1'b0}};
       nonzero    <= 5'd0;
+      negative_slot <= 4'd0;
     end else begin
       nonzero <= 5'd0;
       for (slot_1 = 0; slot_1 < TRN_SFD_MAX; slot_1 = slot_1 + 1) begin
@@ -142,6 +136,7 @@ module trn_pac_sfd (
         ) == 2'b00);
       end
       nonzero <= nonzero_count(pattern, length);
+      negative_slot <= last_minus(pattern, length);
     end
   end
 
@@ -154,6 +149,21 @@ module trn_pac_sfd (
       slot_code = 2'b00;
       if (slot < count) begin
         slot_code = codes[2*({27'd0, count}-1-slot)+:2];
+      end
+    end
+  endfunction
+
+  // Find the highest slot that holds a -1
+  function automatic [3:0] last_minus;
+    input [2*TRN_SFD_MAX-1:0] codes;
+    input [4:0] count;
+    integer slot;
+    begin
+      last_minus = 4'd0;
+      for (slot = 0; slot < TRN_SFD_MAX; slot = slot + 1) begin
+        if ((slot < count) && (slot_code(codes, count, slot) == TRN_TERN_MINUS)) begin
+          last_minus = slot[3:0];
+        end
       end
     end
   endfunction
@@ -225,16 +235,19 @@ module trn_pac_sfd (
       mismatch_s2 <= 5'd0;
       pass_s2 <= {TRN_PAC_PASS_W{1'b0}};
       eval_s2 <= 1'b0;
-      miss_s2 <= 1'b0;
       slow_s2 <= 1'b0;
+      negative_s2 <= 1'b0;
       corr_need <= 13'd0;
     end else begin
       corr_s2 <= corr_sum;
       mismatch_s2 <= mismatch_sum;
       pass_s2 <= pass_s1;
       eval_s2 <= eval_s1 & ~clear;
-      miss_s2 <= miss_s1;
       slow_s2 <= slow_s1;
+
+      // Check the pass that lies A passes back for the negative rule
+      negative_s2 <= (pass_s1 >= {12'd0, negative_slot}) &&
+          (hist_dec[negative_slot] == TRN_TERN_MINUS) && !hist_erased[negative_slot];
       corr_need <= corr_thr * nonzero;
     end
   end
@@ -246,40 +259,30 @@ module trn_pac_sfd (
   assign found_s2 = candidate_s2 && (mismatch_s2 <= {1'b0, mismatch_max});
   assign timeout_s2 = (pass_s2 == {4'd0, timeout});
 
-  // Pass 2 * N_sfd - 1 of a strong detection short of N_sfd committed passes
-  assign slow_pass = {length, 1'b0} - 6'd1;
-  assign slow_end_s2 = slow_s2 & (pass_s2 == {10'd0, slow_pass});
-
   // Declare, reject or time out, and end the attempt by the preamble check
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       declare <= 1'b0;
       reject <= 1'b0;
       expire <= 1'b0;
-      lost <= 1'b0;
+      negative <= 1'b0;
       slow <= 1'b0;
       eval_s3 <= 1'b0;
-      miss_seen <= 1'b0;
     end else begin
-      declare <= 1'b0;
-      reject  <= 1'b0;
-      expire  <= 1'b0;
-      lost    <= 1'b0;
-      slow    <= 1'b0;
-      eval_s3 <= eval_s2 & ~clear;
-      if (clear) begin
-        miss_seen <= 1'b0;
-      end else if (eval_s2) begin
+      declare  <= 1'b0;
+      reject   <= 1'b0;
+      expire   <= 1'b0;
+      negative <= 1'b0;
+      slow     <= 1'b0;
+      eval_s3  <= eval_s2 & ~clear;
+      if (eval_s2 && !clear) begin
         if (found_s2) begin
           declare <= 1'b1;
         end else begin
-          reject <= candidate_s2;
-          expire <= timeout_s2 | (miss_s2 & miss_seen) | slow_end_s2;
-          lost   <= miss_s2 & miss_seen;
-          slow   <= slow_end_s2;
-          if (miss_s2) begin
-            miss_seen <= 1'b1;
-          end
+          reject   <= candidate_s2;
+          expire   <= timeout_s2 | negative_s2 | slow_s2;
+          negative <= negative_s2;
+          slow     <= slow_s2;
         end
       end
     end

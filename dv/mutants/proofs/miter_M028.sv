@@ -125,7 +125,6 @@ module miter_M028_core #(
   wire [1:0] sfd_push_dec;
   wire sfd_push_erased;
   wire [TRN_PAC_PASS_W-1:0] sfd_push_pass;
-  wire sfd_push_miss;
   wire sfd_push_slow;
   wire read_set;
   wire port_set;
@@ -156,7 +155,7 @@ module miter_M028_core #(
   wire sfd_declare;
   wire sfd_reject;
   wire sfd_expire;
-  wire sfd_lost;
+  wire sfd_negative;
   wire sfd_slow;
   wire sfd_busy;
 
@@ -182,12 +181,11 @@ module miter_M028_core #(
       .push_dec    (sfd_push_dec),
       .push_erased (sfd_push_erased),
       .push_pass   (sfd_push_pass),
-      .push_miss   (sfd_push_miss),
       .push_slow   (sfd_push_slow),
       .declare     (sfd_declare),
       .reject      (sfd_reject),
       .expire      (sfd_expire),
-      .lost        (sfd_lost),
+      .negative    (sfd_negative),
       .slow        (sfd_slow),
       .busy        (sfd_busy)
   );
@@ -332,7 +330,6 @@ module miter_M028 (
       assert (gold.sfd_push_dec == mutant.sfd_push_dec);
       assert (gold.sfd_push_erased == mutant.sfd_push_erased);
       assert (gold.sfd_push_pass == mutant.sfd_push_pass);
-      assert (gold.sfd_push_miss == mutant.sfd_push_miss);
       assert (gold.sfd_push_slow == mutant.sfd_push_slow);
       assert (gold.read_set == mutant.read_set);
       assert (gold.port_set == mutant.port_set);
@@ -361,7 +358,7 @@ module miter_M028 (
       assert (gold.sfd_declare == mutant.sfd_declare);
       assert (gold.sfd_reject == mutant.sfd_reject);
       assert (gold.sfd_expire == mutant.sfd_expire);
-      assert (gold.sfd_lost == mutant.sfd_lost);
+      assert (gold.sfd_negative == mutant.sfd_negative);
       assert (gold.sfd_slow == mutant.sfd_slow);
       assert (gold.sfd_busy == mutant.sfd_busy);
 
@@ -404,21 +401,20 @@ module miter_M028 (
       end
       assert (gold.u_sfd.pass_s1 == mutant.u_sfd.pass_s1);
       assert (gold.u_sfd.eval_s1 == mutant.u_sfd.eval_s1);
-      assert (gold.u_sfd.miss_s1 == mutant.u_sfd.miss_s1);
       assert (gold.u_sfd.slow_s1 == mutant.u_sfd.slow_s1);
       assert (gold.u_sfd.corr_s2 == mutant.u_sfd.corr_s2);
       assert (gold.u_sfd.mismatch_s2 == mutant.u_sfd.mismatch_s2);
       assert (gold.u_sfd.pass_s2 == mutant.u_sfd.pass_s2);
       assert (gold.u_sfd.eval_s2 == mutant.u_sfd.eval_s2);
-      assert (gold.u_sfd.miss_s2 == mutant.u_sfd.miss_s2);
       assert (gold.u_sfd.slow_s2 == mutant.u_sfd.slow_s2);
+      assert (gold.u_sfd.negative_s2 == mutant.u_sfd.negative_s2);
       assert (gold.u_sfd.corr_need == mutant.u_sfd.corr_need);
       assert (gold.u_sfd.slot_plus == mutant.u_sfd.slot_plus);
       assert (gold.u_sfd.slot_minus == mutant.u_sfd.slot_minus);
       assert (gold.u_sfd.slot_zero == mutant.u_sfd.slot_zero);
       assert (gold.u_sfd.nonzero == mutant.u_sfd.nonzero);
+      assert (gold.u_sfd.negative_slot == mutant.u_sfd.negative_slot);
       assert (gold.u_sfd.eval_s3 == mutant.u_sfd.eval_s3);
-      assert (gold.u_sfd.miss_seen == mutant.u_sfd.miss_seen);
       assert (gold.pass_len == mutant.pass_len);
       assert (gold.in_index == mutant.in_index);
       assert (gold.in_time == mutant.in_time);
