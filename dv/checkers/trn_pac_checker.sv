@@ -34,13 +34,14 @@ module trn_pac_checker (
     input logic level_hit,
     input logic sfd_clear,
     input logic sfd_push,
-    input logic [9:0] sfd_push_ratio,
     input logic [1:0] sfd_push_dec,
+    input logic sfd_push_erased,
     input logic sfd_declare,
-    input logic sfd_lost,
+    input logic sfd_negative,
     input logic sfd_slow,
     input logic [15:0] sfd_push_pass,
     input logic sfd16,
+    input logic [31:0] sfd_pattern,
     input logic peak_par,
     input logic cur_par,
     input logic met_dec_plus,
@@ -210,29 +211,23 @@ module trn_pac_checker (
   a_srch_position :
   assert property (@(posedge clk) disable iff (!rst_n) lane_tap_bad == 3'd0);
 
-  // Follow the preamble check of the passes up to the SFD, made only for a strong detection
+  // Follow the passes up to the SFD
   logic check_on;
   logic sfd_seen;
-  logic pass_miss;
-  logic [2:0] miss_stage;
-  logic miss_now;
-  logic miss_counted;
-  logic [9:0] push_size;
+  logic [15:0] sfd_length;
+  logic coh_begin;
 
-  assign miss_now = miss_stage[2] && !sfd_declare;
-  assign push_size = sfd_push_ratio[9] ? -sfd_push_ratio : sfd_push_ratio;
+  assign sfd_length = sfd16 ? 16'd16 : 16'd8;
+  assign coh_begin  = acq_coh_start && mode == ModeSearch && !seq_cir_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_on <= 1'b0;
       sfd_seen <= 1'b0;
-      pass_miss <= 1'b0;
-      miss_stage <= '0;
-      miss_counted <= 1'b0;
     end else begin
       if (seq_start) begin
         check_on <= 1'b0;
-      end else if (acq_coh_start && mode == ModeSearch && !seq_cir_hold) begin
+      end else if (coh_begin) begin
         check_on <= acq_coh_strong;
       end
       if (seq_start) begin
@@ -240,62 +235,97 @@ module trn_pac_checker (
       end else if (pac_sfd) begin
         sfd_seen <= 1'b1;
       end
+    end
+  end
 
-      // Note the conditions of the ending pass that are known at its end
-      if (boundary && mode == ModeCoherent && !sfd_seen) begin
-        pass_miss <= check_on && pac_symbols == 16'd1 && !erased_now && !cur_wait && !commit;
-      end
+  // Find the lag A of the negative rule, from the first -1 of the pattern
+  logic [15:0] negative_lag;
 
-      // Follow its result through the SFD detector, a level pass is never a miss and
-      // only a faint pass or one of the wrong sign is
-      miss_stage[0] <= sfd_push && pass_miss && !level_hit && !sfd_clear &&
-          (sfd_push_dec == 2'b11 || push_size <= {4'd0, plus_thr[7:2]});
-      miss_stage[1] <= miss_stage[0] && !sfd_clear;
-      miss_stage[2] <= miss_stage[1] && !sfd_clear;
-
-      if (sfd_clear) begin
-        miss_counted <= 1'b0;
-      end else if (miss_now) begin
-        miss_counted <= 1'b1;
+  always_comb begin
+    negative_lag = '0;
+    for (int position = 15; position >= 0; position--) begin
+      if (16'(position) < sfd_length && sfd_pattern[2*position+:2] == 2'b11) begin
+        negative_lag = sfd_length - 16'd1 - 16'(position);
       end
     end
   end
 
-  // The second miss of an attempt ends it, and no pass counts once two symbols are committed
-  a_miss_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) sfd_lost == (miss_now && miss_counted));
-  a_miss_single_ref :
-  assert property (@(posedge clk) disable iff (!rst_n) sfd_lost |-> pac_symbols == 16'd1);
-  a_miss_strong :
-  assert property (@(posedge clk) disable iff (!rst_n) sfd_lost |-> check_on);
-  a_miss_error :
+  // A pass of d = -1 that is not erased ends the attempt A passes later, unless the SFD
+  // comes first, so only the first such pass of an attempt matters
+  logic negative_pending;
+  logic [15:0] negative_pass;
+  logic negative_push;
+  logic negative_due;
+  logic [2:0] negative_stage;
+  logic negative_now;
+
+  assign negative_push = sfd_push && sfd_push_dec == 2'b11 && !sfd_push_erased;
+  assign negative_due = sfd_push && (negative_pending ? sfd_push_pass == negative_pass :
+      negative_push && negative_lag == 16'd0);
+  assign negative_now = negative_stage[2] && !sfd_declare;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      negative_pending <= 1'b0;
+      negative_pass <= '0;
+      negative_stage <= '0;
+    end else begin
+      if (sfd_clear || coh_begin) begin
+        negative_pending <= 1'b0;
+      end else if (negative_push && !negative_pending) begin
+        negative_pending <= 1'b1;
+        negative_pass <= sfd_push_pass + negative_lag;
+      end
+
+      // Follow the due pass through the SFD detector
+      negative_stage[0] <= negative_due && !sfd_clear;
+      negative_stage[1] <= negative_stage[0] && !sfd_clear;
+      negative_stage[2] <= negative_stage[1] && !sfd_clear;
+    end
+  end
+
+  a_negative_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) sfd_negative == negative_now);
+  a_negative_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sfd_lost && attempt && !error_seen && !pac_error && !seq_start && !seq_stop |=>
+      sfd_negative && attempt && !error_seen && !pac_error && !seq_start && !seq_stop |=>
       pac_error && (pac_error_code == ErrSfdTimeout || pac_error_code == ErrRam));
 
-  // Follow the end of a strong detection at pass 2 * N_sfd - 1 with fewer than N_sfd commits
-  logic [15:0] sfd_length;
-  logic [15:0] slow_pass;
-  logic pass_slow;
+  // Count the passes that are not erased, level or wait passes, and check the commits of a
+  // strong detection at the counted pass that brings the count to 2 * N_sfd
+  logic pass_wait;
+  logic pass_short;
+  logic [5:0] counted;
+  logic count_pass;
+  logic count_reached;
   logic [2:0] slow_stage;
   logic slow_now;
 
-  assign sfd_length = sfd16 ? 16'd16 : 16'd8;
-  assign slow_pass = 2 * sfd_length - 16'd1;
+  assign count_pass = sfd_push && !sfd_push_erased && !level_hit && !pass_wait;
+  assign count_reached = count_pass && 16'(counted) + 16'd1 == 2 * sfd_length;
   assign slow_now = slow_stage[2] && !sfd_declare;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_slow  <= 1'b0;
+      pass_wait <= 1'b0;
+      pass_short <= 1'b0;
+      counted <= '0;
       slow_stage <= '0;
     end else begin
-      // Count the commit of the ending pass
+      // Note the wait pass and the commits with that of the ending pass
       if (boundary && mode == ModeCoherent && !sfd_seen) begin
-        pass_slow <= check_on && (pac_symbols + 16'(commit)) < sfd_length;
+        pass_wait  <= cur_wait;
+        pass_short <= (pac_symbols + 16'(commit)) < sfd_length;
       end
 
-      // Follow its result through the SFD detector
-      slow_stage[0] <= sfd_push && pass_slow && sfd_push_pass == slow_pass && !sfd_clear;
+      if (sfd_clear || coh_begin) begin
+        counted <= '0;
+      end else if (count_pass && counted != 6'h3F) begin
+        counted <= counted + 6'd1;
+      end
+
+      // Follow the checked pass through the SFD detector
+      slow_stage[0] <= count_reached && check_on && pass_short && !sfd_clear;
       slow_stage[1] <= slow_stage[0] && !sfd_clear;
       slow_stage[2] <= slow_stage[1] && !sfd_clear;
     end
@@ -435,13 +465,14 @@ bind trn_pac trn_pac_checker u_pac_checker (
     .level_hit       (u_ctrl.level_hit),
     .sfd_clear       (sfd_clear),
     .sfd_push        (sfd_push),
-    .sfd_push_ratio  (sfd_push_ratio),
     .sfd_push_dec    (sfd_push_dec),
+    .sfd_push_erased (sfd_push_erased),
     .sfd_declare     (sfd_declare),
-    .sfd_lost        (sfd_lost),
+    .sfd_negative    (sfd_negative),
     .sfd_slow        (sfd_slow),
     .sfd_push_pass   (sfd_push_pass),
     .sfd16           (sfd16),
+    .sfd_pattern     (sfd_pattern),
     .peak_par        (rmw_peak_par),
     .cur_par         (u_ctrl.cur_par),
     .met_dec_plus    (met_dec_plus),

@@ -7,19 +7,25 @@ module trn_pac_cover (
     input logic [6:0] cfg_frame_l,
     input logic cfg_frame_s16,
     input logic [11:0] cfg_sfd_timeout,
-    input logic [10:0] attempt_len,
     input logic attempt_sfd16,
-    input logic [11:0] attempt_timeout,
     input logic acq_coh_start,
     input logic [31:0] acq_coh_origin,
     input logic acq_coh_strong,
-    input logic [31:0] acq_mf_index,
     input logic pac_sfd,
     input logic [31:0] pac_sfd_index,
     input logic pac_done,
     input logic pac_error,
     input logic [3:0] pac_error_code,
     input logic [15:0] pac_symbols,
+    input logic [1:0] mode,
+    input logic boundary,
+    input logic cur_wait,
+    input logic level_hit,
+    input logic sfd_clear,
+    input logic sfd_push,
+    input logic sfd_push_erased,
+    input logic sfd_negative,
+    input logic sfd_slow,
     input logic fpt_rd_req,
     input logic pac_rd_valid,
     input logic pac_rd_error,
@@ -34,6 +40,7 @@ module trn_pac_cover (
   localparam logic [1:0] PhaseCoherent = 2'd1;
   localparam logic [1:0] PhaseTest = 2'd2;
   localparam logic [1:0] PhaseFinal = 2'd3;
+  localparam logic [1:0] ModeCoherent = 2'd2;
 
   logic [1:0] phase;
   logic [31:0] origin;
@@ -101,29 +108,62 @@ module trn_pac_cover (
   cover property (@(posedge clk) disable iff (!rst_n)
       pac_sfd && phase == PhaseCoherent && sfd_pass == int'(cfg_sfd_timeout));
 
-  // An attempt ended by the preamble check, an SFD timeout on one committed symbol before
-  // pass TIMEOUT can end
-  c_sfd_preamble_miss :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      pac_error && pac_error_code == TRN_ERR_SFD_TIMEOUT && pac_symbols == 16'd1 &&
-      phase == PhaseCoherent &&
-      $signed(acq_mf_index - origin) < int'(cfg_sfd_timeout) * period);
+  // Count the passes that the commit rule counts, and note an erased pass before them
+  logic pass_wait;
+  logic [5:0] counted;
+  logic erased_seen;
+  logic count_reached;
 
-  // An attempt ended at pass 2 * N_sfd - 1 by the preamble check, an SFD timeout of a strong
-  // detection on 2 to N_sfd - 1 committed symbols before pass TIMEOUT can end
-  c_sfd_preamble_slow :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      pac_error && pac_error_code == TRN_ERR_SFD_TIMEOUT && phase == PhaseCoherent &&
-      !weak_detection && pac_symbols >= 16'd2 &&
-      pac_symbols < (attempt_sfd16 ? 16'd16 : 16'd8) &&
-      $signed(acq_mf_index - origin) < int'(attempt_timeout) * int'(attempt_len));
+  assign count_reached = sfd_push && !sfd_push_erased && !level_hit && !pass_wait &&
+      32'(counted) + 1 == 2 * (attempt_sfd16 ? 16 : 8);
 
-  // A weak detection still accumulating on one committed symbol 32 cycles after pass 2 ended,
-  // where the preamble check of a strong one would have ended it if both passes had missed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_wait <= 1'b0;
+      counted <= '0;
+      erased_seen <= 1'b0;
+    end else begin
+      if (boundary && mode == ModeCoherent) begin
+        pass_wait <= cur_wait;
+      end
+      if (sfd_clear) begin
+        counted <= '0;
+        erased_seen <= 1'b0;
+      end else if (sfd_push) begin
+        if (!sfd_push_erased && !level_hit && !pass_wait && counted != 6'h3F) begin
+          counted <= counted + 6'd1;
+        end
+        if (sfd_push_erased) begin
+          erased_seen <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Attempts ended by the negative rule after a strong and after a weak detection
+  c_sfd_negative_strong :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sfd_negative && !weak_detection ##1 pac_error && pac_error_code == TRN_ERR_SFD_TIMEOUT);
+  c_sfd_negative_weak :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sfd_negative && weak_detection ##1 pac_error && pac_error_code == TRN_ERR_SFD_TIMEOUT);
+
+  // An attempt ended by the commit rule
+  c_sfd_commit_rule :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sfd_slow ##1 pac_error && pac_error_code == TRN_ERR_SFD_TIMEOUT);
+
+  // The pass that the commit rule checks, reached by a strong detection after an erased pass
+  c_sfd_commit_erased :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      count_reached && !weak_detection && erased_seen);
+
+  // A weak detection that goes on past the pass that the commit rule checks, with fewer than
+  // N_sfd committed symbols
   c_sfd_check_skipped :
   cover property (@(posedge clk) disable iff (!rst_n)
-      phase == PhaseCoherent && weak_detection && !error_seen && !pac_error &&
-      pac_symbols == 16'd1 && acq_mf_index - origin - 32'(3 * period + 96) < 32'd3);
+      count_reached && weak_detection &&
+      pac_symbols < (attempt_sfd16 ? 16'd16 : 16'd8) ##4 !pac_error && !pac_sfd && !error_seen);
 
   // Uncorrectable words on every reader
   c_ram_double_search :
@@ -153,19 +193,25 @@ bind trn_pac trn_pac_cover u_trn_pac_cover (
     .cfg_frame_l(cfg_frame_l),
     .cfg_frame_s16(cfg_frame_s16),
     .cfg_sfd_timeout(cfg_sfd_timeout),
-    .attempt_len(pass_len),
     .attempt_sfd16(sfd16),
-    .attempt_timeout(sfd_timeout),
     .acq_coh_start(acq_coh_start),
     .acq_coh_origin(acq_coh_origin),
     .acq_coh_strong(acq_coh_strong),
-    .acq_mf_index(acq_mf_index),
     .pac_sfd(pac_sfd),
     .pac_sfd_index(pac_sfd_index),
     .pac_done(pac_done),
     .pac_error(pac_error),
     .pac_error_code(pac_error_code),
     .pac_symbols(pac_symbols),
+    .mode(u_ctrl.u_pass.mode),
+    .boundary(u_ctrl.boundary),
+    .cur_wait(u_ctrl.cur_wait),
+    .level_hit(u_ctrl.level_hit),
+    .sfd_clear(sfd_clear),
+    .sfd_push(sfd_push),
+    .sfd_push_erased(sfd_push_erased),
+    .sfd_negative(sfd_negative),
+    .sfd_slow(sfd_slow),
     .fpt_rd_req(fpt_rd_req),
     .pac_rd_valid(pac_rd_valid),
     .pac_rd_error(pac_rd_error),
