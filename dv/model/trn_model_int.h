@@ -363,7 +363,7 @@ typedef struct {
   int history_erased[16];
   int history_count;
   int strong;
-  int misses;
+  int counted;
   int sfd_found;
   int sfd_pass;
   int64_t sfd_index;

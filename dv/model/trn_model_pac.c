@@ -153,6 +153,7 @@ void trn_pac_coh_start(trn_ctx *ctx, int64_t origin, int strong) {
   p->level_due = 0;
   p->prev_level = 0;
   p->band_count = 0;
+  p->counted = 0;
 }
 
 /* Start a new search pass 0 at output origin */
@@ -303,6 +304,21 @@ static void trn_pac_history(trn_pac_state *p, int r, int d, int erased) {
   p->history_count++;
 }
 
+/* Passes from the first -1 of the pattern to the SFD pass */
+static int trn_pac_negative_span(const trn_cfg *c) {
+  int i;
+  for (i = 0; i < c->sfd_count; i++)
+    if (c->sfd_pattern[i] < 0) return c->sfd_count - 1 - i;
+  return 0;
+}
+
+/* Whether the pass span passes back entered the history as a -1 */
+static int trn_pac_history_negative(const trn_pac_state *p, int span) {
+  int h = p->history_count - 1 - span;
+  if (h < 0) return 0;
+  return !p->history_erased[h] && p->history_d[h] == -1;
+}
+
 /* Take one waiting slip at a pass boundary */
 static int trn_pac_take_slip(trn_pac_state *p, int64_t limit) {
   int best = -1;
@@ -390,8 +406,10 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
   int d = trn_pac_decision(c, r);
   int magnitude = r_raw < 0 ? -r_raw : r_raw;
   int had_reference = p->commits > 0;
-  int single = p->commits == 1;
   int64_t event_index = start + period + TRN_EVENT_LEAD;
+  int span = trn_pac_negative_span(c);
+  int counted;
+  int negative;
   int few_symbols;
   int late;
   int i;
@@ -476,18 +494,16 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
     if (ctx->finished) return;
   }
 
-  /* Count the passes on one symbol that hold no preamble, after a strong
-     detection only */
-  if (p->strong && single && !erased && !level && !wait && !commit &&
-      !p->sfd_found && (d == -1 || magnitude <= c->sfd_plus / 4))
-    p->misses++;
+  /* Look back for a -1 pass, after every detection */
+  negative = j >= span && trn_pac_history_negative(p, span);
 
-  /* Check the committed symbols at pass 2 N_sfd - 1, after a strong
-     detection only */
-  few_symbols = p->strong && j == 2 * c->sfd_count - 1 &&
+  /* Check the committed symbols at the 2 N_sfd-th counted pass, after a
+     strong detection only */
+  counted = !erased && !level && !wait;
+  if (counted) p->counted++;
+  few_symbols = p->strong && counted && p->counted == 2 * c->sfd_count &&
                 p->commits < c->sfd_count;
-  if (!p->sfd_found &&
-      (j == c->sfd_timeout || p->misses == 2 || few_symbols)) {
+  if (!p->sfd_found && (j == c->sfd_timeout || negative || few_symbols)) {
     /* The next pass has started before the timeout is reported, so its
        boundary slip is already counted */
     trn_pac_take_slip(p, start + period);
