@@ -2169,8 +2169,8 @@ static void test_pac_unit(int impulse_tap) {
 }
 
 /* The metric stays on tap P/4 until four symbols are committed. Passes 1
-   and 2 hold nothing at the metric taps, so the preamble check ends the
-   attempt at pass 2. */
+   to 5 hold nothing at the metric taps, so they score r = 0, and the
+   attempt runs on with one symbol. */
 static void test_pac_peak_hold(void) {
   trn_ctx *ctx = trn_new();
   int period = 2 * 16 * 4;
@@ -2204,8 +2204,8 @@ static void test_pac_peak_hold(void) {
            (long long)symbols, (long long)armed_peak, (long long)peak,
            (long long)tracks,
            (long long)trn_unit_pac_query(ctx, TRN_UNIT_FREEZE_INDEX));
-  check(trn_unit_pac_query(ctx, TRN_UNIT_PASSES) == 2 &&
-            trn_unit_pac_query(ctx, TRN_UNIT_ERROR) == 2 && symbols == 1 &&
+  check(trn_unit_pac_query(ctx, TRN_UNIT_PASSES) == passes &&
+            trn_unit_pac_query(ctx, TRN_UNIT_ERROR) == 0 && symbols == 1 &&
             armed_peak == period / 4 && peak == period / 4 && tracks == 0 &&
             trn_unit_pac_query(ctx, TRN_UNIT_FREEZE_INDEX) ==
                 origin + 2 * (int64_t)period + 384,
@@ -2263,102 +2263,117 @@ static void preamble_check_run(const int *sign, int passes, int64_t tag_index,
   trn_free(ctx);
 }
 
-/* The passes on one to three committed symbols decide the preamble check.
-   Two misses end the attempt with TRN_ERR_SFD_TIMEOUT. Three commits before
-   the second miss, or a gain step that erases passes 1 and 2, let the passes
-   run on. */
-static void test_preamble_check(void) {
-  static const int misses[8] = {1, -1, -1, 1, 1, 1, 1, 1};
-  static const int second[8] = {1, -1, 1, 1, 1, -1, -1, 1};
-  static const int preamble[8] = {1, 1, 1, 1, 1, 1, 1, 1};
-  preamble_result r[5];
-  char detail[480];
+#define PATTERN_EIGHT 0xC1C4u
 
-  preamble_check_run(misses, 8, -1, 1, PREAMBLE_FRAME, 0, &r[0]);
-  preamble_check_run(second, 8, -1, 1, PREAMBLE_FRAME, 0, &r[1]);
-  preamble_check_run(preamble, 8, -1, 1, PREAMBLE_FRAME, 0, &r[2]);
+/* The pattern 0, +1, 0, -1, +1, 0, 0, -1 has its first -1 at position 3, so
+   the negative rule looks A = 4 passes back. A -1 at pass 3 ends the
+   attempt at pass 7, where the window correlates to 512, below 576. The
+   same -1 as the first -1 of an SFD declared at pass 10 ends nothing. */
+static void test_preamble_negative(void) {
+  static const int negative[20] = {1, 1, 1, -1, 1, 1, 1, 1, 1, 1,
+                                   1, 1, 1, 1, 1, 1, 1, 1, 1, 1};
+  static const int declare[16] = {1, 1, 1, 0, 1, 0, -1, 1,
+                                  0, 0, -1, 0, 0, 0, 0, 0};
+  static const int late_negative[8] = {1, 1, 1, 1, 1, -1, 1, 1};
+  static const int early_negative[20] = {1, 1, -1, 1, 1, 1, 1, 1, 1, 1,
+                                         1, 1, 1, 1, 1, 1, 1, 1, 1, 1};
+  preamble_result r[6];
+  char detail[640];
 
-  /* Erase passes 1 and 2 with a tag inside pass 1 */
-  preamble_check_run(misses, 8, PREAMBLE_ORIGIN + 128 + 10, 1, PREAMBLE_FRAME,
-                     0, &r[3]);
+  /* End at pass 7 on a strong and on a weak detection */
+  preamble_check_run(negative, 12, -1, 1, PREAMBLE_FRAME, PATTERN_EIGHT,
+                     &r[0]);
+  preamble_check_run(negative, 12, -1, 0, PREAMBLE_FRAME, PATTERN_EIGHT,
+                     &r[1]);
 
-  /* After a weak detection the two misses are no check, and passes 3 to 7
-     commit on the first symbol */
-  preamble_check_run(misses, 8, -1, 0, PREAMBLE_FRAME, 0, &r[4]);
+  /* Declare at pass 10 on the -1 of pass 6 */
+  preamble_check_run(declare, 16, -1, 1, PREAMBLE_FRAME, PATTERN_EIGHT, &r[2]);
+
+  /* Erase passes 3 and 4 with a tag inside pass 3 */
+  preamble_check_run(negative, 12, PREAMBLE_ORIGIN + 3 * 128 + 10, 1,
+                     PREAMBLE_FRAME, PATTERN_EIGHT, &r[3]);
+
+  /* Look back no pass for 0, +1, 0, +1, +1, 0, 0, +1 */
+  preamble_check_run(late_negative, 8, -1, 1, PREAMBLE_FRAME, 0x4144u, &r[4]);
+
+  /* Look back 15 passes for a 16-symbol SFD that starts with -1 */
+  preamble_check_run(early_negative, 20, -1, 1, PREAMBLE_FRAME | (1u << 9),
+                     0x40000003u, &r[5]);
+
   snprintf(detail, sizeof(detail),
-           "two misses: error %lld at pass %lld N %lld; commits from pass 2: "
-           "error %lld pass %lld N %lld; preamble: error %lld pass %lld N %lld; "
-           "erased: error %lld pass %lld N %lld; weak: error %lld pass %lld "
-           "N %lld",
+           "strong: error %lld pass %lld N %lld; weak: error %lld pass %lld "
+           "N %lld; declared: error %lld done %lld sfd %lld N %lld; erased: "
+           "error %lld pass %lld N %lld; no -1: error %lld pass %lld N %lld; "
+           "sfd16: error %lld pass %lld N %lld",
            (long long)r[0].error, (long long)r[0].passes, (long long)r[0].symbols,
            (long long)r[1].error, (long long)r[1].passes, (long long)r[1].symbols,
-           (long long)r[2].error, (long long)r[2].passes, (long long)r[2].symbols,
+           (long long)r[2].error, (long long)r[2].done,
+           (long long)r[2].sfd_index, (long long)r[2].symbols,
            (long long)r[3].error, (long long)r[3].passes, (long long)r[3].symbols,
-           (long long)r[4].error, (long long)r[4].passes, (long long)r[4].symbols);
-  check(r[0].error == 2 && r[0].passes == 2 && r[0].symbols == 1 &&
-            r[1].error == 0 && r[1].passes == 8 && r[1].symbols >= 2 &&
-            r[2].error == 0 && r[2].passes == 8 && r[2].symbols == 8 &&
-            r[3].error == 0 && r[3].passes == 8 && r[3].symbols >= 2 &&
-            r[4].error == 0 && r[4].passes == 8 && r[4].symbols == 6,
-        "pac_preamble_check", detail);
+           (long long)r[4].error, (long long)r[4].passes, (long long)r[4].symbols,
+           (long long)r[5].error, (long long)r[5].passes, (long long)r[5].symbols);
+  check(r[0].error == 2 && r[0].passes == 7 && r[0].symbols == 7 &&
+            r[1].error == 2 && r[1].passes == 7 && r[1].symbols == 7 &&
+            r[2].error == 0 && r[2].done == 1 &&
+            r[2].sfd_index == PREAMBLE_ORIGIN + 10 * 128 &&
+            r[2].symbols == 5 &&
+            r[3].error == 0 && r[3].passes == 12 && r[3].symbols == 10 &&
+            r[4].error == 2 && r[4].passes == 5 && r[4].symbols == 5 &&
+            r[5].error == 2 && r[5].passes == 17 && r[5].symbols == 17,
+        "pac_preamble_negative", detail);
 }
 
-/* Every pass scores r = +256 or -256 against the reference, so pass j
-   commits exactly when sign[j] is +1. With the zero SFD pattern every window
-   of signs holds N_sfd mismatches and never declares. */
-static void test_preamble_symbols(void) {
-  static const int seven[20] = {1, 1, -1, 1, -1, -1, 1, -1, -1, 1,
-                                -1, -1, 1, -1, 1, -1, 1, 1, 1, 1};
-  static const int eight[20] = {1, 1, -1, 1, -1, -1, 1, -1, -1, 1,
-                                -1, -1, 1, -1, 1, 1, 1, 1, 1, 1};
-  static const int declare[18] = {1, 1, -1, 1, -1, -1, 1, -1, 0,
-                                  1, 0, -1, 1, 0, 0, -1, 0, 0};
+/* Passes of sign 0 score r = 0 and neither commit nor end the attempt, and
+   PATTERN_EIGHT never correlates above 512 on passes of +1 and 0. With
+   passes 1 and 2 erased by a gain tag, counted pass 16 is pass 17. */
+static void test_preamble_commits(void) {
+  static const int seven[24] = {1, 0, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1,
+                                0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+  static const int eight[24] = {1, 0, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1,
+                                0, 1, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0};
+  static const int declare[20] = {1, 0, 0, 0, 0, 0, 0, 0, 0, 1,
+                                  0, -1, 1, 0, 0, -1, 0, 0, 0, 0};
+  int64_t tag = PREAMBLE_ORIGIN + 128 + 10;
   int third[34];
-  preamble_result r[6];
+  preamble_result r[5];
   char detail[600];
   int j;
 
   /* Commit every third pass after two, 12 symbols by pass 31 */
-  for (j = 0; j < 34; j++) third[j] = j < 2 || j % 3 == 1 ? 1 : -1;
+  for (j = 0; j < 34; j++) third[j] = j < 2 || j % 3 == 1 ? 1 : 0;
 
-  /* Seven symbols at pass 15 end the attempt, and eight, the last committed
-     by pass 15 itself, let it run on */
-  preamble_check_run(seven, 20, -1, 1, PREAMBLE_FRAME, 0, &r[0]);
-  preamble_check_run(eight, 20, -1, 1, PREAMBLE_FRAME, 0, &r[1]);
+  /* Seven symbols at pass 17 end the attempt, and eight, the last committed
+     by pass 17 itself, let it run on */
+  preamble_check_run(seven, 24, tag, 1, PREAMBLE_FRAME, PATTERN_EIGHT, &r[0]);
+  preamble_check_run(eight, 24, tag, 1, PREAMBLE_FRAME, PATTERN_EIGHT, &r[1]);
 
   /* Check no weak detection */
-  preamble_check_run(seven, 20, -1, 0, PREAMBLE_FRAME, 0, &r[2]);
-
-  /* Erase passes 1 and 2, which still count, so pass 15 holds seven */
-  preamble_check_run(eight, 20, PREAMBLE_ORIGIN + 128 + 10, 1, PREAMBLE_FRAME,
-                     0, &r[3]);
+  preamble_check_run(seven, 24, tag, 0, PREAMBLE_FRAME, PATTERN_EIGHT, &r[2]);
 
   /* Move the check to pass 31 for a 16-symbol SFD */
-  preamble_check_run(third, 34, -1, 1, PREAMBLE_FRAME | (1u << 9), 0, &r[4]);
+  preamble_check_run(third, 34, -1, 1, PREAMBLE_FRAME | (1u << 9),
+                     PATTERN_EIGHT, &r[3]);
 
-  /* Declare 0, +1, 0, -1, +1, 0, 0, -1 at pass 15 on six symbols */
-  preamble_check_run(declare, 18, -1, 1, PREAMBLE_FRAME, 0xC1C4u, &r[5]);
+  /* Declare at pass 15 on three symbols */
+  preamble_check_run(declare, 20, -1, 1, PREAMBLE_FRAME, PATTERN_EIGHT, &r[4]);
 
   snprintf(detail, sizeof(detail),
            "seven: error %lld pass %lld N %lld; eight: error %lld pass %lld "
-           "N %lld; weak: error %lld pass %lld N %lld; erased: error %lld "
-           "pass %lld N %lld; sfd16: error %lld pass %lld N %lld; declared: "
-           "error %lld done %lld sfd %lld N %lld",
+           "N %lld; weak: error %lld pass %lld N %lld; sfd16: error %lld "
+           "pass %lld N %lld; declared: error %lld done %lld sfd %lld N %lld",
            (long long)r[0].error, (long long)r[0].passes, (long long)r[0].symbols,
            (long long)r[1].error, (long long)r[1].passes, (long long)r[1].symbols,
            (long long)r[2].error, (long long)r[2].passes, (long long)r[2].symbols,
            (long long)r[3].error, (long long)r[3].passes, (long long)r[3].symbols,
-           (long long)r[4].error, (long long)r[4].passes, (long long)r[4].symbols,
-           (long long)r[5].error, (long long)r[5].done,
-           (long long)r[5].sfd_index, (long long)r[5].symbols);
-  check(r[0].error == 2 && r[0].passes == 15 && r[0].symbols == 7 &&
-            r[1].error == 0 && r[1].passes == 20 && r[1].symbols == 12 &&
-            r[2].error == 0 && r[2].passes == 20 && r[2].symbols == 11 &&
-            r[3].error == 2 && r[3].passes == 15 && r[3].symbols == 7 &&
-            r[4].error == 2 && r[4].passes == 31 && r[4].symbols == 12 &&
-            r[5].error == 0 && r[5].done == 1 &&
-            r[5].sfd_index == PREAMBLE_ORIGIN + 15 * 128 && r[5].symbols == 6,
-        "pac_preamble_symbols", detail);
+           (long long)r[4].error, (long long)r[4].done,
+           (long long)r[4].sfd_index, (long long)r[4].symbols);
+  check(r[0].error == 2 && r[0].passes == 17 && r[0].symbols == 7 &&
+            r[1].error == 0 && r[1].passes == 24 && r[1].symbols == 8 &&
+            r[2].error == 0 && r[2].passes == 24 && r[2].symbols == 7 &&
+            r[3].error == 2 && r[3].passes == 31 && r[3].symbols == 12 &&
+            r[4].error == 0 && r[4].done == 1 &&
+            r[4].sfd_index == PREAMBLE_ORIGIN + 15 * 128 && r[4].symbols == 3,
+        "pac_preamble_commits", detail);
 }
 
 /* Parse a hex string of 16 bytes */
@@ -3229,8 +3244,8 @@ int main(int argc, char **argv) {
   if (selected(argc, argv, 22)) test_secded();
   if (selected(argc, argv, 23)) test_pac_unit(33);
   if (selected(argc, argv, 26)) test_pac_peak_hold();
-  if (selected(argc, argv, 104)) test_preamble_check();
-  if (selected(argc, argv, 117)) test_preamble_symbols();
+  if (selected(argc, argv, 104)) test_preamble_negative();
+  if (selected(argc, argv, 117)) test_preamble_commits();
   if (selected(argc, argv, 105)) test_detect_race(31, 0, 8, 3000.0);
   if (selected(argc, argv, 106)) test_detect_race(63, 0, 2, 2001.0);
   if (selected(argc, argv, 107)) test_detect_race(31, 1, 1, 1502.0);
