@@ -346,7 +346,8 @@ module tb_pac_cirram;
   logic [31:0] origin_q[$];
   int restarts_taken;
   int restart_lanes[TRN_LANES];
-  int misses;
+  int counted_passes;
+  bit negative_end;
   bit slow_end;
   int outcome_pass;
   int error_pulses;
@@ -622,7 +623,8 @@ module tb_pac_cirram;
     bit faint;
     int r_size;
     int normalised;
-    bit miss;
+    int lag;
+    bit negative;
     bit slow;
 
     // Form the normalised metric
@@ -646,14 +648,12 @@ module tb_pac_cirram;
     level_pass = !test_pass && level_due && !erased && pass_reads && decision != 1 && !faint;
     wait_pass = level_before;
     commit = !erased && decision == 1 && !test_pass && !wait_pass;
-    miss = coh_strong && symbols == 1 && !erased && !level_pass && !wait_pass && !commit &&
-        !test_pass && (decision == -1 || faint);
     used_scale = scale;
     if (trace_on) begin
       $display(
-          "cirram:   model: pass %0d start %h r %0d d %0d erased %0d level %0d%0d commit %0d N %0d scale %0d misses %0d",
+          "cirram:   model: pass %0d start %h r %0d d %0d erased %0d level %0d%0d commit %0d N %0d scale %0d counted %0d",
           pass_number, pass_start, r, decision, erased, level_pass, wait_pass, commit, symbols,
-          scale, misses);
+          scale, counted_passes);
     end
 
     // Count the passes in band and update the level due flag
@@ -740,8 +740,17 @@ module tb_pac_cirram;
       end
     end
 
-    // Count a miss unless the pass declared the SFD
-    if (miss && sfd_pass < 0) misses++;
+    // Apply the negative rule to the pass A passes back, and the commit rule to the counted
+    // pass that brings the count to 2 * N_sfd
+    lag = 0;
+    for (int i = cfg_nsfd - 1; i >= 0; i--) if (cfg_pattern[i] == -1) lag = cfg_nsfd - 1 - i;
+    negative = sfd_pass < 0 && pass_number >= lag && !history_erased[pass_number-lag] &&
+        history_d[pass_number-lag] == -1;
+    slow = 1'b0;
+    if (!test_pass && !erased && !level_pass && !wait_pass) begin
+      counted_passes++;
+      slow = coh_strong && counted_passes == 2 * cfg_nsfd && symbols < cfg_nsfd;
+    end
 
     // Freeze the AGC once
     if (!freeze_sent && ((pass_reads && (erased || decision != 1)) || sfd_pass == pass_number)) begin
@@ -785,13 +794,12 @@ module tb_pac_cirram;
       return;
     end
 
-    // End at the timeout pass, at the second miss, or at pass 2 * N_sfd - 1 of a strong
-    // detection that holds fewer than N_sfd committed passes
-    slow = coh_strong && pass_number == 2 * cfg_nsfd - 1 && symbols < cfg_nsfd;
-    if (sfd_pass < 0 && (pass_number == cfg_timeout || misses == 2 || slow)) begin
-      $display("cirram:   model: SFD timeout at pass %0d, %0d misses, %0d committed", pass_number,
-               misses, symbols);
-      slow_end = slow && pass_number != cfg_timeout && misses != 2;
+    // End at the timeout pass or by either rule of the preamble check
+    if (sfd_pass < 0 && (pass_number == cfg_timeout || negative || slow)) begin
+      $display("cirram:   model: SFD timeout at pass %0d, negative %0d, %0d counted, %0d committed",
+               pass_number, negative, counted_passes, symbols);
+      negative_end = negative;
+      slow_end = slow;
       outcome_pass = pass_number;
       end_attempt_error(TRN_ERR_SFD_TIMEOUT, result_due);
       return;
@@ -1248,7 +1256,8 @@ module tb_pac_cirram;
         level_before = 1'b0;
         slip_base = 0;
         band_count = 0;
-        misses = 0;
+        counted_passes = 0;
+        negative_end = 1'b0;
         slow_end = 1'b0;
         origin_index = coh_origin;
         previous_start = coh_origin - 32'(cfg_p);
@@ -1485,7 +1494,8 @@ module tb_pac_cirram;
     error_pulses = 0;
     reject_pulses = 0;
     level_count = 0;
-    misses = 0;
+    counted_passes = 0;
+    negative_end = 1'b0;
     slow_end = 1'b0;
     outcome_pass = -1;
     plant_q.delete();
@@ -2639,30 +2649,51 @@ module tb_pac_cirram;
     check(error_pulses <= 1, $sformatf("%0d pac_error pulses in one attempt", error_pulses));
   endtask
 
-  task automatic expect_timeout_at(int pass, int miss_count, string what);
+  task automatic expect_timeout_at(int pass, bit negative, bit slow, string what);
     check(
         error_seen && error_code_seen == TRN_ERR_SFD_TIMEOUT && outcome_pass == pass &&
-            misses == miss_count,
+            negative_end == negative && slow_end == slow,
         $sformatf(
-        "%s: code %0d at model pass %0d with %0d misses, expected the SFD timeout at pass %0d with %0d",
+        "%s: code %0d at model pass %0d, negative %0d commit %0d, expected the SFD timeout at pass %0d, negative %0d commit %0d",
         what,
         error_code_seen,
         outcome_pass,
-        misses,
+        negative_end,
+        slow_end,
         pass,
-        miss_count
+        negative,
+        slow
         ));
   endtask
+
+  task automatic expect_done(int sfd_at, string what);
+    check(done_seen && !error_seen && sfd_pass == sfd_at, $sformatf(
+          "%s: done %0d error %0d SFD pass %0d, expected the SFD at pass %0d",
+          what,
+          done_seen,
+          error_seen,
+          sfd_pass,
+          sfd_at
+          ));
+  endtask
+
+  // Lag A of the negative rule for the configured pattern
+  function automatic int negative_lag();
+    int lag;
+    lag = 0;
+    for (int i = cfg_nsfd - 1; i >= 0; i--) if (cfg_pattern[i] == -1) lag = cfg_nsfd - 1 - i;
+    return lag;
+  endfunction
 
   // Random-sign passes after the reference pass, as on an STS, with TIMEOUT after pass 15 so
   // that either rule of the preamble check can end the attempt
   task automatic test_check_sts();
     config_t config_value;
-    int fired;
+    int negative_count;
     int slow_count;
     int committed;
     test_begin("unit_cirram_check_sts");
-    fired = 0;
+    negative_count = 0;
     slow_count = 0;
     committed = 0;
     for (int round = 0; round < 8; round++) begin
@@ -2677,145 +2708,147 @@ module tb_pac_cirram;
       spread_paths(peak);
       add_symbols(1, 1);
 
-      // Round 0 misses on passes 1 and 2 for certain
+      // Round 0 scores -1 on passes 1 and 2 for certain
       if (round == 0) add_symbols(-1, 2);
       tail_symbol = RandomSign;
       if (round % 3 == 2) begin
         add_tag(coh_origin + 32'(rand_range(cfg_p, 4 * cfg_p)), rand_range(8211, 32690));
       end
       run_check_outcome(config_value.timeout + 6);
-      $display("cirram:   round %0d: %0d misses, %0d committed, outcome at pass %0d", round,
-               misses, symbols, outcome_pass);
-      if (round == 0) expect_timeout_at(2, 2, "misses on passes 1 and 2");
-      if (misses == 2) fired++;
+      $display("cirram:   round %0d: negative %0d, commit %0d, %0d committed, outcome at pass %0d",
+               round, negative_end, slow_end, symbols, outcome_pass);
+      if (round == 0) expect_timeout_at(1 + negative_lag(), 1'b1, 1'b0, "-1 on passes 1 and 2");
+      if (negative_end) negative_count++;
       if (slow_end) slow_count++;
       if (symbols >= 2) committed++;
     end
     $display(
-        "cirram:   of 8 attempts %0d ended at the second miss and %0d at pass 15, %0d reached N = 2",
-        fired, slow_count, committed);
-    check(fired + slow_count >= 2, "too few attempts ended by the preamble check");
+        "cirram:   of 8 attempts %0d ended by the negative rule and %0d by the commit rule, %0d reached N = 2",
+        negative_count, slow_count, committed);
+    check(negative_count + slow_count >= 2, "too few attempts ended by the preamble check");
     stop_attempt();
     test_end();
   endtask
 
-  // One miss and a commit, then passes that never commit until the timeout, which comes
-  // before pass 2 * N_sfd - 1 can end the attempt
+  // The negative rule A passes after a -1, with the default pattern (A = 4) and a 16-symbol
+  // one (A = 12), and a -1 of a stopped attempt that must not reach the next one
   task automatic test_check_commit();
     config_t config_value;
     test_begin("unit_cirram_check_commit");
     config_value = default_config(32, 1'b0);
-    config_value.timeout = 14;
     start_check(config_value, 5000, 30);
-    add_symbols(1, 1);
-    add_symbols(-1, 1);
     add_symbols(1, 3);
-    for (int i = 0; i < 10; i++) begin
-      add_symbols(-1, 1);
-      add_symbols(0, 1);
-    end
-    tail_symbol = -1;
-    run_check_outcome(30);
-    expect_timeout_at(14, 1, "one miss before N = 4");
-
-    // A miss of an attempt that is stopped does not count in the next attempt
-    config_value = default_config(24, 1'b0);
-    start_check(config_value, 5000, 30);
+    add_symbols(-1, 1);
     add_symbols(1, 1);
     add_symbols(-1, 1);
     tail_symbol = 1;
-    while (mode == ModeSearch || (mode == ModeCoherent && pass_number < 2)) step();
+    run_check_outcome(20);
+    expect_timeout_at(7, 1'b1, 1'b0, "-1 at pass 3, A = 4");
+
+    config_value = default_config(24, 1'b0);
+    config_value.sfd16 = 1'b1;
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 2);
+    add_symbols(-1, 1);
+    tail_symbol = 1;
+    run_check_outcome(25);
+    expect_timeout_at(14, 1'b1, 1'b0, "-1 at pass 2, A = 12");
+
+    // Passes of -1 up to the stop leave the history of the next attempt holding them
+    config_value = default_config(24, 1'b0);
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 1);
+    tail_symbol = -1;
+    while (mode == ModeSearch || (mode == ModeCoherent && pass_number < 4)) step();
     run_cycles(cfg_p / 6);
     stop_attempt();
     run_cycles(10);
     start_check(config_value, 5000, 30);
-    add_symbols(1, 1);
-    add_symbols(-1, 1);
-    add_frame(8);
+    add_frame(1);
     run_check_outcome(30);
-    check(done_seen && !error_seen && misses == 1, $sformatf(
-          "one miss after a stopped attempt: done %0d error %0d misses %0d",
-          done_seen,
-          error_seen,
-          misses
-          ));
+    expect_done(8, "frame after a stopped attempt of -1 passes");
     read_cir(1'b0);
     test_end();
   endtask
 
-  // Erased passes are no misses
+  // Erased passes never count against a detection, in either rule
   task automatic test_check_erased();
     config_t config_value;
     test_begin("unit_cirram_check_erased");
 
-    // One tag erases passes 1 and 2, the faint passes 3 and 4 are the misses
+    // One tag erases passes 1 and 2 of -1, and a frame follows
     config_value = default_config(32, 1'b0);
     start_check(config_value, 5000, 30);
-    add_symbols(1, 3);
-    tail_symbol = 0;
-    add_tag(coh_origin + 32'(cfg_p + cfg_p / 2), 20626);
-    run_check_outcome(20);
-    expect_timeout_at(4, 2, "passes 1 and 2 erased by one tag");
+    add_symbols(1, 1);
+    add_symbols(-1, 2);
+    add_frame(4);
+    add_tag(coh_origin + 32'(cfg_p + cfg_p / 2), 16384);
+    run_check_outcome(30);
+    expect_done(14, "passes 1 and 2 of -1 erased by one tag");
+    read_cir(1'b0);
 
-    // Tags at the starts of passes 1 and 2, then a miss and a commit
+    // Five tags erase passes 1 to 10, so pass 15 holds six commits, and the sixteenth
+    // counted pass (25) holds more than N_sfd
     config_value = default_config(24, 1'b0);
     start_check(config_value, 5000, 30);
-    add_symbols(1, 3);
-    add_symbols(0, 1);
-    add_frame(8);
-    add_tag(coh_origin + 32'(cfg_p), 13014);
-    add_tag(coh_origin + 32'(2 * cfg_p), 25967);
-    run_check_outcome(30);
-    check(done_seen && !error_seen && misses == 1, $sformatf(
-          "passes 1 and 2 erased by two tags: done %0d error %0d misses %0d",
-          done_seen,
-          error_seen,
-          misses
-          ));
+    add_symbols(1, 20);
+    add_frame(0);
+    for (int pass = 1; pass <= 9; pass += 2) begin
+      add_tag(coh_origin + 32'(pass * cfg_p + cfg_p / 2), 16384);
+    end
+    run_check_outcome(40);
+    expect_done(27, "passes 1 to 10 erased before the commit rule");
     read_cir(1'b0);
+
+    // The same erased passes with no commit after them end the attempt at pass 25
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 1);
+    tail_symbol = 0;
+    for (int pass = 1; pass <= 9; pass += 2) begin
+      add_tag(coh_origin + 32'(pass * cfg_p + cfg_p / 2), 16384);
+    end
+    run_check_outcome(40);
+    expect_timeout_at(25, 1'b0, 1'b1, "passes 1 to 10 erased, then empty passes");
     test_end();
   endtask
 
-  // A level pass and its wait pass while N = 1 are no misses
+  // A level pass and its wait pass enter the negative rule with the values of the history and
+  // are not counted by the commit rule
   task automatic test_check_level();
     config_t config_value;
     test_begin("unit_cirram_check_level");
 
-    // Pass 1 erased, level pass 2, wait pass 3, a miss at pass 4, then a commit
+    // Pass 1 erased, level pass 2 of -1, so the attempt ends at pass 6
     config_value = default_config(32, 1'b0);
     start_check(config_value, 5000, 30);
     add_symbols(1, 2);
-    add_symbols(-1, 3);
-    add_frame(6);
+    add_symbols(-1, 1);
+    tail_symbol = 0;
     add_tag(coh_origin + 32'(cfg_p), 16384);
-    run_check_outcome(30);
-    check(done_seen && !error_seen && misses == 1 && level_count == 1, $sformatf(
-          "level and wait pass before a commit: done %0d error %0d misses %0d level passes %0d",
-          done_seen,
-          error_seen,
-          misses,
-          level_count
-          ));
-
-    // The same passes with a second miss at pass 5
-    config_value = default_config(20, 1'b1);
-    start_check(config_value, 5000, 30);
-    add_symbols(1, 2);
-    tail_symbol = -1;
-    add_tag(coh_origin + 32'(cfg_p), 20626);
     run_check_outcome(20);
-    expect_timeout_at(5, 2, "level and wait pass before two misses");
+    expect_timeout_at(6, 1'b1, 1'b0, "level pass of -1");
     check(level_count == 1, $sformatf("%0d level passes, expected 1", level_count));
+
+    // Pass 1 erased by a step to a 10 dB lower level, level pass 2 and wait pass 3 of +1, then
+    // empty passes, so the sixteenth counted pass is pass 18
+    config_value = default_config(32, 1'b0);
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 4);
+    tail_symbol = 0;
+    add_level_tag(coh_origin + 32'(cfg_p), 16384, 0.316);
+    run_check_outcome(30);
+    check(level_count == 1, $sformatf("%0d level passes, expected 1", level_count));
+    expect_timeout_at(18, 1'b0, 1'b1, "erased, level and wait passes before the commit rule");
     test_end();
   endtask
 
-  // The SFD declared on the pass that would be the second miss
+  // The SFD declared on the pass at which the negative rule would end the attempt
   task automatic test_check_sfd();
     config_t config_value;
     test_begin("unit_cirram_check_sfd");
 
-    // Passes 1 to 5 erased one by one, faint passes 6 and 7, pattern +1 then seven empty symbols.
-    // Test passes 8 and 9 also start with N = 1 and must not count as misses.
+    // Passes 1 to 5 erased one by one, empty passes 6 and 7, pattern +1 then seven empty
+    // symbols, which has no -1 (A = 0)
     config_value = default_config(32, 1'b0);
     config_value.pattern = 32'h0000_0001;
     start_check(config_value, 5000, 30);
@@ -2823,30 +2856,35 @@ module tb_pac_cirram;
     tail_symbol = 0;
     for (int pass = 1; pass <= 5; pass++) add_tag(coh_origin + 32'(pass * cfg_p), 16384);
     run_check_outcome(30);
-    check(done_seen && !error_seen && sfd_pass == 7 && misses == 1, $sformatf(
-          "SFD on the second miss pass: done %0d error %0d SFD pass %0d misses %0d",
-          done_seen,
-          error_seen,
-          sfd_pass,
-          misses
-          ));
+    expect_done(7, "pattern without -1");
     read_cir(1'b0);
 
-    // The same candidate rejected on a mismatch with -1 last, so the pass is the second miss
+    // Pattern +1, six empty symbols and -1 (A = 0), with +1 on pass 6, so the candidate of
+    // pass 7 is rejected on a mismatch and its -1 ends the attempt
     config_value.pattern = 32'h0000_C001;
     config_value.corr = 64;
     config_value.mismatch_max = 0;
     start_check(config_value, 5000, 30);
-    add_symbols(1, 6);
+    add_symbols(1, 7);
+    add_symbols(-1, 1);
     tail_symbol = 0;
     for (int pass = 1; pass <= 5; pass++) add_tag(coh_origin + 32'(pass * cfg_p), 16384);
     run_check_outcome(30);
-    expect_timeout_at(7, 2, "rejected candidate on the second miss pass");
+    expect_timeout_at(7, 1'b1, 1'b0, "rejected candidate on a -1 pass");
     check(reject_pulses == 1, $sformatf("%0d pac_reject pulses, expected 1", reject_pulses));
+
+    // A frame with the default pattern, whose first -1 lies A passes before the SFD pass
+    config_value = default_config(24, 1'b0);
+    start_check(config_value, 5000, 30);
+    add_frame(3);
+    run_check_outcome(30);
+    expect_done(10, "SFD on the pass of the negative rule");
+    check(!negative_end, "the negative rule ended a frame");
+    read_cir(1'b0);
     test_end();
   endtask
 
-  // An uncorrectable word in the pass that would be the second miss
+  // An uncorrectable word in the pass at which the negative rule would end the attempt
   task automatic test_check_ram();
     config_t config_value;
     test_begin("unit_cirram_check_ram");
@@ -2855,14 +2893,14 @@ module tb_pac_cirram;
       start_check(config_value, 5000, 30);
       add_symbols(1, 1);
       tail_symbol = -1;
-      schedule_plant(coh_origin + 32'(2 * cfg_p + 10), 1'b1, (round == 0) ? cfg_p - 6 : rand_range(
+      schedule_plant(coh_origin + 32'(5 * cfg_p + 10), 1'b1, (round == 0) ? cfg_p - 6 : rand_range(
                      cfg_p / 2, cfg_p - 7), 2);
       run_check_outcome(20);
-      check(error_seen && error_code_seen == TRN_ERR_RAM && misses == 1 && outcome_pass < 0,
+      check(error_seen && error_code_seen == TRN_ERR_RAM && !negative_end && outcome_pass < 0,
             $sformatf(
-            "RAM error in the second miss pass: code %0d, %0d misses, outcome pass %0d",
+            "RAM error in the pass of the negative rule: code %0d, negative %0d, outcome pass %0d",
             error_code_seen,
-            misses,
+            negative_end,
             outcome_pass
             ));
     end
@@ -2881,10 +2919,10 @@ module tb_pac_cirram;
       add_symbols(1, 1);
       tail_symbol = -1;
       run_check_outcome(10);
-      expect_timeout_at(timeout, timeout, $sformatf("TIMEOUT %0d", timeout));
+      expect_timeout_at(timeout, 1'b0, 1'b0, $sformatf("TIMEOUT %0d", timeout));
     end
 
-    // Passes 1 to 6 erased by three tags, the timeout counts them
+    // Passes 1 to 6 of -1 erased by three tags, the timeout counts them
     config_value = default_config(16, 1'b0);
     config_value.timeout = 6;
     start_check(config_value, 5000, 30);
@@ -2894,34 +2932,37 @@ module tb_pac_cirram;
       add_tag(coh_origin + 32'(pass * cfg_p + cfg_p / 2), 16384);
     end
     run_check_outcome(15);
-    expect_timeout_at(6, 0, "passes 1 to 6 erased");
+    expect_timeout_at(6, 1'b0, 1'b0, "passes 1 to 6 erased");
+
+    // The timeout and the negative rule on the same pass
+    config_value.timeout = 5;
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 1);
+    tail_symbol = -1;
+    run_check_outcome(15);
+    expect_timeout_at(5, 1'b1, 1'b0, "timeout on the pass of the negative rule");
     stop_attempt();
     test_end();
   endtask
 
-  // A weak detection is not checked, and the strength of one attempt does not reach the next
+  // The negative rule holds for a weak detection, the commit rule does not, and the strength of
+  // one attempt does not reach the next
   task automatic test_check_weak();
     config_t config_value;
     int timed_out;
     test_begin("unit_cirram_check_weak");
 
-    // Two passes of the wrong sign on one committed symbol, then a frame
+    // Two passes of -1 after the reference pass
     config_value = default_config(32, 1'b0);
     start_check(config_value, 5000, 30);
     strong_next = 1'b0;
     add_symbols(1, 1);
     add_symbols(-1, 2);
-    add_frame(8);
-    run_check_outcome(30);
-    check(done_seen && !error_seen && misses == 0, $sformatf(
-          "weak detection with two wrong-sign passes: done %0d error %0d misses %0d",
-          done_seen,
-          error_seen,
-          misses
-          ));
-    read_cir(1'b0);
+    tail_symbol = 1;
+    run_check_outcome(20);
+    expect_timeout_at(5, 1'b1, 1'b0, "weak detection with -1 on pass 1");
 
-    // Random-sign passes, as on an STS, run to the timeout or to a chance SFD
+    // Random-sign passes, as on an STS, end by the negative rule, the timeout or a chance SFD
     timed_out = 0;
     for (int round = 0; round < 4; round++) begin
       bit s16;
@@ -2935,66 +2976,62 @@ module tb_pac_cirram;
       strong_next = 1'b0;
       spread_paths(peak);
       add_symbols(1, 1);
-      if (round == 0) add_symbols(-1, 2);
       tail_symbol = RandomSign;
       run_check_outcome(config_value.timeout + 6);
-      $display("cirram:   weak round %0d: %0d committed, outcome at pass %0d", round, symbols,
-               outcome_pass);
-      check(misses == 0, $sformatf("%0d misses counted on a weak detection", misses));
-      if (error_seen && error_code_seen == TRN_ERR_SFD_TIMEOUT) begin
-        check(
-            outcome_pass == config_value.timeout, $sformatf(
-            "weak detection timed out at pass %0d, TIMEOUT %0d", outcome_pass, config_value.timeout
-            ));
-        timed_out++;
-      end
+      $display("cirram:   weak round %0d: %0d committed, negative %0d, outcome at pass %0d",
+               round, symbols, negative_end, outcome_pass);
+      check(!slow_end, "the commit rule ended a weak detection");
+      if (error_seen && error_code_seen == TRN_ERR_SFD_TIMEOUT) timed_out++;
     end
-    check(timed_out > 0, "no weak detection on random-sign passes reached the timeout");
+    check(timed_out > 0, "no weak detection on random-sign passes ended in the SFD timeout");
 
-    // A strong attempt stopped after one miss, then a weak one with two wrong-sign passes
+    // Empty passes after the reference pass of a weak detection run to TIMEOUT
+    config_value = default_config(24, 1'b0);
+    config_value.timeout = 20;
+    start_check(config_value, 5000, 30);
+    strong_next = 1'b0;
+    add_symbols(1, 2);
+    tail_symbol = 0;
+    run_check_outcome(26);
+    expect_timeout_at(20, 1'b0, 1'b0, "weak detection with two committed passes");
+
+    // A strong attempt stopped early, then a weak one that runs past pass 15 to a frame
     config_value = default_config(24, 1'b0);
     start_check(config_value, 5000, 30);
     add_symbols(1, 1);
-    add_symbols(-1, 1);
-    tail_symbol = 1;
+    tail_symbol = 0;
     while (mode == ModeSearch || (mode == ModeCoherent && pass_number < 2)) step();
     run_cycles(cfg_p / 6);
-    check(misses == 1, $sformatf("%0d misses before the stop, expected 1", misses));
     stop_attempt();
     run_cycles(10);
     start_check(config_value, 5000, 30);
     strong_next = 1'b0;
-    add_symbols(1, 1);
-    add_symbols(-1, 2);
-    add_frame(8);
-    run_check_outcome(30);
-    check(done_seen && !error_seen && misses == 0, $sformatf(
-          "weak detection after a stopped strong one: done %0d error %0d misses %0d",
-          done_seen,
-          error_seen,
-          misses
-          ));
+    add_symbols(1, 2);
+    add_symbols(0, 16);
+    add_frame(2);
+    run_check_outcome(40);
+    expect_done(27, "weak detection after a stopped strong one");
 
     // A strong attempt after the weak one is checked again, with a weak second start ignored
     start_check(config_value, 5000, 30);
-    add_symbols(1, 1);
-    tail_symbol = -1;
+    add_symbols(1, 2);
+    tail_symbol = 0;
     while (mode == ModeSearch || (mode == ModeCoherent && pass_number < 1)) step();
     extra_coh_pending = 1'b1;
-    run_check_outcome(10);
-    expect_timeout_at(2, 2, "strong detection after a weak one");
+    run_check_outcome(25);
+    expect_timeout_at(15, 1'b0, 1'b1, "strong detection after a weak one");
     test_end();
   endtask
 
-  // Add commits, each followed by a pass of the wrong sign
+  // Add commits, each followed by an empty pass
   function automatic void add_commits(int count);
     for (int i = 0; i < count; i++) begin
       add_symbols(1, 1);
-      add_symbols(-1, 1);
+      add_symbols(0, 1);
     end
   endfunction
 
-  // Pass 2 * N_sfd - 1 ends a strong detection that holds fewer than N_sfd committed passes
+  // The sixteenth counted pass ends a strong detection that holds fewer than N_sfd commits
   task automatic test_check_slow();
     config_t config_value;
     test_begin("unit_cirram_check_slow");
@@ -3006,13 +3043,10 @@ module tb_pac_cirram;
       start_check(config_value, 5000, 30);
       add_symbols(1, 2);
       add_commits(5);
-      add_symbols(-1, 4);
-      tail_symbol = 1;
+      tail_symbol = 0;
       run_check_outcome(config_value.timeout + 6);
-      expect_timeout_at(15, 0, $sformatf("seven commits, TIMEOUT %0d", config_value.timeout));
+      expect_timeout_at(15, 1'b0, 1'b1, $sformatf("seven commits, TIMEOUT %0d", config_value.timeout));
       check(symbols == 7, $sformatf("%0d committed passes, expected 7", symbols));
-      check(slow_end == (round == 0), $sformatf(
-            "end by pass 15 flagged %0d in round %0d", slow_end, round));
     end
 
     // The commit of pass 15 itself brings N to N_sfd, and a frame follows
@@ -3020,59 +3054,46 @@ module tb_pac_cirram;
     start_check(config_value, 5000, 30);
     add_symbols(1, 2);
     add_commits(5);
-    add_symbols(-1, 3);
+    add_symbols(0, 3);
     add_symbols(1, 1);
     add_frame(3);
     run_check_outcome(40);
-    check(done_seen && !error_seen && sfd_pass == 26, $sformatf(
-          "N_sfd committed passes at pass 15: done %0d error %0d SFD pass %0d",
-          done_seen,
-          error_seen,
-          sfd_pass
-          ));
+    expect_done(26, "N_sfd committed passes at pass 15");
     read_cir(1'b0);
 
     // The SFD declared at pass 15 with four committed passes
     config_value = default_config(24, 1'b0);
     start_check(config_value, 5000, 30);
     add_symbols(1, 2);
-    add_symbols(-1, 6);
+    add_symbols(0, 6);
     add_frame(0);
     run_check_outcome(30);
-    check(done_seen && !error_seen && sfd_pass == 15 && symbols == 4, $sformatf(
-          "SFD at pass 15: done %0d error %0d SFD pass %0d committed %0d",
-          done_seen,
-          error_seen,
-          sfd_pass,
-          symbols
-          ));
+    expect_done(15, "SFD at pass 15");
+    check(symbols == 4, $sformatf("%0d committed passes, expected 4", symbols));
     read_cir(1'b0);
 
-    // A 16-symbol SFD, with passes 5 and 6 erased by one tag, ends at pass 31
+    // A 16-symbol SFD with passes 5 and 6 erased by one tag ends at pass 33 with 14 commits
     config_value = default_config(20, 1'b0);
     config_value.sfd16 = 1'b1;
     start_check(config_value, 5000, 30);
     add_symbols(1, 2);
     add_commits(13);
-    add_symbols(-1, 4);
+    tail_symbol = 0;
+    add_tag(coh_origin + 32'(5 * cfg_p + cfg_p / 2), 16384);
+    run_check_outcome(45);
+    expect_timeout_at(33, 1'b0, 1'b1, "16-symbol SFD with two erased passes");
+    check(symbols == 14, $sformatf("%0d committed passes, expected 14", symbols));
+
+    // The same passes with commits on passes 32 and 33 run on to TIMEOUT
+    config_value.timeout = 40;
+    start_check(config_value, 5000, 30);
+    add_symbols(1, 2);
+    add_commits(13);
+    add_symbols(0, 4);
     tail_symbol = 1;
     add_tag(coh_origin + 32'(5 * cfg_p + cfg_p / 2), 16384);
-    run_check_outcome(40);
-    expect_timeout_at(31, 0, "16-symbol SFD with two erased passes");
-    check(slow_end, "the attempt did not end by the rule of pass 31");
-    check(symbols < 16, $sformatf("%0d committed passes, expected fewer than 16", symbols));
-
-    // A weak detection with the passes of the first round runs to TIMEOUT
-    config_value = default_config(24, 1'b0);
-    config_value.timeout = 20;
-    start_check(config_value, 5000, 30);
-    strong_next = 1'b0;
-    add_symbols(1, 2);
-    add_commits(5);
-    add_symbols(-1, 4);
-    tail_symbol = -1;
-    run_check_outcome(26);
-    expect_timeout_at(20, 0, "weak detection with seven committed passes");
+    run_check_outcome(50);
+    expect_timeout_at(40, 1'b0, 1'b0, "16 commits by the 32nd counted pass");
     test_end();
   endtask
 
