@@ -529,7 +529,7 @@ Not covered yet:
 Cover points
 ------------
 
-The cover points of the test plan are SVA cover properties in checkers of their own, ``trn_seq_cover``, ``trn_acq_cover``, ``trn_pac_cover``, ``trn_fpt_cover``, ``trn_sts_cover`` and ``trn_pld_cover`` in ``dv/checkers``, each bound to its unit like the assertion checkers. They look at the unit ports and at the sequencer state, outcome and writer signals that ``trn_seq_checker`` also takes, and at nothing else inside a unit. The exception is ``c_near_left_alone``, which is held by the assertion checker ``trn_acq_checker``, because a crossing that is left alone shows at no port and only the candidate request inside the unit marks it. The top-level testbench is built with ``--coverage-user``, so every case writes the counts of its run to ``coverage.dat`` in its folder under ``build/tb/cases``.
+The cover points of the test plan are SVA cover properties in checkers of their own, ``trn_seq_cover``, ``trn_acq_cover``, ``trn_pac_cover``, ``trn_fpt_cover``, ``trn_sts_cover`` and ``trn_pld_cover`` in ``dv/checkers``, each bound to its unit like the assertion checkers. They look at the unit ports and at the sequencer state, outcome and writer signals that ``trn_seq_checker`` also takes, and at nothing else inside a unit. There are two exceptions, because what they cover shows at no port. ``c_near_left_alone`` is held by the assertion checker ``trn_acq_checker``, since only the candidate request inside the unit marks a crossing that is left alone. The preamble check points of ``trn_pac_cover`` take the two flags with which the SFD detector ends an attempt by either rule, and the pass results that it is fed. The top-level testbench is built with ``--coverage-user``, so every case writes the counts of its run to ``coverage.dat`` in its folder under ``build/tb/cases``.
 
 You check them with ``make cover-points`` (``dv/tb/cover_points.py``) after the ``ci`` set has run, for example after ``make test`` or ``make -f dv/tb/Makefile ci``. The script does not run any case. It takes the point names from the table below, reads the data of every case of the ``ci`` set, and prints each point with its count and the first cases that hit it. It fails when a point has no hit, when a point is missing from the data or held by two checkers, and when a case of the set has no data or data older than the testbench.
 
@@ -541,7 +541,7 @@ The points are defined as follows where the table is too short:
 - The windows are served only outside the running states, and the first-path unit reads from ``pac_done`` on and lowers its request in the cycle after ``seq_stop``. The one cycle in which a served window read can be launched while a first-path read starts is therefore the ``REPORT`` cycle of an attempt that ends during the first-path run. The accumulator then takes the first-path request, and the window request, raised in the next cycle, is served after it.
 - The accumulator sends the AGC freeze for the SFD pass at the latest, so the gain step points cover ``SEARCH``, ``CFO`` and ``ACCUM``, the last before and after the first commit. A read by the payload unit has no point, because the accumulator does not report its uncorrectable-word flag.
 
-In the last run of the ``ci`` set, on the RTL and model with the candidate rules of the acquisition unit (see the acquisition unit specification, Candidates) and both rules of the preamble check, 114 of its 115 cases passed in 359 s two at a time (``TRN_TB_JOBS=2``), and ``sts_detect_preamble_check`` is listed in ``dv/known_failures.txt``. ``make cover-points`` then found all 66 points hit, with the cases in the table below. ``c_gain_step_cfo`` needs ``gain_step_cfo_forced``, because no gain step can fall in a ``CFO`` state of one cycle. The points need no run of their own, but they need the testbench built with ``--coverage-user``. Measured with valgrind's callgrind on ``reset_report``, that build executes 11% more instructions than one without the option: 5% for the cover properties that the assertion checkers already held, and 5% for the cover checkers above.
+In the last run of the ``ci`` set, on the RTL and model with the negative and commit rules of the preamble check, 115 of its 116 cases passed in 263 s two at a time (``TRN_TB_JOBS=2``, with ``COVERAGE=0``), and ``sts_detect_preamble_check`` is listed in ``dv/known_failures.txt``. ``make cover-points`` then found all 68 points hit, with the cases in the table below. ``c_gain_step_cfo`` needs ``gain_step_cfo_forced``, because no gain step can fall in a ``CFO`` state of one cycle. The points need no run of their own, but they need the testbench built with ``--coverage-user``. Measured with valgrind's callgrind on ``reset_report``, that build executes 11% more instructions than one without the option: 5% for the cover properties that the assertion checkers already held, and 5% for the cover checkers above.
 
 ``trn_acq_checker`` holds three more cover points, which are not plan points because no case of the ``ci`` set reaches them: ``c_far_at_detect`` (a far crossing confirmed in the cycle of ``acq_detect``), ``c_replace_at_decide`` (a far crossing that replaces the candidate under test in the cycle in which its preamble test decides) and ``c_clear_drops_request`` (a confirmed crossing whose candidate is dropped by ``seq_start`` or ``seq_stop``). Each needs a crossing placed to the cycle, which only the matched filter testbench does, in ``unit_mf_detect_cycle`` and ``unit_mf_stale_restart`` (see Matched filter). That testbench is built without ``--coverage-user``. A build of it with the option, run on seeds 1 to 3, counted 2 hits of ``c_far_at_detect`` and of ``c_replace_at_decide`` and 2 or 3 of ``c_clear_drops_request`` per seed.
 
@@ -567,7 +567,7 @@ In the last run of the ``ci`` set, on the RTL and model with the candidate rules
    * - ``c_outcome_false_sfd``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_FALSE_SFD``
-     - ``acq_weak_candidate``, ``err_meet_units``, ``false_sfd``, ``false_sfd_next_frame`` and 4 more
+     - ``err_meet_units``, ``false_sfd``, ``false_sfd_next_frame``, ``false_sfd_next_frame_cfo1`` and 4 more
    * - ``c_outcome_ram``
      - ``trn_seq_cover``
      - Outcome ``TRN_ERR_RAM``
@@ -707,19 +707,27 @@ In the last run of the ``ci`` set, on the RTL and model with the candidate rules
    * - ``c_sfd_last_pass``
      - ``trn_pac_cover``
      - SFD declared in pass ``SFD_CFG.TIMEOUT``, the last one allowed
-     - ``noise_forced_acq``, ``sfd_last_symbol``
-   * - ``c_sfd_preamble_miss``
+     - ``sfd_last_symbol``
+   * - ``c_sfd_negative_strong``
      - ``trn_pac_cover``
-     - ``TRN_ERR_SFD_TIMEOUT`` with ``pac_symbols`` at 1 before pass ``SFD_CFG.TIMEOUT`` can end, which only the second miss of the preamble check (accumulator specification, SFD detection) gives
-     - ``false_sfd_next_frame_cfo1``, ``noise_forced_acq``
-   * - ``c_sfd_preamble_slow``
-     - ``trn_pac_cover``
-     - ``TRN_ERR_SFD_TIMEOUT`` of a strong detection with 2 to ``N_sfd - 1`` committed symbols before pass ``SFD_CFG.TIMEOUT`` can end, which only the second rule of the preamble check gives, at the end of pass ``2 * N_sfd - 1``
+     - ``TRN_ERR_SFD_TIMEOUT`` of a strong detection given by the negative rule of the preamble check (accumulator specification, SFD detection)
      - ``carrier_residual_sweep``, ``false_sfd_next_frame_cfo1``, ``noise_forced_acq``, ``sts_detect_preamble_check``
+   * - ``c_sfd_negative_weak``
+     - ``trn_pac_cover``
+     - ``TRN_ERR_SFD_TIMEOUT`` of a weak detection given by the negative rule
+     - ``acq_weak_candidate``, ``noise_forced_acq``, ``sts_key_sfd_timeout``
+   * - ``c_sfd_commit_rule``
+     - ``trn_pac_cover``
+     - ``TRN_ERR_SFD_TIMEOUT`` given by the commit rule of the preamble check
+     - ``carrier_residual_sweep``, ``false_sfd_next_frame_cfo1``, ``noise_forced_acq``
+   * - ``c_sfd_commit_erased``
+     - ``trn_pac_cover``
+     - A strong detection reaches its ``2 * N_sfd``-th counted pass after at least one erased pass, which the commit rule does not count
+     - ``gain_step_cfo_forced``, ``gain_step_double``, ``gain_step_down_accum``, ``gain_step_refill``
    * - ``c_sfd_check_skipped``
      - ``trn_pac_cover``
-     - A weak detection that still holds only the reference symbol, with no error, 32 cycles after coherent pass 2 ends. The preamble check would have ended a strong one there if passes 1 and 2 had both missed
-     - ``acq_weak_candidate``, ``arm_ahead_20us_24db``, ``noise_forced_acq``, ``sts_key_sfd_timeout``
+     - A weak detection reaches its ``2 * N_sfd``-th counted pass without a declaration and with fewer than ``N_sfd`` committed symbols, and is still running four cycles later, when the commit rule would have ended a strong one
+     - ``noise_forced_acq``
    * - ``c_ram_double_search``
      - ``trn_pac_cover``
      - RAM error from a search pass read
@@ -1274,7 +1282,7 @@ CIR RAM pipeline
 
 The bench acts as the acquisition unit. It presents three matched filter outputs and magnitudes per cycle with their index and time base, sends ``acq_srch_restart``, ``acq_coh_start``, gain tags, slips and read requests, and plants bit errors with ``inject_flip``. Its model follows the accumulator specification output by output: search sums with the leak shift, the search origin and its restarts, coherent passes with the pending scale, the pending slip and saturation, the symbol metric with exact 128-bit division, commit and discard, the peak tap (``P/4`` until ``N`` reaches 4), tracking, freeze, SFD detection and rejection, the preamble check, the two test passes, the rescale pass, and the contents of both RAM sets. Every returned search sum is checked to arrive exactly 10 cycles after its output, and every event within 20 cycles of the end of its pass. A restart is sent a chosen number of cycles ahead of its origin output, never fewer than 32, and its origin is always ``O + m*P``, so the model expects pass 0 from that output on and the old passes before it. The model takes a restart only while the attempt is in search, that is after ``seq_start`` and before an ``acq_coh_start`` that is taken, and ``seq_start``, ``seq_stop`` and reset drop a restart whose origin has not yet been reached. Committed CIRs are read back through both read ports. The configuration ports are scrambled after ``seq_start``, because the unit must keep its own copy. Coherent passes carry a channel of one strong path with a few echoes times a symbol of +1, -1 or 0, plus noise, and the channel moves by one sample with every slip. A pass can also take a random sign for every output, which stands for an STS or a payload that does not repeat.
 
-The bench drives ``acq_coh_strong`` with random values outside the cycles of ``acq_coh_start``, which the unit must ignore. After a strong detection (``acq_coh_strong`` high at coherent start) the model counts a miss for every pass that starts with ``N = 1``, is not erased, is neither a level pass nor a wait pass, does not commit and does not declare the SFD, and expects ``TRN_ERR_SFD_TIMEOUT`` at the end of the second miss with the latency of any other result of a pass. It also expects that error at the end of pass ``2 * N_sfd - 1`` when that pass has not declared the SFD and fewer than ``N_sfd`` passes are committed. After a weak detection it expects neither. The miss count is cleared at ``seq_start`` and at coherent start. A pass that reads an uncorrectable word gives no result, so it is never a miss. The test passes after the SFD are not counted either, because the SFD timeout no longer applies once the SFD is declared. The specification does not say this in so many words, and the RTL agrees with this reading (``unit_cirram_check_sfd``). Each test of the check also runs two passes past the outcome and expects exactly one ``pac_error`` and no other event in that time.
+The bench drives ``acq_coh_strong`` with random values outside the cycles of ``acq_coh_start``, which the unit must ignore. For every detection the model applies the negative rule of the preamble check to its own pass history: at the end of pass ``j >= A`` that does not declare the SFD it expects ``TRN_ERR_SFD_TIMEOUT`` when pass ``j - A`` is not erased and entered the history with ``d = -1``, with ``A`` taken from the pattern. After a strong detection (``acq_coh_strong`` high at coherent start) it also counts the passes that are not erased and are neither level nor wait passes, and expects the error at the end of the counted pass that brings the count to ``2 * N_sfd`` when that pass has not declared the SFD and fewer than ``N_sfd`` passes are committed. The error comes with the latency of any other result of a pass. The count is cleared at coherent start. A pass that reads an uncorrectable word gives no result, so neither rule sees it. The test passes after the SFD are not counted either, because the SFD timeout no longer applies once the SFD is declared. The specification does not say this in so many words, and the RTL agrees with this reading (``unit_cirram_check_sfd``). Each test of the check also runs two passes past the outcome and expects exactly one ``pac_error`` and no other event in that time.
 
 .. list-table::
    :header-rows: 1
@@ -1326,25 +1334,25 @@ The bench drives ``acq_coh_strong`` with random values outside the cycles of ``a
    * - ``unit_cirram_restart_random``
      - Six attempts drawn as in ``unit_cirram_random``, each with one or two restarts at random leads before the coherent start. In half of them the coherent start follows the last restart as soon as it is sent, before or after its origin, as it does when the candidate of that restart passes its test
    * - ``unit_cirram_check_random``
-     - Ten attempts drawn as in ``unit_cirram_random``, where passes 1 and 2 take +1, -1, an empty symbol or a random sign for every output, and half of the attempts have five metric taps of comparable size, so that misses meet slips, gain tags and level passes. Half of the detections are weak
+     - Ten attempts drawn as in ``unit_cirram_random``, where passes 1 and 2 take +1, -1, an empty symbol or a random sign for every output, and half of the attempts have five metric taps of comparable size, so that passes of -1 and empty passes meet slips, gain tags and level passes. Half of the detections are weak
    * - ``unit_cirram_check_sts``
-     - Eight attempts with random ``L``, ``S``, ``PLUS`` (64 to 200) and ``TIMEOUT`` (16 to 24, after pass 15), a reference pass and then a random sign for every output on five metric taps of comparable size, some with a gain tag. The first attempt has -1 symbols on passes 1 and 2 and must end at pass 2. At least two of the eight must be ended by the preamble check, at the second miss or at pass 15. In the run of seeds 1 to 3, 12 of the 24 ended at the second miss and 11 at pass 15
+     - Eight attempts with random ``L``, ``S``, ``PLUS`` (64 to 200) and ``TIMEOUT`` (16 to 24, after pass 15), a reference pass and then a random sign for every output on five metric taps of comparable size, some with a gain tag. The first attempt has -1 symbols on passes 1 and 2 and must end at pass 5 by the negative rule. At least two of the eight must be ended by the preamble check
    * - ``unit_cirram_check_commit``
-     - One miss and then a commit, followed by -1 and empty symbols that never commit, which must run to the timeout pass (``TIMEOUT`` = 14, before pass 15 of the second rule). Then a miss in an attempt that is stopped, and a new attempt with one miss that must reach ``pac_done``
+     - The negative rule with the reset pattern (``A`` = 4), where a -1 on pass 3 ends the attempt at pass 7, and with a 16-symbol pattern (``A`` = 12), where a -1 on pass 2 ends it at pass 14. Then an attempt of -1 passes that is stopped at pass 4, and a new attempt with a frame, whose early passes meet those -1 passes in the SFD history and must reach ``pac_done``
    * - ``unit_cirram_check_erased``
-     - One tag that erases passes 1 and 2, with the misses on the empty passes 3 and 4 (timeout at pass 4), and two tags at the starts of passes 1 and 2 with one miss before a commit, which must reach ``pac_done``
+     - One tag that erases passes 1 and 2 of -1 symbols before a frame, which must reach ``pac_done``. Five tags that erase passes 1 to 10 while ``N = 1``, so that pass 15 holds six commits. With a frame after them the attempt must reach ``pac_done`` with its SFD at pass 27, and with empty passes after them the commit rule must end it at pass 25, the sixteenth counted pass
    * - ``unit_cirram_check_level``
-     - Pass 1 erased while ``N = 1``, a level pass and its wait pass on -1 symbols, then one miss and a commit (``pac_done``) or two misses (timeout at pass 5)
+     - Pass 1 erased while ``N = 1`` and a level pass of -1 on pass 2, which the negative rule must take as ``d = -1`` and end the attempt at pass 6. Then a 10 dB level drop with a gain tag at the start of pass 1, a level pass and a wait pass of +1 and empty passes, which the commit rule must end at pass 18
    * - ``unit_cirram_check_sfd``
-     - Passes 1 to 5 erased one by one and empty passes 6 and 7 with the pattern +1 followed by seven empty symbols, so that the SFD is declared on the pass that would be the second miss and the attempt reaches ``pac_done``. The test passes 8 and 9 also start with ``N = 1`` and must not count. With -1 as the last value and ``MISMATCH_MAX`` = 0 the same pass is a rejected candidate, which gives one ``pac_reject`` and the timeout
+     - Passes 1 to 5 erased one by one and empty passes 6 and 7 with the pattern +1 followed by seven empty symbols (``A`` = 0), which must reach ``pac_done`` with the SFD at pass 7. With -1 as the last value, ``MISMATCH_MAX`` = 0 and a -1 on pass 7, that pass is a rejected candidate and ends the attempt by the negative rule, with one ``pac_reject``. A frame with the reset pattern, whose first -1 lies ``A`` passes before the SFD pass, must reach ``pac_done``
    * - ``unit_cirram_check_ram``
-     - One miss, then an uncorrectable committed word that pass 2 reads, in tap ``P - 6`` or a random tap of its second half, which must end the attempt with ``TRN_ERR_RAM`` alone
+     - A -1 on pass 1, then an uncorrectable committed word that pass 5 reads, in tap ``P - 6`` or a random tap of its second half, which must end the attempt with ``TRN_ERR_RAM`` alone
    * - ``unit_cirram_check_timeout``
-     - ``TIMEOUT`` of 0, 1 and 2 with -1 symbols after the reference pass, where the timeout pass and the second miss fall on pass 2 together, and ``TIMEOUT`` = 6 with passes 1 to 6 erased by three tags, which the timeout counts and the check does not
+     - ``TIMEOUT`` of 0, 1 and 2 with -1 symbols after the reference pass, ``TIMEOUT`` = 6 with passes 1 to 6 of -1 erased by three tags, which the timeout counts and the check does not, and ``TIMEOUT`` = 5 on the pass at which the negative rule also ends the attempt
    * - ``unit_cirram_check_weak``
-     - Weak detections. Two passes of the wrong sign on one committed symbol, followed by a frame that must reach ``pac_done`` with no miss counted. Four attempts of random-sign passes, as on an STS, with ``TIMEOUT`` of 6 to 12, which must run to the timeout or to a chance SFD, and at least one of which must reach the timeout. A strong attempt stopped after one miss and then a weak one with two wrong-sign passes, which must reach ``pac_done``, and a strong attempt after it, with a weak second ``acq_coh_start`` that must be ignored, which must end at pass 2
+     - Weak detections. Two passes of -1 after the reference pass, which the negative rule must end at pass 5. Four attempts of random-sign passes, as on an STS, with ``TIMEOUT`` of 6 to 12, which the commit rule must never end and at least one of which must end in the SFD timeout. Empty passes that run to a ``TIMEOUT`` of 20. A strong attempt stopped early and then a weak one that holds two commits at pass 15 and must reach ``pac_done``, and a strong attempt after it, with a weak second ``acq_coh_start`` that must be ignored, which the commit rule must end at pass 15
    * - ``unit_cirram_check_slow``
-     - The second rule of the preamble check with an 8-symbol SFD. Seven committed passes at the end of pass 15 end the attempt there, with ``TIMEOUT`` 60 and with ``TIMEOUT`` 15. A commit in pass 15 that brings ``N`` to 8 lets the attempt run on to ``pac_done`` with its SFD at pass 26, and an SFD declared at pass 15 with four committed passes reaches ``pac_done``. With a 16-symbol SFD and passes 5 and 6 erased by one gain tag, fewer than 16 committed passes end the attempt at pass 31. A weak detection with the passes of the first attempt runs to its ``TIMEOUT`` of 20
+     - The commit rule with an 8-symbol SFD. Seven committed passes at the end of pass 15 end the attempt there, with ``TIMEOUT`` 60 and with ``TIMEOUT`` 15. A commit in pass 15 that brings ``N`` to 8 lets the attempt run on to ``pac_done`` with its SFD at pass 26, and an SFD declared at pass 15 with four committed passes reaches ``pac_done``. With a 16-symbol SFD and passes 5 and 6 erased by one gain tag, the 32nd counted pass is pass 33, where 14 committed passes end the attempt. The same passes with commits on passes 32 and 33 must run on to a ``TIMEOUT`` of 40
    * - ``unit_cirram_checker``, ``unit_cirram_checker_live``, ``unit_cirram_assertions``
      - The bound ``trn_pac_checker`` sees the pipeline at full load, fires on a forced bank clash, and stays silent in the normal runs
 
