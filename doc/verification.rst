@@ -105,6 +105,8 @@ The generator builds frames as the frame format specification defines them, with
      - ``residual_hz`` added to the carrier offset from preamble symbol ``residual_symbol`` on, phase-continuous, with the sample drift unchanged. With ``"residual_at": "nco_load"`` the residual starts at the sample where the block loads its NCO with the carrier estimate, so the tracking loop sees it exactly as an error of that estimate. ``dv/tb/run_case.py`` finds that sample by running the reference model on the frame without the residual, because every sample before the load is the same with or without it
    * - Level steps
      - The whole input, signal and noise, scaled from a given sample on, which makes the AGC step
+   * - Pulse level
+     - ``level_symbol`` scales every pulse of the frame from that preamble symbol on by ``level_ratio``, the SFD and STS included. Whole pulses are scaled, and the noise keeps its level
    * - Noise window
      - A segment with ``"signal": false`` carries the registers of its frame but noise alone, so the receiver searches for that code in a window with no frame
    * - Wrong key

@@ -199,6 +199,14 @@ def frame_pulses(frame, rng):
                    "crc_ok": not frame.get("crc_error", 0), "burst": burst, "start_chip": int(start),
                    "coded_bits": len(coded)}
 
+    chips = np.concatenate(chips)
+    polarity = np.concatenate(polarity)
+
+    # Scale every pulse from one preamble symbol on
+    if "level_symbol" in frame:
+        later = chips >= int(frame["level_symbol"]) * symbol_chips
+        polarity[later] *= float(frame.get("level_ratio", 1.0))
+
     layout = {
         "code": code,
         "L": length,
@@ -212,7 +220,7 @@ def frame_pulses(frame, rng):
         "shr_pulses": pulses,
         "payload": payload,
     }
-    return np.concatenate(chips), np.concatenate(polarity), layout
+    return chips, polarity, layout
 
 
 # Channel
@@ -485,7 +493,7 @@ def to_stim(samples):
 # Case expansion
 
 FRAME_KEYS = ("ppm", "residual_hz", "payload", "burst", "length_octet", "crc_error", "code", "preamble",
-              "sts_blocks", "channel", "early_copy")
+              "sts_blocks", "channel", "early_copy", "level_symbol", "level_ratio")
 
 
 def set_field(segment, key, value):
