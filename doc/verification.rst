@@ -241,6 +241,9 @@ Test plan
    * - ``level_drop_late``
      - ci
      - The -10 dB drop of ``gain_step_single``, which the AGC does not step on, at the start of the second-last preamble symbol, with the SFD pattern 0,0,+1,-1,+1,-1,-1,+1: the frame must be received
+   * - ``gain_steps_erase_passes``
+     - ci
+     - A noise-free frame (L = 31, S = 4, 28 preamble symbols, the SFD pattern 0,+1,0,-1,+1,0,0,-1, a 1,024-pulse STS) at -15.3 ppm with the AGC on (``AGC_CFG`` 0x00100181, ``AGC_TARGET`` 0x00280100, ``AGC_TIMING`` 0x00070022), pulse peak 12 at gain code 16 and 2.5 times larger from preamble symbol 15 on. Chip 0 of the preamble reaches the pins about 1,722 samples after the arm write, so the gain steps erase coherent passes 0 to 6. The erased passes must not end the attempt, and the frame must be received with its report equal to the model and its timestamp within 15 cm, which holds only when the SFD is found on its last symbol (pass 20). Two more segments move the rise to preamble symbols 12 and 18
    * - ``sfd_pattern_agc``
      - ci
      - SFD pattern 0,+1,0,-1,+1,0,0,-1 at high SNR with the AGC on
