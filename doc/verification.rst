@@ -325,6 +325,15 @@ Test plan
    * - ``false_sfd_next_frame_cfo1``
      - ci
      - The same draws with ``ACQ_CFG.CFO_SYMBOLS`` 1, and the next frame's set committed only once per draw, on word 0 of the false SFD report. No attempt may end in the STS quality error, ``STS_STATUS.STALE`` must read clear 6,000 cycles after each segment, and the next frame must be received in every draw. An attempt on the STS that reaches coherent start and ends in the SFD timeout must leave the set fresh, because the next frame otherwise ends in the STS quality error with a stale set
+   * - ``next_frame_after_sts_cfo1``
+     - ci
+     - Draws 3 and 32 of ``measure_next_frame_1500_cfo1``, played with the steps of the measurement. Attempts re-armed after the false SFD detect on the STS of the failed frame, and the next frame, 1,500 samples after the last STS pulse, must be received in both draws with its timestamp within 30 cm of its marker and every report that is not aborted equal to the model
+   * - ``next_frame_after_sts_low``
+     - ci
+     - Draws 8, 29, 30, 31, 34, 38 and 39 of ``measure_next_frame_1500_low``, in the same way. At a pulse peak of 2.5 the STS of the failed frame gives weak candidates, which get only the negative rule of the preamble check, and the next frame must be received in every draw
+   * - ``next_frame_after_decay_14000``
+     - ci
+     - Draw 21 of ``measure_next_frame_14000``, in the same way. An attempt re-armed after the false SFD takes a weak candidate on the decaying search sums after the STS, and the next frame, 14,000 samples after the last STS pulse, must be received
    * - ``measure_next_frame_1500``, ``measure_next_frame_8000``, ``measure_next_frame_14000``, ``measure_next_frame_1500_sfd24``, ``measure_next_frame_1500_mag5``, ``measure_next_frame_1500_cfo1``, ``measure_next_frame_1500_cfo2``, ``measure_next_frame_1500_cfo4``, ``measure_next_frame_1500_cfo15``, ``measure_next_frame_1500_low``
      - measure-recovery
      - The next frame after a false SFD, 40 draws each (see Next frame after a failed one)
