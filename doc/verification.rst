@@ -315,7 +315,7 @@ Test plan
      - The host arms the receiver 8,000 samples after the first STS pulse of a frame of the same configuration, and the next frame starts 1,500 samples after the last STS pulse of that frame. It must be received with its timestamp within 15 cm of its marker and every report equal to the model
    * - ``sts_detect_preamble_check``
      - ci
-     - The arm of ``arm_in_sts_next_frame`` with ``ACQ_CFG.CFO_SYMBOLS`` 1, so that the preamble test of a strong candidate rests on the quarter products of one symbol alone and a candidate on the STS passes it now and then. Every attempt on the STS must end in the SFD timeout within three coherent passes with only the reference pass committed (the pass and commit counts of the model, whose report the RTL report must equal), and the next frame must be received with its timestamp within 15 cm of its marker
+     - The arm of ``arm_in_sts_next_frame`` with ``ACQ_CFG.CFO_SYMBOLS`` 1, so that the preamble test of a strong candidate rests on the quarter products of one symbol alone and a candidate on the STS passes it now and then. The next frame's set is committed once, before the arm. The first attempt takes a strong candidate on the STS, and its pass 5 is a level pass that enters the SFD history with ``d = -1``, so the negative rule of the preamble check must end it in the SFD timeout at the end of pass 9, within 10 coherent passes and 2 commits (the counts of the model, whose report the RTL report must equal). No attempt may declare an SFD before the next frame, which must be received with the set committed before the arm, its timestamp within 15 cm of its marker and ``STS_STATUS.STALE`` clear after it
    * - ``sts_error_payload_next_frame``
      - ci
      - A frame with a 127-octet payload at one pulse per bit under a wrong key, received with ``PLD_EN`` clear, ends in the STS quality or path mismatch error after its STS, and the re-arm comes with its payload (about 33,500 samples of pulses) on the air. The next frame, with no payload, starts 1,500 samples after the last payload pulse and must be received as above

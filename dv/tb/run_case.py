@@ -887,12 +887,17 @@ def judge_candidates(reports, log, rule, failures):
 
 
 def judge_preamble_check(reports, log, rule, failures):
-    """Every SFD timeout ends within a few coherent passes, with the reference pass its only commit."""
+    """Every SFD timeout, or those of the listed reports, ends within a few coherent passes and commits."""
     model = model_coherent(log)
     figures = []
     ended = 0
+    max_commits = rule.get("max_commits", 1)
     for number, report in enumerate(reports):
+        if "reports" in rule and number not in rule["reports"]:
+            continue
         if report["code"] != CODE_NAMES["SFD_TIMEOUT"]:
+            if "reports" in rule:
+                failures.append("report %d: code %d, expected the SFD timeout" % (number, report["code"]))
             continue
         if number not in model:
             failures.append("report %d: no model passes" % number)
@@ -900,9 +905,9 @@ def judge_preamble_check(reports, log, rule, failures):
         ended += 1
         passes, commits = model[number][0], model[number][1]
         figures.append("report %d: SFD timeout after %d coherent passes, %d committed" % (number, passes, commits))
-        if passes > rule["max_passes"] or commits > 1:
-            failures.append("report %d: SFD timeout after %d passes with %d commits, at most %d passes and 1 commit"
-                            % (number, passes, commits, rule["max_passes"]))
+        if passes > rule["max_passes"] or commits > max_commits:
+            failures.append("report %d: SFD timeout after %d passes with %d commits, at most %d passes and %d commits"
+                            % (number, passes, commits, rule["max_passes"], max_commits))
     if ended == 0:
         failures.append("no attempt ended by the preamble check")
     return figures

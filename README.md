@@ -165,7 +165,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - `make gate` simulated each unit's netlist among the RTL of the others, not the whole netlist, which passed 7 GB in Icarus.
 - Every unit's ports are timed from the clock at one of the unit's own flops (`-reference_pin` in `syn/trn_rx.sdc`), which assumes that the tree above the units gives every unit's flops the clock at one time within the 25 ps hold uncertainty. No layout of the whole block has checked that assumption.
 - The recovery target is still missed in some draws after a frame that fails while its STS is still on the air (`make measure-recovery`). With the reset settings the next frame is missed in 0 of 40 draws at 1,500 samples after the last STS pulse and at 8,000 samples, but in 1 of 40 at 14,000 samples, where the previous release missed none of the same draws: a weak candidate on the decaying sums just after the STS passes untested, gets no preamble check and holds the attempt for 45 passes until the SFD timeout. At 1,500 samples it is missed in 2, 1, 1 and 4 of 40 draws with `ACQ_CFG.CFO_SYMBOLS` 1, 2, 4 and 15 (17, 15, 4 and 7 on the previous release), where a strong STS candidate now and then passes the shorter test or a 17-symbol carrier estimate leaves few preamble symbols, and in 7 of 40 at a pulse peak of 2.5 ADC steps (10 before), where the STS gives weak candidates (design review C3). This is the third attempt at this figure.
-- The case `sts_detect_preamble_check` fails and stays in the suite. The next frame is now received, but with one carrier symbol the first attempt on the STS passes the quarter test, and the preamble check ends it at pass 15 by its second rule with 2 commits, not within three passes and one commit as the case requires.
+- The RTL and model still follow the preamble check that the accumulator specification has replaced by the negative rule and the commit rule. The cases `sts_detect_preamble_check`, `gain_steps_erase_passes`, `next_frame_after_sts_cfo1`, `next_frame_after_sts_low` and `next_frame_after_decay_14000` check those rules and fail, and they stay in the suite. The first attempt of `sts_detect_preamble_check` ends after 16 coherent passes where the negative rule must end it after 10, a frame whose first coherent passes are erased by gain steps ends in the SFD timeout, and the next frame is missed in the draws of the recovery measurements that the other three cases replay.
 - Weak candidates (largest sum below four times the floor) pass untested and get no preamble check, because at that level no test over a few symbols tells a preamble from the STS. On the STS with S = 4 a little above the noise, or on the decaying sums after a signal, such a candidate holds the attempt until `SFD_CFG.TIMEOUT` (design review C3). A weak noise candidate also keeps a preamble whose peak lies within 16 positions of it from replacing it, and its CIR is then centred away from the path (design review C7).
 - Four of the eight mutant equivalence proofs use eqy (M007, M009, M029, M032). M001, M010, M028 and M030 keep SymbiYosys miters, because each holds only under an invariant that ties the two copies' states together, an input bound or a first-cycle difference that eqy's partitions cannot express, and mcy was not tried. The M001 proof shows the outputs equal from the second cycle after every reset, not in the first, where the mutant's `d_s3` differs before any attempt can start. The M028 proof assumes that the matched filter index steps by 0 or 3 samples a cycle, which the port checker of the top-level testbenches asserts in every top-level run but no proof shows.
 - CIR RAM set ownership inside the accumulator is proved only for the lanes issued while the CIR is held and for the port readers. The writes still in flight when a hold starts, the set that coherent passes write and the switch of the port set are checked in simulation only. The one-report-per-attempt property is composed of three proofs, not one end-to-end property.
