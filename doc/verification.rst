@@ -105,6 +105,8 @@ The generator builds frames as the frame format specification defines them, with
      - ``residual_hz`` added to the carrier offset from preamble symbol ``residual_symbol`` on, phase-continuous, with the sample drift unchanged. With ``"residual_at": "nco_load"`` the residual starts at the sample where the block loads its NCO with the carrier estimate, so the tracking loop sees it exactly as an error of that estimate. ``dv/tb/run_case.py`` finds that sample by running the reference model on the frame without the residual, because every sample before the load is the same with or without it
    * - Level steps
      - The whole input, signal and noise, scaled from a given sample on, which makes the AGC step
+   * - Pulse level
+     - ``level_symbol`` scales every pulse of the frame from that preamble symbol on by ``level_ratio``, the SFD and STS included. Whole pulses are scaled, and the noise keeps its level
    * - Noise window
      - A segment with ``"signal": false`` carries the registers of its frame but noise alone, so the receiver searches for that code in a window with no frame
    * - Wrong key
@@ -239,6 +241,9 @@ Test plan
    * - ``level_drop_late``
      - ci
      - The -10 dB drop of ``gain_step_single``, which the AGC does not step on, at the start of the second-last preamble symbol, with the SFD pattern 0,0,+1,-1,+1,-1,-1,+1: the frame must be received
+   * - ``gain_steps_erase_passes``
+     - ci
+     - A noise-free frame (L = 31, S = 4, 28 preamble symbols, the SFD pattern 0,+1,0,-1,+1,0,0,-1, a 1,024-pulse STS) at -15.3 ppm with the AGC on (``AGC_CFG`` 0x00100181, ``AGC_TARGET`` 0x00280100, ``AGC_TIMING`` 0x00070022), pulse peak 12 at gain code 16 and 2.5 times larger from preamble symbol 15 on. Chip 0 of the preamble reaches the pins about 1,722 samples after the arm write, so the gain steps erase coherent passes 0 to 6. The erased passes must not end the attempt, and the frame must be received with its report equal to the model and its timestamp within 15 cm, which holds only when the SFD is found on its last symbol (pass 20). Two more segments move the rise to preamble symbols 12 and 18
    * - ``sfd_pattern_agc``
      - ci
      - SFD pattern 0,+1,0,-1,+1,0,0,-1 at high SNR with the AGC on
@@ -310,7 +315,7 @@ Test plan
      - The host arms the receiver 8,000 samples after the first STS pulse of a frame of the same configuration, and the next frame starts 1,500 samples after the last STS pulse of that frame. It must be received with its timestamp within 15 cm of its marker and every report equal to the model
    * - ``sts_detect_preamble_check``
      - ci
-     - The arm of ``arm_in_sts_next_frame`` with ``ACQ_CFG.CFO_SYMBOLS`` 1, so that the preamble test of a strong candidate rests on the quarter products of one symbol alone and a candidate on the STS passes it now and then. Every attempt on the STS must end in the SFD timeout within three coherent passes with only the reference pass committed (the pass and commit counts of the model, whose report the RTL report must equal), and the next frame must be received with its timestamp within 15 cm of its marker
+     - The arm of ``arm_in_sts_next_frame`` with ``ACQ_CFG.CFO_SYMBOLS`` 1, so that the preamble test of a strong candidate rests on the quarter products of one symbol alone and a candidate on the STS passes it now and then. The next frame's set is committed once, before the arm. The first attempt takes a strong candidate on the STS, and its pass 5 is a level pass that enters the SFD history with ``d = -1``, so the negative rule of the preamble check must end it in the SFD timeout at the end of pass 9, within 10 coherent passes and 2 commits (the counts of the model, whose report the RTL report must equal). No attempt may declare an SFD before the next frame, which must be received with the set committed before the arm, its timestamp within 15 cm of its marker and ``STS_STATUS.STALE`` clear after it
    * - ``sts_error_payload_next_frame``
      - ci
      - A frame with a 127-octet payload at one pulse per bit under a wrong key, received with ``PLD_EN`` clear, ends in the STS quality or path mismatch error after its STS, and the re-arm comes with its payload (about 33,500 samples of pulses) on the air. The next frame, with no payload, starts 1,500 samples after the last payload pulse and must be received as above
@@ -320,6 +325,15 @@ Test plan
    * - ``false_sfd_next_frame_cfo1``
      - ci
      - The same draws with ``ACQ_CFG.CFO_SYMBOLS`` 1, and the next frame's set committed only once per draw, on word 0 of the false SFD report. No attempt may end in the STS quality error, ``STS_STATUS.STALE`` must read clear 6,000 cycles after each segment, and the next frame must be received in every draw. An attempt on the STS that reaches coherent start and ends in the SFD timeout must leave the set fresh, because the next frame otherwise ends in the STS quality error with a stale set
+   * - ``next_frame_after_sts_cfo1``
+     - ci
+     - Draws 3 and 32 of ``measure_next_frame_1500_cfo1``, played with the steps of the measurement. Attempts re-armed after the false SFD detect on the STS of the failed frame, and the next frame, 1,500 samples after the last STS pulse, must be received in both draws with its timestamp within 30 cm of its marker and every report that is not aborted equal to the model
+   * - ``next_frame_after_sts_low``
+     - ci
+     - Draws 8, 29, 30, 31, 34, 38 and 39 of ``measure_next_frame_1500_low``, in the same way. At a pulse peak of 2.5 the STS of the failed frame gives weak candidates, which get only the negative rule of the preamble check, and the next frame must be received in every draw
+   * - ``next_frame_after_decay_14000``
+     - ci
+     - Draw 21 of ``measure_next_frame_14000``, in the same way. An attempt re-armed after the false SFD takes a weak candidate on the decaying search sums after the STS, and the next frame, 14,000 samples after the last STS pulse, must be received
    * - ``measure_next_frame_1500``, ``measure_next_frame_8000``, ``measure_next_frame_14000``, ``measure_next_frame_1500_sfd24``, ``measure_next_frame_1500_mag5``, ``measure_next_frame_1500_cfo1``, ``measure_next_frame_1500_cfo2``, ``measure_next_frame_1500_cfo4``, ``measure_next_frame_1500_cfo15``, ``measure_next_frame_1500_low``
      - measure-recovery
      - The next frame after a false SFD, 40 draws each (see Next frame after a failed one)
