@@ -386,12 +386,12 @@ The reset ``CORR`` is 0.5625. At the operating point of ``make measure-timing``,
 
 When pass number ``TIMEOUT`` ends without a declaration, the attempt ends with ``TRN_ERR_SFD_TIMEOUT``. Passes count from 0 at coherent start, erased passes included, and pass ``TIMEOUT`` itself may still declare.
 
-The attempt also ends with ``TRN_ERR_SFD_TIMEOUT`` when its passes show that a strong detection, one with ``acq_coh_strong`` high at coherent start, is not on a preamble. Now and then a strong detection on a signal that does not repeat (the STS or the payload of a frame) passes the preamble test of the acquisition unit. Its coherent passes then score ``r`` of random sign against the reference, while a preamble symbol scores the sign of the reference. The only passes of a preamble detection that may score ``d = -1`` are the ``-1`` symbols of the SFD. This preamble check has two rules, and a weak detection is not checked:
+The attempt also ends with ``TRN_ERR_SFD_TIMEOUT`` when its passes show that a strong detection, one with ``acq_coh_strong`` high at coherent start, is not on a preamble. Now and then a strong detection on a signal that does not repeat (the STS or the payload of a frame) passes the preamble test of the acquisition unit. Its coherent passes then score ``r`` of random sign against the reference, while a preamble symbol scores the sign of the reference. The only passes of a preamble detection that may score ``d = -1`` are the SFD symbols that are not +1, because an empty symbol scores the noise, of either sign. This preamble check has two rules, and a weak detection is not checked:
 
-- Negative rule. Let ``A`` be the largest ``N_sfd - 1 - i`` over the pattern values ``s[i] = -1``, or 0 when the pattern has none. At the end of pass ``j >= A`` that does not declare the SFD, the attempt ends when pass ``j - A`` is not erased and entered the SFD history with ``d = -1`` (a level or wait pass with the value that the history holds).
+- Negative rule. Let ``A`` be the largest ``N_sfd - 1 - i`` over the pattern values ``s[i]`` that are not +1, or 0 when every value is +1. At the end of pass ``j >= A`` that does not declare the SFD, the attempt ends when pass ``j - A`` is not erased and entered the SFD history with ``d = -1`` (a level or wait pass with the value that the history holds).
 - Commit rule. A pass is counted when it is not erased and is neither a level pass nor a wait pass, from pass 0 on. At the end of the counted pass that brings the count to ``2 * N_sfd``, the attempt ends when that pass has not declared the SFD and ``N`` is below ``N_sfd``, counting a commit of that pass.
 
-Pass ``k`` lies at position ``k - J + N_sfd - 1`` of the window of a declaration at pass ``J``, so it can lie on a ``-1`` of the pattern only when ``J <= k + A``. When pass ``k + A`` ends without a declaration, no later declaration can place pass ``k`` on a ``-1``, so the negative rule never ends a detection on a preamble for an SFD ``-1`` symbol. With the pattern 0, +1, 0, -1, +1, 0, 0, -1, ``A`` is 4. A preamble symbol scores ``d = -1`` on noise alone with a probability of about 0.6% for a reference of one symbol at 0 dB per symbol, and far less as the reference grows. On a signal that does not repeat about one pass in four or more scores ``d = -1``, and the rule ends the attempt ``A`` passes after the first of them. An erased pass never counts against a detection.
+Pass ``k`` lies at position ``k - J + N_sfd - 1`` of the window of a declaration at pass ``J``, so it can lie on a pattern value that is not +1 only when ``J <= k + A``. When pass ``k + A`` ends without a declaration, no later declaration can place pass ``k`` on such a value, so the negative rule never ends a detection on a preamble for an SFD symbol of value -1 or 0. With the pattern 0, +1, 0, -1, +1, 0, 0, -1, ``A`` is 7, so a pass with ``d = -1`` ends the attempt when it leaves the correlation window. A preamble symbol scores ``d = -1`` on noise alone with a probability of about 0.6% for a reference of one symbol at 0 dB per symbol, and far less as the reference grows. On a signal that does not repeat about one pass in four or more scores ``d = -1``, and the rule ends the attempt ``A`` passes after the first of them. An erased pass never counts against a detection.
 
 The commit rule ends a detection that commits now and then by chance and seldom scores ``d = -1``. A detection whose reference pass lies at most ``N_sfd`` counted passes before the SFD declares it by its ``2 * N_sfd``-th counted pass, and an earlier one has more than ``N_sfd`` counted preamble passes before that pass, each of which commits unless it is faint or below ``PLUS``. Erased, level and wait passes never commit, so they do not count, and gain steps that erase passes do not end a detection on a preamble. A weak detection is not checked, because at its level a preamble symbol against a reference of one symbol scores about 70 with a spread of about 80 and commits on fewer than half of its passes. Weak detections on the STS or on noise then run to ``TIMEOUT``.
 
