@@ -146,7 +146,7 @@ The layout (`make pnr`) runs the stock OpenROAD flow unit by unit from one confi
 
 `trn_fe`, `trn_fpt` and `trn_seq` route every net with no router DRC violation and meet setup and hold at both corners, so each passes its check. Detail routing of `trn_fe` and `trn_fpt` peaked at about 16 and 19 GB. The two `trn_pld` runs route every net with no router DRC violation, and no port path fails at either corner. Both miss hold at the fast corner on the pins of the survivor register file macro, whose hold time is 50 ps: 76 endpoints (write data, write and read address) down to -11.9 ps in the first run, and 2 read address bits at -4.0 ps in the second, so both fail their check. The hold repair works on the parasitics estimated after global routing, and on these macro pins the extracted parasitics of the detailed routes come out more than 30 ps worse. The second run inserted 3,947 hold buffers after clock tree synthesis and 371 after global routing. Detail routing took 67 and 39 minutes and 15.0 and 15.3 GB.
 
-This release changes no RTL, so the synthesis and layout figures of this section, all taken on the previous release's RTL, stand for it. `trn_acq`, `trn_pac` and `trn_sts` have no routed result. On this release `make pnr UNITS=trn_pac` placed the unit (117,079 instances after clock tree synthesis, no signal net over 200 pins) and finished global routing, but detail routing ran out of the machine's 23 GB twice: with `CORES=4` its memory grew to 20.6 GB at 20% of the first iteration and the run was killed by the system at 23.7 GB near 30%, and again with `CORES=2`, which reached 9.4 GB at 10% and 19.3 GB a little later, when it was stopped. The router's memory grows with the share of the first iteration done, not with its threads, so neither `trn_pac` nor the larger `trn_acq` and `trn_sts` can be routed on this machine with the present flow settings.
+This release changes the accumulator RTL (`trn_pac`), whose synthesis figures above are of the previous release and were not taken again. The other units' RTL is unchanged, so their figures stand. `trn_acq`, `trn_pac` and `trn_sts` have no routed result. On the previous release `make pnr UNITS=trn_pac` placed the unit (117,079 instances after clock tree synthesis, no signal net over 200 pins) and finished global routing, but detail routing ran out of the machine's 23 GB twice, at 4 and at 2 threads, because the router's memory grows with the share of the first iteration done, not with its threads. On this release `make pnr UNITS=trn_sts CORES=4` ran with a 40 GB swap file added to the machine, which was later raised to 56 GB. The unit (155,154 cells after synthesis, 214 macros) was placed and globally routed with a worst setup slack of +280 ps at the slow corner and no negative slack. Detail routing took 1 h 42 min for its first iteration, peaking at 23.7 GB resident and about 52 GB of virtual memory, and ended it with 96,363 violations. The next iteration, slowed by paging, had reached 70,957 violations at 70% after about 1 h 30 min when the run was stopped, because it could not finish in the time left. No routed result of `trn_sts` exists, and no timing after detail routing was taken.
 
 `make gate` was not run on this release. On an earlier release it was run unit by unit, each unit's module taken from the netlist of `make synth` among the RTL of the other units. Every unit netlist left reset from X in Icarus with `pready`, `pslverr`, `m_axis_tvalid`, `m_axis_tlast`, `irq` and `rf_gain` known from the fourth cycle of reset, and passed one clean frame (case `gate_clean`) in Verilator with its report equal to the model. The whole netlist was not simulated, because its Icarus compile passed 7 GB of memory.
 
@@ -160,7 +160,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - The path test lets through early copies at a high signal level: with an STS peak-to-noise ratio above about 90, 12 of 100 copies 16 samples ahead on one path and 1 of 100 3 m copies in multipath passed (`make sweep-sts`). The cross terms of the pulses with the channel are real multiples of the channel tap and exceed three times their mean far more often than the complex noise that `PATH_MULT` was set from, and a path tap pair that straddles two rows of different level is judged against their joint mean. A copy that leads by the reset `PATH_LIMIT` of two samples (0.6 m) or less is not flagged (38% at 0.6 m in `sweep_sts_early_copy_lead`).
 - 4 of 200 carrier estimates at 36 to 40 ppm leave a residual outside the plus or minus 20 kHz pull-in range (2.0%, `make measure-cfo`), all still received. The pull-in range is 2.8 times the 7.2 kHz RMS estimate error at 8 dB per symbol, short of three times. It is limited by the accumulator sending no tracking event for a pass that is neither a clear +1 nor a clear -1, which the front-end specification states. This is the second attempt at the pull-in range.
 - The reset `CORR` of 0.5625 trades an SFD miss rate of about 0.1% at the timing operating point against an early declaration when gain steps erase three SFD symbols (a modelled 6.2% of such frames lose the SFD). A one-symbol reference that the following passes reject is not replaced, so a first coherent pass far off in phase holds back the commits.
-- `make pnr`: `trn_fe`, `trn_fpt` and `trn_seq` route clean at both corners. The `trn_pld` layout of an earlier release, on RTL that this release shares, routes every net with no DRC violation and meets every port path, but misses hold at the fast corner by 4.0 ps on two read address pins of the survivor register file macro, after two attempts (-11.9 ps on 76 macro pins with a hold repair margin of 10 ps, -4.0 ps on 2 with 30 ps). The repair works on the parasitics estimated after global routing, which on these macro pins come out more than 30 ps better than the extracted parasitics of the detailed routes. `trn_acq`, `trn_pac` and `trn_sts` have no routed result, so release 1.0 is not declared. Detail routing of `trn_pac` ran out of the machine's 23 GB at 4 and at 2 threads (see Synthesis, layout and gate level).
+- `make pnr`: `trn_fe`, `trn_fpt` and `trn_seq` route clean at both corners. The `trn_pld` layout of an earlier release, on RTL that this release shares, routes every net with no DRC violation and meets every port path, but misses hold at the fast corner by 4.0 ps on two read address pins of the survivor register file macro, after two attempts (-11.9 ps on 76 macro pins with a hold repair margin of 10 ps, -4.0 ps on 2 with 30 ps). The repair works on the parasitics estimated after global routing, which on these macro pins come out more than 30 ps better than the extracted parasitics of the detailed routes. `trn_acq`, `trn_pac` and `trn_sts` have no routed result, so release 1.0 is not declared. Detail routing of `trn_pac` ran out of the machine's 23 GB at 4 and at 2 threads, and that of `trn_sts`, with swap added, was stopped in its second iteration with 70,957 violations after 3 h 10 min (see Synthesis, layout and gate level).
 - `make synth` of the whole block and `make gate` were not run on this release. The hold path from the Viterbi decision flops into the survivor register file, -2.3 ps in the last whole-block run, is met in the `trn_pld` layout, where the register file misses hold only on two read address pins (above).
 - `make gate` simulated each unit's netlist among the RTL of the others, not the whole netlist, which passed 7 GB in Icarus.
 - Every unit's ports are timed from the clock at one of the unit's own flops (`-reference_pin` in `syn/trn_rx.sdc`), which assumes that the tree above the units gives every unit's flops the clock at one time within the 25 ps hold uncertainty. No layout of the whole block has checked that assumption.
