@@ -304,11 +304,11 @@ static void trn_pac_history(trn_pac_state *p, int r, int d, int erased) {
   p->history_count++;
 }
 
-/* Passes from the first -1 of the pattern to the SFD pass */
+/* Passes from the first value that is not +1 to the SFD pass */
 static int trn_pac_negative_span(const trn_cfg *c) {
   int i;
   for (i = 0; i < c->sfd_count; i++)
-    if (c->sfd_pattern[i] < 0) return c->sfd_count - 1 - i;
+    if (c->sfd_pattern[i] != 1) return c->sfd_count - 1 - i;
   return 0;
 }
 
@@ -494,8 +494,8 @@ static void trn_pac_pass_end(trn_ctx *ctx) {
     if (ctx->finished) return;
   }
 
-  /* Look back for a -1 pass, after every detection */
-  negative = j >= span && trn_pac_history_negative(p, span);
+  /* Look back for a -1 pass, after a strong detection only */
+  negative = p->strong && j >= span && trn_pac_history_negative(p, span);
 
   /* Check the committed symbols at the 2 N_sfd-th counted pass, after a
      strong detection only */

@@ -2265,61 +2265,68 @@ static void preamble_check_run(const int *sign, int passes, int64_t tag_index,
 
 #define PATTERN_EIGHT 0xC1C4u
 
-/* The pattern 0, +1, 0, -1, +1, 0, 0, -1 has its first -1 at position 3, so
-   the negative rule looks A = 4 passes back. A -1 at pass 3 ends the
-   attempt at pass 7, where the window correlates to 512, below 576. The
-   same -1 as the first -1 of an SFD declared at pass 10 ends nothing. */
+/* The pattern 0, +1, 0, -1, +1, 0, 0, -1 has its first value that is not
+   +1 at position 0, so the negative rule looks A = 7 passes back. Passes of
+   sign +1 or -1 always mismatch its four empty values, so only windows that
+   hold passes of sign 0 can declare. */
 static void test_preamble_negative(void) {
-  static const int negative[20] = {1, 1, 1, -1, 1, 1, 1, 1, 1, 1,
-                                   1, 1, 1, 1, 1, 1, 1, 1, 1, 1};
-  static const int declare[16] = {1, 1, 1, 0, 1, 0, -1, 1,
+  static const int negative[16] = {1, 1, 1, -1, 1, 1, 1, 1,
+                                   1, 1, 1, 1, 1, 1, 1, 1};
+  static const int declare[16] = {1, 1, 1, -1, 1, 0, -1, 1,
                                   0, 0, -1, 0, 0, 0, 0, 0};
-  static const int late_negative[8] = {1, 1, 1, 1, 1, -1, 1, 1};
+  static const int late_negative[16] = {1, 1, 1, 1, 1, -1, 1, 1,
+                                        1, 1, 1, 1, 1, 1, 1, 1};
   static const int early_negative[20] = {1, 1, -1, 1, 1, 1, 1, 1, 1, 1,
                                          1, 1, 1, 1, 1, 1, 1, 1, 1, 1};
-  preamble_result r[6];
-  char detail[640];
+  preamble_result r[7];
+  char detail[800];
 
-  /* End at pass 7 on a strong and on a weak detection */
-  preamble_check_run(negative, 12, -1, 1, PREAMBLE_FRAME, PATTERN_EIGHT,
+  /* End a strong detection at pass 10, and let a weak one run on */
+  preamble_check_run(negative, 14, -1, 1, PREAMBLE_FRAME, PATTERN_EIGHT,
                      &r[0]);
-  preamble_check_run(negative, 12, -1, 0, PREAMBLE_FRAME, PATTERN_EIGHT,
+  preamble_check_run(negative, 14, -1, 0, PREAMBLE_FRAME, PATTERN_EIGHT,
                      &r[1]);
 
-  /* Declare at pass 10 on the -1 of pass 6 */
+  /* Declare at pass 10, where the -1 of pass 3 meets the first 0 */
   preamble_check_run(declare, 16, -1, 1, PREAMBLE_FRAME, PATTERN_EIGHT, &r[2]);
 
   /* Erase passes 3 and 4 with a tag inside pass 3 */
-  preamble_check_run(negative, 12, PREAMBLE_ORIGIN + 3 * 128 + 10, 1,
+  preamble_check_run(negative, 14, PREAMBLE_ORIGIN + 3 * 128 + 10, 1,
                      PREAMBLE_FRAME, PATTERN_EIGHT, &r[3]);
 
-  /* Look back no pass for 0, +1, 0, +1, +1, 0, 0, +1 */
-  preamble_check_run(late_negative, 8, -1, 1, PREAMBLE_FRAME, 0x4144u, &r[4]);
+  /* Look back no pass for a pattern of all +1 */
+  preamble_check_run(late_negative, 8, -1, 1, PREAMBLE_FRAME, 0x5555u, &r[4]);
 
-  /* Look back 15 passes for a 16-symbol SFD that starts with -1 */
+  /* Look back 7 passes for 0, +1, 0, +1, +1, 0, 0, +1 */
+  preamble_check_run(late_negative, 16, -1, 1, PREAMBLE_FRAME, 0x4144u, &r[5]);
+
+  /* Look back 15 passes for a 16-symbol SFD that starts with 0 */
   preamble_check_run(early_negative, 20, -1, 1, PREAMBLE_FRAME | (1u << 9),
-                     0x40000003u, &r[5]);
+                     0x40000004u, &r[6]);
 
   snprintf(detail, sizeof(detail),
            "strong: error %lld pass %lld N %lld; weak: error %lld pass %lld "
            "N %lld; declared: error %lld done %lld sfd %lld N %lld; erased: "
-           "error %lld pass %lld N %lld; no -1: error %lld pass %lld N %lld; "
-           "sfd16: error %lld pass %lld N %lld",
+           "error %lld pass %lld N %lld; all +1: error %lld pass %lld N %lld; "
+           "no -1: error %lld pass %lld N %lld; sfd16: error %lld pass %lld "
+           "N %lld",
            (long long)r[0].error, (long long)r[0].passes, (long long)r[0].symbols,
            (long long)r[1].error, (long long)r[1].passes, (long long)r[1].symbols,
            (long long)r[2].error, (long long)r[2].done,
            (long long)r[2].sfd_index, (long long)r[2].symbols,
            (long long)r[3].error, (long long)r[3].passes, (long long)r[3].symbols,
            (long long)r[4].error, (long long)r[4].passes, (long long)r[4].symbols,
-           (long long)r[5].error, (long long)r[5].passes, (long long)r[5].symbols);
-  check(r[0].error == 2 && r[0].passes == 7 && r[0].symbols == 7 &&
-            r[1].error == 2 && r[1].passes == 7 && r[1].symbols == 7 &&
+           (long long)r[5].error, (long long)r[5].passes, (long long)r[5].symbols,
+           (long long)r[6].error, (long long)r[6].passes, (long long)r[6].symbols);
+  check(r[0].error == 2 && r[0].passes == 10 && r[0].symbols == 10 &&
+            r[1].error == 0 && r[1].passes == 14 && r[1].symbols == 13 &&
             r[2].error == 0 && r[2].done == 1 &&
             r[2].sfd_index == PREAMBLE_ORIGIN + 10 * 128 &&
             r[2].symbols == 5 &&
-            r[3].error == 0 && r[3].passes == 12 && r[3].symbols == 10 &&
+            r[3].error == 0 && r[3].passes == 14 && r[3].symbols == 12 &&
             r[4].error == 2 && r[4].passes == 5 && r[4].symbols == 5 &&
-            r[5].error == 2 && r[5].passes == 17 && r[5].symbols == 17,
+            r[5].error == 2 && r[5].passes == 12 && r[5].symbols == 12 &&
+            r[6].error == 2 && r[6].passes == 17 && r[6].symbols == 17,
         "pac_preamble_negative", detail);
 }
 
