@@ -51,7 +51,7 @@ Every candidate of an attempt is kept in a log. ``trn_acq_candidate(ctx, k, item
 Preamble check
 --------------
 
-The accumulator model applies both rules of the preamble check in the SFD detection section of the accumulator specification. For the negative rule it finds ``A`` from the first ``-1`` of the configured pattern and reads pass ``j - A`` back from the SFD history. The history holds the last 16 passes, which covers ``A`` up to 15. A level pass or a wait pass is judged by the decision that it entered into the history, and an erased pass is not judged. For the commit rule the model counts the passes that are not erased and are neither level nor wait passes, from coherent start on, and compares ``N`` after the commit decision of the pass that brings the count to ``2 * N_sfd``. This rule is applied only after a strong detection.
+The accumulator model applies both rules of the preamble check in the SFD detection section of the accumulator specification, and only after a strong detection. For the negative rule it finds ``A`` from the first value of the configured pattern that is not +1 and reads pass ``j - A`` back from the SFD history. The history holds the last 16 passes, which covers ``A`` up to 15. A level pass or a wait pass is judged by the decision that it entered into the history, and an erased pass is not judged. For the commit rule the model counts the passes that are not erased and are neither level nor wait passes, from coherent start on, and compares ``N`` after the commit decision of the pass that brings the count to ``2 * N_sfd``.
 
 Both rules act after the SFD look-up of the pass, so a pass that declares the SFD is not ended by them. They report the outcome at the end of the pass, with the boundary slip of the next pass counted as for the ``TIMEOUT`` rule.
 
@@ -254,9 +254,9 @@ Self-test
      - A second up step that arrives after the first pass at or after ``R`` of the first step has opened, with ``SETTLE`` = 16. At ``g = idx[e] + 3*SETTLE + 81`` = 640 it still extends the range and that pass keeps its number, and at 641 it starts a range of its own
    * - ``pac_unit_exact_sums``, ``pac_unit_peak_hold``
      - The accumulator alone: exact sums through a gain step with the peak tap moving from ``P/4`` to the impulse once four symbols are committed, and an impulse outside the metric taps of ``P/4``, which leaves one committed symbol and freezes the AGC at pass 1. Passes 1 to 5 score ``r = 0`` there, and the attempt runs on
-   * - ``pac_preamble_negative``
-     - The accumulator alone on an impulse at ``P/4`` of sign +1, 0 or -1 per pass. With the pattern 0, +1, 0, -1, +1, 0, 0, -1 (``A`` = 4) a -1 at pass 3 ends the attempt with ``TRN_ERR_SFD_TIMEOUT`` at pass 7 with seven symbols, after a strong and after a weak detection. A -1 at pass 6 that an SFD declared at pass 10 places on its first -1 ends nothing, and a gain tag that erases the -1 of pass 3 keeps the attempt running. With the pattern 0, +1, 0, +1, +1, 0, 0, +1 (``A`` = 0) a -1 at pass 5 ends the attempt at that pass, and a 16-symbol SFD that starts with -1 (``A`` = 15) ends it at pass 17 for a -1 at pass 2
-   * - ``pac_preamble_commits``
+      * - ``pac_preamble_negative``
+     - The accumulator alone on an impulse at ``P/4`` of sign +1, 0 or -1 per pass. With the pattern 0, +1, 0, -1, +1, 0, 0, -1 (``A`` = 7) a -1 at pass 3 ends a strong detection with ``TRN_ERR_SFD_TIMEOUT`` at pass 10 with ten symbols, and a weak detection runs on. An SFD declared at pass 10, whose first value 0 meets the -1 of pass 3, ends nothing, and a gain tag that erases the -1 of pass 3 keeps the attempt running. A -1 at pass 5 ends the attempt at that pass with a pattern of all +1 (``A`` = 0) and at pass 12 with the pattern 0, +1, 0, +1, +1, 0, 0, +1 (``A`` = 7). A 16-symbol SFD that starts with 0 (``A`` = 15) ends it at pass 17 for a -1 at pass 2
+* - ``pac_preamble_commits``
      - The same impulse with the pattern 0, +1, 0, -1, +1, 0, 0, -1, which never declares on passes of +1 and 0. With passes 1 and 2 erased by a gain tag, the 16th counted pass is pass 17. Seven symbols there end a strong detection with ``TRN_ERR_SFD_TIMEOUT`` at pass 17, and eight, the last committed by pass 17 itself, let it run on. A weak detection with seven runs on. With a 16-symbol SFD twelve symbols end the attempt at pass 31 and not at pass 15, and an SFD declared on three symbols at pass 15, the 16th counted pass, gives ``pac_done``
    * - ``acq_preamble_passes``, ``acq_sts_fails_restart_pos*``
      - A candidate of ``P = 128`` on eight symbols, whose pass ends at element 511, restarts the search at 768. A turning preamble passes with the exact ``W`` and ``x`` within the CORDIC rounding, and is the detection with its NCO load index. STS signs fail a strong candidate at positions 90 and 4, passes before the origin take no decision however large, and the candidate is under test from the push after it is found up to the push after its ``acq_detect`` push
