@@ -238,19 +238,19 @@ module trn_pac_checker (
     end
   end
 
-  // Find the lag A of the negative rule, from the first -1 of the pattern
+  // Find the lag A of the negative rule, from the first pattern value that is not +1
   logic [15:0] negative_lag;
 
   always_comb begin
     negative_lag = '0;
     for (int position = 15; position >= 0; position--) begin
-      if (16'(position) < sfd_length && sfd_pattern[2*position+:2] == 2'b11) begin
+      if (16'(position) < sfd_length && sfd_pattern[2*position+:2] != 2'b01) begin
         negative_lag = sfd_length - 16'd1 - 16'(position);
       end
     end
   end
 
-  // A pass of d = -1 that is not erased ends the attempt A passes later, unless the SFD
+  // A pass of d = -1 that is not erased ends a strong attempt A passes later, unless the SFD
   // comes first, so only the first such pass of an attempt matters
   logic negative_pending;
   logic [15:0] negative_pass;
@@ -259,7 +259,7 @@ module trn_pac_checker (
   logic [2:0] negative_stage;
   logic negative_now;
 
-  assign negative_push = sfd_push && sfd_push_dec == 2'b11 && !sfd_push_erased;
+  assign negative_push = sfd_push && sfd_push_dec == 2'b11 && !sfd_push_erased && check_on;
   assign negative_due = sfd_push && (negative_pending ? sfd_push_pass == negative_pass :
       negative_push && negative_lag == 16'd0);
   assign negative_now = negative_stage[2] && !sfd_declare;
@@ -286,6 +286,8 @@ module trn_pac_checker (
 
   a_negative_rule :
   assert property (@(posedge clk) disable iff (!rst_n) sfd_negative == negative_now);
+  a_negative_strong :
+  assert property (@(posedge clk) disable iff (!rst_n) sfd_negative |-> check_on);
   a_negative_error :
   assert property (@(posedge clk) disable iff (!rst_n)
       sfd_negative && attempt && !error_seen && !pac_error && !seq_start && !seq_stop |=>

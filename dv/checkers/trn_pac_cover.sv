@@ -140,13 +140,10 @@ module trn_pac_cover (
     end
   end
 
-  // Attempts ended by the negative rule after a strong and after a weak detection
+  // An attempt ended by the negative rule after a strong detection
   c_sfd_negative_strong :
   cover property (@(posedge clk) disable iff (!rst_n)
       sfd_negative && !weak_detection ##1 pac_error && pac_error_code == TRN_ERR_SFD_TIMEOUT);
-  c_sfd_negative_weak :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      sfd_negative && weak_detection ##1 pac_error && pac_error_code == TRN_ERR_SFD_TIMEOUT);
 
   // An attempt ended by the commit rule
   c_sfd_commit_rule :
@@ -158,8 +155,8 @@ module trn_pac_cover (
   cover property (@(posedge clk) disable iff (!rst_n)
       count_reached && !weak_detection && erased_seen);
 
-  // A weak detection that goes on past the pass that the commit rule checks, with fewer than
-  // N_sfd committed symbols
+  // A weak detection left alone by the preamble check, still running past the pass that the
+  // commit rule checks with fewer than N_sfd committed symbols
   c_sfd_check_skipped :
   cover property (@(posedge clk) disable iff (!rst_n)
       count_reached && weak_detection &&

@@ -260,6 +260,7 @@ module trn_pac (
   wire sfd_push_erased;
   wire [TRN_PAC_PASS_W-1:0] sfd_push_pass;
   wire sfd_push_slow;
+  wire sfd_push_strong;
   wire sfd_declare;
   wire sfd_reject;
   wire sfd_expire;
@@ -394,6 +395,7 @@ module trn_pac (
       .sfd_push_erased (sfd_push_erased),
       .sfd_push_pass   (sfd_push_pass),
       .sfd_push_slow   (sfd_push_slow),
+      .sfd_push_strong (sfd_push_strong),
       .port_double     (pac_rd_error),
       .port_single     (port_single),
       .read_set        (read_set),
@@ -546,6 +548,7 @@ module trn_pac (
       .push_erased (sfd_push_erased),
       .push_pass   (sfd_push_pass),
       .push_slow   (sfd_push_slow),
+      .push_strong (sfd_push_strong),
       .declare     (sfd_declare),
       .reject      (sfd_reject),
       .expire      (sfd_expire),

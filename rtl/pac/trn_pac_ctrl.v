@@ -83,6 +83,7 @@ module trn_pac_ctrl (
     sfd_push_erased,
     sfd_push_pass,
     sfd_push_slow,
+    sfd_push_strong,
     port_double,
     port_single,
     read_set,
@@ -199,6 +200,7 @@ module trn_pac_ctrl (
   output wire sfd_push_erased;
   output wire [TRN_PAC_PASS_W-1:0] sfd_push_pass;
   output wire sfd_push_slow;
+  output wire sfd_push_strong;
   input wire port_double;
   input wire port_single;
   output wire read_set;
@@ -487,6 +489,7 @@ module trn_pac_ctrl (
       .sfd_push_erased (sfd_push_erased),
       .sfd_push_pass   (sfd_push_pass),
       .sfd_push_slow   (sfd_push_slow),
+      .sfd_push_strong (sfd_push_strong),
       .dec_missing     (dec_missing),
       .pac_sfd         (pac_sfd),
       .pac_sfd_index   (pac_sfd_index),

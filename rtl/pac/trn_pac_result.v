@@ -58,6 +58,7 @@ module trn_pac_result (
     sfd_push_erased,
     sfd_push_pass,
     sfd_push_slow,
+    sfd_push_strong,
     dec_missing,
     pac_sfd,
     pac_sfd_index,
@@ -134,6 +135,7 @@ module trn_pac_result (
   output reg sfd_push_erased;
   output reg [TRN_PAC_PASS_W-1:0] sfd_push_pass;
   output reg sfd_push_slow;
+  output reg sfd_push_strong;
   output reg dec_missing;
   output reg pac_sfd;
   output reg [TRN_INDEX_W-1:0] pac_sfd_index;
@@ -333,6 +335,7 @@ module trn_pac_result (
       sfd_push_erased <= 1'b0;
       sfd_push_pass <= {TRN_PAC_PASS_W{1'b0}};
       sfd_push_slow <= 1'b0;
+      sfd_push_strong <= 1'b0;
       dec_missing <= 1'b0;
       pac_sfd <= 1'b0;
       pac_sfd_index <= {TRN_INDEX_W{1'b0}};
@@ -461,6 +464,7 @@ module trn_pac_result (
               sfd_push_erased <= rec_erased;
               sfd_push_pass <= rec_pass;
               sfd_push_slow <= rec_strong & rec_short & count_due;
+              sfd_push_strong <= rec_strong;
               cand_start <= rec_start;
               cand_end <= rec_end;
               cand_time <= rec_time;

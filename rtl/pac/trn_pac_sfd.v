@@ -15,6 +15,7 @@ module trn_pac_sfd (
     push_erased,
     push_pass,
     push_slow,
+    push_strong,
     declare,
     reject,
     expire,
@@ -40,6 +41,7 @@ module trn_pac_sfd (
   input wire push_erased;
   input wire [TRN_PAC_PASS_W-1:0] push_pass;
   input wire push_slow;
+  input wire push_strong;
   output reg declare;
   output reg reject;
   output reg expire;
@@ -55,6 +57,7 @@ module trn_pac_sfd (
   reg [TRN_PAC_PASS_W-1:0] pass_s1;
   reg eval_s1;
   reg slow_s1;
+  reg strong_s1;
   reg signed [C_W-1:0] corr_s2;
   reg [4:0] mismatch_s2;
   reg [TRN_PAC_PASS_W-1:0] pass_s2;
@@ -64,7 +67,7 @@ module trn_pac_sfd (
   reg eval_s3;
   reg [12:0] corr_need;
 
-  // History slot of the earliest -1 of the pattern, 0 when it has none
+  // History slot of the earliest pattern value that is not +1, 0 when there is none
   reg [3:0] negative_slot;
   wire found_s2;
   wire candidate_s2;
@@ -96,11 +99,13 @@ module trn_pac_sfd (
       hist_erased <= {TRN_SFD_MAX{1'b0}};
       eval_s1 <= 1'b0;
       slow_s1 <= 1'b0;
+      strong_s1 <= 1'b0;
       pass_s1 <= {TRN_PAC_PASS_W{1'b0}};
     end else begin
       eval_s1 <= push & ~clear;
       if (push) begin
         slow_s1 <= push_slow;
+        strong_s1 <= push_strong;
         hist_ratio[0] <= push_ratio;
         hist_dec[0] <= push_dec;
         hist_erased[0] <= push_erased;
@@ -153,7 +158,7 @@ module trn_pac_sfd (
     end
   endfunction
 
-  // Find the highest slot that holds a -1
+  // Find the highest slot that does not hold a +1
   function automatic [3:0] last_minus;
     input [2*TRN_SFD_MAX-1:0] codes;
     input [4:0] count;
@@ -161,7 +166,7 @@ module trn_pac_sfd (
     begin
       last_minus = 4'd0;
       for (slot = 0; slot < TRN_SFD_MAX; slot = slot + 1) begin
-        if ((slot < count) && (slot_code(codes, count, slot) == TRN_TERN_MINUS)) begin
+        if ((slot < count) && (slot_code(codes, count, slot) != TRN_TERN_PLUS)) begin
           last_minus = slot[3:0];
         end
       end
@@ -245,8 +250,8 @@ module trn_pac_sfd (
       eval_s2 <= eval_s1 & ~clear;
       slow_s2 <= slow_s1;
 
-      // Check the pass that lies A passes back for the negative rule
-      negative_s2 <= (pass_s1 >= {12'd0, negative_slot}) &&
+      // Check the pass that lies A passes back for the negative rule, strong detections only
+      negative_s2 <= strong_s1 && (pass_s1 >= {12'd0, negative_slot}) &&
           (hist_dec[negative_slot] == TRN_TERN_MINUS) && !hist_erased[negative_slot];
       corr_need <= corr_thr * nonzero;
     end

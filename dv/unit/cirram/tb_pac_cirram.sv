@@ -743,8 +743,8 @@ module tb_pac_cirram;
     // Apply the negative rule to the pass A passes back, and the commit rule to the counted
     // pass that brings the count to 2 * N_sfd
     lag = 0;
-    for (int i = cfg_nsfd - 1; i >= 0; i--) if (cfg_pattern[i] == -1) lag = cfg_nsfd - 1 - i;
-    negative = sfd_pass < 0 && pass_number >= lag && !history_erased[pass_number-lag] &&
+    for (int i = cfg_nsfd - 1; i >= 0; i--) if (cfg_pattern[i] != 1) lag = cfg_nsfd - 1 - i;
+    negative = coh_strong && sfd_pass < 0 && pass_number >= lag && !history_erased[pass_number-lag] &&
         history_d[pass_number-lag] == -1;
     slow = 1'b0;
     if (!test_pass && !erased && !level_pass && !wait_pass) begin
@@ -2681,7 +2681,7 @@ module tb_pac_cirram;
   function automatic int negative_lag();
     int lag;
     lag = 0;
-    for (int i = cfg_nsfd - 1; i >= 0; i--) if (cfg_pattern[i] == -1) lag = cfg_nsfd - 1 - i;
+    for (int i = cfg_nsfd - 1; i >= 0; i--) if (cfg_pattern[i] != 1) lag = cfg_nsfd - 1 - i;
     return lag;
   endfunction
 
