@@ -2730,8 +2730,8 @@ module tb_pac_cirram;
     test_end();
   endtask
 
-  // The negative rule A passes after a -1, with the default pattern (A = 4) and a 16-symbol
-  // one (A = 12), and a -1 of a stopped attempt that must not reach the next one
+  // The negative rule A passes after a -1, with the default pattern (A = 7) and a 16-symbol
+  // one (A = 15), and a -1 of a stopped attempt that must not reach the next one
   task automatic test_check_commit();
     config_t config_value;
     test_begin("unit_cirram_check_commit");
@@ -2743,7 +2743,7 @@ module tb_pac_cirram;
     add_symbols(-1, 1);
     tail_symbol = 1;
     run_check_outcome(20);
-    expect_timeout_at(7, 1'b1, 1'b0, "-1 at pass 3, A = 4");
+    expect_timeout_at(10, 1'b1, 1'b0, "-1 at pass 3, A = 7");
 
     config_value = default_config(24, 1'b0);
     config_value.sfd16 = 1'b1;
@@ -2752,7 +2752,7 @@ module tb_pac_cirram;
     add_symbols(-1, 1);
     tail_symbol = 1;
     run_check_outcome(25);
-    expect_timeout_at(14, 1'b1, 1'b0, "-1 at pass 2, A = 12");
+    expect_timeout_at(17, 1'b1, 1'b0, "-1 at pass 2, A = 15");
 
     // Passes of -1 up to the stop leave the history of the next attempt holding them
     config_value = default_config(24, 1'b0);
@@ -2818,7 +2818,7 @@ module tb_pac_cirram;
     config_t config_value;
     test_begin("unit_cirram_check_level");
 
-    // Pass 1 erased, level pass 2 of -1, so the attempt ends at pass 6
+    // Pass 1 erased, level pass 2 of -1, so the attempt ends at pass 9
     config_value = default_config(32, 1'b0);
     start_check(config_value, 5000, 30);
     add_symbols(1, 2);
@@ -2826,7 +2826,7 @@ module tb_pac_cirram;
     tail_symbol = 0;
     add_tag(coh_origin + 32'(cfg_p), 16384);
     run_check_outcome(20);
-    expect_timeout_at(6, 1'b1, 1'b0, "level pass of -1");
+    expect_timeout_at(9, 1'b1, 1'b0, "level pass of -1");
     check(level_count == 1, $sformatf("%0d level passes, expected 1", level_count));
 
     // Pass 1 erased by a step to a 10 dB lower level, level pass 2 and wait pass 3 of +1, then
@@ -2848,7 +2848,7 @@ module tb_pac_cirram;
     test_begin("unit_cirram_check_sfd");
 
     // Passes 1 to 5 erased one by one, empty passes 6 and 7, pattern +1 then seven empty
-    // symbols, which has no -1 (A = 0)
+    // symbols (A = 6)
     config_value = default_config(32, 1'b0);
     config_value.pattern = 32'h0000_0001;
     start_check(config_value, 5000, 30);
@@ -2859,8 +2859,8 @@ module tb_pac_cirram;
     expect_done(7, "pattern without -1");
     read_cir(1'b0);
 
-    // Pattern +1, six empty symbols and -1 (A = 0), with +1 on pass 6, so the candidate of
-    // pass 7 is rejected on a mismatch and its -1 ends the attempt
+    // Pattern +1, six empty symbols and -1 (A = 6), with +1 on pass 6, so the candidate of
+    // pass 7 is rejected on a mismatch and its -1 ends the attempt at pass 13
     config_value.pattern = 32'h0000_C001;
     config_value.corr = 64;
     config_value.mismatch_max = 0;
@@ -2870,8 +2870,8 @@ module tb_pac_cirram;
     tail_symbol = 0;
     for (int pass = 1; pass <= 5; pass++) add_tag(coh_origin + 32'(pass * cfg_p), 16384);
     run_check_outcome(30);
-    expect_timeout_at(7, 1'b1, 1'b0, "rejected candidate on a -1 pass");
-    check(reject_pulses == 1, $sformatf("%0d pac_reject pulses, expected 1", reject_pulses));
+    expect_timeout_at(13, 1'b1, 1'b0, "rejected candidate on a -1 pass");
+    check(reject_pulses == 2, $sformatf("%0d pac_reject pulses, expected 2", reject_pulses));
 
     // A frame with the default pattern, whose first -1 lies A passes before the SFD pass
     config_value = default_config(24, 1'b0);
@@ -2935,34 +2935,35 @@ module tb_pac_cirram;
     expect_timeout_at(6, 1'b0, 1'b0, "passes 1 to 6 erased");
 
     // The timeout and the negative rule on the same pass
-    config_value.timeout = 5;
+    config_value.timeout = 8;
     start_check(config_value, 5000, 30);
     add_symbols(1, 1);
     tail_symbol = -1;
     run_check_outcome(15);
-    expect_timeout_at(5, 1'b1, 1'b0, "timeout on the pass of the negative rule");
+    expect_timeout_at(8, 1'b1, 1'b0, "timeout on the pass of the negative rule");
     stop_attempt();
     test_end();
   endtask
 
-  // The negative rule holds for a weak detection, the commit rule does not, and the strength of
-  // one attempt does not reach the next
+  // A weak detection is not checked by either rule, and the strength of one attempt does not
+  // reach the next
   task automatic test_check_weak();
     config_t config_value;
     int timed_out;
     test_begin("unit_cirram_check_weak");
 
-    // Two passes of -1 after the reference pass
+    // Two passes of -1 after the reference pass run to TIMEOUT
     config_value = default_config(32, 1'b0);
+    config_value.timeout = 12;
     start_check(config_value, 5000, 30);
     strong_next = 1'b0;
     add_symbols(1, 1);
     add_symbols(-1, 2);
     tail_symbol = 1;
     run_check_outcome(20);
-    expect_timeout_at(5, 1'b1, 1'b0, "weak detection with -1 on pass 1");
+    expect_timeout_at(12, 1'b0, 1'b0, "weak detection with -1 on passes 1 and 2");
 
-    // Random-sign passes, as on an STS, end by the negative rule, the timeout or a chance SFD
+    // Random-sign passes, as on an STS, end by the timeout or a chance SFD
     timed_out = 0;
     for (int round = 0; round < 4; round++) begin
       bit s16;
