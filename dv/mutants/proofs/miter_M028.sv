@@ -126,6 +126,7 @@ module miter_M028_core #(
   wire sfd_push_erased;
   wire [TRN_PAC_PASS_W-1:0] sfd_push_pass;
   wire sfd_push_slow;
+  wire sfd_push_strong;
   wire read_set;
   wire port_set;
   wire dec_missing;
@@ -182,6 +183,7 @@ module miter_M028_core #(
       .push_erased (sfd_push_erased),
       .push_pass   (sfd_push_pass),
       .push_slow   (sfd_push_slow),
+      .push_strong (sfd_push_strong),
       .declare     (sfd_declare),
       .reject      (sfd_reject),
       .expire      (sfd_expire),
@@ -331,6 +333,7 @@ module miter_M028 (
       assert (gold.sfd_push_erased == mutant.sfd_push_erased);
       assert (gold.sfd_push_pass == mutant.sfd_push_pass);
       assert (gold.sfd_push_slow == mutant.sfd_push_slow);
+      assert (gold.sfd_push_strong == mutant.sfd_push_strong);
       assert (gold.read_set == mutant.read_set);
       assert (gold.port_set == mutant.port_set);
       assert (gold.dec_missing == mutant.dec_missing);
@@ -402,6 +405,7 @@ module miter_M028 (
       assert (gold.u_sfd.pass_s1 == mutant.u_sfd.pass_s1);
       assert (gold.u_sfd.eval_s1 == mutant.u_sfd.eval_s1);
       assert (gold.u_sfd.slow_s1 == mutant.u_sfd.slow_s1);
+      assert (gold.u_sfd.strong_s1 == mutant.u_sfd.strong_s1);
       assert (gold.u_sfd.corr_s2 == mutant.u_sfd.corr_s2);
       assert (gold.u_sfd.mismatch_s2 == mutant.u_sfd.mismatch_s2);
       assert (gold.u_sfd.pass_s2 == mutant.u_sfd.pass_s2);
