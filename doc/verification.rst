@@ -726,10 +726,6 @@ In the last run of the ``ci`` set, on the RTL and model with the negative and co
      - ``trn_pac_cover``
      - ``TRN_ERR_SFD_TIMEOUT`` of a strong detection given by the negative rule of the preamble check (accumulator specification, SFD detection)
      - ``carrier_residual_sweep``, ``false_sfd_next_frame_cfo1``, ``noise_forced_acq``, ``sts_detect_preamble_check``
-   * - ``c_sfd_negative_weak``
-     - ``trn_pac_cover``
-     - ``TRN_ERR_SFD_TIMEOUT`` of a weak detection given by the negative rule
-     - ``acq_weak_candidate``, ``noise_forced_acq``, ``sts_key_sfd_timeout``
    * - ``c_sfd_commit_rule``
      - ``trn_pac_cover``
      - ``TRN_ERR_SFD_TIMEOUT`` given by the commit rule of the preamble check
@@ -1172,7 +1168,7 @@ These results were taken from runs of this release and earlier ones, as each row
      - 14 cycles after the first word of the error report for each of the four errors of ``rearm_errors``. 18 cycles after the outcome for each of the six acquisition timeouts of ``rearm_fifo_room`` whose report fits in the FIFO, and 1,045 cycles for the seventh, which waits for room until ``m_axis_tready`` returns
    * - Next frame after a failed one
      - ``make -f dv/tb/Makefile ci``, ``make -f dv/tb/Makefile measure-recovery``
-     - Run on the RTL and model with the candidate rules of the acquisition unit and both rules of the preamble check. ``false_sfd_next_frame`` ends the first frame in the false SFD. The re-armed attempt takes 13 candidates on the STS, the gap and the next frame, restarts its search at each, and detects the next frame with the 13th after none of the first 12 has passed. The re-arm comes 14 cycles after word 0 of the error report, and the next frame is received with its timestamp 0.00 cm from its marker. ``sfd_timeout_next_frame``, ``arm_in_sts_next_frame`` and ``sts_error_payload_next_frame`` receive it as well, and so do ``false_sfd_next_frame_draws`` and ``false_sfd_next_frame_cfo1`` in all three draws, the latter after six SFD timeouts of attempts between the two frames. In ``acq_preamble_test_retry`` the candidate on the last STS pulses fails its test, and the next frame is received in the same attempt. Every report equals the model. ``sts_detect_preamble_check`` fails. Its first attempt takes a strong candidate on the STS that passes the quarter test, commits two passes and is ended by the second rule of the preamble check at pass 15, where the case allows three passes and one commit. The re-armed attempt then receives the next frame with its timestamp 0.00 cm from its marker. ``make -f dv/tb/Makefile measure-recovery`` misses the next frame in 0 of 40 draws at 1,500 samples, 0 at 8,000, 1 at 14,000, 0 at 1,500 with ``SFD_CFG.TIMEOUT`` 24, 0 with ``MAG_SHIFT`` 5, 2, 1, 1 and 4 with ``CFO_SYMBOLS`` 1, 2, 4 and 15, and 7 at a pulse peak of 2.5, with every report that is not aborted equal to the model. On the RTL before the candidate rules the same cases missed 11, 2, 0, 5, 9, 17, 15, 4, 7 and 10 of 40
+     - Run on the RTL and model with the candidate rules of the acquisition unit and both rules of the preamble check. ``false_sfd_next_frame`` ends the first frame in the false SFD. The re-armed attempt takes 13 candidates on the STS, the gap and the next frame, restarts its search at each, and detects the next frame with the 13th after none of the first 12 has passed. The re-arm comes 14 cycles after word 0 of the error report, and the next frame is received with its timestamp 0.00 cm from its marker. ``sfd_timeout_next_frame``, ``arm_in_sts_next_frame`` and ``sts_error_payload_next_frame`` receive it as well, and so do ``false_sfd_next_frame_draws`` and ``false_sfd_next_frame_cfo1`` in all three draws, the latter after six SFD timeouts of attempts between the two frames. In ``acq_preamble_test_retry`` the candidate on the last STS pulses fails its test, and the next frame is received in the same attempt. Every report equals the model. In ``sts_detect_preamble_check`` the first attempt takes a strong candidate on the STS that passes the quarter test, and its level pass 5 of -1 ends it by the negative rule at pass 12 with two commits. No attempt declares an SFD, the set committed before the arm stays fresh, and the re-armed attempt receives the next frame with its timestamp 0.00 cm from its marker. ``make -f dv/tb/Makefile measure-recovery`` with the negative and commit rules misses the next frame in 0 of 40 draws at 1,500 samples, 0 at 8,000, 1 at 14,000, 0 at 1,500 with ``SFD_CFG.TIMEOUT`` 24, 0 with ``MAG_SHIFT`` 5, 2, 2, 1 and 4 with ``CFO_SYMBOLS`` 1, 2, 4 and 15, and 7 at a pulse peak of 2.5, with every report that is not aborted equal to the model. With the two rules of the previous release (a second miss while ``N = 1``, and fewer than ``N_sfd`` commits at pass ``2 * N_sfd - 1``) the same cases missed 0, 0, 1, 0, 0, 2, 1, 1, 4 and 7. Two other forms of the negative rule were measured on the same cases and left out: applied to weak detections as well it missed 0 at 14,000 but 24 at a pulse peak of 2.5, because attempts ended early are re-armed onto the STS and then hold the search through the next preamble, and with ``A`` taken from the first -1 of the pattern (4) it flagged 29.0% of ``measure_sts_clean`` and 1.5% of ``measure_sts_clean_cir20``, because an empty SFD symbol can score -1 on noise. On the RTL before the candidate rules the same cases missed 11, 2, 0, 5, 9, 17, 15, 4, 7 and 10 of 40
    * - Abort to idle
      - ``make -f dv/tb/Makefile ci``
      - 4 cycles in ``SEARCH``, ``CFO``, ``ACCUM`` and ``STS`` (``abort_states``), and 4 cycles with the FIFO full and the writer waiting (``fifo_wait_abort``), where all 15 packets complete once ``m_axis_tready`` returns
@@ -1350,21 +1346,21 @@ The bench drives ``acq_coh_strong`` with random values outside the cycles of ``a
    * - ``unit_cirram_check_random``
      - Ten attempts drawn as in ``unit_cirram_random``, where passes 1 and 2 take +1, -1, an empty symbol or a random sign for every output, and half of the attempts have five metric taps of comparable size, so that passes of -1 and empty passes meet slips, gain tags and level passes. Half of the detections are weak
    * - ``unit_cirram_check_sts``
-     - Eight attempts with random ``L``, ``S``, ``PLUS`` (64 to 200) and ``TIMEOUT`` (16 to 24, after pass 15), a reference pass and then a random sign for every output on five metric taps of comparable size, some with a gain tag. The first attempt has -1 symbols on passes 1 and 2 and must end at pass 5 by the negative rule. At least two of the eight must be ended by the preamble check
+     - Eight attempts with random ``L``, ``S``, ``PLUS`` (64 to 200) and ``TIMEOUT`` (16 to 24, after pass 15), a reference pass and then a random sign for every output on five metric taps of comparable size, some with a gain tag. The first attempt has -1 symbols on passes 1 and 2 and must end at pass 8 by the negative rule (``A`` = 7). At least two of the eight must be ended by the preamble check
    * - ``unit_cirram_check_commit``
-     - The negative rule with the reset pattern (``A`` = 4), where a -1 on pass 3 ends the attempt at pass 7, and with a 16-symbol pattern (``A`` = 12), where a -1 on pass 2 ends it at pass 14. Then an attempt of -1 passes that is stopped at pass 4, and a new attempt with a frame, whose early passes meet those -1 passes in the SFD history and must reach ``pac_done``
+     - The negative rule with the reset pattern (``A`` = 7), where a -1 on pass 3 ends the attempt at pass 10, and with a 16-symbol pattern (``A`` = 15), where a -1 on pass 2 ends it at pass 17. Then an attempt of -1 passes that is stopped at pass 4, and a new attempt with a frame, whose early passes meet those -1 passes in the SFD history and must reach ``pac_done``
    * - ``unit_cirram_check_erased``
      - One tag that erases passes 1 and 2 of -1 symbols before a frame, which must reach ``pac_done``. Five tags that erase passes 1 to 10 while ``N = 1``, so that pass 15 holds six commits. With a frame after them the attempt must reach ``pac_done`` with its SFD at pass 27, and with empty passes after them the commit rule must end it at pass 25, the sixteenth counted pass
    * - ``unit_cirram_check_level``
-     - Pass 1 erased while ``N = 1`` and a level pass of -1 on pass 2, which the negative rule must take as ``d = -1`` and end the attempt at pass 6. Then a 10 dB level drop with a gain tag at the start of pass 1, a level pass and a wait pass of +1 and empty passes, which the commit rule must end at pass 18
+     - Pass 1 erased while ``N = 1`` and a level pass of -1 on pass 2, which the negative rule must take as ``d = -1`` and end the attempt at pass 9. Then a 10 dB level drop with a gain tag at the start of pass 1, a level pass and a wait pass of +1 and empty passes, which the commit rule must end at pass 18
    * - ``unit_cirram_check_sfd``
-     - Passes 1 to 5 erased one by one and empty passes 6 and 7 with the pattern +1 followed by seven empty symbols (``A`` = 0), which must reach ``pac_done`` with the SFD at pass 7. With -1 as the last value, ``MISMATCH_MAX`` = 0 and a -1 on pass 7, that pass is a rejected candidate and ends the attempt by the negative rule, with one ``pac_reject``. A frame with the reset pattern, whose first -1 lies ``A`` passes before the SFD pass, must reach ``pac_done``
+     - Passes 1 to 5 erased one by one and empty passes 6 and 7 with the pattern +1 followed by seven empty symbols (``A`` = 6), which must reach ``pac_done`` with the SFD at pass 7. With -1 as the last value, ``MISMATCH_MAX`` = 0 and a -1 on pass 7, that pass is a rejected candidate and its -1 ends the attempt at pass 13 by the negative rule, with two ``pac_reject`` pulses. A frame with the reset pattern, whose first empty symbol lies ``A`` passes before the SFD pass, must reach ``pac_done``
    * - ``unit_cirram_check_ram``
      - A -1 on pass 1, then an uncorrectable committed word that pass 5 reads, in tap ``P - 6`` or a random tap of its second half, which must end the attempt with ``TRN_ERR_RAM`` alone
    * - ``unit_cirram_check_timeout``
-     - ``TIMEOUT`` of 0, 1 and 2 with -1 symbols after the reference pass, ``TIMEOUT`` = 6 with passes 1 to 6 of -1 erased by three tags, which the timeout counts and the check does not, and ``TIMEOUT`` = 5 on the pass at which the negative rule also ends the attempt
+     - ``TIMEOUT`` of 0, 1 and 2 with -1 symbols after the reference pass, ``TIMEOUT`` = 6 with passes 1 to 6 of -1 erased by three tags, which the timeout counts and the check does not, and ``TIMEOUT`` = 8 on the pass at which the negative rule also ends the attempt
    * - ``unit_cirram_check_weak``
-     - Weak detections. Two passes of -1 after the reference pass, which the negative rule must end at pass 5. Four attempts of random-sign passes, as on an STS, with ``TIMEOUT`` of 6 to 12, which the commit rule must never end and at least one of which must end in the SFD timeout. Empty passes that run to a ``TIMEOUT`` of 20. A strong attempt stopped early and then a weak one that holds two commits at pass 15 and must reach ``pac_done``, and a strong attempt after it, with a weak second ``acq_coh_start`` that must be ignored, which the commit rule must end at pass 15
+     - Weak detections, which the preamble check leaves alone. Two passes of -1 after the reference pass, which must run to a ``TIMEOUT`` of 12. Four attempts of random-sign passes, as on an STS, with ``TIMEOUT`` of 6 to 12, which the commit rule must never end and at least one of which must end in the SFD timeout. Empty passes that run to a ``TIMEOUT`` of 20. A strong attempt stopped early and then a weak one that holds two commits at pass 15 and must reach ``pac_done``, and a strong attempt after it, with a weak second ``acq_coh_start`` that must be ignored, which the commit rule must end at pass 15
    * - ``unit_cirram_check_slow``
      - The commit rule with an 8-symbol SFD. Seven committed passes at the end of pass 15 end the attempt there, with ``TIMEOUT`` 60 and with ``TIMEOUT`` 15. A commit in pass 15 that brings ``N`` to 8 lets the attempt run on to ``pac_done`` with its SFD at pass 26, and an SFD declared at pass 15 with four committed passes reaches ``pac_done``. With a 16-symbol SFD and passes 5 and 6 erased by one gain tag, the 32nd counted pass is pass 33, where 14 committed passes end the attempt. The same passes with commits on passes 32 and 33 must run on to a ``TIMEOUT`` of 40
    * - ``unit_cirram_checker``, ``unit_cirram_checker_live``, ``unit_cirram_assertions``
