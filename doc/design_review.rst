@@ -233,6 +233,11 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Low
      - No fix in this release, because the strength of a new crossing is known only 15 cycles after the replacement decision. Noise candidates come from the search's false-alarm rate, so the case is rare. Listed in the README known issues.
      - Not covered by a test of its own
+   * - C8
+     - The rule that ended a strong detection holding fewer than ``N_sfd`` commits at pass ``2 * N_sfd - 1`` counted erased passes, so gain steps that erased seven passes of a noise-free frame ended it in the SFD timeout. The rule that ended it at a second miss while ``N = 1`` also ended preambles whose second pass met an empty SFD symbol or a faint symbol.
+     - High
+     - The preamble check is now a negative rule, which ends a strong detection when a pass of ``d = -1`` has left every SFD position whose value is not +1 without a declaration, and a commit rule that counts only passes that are not erased, level or wait passes. A first form of the negative rule that waited only for the -1 values of the pattern ended frames whose empty SFD symbols scored -1 on noise in ``measure_sts_clean_cir20``, so it waits for the empty values as well.
+     - ``gain_steps_erase_passes``, ``sts_detect_preamble_check``, model self-tests ``pac_preamble_negative`` and ``pac_preamble_commits``, the ``unit_cirram_check_*`` tests, and ``make measure-sts`` and ``make measure-recovery``, where the recovery target is still missed (README known issues)
    * - N1
      - The NCO unit testbench found two cases in which the NCO differed from the front end specification. Two tracking updates whose samples fall in one cycle (``e`` and ``e + 1``, ``e`` and ``e + 2``, or lanes 1 and 2) were each to act at their own sample, but the NCO takes one update per cycle and applies the second at lane 0 of the next cycle. An ``acq_nco_load`` taken in the cycle after ``seq_start`` replaced the attempt start, which the NCO holds as its pending load, so the samples from ``seq_arm_index`` up to the load kept the phase and frequency of the previous attempt instead of phase 0 and ``NCO_FREQ``.
      - Low

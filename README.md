@@ -30,7 +30,7 @@ These work in this release and are tested at the top level against the bit-exact
 
 - Front end: per-sample DC removal, digital gain with clip counting, AGC with hold-off, settling delay, gain-step tags and freeze and a window of at least one symbol, NCO with three pipelined CORDIC derotators, second-order carrier tracking loop with gains stepped from wide to narrow and a frequency limit, sample-clock drift slips and the drift fraction at every pass start, NCO phase capture at the exact middle STS pulse, following the drift slips from the request on.
 - Acquisition: 127-tap ternary matched filter at three samples per cycle for S = 4 and 16, a (1, 2, 1) pulse filter before the search magnitude, leaky noncoherent search sums with a threshold per pass from a clipped noise floor and a table of the noise-only distribution at that pass, a restart of the pass statistics after an AGC up step, two-pass confirmation, a restart of the search with fresh sums at every detection candidate while the candidate is tested, replacement of the candidate under test by a confirmed crossing more than 16 positions away, carrier estimate from symbol products of the pulse-filtered output at lags 1, 2, 4 and 8, and a preamble test of every strong candidate (largest sum at least four times the floor) on the same products, joined by the quarter products for up to four carrier symbols, which drops a candidate on the STS or the payload of a frame. A weak candidate passes untested.
-- Preamble accumulator: eight single-port RAM banks with SEC-DED, a 12-cycle read-modify-write pipeline at three taps per cycle, search and coherent ping-pong modes, commit or discard per pass, pending gain scale and pending slip, level measurement after a gain step or a level drop (a faint pass neither adds to nor ends the run of passes in band), symbol metric on a peak window around the acquisition peak, SFD detection with erasures, SFD timeout, a false-SFD test on the sum of the two passes after the SFD, rescale pass, drift sums for the timestamp, a search restart at an origin that the acquisition unit gives, and a preamble check after a strong detection that ends an attempt whose first coherent passes after the reference show no preamble symbol, or that has not committed as many passes as the SFD has symbols by pass 2 * N_sfd - 1.
+- Preamble accumulator: eight single-port RAM banks with SEC-DED, a 12-cycle read-modify-write pipeline at three taps per cycle, search and coherent ping-pong modes, commit or discard per pass, pending gain scale and pending slip, level measurement after a gain step or a level drop (a faint pass neither adds to nor ends the run of passes in band), symbol metric on a peak window around the acquisition peak, SFD detection with erasures, SFD timeout, a false-SFD test on the sum of the two passes after the SFD, rescale pass, drift sums for the timestamp, a search restart at an origin that the acquisition unit gives, and a preamble check after a strong detection that ends an attempt when a pass of negative sign has left every SFD position that could hold it without a declaration, or when it has not committed as many passes as the SFD has symbols by its `2 * N_sfd`-th pass that is not erased, a level pass or a wait pass, so that gain steps that erase passes never end a detection on a preamble.
 - Sequence unit: iterative AES-128 in counter mode under the key and counter of each attempt, with the shadow set and its fresh flag behind `STS_COMMIT`, the 256-tap STS window with 48 sign-weighted complex accumulations per cycle, drift slips at sample level, a carrier tracking error per 128-pulse block, and the STS CIR window at 0x1000.
 - First path: a tap magnitude from an octant fold and four exact vectoring steps, within 0.2% of the amplitude at any carrier phase, noise estimate, leading-edge search, parabolic interpolation to 1/64 sample (exactly invariant to integer scaling of the CIR), preamble timestamp with antenna delay and the fractional drift correction, preamble quality test (`TRN_ERR_PRE_QUALITY` below `FP_QUALITY`).
 - STS first path and cross-check: the first-path rules on the STS CIR, run by the preamble engine after the preamble CIR, the STS timestamp with its own fractional drift correction, the STS quality error (peak-to-noise, amplitude per pulse against the preamble, stale key and counter), and a path test that accepts an STS timestamp later than `PATH_LIMIT.LIMIT` only when the STS CIR holds a path at the preamble timestamp against reference taps of the same rows (`PATH_LIMIT.MULT`), so that a weak STS first path passes while an early preamble copy is flagged. Report words 10 to 15 carry the STS results and the NCO phase at the middle STS pulse.
@@ -63,7 +63,7 @@ It installs the Debian and Python packages it needs (the Python ones into `build
 | `make lint` | Verilator `-Wall` and slang on the common cells and on the simulation and synthesis builds |
 | `make test` | The suites of `dv/suites.txt`, side by side after the shared builds: model self-test, AES polarity and payload coding checks, register header check, unit benches (SEC-DED, RAM wrappers, matched filter, CIR RAM pipeline, AES, threshold table, Viterbi decoder), the `ci` set, the two-chain bench and the measurements of the top-level testbench. Every simulation writes its own coverage data |
 | `make coverage` | Verilator line and branch coverage of `rtl/` over the runs of `make test`, per unit and in total, against 90% each, with the exclusions of `dv/coverage_waivers.txt` |
-| `make cover-points` | The 66 cover points of the test plan, cover properties of the bound checkers, each hit or missed over the `ci` set |
+| `make cover-points` | The 67 cover points of the test plan, cover properties of the bound checkers, each hit or missed over the `ci` set |
 | `make elab` | Yosys reads the synthesis build and checks for latches, loops and undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs with a cover task each (see Formal proofs below) |
 | `make mutants` | Every row of the mutant table against its own test in a copy of the repository, with the equivalence proofs of the rows that survive |
@@ -72,7 +72,7 @@ On this release `.ci/run` passed on a clean clone with an empty `HOME` in 28.9 m
 
 ## Measured results
 
-Every figure below was measured with the make target named beside it, on the previous release, whose RTL and model this release shares. The targets are those of the customer requirements. A frame of an integrity set counts as flagged when its report is not a success.
+Every figure below was measured with the make target named beside it. The rows of `make measure-acq` and `make measure-sts` and the recovery figures of the known issues were measured on this release, the others on the previous release, whose RTL and model this release shares outside the accumulator's preamble check. The targets are those of the customer requirements. A frame of an integrity set counts as flagged when its report is not a success.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -80,11 +80,11 @@ Every figure below was measured with the make target named beside it, on the pre
 | False acquisition, 200 noise-only windows of equal length | at most 1% | 0.5% (1 of 200) | `make measure-acq` |
 | Preamble first-path RMS error at 20 dB CIR peak-to-noise, multipath, up to 40 ppm, every frame counted | at most 5 cm | missed as counted: 199 of 200 frames give a timestamp, with 3.58 cm RMS against the truth. Frame 199 (+40 ppm) ends in the STS quality error | `make measure-timing` |
 | Same frames against the floating-point NumPy timing model | within 1 cm RMS | 2.13 cm over the 199 frames. One frame differs by more than a quarter sample (8.85 cm, a carrier residual that turns the CIR over the committed passes, 9% of the squared difference) | `make measure-timing` |
-| Sequence integrity at the timing operating point, 1,024-pulse STS: wrong key, counter off by one, early copy 3 m ahead | at least 99% flagged | 100% (198 by the STS checks, 2 by SFD timeouts), 100% (199 by the STS checks, 1 by an SFD timeout), 99.5% (196 by the STS checks, 167 of them path mismatches, 3 by SFD timeouts) | `make measure-sts` (`_cir20` sets) |
+| Sequence integrity at the timing operating point, 1,024-pulse STS: wrong key, counter off by one, early copy 3 m ahead | at least 99% flagged | 100% (199 by the STS checks, 1 by an SFD timeout), 100% (199 by the STS checks, 1 by an SFD timeout), 99.5% (196 by the STS checks, 167 of them path mismatches, 3 by SFD timeouts) | `make measure-sts` (`_cir20` sets) |
 | Same with a 4,096-pulse STS | at least 99% flagged | 100% (200 and 0), 100% (200 and 0), 99.5% (197 and 2) | `make measure-sts` (`_4096_cir20` sets) |
 | Clean frames at the timing operating point, 1,024-pulse and 4,096-pulse STS | at most 1% flagged | 0.5% (1 path mismatch) and 0.5% (1 STS quality error) | `make measure-sts` (`measure_sts_clean_cir20`, `measure_sts_clean_4096_cir20`) |
-| Further rows at 20 dB spread over all 32 preamble symbols with `SFD_CFG` 0x1028 (2.5 dB weaker per symbol): wrong key, early copy, wrong key with 4,096 pulses | at least 99% flagged | 100% (157 by the STS checks, 43 by preamble errors), 100% (147 and 53), 100% (141 and 59) | `make measure-sts` |
-| Same, clean frames, and clean frames with a 4,096-pulse STS at 36 to 40 ppm | at most 1% flagged | 26.5% (3 by the STS checks, 50 by preamble errors) and 40.0% (2 and 78) | `make measure-sts` |
+| Further rows at 20 dB spread over all 32 preamble symbols with `SFD_CFG` 0x1028 (2.5 dB weaker per symbol): wrong key, early copy, wrong key with 4,096 pulses | at least 99% flagged | 100% (158 by the STS checks, 42 by preamble errors), 100% (149 and 51), 100% (143 and 57) | `make measure-sts` |
+| Same, clean frames, and clean frames with a 4,096-pulse STS at 36 to 40 ppm | at most 1% flagged | 26.0% (4 by the STS checks, 48 by preamble errors) and 39.0% (1 and 77) | `make measure-sts` |
 | Early-copy lead sweep at the timing operating point, 50 frames per lead (no target) | | flagged 38% at 0.6 m (the reset `PATH_LIMIT` of two samples), 98% at 0.9 m, 100% at 1.2 m and 1.5 m | `make measure-sts` (`sweep_sts_early_copy_lead`) |
 | Early copies at a high signal level, 16 samples and 3 m ahead, one path and multipath, STS pulse-to-noise amplitude 5 and 20, 50 frames per point (no target) | | clean frames 0 of 200 flagged. Copies flagged 44 to 50 of 50 per point (12 of 100 16-sample copies on one path and 1 of 100 3 m copies in multipath pass, see the known issues) | `make sweep-sts` |
 | Carrier estimate at 36 to 40 ppm of either sign, 200 frames at the timing operating point, residual inside the loop's plus or minus 20 kHz pull-in range | at most 1% outside | 2.0% (4 of 200), 8.3 kHz RMS estimate error, largest 22.3 kHz, all 4 received | `make measure-cfo` |
@@ -96,7 +96,7 @@ Every figure below was measured with the make target named beside it, on the pre
 | Reports equal to the C reference model, bit for bit, with the preamble CIR, the STS CIR and the payload words | every attempt | every scored attempt of the `ci` set and of the measurements | `make test` |
 | Payload of 127 octets at 16 pulses per bit after a 4,096-pulse STS, four-path channels, 36 to 40 ppm of either sign with drift (review R7) | at least 99% received | 20 of 20, every report equal to the model | `make measure-pld` |
 | Line and branch coverage of `rtl/` over `make test` | 90% each, per unit | every unit passes, 99.4% of lines and 97.7% of branches in total, lowest unit `trn_pac` branches at 95.7% | `make coverage` |
-| Cover points of the test plan | every point hit | 66 of 66 over the `ci` set | `make cover-points` |
+| Cover points of the test plan | every point hit | 67 of 67 over the `ci` set | `make cover-points` |
 
 ## Formal proofs
 
@@ -156,7 +156,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 
 - Acquisition misses its detection target: 23.0% (46 of 200) at 15 dB accumulated SNR (`make measure-acq`), against 47.0% for an ideal noncoherent detector that sums all 32 symbols of the same frames with the pulse known, at the same 1% false-alarm rate. That is one frame fewer than the 47 of 200 that the search detected before the preamble test existed. Weak candidates now pass untested, so 1 of 200 noise-only windows gives a false acquisition, where the previous release gave none. At 0 dB per symbol no noncoherent detector can reach 99% (see the detector calculation in `doc/verification.rst`). None of the detected frames is received at this SNR.
 - First-path accuracy misses its targets as counted (`make measure-timing`): 199 of 200 frames give a timestamp (frame 199 at +40 ppm ends in the STS quality error), with 3.58 cm RMS against the truth, and the RMS difference from the floating-point model is 2.13 cm against 1 cm. One frame differs by more than a quarter sample, through a carrier residual that turns its CIR by 55 degrees over the committed passes. The fixed-point rules on the block's own CIR differ from the floating-point rules by 0.13 cm, so the rest of the difference lies in the CIR that the block accumulates (quantization, AGC, drift correction) and is not split further (`doc/verification.rst`). This is the second attempt at these figures.
-- Sequence integrity meets its targets at the timing operating point, but not in the further rows at 20 dB spread over all 32 preamble symbols: 26.5% of clean frames and 41.0% of clean frames with a 4,096-pulse STS at 36 to 40 ppm are flagged there, almost all by SFD timeouts and preamble quality errors at 2.5 dB less per symbol (`make measure-sts`).
+- Sequence integrity meets its targets at the timing operating point, but the clean-frame target is missed in the further rows at 20 dB spread over all 32 preamble symbols, almost all by SFD timeouts and preamble quality errors at 2.5 dB less per symbol (see Measured results, `make measure-sts`). Both figures are below those of the previous release (26.5% and 40.0%) and above those measured before the preamble test and check existed (24.0% and 32.5%).
 - The path test lets through early copies at a high signal level: with an STS peak-to-noise ratio above about 90, 12 of 100 copies 16 samples ahead on one path and 1 of 100 3 m copies in multipath passed (`make sweep-sts`). The cross terms of the pulses with the channel are real multiples of the channel tap and exceed three times their mean far more often than the complex noise that `PATH_MULT` was set from, and a path tap pair that straddles two rows of different level is judged against their joint mean. A copy that leads by the reset `PATH_LIMIT` of two samples (0.6 m) or less is not flagged (38% at 0.6 m in `sweep_sts_early_copy_lead`).
 - 4 of 200 carrier estimates at 36 to 40 ppm leave a residual outside the plus or minus 20 kHz pull-in range (2.0%, `make measure-cfo`), all still received. The pull-in range is 2.8 times the 7.2 kHz RMS estimate error at 8 dB per symbol, short of three times. It is limited by the accumulator sending no tracking event for a pass that is neither a clear +1 nor a clear -1, which the front-end specification states. This is the second attempt at the pull-in range.
 - The reset `CORR` of 0.5625 trades an SFD miss rate of about 0.1% at the timing operating point against an early declaration when gain steps erase three SFD symbols (a modelled 6.2% of such frames lose the SFD). A one-symbol reference that the following passes reject is not replaced, so a first coherent pass far off in phase holds back the commits.
@@ -164,8 +164,7 @@ Each line is a missed target, a failing test that stays in the suite, a feature 
 - `make synth` of the whole block and `make gate` were not run on this release. The hold path from the Viterbi decision flops into the survivor register file, -2.3 ps in the last whole-block run, is met in the `trn_pld` layout, where the register file misses hold only on two read address pins (above).
 - `make gate` simulated each unit's netlist among the RTL of the others, not the whole netlist, which passed 7 GB in Icarus.
 - Every unit's ports are timed from the clock at one of the unit's own flops (`-reference_pin` in `syn/trn_rx.sdc`), which assumes that the tree above the units gives every unit's flops the clock at one time within the 25 ps hold uncertainty. No layout of the whole block has checked that assumption.
-- The recovery target is still missed in some draws after a frame that fails while its STS is still on the air (`make measure-recovery`). With the reset settings the next frame is missed in 0 of 40 draws at 1,500 samples after the last STS pulse and at 8,000 samples, but in 1 of 40 at 14,000 samples, where the previous release missed none of the same draws: a weak candidate on the decaying sums just after the STS passes untested, gets no preamble check and holds the attempt for 45 passes until the SFD timeout. At 1,500 samples it is missed in 2, 1, 1 and 4 of 40 draws with `ACQ_CFG.CFO_SYMBOLS` 1, 2, 4 and 15 (17, 15, 4 and 7 on the previous release), where a strong STS candidate now and then passes the shorter test or a 17-symbol carrier estimate leaves few preamble symbols, and in 7 of 40 at a pulse peak of 2.5 ADC steps (10 before), where the STS gives weak candidates (design review C3). This is the third attempt at this figure.
-- The RTL and model still follow the preamble check that the accumulator specification has replaced by the negative rule and the commit rule. The cases `sts_detect_preamble_check`, `gain_steps_erase_passes`, `next_frame_after_sts_cfo1`, `next_frame_after_sts_low` and `next_frame_after_decay_14000` check those rules and fail, and they stay in the suite. The first attempt of `sts_detect_preamble_check` ends after 16 coherent passes where the negative rule must end it after 10, a frame whose first coherent passes are erased by gain steps ends in the SFD timeout, and the next frame is missed in the draws of the recovery measurements that the other three cases replay.
+- The recovery target is still missed in some draws after a frame that fails while its STS is still on the air (`make measure-recovery`). With the reset settings the next frame is missed in 0 of 40 draws at 1,500 samples after the last STS pulse and at 8,000 samples, but in 1 of 40 at 14,000 samples, where a weak candidate on the decaying sums just after the STS passes untested, is not checked and holds the attempt for 45 passes until the SFD timeout. At 1,500 samples it is missed in 2, 2, 1 and 4 of 40 draws with `ACQ_CFG.CFO_SYMBOLS` 1, 2, 4 and 15, where candidates on the STS and the attempts re-armed after them still hold the search while the next preamble passes, and in 7 of 40 at a pulse peak of 2.5 ADC steps, where the STS gives weak candidates (design review C3). The figure with `CFO_SYMBOLS` 2 is one draw worse than with the preamble check of the previous release (1 of 40), and the others are equal to it. This is the fourth attempt at this figure, and the cases `next_frame_after_sts_cfo1`, `next_frame_after_sts_low` and `next_frame_after_decay_14000`, which replay the missed draws, fail and stay in the suite.
 - Weak candidates (largest sum below four times the floor) pass untested and get no preamble check, because at that level no test over a few symbols tells a preamble from the STS. On the STS with S = 4 a little above the noise, or on the decaying sums after a signal, such a candidate holds the attempt until `SFD_CFG.TIMEOUT` (design review C3). A weak noise candidate also keeps a preamble whose peak lies within 16 positions of it from replacing it, and its CIR is then centred away from the path (design review C7).
 - Four of the eight mutant equivalence proofs use eqy (M007, M009, M029, M032). M001, M010, M028 and M030 keep SymbiYosys miters, because each holds only under an invariant that ties the two copies' states together, an input bound or a first-cycle difference that eqy's partitions cannot express, and mcy was not tried. The M001 proof shows the outputs equal from the second cycle after every reset, not in the first, where the mutant's `d_s3` differs before any attempt can start. The M028 proof assumes that the matched filter index steps by 0 or 3 samples a cycle, which the port checker of the top-level testbenches asserts in every top-level run but no proof shows.
 - CIR RAM set ownership inside the accumulator is proved only for the lanes issued while the CIR is held and for the port readers. The writes still in flight when a hold starts, the set that coherent passes write and the switch of the port set are checked in simulation only. The one-report-per-attempt property is composed of three proofs, not one end-to-end property.
