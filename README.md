@@ -68,7 +68,7 @@ It installs the Debian and Python packages it needs (the Python ones into `build
 | `make formal` | SymbiYosys proofs with a cover task each (see Formal proofs below) |
 | `make mutants` | Every row of the mutant table against its own test in a copy of the repository, with the equivalence proofs of the rows that survive |
 
-On this release `.ci/run` passed on a clean clone with an empty `HOME` in 28.9 min, with `TRN_TEST_JOBS=2` (two suites at a time) on an otherwise idle machine of 8 cores. `make test` took 16.2 min and ended 519 passed, 0 failed, with the twelve listed known failures reported. `make lint` took 25 s, `make coverage` 4 s, `make cover-points` 1 s (66 of 66 points hit), `make elab` 11 s and `make formal` 2.5 min for its 18 tasks. `make mutants` took 9.4 min for 39 rows, four at a time, and ended 39 passed, 0 failed: 31 killed and 8 proved equivalent (M007, M009, M029 and M032 with eqy, M001, M010, M028 and M030 with SymbiYosys), none waived and none listed as a known failure. Row M026, left out of the first table when its line moved, is back in the table with the fault it was drawn with. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld`, `make measure-cfo` and `make measure-recovery` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
+On this release `.ci/run` passed on a clean clone with an empty `HOME` in 30.2 min, with `TRN_TEST_JOBS=2` (two suites at a time) on a machine of 8 cores. `make test` took 18.5 min and ended 521 passed, 0 failed, with the fourteen listed known failures reported. `make lint` took 28 s, `make coverage` 3 s (99.4% of lines and 97.6% of branches), `make cover-points` 1 s (67 of 67 points hit), `make elab` 12 s and `make formal` 2.3 min for its 18 tasks. `make mutants` took 8.4 min for 39 rows, four at a time, and ended 39 passed, 0 failed: 31 killed and 8 proved equivalent (M007, M009, M029 and M032 with eqy, M001, M010, M028 and M030 with SymbiYosys), none waived and none listed as a known failure. You can run each target alone. `make measure-acq`, `make measure-timing`, `make measure-sts`, `make measure-pld`, `make measure-cfo` and `make measure-recovery` run one measurement each, `make sweep-sts` runs the strong-signal early-copy sweep (not part of `make test`), `make synth` synthesizes the full design and times it at the slow corner, `make pnr` runs the OpenROAD flow unit by unit, and `make gate` runs the gate-level checks. `doc/verification.rst` describes every suite, case, proof and flow.
 
 ## Measured results
 
