@@ -141,7 +141,7 @@ module trn_pac_sfd (
         ) == 2'b00);
       end
       nonzero <= nonzero_count(pattern, length);
-      negative_slot <= last_minus(pattern, length);
+      negative_slot <= last_not_plus(pattern, length);
     end
   end
 
@@ -159,15 +159,15 @@ module trn_pac_sfd (
   endfunction
 
   // Find the highest slot that does not hold a +1
-  function automatic [3:0] last_minus;
+  function automatic [3:0] last_not_plus;
     input [2*TRN_SFD_MAX-1:0] codes;
     input [4:0] count;
     integer slot;
     begin
-      last_minus = 4'd0;
+      last_not_plus = 4'd0;
       for (slot = 0; slot < TRN_SFD_MAX; slot = slot + 1) begin
         if ((slot < count) && (slot_code(codes, count, slot) != TRN_TERN_PLUS)) begin
-          last_minus = slot[3:0];
+          last_not_plus = slot[3:0];
         end
       end
     end
